@@ -1,0 +1,51 @@
+# Eutin-UAM receiver build, lint, elaboration and tests.
+
+TOP        := eu_uam_rx
+RTL_F      := rtl/eu_uam_rx.f
+SIM_F      := rtl/macros/macros.f
+BUILD      := build
+PYTHON     ?= python3
+TEST_JOBS  ?= 4
+
+.PHONY: all ci lint lint-verilator lint-slang elab test mutants mutants-draw synth pnr sweep clean
+
+all: ci
+
+ci:
+	TEST_JOBS=$(TEST_JOBS) bash scripts/ci.sh
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -F $(RTL_F) -F $(SIM_F)
+
+lint-slang:
+	slang --top $(TOP) -F $(RTL_F) -F $(SIM_F) --error-limit=50
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	$(PYTHON) syn/check_elab.py $(BUILD)/elab/yosys.log
+
+# TESTS
+test:
+	$(PYTHON) dv/run_tests.py -j $(TEST_JOBS)
+
+# MUTANTS
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw
+
+# SYNTHESIS AND LAYOUT (outside CI)
+synth:
+	bash syn/run_flow.sh synth
+
+pnr:
+	bash syn/run_flow.sh route
+
+clean:
+	rm -rf $(BUILD)

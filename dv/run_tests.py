@@ -1,0 +1,136 @@
+#!/usr/bin/env python3
+"""Build and run the self-checking tests under dv/unit and dv/top with Verilator."""
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build" / "tests"
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-initial", "unique", "--x-assign", "unique",
+    "-CFLAGS", "-O1", "--build-jobs", "2",
+    "--top-module", "tb",
+]
+
+
+def find_tests(selected):
+    tests = []
+    for group in ("unit", "top"):
+        for tb in sorted((ROOT / "dv" / group).glob("*/tb.sv")):
+            name = tb.parent.name
+            if selected and not any(re.search(s, name) for s in selected):
+                continue
+            tests.append(tb.parent)
+    return tests
+
+
+def read_known_issues():
+    known = {}
+    path = ROOT / "dv" / "known_issues.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def run(cmd, cwd, log, timeout):
+    with open(log, "a") as out:
+        out.write("$ " + " ".join(str(c) for c in cmd) + "\n")
+        out.flush()
+        try:
+            proc = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            out.write("TIMEOUT\n")
+            return 124
+    return proc.returncode
+
+
+def run_test(test_dir, extra_defines, timeout):
+    name = test_dir.name
+    out = BUILD / name
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "run.log"
+    log.write_text("")
+    seeds_file = test_dir / "seeds"
+    seeds = seeds_file.read_text().split() if seeds_file.exists() else ["1"]
+    plusargs_file = test_dir / "plusargs"
+    plusargs = plusargs_file.read_text().split() if plusargs_file.exists() else []
+
+    cmd = ["verilator", *VERILATOR_FLAGS, "-Mdir", str(out / "obj"), "-o", "Vtb",
+           "-F", str(test_dir / "test.f"), *extra_defines]
+    if run(cmd, ROOT, log, timeout) != 0:
+        return name, False, "build failed"
+
+    for seed in seeds:
+        if (test_dir / "gen.py").exists():
+            if run([sys.executable, str(test_dir / "gen.py"), str(out), seed], out, log, timeout) != 0:
+                return name, False, f"gen.py failed, seed {seed}"
+        sim_log = out / f"sim_{seed}.log"
+        sim_log.write_text("")
+        rc = run([str(out / "obj" / "Vtb"), f"+seed={seed}", "+verilator+rand+reset+2",
+                  f"+verilator+seed+{seed}", *plusargs], out, sim_log, timeout)
+        text = sim_log.read_text()
+        with open(log, "a") as f:
+            f.write(text)
+        if rc != 0:
+            return name, False, f"simulation exit {rc}, seed {seed}"
+        if "TEST FAILED" in text or "%Error" in text or "TEST PASSED" not in text:
+            return name, False, f"no pass line or a failure reported, seed {seed}"
+        if (test_dir / "check.py").exists():
+            if run([sys.executable, str(test_dir / "check.py"), str(out), seed], out, log, timeout) != 0:
+                return name, False, f"check.py failed, seed {seed}"
+    return name, True, ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("select", nargs="*", help="regular expressions on test names")
+    parser.add_argument("-j", "--jobs", type=int, default=int(os.environ.get("TEST_JOBS", "4")))
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("-D", "--define", action="append", default=[])
+    args = parser.parse_args()
+
+    tests = find_tests(args.select)
+    known = read_known_issues()
+    defines = [f"+define+{d}" for d in args.define]
+    if not tests:
+        print("no tests found")
+        print("0 passed, 1 failed")
+        return 1
+
+    start = time.time()
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_test, t, defines, args.timeout) for t in tests]
+        for fut in concurrent.futures.as_completed(futures):
+            name, ok, why = fut.result()
+            tag = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
+            print(f"{tag:5} {name} {why}".rstrip(), flush=True)
+            results.append((name, ok, why))
+
+    passed = sum(1 for _, ok, _ in results if ok)
+    known_failed = [n for n, ok, _ in results if not ok and n in known]
+    failed = [n for n, ok, _ in results if not ok and n not in known]
+    stale = [n for n, ok, _ in results if ok and n in known]
+    for n in known_failed:
+        print(f"known issue, still failing: {n}: {known[n]}")
+    for n in stale:
+        print(f"listed as a known issue but passed: {n}")
+    print(f"elapsed {time.time() - start:.0f} s")
+    print(f"{len(known_failed)} known issues failed as listed in dv/known_issues.txt")
+    print(f"{passed} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,30 @@
+// Single-bit synchronizer flop chain.
+module eu_sync #(
+  parameter int unsigned Stages     = 2,
+  parameter logic        ResetValue = 1'b0
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+  input  logic d_i,
+  output logic q_o
+);
+
+  logic [Stages-1:0] chain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_q <= {Stages{ResetValue}};
+    end else begin
+      chain_q <= {chain_q[Stages-2:0], d_i};
+    end
+  end
+
+  assign q_o = chain_q[Stages-1];
+
+  // ASSERTIONS
+  initial begin
+    assert (Stages >= 2)
+    else $error("eu_sync needs at least two stages");
+  end
+
+endmodule

@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# Runs lint, elaboration, the test suite and the mutants, and sums them into one line.
+set -uo pipefail
+cd "$(dirname "$0")/.."
+mkdir -p build
+passed=0
+failed=0
+
+step() {
+  local name=$1
+  shift
+  if "$@" >"build/ci_$name.log" 2>&1; then
+    echo "PASS  $name"
+    passed=$((passed + 1))
+  else
+    echo "FAIL  $name (see build/ci_$name.log)"
+    tail -n 30 "build/ci_$name.log"
+    failed=$((failed + 1))
+  fi
+}
+
+# Counted suites print their own "N passed, N failed" as the last line.
+suite() {
+  local name=$1
+  shift
+  "$@" 2>&1 | tee "build/ci_$name.log"
+  local status=${PIPESTATUS[0]}
+  local line
+  line=$(tail -n 1 "build/ci_$name.log")
+  if [[ $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
+    passed=$((passed + BASH_REMATCH[1]))
+    failed=$((failed + BASH_REMATCH[2]))
+    if [ "$status" -ne 0 ] && [ "${BASH_REMATCH[2]}" -eq 0 ]; then
+      echo "FAIL  $name exited $status"
+      failed=$((failed + 1))
+    fi
+  else
+    echo "FAIL  $name printed no summary line"
+    failed=$((failed + 1))
+  fi
+}
+
+step lint-verilator make --no-print-directory lint-verilator
+step lint-slang make --no-print-directory lint-slang
+step elab make --no-print-directory elab
+suite test python3 dv/run_tests.py -j "${TEST_JOBS:-4}"
+suite mutants python3 scripts/mutants.py run
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
