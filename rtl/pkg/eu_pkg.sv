@@ -286,7 +286,7 @@ package eu_pkg;
   } map_kind_e;
 
   typedef struct packed {
-    logic [1:0] symbol;   // pilot QPSK symbol, Gray bits (b1 sign of Q, b0 sign of I)
+    logic [1:0] symbol;   // pilot QPSK bits, I = 2 b0 - 1 and Q = 2 b1 - 1
     map_kind_e  kind;
   } map_entry_t;
 
