@@ -1,8 +1,8 @@
 // Reset synchronizer, asynchronous assertion and synchronous release.
 module eu_rst_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [1:0] chain_q;
@@ -15,6 +15,8 @@ module eu_rst_sync (
     end
   end
 
-  assign rst_no = chain_q[1];
+  // The raw reset also gates the output, so it is low from the first instant
+  // of a reset even while the flops still hold random start-up values.
+  assign rst_no = chain_q[1] && rst_ni;
 
 endmodule

@@ -1,15 +1,15 @@
 // Valid/ready skid buffer with registered ready and data.
 module eu_skid #(
-  parameter type data_t = logic [31:0]
+    parameter type data_t = logic [31:0]
 ) (
-  input  logic  clk_i,
-  input  logic  rst_ni,
-  input  logic  valid_i,
-  output logic  ready_o,
-  input  data_t data_i,
-  output logic  valid_o,
-  input  logic  ready_i,
-  output data_t data_o
+    input  logic  clk_i,
+    input  logic  rst_ni,
+    input  logic  valid_i,
+    output logic  ready_o,
+    input  data_t data_i,
+    output logic  valid_o,
+    input  logic  ready_i,
+    output data_t data_o
 );
 
   logic  out_valid_q;
@@ -51,11 +51,22 @@ module eu_skid #(
   end
 
   // ASSERTIONS
-  valid_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_o && !ready_i |=> valid_o && $stable(data_o))
-    else $error("eu_skid dropped or changed a stalled output");
-  no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      spare_valid_q |-> out_valid_q)
-    else $error("eu_skid spare entry without an output entry");
+  input_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      valid_i && !ready_o
+  ) || (valid_i && data_i == $past(
+      data_i
+  )))
+  else $error("eu_skid input withdrawn before it was taken");
+  valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      valid_o && !ready_i
+  ) || (valid_o && data_o == $past(
+      data_o
+  )))
+  else $error("eu_skid dropped or changed a stalled output");
+  no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !spare_valid_q || out_valid_q)
+  else $error("eu_skid spare entry without an output entry");
 
 endmodule

@@ -1,12 +1,12 @@
 // Single-bit synchronizer flop chain.
 module eu_sync #(
-  parameter int unsigned Stages     = 2,
-  parameter logic        ResetValue = 1'b0
+    parameter int unsigned Stages     = 2,
+    parameter logic        ResetValue = 1'b0
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic d_i,
-  output logic q_o
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic d_i,
+    output logic q_o
 );
 
   logic [Stages-1:0] chain_q;

@@ -1,0 +1,3 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/macros/macros.f
+tb.sv

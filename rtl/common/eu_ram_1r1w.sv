@@ -1,0 +1,140 @@
+// RAM with one read and one write port, in flops or tiled ASAP7 register files.
+module eu_ram_1r1w #(
+    parameter  int unsigned Depth     = 256,
+    parameter  int unsigned Width     = 32,
+    parameter  bit          UseMacro  = (Depth * Width > 4096),
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                 clk_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] waddr_i,
+    input  logic [    Width-1:0] wdata_i,
+    input  logic                 re_i,
+    input  logic [AddrWidth-1:0] raddr_i,
+    output logic [    Width-1:0] rdata_o
+);
+
+  // A read of the address written in the same cycle returns the old word.
+  // rdata_o holds while re_i is low. An address at or past Depth is not
+  // checked and must not be used.
+
+  // SHAPE TABLE
+  localparam int unsigned NumShapes = 3;
+
+  function automatic int unsigned shape_depth(int unsigned shape);
+    case (shape)
+      0: return 128;
+      1: return 64;
+      2: return 32;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_width(int unsigned shape);
+    case (shape)
+      0: return 64;
+      1: return 64;
+      2: return 46;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Footprint with a 2 um halo, in units of (0.01 um)^2
+  function automatic longint unsigned shape_area(int unsigned shape);
+    case (shape)
+      0: return 4647360;
+      1: return 3955200;
+      2: return 2096640;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned tiles_of(int unsigned shape);
+    return ((Depth + shape_depth(shape) - 1) / shape_depth(shape)) *
+        ((Width + shape_width(shape) - 1) / shape_width(shape));
+  endfunction
+
+  function automatic longint unsigned footprint(int unsigned shape);
+    return shape_area(shape) * longint'(tiles_of(shape));
+  endfunction
+
+  // Smallest total footprint wins, ties go to fewer tiles.
+  function automatic int unsigned best_shape();
+    int unsigned best;
+    best = 0;
+    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
+      if (footprint(shape) < footprint(best)) begin
+        best = shape;
+      end else if (footprint(shape) == footprint(best) && tiles_of(shape) < tiles_of(best)) begin
+        best = shape;
+      end
+    end
+    return best;
+  endfunction
+
+  if (!UseMacro) begin : g_flops
+    logic [Width-1:0] mem[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem[waddr_i] <= wdata_i;
+      end
+      if (re_i) begin
+        rdata_o <= mem[raddr_i];
+      end
+    end
+
+  end else begin : g_macros
+    localparam int unsigned Shape = best_shape();
+    localparam int unsigned MacroDepth = shape_depth(Shape);
+    localparam int unsigned MacroWidth = shape_width(Shape);
+    localparam int unsigned MacroAddr = $clog2(MacroDepth);
+    localparam int unsigned DepthTiles = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned WidthTiles = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned SelectWidth = (DepthTiles > 1) ? $clog2(DepthTiles) : 1;
+    localparam int unsigned PadWidth = WidthTiles * MacroWidth;
+
+    logic [   PadWidth-1:0]               wdata_pad;
+    logic [ DepthTiles-1:0][PadWidth-1:0] tile_rdata;
+    logic [SelectWidth-1:0]               write_sel;
+    logic [SelectWidth-1:0]               read_sel;
+    logic [SelectWidth-1:0]               read_sel_q;  // tile of the last read
+
+    assign wdata_pad = PadWidth'(wdata_i);
+    if (DepthTiles > 1) begin : g_sel
+      assign write_sel = waddr_i[AddrWidth-1:MacroAddr];
+      assign read_sel  = raddr_i[AddrWidth-1:MacroAddr];
+    end else begin : g_one
+      assign write_sel = '0;
+      assign read_sel  = '0;
+    end
+
+    // TILES
+    for (genvar row = 0; row < DepthTiles; row++) begin : g_row
+      for (genvar col = 0; col < WidthTiles; col++) begin : g_col
+        eu_ram_1r1w_macro #(
+            .MacroDepth(MacroDepth),
+            .MacroWidth(MacroWidth)
+        ) u_tile (
+            .clk_i  (clk_i),
+            .we_i   (we_i && (write_sel == SelectWidth'(row))),
+            .waddr_i(MacroAddr'(waddr_i)),
+            .wdata_i(wdata_pad[col*MacroWidth+:MacroWidth]),
+            .re_i   (re_i && (read_sel == SelectWidth'(row))),
+            .raddr_i(MacroAddr'(raddr_i)),
+            .rdata_o(tile_rdata[row][col*MacroWidth+:MacroWidth])
+        );
+      end
+    end
+
+    // READ MUX
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_sel_q <= read_sel;
+      end
+    end
+
+    assign rdata_o = tile_rdata[read_sel_q][Width-1:0];
+  end
+
+endmodule

@@ -1,0 +1,173 @@
+// One-port RAM in flops or tiled ASAP7 macros, one-cycle read latency.
+module eu_ram_sp #(
+    parameter  int unsigned Depth     = 256,
+    parameter  int unsigned Width     = 32,
+    parameter  bit          UseMacro  = (Depth * Width > 4096),
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                 clk_i,
+    input  logic                 ce_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    Width-1:0] wdata_i,
+    output logic [    Width-1:0] rdata_o
+);
+
+  // Every access reads, so a write returns the old word at its address.
+  // rdata_o holds while ce_i is low. An address at or past Depth is not
+  // checked and must not be used.
+
+  // SHAPE TABLE
+  localparam int unsigned NumShapes = 15;
+
+  function automatic int unsigned shape_depth(int unsigned shape);
+    case (shape)
+      0: return 2048;
+      1: return 256;
+      2: return 256;
+      3: return 256;
+      4: return 128;
+      5: return 64;
+      6: return 64;
+      7: return 64;
+      8: return 64;
+      9: return 256;
+      10: return 256;
+      11: return 512;
+      12: return 64;
+      13: return 64;
+      14: return 32;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_width(int unsigned shape);
+    case (shape)
+      0: return 39;
+      1: return 256;
+      2: return 32;
+      3: return 34;
+      4: return 64;
+      5: return 256;
+      6: return 28;
+      7: return 25;
+      8: return 21;
+      9: return 128;
+      10: return 64;
+      11: return 8;
+      12: return 22;
+      13: return 20;
+      14: return 46;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Footprint with a 2 um halo, in units of (0.01 um)^2
+  function automatic longint unsigned shape_area(int unsigned shape);
+    case (shape)
+      0: return 41506980;
+      1: return 32780000;
+      2: return 5685600;
+      3: return 5947800;
+      4: return 5304320;
+      5: return 18923000;
+      6: return 1863000;
+      7: return 1711000;
+      8: return 1445520;
+      9: return 18233600;
+      10: return 9531200;
+      11: return 3762800;
+      12: return 1503280;
+      13: return 1416640;
+      14: return 1532160;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned tiles_of(int unsigned shape);
+    return ((Depth + shape_depth(shape) - 1) / shape_depth(shape)) *
+        ((Width + shape_width(shape) - 1) / shape_width(shape));
+  endfunction
+
+  function automatic longint unsigned footprint(int unsigned shape);
+    return shape_area(shape) * longint'(tiles_of(shape));
+  endfunction
+
+  // Smallest total footprint wins, ties go to fewer tiles.
+  function automatic int unsigned best_shape();
+    int unsigned best;
+    best = 0;
+    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
+      if (footprint(shape) < footprint(best)) begin
+        best = shape;
+      end else if (footprint(shape) == footprint(best) && tiles_of(shape) < tiles_of(best)) begin
+        best = shape;
+      end
+    end
+    return best;
+  endfunction
+
+  if (!UseMacro) begin : g_flops
+    logic [Width-1:0] mem[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (ce_i) begin
+        if (we_i) begin
+          mem[addr_i] <= wdata_i;
+        end
+        rdata_o <= mem[addr_i];
+      end
+    end
+
+  end else begin : g_macros
+    localparam int unsigned Shape = best_shape();
+    localparam int unsigned MacroDepth = shape_depth(Shape);
+    localparam int unsigned MacroWidth = shape_width(Shape);
+    localparam int unsigned MacroAddr = $clog2(MacroDepth);
+    localparam int unsigned DepthTiles = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned WidthTiles = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned SelectWidth = (DepthTiles > 1) ? $clog2(DepthTiles) : 1;
+    localparam int unsigned PadWidth = WidthTiles * MacroWidth;
+
+    logic [   PadWidth-1:0]               wdata_pad;
+    logic [ DepthTiles-1:0][PadWidth-1:0] tile_rdata;
+    logic [SelectWidth-1:0]               tile_sel;
+    logic [SelectWidth-1:0]               tile_sel_q;  // tile of the last access
+    logic [  MacroAddr-1:0]               tile_addr;
+
+    assign wdata_pad = PadWidth'(wdata_i);
+    assign tile_addr = MacroAddr'(addr_i);
+    if (DepthTiles > 1) begin : g_sel
+      assign tile_sel = addr_i[AddrWidth-1:MacroAddr];
+    end else begin : g_one
+      assign tile_sel = '0;
+    end
+
+    // TILES
+    for (genvar row = 0; row < DepthTiles; row++) begin : g_row
+      for (genvar col = 0; col < WidthTiles; col++) begin : g_col
+        eu_ram_sp_macro #(
+            .MacroDepth(MacroDepth),
+            .MacroWidth(MacroWidth)
+        ) u_tile (
+            .clk_i  (clk_i),
+            .ce_i   (ce_i && (tile_sel == SelectWidth'(row))),
+            .we_i   (we_i),
+            .addr_i (tile_addr),
+            .wdata_i(wdata_pad[col*MacroWidth+:MacroWidth]),
+            .rdata_o(tile_rdata[row][col*MacroWidth+:MacroWidth])
+        );
+      end
+    end
+
+    // READ MUX
+    always_ff @(posedge clk_i) begin
+      if (ce_i) begin
+        tile_sel_q <= tile_sel;
+      end
+    end
+
+    assign rdata_o = tile_rdata[tile_sel_q][Width-1:0];
+  end
+
+endmodule

@@ -1,0 +1,23 @@
+// Simulation model of the fakeram_256x128 one-port macro.
+module fakeram_256x128 (
+    output logic [127:0] rd_out,
+    input  logic [  7:0] addr_in,
+    input  logic         we_in,
+    input  logic [127:0] wd_in,
+    input  logic         clk,
+    input  logic         ce_in
+);
+
+  logic [127:0] mem[256];
+
+  // A write cycle also reads, and returns the old word.
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+      rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule
