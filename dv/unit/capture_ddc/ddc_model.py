@@ -1,0 +1,91 @@
+import math
+
+CIC_WIDTH = 54
+CIC_ORDER = 5
+FIR_SHIFT = 6
+OUT_SHIFT = 19
+TWO_PI = 51472                 # 2 pi in 3.13
+AMPLITUDE = 131056
+QUARTER = [round(AMPLITUDE * math.sin(math.pi / 2 * k / 256)) for k in range(257)]
+MASK = (1 << CIC_WIDTH) - 1
+
+
+def oscillator(phase):
+    """Return (cos, sin) of a 32-bit phase as 18-bit integers."""
+    index = phase >> 22
+    frac = (phase >> 10) & 0xFFF
+    quadrant = index >> 8
+    offset = index & 0xFF
+    sin_addr = 256 - offset if quadrant & 1 else offset
+    cos_addr = offset if quadrant & 1 else 256 - offset
+    sin0 = -QUARTER[sin_addr] if quadrant & 2 else QUARTER[sin_addr]
+    cos0 = -QUARTER[cos_addr] if ((quadrant >> 1) ^ quadrant) & 1 else QUARTER[cos_addr]
+    delta = (frac * TWO_PI + 8192) >> 14
+    sin = sin0 + ((cos0 * delta + (1 << 20)) >> 21)
+    cos = cos0 - ((sin0 * delta + (1 << 20)) >> 21)
+    return cos, sin
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def saturate(value, width):
+    high = (1 << (width - 1)) - 1
+    return max(-high - 1, min(high, value))
+
+
+def ddc(frames, nco_word, ratio, shift, taps, change_at=0, new_word=0, new_ratio=0):
+    """frames: list of 8 signed 24-bit samples per ADC frame. From frame change_at
+    on (when it is above 0) the NCO word and the CIC ratio take their new values.
+    Returns a list of output frames, each a list of eight (I, Q) pairs."""
+    streams = 16
+    integ = [[0] * CIC_ORDER for _ in range(streams)]
+    delay = [[0] * CIC_ORDER for _ in range(streams)]
+    history = [[] for _ in range(streams)]
+    phase = 0
+    decim = 0
+    fir_phase = 0
+    outputs = []
+    for number, frame in enumerate(frames):
+        if change_at and number == change_at:
+            nco_word = new_word
+            ratio = new_ratio or ratio
+        cos, sin = oscillator(phase)
+        phase = (phase + nco_word) & 0xFFFFFFFF
+        comb_frame = decim >= ratio - 1
+        decim = 0 if comb_frame else decim + 1
+        for stream in range(streams):
+            x = frame[stream >> 1]
+            coef = -sin if stream & 1 else cos
+            value = (x * coef + (1 << 16)) >> 17
+            for stage in range(CIC_ORDER):
+                integ[stream][stage] = (integ[stream][stage] + value) & MASK
+                value = integ[stream][stage]
+            if not comb_frame:
+                continue
+            for stage in range(CIC_ORDER):
+                old = delay[stream][stage]
+                delay[stream][stage] = value
+                value = (value - old) & MASK
+            sample = saturate(signed(value, CIC_WIDTH) >> (shift + FIR_SHIFT), 18)
+            history[stream].append(sample)
+        if not comb_frame:
+            continue
+        if fir_phase:
+            out = []
+            for channel in range(8):
+                pair = []
+                for stream in (2 * channel, 2 * channel + 1):
+                    hist = history[stream]
+                    acc = 0
+                    for k, tap in enumerate(taps):
+                        pos = len(hist) - 1 - k
+                        if pos >= 0:
+                            acc += tap * hist[pos]
+                    pair.append(saturate((acc + (1 << (OUT_SHIFT - 1))) >> OUT_SHIFT, 16))
+                out.append(tuple(pair))
+            outputs.append(out)
+        fir_phase ^= 1
+    return outputs

@@ -1,0 +1,71 @@
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+from ddc_model import ddc  # noqa: E402
+
+# ratio, cic_shift, carrier as a fraction of fs, frames, bit-clock half period in ps, signal, taps,
+# and optionally the frame from which a new carrier and ratio apply
+CASES = [
+    (1, 0, 0.1234, 240, 6000, "random", "random"),
+    (2, 5, 0.2000, 400, 6000, "tone", "lowpass"),
+    (24, 23, 0.0625, 2400, 6000, "tone", "lowpass"),
+    (2, 5, 0.3100, 120, 20345, "tone", "lowpass"),
+    (1, 0, 0.0500, 240, 1200, "tone", "lowpass"),
+    # a short burst faster than the DDC, absorbed by the FIFO, measures its own rate
+    (1, 0, 0.0500, 8, 600, "random", "random"),
+    (2, 5, 0.0500, 8, 600, "random", "random"),
+    # carrier and ratio changed on the fly
+    (2, 5, 0.1500, 600, 6000, "tone", "lowpass", (200, 0.2100, 3)),
+]
+
+
+def lowpass(taps=32):
+    n = np.arange(taps) - (taps - 1) / 2
+    h = np.sinc(0.5 * n) * np.hamming(taps)
+    h /= h.sum()
+    return [int(v) for v in np.round(h * (1 << 17))]
+
+
+def main():
+    out = pathlib.Path(sys.argv[1])
+    rng = np.random.default_rng(int(sys.argv[2]) * 7919 + 11)
+    lines = [str(len(CASES))]
+    for number, (ratio, shift, carrier, frames, half, signal, tap_kind, *change) in enumerate(CASES):
+        word = int(round(carrier * 2**32)) & 0xFFFFFFFF
+        change_at, new_word, new_ratio = 0, 0, 0
+        if change:
+            change_at = change[0][0]
+            new_word = int(round(change[0][1] * 2**32)) & 0xFFFFFFFF
+            new_ratio = change[0][2]
+        if tap_kind == "random":
+            taps = [int(v) for v in rng.integers(-(1 << 14), 1 << 14, 32)]
+        else:
+            taps = lowpass()
+        if signal == "random":
+            samples = rng.integers(-(1 << 23), 1 << 23, (frames, 8))
+        else:
+            t = np.arange(frames)[:, None]
+            freq = carrier + rng.uniform(-0.02, 0.02, 8)[None, :] / ratio
+            phase0 = rng.uniform(0, 2 * math.pi, 8)[None, :]
+            amp = 0.45 * (1 << 23)
+            wave = amp * np.cos(2 * math.pi * freq * t + phase0)
+            wave += rng.normal(0, 2000, (frames, 8))
+            samples = np.clip(np.round(wave), -(1 << 23), (1 << 23) - 1).astype(np.int64)
+        expected = len(ddc([[int(v) for v in row] for row in samples], word, ratio, shift, taps,
+                           change_at, new_word, new_ratio))
+        lines.append(f"{ratio} {shift} {word:08x} {frames} {half} {change_at} {new_word:08x} "
+                     f"{new_ratio} {expected}")
+        (out / f"taps_{number}.hex").write_text("".join(f"{t & 0x3FFFF:05x}\n" for t in taps))
+        junk = rng.integers(0, 256, (frames, 8))
+        (out / f"adc_{number}.hex").write_text(
+            "".join(f"{((int(s) & 0xFFFFFF) << 8) | int(j):08x}\n"
+                    for s, j in zip(samples.ravel(), junk.ravel())))
+    (out / "cases.txt").write_text("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

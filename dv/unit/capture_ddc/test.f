@@ -1,0 +1,4 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/macros/macros.f
+-F ../../../rtl/capture/capture.f
+tb.sv

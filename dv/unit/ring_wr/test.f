@@ -1,0 +1,5 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/macros/macros.f
+-F ../../../rtl/ring/ring.f
+../../tb/eu_tb_mem_port.sv
+tb.sv

@@ -1,0 +1,8 @@
+`verilator_config
+
+// Assertions name the reset in disable iff, which Verilator counts as a
+// synchronous use of an asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/capture/*"
+
+// The mode set carries the fields of every unit, and the capture units read a few.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/capture/*" -match "*signal are not used: 'mode_i'*"

@@ -1,0 +1,1 @@
+eu_ring_wr.sv
