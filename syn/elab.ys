@@ -1,5 +1,5 @@
 # Whole-design elaboration check: no latch, loop, undriven or multiply driven net.
-read_slang -F rtl/eu_uam_rx.f -F rtl/macros/macros.f --top eu_uam_rx
+read_slang --ignore-assertions -F rtl/eu_uam_rx.f -F rtl/macros/macros.f --top eu_uam_rx
 hierarchy -check -top eu_uam_rx
 proc
 flatten

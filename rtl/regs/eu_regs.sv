@@ -1,0 +1,764 @@
+// APB4 register block with shadowed mode, commit checker, tables and interrupt.
+module eu_regs
+  import eu_pkg::*;
+#(
+  parameter eu_cfg_t Cfg = EuCfgDefault,
+  parameter type apb_req_t = eu_apb_req_t,
+  parameter type apb_rsp_t = eu_apb_rsp_t
+) (
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  apb_req_t    apb_req_i,
+  output apb_rsp_t    apb_rsp_o,
+  output eu_mode_t    mode_o,
+  output logic        capture_en_o,
+  output logic        det_en_o,
+  input  logic        boundary_i,
+  input  logic        claims_held_i,
+  input  bank_use_t   bank_use_i,
+  output eu_tbl_wr_t  tbl_wr_o,
+  input  eu_map_req_t map_req_a_i,
+  output eu_map_rsp_t map_rsp_a_o,
+  input  eu_map_req_t map_req_b_i,
+  output eu_map_rsp_t map_rsp_b_o,
+  output addr_t       desc_base_o,
+  output logic [15:0] desc_count_o,
+  output logic [15:0] desc_tail_o,
+  input  logic [15:0] desc_head_i,
+  output logic        desc_clear_o,
+  output logic        abort_o,
+  input  eu_health_t  health_i,
+  input  logic [31:0] capture_gaps_i,
+  input  frame_idx_t  commit_ptr_i,
+  input  logic        job_active_i,
+  input  eu_job_t     job_i,
+  input  irq_vec_t    irq_events_i,
+  output logic        irq_o
+);
+
+  // ADDRESS MAP
+  localparam logic [11:0] RegId           = 12'h000;
+  localparam logic [11:0] RegVersion      = 12'h004;
+  localparam logic [11:0] RegCtrl         = 12'h008;
+  localparam logic [11:0] RegStatus       = 12'h00C;
+  localparam logic [11:0] RegCommit       = 12'h010;
+  localparam logic [11:0] RegCommitStatus = 12'h014;
+  localparam logic [11:0] RegIrqStatus    = 12'h018;
+  localparam logic [11:0] RegIrqEnable    = 12'h01C;
+  localparam logic [11:0] RegIrqPending   = 12'h020;
+  localparam logic [11:0] RegHealth       = 12'h024;
+  localparam logic [11:0] RegCaptureGaps  = 12'h028;
+  localparam logic [11:0] RegCommitPtrLo  = 12'h02C;
+  localparam logic [11:0] RegCommitPtrHi  = 12'h030;
+  localparam logic [11:0] RegJobStatus    = 12'h034;
+  localparam logic [11:0] RegJobRatioLo   = 12'h038;
+  localparam logic [11:0] RegJobRatioHi   = 12'h03C;
+  localparam logic [11:0] RegDescBaseLo   = 12'h040;
+  localparam logic [11:0] RegDescBaseHi   = 12'h044;
+  localparam logic [11:0] RegDescCount    = 12'h048;
+  localparam logic [11:0] RegDescHead     = 12'h04C;
+  localparam logic [11:0] RegDescTail     = 12'h050;
+  localparam logic [11:0] RegTblSel       = 12'h060;
+  localparam logic [11:0] RegTblData      = 12'h064;
+
+  // The shadow set starts at 0x100 and its active copy at 0x300, one word per register.
+  localparam logic [3:0]  PageShadow   = 4'h1;
+  localparam logic [3:0]  PageActive   = 4'h3;
+  localparam int unsigned NumModeWords = 26;
+  localparam int unsigned ModePilotCountWord = 16;
+
+  localparam logic [31:0] IdValue      = 32'h4555_5258;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+
+  // COMMIT_STATUS results
+  localparam logic [2:0] CommitNone    = 3'd0;
+  localparam logic [2:0] CommitBusy    = 3'd1;
+  localparam logic [2:0] CommitPending = 3'd2;
+  localparam logic [2:0] CommitApplied = 3'd3;
+  localparam logic [2:0] CommitRefused = 3'd4;
+
+  localparam int unsigned TblIndexWidth = 14;
+
+  localparam eu_mode_t ModeReset = '{
+    nco_word:      32'h4000_0000,
+    cic_ratio:     7'd1,
+    cic_shift:     5'd0,
+    fir_bank:      1'b0,
+    clip_level:    24'h7F_0000,
+    clip_limit:    16'd16,
+    dead_floor:    32'd256,
+    health_log2:   5'd12,
+    det_mask:      8'hFF,
+    pre_len:       13'd1024,
+    post_len:      13'd1024,
+    pre_bank:      1'b0,
+    post_bank:     1'b0,
+    det_theta:     16'h2000,
+    det_hold:      12'd64,
+    l_nom:         24'd12288,
+    post_margin:   16'd256,
+    osr_log2:      2'd1,
+    n_log2:        4'd10,
+    cp_mode:       1'b0,
+    lg:            13'd128,
+    lpc:           13'd32,
+    d0:            24'd2048,
+    nblk:          16'd4,
+    map_bank:      1'b0,
+    pilot_k0:      13'd256,
+    pilot_dp_log2: 4'd2,
+    pilot_count:   12'd128,
+    s_max:         6'd16,
+    omp_o_log2:    2'd1,
+    omp_eta:       16'h0100,
+    cfo_start:     -16'sd512,
+    cfo_step:      16'd128,
+    cfo_count:     6'd9,
+    cfo_refine:    4'd8,
+    rs_taps:       7'd32,
+    rs_bank:       1'b0,
+    sweep_delay:   32'sd0,
+    modulation:    ModQpsk,
+    llr_gain:      16'h0100,
+    hydro_mask:    8'hFF,
+    job_watchdog:  32'd0,
+    cir_enable:    1'b0,
+    stats_enable:  1'b0,
+    snap_enable:   1'b0,
+    ring_base:     '0,
+    ring_log2:     5'd16
+  };
+
+  // MODE WORD PACKING
+  function automatic logic [31:0] mode_read(input eu_mode_t mode, input logic [5:0] index);
+    logic [31:0] word;
+    word = '0;
+    case (index)
+      6'd0: word = mode.nco_word;
+      6'd1: begin
+        word[6:0]   = mode.cic_ratio;
+        word[12:8]  = mode.cic_shift;
+        word[16]    = mode.fir_bank;
+        word[28:24] = mode.health_log2;
+      end
+      6'd2: word[23:0] = mode.clip_level;
+      6'd3: word[15:0] = mode.clip_limit;
+      6'd4: word = mode.dead_floor;
+      6'd5: begin
+        word[7:0]   = mode.det_mask;
+        word[8]     = mode.pre_bank;
+        word[9]     = mode.post_bank;
+        word[27:16] = mode.det_hold;
+      end
+      6'd6: begin
+        word[12:0]  = mode.pre_len;
+        word[28:16] = mode.post_len;
+      end
+      6'd7: word[15:0] = mode.det_theta;
+      6'd8: word[23:0] = mode.l_nom;
+      6'd9: word[15:0] = mode.post_margin;
+      6'd10: word = $unsigned(mode.sweep_delay);
+      6'd11: begin
+        word[1:0] = mode.osr_log2;
+        word[7:4] = mode.n_log2;
+        word[8]   = mode.cp_mode;
+        word[9]   = mode.map_bank;
+      end
+      6'd12: begin
+        word[12:0]  = mode.lg;
+        word[28:16] = mode.lpc;
+      end
+      6'd13: word[23:0] = mode.d0;
+      6'd14: word[15:0] = mode.nblk;
+      6'd15: begin
+        word[12:0]  = mode.pilot_k0;
+        word[19:16] = mode.pilot_dp_log2;
+      end
+      6'd16: word[11:0] = mode.pilot_count;
+      6'd17: begin
+        word[5:0]   = mode.s_max;
+        word[9:8]   = mode.omp_o_log2;
+        word[31:16] = mode.omp_eta;
+      end
+      6'd18: begin
+        word[15:0]  = $unsigned(mode.cfo_start);
+        word[31:16] = mode.cfo_step;
+      end
+      6'd19: begin
+        word[5:0]  = mode.cfo_count;
+        word[11:8] = mode.cfo_refine;
+      end
+      6'd20: begin
+        word[6:0] = mode.rs_taps;
+        word[8]   = mode.rs_bank;
+      end
+      6'd21: begin
+        word[1:0]   = mode.modulation;
+        word[4]     = mode.cir_enable;
+        word[5]     = mode.stats_enable;
+        word[6]     = mode.snap_enable;
+        word[15:8]  = mode.hydro_mask;
+        word[31:16] = mode.llr_gain;
+      end
+      6'd22: word = mode.job_watchdog;
+      6'd23: word = mode.ring_base[31:0];
+      6'd24: word[7:0] = mode.ring_base[39:32];
+      6'd25: word[4:0] = mode.ring_log2;
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic eu_mode_t mode_write(input eu_mode_t mode, input logic [5:0] index,
+                                          input logic [31:0] word);
+    eu_mode_t next;
+    next = mode;
+    case (index)
+      6'd0: next.nco_word = word;
+      6'd1: begin
+        next.cic_ratio   = word[6:0];
+        next.cic_shift   = word[12:8];
+        next.fir_bank    = word[16];
+        next.health_log2 = word[28:24];
+      end
+      6'd2: next.clip_level = word[23:0];
+      6'd3: next.clip_limit = word[15:0];
+      6'd4: next.dead_floor = word;
+      6'd5: begin
+        next.det_mask  = word[7:0];
+        next.pre_bank  = word[8];
+        next.post_bank = word[9];
+        next.det_hold  = word[27:16];
+      end
+      6'd6: begin
+        next.pre_len  = word[12:0];
+        next.post_len = word[28:16];
+      end
+      6'd7: next.det_theta = word[15:0];
+      6'd8: next.l_nom = word[23:0];
+      6'd9: next.post_margin = word[15:0];
+      6'd10: next.sweep_delay = $signed(word);
+      6'd11: begin
+        next.osr_log2 = word[1:0];
+        next.n_log2   = word[7:4];
+        next.cp_mode  = word[8];
+        next.map_bank = word[9];
+      end
+      6'd12: begin
+        next.lg  = word[12:0];
+        next.lpc = word[28:16];
+      end
+      6'd13: next.d0 = word[23:0];
+      6'd14: next.nblk = word[15:0];
+      6'd15: begin
+        next.pilot_k0      = word[12:0];
+        next.pilot_dp_log2 = word[19:16];
+      end
+      6'd16: next.pilot_count = word[11:0];
+      6'd17: begin
+        next.s_max      = word[5:0];
+        next.omp_o_log2 = word[9:8];
+        next.omp_eta    = word[31:16];
+      end
+      6'd18: begin
+        next.cfo_start = $signed(word[15:0]);
+        next.cfo_step  = word[31:16];
+      end
+      6'd19: begin
+        next.cfo_count  = word[5:0];
+        next.cfo_refine = word[11:8];
+      end
+      6'd20: begin
+        next.rs_taps = word[6:0];
+        next.rs_bank = word[8];
+      end
+      6'd21: begin
+        next.modulation   = modulation_e'(word[1:0]);
+        next.cir_enable   = word[4];
+        next.stats_enable = word[5];
+        next.snap_enable  = word[6];
+        next.hydro_mask   = word[15:8];
+        next.llr_gain     = word[31:16];
+      end
+      6'd22: next.job_watchdog = word;
+      6'd23: next.ring_base[31:0] = word;
+      6'd24: next.ring_base[39:32] = word[7:0];
+      6'd25: next.ring_log2 = word[4:0];
+      default: next = mode;
+    endcase
+    return next;
+  endfunction
+
+  // TABLE HELPERS
+  function automatic int unsigned table_words(input table_e table_id);
+    case (table_id)
+      TblPreamble:  return 1 << Cfg.RefMaxLog2;
+      TblPostamble: return 1 << Cfg.RefMaxLog2;
+      TblMap:       return (1 << Cfg.FftMaxLog2) / 8;
+      TblDdcFir:    return Cfg.DdcFirTaps;
+      TblRsProto:   return Cfg.RsPhases * Cfg.RsTaps;
+      default:      return 0;
+    endcase
+  endfunction
+
+  // STATE
+  logic        out_of_reset_q;
+  logic        write_wait_q;
+
+  logic        capture_en_q;
+  logic        det_en_q;
+  logic        abort_q;
+  logic        desc_clear_q;
+  logic        desc_error_q;
+
+  eu_mode_t    shadow_q;
+  logic        pilot_count_top_q;  // bit 12 of PILOT_COUNT, kept for the range check
+  eu_mode_t    pending_q;
+  logic        pending_valid_q;
+  eu_mode_t    active_q;
+  logic [2:0]  commit_result_q;
+  rule_e       commit_rule_q;
+
+  irq_vec_t    irq_status_q;
+  irq_vec_t    irq_enable_q;
+  logic        irq_q;
+
+  addr_t       desc_base_q;
+  logic [15:0] desc_count_q;
+  logic [15:0] desc_tail_q;
+
+  logic [2:0]  tbl_table_q;
+  logic        tbl_bank_q;
+  logic [TblIndexWidth-1:0] tbl_index_q;
+  eu_tbl_wr_t  tbl_wr_q;
+
+  logic        commit_start;
+  logic        check_busy;
+  logic        check_done;
+  rule_e       check_rule;
+
+  // APB HANDSHAKE
+  // Reads complete in their first access cycle and writes in their second, so
+  // the shadow set cannot change while the checker reads it.
+  logic        access;
+  logic        read_en;
+  logic        write_en;
+  logic [11:0] address;
+  logic [3:0]  page;
+  logic [5:0]  mode_index;
+  logic        mode_index_ok;
+  logic [31:0] byte_mask;
+  logic [31:0] wdata;
+
+  always_comb begin
+    access        = apb_req_i.psel && apb_req_i.penable && out_of_reset_q;
+    read_en       = access && !apb_req_i.pwrite;
+    write_en      = access && apb_req_i.pwrite && write_wait_q;
+    address       = {apb_req_i.paddr[11:2], 2'b00};
+    page          = address[11:8];
+    mode_index    = address[7:2];
+    mode_index_ok = 32'(mode_index) < NumModeWords;
+    wdata         = apb_req_i.pwdata;
+    for (int i = 0; i < 4; i++) begin
+      byte_mask[8*i +: 8] = {8{apb_req_i.pstrb[i]}};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+      write_wait_q   <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+      write_wait_q   <= access && apb_req_i.pwrite && !write_wait_q;
+    end
+  end
+
+  // TABLE WRITE CHECK
+  logic [NumTables-1:0] active_banks;
+  logic [NumTables-1:0] pending_banks;
+  logic   tbl_table_ok;
+  logic   tbl_index_ok;
+  logic   tbl_bank_busy;
+  logic   tbl_accept;
+  table_e tbl_table;
+
+  always_comb begin
+    active_banks  = {active_q.rs_bank, active_q.fir_bank, active_q.map_bank,
+                     active_q.post_bank, active_q.pre_bank};
+    pending_banks = {pending_q.rs_bank, pending_q.fir_bank, pending_q.map_bank,
+                     pending_q.post_bank, pending_q.pre_bank};
+    tbl_table     = table_e'(tbl_table_q);
+    tbl_table_ok  = 32'(tbl_table_q) < NumTables;
+    tbl_index_ok  = 32'(tbl_index_q) < table_words(tbl_table);
+    tbl_bank_busy = tbl_table_ok
+                  && ((active_banks[tbl_table] == tbl_bank_q)
+                      || (pending_valid_q && (pending_banks[tbl_table] == tbl_bank_q))
+                      || bank_use_i[tbl_table][tbl_bank_q]);
+    tbl_accept    = tbl_table_ok && tbl_index_ok && !tbl_bank_busy && (apb_req_i.pstrb == 4'hF);
+  end
+
+  // READ MUX AND ERRORS
+  logic [31:0] shadow_word;
+  logic [31:0] rdata;
+  logic        known;
+  logic        writable;
+  logic        write_refused;
+
+  always_comb begin
+    shadow_word = mode_read(shadow_q, mode_index);
+    if (32'(mode_index) == ModePilotCountWord) begin
+      shadow_word[12] = pilot_count_top_q;
+    end
+
+    rdata    = '0;
+    known    = 1'b1;
+    writable = 1'b0;
+    write_refused = 1'b0;
+    if (page == PageShadow) begin
+      known    = mode_index_ok;
+      writable = mode_index_ok;
+      rdata    = shadow_word;
+    end else if (page == PageActive) begin
+      known = mode_index_ok;
+      rdata = mode_read(active_q, mode_index);
+    end else begin
+      case (address)
+        RegId: rdata = IdValue;
+        RegVersion: rdata = VersionValue;
+        RegCtrl: begin
+          writable = 1'b1;
+          rdata[0] = capture_en_q;
+          rdata[1] = det_en_q;
+        end
+        RegStatus: begin
+          rdata[0] = pending_valid_q;
+          rdata[1] = check_busy;
+          rdata[2] = job_active_i;
+          rdata[3] = desc_error_q;
+          rdata[4] = claims_held_i;
+          rdata[5] = boundary_i;
+        end
+        RegCommit: writable = 1'b1;
+        RegCommitStatus: begin
+          rdata[2:0]  = commit_result_q;
+          rdata[12:8] = commit_rule_q;
+        end
+        RegIrqStatus: begin
+          writable = 1'b1;
+          rdata    = 32'(irq_status_q);
+        end
+        RegIrqEnable: begin
+          writable = 1'b1;
+          rdata    = 32'(irq_enable_q);
+        end
+        RegIrqPending: rdata = 32'(irq_status_q & irq_enable_q);
+        RegHealth: begin
+          rdata[7:0]  = health_i.dead;
+          rdata[15:8] = health_i.clip;
+          rdata[16]   = health_i.gap;
+          rdata[17]   = health_i.frame_err;
+        end
+        RegCaptureGaps: rdata = capture_gaps_i;
+        RegCommitPtrLo: rdata = commit_ptr_i[31:0];
+        RegCommitPtrHi: rdata[15:0] = commit_ptr_i[47:32];
+        RegJobStatus: begin
+          rdata[1:0]  = job_i.tag;
+          rdata[7:4]  = job_i.status;
+          rdata[15:8] = job_i.chan_mask;
+        end
+        RegJobRatioLo: rdata = job_i.ratio[31:0];
+        RegJobRatioHi: rdata[3:0] = job_i.ratio[35:32];
+        RegDescBaseLo: begin
+          writable = 1'b1;
+          rdata    = desc_base_q[31:0];
+        end
+        RegDescBaseHi: begin
+          writable = 1'b1;
+          rdata    = 32'(desc_base_q[39:32]);
+        end
+        RegDescCount: begin
+          writable = 1'b1;
+          rdata    = 32'(desc_count_q);
+        end
+        RegDescHead: rdata = 32'(desc_head_i);
+        RegDescTail: begin
+          writable = 1'b1;
+          rdata    = 32'(desc_tail_q);
+        end
+        RegTblSel: begin
+          writable     = 1'b1;
+          rdata[2:0]   = tbl_table_q;
+          rdata[4]     = tbl_bank_q;
+          rdata[29:16] = tbl_index_q;
+        end
+        RegTblData: begin
+          writable      = 1'b1;
+          write_refused = !tbl_accept;
+        end
+        default: known = 1'b0;
+      endcase
+    end
+  end
+
+  logic write_ok;
+  logic write_error;
+  logic read_error;
+
+  always_comb begin
+    write_ok    = write_en && known && writable && !write_refused;
+    write_error = !known || !writable || write_refused;
+    read_error  = !known;
+  end
+
+  always_comb begin
+    apb_rsp_o         = '0;
+    apb_rsp_o.pready  = access && (!apb_req_i.pwrite || write_wait_q);
+    apb_rsp_o.prdata  = read_en ? rdata : '0;
+    apb_rsp_o.pslverr = (read_en && read_error) || (write_en && write_error);
+  end
+
+  // COMMIT CHECKER
+  assign commit_start = write_ok && (address == RegCommit) && wdata[0] && apb_req_i.pstrb[0];
+
+  eu_regs_check #(
+    .Cfg (Cfg)
+  ) u_check (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (commit_start),
+    .mode_i        (shadow_q),
+    .pilot_count_i ({pilot_count_top_q, shadow_q.pilot_count}),
+    .active_i      (active_q),
+    .ring_busy_i   (capture_en_q || claims_held_i),
+    .busy_o        (check_busy),
+    .done_o        (check_done),
+    .rule_o        (check_rule)
+  );
+
+  // COMMIT AND APPLY
+  // A pending set that moves the ring is dropped if capture or a claim appeared
+  // after it was accepted, because the writer would overwrite claimed frames.
+  logic accept;
+  logic refuse;
+  logic apply_due;
+  logic pending_ring_moves;
+  logic drop;
+  logic apply;
+
+  always_comb begin
+    accept             = check_done && (check_rule == RuleNone);
+    refuse             = check_done && (check_rule != RuleNone);
+    apply_due          = pending_valid_q && (boundary_i || !det_en_q);
+    pending_ring_moves = (pending_q.ring_base != active_q.ring_base)
+                       || (pending_q.ring_log2 != active_q.ring_log2);
+    drop               = apply_due && pending_ring_moves && (capture_en_q || claims_held_i);
+    apply              = apply_due && !drop;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q       <= ModeReset;
+      pending_valid_q <= 1'b0;
+      active_q        <= ModeReset;
+      commit_result_q <= CommitNone;
+      commit_rule_q   <= RuleNone;
+    end else begin
+      if (accept) begin
+        pending_q       <= shadow_q;
+        pending_valid_q <= 1'b1;
+      end else if (apply_due) begin
+        pending_valid_q <= 1'b0;
+      end
+      if (apply) begin
+        active_q <= pending_q;
+      end
+
+      if (commit_start) begin
+        commit_result_q <= CommitBusy;
+        commit_rule_q   <= RuleNone;
+      end else if (check_done) begin
+        commit_result_q <= accept ? CommitPending : CommitRefused;
+        commit_rule_q   <= check_rule;
+      end else if (drop) begin
+        commit_result_q <= CommitRefused;
+        commit_rule_q   <= RuleRingBusy;
+      end else if (apply) begin
+        commit_result_q <= CommitApplied;
+        commit_rule_q   <= RuleNone;
+      end
+    end
+  end
+
+  // SHADOW SET
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q          <= ModeReset;
+      pilot_count_top_q <= 1'b0;
+    end else if (write_ok && (page == PageShadow)) begin
+      shadow_q <= mode_write(shadow_q, mode_index, (shadow_word & ~byte_mask) | (wdata & byte_mask));
+      if (32'(mode_index) == ModePilotCountWord && apb_req_i.pstrb[1]) begin
+        pilot_count_top_q <= wdata[12];
+      end
+    end
+  end
+
+  // CONTROL, DESCRIPTOR RING AND TABLE SELECT
+  logic [31:0] merged;
+  logic        ctrl_write;
+
+  always_comb begin
+    merged     = (rdata & ~byte_mask) | (wdata & byte_mask);
+    ctrl_write = write_ok && (address == RegCtrl);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_en_q <= 1'b0;
+      det_en_q     <= 1'b0;
+      abort_q      <= 1'b0;
+      desc_clear_q <= 1'b0;
+      desc_base_q  <= '0;
+      desc_count_q <= '0;
+      desc_tail_q  <= '0;
+      tbl_table_q  <= '0;
+      tbl_bank_q   <= 1'b0;
+      tbl_index_q  <= '0;
+      tbl_wr_q     <= '0;
+      irq_enable_q <= '0;
+    end else begin
+      abort_q      <= ctrl_write && wdata[8] && apb_req_i.pstrb[1];
+      desc_clear_q <= ctrl_write && wdata[9] && apb_req_i.pstrb[1];
+      tbl_wr_q.valid <= 1'b0;
+
+      if (ctrl_write) begin
+        capture_en_q <= merged[0];
+        det_en_q     <= merged[1];
+      end
+
+      if (write_ok) begin
+        case (address)
+          RegIrqEnable:  irq_enable_q <= merged[NumIrq-1:0];
+          RegDescBaseLo: desc_base_q[31:0] <= merged;
+          RegDescBaseHi: desc_base_q[39:32] <= merged[7:0];
+          RegDescCount:  desc_count_q <= merged[15:0];
+          RegDescTail:   desc_tail_q <= merged[15:0];
+          RegTblSel: begin
+            tbl_table_q <= merged[2:0];
+            tbl_bank_q  <= merged[4];
+            tbl_index_q <= merged[29:16];
+          end
+          RegTblData: begin
+            tbl_wr_q.valid    <= 1'b1;
+            tbl_wr_q.table_id <= tbl_table;
+            tbl_wr_q.bank     <= tbl_bank_q;
+            tbl_wr_q.addr     <= tbl_index_q;
+            tbl_wr_q.data     <= wdata;
+            tbl_index_q       <= tbl_index_q + 1'b1;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // INTERRUPT AND STICKY STATUS
+  // An event wins over a W1C clear of the same bit in the same cycle.
+  irq_vec_t irq_set;
+  irq_vec_t irq_clear;
+
+  always_comb begin
+    irq_set            = irq_events_i;
+    irq_set[IrqCommit] = irq_events_i[IrqCommit] || refuse || drop || apply;
+    irq_clear          = '0;
+    if (write_ok && (address == RegIrqStatus)) begin
+      irq_clear = wdata[NumIrq-1:0] & byte_mask[NumIrq-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_q        <= 1'b0;
+      desc_error_q <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq_q        <= |(irq_status_q & irq_enable_q);
+      if (irq_events_i[IrqDescError]) begin
+        desc_error_q <= 1'b1;
+      end else if (ctrl_write && wdata[9] && apb_req_i.pstrb[1]) begin
+        desc_error_q <= 1'b0;
+      end
+    end
+  end
+
+  // SUBCARRIER MAP
+  eu_regs_map #(
+    .Cfg (Cfg)
+  ) u_map (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .tbl_wr_i    (tbl_wr_q),
+    .map_req_a_i (map_req_a_i),
+    .map_rsp_a_o (map_rsp_a_o),
+    .map_req_b_i (map_req_b_i),
+    .map_rsp_b_o (map_rsp_b_o)
+  );
+
+  // OUTPUTS
+  assign mode_o       = active_q;
+  assign capture_en_o = capture_en_q;
+  assign det_en_o     = det_en_q;
+  assign tbl_wr_o     = tbl_wr_q;
+  assign desc_base_o  = desc_base_q;
+  assign desc_count_o = desc_count_q;
+  assign desc_tail_o  = desc_tail_q;
+  assign desc_clear_o = desc_clear_q;
+  assign abort_o      = abort_q;
+  assign irq_o        = irq_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{apb_req_i.pprot, apb_req_i.paddr[1:0], job_i};
+
+  // ASSERTIONS
+  logic psel;
+  logic penable;
+
+  assign psel    = apb_req_i.psel;
+  assign penable = apb_req_i.penable;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   psel && penable |-> $past(psel))
+    else $error("PENABLE without a setup phase");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   out_of_reset_q && psel && !penable |=> psel && penable)
+    else $error("setup phase not followed by an access phase");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   psel && penable && !apb_rsp_o.pready |=>
+                   psel && penable && $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite)
+                   && $stable(apb_req_i.pwdata) && $stable(apb_req_i.pstrb))
+    else $error("APB request changed during its access phase");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   access && !apb_rsp_o.pready |=> apb_rsp_o.pready)
+    else $error("APB access longer than two cycles");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   apb_rsp_o.pslverr |-> apb_rsp_o.pready);
+  assert property (@(posedge clk_i) !out_of_reset_q |-> !apb_rsp_o.pready)
+    else $error("APB transfer accepted in reset");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_result_q <= CommitRefused);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pending_valid_q |-> commit_result_q != CommitNone);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   abort_q |=> !abort_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $onehot0({accept, refuse}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tbl_wr_q.valid |-> 32'(tbl_wr_q.table_id) < NumTables
+                   && active_banks[tbl_wr_q.table_id] != tbl_wr_q.bank)
+    else $error("table write into a bank of the active set");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   write_ok && (page == PageShadow) |-> !check_busy || check_done)
+    else $error("shadow set written while the checker reads it");
+
+endmodule

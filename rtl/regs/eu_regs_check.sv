@@ -1,0 +1,226 @@
+// Range-rule checker that runs over the shadow set after a COMMIT write.
+module eu_regs_check
+  import eu_pkg::*;
+#(
+  parameter eu_cfg_t Cfg = EuCfgDefault
+) (
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  logic        start_i,
+  input  eu_mode_t    mode_i,
+  input  logic [12:0] pilot_count_i,  // one bit wider than mode_i.pilot_count
+  input  eu_mode_t    active_i,
+  input  logic        ring_busy_i,
+  output logic        busy_o,
+  output logic        done_o,
+  output rule_e       rule_o
+);
+
+  // The shadow set is stable from the COMMIT write until done_o, because every
+  // APB write takes two access cycles. Later stages read mode_i directly.
+
+  localparam int unsigned NumRules = 1 << $bits(rule_e);
+  localparam int unsigned WideWidth = 50;
+  localparam logic [WideWidth-1:0] CarrierHalf = WideWidth'(50) << 32;  // 50 * 2^32
+  // Four seconds at fb in units of fb samples times R (2 R fb = 384 kS/s).
+  localparam logic [31:0] PacketSpanLimit = 32'd768000;
+  localparam logic [12:0] RefMinLength = 13'd64;
+  localparam logic [12:0] RefMaxLength = 13'(1 << Cfg.RefMaxLog2);
+  localparam logic [12:0] PilotMinCount = 13'd32;
+  localparam logic [12:0] PilotMaxCount = 13'(1 << Cfg.MaxPilotsLog2);
+
+  typedef logic [NumRules-1:0] rule_vec_t;
+
+  logic       stage1_valid_q;
+  logic       stage2_valid_q;
+  logic       stage3_valid_q;
+  rule_vec_t  broken1_q;
+  rule_vec_t  broken3_q;
+  logic       ring_changed1_q;
+  logic       ring_changed2_q;
+  logic       ring_changed3_q;
+
+  // STAGE 1: DIRECT RANGE CHECKS
+  rule_vec_t   broken1;
+  logic [31:0] subcarriers;
+  logic [31:0] pilot_span;
+  logic [31:0] comb_last;
+  logic [31:0] guard_span;
+  logic [31:0] sparsity_four;
+  logic [44:0] ring_mask;
+  logic        ring_changed;
+
+  logic [38:0] nco_ratio_q;   // nco * R
+  logic [16:0] block_len_q;   // N + Lg
+  logic [24:0] packet_len_q;  // L_nom + post_len
+
+  always_comb begin
+    subcarriers   = 32'd1 << mode_i.n_log2;
+    pilot_span    = 32'(pilot_count_i) << mode_i.pilot_dp_log2;
+    comb_last     = 32'(mode_i.pilot_k0) + ((32'(pilot_count_i) - 32'd1) << mode_i.pilot_dp_log2);
+    guard_span    = 32'(mode_i.lg) << mode_i.pilot_dp_log2;
+    sparsity_four = 32'(mode_i.s_max) << 2;
+    ring_mask     = (45'd32 << mode_i.ring_log2) - 45'd1;
+    ring_changed  = (mode_i.ring_base != active_i.ring_base)
+                  || (mode_i.ring_log2 != active_i.ring_log2);
+
+    broken1 = '0;
+    broken1[RuleDecimation] = (mode_i.cic_ratio == '0)
+                            || (32'(mode_i.cic_ratio) > Cfg.CicMaxRatio);
+    broken1[RuleOsr] = (mode_i.osr_log2 != 2'd1) && (mode_i.osr_log2 != 2'd2);
+    broken1[RuleSubcarriers] = (32'(mode_i.n_log2) < Cfg.FftMinLog2 + 2)
+                             || (32'(mode_i.n_log2) > Cfg.FftMaxLog2);
+    broken1[RuleGuard] = mode_i.lpc >= mode_i.lg;
+    broken1[RulePilots] = (mode_i.pilot_dp_log2 == '0)
+                        || (mode_i.pilot_dp_log2 > 4'd12)
+                        || (pilot_count_i < PilotMinCount)
+                        || (pilot_count_i > PilotMaxCount)
+                        || (pilot_span > subcarriers)
+                        || (comb_last >= subcarriers);
+    broken1[RuleSparsity] = (mode_i.s_max == '0)
+                          || (32'(mode_i.s_max) > Cfg.MaxPaths)
+                          || (sparsity_four > 32'(pilot_count_i));
+    broken1[RuleDictionary] = (mode_i.omp_o_log2 > 2'd2)
+                            || (4'(mode_i.omp_o_log2) > mode_i.pilot_dp_log2)
+                            || (guard_span >= subcarriers);
+    broken1[RuleReference] = (mode_i.pre_len < RefMinLength)
+                           || (mode_i.pre_len > RefMaxLength)
+                           || (mode_i.post_len < RefMinLength)
+                           || (mode_i.post_len > RefMaxLength);
+    broken1[RuleRing] = (32'(mode_i.ring_log2) < Cfg.RingMinLog2)
+                      || (32'(mode_i.ring_log2) > Cfg.RingMaxLog2)
+                      || ((45'(mode_i.ring_base) & ring_mask) != '0);
+    broken1[RuleCfoGrid] = (mode_i.cfo_count == '0)
+                         || (32'(mode_i.cfo_count) > Cfg.MaxCfoCand)
+                         || (mode_i.cfo_step > 16'd128)
+                         || (32'(mode_i.cfo_refine) > Cfg.MaxCfoRefine);
+    broken1[RuleResampler] = (mode_i.rs_taps == '0)
+                           || (32'(mode_i.rs_taps) > Cfg.RsTaps);
+    broken1[RuleDetector] = (mode_i.det_mask == '0)
+                          || (mode_i.det_theta == '0)
+                          || (mode_i.det_hold == '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_valid_q  <= 1'b0;
+      broken1_q       <= '0;
+      ring_changed1_q <= 1'b0;
+      nco_ratio_q     <= '0;
+      block_len_q     <= '0;
+      packet_len_q    <= '0;
+    end else begin
+      stage1_valid_q <= start_i;
+      if (start_i) begin
+        broken1_q       <= broken1;
+        ring_changed1_q <= ring_changed;
+        nco_ratio_q     <= 39'(mode_i.nco_word) * 39'(mode_i.cic_ratio);
+        block_len_q     <= 17'(subcarriers) + 17'(mode_i.lg);
+        packet_len_q    <= 25'(mode_i.l_nom) + 25'(mode_i.post_len);
+      end
+    end
+  end
+
+  // STAGE 2: PRODUCTS
+  // With D = 2 R OSR, fc/fs = nco / 2^32 and B/fs = 1 / D. Both carrier bounds are
+  // scaled by 200 D 2^32 so that they compare integers:
+  // 0.99 fc - B/2 > 0 becomes 99 D nco > 50 2^32, and
+  // 1.01 fc + B/2 < 0.45 fs becomes 101 D nco + 50 2^32 < 45 D 2^32.
+  logic [WideWidth-1:0] carrier_scaled;
+  logic [WideWidth-1:0] carrier_low_q;   // 99 D nco
+  logic [WideWidth-1:0] carrier_high_q;  // 101 D nco
+  logic [15:0]          carrier_limit_q; // 45 D
+  logic [32:0]          blocks_len_q;    // Nblk (N + Lg)
+  logic [31:0]          packet_span_q;   // (L_nom + post_len) R
+  logic [9:0]           decimation_total;
+
+  always_comb begin
+    carrier_scaled   = WideWidth'(nco_ratio_q) << (32'(mode_i.osr_log2) + 1);
+    decimation_total = 10'(mode_i.cic_ratio) << (32'(mode_i.osr_log2) + 1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_valid_q  <= 1'b0;
+      ring_changed2_q <= 1'b0;
+      carrier_low_q   <= '0;
+      carrier_high_q  <= '0;
+      carrier_limit_q <= '0;
+      blocks_len_q    <= '0;
+      packet_span_q   <= '0;
+    end else begin
+      stage2_valid_q <= stage1_valid_q;
+      if (stage1_valid_q) begin
+        ring_changed2_q <= ring_changed1_q;
+        carrier_low_q   <= (carrier_scaled << 6) + (carrier_scaled << 5)
+                         + (carrier_scaled << 1) + carrier_scaled;
+        carrier_high_q  <= (carrier_scaled << 6) + (carrier_scaled << 5)
+                         + (carrier_scaled << 2) + carrier_scaled;
+        carrier_limit_q <= 16'(decimation_total) * 16'd45;
+        blocks_len_q    <= 33'(mode_i.nblk) * 33'(block_len_q);
+        packet_span_q   <= 32'(packet_len_q) * 32'(mode_i.cic_ratio);
+      end
+    end
+  end
+
+  // STAGE 3: COMPARES
+  rule_vec_t   broken3;
+  logic [39:0] data_end;
+
+  always_comb begin
+    data_end = 40'(mode_i.d0) + (40'(blocks_len_q) << mode_i.osr_log2);
+
+    broken3 = broken1_q;
+    broken3[RuleCarrier] = (carrier_low_q <= CarrierHalf)
+                         || (carrier_high_q + CarrierHalf >= (WideWidth'(carrier_limit_q) << 32));
+    broken3[RulePacket] = (mode_i.nblk == '0)
+                        || (data_end > 40'(mode_i.l_nom))
+                        || (packet_span_q > PacketSpanLimit);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage3_valid_q  <= 1'b0;
+      broken3_q       <= '0;
+      ring_changed3_q <= 1'b0;
+    end else begin
+      stage3_valid_q <= stage2_valid_q;
+      if (stage2_valid_q) begin
+        broken3_q       <= broken3;
+        ring_changed3_q <= ring_changed2_q;
+      end
+    end
+  end
+
+  // RESULT
+  // Ring busy is sampled last so that it sees capture and claims at the decision.
+  rule_vec_t broken;
+
+  always_comb begin
+    broken = broken3_q;
+    broken[RuleRingBusy] = ring_changed3_q && ring_busy_i;
+
+    rule_o = RuleNone;
+    for (int rule = NumRules - 1; rule > 0; rule--) begin
+      if (broken[rule]) begin
+        rule_o = rule_e'(rule);
+      end
+    end
+  end
+
+  // Only a few fields of the active set are compared here.
+  logic unused_fields;
+  assign unused_fields = ^{mode_i, active_i};
+
+  assign done_o = stage3_valid_q;
+  assign busy_o = stage1_valid_q || stage2_valid_q || stage3_valid_q;
+
+  // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start_i |-> !(stage1_valid_q || stage2_valid_q))
+    else $error("COMMIT started while the checker was busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({stage1_valid_q, stage2_valid_q, stage3_valid_q}))
+    else $error("checker stages overlap");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RuleNone]);
+
+endmodule

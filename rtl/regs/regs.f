@@ -1,0 +1,3 @@
+eu_regs_check.sv
+eu_regs_map.sv
+eu_regs.sv
