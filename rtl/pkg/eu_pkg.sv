@@ -342,7 +342,7 @@ package eu_pkg;
     logic [23:0]  d0;              // preamble start to first block, fb samples
     logic [15:0]  nblk;
     logic         map_bank;
-    logic [12:0]  pilot_k0;
+    logic signed [12:0] pilot_k0;  // first pilot, signed subcarrier
     logic [3:0]   pilot_dp_log2;   // 1 to 12
     logic [11:0]  pilot_count;     // P
     // estimation
@@ -381,8 +381,8 @@ package eu_pkg;
     logic [35:0]    ratio;           // 1 + a, unsigned 4.32
     logic [35:0]    rs_step;         // OSR (1 + a), unsigned 4.32
     logic [79:0]    rs_start;        // first input position, unsigned 48.32
-    logic signed [31:0] cd_step_in;  // carrier Doppler, cycles per fb sample, signed 0.32
-    logic signed [31:0] cd_step_out; // carrier Doppler, cycles per output sample, signed 0.32
+    logic signed [31:0] cd_step_in;  // carrier turn -a/(1+a) fc/fb, cycles per fb sample, signed 0.32
+    logic signed [31:0] cd_step_out; // carrier turn -a fc/B, cycles per output sample, signed 0.32
     ch_mask_t       chan_mask;       // hydrophone mask minus flagged channels
     frame_idx_t     claim_start;     // first ring frame the job reads
     frame_idx_t     claim_end;       // one past the last ring frame
