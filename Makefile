@@ -18,7 +18,7 @@ ci:
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -F $(RTL_F) -F $(SIM_F)
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt $(wildcard rtl/*/lint_waivers.vlt) -F $(RTL_F) -F $(SIM_F)
 
 lint-slang:
 	slang --top $(TOP) -F $(RTL_F) -F $(SIM_F) --error-limit=50

@@ -106,7 +106,7 @@ REGISTERS = [
     ]),
     ("D0", 0x134, "RW", 0x00000800, [("OFFSET", 23, 0, "d0", None)]),
     ("NBLK", 0x138, "RW", 0x00000004, [("COUNT", 15, 0, "nblk", None)]),
-    ("PILOT", 0x13C, "RW", 0x00020100, [
+    ("PILOT", 0x13C, "RW", 0x00021F00, [
         ("K0", 12, 0, "pilot_k0", None),
         ("DP_LOG2", 19, 16, "pilot_dp_log2", None),
     ]),

@@ -105,7 +105,7 @@ module eu_regs
     d0:            24'd2048,
     nblk:          16'd4,
     map_bank:      1'b0,
-    pilot_k0:      13'd256,
+    pilot_k0:      -13'sd256,
     pilot_dp_log2: 4'd2,
     pilot_count:   12'd128,
     s_max:         6'd16,

@@ -44,7 +44,9 @@ module eu_regs_check
   rule_vec_t   broken1;
   logic [31:0] subcarriers;
   logic [31:0] pilot_span;
-  logic [31:0] comb_last;
+  logic signed [31:0] comb_first;
+  logic signed [31:0] comb_last;
+  logic signed [31:0] half_band;
   logic [31:0] guard_span;
   logic [31:0] sparsity_four;
   logic [44:0] ring_mask;
@@ -57,7 +59,9 @@ module eu_regs_check
   always_comb begin
     subcarriers   = 32'd1 << mode_i.n_log2;
     pilot_span    = 32'(pilot_count_i) << mode_i.pilot_dp_log2;
-    comb_last     = 32'(mode_i.pilot_k0) + ((32'(pilot_count_i) - 32'd1) << mode_i.pilot_dp_log2);
+    comb_first    = 32'(mode_i.pilot_k0);
+    comb_last     = comb_first + $signed((32'(pilot_count_i) - 32'd1) << mode_i.pilot_dp_log2);
+    half_band     = $signed(subcarriers >> 1);
     guard_span    = 32'(mode_i.lg) << mode_i.pilot_dp_log2;
     sparsity_four = 32'(mode_i.s_max) << 2;
     ring_mask     = (45'd32 << mode_i.ring_log2) - 45'd1;
@@ -76,7 +80,8 @@ module eu_regs_check
                         || (pilot_count_i < PilotMinCount)
                         || (pilot_count_i > PilotMaxCount)
                         || (pilot_span > subcarriers)
-                        || (comb_last >= subcarriers);
+                        || (comb_first < -half_band)
+                        || (comb_last >= half_band);
     broken1[RuleSparsity] = (mode_i.s_max == '0)
                           || (32'(mode_i.s_max) > Cfg.MaxPaths)
                           || (sparsity_four > 32'(pilot_count_i));

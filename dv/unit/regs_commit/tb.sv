@@ -115,7 +115,7 @@ module tb;
     commit(result, rule);
     expect_eq("first pending", result, EuCommitPending);
     third.nco_word = 64'h2B00_0000;
-    third.pilot_k0 = 100;
+    third.pilot_k0 = 0;
     write_mode(third);
     commit(result, rule);
     expect_eq("second pending", result, EuCommitPending);

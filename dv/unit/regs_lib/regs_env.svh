@@ -259,7 +259,7 @@ function automatic tb_mode_t legal_mode();
   m.lpc = 32;
   m.d0 = 2048;
   m.nblk = 4;
-  m.pilot_k0 = 256;
+  m.pilot_k0 = -256;
   m.pilot_dp_log2 = 2;
   m.pilot_count = 128;
   m.s_max = 16;
@@ -418,7 +418,8 @@ function automatic int expected_rule(input tb_mode_t m, input tb_mode_t active, 
   if (m.pilot_dp_log2 < 1 || m.pilot_dp_log2 > 12) broken[6] = 1;
   if (p < 32 || p > 2048) broken[6] = 1;
   if (longint'(p) * dp > n) broken[6] = 1;
-  if (longint'(m.pilot_k0) + longint'(p - 1) * dp >= n) broken[6] = 1;
+  if (longint'(m.pilot_k0) < -longint'(n / 2)) broken[6] = 1;
+  if (longint'(m.pilot_k0) + longint'(p - 1) * dp >= longint'(n / 2)) broken[6] = 1;
   if (m.s_max < 1 || m.s_max > 32 || m.s_max > p / 4) broken[7] = 1;
   if (m.omp_o_log2 > 2 || o > dp) broken[8] = 1;
   if (longint'(m.lg) * dp >= n) broken[8] = 1;

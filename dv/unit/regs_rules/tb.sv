@@ -38,7 +38,7 @@ module tb;
       6: m.pilot_count = $urandom_range(0, 8191);
       7: m.pilot_count = $urandom_range(28, 300);
       8: m.pilot_dp_log2 = $urandom_range(0, 13);
-      9: m.pilot_k0 = $urandom_range(0, 1100);
+      9: m.pilot_k0 = int'($urandom_range(0, 1300)) - 650;
       10: m.s_max = $urandom_range(0, 40);
       11: m.omp_o_log2 = $urandom_range(0, 3);
       12: m.pre_len = $urandom_range(60, 4100);
@@ -92,10 +92,11 @@ module tb;
     m = base; m.pilot_count = 4096; try_mode("P = 4,096", m, RulePilots);
     m = base; m.pilot_count = 31;   try_mode("P = 31", m, RulePilots);
     m = base; m.pilot_count = 32; m.s_max = 8; try_mode("P = 32", m, RuleNone);
-    m = base; m.pilot_count = 257; m.pilot_k0 = 0; try_mode("P > N/Dp", m, RulePilots);
-    m = base; m.pilot_count = 256; m.pilot_k0 = 0; try_mode("P = N/Dp", m, RuleNone);
-    m = base; m.pilot_k0 = 1024 - 127 * 4; try_mode("comb end at N", m, RulePilots);
-    m = base; m.pilot_k0 = 1023 - 127 * 4; try_mode("comb end at N - 1", m, RuleNone);
+    m = base; m.pilot_count = 257; m.pilot_k0 = -512; try_mode("P > N/Dp", m, RulePilots);
+    m = base; m.pilot_count = 256; m.pilot_k0 = -512; try_mode("P = N/Dp", m, RuleNone);
+    m = base; m.pilot_k0 = -513; try_mode("comb start below -N/2", m, RulePilots);
+    m = base; m.pilot_k0 = 512 - 127 * 4; try_mode("comb end at N/2", m, RulePilots);
+    m = base; m.pilot_k0 = 511 - 127 * 4; try_mode("comb end at N/2 - 1", m, RuleNone);
     m = base; m.pilot_dp_log2 = 0;  try_mode("Dp = 1", m, RulePilots);
     m = base; m.pilot_dp_log2 = 13; try_mode("Dp = 8,192", m, RulePilots);
     m = base; m.n_log2 = 13; m.pilot_dp_log2 = 1; m.pilot_count = 2049; m.pilot_k0 = 0;
@@ -105,7 +106,7 @@ module tb;
 
     // SPARSITY
     m = base; m.s_max = 0;  try_mode("S = 0", m, RuleSparsity);
-    m = base; m.s_max = 33; m.pilot_count = 200; m.pilot_k0 = 0; try_mode("S = 33", m, RuleSparsity);
+    m = base; m.s_max = 33; m.pilot_count = 200; m.pilot_k0 = -400; try_mode("S = 33", m, RuleSparsity);
     m = base; m.s_max = 32; try_mode("S = P/4 = 32", m, RuleNone);
     m = base; m.pilot_count = 64; m.s_max = 17; try_mode("S > P/4", m, RuleSparsity);
 
