@@ -1,0 +1,136 @@
+// Job records in arrival order, with their status, claims and table banks.
+module eu_job_queue
+  import eu_pkg::*;
+#(
+  parameter eu_cfg_t Cfg = EuCfgDefault
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  logic                              push_i,
+  input  eu_job_t                           job_i,
+  input  logic [63:0]                       blk_step_i,
+  input  logic                              pop_i,
+  input  logic                              running_i,       // the head job has started
+  input  logic                              ring_drop_i,
+  input  frame_idx_t                        ring_drop_index_i,
+  input  logic                              ring_error_i,
+  input  frame_idx_t                        commit_ptr_i,
+  input  logic                              advance_i,
+  input  frame_idx_t                        advance_claim_i,
+  output logic                              full_o,
+  output logic                              head_valid_o,
+  output eu_job_t                           head_o,
+  output status_e                           head_status_o,
+  output logic                              head_claim_valid_o,
+  output frame_idx_t                        head_claim_o,
+  output logic [63:0]                       head_blk_step_o,
+  output logic       [Cfg.JobQueueDepth-1:0] claim_valid_o,
+  output frame_idx_t [Cfg.JobQueueDepth-1:0] claim_start_o,
+  output bank_use_t                         bank_use_o
+);
+
+  localparam int unsigned Depth    = Cfg.JobQueueDepth;
+  localparam int unsigned PtrWidth = $clog2(Depth);
+  localparam int unsigned CntWidth = $clog2(Depth + 1);
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+
+  // The records are written once at the tail and read at the head. The
+  // running job stays at the head until its completion is acknowledged.
+  eu_job_t    [Depth-1:0] entry;
+  logic       [Depth-1:0] entry_valid;
+  status_e    [Depth-1:0] entry_status;
+  logic       [Depth-1:0] entry_claim_valid;
+  frame_idx_t [Depth-1:0] entry_claim;
+  logic [Depth-1:0][63:0] entry_blk_step;
+  ptr_t                   head;
+  ptr_t                   tail;
+  logic [CntWidth-1:0]    count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry             <= '0;
+      entry_valid       <= '0;
+      entry_status      <= '0;
+      entry_claim_valid <= '0;
+      entry_claim       <= '0;
+      entry_blk_step    <= '0;
+      head              <= '0;
+      tail              <= '0;
+      count             <= '0;
+    end else begin
+      // Queued jobs hit by a drop or a ring error will not be processed, so
+      // their claims go at once.
+      for (int q = 0; q < Depth; q++) begin
+        if (entry_valid[q] && entry_status[q] == StatusOk && !(ptr_t'(q) == head && running_i)) begin
+          if ((ring_drop_i && ring_drop_index_i >= entry_claim[q]
+               && ring_drop_index_i < entry[q].claim_end)
+              || (ring_error_i && entry[q].claim_end > commit_ptr_i)) begin
+            entry_status[q]      <= StatusOverrun;
+            entry_claim_valid[q] <= 1'b0;
+          end
+        end
+      end
+
+      if (advance_i) begin
+        entry_claim[head] <= advance_claim_i;
+      end
+
+      if (push_i) begin
+        entry[tail]             <= job_i;
+        entry_valid[tail]       <= 1'b1;
+        entry_status[tail]      <= job_i.status;
+        entry_claim_valid[tail] <= (job_i.status == StatusOk);
+        entry_claim[tail]       <= job_i.claim_start;
+        entry_blk_step[tail]    <= blk_step_i;
+        tail                    <= tail + 1'b1;
+      end
+
+      if (pop_i) begin
+        entry_valid[head]       <= 1'b0;
+        entry_claim_valid[head] <= 1'b0;
+        head                    <= head + 1'b1;
+      end
+
+      count <= count + CntWidth'(push_i) - CntWidth'(pop_i);
+    end
+  end
+
+  // HEAD
+  assign full_o             = (count == CntWidth'(Depth));
+  assign head_valid_o       = entry_valid[head];
+  assign head_o             = entry[head];
+  assign head_status_o      = entry_status[head];
+  assign head_claim_valid_o = entry_claim_valid[head];
+  assign head_claim_o       = entry_claim[head];
+  assign head_blk_step_o    = entry_blk_step[head];
+
+  // CLAIMS AND BANKS
+  always_comb begin
+    bank_use_o = '0;
+    for (int q = 0; q < Depth; q++) begin
+      claim_valid_o[q] = entry_valid[q] && entry_claim_valid[q];
+      claim_start_o[q] = entry_claim[q];
+      if (entry_valid[q]) begin
+        bank_use_o[TblPreamble][entry[q].mode.pre_bank]   = 1'b1;
+        bank_use_o[TblPostamble][entry[q].mode.post_bank] = 1'b1;
+        bank_use_o[TblMap][entry[q].mode.map_bank]        = 1'b1;
+        bank_use_o[TblDdcFir][entry[q].mode.fir_bank]     = 1'b1;
+        bank_use_o[TblRsProto][entry[q].mode.rs_bank]     = 1'b1;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  `ifndef SYNTHESIS
+  no_overflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_i |-> count < CntWidth'(Depth) || pop_i);
+  no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_i |-> count != '0 && entry_valid[head]);
+  count_matches: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count == CntWidth'($countones(entry_valid)));
+  tail_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_i && !full_o |-> !entry_valid[tail]);
+  `endif
+
+endmodule
