@@ -1,0 +1,6 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/macros/macros.f
+-F ../../../rtl/dma/dma.f
+../../tb/eu_tb_mem_port.sv
+../dma_common/dma_harness.sv
+tb.sv

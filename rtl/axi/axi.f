@@ -1,0 +1,1 @@
+eu_axi_mgr.sv
