@@ -60,7 +60,6 @@ package eu_pkg;
   localparam int unsigned DataWidth  = 128;
   localparam int unsigned StrbWidth  = DataWidth / 8;
   localparam int unsigned IdWidth    = 4;
-  localparam int unsigned BeatBytes  = StrbWidth;
   localparam int unsigned MaxBurst   = 16;      // beats
   localparam int unsigned FrameBytes = 32;      // 8 channels of 16-bit I and Q
   localparam int unsigned FrameIdxWidth = 48;

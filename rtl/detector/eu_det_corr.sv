@@ -1,0 +1,335 @@
+// Eight-lane complex correlator over the sample history and reference banks.
+module eu_det_corr
+  import eu_pkg::*;
+  import eu_det_pkg::*;
+#(
+  parameter eu_cfg_t Cfg = EuCfgDefault
+) (
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  input  logic                    flush_i,         // drops every pass in flight
+  // history write
+  input  logic                    hist_we_i,
+  input  logic [HistLog2-1:0]     hist_addr_i,
+  input  cplx16_t                 hist_data_i,
+  // reference tables
+  input  eu_tbl_wr_t              tbl_wr_i,
+  // pass request
+  input  logic                    start_i,
+  output logic                    ready_o,
+  input  logic                    start_bank_i,
+  input  logic [LenWidth-1:0]     start_len_i,     // 0 sends the tag alone
+  input  logic [HistLog2-1:0]     start_newest_i,  // history address of the newest sample
+  input  det_tag_t                start_tag_i,
+  // result
+  output logic                    res_valid_o,
+  output cplx_corr_t              res_o,
+  output det_tag_t                res_tag_o
+);
+
+  localparam int unsigned GroupWidth = RowLog2 + 1;
+  localparam int unsigned ProdWidth  = SampleWidth + 8;
+  localparam int unsigned SumWidth   = ProdWidth + 1;
+  localparam int unsigned AccWidth   = SumWidth + RowLog2;
+
+  typedef logic signed [7:0]           ref_t;
+  typedef logic signed [ProdWidth-1:0] prod_t;
+  typedef logic signed [SumWidth-1:0]  sum_t;
+  typedef logic signed [AccWidth-1:0]  acc_t;
+
+  if (Cfg.RefMaxLog2 != HistLog2) begin : g_size_check
+    $error("eu_det_corr is built for references of 2^%0d samples", HistLog2);
+  end
+
+  // PASS STATE
+  logic                    busy_q;
+  logic [GroupWidth-1:0]   group_q;
+  logic [GroupWidth-1:0]   last_group_q;
+  logic [LenWidth-1:0]     len_q;
+  logic [HistLog2-1:0]     oldest_q;
+  logic                    post_q;
+  logic                    bank_q;
+  logic                    energy_q;
+  logic                    token_q;
+  det_tag_t                tag_q;
+  logic                    issue_last;
+
+  logic [LenWidth-1:0]     start_groups;
+
+  assign issue_last   = busy_q && (group_q == last_group_q);
+  assign ready_o      = !busy_q || issue_last;
+  assign start_groups = (start_len_i + LenWidth'(7)) >> 3;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q       <= 1'b0;
+      group_q      <= '0;
+      last_group_q <= '0;
+      len_q        <= '0;
+      oldest_q     <= '0;
+      post_q       <= 1'b0;
+      bank_q       <= 1'b0;
+      energy_q     <= 1'b0;
+      token_q      <= 1'b0;
+      tag_q        <= '0;
+    end else if (flush_i) begin
+      busy_q <= 1'b0;
+    end else if (start_i && ready_o) begin
+      busy_q       <= 1'b1;
+      group_q      <= '0;
+      last_group_q <= (start_len_i == '0) ? '0 : GroupWidth'(start_groups - 1'b1);
+      len_q        <= start_len_i;
+      oldest_q     <= start_newest_i - HistLog2'(start_len_i) + 1'b1;
+      post_q       <= start_tag_i.post;
+      bank_q       <= start_bank_i;
+      energy_q     <= start_tag_i.energy;
+      token_q      <= (start_len_i == '0);
+      tag_q        <= start_tag_i;
+    end else if (issue_last) begin
+      busy_q <= 1'b0;
+    end else if (busy_q) begin
+      group_q <= group_q + 1'b1;
+    end
+  end
+
+  // ISSUE
+  logic [RowLog2-1:0]            group_row;
+  logic [Lanes-1:0]              lane_on;
+  logic [Lanes-1:0][RowLog2-1:0] hist_row;
+  logic                          issue_read;
+
+  assign group_row  = oldest_q[HistLog2-1:3] + group_q[RowLog2-1:0];
+  assign issue_read = busy_q && !token_q;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_on[lane] = !token_q && ((LenWidth'(group_q) << 3) + LenWidth'(lane) < len_q);
+    end
+    for (int bank = 0; bank < Lanes; bank++) begin
+      hist_row[bank] = group_row + RowLog2'(bank < int'(oldest_q[2:0]));
+    end
+  end
+
+  // HISTORY BANKS
+  logic [Lanes-1:0][31:0] hist_rdata;
+
+  for (genvar bank = 0; bank < Lanes; bank++) begin : g_hist
+    eu_ram_1r1w #(
+      .Depth (1 << RowLog2),
+      .Width (32)
+    ) u_hist (
+      .clk_i   (clk_i),
+      .we_i    (hist_we_i && (hist_addr_i[2:0] == 3'(bank))),
+      .waddr_i (hist_addr_i[HistLog2-1:3]),
+      .wdata_i (hist_data_i),
+      .re_i    (issue_read && !energy_q),
+      .raddr_i (hist_row[bank]),
+      .rdata_o (hist_rdata[bank])
+    );
+  end
+
+  // REFERENCE BANKS
+  logic [1:0][1:0][Lanes-1:0][15:0] ref_rdata;
+  logic                             tbl_hit;
+
+  assign tbl_hit = tbl_wr_i.valid && (tbl_wr_i.addr[13:HistLog2] == '0)
+                   && (tbl_wr_i.table_id == TblPreamble || tbl_wr_i.table_id == TblPostamble);
+
+  for (genvar which = 0; which < 2; which++) begin : g_ref
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+        logic write;
+        logic read;
+
+        assign write = tbl_hit && (tbl_wr_i.table_id == (which == 0 ? TblPreamble : TblPostamble))
+                       && (tbl_wr_i.bank == 1'(bank)) && (tbl_wr_i.addr[2:0] == 3'(lane));
+        assign read  = issue_read && (post_q == 1'(which)) && (bank_q == 1'(bank));
+
+        eu_ram_sp #(
+          .Depth (1 << RowLog2),
+          .Width (16)
+        ) u_ref (
+          .clk_i   (clk_i),
+          .ce_i    (write || read),
+          .we_i    (write),
+          .addr_i  (write ? tbl_wr_i.addr[HistLog2-1:3] : group_q[RowLog2-1:0]),
+          .wdata_i (tbl_wr_i.data[15:0]),
+          .rdata_o (ref_rdata[which][bank][lane])
+        );
+      end
+    end
+  end
+
+  // PIPELINE FLAGS
+  // Stage 1 has the RAM data, 2 the lane operands, 3 the products,
+  // 4 the complex sums and 5 the lane accumulators.
+  logic [5:1]             valid_q;
+  logic [4:1]             first_q;
+  logic [5:1]             last_q;
+  logic [Lanes-1:0]       lane_on_q1;
+  logic [2:0]             rotate_q1;
+  logic                   post_q1;
+  logic                   bank_q1;
+  logic                   energy_q1;
+  det_tag_t               tag_q1;
+  det_tag_t               tag_q2;
+  det_tag_t               tag_q3;
+  det_tag_t               tag_q4;
+  det_tag_t               tag_q5;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      first_q <= '0;
+      last_q  <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+      first_q <= '0;
+      last_q  <= '0;
+    end else begin
+      valid_q <= {valid_q[4:1], busy_q};
+      first_q <= {first_q[3:1], busy_q && (group_q == '0)};
+      last_q  <= {last_q[4:1], issue_last};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lane_on_q1 <= lane_on;
+    rotate_q1  <= oldest_q[2:0];
+    post_q1    <= post_q;
+    bank_q1    <= bank_q;
+    energy_q1  <= energy_q;
+    if (issue_last) begin
+      tag_q1 <= tag_q;
+    end
+    if (valid_q[1] && last_q[1]) begin
+      tag_q2 <= tag_q1;
+    end
+    if (valid_q[2] && last_q[2]) begin
+      tag_q3 <= tag_q2;
+    end
+    if (valid_q[3] && last_q[3]) begin
+      tag_q4 <= tag_q3;
+    end
+    if (valid_q[4] && last_q[4]) begin
+      tag_q5 <= tag_q4;
+    end
+  end
+
+  // LANE OPERANDS
+  cplx16_t [Lanes-1:0] x_q2;
+  ref_t    [Lanes-1:0] ref_re_q2;
+  ref_t    [Lanes-1:0] ref_im_q2;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [15:0] ref_word;
+      cplx16_t     sample;
+      ref_word = ref_rdata[post_q1][bank_q1][lane];
+      sample   = hist_rdata[3'(int'(rotate_q1) + lane)];
+      if (energy_q1) begin
+        sample.re = SampleWidth'($signed(ref_word[7:0]));
+        sample.im = SampleWidth'($signed(ref_word[15:8]));
+      end
+      if (lane_on_q1[lane]) begin
+        x_q2[lane]      <= sample;
+        ref_re_q2[lane] <= ref_word[7:0];
+        ref_im_q2[lane] <= ref_word[15:8];
+      end else begin
+        x_q2[lane]      <= '0;
+        ref_re_q2[lane] <= '0;
+        ref_im_q2[lane] <= '0;
+      end
+    end
+  end
+
+  // PRODUCTS
+  prod_t [Lanes-1:0] re_re_q3;
+  prod_t [Lanes-1:0] im_im_q3;
+  prod_t [Lanes-1:0] im_re_q3;
+  prod_t [Lanes-1:0] re_im_q3;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      re_re_q3[lane] <= x_q2[lane].re * ref_re_q2[lane];
+      im_im_q3[lane] <= x_q2[lane].im * ref_im_q2[lane];
+      im_re_q3[lane] <= x_q2[lane].im * ref_re_q2[lane];
+      re_im_q3[lane] <= x_q2[lane].re * ref_im_q2[lane];
+    end
+  end
+
+  // CONJUGATE PRODUCT SUMS
+  sum_t [Lanes-1:0] sum_re_q4;
+  sum_t [Lanes-1:0] sum_im_q4;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      sum_re_q4[lane] <= SumWidth'(re_re_q3[lane]) + SumWidth'(im_im_q3[lane]);
+      sum_im_q4[lane] <= SumWidth'(im_re_q3[lane]) - SumWidth'(re_im_q3[lane]);
+    end
+  end
+
+  // LANE ACCUMULATORS
+  acc_t [Lanes-1:0] acc_re_q5;
+  acc_t [Lanes-1:0] acc_im_q5;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[4]) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        acc_re_q5[lane] <= (first_q[4] ? '0 : acc_re_q5[lane]) + AccWidth'(sum_re_q4[lane]);
+        acc_im_q5[lane] <= (first_q[4] ? '0 : acc_im_q5[lane]) + AccWidth'(sum_im_q4[lane]);
+      end
+    end
+  end
+
+  // LANE ADDER TREE
+  logic [2:0]        tree_valid_q;
+  corr_t [3:0]       tree_re_q1;
+  corr_t [3:0]       tree_im_q1;
+  corr_t [1:0]       tree_re_q2;
+  corr_t [1:0]       tree_im_q2;
+  det_tag_t          tree_tag_q1;
+  det_tag_t          tree_tag_q2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_valid_q <= '0;
+    end else if (flush_i) begin
+      tree_valid_q <= '0;
+    end else begin
+      tree_valid_q <= {tree_valid_q[1:0], valid_q[5] && last_q[5]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[5] && last_q[5]) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        tree_re_q1[pair] <= CorrWidth'(acc_re_q5[2 * pair]) + CorrWidth'(acc_re_q5[2 * pair + 1]);
+        tree_im_q1[pair] <= CorrWidth'(acc_im_q5[2 * pair]) + CorrWidth'(acc_im_q5[2 * pair + 1]);
+      end
+      tree_tag_q1 <= tag_q5;
+    end
+    if (tree_valid_q[0]) begin
+      for (int pair = 0; pair < 2; pair++) begin
+        tree_re_q2[pair] <= tree_re_q1[2 * pair] + tree_re_q1[2 * pair + 1];
+        tree_im_q2[pair] <= tree_im_q1[2 * pair] + tree_im_q1[2 * pair + 1];
+      end
+      tree_tag_q2 <= tree_tag_q1;
+    end
+    if (tree_valid_q[1]) begin
+      res_o.re  <= tree_re_q2[0] + tree_re_q2[1];
+      res_o.im  <= tree_im_q2[0] + tree_im_q2[1];
+      res_tag_o <= tree_tag_q2;
+    end
+  end
+
+  assign res_valid_o = tree_valid_q[2];
+
+  // ASSERTIONS
+  `ifndef SYNTHESIS
+  start_len_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i && ready_o |-> start_len_i <= LenWidth'(1 << HistLog2))
+    else $error("correlation pass longer than the history");
+  `endif
+
+endmodule

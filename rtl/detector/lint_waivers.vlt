@@ -1,0 +1,29 @@
+`verilator_config
+
+// Every module takes the configuration struct, including those whose sizes
+// are fixed by the detector package.
+lint_off -rule UNUSEDPARAM -file "*rtl/detector/*" -match "*'Cfg'*"
+
+// The detector reads only its own fields of the active configuration set.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_det*.sv" -match "*'mode_i'*"
+
+// Mantissa products are truncated to their top 16 bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_det_pkg.sv" -match "*'product'*"
+
+// Outputs of library modules that the detector does not need are left open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/detector/*"
+
+// Assertions name the reset in disable iff.
+lint_off -rule SYNCASYNCNET -file "*rtl/detector/*"
+
+// The window energy in the pass tag is spent by the metric stage.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_detector.sv" -match "*'metric_tag'*"
+
+// Preamble crossings carry no packet slot.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_detector.sv" -match "*'peak_pre'*"
+
+// The postamble slot travels with the decision, not with the aligned peak.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_detector.sv" -match "*'align_peak'*"
+
+// The correlation store of a tracker exists only with KeepCorr.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_det_track.sv" -match "*'corr_addr_i'*"

@@ -1,0 +1,14 @@
+-F common/common.f
+-F regs/regs.f
+-F axi/axi.f
+-F dma/dma.f
+-F capture/capture.f
+-F ring/ring.f
+-F detector/detector.f
+-F jobseq/jobseq.f
+-F resampler/resampler.f
+-F fft/fft.f
+-F cfo/cfo.f
+-F omp/omp.f
+-F combiner/combiner.f
+top/eu_uam_rx.sv
