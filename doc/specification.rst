@@ -124,7 +124,7 @@ The carrier rule includes the ±1% carrier Doppler, because the host must design
 Packet format
 -------------
 
-A packet is, at the baseband rate fb, a preamble of Lpre samples, a gap, Nblk OFDM blocks and a postamble of Lpost samples. The host loads the preamble and postamble references (8-bit complex, at fb) and the subcarrier map. L_nom is the nominal distance from the preamble start to the postamble start and d0 the distance from the preamble start to the nominal start of block 0, both in fb samples.
+A packet is, at the baseband rate fb, a preamble of Lpre samples, a gap, Nblk OFDM blocks and a postamble of Lpost samples. The references must tolerate the carrier Doppler of the mode. At fc = 140 kHz and a = 1% a 64 ms reference turns through about 90 cycles of residual carrier, which leaves no correlation peak for a pseudo-noise sequence, so such modes must use frequency sweeps. A sweep's peak moves with the frequency offset, by sweep_delay a samples, and the sequencer takes that shift out of both peak times. With equal sweeps in the preamble and postamble the shifts cancel in M but not in t_pre, which sets every block window. The host loads the preamble and postamble references (8-bit complex, at fb) and the subcarrier map. L_nom is the nominal distance from the preamble start to the postamble start and d0 the distance from the preamble start to the nominal start of block 0, both in fb samples.
 
 Each block has N subcarriers at rate B = fb / OSR and a guard of Lg samples. Block b starts nominally at sample b (N + Lg) at rate B, counted from the start of block 0.
 

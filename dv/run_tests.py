@@ -15,7 +15,7 @@ BUILD = ROOT / "build" / "tests"
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-initial", "unique", "--x-assign", "unique",
-    "-CFLAGS", "-O1", "--build-jobs", "2",
+    "-CFLAGS", "-O1", "--build-jobs", "1",
     "--top-module", "tb",
 ]
 

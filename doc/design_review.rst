@@ -1,0 +1,110 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan, done the same way, added six cases. Each row below gives the failing case, its severity, the fix in the design or the reason for none, and the test or run that covers it. "Not yet covered" means that no test exists yet, and the row is also in the known-issues list of the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Radix-4 at four points a cycle keeps two buffers of one-port banks busy with compute, so load and unload cannot overlap and an 8,192-point transform costs at least 2.25 N.
+     - high
+     - Three buffers of four one-port banks. Two ping-pong between passes, the third unloads one transform and loads the next. Budget 1.75 N + 100 cycles back to back.
+     - fft_cycles (N = 128, 1,024 and 8,192 against 1.75 N + 100)
+   * - 2
+     - Dp = 2 with O = 4 at N = 256, P = 128, S = 32 needed 102% of the block's air time before the resampler and combiner.
+     - high
+     - Rule O <= Dp, so the OMP IFFT has at most N points, one IFFT per iteration and the residual summed at the pilots.
+     - regs_rules (O > Dp refused); omp_cycles measures the OMP share and fails, see known issues; the top-level run at N = 256, Dp = 2, S = 32 with 8 channels is not yet covered
+   * - 3
+     - OMP's arrays held 2,048 pilots while N = 8,192, Dp = 2 allowed 4,096. The prototype RAM held 64 phases, not the 65 that interpolation needs.
+     - medium
+     - Rule P <= 2,048 checked at commit. Prototype RAM of 65 phases of 64 taps.
+     - regs_rules (P = 4,096 refused), rs_poly (last phase)
+   * - 4
+     - B = 4 kHz, OSR 2, 0.5 s packets: a parabola through three samples of \|c\|^2 is biased by up to 0.07 sample, and a third of noise-free trials miss the Doppler target.
+     - high
+     - Complex correlation kept for ±4 samples, evaluated at 1/16-sample offsets by an 8-tap interpolator, parabola on that grid, 8 fractional bits.
+     - det_chirp and det_pn (fine timing against the model), doppler_trials (target at B = 4 kHz, OSR 2, 0.5 s, 5 dB)
+   * - 5
+     - A 4 s packet followed at once by a 0.1 s packet: jobs run one at a time, so the short packet's last LLR lands about 2 s after its postamble. A burst of short packets overflowed the queue with no outcome defined.
+     - high
+     - None in this release for the latency, because interleaving jobs is the later two-packet work. A packet that closes with the queue full is dropped, counted and reported, and its claim released.
+     - seq_queue (queue full); the latency case is a known issue and has no test yet
+   * - 6
+     - N = 1,024, Dp = 4 with band-edge nulls: a quarter of the comb fell on nulls, so OMP never reached its stop threshold.
+     - high
+     - Pilots are a contiguous comb of P entries from a signed k0, inside the used band. The IFFT has O N / Dp points with the pilots zero-padded.
+     - regs_rules (comb limits), omp_behav (band-edge nulls); e2e_qpsk uses edge nulls
+   * - 7
+     - a = +1%, fc = 140 kHz, B = 4 kHz, N = 8,192: the carrier step left 28 subcarriers uncorrected, and M in 1/16 samples was divided by L_nom in samples.
+     - high
+     - Carrier step from the ratio with a second division, applied at the input rate as -(a/(1 + a)) fc/fb, equal to -a fc/B at the output rate. M and L_nom in the same unit. CFO grid spaced at most 1/2 subcarrier, golden-section refinement of at most 12 evaluations.
+     - seq_doppler (steps against exact fractions at a = -1%, 0, +1%), rs_doppler (rotation ahead of the filter); top-level runs at -1%, 0 and +1% are not yet covered
+   * - 8
+     - A core reset after 6 of 16 W beats: a memory that did not see it takes the next burst's beats as the rest of the old one.
+     - medium
+     - The core reset is the ARESETn of the AXI port, so the interconnect and memory reset with it, and the specification says so. The testbench memory resets with the core.
+     - axi_mgr and dma_reset (reset with bursts in flight, then traffic from the first cycle); reset_core at the top level
+   * - 9
+     - Back-to-back packets with references of 1,024 then 4,096 samples: one running energy subtracted samples it never added, so the threshold sat 6 dB low.
+     - high
+     - A wrapping cumulative energy beside each history entry, differenced over each reference's own length.
+     - det_mode
+   * - 10
+     - N = 1,024, Dp = 4, Lg = 256: the atom at delay 256 aliases onto delay 0 on the comb.
+     - medium
+     - Rule Lg < N / Dp at commit.
+     - regs_rules (Lg = N/Dp refused); omp_behav places a path at delay Lg; a top-level path at the guard edge is not yet covered
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - fc = 140 kHz, B = 4 kHz, \|a\| = 1%: the band arrives shifted by 1,400 Hz and the resampler's low-pass cuts 35% of the subcarriers before eu_cfo could rotate them back.
+     - high
+     - The resampler rotates the ring samples by the carrier Doppler at the input-rate step ahead of its filter, and eu_cfo is left with the residual CFO. The carrier rule at commit requires 0.99 fc - B/2 > 0 and 1.01 fc + B/2 < 0.45 fs, so the DDC passband covers B/2 + 0.01 fc.
+     - rs_doppler (a band shifted by a fc survives the filter), regs_rules (carrier edges)
+   * - 2
+     - fc = 140 kHz, B = 4 kHz, a = 1%, 512-sample preamble: a pseudo-noise reference loses its peak, and a sweep's peak moves by about 90 samples at rate B, so every block window is off by more than the guard.
+     - high
+     - Modes with large carrier Doppler use sweeps for both references. A host-set sweep_delay (peak shift per unit scale) corrects t_pre and t_post by sweep_delay a before the resampler start is computed.
+     - seq_doppler (correction arithmetic); a top-level run with a biased sweep is not yet covered
+   * - 3
+     - Two equal-power paths 2 ms apart fading independently: the preamble and postamble maxima fall on different paths, and a = 4e-3 is reported for a true scale of 0.
+     - high
+     - The detector stores the preamble's \|c\|^2 profile from the first crossing, finds the lag that best aligns the postamble's profile with it, and refines the postamble peak of that same path.
+     - det_paths; doppler_trials reports the two-path trials separately
+   * - 4
+     - The resampler's scratch W data waits on its own ring reads, eu_dma's LLR write waits behind it in W order, the combiner stalls and holds R, and the resampler's ring data sits behind that R beat: a deadlock.
+     - high
+     - A rule of the internal memory port: a write burst is requested only when all its beats are buffered, and a read only when there is room for all its beats, with R and B always accepted. The AXI manager and the memory-port model assert it.
+     - axi_mgr (ten rule-abiding clients under backpressure), the port assertions in every unit test that uses the memory-port model
+   * - 5
+     - The same waveform loaded as preamble and postamble: each postamble opens a false packet that blanks the next preamble, and every packet after the first is lost.
+     - high
+     - When both references peak at one position inside a postamble window, only the larger normalized peak is kept, a tie goes to the postamble, and no packet is opened from it.
+     - det_equal
+   * - 6
+     - Ring grown from k = 17 to 18 while a job is queued: the writer computes new slots and overwrites the job's claimed frames, and the job completes with good status and wrong LLRs.
+     - high
+     - A change of ring base or size is refused with RING_BUSY while capture is enabled or any claim is held, and a pending ring change is dropped if a claim appears before it applies.
+     - regs_rules

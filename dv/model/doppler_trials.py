@@ -1,0 +1,463 @@
+#!/usr/bin/env python3
+import os
+
+for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import argparse
+import json
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import mode as modes   # noqa: E402
+import plant           # noqa: E402
+import receiver        # noqa: E402
+import transmitter     # noqa: E402
+
+ROOT = Path(__file__).resolve().parents[2]
+TEST_DIR = ROOT / "dv" / "unit" / "doppler_trials"
+TARGET = 2e-5
+PACKET_FB = 4000            # 0.5 s at fb = 8 kS/s
+REF_LEN = 512
+LEAD_FB = 400
+TAIL_FB = 700
+BB_RMS = 3000.0             # LSB per channel after the DDC
+SNR_DB = 5.0
+
+
+# MODE
+def make_mode(fc_hz=140e3):
+    """B = 4 kHz at OSR 2 with a packet of exactly 0.5 s and equal chirp references."""
+    n, lg, nblk, osr = 256, 64, 3, 2
+    mode = modes.Mode(fc_hz=fc_hz, cic_ratio=24, osr=osr, n=n, lg=lg, lpc=8, nblk=nblk,
+                      pre_len=REF_LEN, post_len=REF_LEN, det_theta=0.08, det_hold=128,
+                      post_margin=80, modulation="qpsk")
+    mode.gap = (PACKET_FB - 2 * REF_LEN - nblk * osr * (n + lg)) // 2
+    assert mode.packet_fb == PACKET_FB and not mode.rule_violations()
+    modes.build_tables(mode)
+    mode.sweep_delay = receiver.sweep_delay(mode)
+
+    # At 1% the chirp peaks move by sweep_delay / 100 samples. The gaps must be wider, or the
+    # correlation window of each reference takes in block samples on one side only.
+    assert mode.gap > abs(mode.sweep_delay) * 0.01 + mode.det_hold / 4
+    return mode
+
+
+# PLANTS
+def multipath_plant(rng, scale):
+    """A steady direct path and two or three surface paths that fade on their own."""
+    extra = int(rng.integers(2, 4))
+    paths = [plant.Path(delay=0.0, gain=np.exp(2j * np.pi * rng.uniform()), scale=scale,
+                        fading_hz=rng.uniform(0.2, 1.0), fading_depth=0.1)]
+    delays = np.sort(rng.uniform(1e-3, 8e-3, extra))
+    for delay in delays:
+        amplitude = rng.uniform(0.2, 0.5)
+        paths.append(plant.Path(delay=delay, gain=amplitude * np.exp(2j * np.pi * rng.uniform()),
+                                scale=scale, fading_hz=rng.uniform(1.0, 3.0), fading_depth=0.5))
+    return plant.Plant(paths=paths, snr_db=np.full(8, SNR_DB))
+
+
+def two_path_plant(rng, scale):
+    """Two equal-power paths 2 ms apart, each fully scattered and fading on its own."""
+    paths = []
+    for delay in (0.0, 2e-3):
+        paths.append(plant.Path(delay=delay, gain=np.exp(2j * np.pi * rng.uniform()), scale=scale,
+                                fading_hz=rng.uniform(1.0, 3.0), fading_depth=1.0))
+    return plant.Plant(paths=paths, snr_db=np.full(8, SNR_DB))
+
+
+PLANTS = {"multipath": multipath_plant, "two_path": two_path_plant}
+
+
+# ONE TRIAL
+def band_limited_read(x, positions, taps=48):
+    """Kaiser-windowed sinc read of x at fractional positions, zero outside."""
+    base = np.floor(positions).astype(np.int64)
+    offsets = np.arange(-taps // 2 + 1, taps // 2 + 1)
+    index = base[:, None] + offsets[None, :]
+    dist = (positions - base)[:, None] - offsets[None, :]
+    window = np.kaiser(taps + 1, 9.0)
+    kernel = np.sinc(dist) * np.interp(dist, np.arange(-taps // 2, taps // 2 + 1), window)
+    valid = (index >= 0) & (index < len(x))
+    return np.sum(np.where(valid, x[np.clip(index, 0, len(x) - 1)], 0) * kernel, axis=1)
+
+
+def ambient_noise(rng, length, mode, slope):
+    """Complex noise at fb with the ambient power law around fc, unit power in the signal band.
+
+    Noise is kept only inside the DDC passband, B/2 plus the 1% carrier Doppler, because the
+    capture filter removes the rest before the detector sees it.
+    """
+    spec = (rng.standard_normal(length) + 1j * rng.standard_normal(length)) / np.sqrt(2)
+    freqs = np.fft.fftfreq(length, 1 / mode.fb)
+    shape = np.maximum(mode.fc_hz + freqs, 1e3) ** (slope / 2)
+    spec = spec * shape * (np.abs(freqs) <= mode.bw / 2 + 0.01 * mode.fc_hz)
+    in_band = np.abs(freqs) <= mode.bw / 2
+    noise = np.fft.ifft(spec)
+    return noise / np.sqrt(np.sum(np.abs(spec[in_band]) ** 2) / length ** 2)
+
+
+def propagate_baseband(mode, chosen, baseband, start_s, frames, rng):
+    """Every hydrophone at fb after an ideal mix with the nominal carrier."""
+    t = np.arange(frames) / mode.fb
+    out = np.zeros((frames, len(chosen.snr_db)), dtype=complex)
+    for h in range(out.shape[1]):
+        for path in chosen.paths:
+            u = (t - start_s - path.delay - h * chosen.spacing_s) / (1 + path.scale)
+            s = band_limited_read(baseband, u * mode.fb)
+            gain = path.gain
+            if path.fading_depth > 0:
+                fade = plant.fading_process(rng, frames, mode.fb, path.fading_hz)
+                gain = gain * (np.sqrt(1 - path.fading_depth) + np.sqrt(path.fading_depth) * fade)
+            out[:, h] += gain * s * np.exp(2j * np.pi * mode.fc_exact * (u - t))
+    return out
+
+
+def build_trial(mode, kind, scale, rng):
+    """Baseband at fb of one packet with noise before and after, 16-bit I and Q."""
+    chosen = PLANTS[kind](rng, scale)
+    packet = transmitter.transmit(mode, rng)
+    start_s = LEAD_FB / mode.fb
+    longest = max(abs(p.delay) for p in chosen.paths)
+    frames = int(np.ceil(LEAD_FB + PACKET_FB * (1 + scale) + longest * mode.fb + TAIL_FB))
+    clean = propagate_baseband(mode, chosen, packet.baseband, start_s, frames, rng)
+    span = slice(LEAD_FB, LEAD_FB + int(PACKET_FB * (1 + scale)))
+    power = np.mean(np.abs(clean[span]) ** 2)
+    noisy = np.zeros_like(clean)
+    for h in range(clean.shape[1]):
+        noise = ambient_noise(rng, frames, mode, chosen.noise_slope)
+        noisy[:, h] = clean[:, h] + noise * np.sqrt(power * 10 ** (-chosen.snr_db[h] / 10))
+    gain = BB_RMS / np.sqrt(np.mean(np.abs(noisy[span]) ** 2))
+    limit = 2 ** 15 - 1
+    re = np.clip(np.round(noisy.real * gain), -limit - 1, limit).astype(np.int64)
+    im = np.clip(np.round(noisy.imag * gain), -limit - 1, limit).astype(np.int64)
+    return re, im, chosen
+
+
+def build_trial_passband(mode, kind, scale, rng):
+    """The same trial through the model's passband plant, 24-bit ADC and DDC, which is slower."""
+    chosen = PLANTS[kind](rng, scale)
+    packet = transmitter.transmit(mode, rng)
+    start_s = LEAD_FB / mode.fb
+    longest = max(abs(p.delay) for p in chosen.paths)
+    total_s = start_s + PACKET_FB * (1 + scale) / mode.fb + longest + TAIL_FB / mode.fb
+    decimation = 2 * mode.cic_ratio
+    frames = int(np.ceil(total_s * mode.fs / decimation)) * decimation
+    clean = plant.propagate(mode, chosen, packet.baseband, start_s, frames, rng)
+    first = int(start_s * mode.fs)
+    span = int(PACKET_FB * (1 + scale) / mode.fb * mode.fs)
+    adc = plant.add_noise_and_quantize(mode, chosen, clean, np.mean(clean[first:first + span] ** 2), rng)
+    bb = receiver.ddc(mode, adc)
+    gain = BB_RMS / np.sqrt(np.mean(np.abs(bb) ** 2))
+    limit = 2 ** 15 - 1
+    re = np.clip(np.round(bb.real * gain), -limit - 1, limit).astype(np.int64)
+    im = np.clip(np.round(bb.imag * gain), -limit - 1, limit).astype(np.int64)
+    return re, im, chosen
+
+
+# FLOATING-POINT ESTIMATES
+def fd_table(phases=16, taps=8):
+    """Blackman-windowed sinc of the detector's fine timing, unit sum per phase."""
+    table = np.zeros((phases, taps))
+    for phase in range(phases):
+        x = np.arange(taps) - 3 - phase / phases
+        window = 0.42 + 0.5 * np.cos(np.pi * x / 4) + 0.08 * np.cos(np.pi * x / 2)
+        table[phase] = np.sinc(x) * window
+        table[phase] /= table[phase].sum()
+    return table
+
+
+FD_TABLE = fd_table()
+
+
+def specified_fine_time(c, peak):
+    """8-tap interpolation of c(peak - 4 .. peak + 4) at 1/16 steps, then a parabola."""
+    snapshot = np.zeros(11, dtype=complex)
+    snapshot[:9] = c[peak - 4:peak + 5]
+    power = np.zeros(33)
+    for f in range(-16, 17):
+        k, phase = f // 16, f % 16
+        power[f + 16] = abs(np.dot(FD_TABLE[phase], snapshot[k + 1:k + 9])) ** 2
+    best = int(np.argmax(power))
+    vertex = 0.0
+    if 0 < best < 32:
+        left, mid, right = power[best - 1:best + 2]
+        vertex = 0.5 * (left - right) / (left - 2 * mid + right)
+    return peak + (best - 16 + vertex) / 16
+
+
+def ideal_fine_time(c, peak, half=40):
+    """Maximum of |c|^2 under a long Kaiser-sinc interpolator, searched to 1e-6 sample."""
+    from scipy.optimize import minimize_scalar
+    index = np.arange(peak - half, peak + half + 1)
+    index = index[(index >= 0) & (index < len(c))]
+
+    def negative_power(t):
+        dist = t - index
+        window = np.i0(10 * np.sqrt(np.clip(1 - (dist / (half + 1)) ** 2, 0, 1))) / np.i0(10)
+        return -abs(np.sum(c[index] * np.sinc(dist) * window)) ** 2
+
+    return minimize_scalar(negative_power, bounds=(peak - 1.5, peak + 1.5), method="bounded",
+                           options={"xatol": 1e-6}).x
+
+
+def float_estimates(mode, re, im):
+    """Scale from the model's detector, and from its integer peaks with two other fine timings."""
+    x = (re + 1j * im).sum(axis=1)
+    estimates = {"model_t_pre": float("nan"), "model_scale": float("nan"),
+                 "spec_scale": float("nan"), "ideal_scale": float("nan")}
+    found = [det for det in receiver.detect(mode, re + 1j * im) if det.status == "ok"]
+    if not found:
+        return estimates
+    estimates["model_t_pre"] = float(found[0].t_pre)
+    estimates["model_scale"] = float(receiver.doppler_scale(mode, found[0].t_pre, found[0].t_post))
+
+    # integer peaks found as in the model's detector
+    c_pre, e_pre = receiver.correlate(x, mode.tables["pre"])
+    c_post, e_post = receiver.correlate(x, mode.tables["post"])
+    e_ref = np.sum(np.abs(mode.tables["pre"]) ** 2)
+    limit = len(x) - mode.pre_len
+    pre = receiver.find_peak(c_pre, e_pre, e_ref, mode.det_theta, mode.det_hold, 0, limit)
+    t_pre = receiver.fine_peak(c_pre, pre)
+    low = t_pre + 0.99 * mode.l_nom - mode.post_margin
+    high = t_pre + 1.01 * mode.l_nom + mode.post_margin
+    post = receiver.find_peak(c_post, e_post, e_ref, mode.det_theta, mode.det_hold, low, high + 1)
+    if post is None:
+        return estimates
+    for name, timing in (("spec", specified_fine_time), ("ideal", ideal_fine_time)):
+        interval = timing(c_post, post) - timing(c_pre, pre)
+        estimates[f"{name}_scale"] = float(interval / mode.l_nom - 1)
+    return estimates
+
+
+# A CASE OF SEVERAL TRIALS IN ONE STREAM
+def trial_list(count, rng, repeats=1):
+    """Each of -1%, 0 and +1% repeats times, then scales drawn uniformly over the range."""
+    scales = [s for s in (-0.01, 0.0, 0.01) for _ in range(repeats)]
+    scales += list(rng.uniform(-0.01, 0.01, max(count - len(scales), 0)))
+    return [float(s) for s in rng.permutation(scales[:count])]
+
+
+def build_case(out, mode, kind, scales, seed, with_model=True, passband=False):
+    """Writes cfg.txt, tbl.txt, frames.hex and truth.json for one simulation."""
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(seed)
+    truth = []
+    position = 0
+    with open(out / "frames.hex", "w") as frames_file:
+        for index, scale in enumerate(scales):
+            builder = build_trial_passband if passband else build_trial
+            re, im, chosen = builder(mode, kind, float(scale), rng)
+            entry = {"trial": index, "kind": kind + ("_passband" if passband else ""),
+                     "scale": float(scale), "start": position + LEAD_FB, "fc_hz": mode.fc_hz,
+                     "paths": [[round(p.delay * 1e3, 3), round(abs(p.gain), 3), p.fading_depth,
+                                round(p.fading_hz, 2)] for p in chosen.paths]}
+            if with_model:
+                entry.update(float_estimates(mode, re, im))
+                entry["model_t_pre"] += position
+            truth.append(entry)
+            words = ((re & 0xFFFF) << 16) | (im & 0xFFFF)
+            for row in words:
+                frames_file.write(" ".join(f"{int(v):08x}" for v in row) + "\n")
+            position += re.shape[0]
+    write_config(out, mode, len(scales), position)
+    (out / "truth.json").write_text(json.dumps(truth, indent=1))
+    return truth
+
+
+def reference_words(ref):
+    re = np.asarray(ref.real, dtype=np.int64) & 0xFF
+    im = np.asarray(ref.imag, dtype=np.int64) & 0xFF
+    return (im << 8) | re
+
+
+def write_config(out, mode, trials, frames):
+    sweep_raw = int(round(mode.sweep_delay * 256))
+    fields = [
+        trials, frames, mode.nco_word, mode.cic_ratio, mode.cic_shift, mode.pre_len, mode.post_len,
+        int(round(mode.det_theta * 65536)), mode.det_hold, mode.l_nom, mode.post_margin,
+        mode.osr.bit_length() - 1, mode.n.bit_length() - 1, int(mode.cp_mode), mode.lg, mode.lpc,
+        mode.d0, mode.nblk, mode.rs_taps, sweep_raw, int(mode.signed_index(mode.pilot_k0)),
+        mode.pilot_dp.bit_length() - 1, mode.pilot_count, mode.s_max, mode.omp_o.bit_length() - 1,
+        int(round(mode.omp_eta * 256)), mode.cfo_start, mode.cfo_step, mode.cfo_count, mode.cfo_refine,
+    ]
+    if mode.nco_word >= 2 ** 31:
+        fields[2] -= 2 ** 32
+    (Path(out) / "cfg.txt").write_text(" ".join(str(v) for v in fields) + "\n")
+    lines = []
+    for table, ref in ((modes_table("pre"), mode.tables["pre"]), (modes_table("post"), mode.tables["post"])):
+        for index, word in enumerate(reference_words(ref)):
+            lines.append(f"{table} 0 {index} {int(word)}")
+    (Path(out) / "tbl.txt").write_text(f"{len(lines)}\n" + "\n".join(lines) + "\n")
+
+
+def modes_table(name):
+    return {"pre": 0, "post": 1}[name]
+
+
+# RESULTS
+def read_results(path):
+    """Completions logged by the testbench: status, ratio, t_pre and t_post."""
+    rows = []
+    for line in Path(path).read_text().splitlines():
+        parts = line.split()
+        if len(parts) != 4:
+            continue
+        status, ratio, t_pre, t_post = (int(p, 16) for p in parts)
+        rows.append({"status": status, "scale": ratio / 2 ** 32 - 1.0,
+                     "t_pre": t_pre / 256, "t_post": t_post / 256})
+    return rows
+
+
+def match(truth, rows, tolerance=1500.0):
+    """Pairs each trial with the completion whose t_pre lies nearest its packet start."""
+    paired = []
+    for entry in truth:
+        near = [r for r in rows if abs(r["t_pre"] - entry["start"]) < tolerance]
+        paired.append((entry, near))
+    return paired
+
+
+def score(truth, rows):
+    """Error of the design and of the model per trial; a missing estimate counts as a miss."""
+    table = []
+    for entry, near in match(truth, rows):
+        design = float("nan")
+        status = "missing"
+        if len(near) == 1:
+            status = "ok" if near[0]["status"] == 0 else f"status{near[0]['status']}"
+            if near[0]["status"] == 0:
+                design = near[0]["scale"] - entry["scale"]
+        elif len(near) > 1:
+            status = f"{len(near)}_completions"
+        errors = {f"{name}_error": entry.get(f"{name}_scale", float("nan")) - entry["scale"]
+                  for name in ("model", "spec", "ideal")}
+        table.append({"trial": entry["trial"], "scale": entry["scale"], "status": status,
+                      "design_error": design, **errors,
+                      "kind": entry["kind"], "fc_hz": entry["fc_hz"],
+                      "paths": entry.get("paths", [])})
+    return table
+
+
+def fraction_within(errors):
+    errors = np.asarray(errors, dtype=float)
+    if len(errors) == 0:
+        return float("nan")
+    return float(np.mean(np.abs(np.nan_to_num(errors, nan=1.0)) <= TARGET))
+
+
+# LONG SWEEP
+def build_simulator(build):
+    obj = build / "obj"
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+           "--x-initial", "unique", "--x-assign", "unique", "-CFLAGS", "-O1", "--build-jobs", "2",
+           "--top-module", "tb", "-Mdir", str(obj), "-o", "Vtb", "-F", str(TEST_DIR / "test.f")]
+    subprocess.run(cmd, cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+    return obj / "Vtb"
+
+
+def run_point(simulator, build, name, mode, kind, scales, seed, passband=False):
+    case = build / name
+    if case.exists():
+        shutil.rmtree(case)
+    started = time.time()
+    truth = build_case(case, mode, kind, scales, seed, passband=passband)
+    built = time.time()
+    with open(case / "sim.log", "w") as log:
+        subprocess.run([str(simulator), f"+seed={seed}", "+verilator+rand+reset+2",
+                        f"+verilator+seed+{seed}"], cwd=case, stdout=log, stderr=subprocess.STDOUT)
+    rows = read_results(case / "results.txt") if (case / "results.txt").exists() else []
+    table = score(truth, rows)
+    print(f"{name}: {len(scales)} trials, stimulus {built - started:.0f} s, "
+          f"simulation {time.time() - built:.0f} s", flush=True)
+    return table
+
+
+ESTIMATORS = ("design", "spec", "ideal", "model")
+
+
+def summary(table, label):
+    """Fraction within the target and the 95th percentile of |error| for every estimator."""
+    cells = []
+    for name in ESTIMATORS:
+        errors = np.abs(np.nan_to_num([row[f"{name}_error"] for row in table], nan=1.0))
+        if len(errors):
+            cells.append(f"{fraction_within(errors):>6.3f} {np.percentile(errors, 95):>8.1e}")
+        else:
+            cells.append(f"{'':>15}")
+    return f"{label:<26} {len(table):>6} " + " ".join(cells)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Doppler scale trials on the detector and estimator")
+    parser.add_argument("--trials", type=int, default=100, help="multipath trials per carrier")
+    parser.add_argument("--two-path", type=int, default=40, help="two-path trials")
+    parser.add_argument("--passband", type=int, default=10, help="trials through the passband plant")
+    parser.add_argument("--per-run", type=int, default=20, help="trials per simulation")
+    parser.add_argument("--points", default="", help="comma-separated subset of the sweep points")
+    parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--build", default=str(ROOT / "build" / "doppler"))
+    args = parser.parse_args()
+
+    build = Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+    simulator = build_simulator(build)
+    rng = np.random.default_rng(args.seed)
+
+    points = {
+        "fc140k": (140e3, "multipath", args.trials, False),
+        "fc10k": (10e3, "multipath", args.trials, False),
+        "fc140k_two_path": (140e3, "two_path", args.two_path, False),
+        "fc140k_passband": (140e3, "multipath", args.passband, True),
+    }
+    selected = args.points.split(",") if args.points else list(points)
+    tables = {}
+    for name in selected:
+        fc, kind, count, passband = points[name]
+        if count == 0:
+            continue
+        mode = make_mode(fc)
+        scales = trial_list(count, rng, repeats=count // 10)
+        rows = []
+        for run, first in enumerate(range(0, count, args.per_run)):
+            chunk = scales[first:first + args.per_run]
+            table = run_point(simulator, build, f"{name}_{run}", mode, kind, chunk,
+                              args.seed * 1000 + list(points).index(name) * 100 + run, passband)
+            for row in table:
+                row["trial"] += first
+            rows += table
+        tables[name] = rows
+
+    lines = [f"{'point':<26} {'trials':>6} " + " ".join(f"{name + ' (p95)':>15}" for name in ESTIMATORS)]
+    for name, rows in tables.items():
+        lines.append(summary(rows, name))
+    main_rows = tables.get("fc140k", []) + tables.get("fc10k", [])
+    lines.append(summary(main_rows, "multipath, both carriers"))
+    for scale in (-0.01, 0.0, 0.01):
+        picked = [r for r in main_rows if r["scale"] == scale]
+        lines.append(summary(picked, f"multipath, a = {scale:+.0%}"))
+    lines.append("")
+    lines.append("trials outside the target (point, trial, scale, status, errors of design, spec, ideal "
+                 "and model, paths as delay ms, amplitude, fading depth, spread Hz):")
+    for name, rows in tables.items():
+        for row in rows:
+            if not abs(np.nan_to_num(row["design_error"], nan=1.0)) <= TARGET:
+                lines.append(f"  {name} {row['trial']} {row['scale']:+.6f} {row['status']} "
+                             + " ".join(f"{row[est + '_error']:+.2e}" for est in ESTIMATORS)
+                             + f" {row['paths']}")
+    text = "\n".join(lines)
+    print(text)
+    (build / "summary.txt").write_text(text + "\n")
+    (build / "trials.json").write_text(json.dumps(tables, indent=1))
+
+
+if __name__ == "__main__":
+    main()

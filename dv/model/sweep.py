@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+import os
+
+# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
+for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import argparse
+import json
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import mode as modes   # noqa: E402
+import receiver        # noqa: E402
+import toptest         # noqa: E402
+from topcheck import shape_error_db  # noqa: E402
+
+SCALES = (-0.01, 0.0, 0.01)
+
+
+def point_modes(comb):
+    """Modes of the sweep: bandwidth, OSR, largest fc/B, smallest and largest N."""
+    wrap = comb == "wrap"
+    points = []
+
+    def add(name, fc, bw, osr, n, min_seconds):
+        fb = bw * osr
+        ratio = int(round(modes.FS_HZ / (2 * fb)))
+        edge = n // 16 if osr == 2 else n // 8
+        lg = max(n // 8, 16)
+        mode = modes.Mode(fc_hz=fc, cic_ratio=ratio, osr=osr, n=n, lg=lg, lpc=min(8, lg // 4),
+                          edge_nulls=edge, pilot_dp=2 if n <= 1024 else 4, pilot_wrap=wrap, omp_o=2,
+                          pre_len=256, post_len=256, modulation="qpsk", det_theta=0.15)
+        mode.s_max = min(32, mode.pilot_count // 4)
+        block_s = mode.block_fb / mode.fb
+        mode.nblk = max(1, int(np.ceil((min_seconds - 2 * mode.pre_len / mode.fb) / block_s)))
+        points.append((name, mode))
+
+    add("B4k_osr2_fc140k_N128", 140e3, 4e3, 2, 128, 0.5)
+    add("B4k_osr2_fc140k_N8192", 140e3, 4e3, 2, 8192, 0.5)
+    add("B48k_osr2_fc60k_N256", 60.5e3, 48e3, 2, 256, 0.5)
+    add("B24k_osr4_fc40k_N128", 40e3, 24e3, 4, 128, 0.5)
+    add("B96k_osr2_fc60k_N8192", 60e3, 96e3, 2, 8192, 0.5)
+    return points
+
+
+def run_trial(mode, scale, seed, write_dir=None):
+    rng = np.random.default_rng(seed)
+    modes.build_tables(mode)
+    mode.sweep_delay = receiver.sweep_delay(mode)
+    plants = toptest.standard_plants(mode, 1, rng, scale=scale, snr_db=5.0,
+                                     paths=min(5, mode.s_max))
+    setup = toptest.Setup(mode, plants)
+    try:
+        toptest.run_model(setup, seed)
+    except RuntimeError:
+        return {"status": "missed"}
+    result = setup.results[0]
+    if result.status != "ok":
+        return {"status": result.status}
+    used = np.flatnonzero(mode.tables["map"] != 0)
+    symbols = setup.scene.packets[0].symbols
+    omp_db = []
+    for blk in range(mode.nblk):
+        truth = setup.clean_results[0].y[blk] / np.where(symbols[blk][:, None] == 0, 1, symbols[blk][:, None])
+        for ch in range(result.h[blk].shape[1]):
+            omp_db.append(shape_error_db(result.h[blk][used, ch], truth[used, ch]))
+    if write_dir is not None:
+        write_dir.mkdir(parents=True, exist_ok=True)
+        toptest.write_common(setup, write_dir, toptest.load_regs(), descriptors=1)
+        toptest.save_expected(setup, write_dir, {"expected_jobs": 1})
+        (write_dir / "jobs.txt").write_text("1\n")
+    return {"status": "ok", "scale_error": result.scale - plants[0].paths[0].scale,
+            "post_snr_db": result.post_snr_db, "omp_db": float(np.median(omp_db)),
+            "seconds": mode.packet_fb / mode.fb}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Parameter sweep of the reference receiver.")
+    parser.add_argument("--trials", type=int, default=20)
+    parser.add_argument("--only", default="", help="substring of the point names to run")
+    parser.add_argument("--comb", choices=("wrap", "half"), default="wrap")
+    parser.add_argument("--write", type=Path, help="folder for RTL stimulus sets")
+    parser.add_argument("--json", type=Path, help="results file")
+    args = parser.parse_args()
+
+    report = []
+    for name, mode in point_modes(args.comb):
+        if args.only not in name:
+            continue
+        errors = mode.rule_violations()
+        if errors:
+            print(f"{name}: breaks {errors}, skipped")
+            continue
+        for scale in SCALES:
+            start = time.time()
+            trials = []
+            for trial in range(args.trials):
+                target = args.write / f"{name}_a{scale:+.3f}_{trial}" if args.write else None
+                trials.append(run_trial(mode, scale, 1000 + trial, target))
+            good = [t for t in trials if t["status"] == "ok"]
+            errors95 = np.percentile(np.abs([t["scale_error"] for t in good]), 95) if good else np.nan
+            row = {"point": name, "scale": scale, "trials": len(trials), "detected": len(good),
+                   "scale_error_95": float(errors95),
+                   "post_snr_db_min": float(min((t["post_snr_db"] for t in good), default=np.nan)),
+                   "omp_db_median": float(np.median([t["omp_db"] for t in good])) if good else np.nan,
+                   "packet_s": good[0]["seconds"] if good else np.nan,
+                   "run_s": time.time() - start}
+            report.append(row)
+            print(f"{name:28s} a={scale:+.3f} detected {row['detected']}/{row['trials']} "
+                  f"|a err| 95% {row['scale_error_95']:.2e} post-EQ min {row['post_snr_db_min']:.1f} dB "
+                  f"OMP median {row['omp_db_median']:.1f} dB  ({row['run_s']:.0f} s)", flush=True)
+    if args.json:
+        args.json.write_text(json.dumps(report, indent=1))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,255 @@
+import json
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+import descriptor
+import mode as modes
+import plant
+import receiver
+import stimulus
+from hostfile import ConfigFile
+from regmap import (COMMIT_APPLIED, COMMIT_PENDING, TABLE_DDC_FIR, TABLE_MAP, TABLE_POSTAMBLE,
+                    TABLE_PREAMBLE, TABLE_RS_PROTO, RegisterMap, fir_words,
+                    map_words, mode_registers, proto_words, reference_words)
+
+RING_BASE = 0x0100_0000
+DESC_BASE = 0x0200_0000
+LLR_BASE = 0x0300_0000
+CIR_BASE = 0x0400_0000
+SCRATCH_BASE = 0x0500_0000
+SLOT_STRIDE = 0x10_0000
+DESC_COUNT = 4
+
+
+def e2e_mode():
+    """N 256, B 48 kHz at OSR 2 with R 2, fc near 60 kHz, ZP guard 32, comb pilots, QPSK."""
+    mode = modes.Mode(fc_hz=60.5e3, cic_ratio=2, osr=2, n=256, lg=32, lpc=8, nblk=3,
+                      pilot_dp=4, omp_o=2, modulation="qpsk", pre_len=128, post_len=128)
+    mode.s_max = mode.pilot_count // 4
+    modes.build_tables(mode)
+    mode.sweep_delay = receiver.sweep_delay(mode)
+    return mode
+
+
+def scratch_bytes(mode):
+    align = lambda b: (b + 255) & ~255                                        # noqa: E731
+    rs = align((mode.n + mode.lg) * 4)
+    y = align(mode.n * 4)
+    pilots = align(mode.pilot_count * 4)
+    return 512 + (rs + 2 * y + pilots) * 2 * 8
+
+
+def llr_bytes(mode):
+    return mode.nblk * mode.bits_per_block
+
+
+def cir_bytes(mode):
+    return mode.nblk * 8 * mode.s_max * descriptor.CIR_ENTRY_BYTES
+
+
+@dataclass
+class Setup:
+    mode: modes.Mode
+    plants: list
+    scene: stimulus.Scenario = None
+    results: list = field(default_factory=list)
+    clean_results: list = field(default_factory=list)
+    modes: list = None          # one mode per packet when the mode changes between packets
+
+
+def choose_llr_gain(results, target=24.0):
+    """Host gain in 8.8 that puts the median data LLR magnitude near target."""
+    found = [np.abs(r.llr_float) for r in results if r.llr_float is not None]
+    if not found:
+        return 1.0
+    values = np.concatenate(found)
+    gain = target / max(np.median(values), 1e-12)
+    return max(round(gain * 256), 1) / 256
+
+
+def run_model(setup, seed, gap_fb=96, lead_fb=400, missing_post=(), chan_mask=None):
+    """Plant and ADC, then the reference receiver on noisy and noise-free samples."""
+    mode = setup.mode
+    count = len(setup.plants)
+    setup.scene = stimulus.build_scenario([mode] * count, setup.plants, seed, gap_fb=gap_fb,
+                                          lead_fb=lead_fb, missing_post=missing_post)
+    tx = [p.symbols for p in setup.scene.packets]
+    bb, setup.results = receiver.receive(mode, setup.scene.adc, tx, chan_mask=chan_mask)
+    if len(setup.results) != count:
+        raise RuntimeError(f"the model found {len(setup.results)} packets of {count}")
+    mode.llr_gain = choose_llr_gain([r for r in setup.results if r.status == "ok"])
+    for r in setup.results:
+        if r.llr_float is not None:
+            r.llr = receiver.saturate_llr(r.llr_float, mode.llr_gain)
+
+    # The same fading and bits without noise give the channel each block really saw.
+    quiet = [plant.Plant(paths=p.paths, snr_db=np.full(len(p.snr_db), 200.0), spacing_s=p.spacing_s,
+                         dead=p.dead, clipping=p.clipping) for p in setup.plants]
+    clean = stimulus.build_scenario([mode] * count, quiet, seed, gap_fb=gap_fb, lead_fb=lead_fb,
+                                    missing_post=missing_post)
+    clean_bb = receiver.ddc(mode, clean.adc)
+    setup.clean_results = []
+    for r in setup.results:
+        if r.status != "ok":
+            setup.clean_results.append(None)
+            continue
+        setup.clean_results.append(receiver.process_packet(mode, clean_bb, r.t_pre, r.t_post,
+                                                           r.chan_mask, scale=r.scale))
+    return bb
+
+
+def frame_of(setup, packet, fb_offset):
+    """ADC frame at which packet's first path is fb_offset samples in."""
+    return int((setup.scene.starts_s[packet] + fb_offset / setup.mode.fb) * modes.FS_HZ)
+
+
+def run_model_modes(setup, seed, gap_fb=96):
+    """Packets in different modes of one capture chain; each mode takes over after the last packet."""
+    count = len(setup.plants)
+    setup.scene = stimulus.build_scenario(setup.modes, setup.plants, seed, gap_fb=gap_fb)
+    quiet = [plant.Plant(paths=p.paths, snr_db=np.full(len(p.snr_db), 200.0), spacing_s=p.spacing_s)
+             for p in setup.plants]
+    clean = stimulus.build_scenario(setup.modes, quiet, seed, gap_fb=gap_fb)
+    bb = receiver.ddc(setup.modes[0], setup.scene.adc)
+    clean_bb = receiver.ddc(setup.modes[0], clean.adc)
+    setup.results, setup.clean_results = [], []
+    start = 0
+    for i, mode in enumerate(setup.modes):
+        found = [d for d in receiver.detect(mode, bb[start:]) if d.status == "ok"]
+        if not found:
+            raise RuntimeError(f"the model found no packet {i} in its mode")
+        t_pre, t_post = found[0].t_pre + start, found[0].t_post + start
+        result = receiver.process_packet(mode, bb, t_pre, t_post, mode.hydro_mask,
+                                         setup.scene.packets[i].symbols)
+        mode.llr_gain = choose_llr_gain([result])
+        result.llr = receiver.saturate_llr(result.llr_float, mode.llr_gain)
+        setup.results.append(result)
+        setup.clean_results.append(receiver.process_packet(mode, clean_bb, t_pre, t_post, mode.hydro_mask,
+                                                           scale=result.scale))
+        start = int(np.ceil(t_post)) + mode.post_len
+    if len(setup.results) != count:
+        raise RuntimeError("packets missing")
+
+
+def mode_change_config(regs, mode, bank):
+    """Tables of the next mode into the other bank, its registers, then a commit left pending."""
+    cfg = ConfigFile(regs)
+    cfg.table(TABLE_PREAMBLE, bank, reference_words(mode.tables["pre"]))
+    cfg.table(TABLE_POSTAMBLE, bank, reference_words(mode.tables["post"]))
+    cfg.table(TABLE_MAP, bank, map_words(mode.tables["map"], mode.pilot_bins(), mode.pilot_symbols()))
+    for offset, value in mode_registers(regs, mode, RING_BASE, bank=bank):
+        cfg.write(offset, value)
+    cfg.commit(COMMIT_PENDING)
+    return cfg
+
+
+def buffer_sizes(setup):
+    """LLR, CIR and scratch bytes that fit every packet's mode."""
+    every = setup.modes or [setup.mode]
+    return (max(llr_bytes(m) for m in every), max(cir_bytes(m) for m in every),
+            max(scratch_bytes(m) for m in every))
+
+
+def host_config(setup, regs, descriptors=2):
+    """Tables, mode, descriptor ring and checker regions, then capture on."""
+    mode = setup.mode
+    llr_size, cir_size, scratch_size = buffer_sizes(setup)
+    cfg = ConfigFile(regs)
+    cfg.table(TABLE_PREAMBLE, 0, reference_words(mode.tables["pre"]))
+    cfg.table(TABLE_POSTAMBLE, 0, reference_words(mode.tables["post"]))
+    cfg.table(TABLE_MAP, 0, map_words(mode.tables["map"], mode.pilot_bins(), mode.pilot_symbols()))
+    cfg.table(TABLE_DDC_FIR, 0, fir_words(mode.tables["fir"]))
+    cfg.table(TABLE_RS_PROTO, 0, proto_words(mode))
+    for offset, value in mode_registers(regs, mode, RING_BASE):
+        cfg.write(offset, value)
+    cfg.commit(COMMIT_APPLIED)
+
+    for i in range(DESC_COUNT):
+        raw = descriptor.pack_descriptor(
+            llr_addr=LLR_BASE + i * SLOT_STRIDE, llr_size=llr_size,
+            cir_addr=CIR_BASE + i * SLOT_STRIDE, cir_size=cir_size,
+            stats_addr=0, stats_size=0, snap_addr=0, snap_size=0,
+            scratch_addr=SCRATCH_BASE + i * SLOT_STRIDE, scratch_size=scratch_size)
+        cfg.memory(DESC_BASE + i * descriptor.DESC_BYTES, raw)
+        cfg.descriptor_region(i, DESC_BASE + i * descriptor.DESC_BYTES, descriptor.DESC_BYTES)
+        cfg.output_region(i, LLR_BASE + i * SLOT_STRIDE, llr_size)
+        cfg.output_region(i, CIR_BASE + i * SLOT_STRIDE, cir_size)
+    cfg.ring(RING_BASE, mode.ring_log2)
+
+    cfg.write_reg("DescBaseLo", Addr=DESC_BASE & 0xFFFFFFFF)
+    cfg.write_reg("DescBaseHi", Addr=DESC_BASE >> 32)
+    cfg.write_reg("DescCount", Count=DESC_COUNT)
+    cfg.write_reg("DescTail", Index=descriptors)
+    cfg.write(regs.offset("IrqEnable"), (1 << 11) - 1)
+    cfg.write_reg("Ctrl", CaptureEn=1, DetEn=1)
+    return cfg
+
+
+def dump_list(setup, count):
+    llr_size, cir_size, _ = buffer_sizes(setup)
+    lines = []
+    for i in range(count):
+        lines.append(f"{DESC_BASE + i * descriptor.DESC_BYTES:010x} {descriptor.DESC_BYTES} desc_{i}.hex")
+        lines.append(f"{LLR_BASE + i * SLOT_STRIDE:010x} {llr_size} llr_{i}.hex")
+        lines.append(f"{CIR_BASE + i * SLOT_STRIDE:010x} {cir_size} cir_{i}.hex")
+    return "\n".join(lines) + "\n"
+
+
+def mode_params(mode):
+    return {k: v for k, v in vars(mode).items() if k != "tables"}
+
+
+def mode_from_params(params):
+    mode = modes.Mode(**params)
+    sweep_delay = mode.sweep_delay
+    modes.build_tables(mode)
+    mode.sweep_delay = sweep_delay
+    return mode
+
+
+def save_expected(setup, out, extra=None):
+    mode = setup.mode
+    arrays, meta = {}, {"packets": [], "llr_gain": mode.llr_gain, "fb": mode.fb,
+                         "packet_fb": mode.packet_fb, "core_hz": modes.CORE_HZ,
+                         "mode": mode_params(mode)}
+    if setup.modes:
+        meta["modes"] = [mode_params(m) for m in setup.modes]
+    for i, (r, clean) in enumerate(zip(setup.results, setup.clean_results)):
+        meta["packets"].append({"status": r.status, "scale": float(r.scale), "t_pre": float(r.t_pre),
+                                "t_post": float(r.t_post),
+                                "plant_scale": float(setup.plants[i].paths[0].scale),
+                                "post_snr_db": float(r.post_snr_db)})
+        if r.status != "ok":
+            continue
+        arrays[f"llr_{i}"] = r.llr
+        arrays[f"llr_float_{i}"] = r.llr_float
+        arrays[f"bits_{i}"] = setup.scene.packets[i].bits
+        arrays[f"h_{i}"] = np.array(r.h)
+        arrays[f"h_true_{i}"] = np.array(clean.y) / np.where(
+            setup.scene.packets[i].symbols[:, :, None] == 0, 1, setup.scene.packets[i].symbols[:, :, None])
+        meta["packets"][-1]["packet_fb"] = (setup.modes[i] if setup.modes else mode).packet_fb
+    if extra:
+        meta.update(extra)
+    np.savez_compressed(Path(out) / "expected.npz", **arrays)
+    (Path(out) / "expected.json").write_text(json.dumps(meta, indent=1))
+
+
+def standard_plants(mode, count, rng, scale=0.005, snr_db=15.0, paths=5):
+    """Sparse channels with every path inside Lg - Lpc samples of the first."""
+    guard_s = (mode.lg - mode.lpc - 1) / mode.bw
+    result = []
+    for _ in range(count):
+        result.append(plant.default_plant(scale=scale, snr_db=snr_db, paths=paths, rng=rng, guard_s=guard_s))
+    return result
+
+
+def write_common(setup, out, regs, descriptors):
+    stimulus.write_adc_hex(Path(out) / "adc.hex", setup.scene.adc)
+    host_config(setup, regs, descriptors).save(Path(out) / "config.txt")
+    (Path(out) / "dumps.txt").write_text(dump_list(setup, descriptors))
+
+
+def load_regs():
+    return RegisterMap()

@@ -1,0 +1,36 @@
+#!/usr/bin/env python3
+import os
+
+# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
+for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+import toptest  # noqa: E402
+
+RING_LOG2 = 12
+
+
+def main():
+    out, seed = Path(sys.argv[1]), int(sys.argv[2])
+    rng = np.random.default_rng(seed + 400)
+    mode = toptest.e2e_mode()
+    mode.ring_log2 = RING_LOG2
+
+    # The packet starts about 1,100 frames before the ring end and ends about 1,000 after it.
+    lead = (1 << RING_LOG2) - mode.packet_fb // 2 + int(rng.integers(-64, 64))
+    setup = toptest.Setup(mode, toptest.standard_plants(mode, 1, rng, scale=0.005))
+    toptest.run_model(setup, seed + 400, lead_fb=lead)
+    toptest.write_common(setup, out, toptest.load_regs(), descriptors=1)
+    toptest.save_expected(setup, out, {"expected_jobs": 1})
+    (out / "jobs.txt").write_text("1\n")
+
+
+if __name__ == "__main__":
+    main()

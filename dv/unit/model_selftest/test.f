@@ -1,0 +1,2 @@
+../../tb/eu_tb_watchdog.sv
+tb.sv
