@@ -1,0 +1,41 @@
+#!/usr/bin/env python3
+"""Cycles of one block at N = 8,192 with eight channels and the largest search, against
+44 back-to-back transforms per channel. Kept out of CI for its run time of a few minutes."""
+import pathlib
+import subprocess
+import sys
+
+import cfocase
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+BUILD = ROOT / "build" / "cfo_budget"
+
+CASE = {
+    "n_log2": 13, "lg": 1024, "cp": False, "k0": 2, "dp_log2": 2, "pilots": 900, "edge": 300,
+    "start": -2048, "step": 128, "count": 32, "refine": 12, "mask": 0xff,
+    "cfo": 0.3, "snr": 30.0, "level": 0.5, "base": 0x3_0000_0000,
+    "blocks": [(0, 0)],
+}
+
+
+def main():
+    BUILD.mkdir(parents=True, exist_ok=True)
+    subprocess.run(["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+                    "-Wno-style", "-CFLAGS", "-O1", "--build-jobs", "2", "--top-module", "tb",
+                    "-Mdir", str(BUILD / "obj"), "-o", "Vtb",
+                    "-F", str(ROOT / "dv" / "unit" / "cfo_zp" / "test.f")],
+                   cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+    cfocase.make_case(BUILD, 1, CASE)
+    subprocess.run([str(BUILD / "obj" / "Vtb"), "+seed=1", "+watchdog=20000000"], cwd=BUILD,
+                   check=True)
+    status = cfocase.check(BUILD, 1)
+    n = 1 << CASE["n_log2"]
+    budget = 44 * 8 * (1.75 * n + 100)
+    line = next(l for l in (BUILD / "result.txt").read_text().splitlines() if l.startswith("block"))
+    cycles = int(line.split()[3])
+    print(f"N = {n}, 8 channels: {cycles} cycles, budget {budget:.0f} ({cycles / budget:.0%})")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,362 @@
+// Block-level testbench of the CFO stage with the FFT engine and a memory model.
+module tb;
+  import eu_pkg::*;
+
+  localparam int unsigned Half      = 5;
+  localparam int unsigned MaxBlocks = 8;
+  localparam int unsigned MaxWindow = 2 * 8192;
+
+  // CASE
+  int unsigned n_log2;
+  int unsigned lg;
+  int unsigned cp_mode;
+  int unsigned pilot_k0;
+  int unsigned dp_log2;
+  int unsigned pilots;
+  int          cfo_start;
+  int unsigned cfo_step;
+  int unsigned cfo_count;
+  int unsigned cfo_refine;
+  int unsigned chan_mask;
+  longint unsigned scratch_base;
+  int unsigned num_blocks;
+  int unsigned block_slot[MaxBlocks];
+  int unsigned block_abort[MaxBlocks];   // cycles after the command, 0 for none
+  logic [3:0]  map_table[8192];
+  logic [31:0] window[NumCh][MaxWindow];
+
+  int unsigned seed;
+  int unsigned watchdog;
+  bit          error_test;   // slot 0 answers with SLVERR on its info words and first window burst
+  int          errors;
+  longint      cycle;
+
+  // DUT AND MODELS
+  logic          clk;
+  logic          rst_n;
+  eu_job_t       job;
+  logic          abort;
+  logic          cmd_valid;
+  logic          cmd_ready;
+  eu_blk_cmd_t   cmd;
+  logic          done_valid;
+  eu_blk_done_t  done;
+  eu_map_req_t   map_req;
+  eu_map_rsp_t   map_rsp;
+  eu_fft_req_t   fft_req_a;
+  eu_fft_rsp_t   fft_rsp_a;
+  eu_fft_req_t   fft_req_b;
+  eu_fft_rsp_t   fft_rsp_b;
+  eu_mem_req_t [1:0] mem_req;
+  eu_mem_rsp_t [1:0] mem_rsp;
+
+  eu_cfo #(
+    .Cfg      (EuCfgDefault),
+    .mem_req_t(eu_mem_req_t),
+    .mem_rsp_t(eu_mem_rsp_t)
+  ) dut (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .job_i       (job),
+    .abort_i     (abort),
+    .cmd_valid_i (cmd_valid),
+    .cmd_ready_o (cmd_ready),
+    .cmd_i       (cmd),
+    .done_valid_o(done_valid),
+    .done_o      (done),
+    .map_req_o   (map_req),
+    .map_rsp_i   (map_rsp),
+    .fft_req_o   (fft_req_a),
+    .fft_rsp_i   (fft_rsp_a),
+    .rd_req_o    (mem_req[0]),
+    .rd_rsp_i    (mem_rsp[0]),
+    .wr_req_o    (mem_req[1]),
+    .wr_rsp_i    (mem_rsp[1])
+  );
+
+  eu_fft #(
+    .Cfg      (EuCfgDefault),
+    .fft_req_t(eu_fft_req_t),
+    .fft_rsp_t(eu_fft_rsp_t)
+  ) u_fft (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .a_req_i(fft_req_a),
+    .a_rsp_o(fft_rsp_a),
+    .b_req_i(fft_req_b),
+    .b_rsp_o(fft_rsp_b)
+  );
+
+  eu_tb_mem_port #(
+    .NumPorts(2)
+  ) u_mem (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .mem_req_i(mem_req),
+    .mem_rsp_o(mem_rsp)
+  );
+
+  assign fft_req_b = '0;
+
+  // Map read port, answered one cycle after the request.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_rsp <= '0;
+    end else begin
+      map_rsp.valid <= map_req.valid;
+      map_rsp.entry <= map_table[map_req.index];
+      if (map_req.valid && map_req.bank != job.mode.map_bank) begin
+        $error("map read from bank %0d", map_req.bank);
+        errors++;
+      end
+    end
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #Half clk = !clk;
+  end
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (watchdog != 0 && cycle > longint'(watchdog)) begin
+      $fatal(1, "watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  // CASE FILE
+  task automatic read_case();
+    int fd;
+    int count;
+    int unsigned value;
+    fd = $fopen("case.txt", "r");
+    if (fd == 0) $fatal(1, "case.txt missing");
+    count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %h %h %d",
+                    n_log2, lg, cp_mode, pilot_k0, dp_log2, pilots, cfo_start, cfo_step,
+                    cfo_count, cfo_refine, chan_mask, scratch_base, num_blocks);
+    if (count != 13) $fatal(1, "case.txt header unreadable");
+    for (int b = 0; b < num_blocks; b++) begin
+      count = $fscanf(fd, "%d %d", block_slot[b], block_abort[b]);
+    end
+    for (int k = 0; k < (1 << n_log2); k++) begin
+      count = $fscanf(fd, "%h", value);
+      map_table[k] = value[3:0];
+    end
+    for (int ch = 0; ch < NumCh; ch++) begin
+      for (int m = 0; m < (1 << n_log2) + lg; m++) begin
+        count = $fscanf(fd, "%h", value);
+        window[ch][m] = value;
+      end
+    end
+    if (count != 1) $fatal(1, "case.txt ends early");
+    $fclose(fd);
+  endtask
+
+  task automatic set_job();
+    job = '0;
+    job.scratch_base       = addr_t'(scratch_base);
+    job.mode.n_log2        = 4'(n_log2);
+    job.mode.lg            = 13'(lg);
+    job.mode.cp_mode       = cp_mode[0];
+    job.mode.map_bank      = 1'b1;
+    job.mode.pilot_k0      = 13'(pilot_k0);
+    job.mode.pilot_dp_log2 = 4'(dp_log2);
+    job.mode.pilot_count   = 12'(pilots);
+    job.mode.cfo_start     = 16'(cfo_start);
+    job.mode.cfo_step      = 16'(cfo_step);
+    job.mode.cfo_count     = 6'(cfo_count);
+    job.mode.cfo_refine    = 4'(cfo_refine);
+    job.chan_mask          = ch_mask_t'(chan_mask);
+  endtask
+
+  // Windows go into both slots through the memory backdoor.
+  task automatic load_windows();
+    addr_t base;
+    data_t word;
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int ch = 0; ch < NumCh; ch++) begin
+        base = job.scratch_base + addr_t'(eu_off_rs(job.mode, slot[0], 3'(ch)));
+        for (int m = 0; m < (1 << n_log2) + lg; m += 4) begin
+          for (int lane = 0; lane < 4; lane++) begin
+            word[32*lane+:32] = (m + lane < (1 << n_log2) + lg) ? window[ch][m+lane] : 32'd0;
+          end
+          u_mem.write_word(base + addr_t'(4 * m), word);
+        end
+      end
+    end
+  endtask
+
+  // RESULT DUMP
+  function automatic logic [31:0] read_sample(addr_t base, int index);
+    data_t word;
+    word = u_mem.read_word(base + addr_t'(4 * index));
+    return word[32*(index%4)+:32];
+  endfunction
+
+  task automatic dump_block(int fd, int b, longint cycles, longint start);
+    addr_t base;
+    data_t word;
+    logic  slot;
+    slot = block_slot[b][0];
+    $fdisplay(fd, "block %0d cycles %0d offset %0d grid %0d refine %0d", b, cycles,
+              $signed(dut.best_offset_q), grid_end - start,
+              (refine_end > grid_end) ? refine_end - grid_end : 0);
+    for (int ch = 0; ch < NumCh; ch++) begin
+      if (!chan_mask[ch]) continue;
+      word = u_mem.read_word(job.scratch_base + addr_t'(eu_off_info(slot)) + addr_t'(16 * ch));
+      $fdisplay(fd, "info %0d %032h", ch, word);
+      base = job.scratch_base + addr_t'(eu_off_y(job.mode, slot, 3'(ch)));
+      $fwrite(fd, "y %0d", ch);
+      for (int k = 0; k < (1 << n_log2); k++) $fwrite(fd, " %08h", read_sample(base, k));
+      $fwrite(fd, "\n");
+      base = job.scratch_base + addr_t'(eu_off_pilot(job.mode, slot, 3'(ch)));
+      $fwrite(fd, "p %0d", ch);
+      for (int p = 0; p < pilots; p++) $fwrite(fd, " %08h", read_sample(base, p));
+      $fwrite(fd, "\n");
+    end
+  endtask
+
+  // Nothing may be written outside the arrays of the block's own slot.
+  task automatic clear_outputs();
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int ch = 0; ch < NumCh; ch++) begin
+        for (int k = 0; k < (1 << n_log2); k += 4) begin
+          u_mem.write_word(job.scratch_base + addr_t'(eu_off_y(job.mode, slot[0], 3'(ch)))
+                           + addr_t'(4 * k), '0);
+        end
+      end
+    end
+  endtask
+
+  // HANDSHAKE MONITOR
+  int           accept_count;
+  int           done_count;
+  longint       done_cycle;
+  longint       grid_end;
+  longint       refine_end;
+  eu_blk_done_t last_done;
+
+  always @(posedge clk) begin
+    if (rst_n && cmd_valid && cmd_ready) accept_count++;
+    // phase boundaries, for the cycle report only
+    if (rst_n && dut.point_done && !dut.point_eval.demod) begin
+      if (dut.point_eval.cand != 6'h3f) grid_end = cycle;
+      else refine_end = cycle;
+    end
+    if (rst_n && done_valid) begin
+      done_count++;
+      done_cycle = cycle;
+      last_done  = done;
+    end
+  end
+
+  // STIMULUS
+  initial begin
+    int     fd;
+    longint start;
+    longint cycles;
+    int     waited;
+    int     accepted;
+    int     finished;
+
+    errors       = 0;
+    cycle        = 0;
+    accept_count = 0;
+    done_count   = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3000000;
+    void'($urandom(seed));
+    read_case();
+    set_job();
+    abort     = 1'b0;
+    cmd_valid = 1'b0;
+    cmd       = '0;
+    rst_n     = 1'b0;
+    load_windows();
+    clear_outputs();
+    error_test = $test$plusargs("axi_error_test");
+    if (error_test) begin
+      u_mem.add_error_range(job.scratch_base + addr_t'(eu_off_info(1'b0)),
+                            job.scratch_base + addr_t'(eu_off_info(1'b0)) + 255, 2'b10);
+      u_mem.add_error_range(job.scratch_base + addr_t'(eu_off_rs(job.mode, 1'b0, 3'd0)),
+                            job.scratch_base + addr_t'(eu_off_rs(job.mode, 1'b0, 3'd0)) + 255,
+                            2'b10);
+    end
+    for (int k = 0; k < 8192; k++) begin
+      if (k >= (1 << n_log2)) map_table[k] = 4'hf;
+    end
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+    fd = $fopen("result.txt", "w");
+
+    for (int b = 0; b < num_blocks; b++) begin
+      repeat ($urandom_range(1, 20)) @(posedge clk);
+      #1;
+      cmd.tag       = job_tag_t'(b + 1);
+      cmd.blk       = 16'(b);
+      cmd.slot      = block_slot[b][0];
+      cmd.first     = (b == 0);
+      cmd.last      = (b == num_blocks - 1);
+      cmd.chan_mask = ch_mask_t'(chan_mask);
+      cmd_valid     = 1'b1;
+      accepted      = accept_count;
+      while (accept_count == accepted) @(posedge clk);
+      start      = cycle;
+      grid_end   = cycle;
+      refine_end = 0;
+      #1 cmd_valid = 1'b0;
+
+      finished = done_count;
+      waited   = 0;
+      while (done_count == finished) begin
+        if (block_abort[b] != 0 && waited == block_abort[b]) abort = 1'b1;
+        @(posedge clk);
+        #1;
+        waited++;
+      end
+      cycles = done_cycle - start;
+
+      if (last_done.tag != job_tag_t'(b + 1) || last_done.blk != 16'(b)
+          || last_done.slot != block_slot[b][0]) begin
+        $error("block %0d: done carries tag %0d blk %0d slot %0d", b, last_done.tag,
+               last_done.blk, last_done.slot);
+        errors++;
+      end
+      if (last_done.axi_error != (error_test && block_slot[b] == 0)) begin
+        $error("block %0d: axi_error %0d", b, last_done.axi_error);
+        errors++;
+      end
+      if (last_done.axi_error) begin
+        if (u_mem.total_outstanding() != 0) begin
+          $error("block %0d: done with %0d bursts outstanding", b, u_mem.total_outstanding());
+          errors++;
+        end
+        $display("block %0d done with an AXI error after %0d cycles", b, cycles);
+        $fdisplay(fd, "axierror %0d cycles %0d", b, cycles);
+      end else if (abort) begin
+        if (u_mem.total_outstanding() != 0) begin
+          $error("block %0d: done with %0d bursts outstanding after abort", b,
+                 u_mem.total_outstanding());
+          errors++;
+        end
+        $display("block %0d aborted after %0d cycles, done after %0d", b, block_abort[b], cycles);
+        $fdisplay(fd, "aborted %0d cycles %0d", b, cycles);
+      end else begin
+        $display("block %0d done in %0d cycles, offset %0d", b, cycles, $signed(dut.best_offset_q));
+        dump_block(fd, b, cycles, start);
+      end
+      abort = 1'b0;
+    end
+
+    repeat (50) @(posedge clk);
+    if (done_count != num_blocks) begin
+      $error("%0d done reports for %0d blocks", done_count, num_blocks);
+      errors++;
+    end
+    $fclose(fd);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,417 @@
+// Scratch writer of the CFO stage: spectrum, pilot array and info words.
+module eu_cfo_writer #(
+  parameter eu_pkg::eu_cfg_t Cfg = eu_pkg::EuCfgDefault,
+  parameter type mem_req_t = eu_pkg::eu_mem_req_t,
+  parameter type mem_rsp_t = eu_pkg::eu_mem_rsp_t
+) (
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  eu_pkg::eu_mode_t     mode_i,
+  input  eu_pkg::addr_t        scratch_base_i,
+  input  logic                 slot_i,
+  input  eu_pkg::addr_t [eu_pkg::NumCh-1:0] y_base_i,
+  input  eu_pkg::addr_t [eu_pkg::NumCh-1:0] pilot_base_i,
+  input  logic                 drain_i,
+  input  logic                 flush_i,
+  input  logic                 y_valid_i,
+  input  eu_pkg::cplx16_t      y_i,
+  input  logic [2:0]           y_ch_i,
+  input  logic                 pilot_valid_i,
+  input  eu_pkg::cplx16_t      pilot_i,
+  input  logic                 pilot_last_i,
+  input  logic [2:0]           pilot_ch_i,
+  input  logic                 info_valid_i,
+  output logic                 info_ready_o,
+  input  logic [2:0]           info_ch_i,
+  input  eu_pkg::eu_info_cfo_t info_i,
+  output logic                 room_o,
+  output mem_req_t             wr_req_o,
+  input  mem_rsp_t             wr_rsp_i,
+  output logic                 wr_error_o,
+  output logic                 quiet_o,
+  output logic                 idle_o
+);
+
+  import eu_pkg::*;
+  import eu_cfo_pkg::IndexWidth;
+
+  localparam int unsigned YDepth     = 32;
+  localparam int unsigned PilotDepth = 24;
+  localparam int unsigned DescDepth  = 4;
+  localparam int unsigned MaxWrites  = 4;
+
+  typedef logic [IndexWidth-1:0] index_t;
+
+  typedef struct packed {
+    addr_t      addr;
+    logic [3:0] len;
+  } burst_t;
+
+  typedef struct packed {
+    data_t data;
+    strb_t strb;
+  } beat_t;
+
+  typedef struct packed {
+    addr_t addr;
+    data_t data;
+  } info_t;
+
+  index_t points;
+  assign points = index_t'(1) << mode_i.n_log2;
+
+  // SPECTRUM PACKER
+  data_t      y_word_q;
+  logic [1:0] y_lane_q;
+  logic [3:0] y_beat_q;
+  index_t     y_index_q;
+  index_t     y_burst_start_q;
+  addr_t      y_base_q;
+  addr_t      y_base;
+  logic       y_beat_push;
+  logic       y_burst_push;
+  data_t      y_word;
+  logic [5:0] y_count;
+  logic       y_empty;
+  logic       y_pop;
+  data_t      y_head;
+  logic       y_desc_full;
+  logic       y_desc_empty;
+  logic       y_desc_pop;
+  burst_t     y_desc_head;
+  burst_t     y_burst;
+
+  assign y_base       = (y_index_q == '0) ? y_base_i[y_ch_i] : y_base_q;
+  // Scratch words hold I in the low half, the reverse of cplx16_t.
+  assign y_word       = {y_i.im, y_i.re, y_word_q[127:32]};
+  assign y_beat_push  = y_valid_i && (y_lane_q == 2'd3);
+  assign y_burst_push = y_beat_push && (y_beat_q == 4'd15);
+  assign y_burst.addr = y_base + addr_t'({y_burst_start_q, 2'b00});
+  assign y_burst.len  = 4'd15;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      y_lane_q        <= '0;
+      y_beat_q        <= '0;
+      y_index_q       <= '0;
+      y_burst_start_q <= '0;
+      y_base_q        <= '0;
+    end else if (flush_i) begin
+      y_lane_q  <= '0;
+      y_beat_q  <= '0;
+      y_index_q <= '0;
+    end else if (y_valid_i) begin
+      y_base_q  <= y_base;
+      y_lane_q  <= y_lane_q + 1'b1;
+      y_index_q <= (y_index_q == points - 1) ? '0 : y_index_q + 1'b1;
+      if (y_beat_push) begin
+        y_beat_q <= y_beat_q + 1'b1;
+      end
+      if (y_burst_push) begin
+        y_burst_start_q <= (y_index_q == points - 1) ? '0 : y_index_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (y_valid_i) begin
+      y_word_q <= y_word;
+    end
+  end
+
+  eu_fifo #(
+    .Width(DataWidth),
+    .Depth(YDepth)
+  ) u_y_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(flush_i),
+    .push_i (y_beat_push),
+    .data_i (y_word),
+    .full_o (),
+    .pop_i  (y_pop),
+    .data_o (y_head),
+    .empty_o(y_empty),
+    .count_o(y_count)
+  );
+
+  eu_fifo #(
+    .Width($bits(burst_t)),
+    .Depth(DescDepth)
+  ) u_y_desc_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(flush_i),
+    .push_i (y_burst_push),
+    .data_i (y_burst),
+    .full_o (y_desc_full),
+    .pop_i  (y_desc_pop),
+    .data_o (y_desc_head),
+    .empty_o(y_desc_empty),
+    .count_o()
+  );
+
+  // PILOT PACKER
+  // The last beat of a channel may be partial, and its unused lanes are not strobed.
+  data_t      p_word_q;
+  logic [1:0] p_lane_q;
+  logic [3:0] p_beat_q;
+  index_t     p_index_q;
+  index_t     p_burst_start_q;
+  addr_t      p_base_q;
+  addr_t      p_base;
+  logic       p_beat_push;
+  logic       p_burst_push;
+  beat_t      p_beat;
+  logic [4:0] p_count;
+  logic       p_empty;
+  logic       p_pop;
+  beat_t      p_head;
+  logic       p_desc_full;
+  logic       p_desc_empty;
+  logic       p_desc_pop;
+  burst_t     p_desc_head;
+  burst_t     p_burst;
+  data_t      p_word;
+
+  assign p_base       = (p_index_q == '0) ? pilot_base_i[pilot_ch_i] : p_base_q;
+  assign p_word       = {pilot_i.im, pilot_i.re, p_word_q[127:32]} >> (32 * (3 - 32'(p_lane_q)));
+  assign p_beat_push  = pilot_valid_i && ((p_lane_q == 2'd3) || pilot_last_i);
+  assign p_burst_push = p_beat_push && ((p_beat_q == 4'd15) || pilot_last_i);
+  assign p_beat.data  = p_word;
+  assign p_beat.strb  = strb_t'((32'd1 << (4 * (32'(p_lane_q) + 1))) - 1);
+  assign p_burst.addr = p_base + addr_t'({p_burst_start_q, 2'b00});
+  assign p_burst.len  = p_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_lane_q        <= '0;
+      p_beat_q        <= '0;
+      p_index_q       <= '0;
+      p_burst_start_q <= '0;
+      p_base_q        <= '0;
+    end else if (flush_i) begin
+      p_lane_q        <= '0;
+      p_beat_q        <= '0;
+      p_index_q       <= '0;
+      p_burst_start_q <= '0;
+    end else if (pilot_valid_i) begin
+      p_base_q  <= p_base;
+      p_lane_q  <= pilot_last_i ? '0 : p_lane_q + 1'b1;
+      p_index_q <= pilot_last_i ? '0 : p_index_q + 1'b1;
+      if (p_beat_push) begin
+        p_beat_q <= p_burst_push ? '0 : p_beat_q + 1'b1;
+      end
+      if (p_burst_push) begin
+        p_burst_start_q <= pilot_last_i ? '0 : p_index_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pilot_valid_i) begin
+      p_word_q <= {pilot_i.im, pilot_i.re, p_word_q[127:32]};
+    end
+  end
+
+  eu_fifo #(
+    .Width($bits(beat_t)),
+    .Depth(PilotDepth)
+  ) u_p_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(flush_i),
+    .push_i (p_beat_push),
+    .data_i (p_beat),
+    .full_o (),
+    .pop_i  (p_pop),
+    .data_o (p_head),
+    .empty_o(p_empty),
+    .count_o(p_count)
+  );
+
+  eu_fifo #(
+    .Width($bits(burst_t)),
+    .Depth(DescDepth)
+  ) u_p_desc_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(flush_i),
+    .push_i (p_burst_push),
+    .data_i (p_burst),
+    .full_o (p_desc_full),
+    .pop_i  (p_desc_pop),
+    .data_o (p_desc_head),
+    .empty_o(p_desc_empty),
+    .count_o()
+  );
+
+  // Two beats at most are still on their way when room falls.
+  assign room_o = (32'(y_count) < YDepth - 2) && (32'(p_count) < PilotDepth - 2)
+                  && !y_desc_full && !p_desc_full;
+
+  // INFO WORDS
+  info_t info_entry;
+  logic  info_full;
+  logic  info_empty;
+  logic  info_pop;
+  info_t info_head;
+
+  assign info_entry.addr = scratch_base_i + addr_t'({slot_i, 1'b0, info_ch_i, 4'd0});
+  assign info_entry.data = info_i;
+  assign info_ready_o    = !info_full;
+
+  eu_fifo #(
+    .Width($bits(info_t)),
+    .Depth(2)
+  ) u_info_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(flush_i),
+    .push_i (info_valid_i && !info_full),
+    .data_i (info_entry),
+    .full_o (info_full),
+    .pop_i  (info_pop),
+    .data_o (info_head),
+    .empty_o(info_empty),
+    .count_o()
+  );
+
+  // BURST ENGINE
+  // One burst at a time, its beats starting in the cycle after the AW.
+  typedef enum logic [1:0] {
+    SrcY,
+    SrcPilot,
+    SrcInfo
+  } src_e;
+
+  logic       aw_pending_q;
+  src_e       aw_src_q;
+  logic       streaming_q;
+  src_e       w_src_q;
+  logic [3:0] w_left_q;
+  logic [2:0] outstanding_q;
+  logic       aw_fire;
+  logic       w_fire;
+  logic       can_start;
+
+  assign can_start = !aw_pending_q && !streaming_q && !drain_i && !flush_i
+                     && (32'(outstanding_q) < MaxWrites);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_pending_q <= 1'b0;
+      aw_src_q     <= SrcY;
+      streaming_q  <= 1'b0;
+      w_src_q      <= SrcY;
+      w_left_q     <= '0;
+    end else begin
+      if (can_start) begin
+        if (!y_desc_empty) begin
+          aw_pending_q <= 1'b1;
+          aw_src_q     <= SrcY;
+        end else if (!p_desc_empty) begin
+          aw_pending_q <= 1'b1;
+          aw_src_q     <= SrcPilot;
+        end else if (!info_empty) begin
+          aw_pending_q <= 1'b1;
+          aw_src_q     <= SrcInfo;
+        end
+      end
+      if (aw_fire) begin
+        aw_pending_q <= 1'b0;
+        streaming_q  <= 1'b1;
+        w_src_q      <= aw_src_q;
+        w_left_q     <= wr_req_o.aw_len;
+      end
+      if (w_fire) begin
+        w_left_q <= w_left_q - 1'b1;
+        if (w_left_q == '0) begin
+          streaming_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    wr_req_o          = '0;
+    wr_req_o.aw_valid = aw_pending_q;
+    unique case (aw_src_q)
+      SrcY: begin
+        wr_req_o.aw_addr = y_desc_head.addr;
+        wr_req_o.aw_len  = y_desc_head.len;
+      end
+      SrcPilot: begin
+        wr_req_o.aw_addr = p_desc_head.addr;
+        wr_req_o.aw_len  = p_desc_head.len;
+      end
+      default: begin
+        wr_req_o.aw_addr = info_head.addr;
+        wr_req_o.aw_len  = '0;
+      end
+    endcase
+    wr_req_o.w_valid = streaming_q;
+    wr_req_o.w_last  = (w_left_q == '0);
+    unique case (w_src_q)
+      SrcY: begin
+        wr_req_o.w_data = y_head;
+        wr_req_o.w_strb = '1;
+      end
+      SrcPilot: begin
+        wr_req_o.w_data = p_head.data;
+        wr_req_o.w_strb = p_head.strb;
+      end
+      default: begin
+        wr_req_o.w_data = info_head.data;
+        wr_req_o.w_strb = '1;
+      end
+    endcase
+    wr_req_o.b_ready = 1'b1;
+    wr_req_o.r_ready = 1'b1;
+  end
+
+  assign aw_fire    = wr_req_o.aw_valid && wr_rsp_i.aw_ready;
+  assign w_fire     = wr_req_o.w_valid && wr_rsp_i.w_ready;
+  assign y_desc_pop = aw_fire && (aw_src_q == SrcY);
+  assign p_desc_pop = aw_fire && (aw_src_q == SrcPilot);
+  assign y_pop      = w_fire && (w_src_q == SrcY);
+  assign p_pop      = w_fire && (w_src_q == SrcPilot);
+  assign info_pop   = w_fire && (w_src_q == SrcInfo);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + 3'(aw_fire) - 3'(wr_rsp_i.b_valid);
+    end
+  end
+
+  assign wr_error_o = wr_rsp_i.b_valid && (wr_rsp_i.b_resp != 2'b00);
+  assign quiet_o    = (outstanding_q == '0) && !aw_pending_q && !streaming_q;
+  assign idle_o     = quiet_o && y_desc_empty && p_desc_empty && info_empty && y_empty && p_empty;
+
+  // ASSERTIONS
+  a_y_beats_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(streaming_q && w_src_q == SrcY && y_empty))
+  else $error("eu_cfo_writer: spectrum burst started without its beats");
+
+  a_pilot_beats_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(streaming_q && w_src_q == SrcPilot && p_empty))
+  else $error("eu_cfo_writer: pilot burst started without its beats");
+
+  a_y_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(y_beat_push && 32'(y_count) >= YDepth))
+  else $error("eu_cfo_writer: spectrum FIFO overflow");
+
+  a_pilot_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(p_beat_push && 32'(p_count) >= PilotDepth))
+  else $error("eu_cfo_writer: pilot FIFO overflow");
+
+  a_b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wr_rsp_i.b_valid && outstanding_q == '0))
+  else $error("eu_cfo_writer: B response with no write outstanding");
+
+endmodule
