@@ -509,7 +509,8 @@ package eu_pkg;
   endfunction
 
   typedef struct packed {
-    logic [63:0]       reserved;
+    logic [47:0]       reserved;
+    logic signed [15:0] cfo_offset; // refined offset, 1/256 subcarrier
     logic [31:0]       noise;     // null energy per bin, floating point
     logic [15:0]       flags;     // bit 0 map mismatch
     logic signed [7:0] cfo_index;
