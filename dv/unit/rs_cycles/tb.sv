@@ -1,0 +1,2 @@
+// Cycles per block against the MAC-lane budget.
+`include "rs_bench.svh"

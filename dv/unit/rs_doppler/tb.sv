@@ -1,0 +1,2 @@
+// Carrier Doppler rotation ahead of the filter keeps a shifted band.
+`include "rs_bench.svh"

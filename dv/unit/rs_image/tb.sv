@@ -1,0 +1,2 @@
+// Image rejection of the prototype and of the resampled output.
+`include "rs_bench.svh"

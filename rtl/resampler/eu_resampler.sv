@@ -1,0 +1,329 @@
+// Ring read-back, carrier Doppler removal and polyphase resampling to rate B.
+module eu_resampler
+  import eu_pkg::*;
+#(
+    parameter eu_cfg_t Cfg       = EuCfgDefault,
+    parameter type     mem_req_t = eu_mem_req_t,
+    parameter type     mem_rsp_t = eu_mem_rsp_t
+) (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  eu_job_t      job_i,
+    input  logic         abort_i,
+    input  eu_tbl_wr_t   tbl_wr_i,
+    input  frame_idx_t   commit_ptr_i,
+    input  logic         cmd_valid_i,
+    output logic         cmd_ready_o,
+    input  eu_blk_cmd_t  cmd_i,
+    output logic         done_valid_o,
+    output eu_blk_done_t done_o,
+    output mem_req_t     rd_req_o,
+    input  mem_rsp_t     rd_rsp_i,
+    output mem_req_t     wr_req_o,
+    input  mem_rsp_t     wr_rsp_i
+);
+
+  // SIZES
+  localparam int unsigned RelWidth = 20;   // frames from the first one a block reads
+  localparam int unsigned WinLog2 = 7;     // window of 128 frames
+  localparam int unsigned WinDepth = 2 << WinLog2;
+  localparam int unsigned WinAddrWidth = WinLog2 + 1;
+  localparam int unsigned PosWidth = FrameIdxWidth + PhaseFracWidth;
+  localparam int unsigned SpanWidth = 52;
+  localparam int unsigned Lanes = 4;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StSetup,
+    StRun,
+    StFinish,
+    StDone
+  } state_e;
+
+  // BLOCK CONTROL
+  state_e                     state_q;
+  logic        [         2:0] setup_q;
+  eu_blk_cmd_t                cmd_q;
+  logic                       abort_q;
+  logic        [PosWidth-1:0] pos_first_q;
+  logic        [PosWidth-1:0] pos_next_q;       // first position of the next block
+  logic        [        14:0] count_q;          // outputs per channel
+  logic        [         6:0] taps_q;
+  logic        [        13:0] mul_count_q;
+  logic        [        49:0] span_product;
+  logic        [SpanWidth-1:0] span_q;
+  logic        [        50:0] block_step_q;
+  logic                       pos_carry_q;
+  logic        [        39:0] pos_low_q;
+  frame_idx_t                 first_frame_q;
+  logic        [RelWidth-1:0] last_rel_q;
+  logic        [        31:0] phase_base_q;
+  logic        [        31:0] stride_q;
+  addr_t                      array_base_q;
+  logic        [         5:0] half_span;        // taps below the output position
+  logic                       start;
+  logic                       stop;
+  logic                       fetch_idle;
+  logic                       fetch_error;
+  logic                       core_busy;
+  logic                       store_idle;
+  logic                       store_error;
+
+  assign cmd_ready_o = state_q == StIdle && !abort_i && rst_ni;
+  assign start       = state_q == StSetup && setup_q == 3'd5 && !stop;
+  assign stop        = abort_q || abort_i;
+  assign half_span   = 6'((taps_q - 7'd1) >> 1);
+
+  eu_umul #(
+      .AWidth    (36),
+      .BWidth    (14),
+      .ChunkWidth(14)
+  ) u_span_mul (
+      .clk_i    (clk_i),
+      .a_i      (job_i.rs_step),
+      .b_i      (mul_count_q),
+      .product_o(span_product)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= StIdle;
+      setup_q       <= '0;
+      cmd_q         <= '0;
+      abort_q       <= 1'b0;
+      pos_first_q   <= '0;
+      pos_next_q    <= '0;
+      count_q       <= '0;
+      taps_q        <= '0;
+      mul_count_q   <= '0;
+      span_q        <= '0;
+      block_step_q  <= '0;
+      pos_carry_q   <= 1'b0;
+      pos_low_q     <= '0;
+      first_frame_q <= '0;
+      last_rel_q    <= '0;
+      phase_base_q  <= '0;
+      stride_q      <= '0;
+      array_base_q  <= '0;
+    end else begin
+      if (state_q != StIdle && abort_i) begin
+        abort_q <= 1'b1;
+      end
+
+      case (state_q)
+        StIdle: begin
+          abort_q <= 1'b0;
+          if (cmd_valid_i && cmd_ready_o) begin
+            cmd_q       <= cmd_i;
+            pos_first_q <= cmd_i.first ? job_i.rs_start : pos_next_q;
+            count_q     <= 15'((32'd1 << job_i.mode.n_log2) + 32'(job_i.mode.lg));
+            taps_q      <= (job_i.mode.rs_taps == '0) ? 7'd1
+                         : (job_i.mode.rs_taps > 7'(Cfg.RsTaps)) ? 7'(Cfg.RsTaps)
+                         : job_i.mode.rs_taps;
+            setup_q     <= '0;
+            state_q     <= StSetup;
+          end
+        end
+
+        // Span of the block from one product: (count - 1) step.
+        StSetup: begin
+          setup_q <= setup_q + 1'b1;
+          if (stop) begin
+            state_q <= StFinish;
+          end
+          case (setup_q)
+            3'd0: begin
+              mul_count_q   <= 14'(count_q - 15'd1);
+              first_frame_q <= pos_first_q[PosWidth-1:PhaseFracWidth]
+                             - frame_idx_t'(half_span);
+              stride_q      <= eu_align256(32'(count_q) << 2);
+            end
+            3'd1: begin
+              phase_base_q <= first_frame_q[31:0] - job_i.t_pre[TimeFracWidth+:32];
+              array_base_q <= job_i.scratch_base + addr_t'(ScratchInfoBytes)
+                            + (cmd_q.slot ? addr_t'(stride_q) << 3 : '0);
+            end
+            3'd3: begin
+              span_q       <= SpanWidth'(pos_first_q[PhaseFracWidth-1:0]) + SpanWidth'(span_product);
+              block_step_q <= 51'(span_product) + 51'(job_i.rs_step);
+            end
+            3'd4: begin
+              last_rel_q  <= RelWidth'(span_q[SpanWidth-1:PhaseFracWidth]) + RelWidth'(taps_q)
+                           - RelWidth'(1);
+              {pos_carry_q, pos_low_q} <= 41'(pos_first_q[39:0]) + 41'(block_step_q[39:0]);
+            end
+            3'd5: begin
+              pos_next_q <= {pos_first_q[PosWidth-1:40] + (PosWidth - 40)'(block_step_q[50:40])
+                             + (PosWidth - 40)'(pos_carry_q), pos_low_q};
+              if (!stop) begin
+                state_q <= StRun;
+              end
+            end
+            default: ;
+          endcase
+        end
+
+        // Idle flags settle one cycle after the start.
+        StRun: begin
+          state_q <= StFinish;
+        end
+
+        StFinish: begin
+          if (fetch_idle && store_idle && !core_busy) begin
+            state_q <= StDone;
+          end
+        end
+
+        default: begin
+          state_q <= StIdle;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_o <= 1'b0;
+      done_o       <= '0;
+    end else begin
+      done_valid_o     <= state_q == StDone;
+      done_o.tag       <= cmd_q.tag;
+      done_o.blk       <= cmd_q.blk;
+      done_o.slot      <= cmd_q.slot;
+      done_o.axi_error <= fetch_error || store_error;
+    end
+  end
+
+  // RING FETCH
+  logic                    win_we;
+  logic [WinAddrWidth-1:0] win_waddr;
+  data_t                   win_wdata;
+  logic                    win_re;
+  logic [WinAddrWidth-1:0] win_raddr;
+  data_t                   win_rdata;
+  logic [    RelWidth:0]   frames_written;
+  logic [  RelWidth-1:0]   low_needed;
+
+  eu_rs_fetch #(
+      .Cfg      (Cfg),
+      .mem_req_t(mem_req_t),
+      .mem_rsp_t(mem_rsp_t),
+      .RelWidth (RelWidth),
+      .WinLog2  (WinLog2)
+  ) u_fetch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start),
+      .stop_i          (stop),
+      .ring_base_i     (job_i.mode.ring_base),
+      .ring_log2_i     (job_i.mode.ring_log2),
+      .first_frame_i   (first_frame_q),
+      .last_rel_i      (last_rel_q),
+      .phase_base_i    (phase_base_q),
+      .cd_step_i       (job_i.cd_step_in),
+      .commit_ptr_i    (commit_ptr_i),
+      .low_needed_i    (low_needed),
+      .rd_req_o        (rd_req_o),
+      .rd_rsp_i        (rd_rsp_i),
+      .win_we_o        (win_we),
+      .win_waddr_o     (win_waddr),
+      .win_wdata_o     (win_wdata),
+      .frames_written_o(frames_written),
+      .idle_o          (fetch_idle),
+      .error_o         (fetch_error)
+  );
+
+  // INPUT WINDOW
+  eu_ram_1r1w #(
+      .Depth(WinDepth),
+      .Width(DataWidth)
+  ) u_window (
+      .clk_i  (clk_i),
+      .we_i   (win_we),
+      .waddr_i(win_waddr),
+      .wdata_i(win_wdata),
+      .re_i   (win_re),
+      .raddr_i(win_raddr),
+      .rdata_o(win_rdata)
+  );
+
+  // FILTER
+  logic                     room;
+  logic                     take;
+  logic                     res_valid;
+  logic                     res_half;
+  logic                     res_final;
+  cplx16_t [Lanes-1:0]      res_data;
+
+  eu_rs_core #(
+      .Cfg     (Cfg),
+      .RelWidth(RelWidth),
+      .WinLog2 (WinLog2)
+  ) u_core (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tbl_wr_i        (tbl_wr_i),
+      .start_i         (start),
+      .stop_i          (stop),
+      .frac_first_i    (pos_first_q[PhaseFracWidth-1:0]),
+      .step_i          (job_i.rs_step),
+      .count_i         (count_q),
+      .taps_i          (taps_q),
+      .bank_i          (job_i.mode.rs_bank),
+      .frames_written_i(frames_written),
+      .low_needed_o    (low_needed),
+      .room_i          (room),
+      .take_o          (take),
+      .win_re_o        (win_re),
+      .win_raddr_o     (win_raddr),
+      .win_rdata_i     (win_rdata),
+      .res_valid_o     (res_valid),
+      .res_half_o      (res_half),
+      .res_final_o     (res_final),
+      .res_data_o      (res_data),
+      .busy_o          (core_busy)
+  );
+
+  // SCRATCH WRITER
+  eu_rs_store #(
+      .Cfg      (Cfg),
+      .mem_req_t(mem_req_t),
+      .mem_rsp_t(mem_rsp_t)
+  ) u_store (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start),
+      .stop_i      (stop),
+      .array_base_i(array_base_q),
+      .stride_i    (stride_q),
+      .chan_mask_i (cmd_q.chan_mask),
+      .room_o      (room),
+      .take_i      (take),
+      .res_valid_i (res_valid),
+      .res_half_i  (res_half),
+      .res_final_i (res_final),
+      .res_data_i  (res_data),
+      .wr_req_o    (wr_req_o),
+      .wr_rsp_i    (wr_rsp_i),
+      .idle_o      (store_idle),
+      .error_o     (store_error)
+  );
+
+  // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !done_valid_o || (fetch_idle && store_idle && !core_busy))
+  else $error("%m: block done with traffic outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(cmd_valid_i && cmd_ready_o && abort_i))
+  else $error("%m: command taken during an abort");
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StRun |-> array_base_q == job_i.scratch_base
+                           + addr_t'(eu_off_rs(job_i.mode, cmd_q.slot, 3'd0))
+                        && stride_q == eu_rs_stride(job_i.mode))
+  else $error("%m: scratch layout differs from the package");
+`endif
+
+endmodule

@@ -1,0 +1,28 @@
+`verilator_config
+
+// Assertions name the reset in disable iff, which Verilator counts as a
+// synchronous use of an asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/resampler/*"
+
+// The job record and command carry fields of every unit, and each memory port
+// uses only its read or its write half.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_resampler.sv" -match "*'job_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_resampler.sv" -match "*'cmd_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_rs_fetch.sv" -match "*'rd_rsp_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_rs_store.sv" -match "*'wr_rsp_i'*"
+
+// Only the integer part of the block span sets the last frame read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_resampler.sv" -match "*'span_q'*"
+
+// The rotation phase is taken modulo one cycle, so the high product bits are dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_rs_fetch.sv" -match "*'phase_product'*"
+
+// The four CORDIC lanes run in lock step, and lane 0 carries valid and tag for all.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_rs_fetch.sv" -match "*'lane_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_rs_fetch.sv" -match "*'lane_tag'*"
+
+// The weight is used before the MAC stage, so its copy there is dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_rs_core.sv" -match "*'mac_tag'*"
+
+// The group queue holds two entries by construction, so its count stays open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/resampler/eu_rs_store.sv" -match "*'count_o'*"

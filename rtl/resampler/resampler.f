@@ -1,0 +1,4 @@
+eu_rs_fetch.sv
+eu_rs_core.sv
+eu_rs_store.sv
+eu_resampler.sv
