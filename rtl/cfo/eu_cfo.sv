@@ -395,6 +395,7 @@ module eu_cfo #(
   logic [2:0]      y_ch;
   logic            pilot_valid;
   cplx16_t         pilot_data;
+  logic [IndexWidth-1:0] pilot_index;
   logic            pilot_last;
   logic [2:0]      pilot_ch;
   logic            info_valid;
@@ -458,6 +459,7 @@ module eu_cfo #(
     .y_ch_o        (y_ch),
     .pilot_valid_o (pilot_valid),
     .pilot_o       (pilot_data),
+    .pilot_index_o (pilot_index),
     .pilot_last_o  (pilot_last),
     .pilot_ch_o    (pilot_ch),
     .info_valid_o  (info_valid),
@@ -492,6 +494,7 @@ module eu_cfo #(
     .y_ch_i        (y_ch),
     .pilot_valid_i (pilot_valid),
     .pilot_i       (pilot_data),
+    .pilot_index_i (pilot_index),
     .pilot_last_i  (pilot_last),
     .pilot_ch_i    (pilot_ch),
     .info_valid_i  (info_valid),

@@ -25,7 +25,8 @@ module eu_cfo_spectrum #(
   output logic [2:0]                                      y_ch_o,
   output logic                                            pilot_valid_o,
   output eu_pkg::cplx16_t                                 pilot_o,
-  output logic                                            pilot_last_o,
+  output logic [eu_cfo_pkg::IndexWidth-1:0]              pilot_index_o,
+  output logic                                            pilot_last_o,  // last of a run
   output logic [2:0]                                      pilot_ch_o,
   output logic                                            info_valid_o,
   input  logic                                            info_ready_i,
@@ -95,14 +96,44 @@ module eu_cfo_spectrum #(
     return sat16(wide);
   endfunction
 
-  // MODE
-  index_t pilot_k0;
-  index_t pilot_step;
-  index_t pilot_count;
+  function automatic logic signed [15:0] offset16(offset_t value);
+    if (value > 18'sd32767) return 16'sd32767;
+    if (value < -18'sd32768) return -16'sd32768;
+    return value[15:0];
+  endfunction
 
-  assign pilot_k0    = index_t'(mode_i.pilot_k0);
+  // MODE
+  // The comb is signed, so in bin order it comes as two runs: pilots from the
+  // first one at or above DC up to P - 1, then pilots 0 up to that one from
+  // bin k0 + N. Either run can be empty.
+  index_t              pilot_step;
+  index_t              pilot_count;
+  logic [IndexWidth:0] k0_wide;
+  logic [IndexWidth:0] split_wide;
+  index_t              comb_split_q;   // first pilot at or above DC, clipped to P
+  index_t              comb_first_q;   // its bin
+  index_t              comb_wrap_q;    // bin of pilot 0 when k0 < 0
+
   assign pilot_step  = index_t'(1) << mode_i.pilot_dp_log2;
   assign pilot_count = index_t'(mode_i.pilot_count);
+  assign k0_wide     = (IndexWidth + 1)'(mode_i.pilot_k0);
+  assign split_wide  = k0_wide[IndexWidth]
+                     ? (-k0_wide + (IndexWidth + 1)'(pilot_step) - 1'b1) >> mode_i.pilot_dp_log2
+                     : '0;
+
+  // The mode is held for the whole job, so these may lag it by two cycles.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      comb_split_q <= '0;
+      comb_first_q <= '0;
+      comb_wrap_q  <= '0;
+    end else begin
+      comb_split_q <= (split_wide > (IndexWidth + 1)'(pilot_count)) ? pilot_count
+                                                                   : index_t'(split_wide);
+      comb_first_q <= index_t'(mode_i.pilot_k0) + (comb_split_q << mode_i.pilot_dp_log2);
+      comb_wrap_q  <= index_t'(mode_i.pilot_k0) + (index_t'(1) << mode_i.n_log2);
+    end
+  end
 
   // EVALUATIONS IN RESULT ORDER
   logic  eval_full;
@@ -182,28 +213,58 @@ module eu_cfo_spectrum #(
     s1_eval_q  <= eval_head;
   end
 
-  // Comb tracking, restarted at bin 0.
+  // COMB TRACKING
   index_t comb_next_q;
   index_t comb_index_q;
+  logic   comb_wrap_run_q;
   index_t comb_next;
   index_t comb_index;
+  logic   comb_wrap_run;
+  index_t comb_limit;
   logic   on_comb;
+  logic   run_last;
   logic   is_null;
   logic   is_pilot;
 
-  assign comb_next  = (s1_bin_q == '0) ? pilot_k0 : comb_next_q;
-  assign comb_index = (s1_bin_q == '0) ? '0 : comb_index_q;
-  assign on_comb    = (s1_bin_q == comb_next) && (comb_index < pilot_count);
+  always_comb begin
+    if (s1_bin_q != '0) begin
+      comb_next     = comb_next_q;
+      comb_index    = comb_index_q;
+      comb_wrap_run = comb_wrap_run_q;
+    end else if (comb_split_q < pilot_count) begin
+      comb_next     = comb_first_q;
+      comb_index    = comb_split_q;
+      comb_wrap_run = 1'b0;
+    end else begin
+      comb_next     = comb_wrap_q;
+      comb_index    = '0;
+      comb_wrap_run = 1'b1;
+    end
+  end
+
+  assign comb_limit = comb_wrap_run ? comb_split_q : pilot_count;
+  assign on_comb    = (s1_bin_q == comb_next) && (comb_index < comb_limit);
+  assign run_last   = on_comb && (comb_index == comb_limit - 1'b1);
   assign is_null    = (map_rsp_i.entry.kind == MapNull);
   assign is_pilot   = (map_rsp_i.entry.kind == MapPilot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      comb_next_q  <= '0;
-      comb_index_q <= '0;
+      comb_next_q     <= '0;
+      comb_index_q    <= '0;
+      comb_wrap_run_q <= 1'b0;
     end else if (s1_valid_q) begin
-      comb_next_q  <= on_comb ? comb_next + pilot_step : comb_next;
-      comb_index_q <= on_comb ? comb_index + 1'b1 : comb_index;
+      comb_next_q     <= comb_next;
+      comb_index_q    <= comb_index;
+      comb_wrap_run_q <= comb_wrap_run;
+      if (run_last && !comb_wrap_run) begin
+        comb_next_q     <= comb_wrap_q;
+        comb_index_q    <= '0;
+        comb_wrap_run_q <= 1'b1;
+      end else if (on_comb) begin
+        comb_next_q  <= comb_next + pilot_step;
+        comb_index_q <= comb_index + 1'b1;
+      end
     end
   end
 
@@ -215,6 +276,7 @@ module eu_cfo_spectrum #(
   logic                s2_null_q;
   logic                s2_comb_q;
   logic                s2_pilot_last_q;
+  index_t              s2_pilot_index_q;
   logic                s2_mismatch_q;
   logic [1:0]          s2_symbol_q;
   logic [35:0]         s2_square_re_q;
@@ -243,7 +305,8 @@ module eu_cfo_spectrum #(
   always_ff @(posedge clk_i) begin
     s2_null_q       <= is_null;
     s2_comb_q       <= on_comb;
-    s2_pilot_last_q <= on_comb && (comb_index == pilot_count - 1);
+    s2_pilot_last_q <= run_last;
+    s2_pilot_index_q <= comb_index;
     s2_mismatch_q   <= is_pilot != on_comb;
     s2_symbol_q     <= map_rsp_i.entry.symbol;
     s2_square_re_q  <= 36'($signed(36'(s1_data_q.re)) * $signed(36'(s1_data_q.re)));
@@ -270,6 +333,7 @@ module eu_cfo_spectrum #(
   logic                     s3_last_q;
   logic                     s3_comb_q;
   logic                     s3_pilot_last_q;
+  index_t                   s3_pilot_index_q;
   logic                     s3_mismatch_q;
   logic [LowWidth-1:0]      s3_power_q;
   logic [MaxWidth-1:0]      s3_mag_q;
@@ -298,6 +362,7 @@ module eu_cfo_spectrum #(
     s3_last_q       <= s2_last_q;
     s3_comb_q       <= s2_comb_q;
     s3_pilot_last_q <= s2_pilot_last_q;
+    s3_pilot_index_q <= s2_pilot_index_q;
     s3_mismatch_q   <= s2_mismatch_q;
     s3_power_q      <= s2_square_re_q + s2_square_im_q;
     s3_mag_q        <= s2_mag_q;
@@ -347,6 +412,7 @@ module eu_cfo_spectrum #(
   logic               s4_last_q;
   logic               s4_pilot_q;
   logic               s4_pilot_last_q;
+  index_t             s4_pilot_index_q;
   logic signed [34:0] s4_u_q;
   logic signed [34:0] s4_w_q;
   logic signed [6:0]  s4_exp_q;
@@ -365,6 +431,7 @@ module eu_cfo_spectrum #(
     s4_last_q       <= s3_last_q;
     s4_pilot_q      <= s3_comb_q;
     s4_pilot_last_q <= s3_pilot_last_q;
+    s4_pilot_index_q <= s3_pilot_index_q;
     s4_u_q          <= s3_u_q * $signed({1'b0, InvSqrt2});
     s4_w_q          <= s3_w_q * $signed({1'b0, InvSqrt2});
     s4_exp_q        <= s3_exp_q;
@@ -375,6 +442,7 @@ module eu_cfo_spectrum #(
   assign pilot_valid_o = s4_valid_q && s4_pilot_q && s4_eval_q.demod && !drain_i;
   assign pilot_o.re    = sat16(36'((s4_u_q + 35'sd32768) >>> 16));
   assign pilot_o.im    = sat16(36'((s4_w_q + 35'sd32768) >>> 16));
+  assign pilot_index_o = s4_pilot_index_q;
   assign pilot_last_o  = s4_pilot_last_q;
   assign pilot_ch_o    = s4_eval_q.ch;
 
@@ -575,6 +643,7 @@ module eu_cfo_spectrum #(
   assign info_valid_o      = (fsm_q == FsmInfo) && !drain_i;
   assign info_ch_o         = hold_eval_q.ch;
   assign info_o.reserved   = '0;
+  assign info_o.cfo_offset = offset16(hold_eval_q.offset);
   assign info_o.noise      = noise_q;
   assign info_o.flags      = {15'd0, hold_mismatch_q};
   assign info_o.cfo_index  = cfo_index_i;
@@ -591,6 +660,11 @@ module eu_cfo_spectrum #(
   a_result_has_eval :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(out_fire && !drain_i && eval_empty))
   else $error("eu_cfo_spectrum: result without an evaluation");
+
+  a_pilot_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(pilot_valid_o && s4_pilot_index_q >= pilot_count))
+  else $error("eu_cfo_spectrum: pilot index past the comb");
 
   a_demod_max :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -18,7 +18,8 @@ module eu_cfo_writer #(
   input  logic [2:0]           y_ch_i,
   input  logic                 pilot_valid_i,
   input  eu_pkg::cplx16_t      pilot_i,
-  input  logic                 pilot_last_i,
+  input  logic [eu_cfo_pkg::IndexWidth-1:0] pilot_index_i,
+  input  logic                 pilot_last_i,   // last of a run
   input  logic [2:0]           pilot_ch_i,
   input  logic                 info_valid_i,
   output logic                 info_ready_o,
@@ -38,6 +39,7 @@ module eu_cfo_writer #(
   localparam int unsigned YDepth     = 32;
   localparam int unsigned PilotDepth = 24;
   localparam int unsigned DescDepth  = 4;
+  localparam int unsigned PDescDepth = 8;
   localparam int unsigned MaxWrites  = 4;
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -152,14 +154,17 @@ module eu_cfo_writer #(
   );
 
   // PILOT PACKER
-  // The last beat of a channel may be partial, and its unused lanes are not strobed.
+  // Entries are placed by their pilot index, because the comb arrives as two
+  // runs that each start at their own entry. A run ends its beat and burst, so
+  // the edge beats of a run carry only its own lanes in the strobe, and bursts
+  // also end at every 256-byte chunk of the array.
   data_t      p_word_q;
-  logic [1:0] p_lane_q;
-  logic [3:0] p_beat_q;
-  index_t     p_index_q;
-  index_t     p_burst_start_q;
-  addr_t      p_base_q;
-  addr_t      p_base;
+  strb_t      p_strb_q;
+  logic       p_open_q;
+  logic [3:0] p_burst_beats_q;
+  addr_t      p_burst_addr_q;
+  logic [1:0] p_lane;
+  addr_t      p_beat_addr;
   logic       p_beat_push;
   logic       p_burst_push;
   beat_t      p_beat;
@@ -167,50 +172,47 @@ module eu_cfo_writer #(
   logic       p_empty;
   logic       p_pop;
   beat_t      p_head;
-  logic       p_desc_full;
+  logic [3:0] p_desc_count;
   logic       p_desc_empty;
   logic       p_desc_pop;
   burst_t     p_desc_head;
   burst_t     p_burst;
-  data_t      p_word;
 
-  assign p_base       = (p_index_q == '0) ? pilot_base_i[pilot_ch_i] : p_base_q;
-  assign p_word       = {pilot_i.im, pilot_i.re, p_word_q[127:32]} >> (32 * (3 - 32'(p_lane_q)));
-  assign p_beat_push  = pilot_valid_i && ((p_lane_q == 2'd3) || pilot_last_i);
-  assign p_burst_push = p_beat_push && ((p_beat_q == 4'd15) || pilot_last_i);
-  assign p_beat.data  = p_word;
-  assign p_beat.strb  = strb_t'((32'd1 << (4 * (32'(p_lane_q) + 1))) - 1);
-  assign p_burst.addr = p_base + addr_t'({p_burst_start_q, 2'b00});
-  assign p_burst.len  = p_beat_q;
+  assign p_lane       = pilot_index_i[1:0];
+  assign p_beat_addr  = pilot_base_i[pilot_ch_i] + addr_t'({pilot_index_i[IndexWidth-1:2], 4'd0});
+  assign p_beat_push  = pilot_valid_i && ((p_lane == 2'd3) || pilot_last_i);
+  assign p_burst_push = p_beat_push && ((pilot_index_i[5:2] == 4'hf) || pilot_last_i);
+  assign p_beat.strb  = (p_open_q ? p_strb_q : '0) | (strb_t'(4'hf) << {p_lane, 2'b00});
+  assign p_burst.addr = (p_burst_beats_q == '0) ? p_beat_addr : p_burst_addr_q;
+  assign p_burst.len  = p_burst_beats_q;
+
+  always_comb begin
+    p_beat.data = p_word_q;
+    p_beat.data[32*p_lane+:32] = {pilot_i.im, pilot_i.re};
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p_lane_q        <= '0;
-      p_beat_q        <= '0;
-      p_index_q       <= '0;
-      p_burst_start_q <= '0;
-      p_base_q        <= '0;
+      p_open_q        <= 1'b0;
+      p_strb_q        <= '0;
+      p_burst_beats_q <= '0;
+      p_burst_addr_q  <= '0;
     end else if (flush_i) begin
-      p_lane_q        <= '0;
-      p_beat_q        <= '0;
-      p_index_q       <= '0;
-      p_burst_start_q <= '0;
+      p_open_q        <= 1'b0;
+      p_burst_beats_q <= '0;
     end else if (pilot_valid_i) begin
-      p_base_q  <= p_base;
-      p_lane_q  <= pilot_last_i ? '0 : p_lane_q + 1'b1;
-      p_index_q <= pilot_last_i ? '0 : p_index_q + 1'b1;
+      p_open_q <= !p_beat_push;
+      p_strb_q <= p_beat.strb;
       if (p_beat_push) begin
-        p_beat_q <= p_burst_push ? '0 : p_beat_q + 1'b1;
-      end
-      if (p_burst_push) begin
-        p_burst_start_q <= pilot_last_i ? '0 : p_index_q + 1'b1;
+        p_burst_beats_q <= p_burst_push ? '0 : p_burst_beats_q + 1'b1;
+        p_burst_addr_q  <= p_burst.addr;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pilot_valid_i) begin
-      p_word_q <= {pilot_i.im, pilot_i.re, p_word_q[127:32]};
+      p_word_q <= p_beat.data;
     end
   end
 
@@ -232,23 +234,24 @@ module eu_cfo_writer #(
 
   eu_fifo #(
     .Width($bits(burst_t)),
-    .Depth(DescDepth)
+    .Depth(PDescDepth)
   ) u_p_desc_fifo (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .flush_i(flush_i),
     .push_i (p_burst_push),
     .data_i (p_burst),
-    .full_o (p_desc_full),
+    .full_o (),
     .pop_i  (p_desc_pop),
     .data_o (p_desc_head),
     .empty_o(p_desc_empty),
-    .count_o()
+    .count_o(p_desc_count)
   );
 
-  // Two beats at most are still on their way when room falls.
+  // Up to two pilots are still on their way when room falls, and near a run
+  // end each of them can close a beat and a burst.
   assign room_o = (32'(y_count) < YDepth - 2) && (32'(p_count) < PilotDepth - 2)
-                  && !y_desc_full && !p_desc_full;
+                  && !y_desc_full && (32'(p_desc_count) < PDescDepth - 2);
 
   // INFO WORDS
   info_t info_entry;
@@ -404,6 +407,16 @@ module eu_cfo_writer #(
   a_y_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(y_beat_push && 32'(y_count) >= YDepth))
   else $error("eu_cfo_writer: spectrum FIFO overflow");
+
+  a_pilot_desc_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(p_burst_push && 32'(p_desc_count) >= PDescDepth))
+  else $error("eu_cfo_writer: pilot burst FIFO overflow");
+
+  a_pilot_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(pilot_valid_i && p_open_q && p_lane == 2'd0))
+  else $error("eu_cfo_writer: pilot beat left open across a beat boundary");
 
   a_pilot_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

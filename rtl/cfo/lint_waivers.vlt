@@ -27,4 +27,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cfo/eu_cfo_feed.sv" -match "*'stage2_pro
 
 // The oldest lane of the packing shift register is dropped.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cfo/eu_cfo_writer.sv" -match "*'y_word_q'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cfo/eu_cfo_writer.sv" -match "*'p_word_q'*"

@@ -7,7 +7,7 @@ import cfocase  # noqa: E402
 
 # Slot 0 gets SLVERR on the first window burst of channel 0 and on its info words, so its
 # blocks must report axi_error and still finish. Blocks in slot 1 are checked in full, at the
-# smallest N and with no guard.
+# smallest N and with no guard. The comb lies wholly above DC.
 cfocase.make_case(sys.argv[1], sys.argv[2], {
     "n_log2": 7, "lg": 0, "cp": False, "k0": 1, "dp_log2": 1, "pilots": 32, "edge": 8,
     "start": -128, "step": 64, "count": 4, "refine": 4, "mask": 0x81,

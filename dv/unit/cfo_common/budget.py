@@ -11,7 +11,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[3]
 BUILD = ROOT / "build" / "cfo_budget"
 
 CASE = {
-    "n_log2": 13, "lg": 1024, "cp": False, "k0": 2, "dp_log2": 2, "pilots": 900, "edge": 300,
+    "n_log2": 13, "lg": 1024, "cp": False, "k0": -1799, "dp_log2": 2, "pilots": 900, "edge": 300,
     "start": -2048, "step": 128, "count": 32, "refine": 12, "mask": 0xff,
     "cfo": 0.3, "snr": 30.0, "level": 0.5, "base": 0x3_0000_0000,
     "blocks": [(0, 0)],

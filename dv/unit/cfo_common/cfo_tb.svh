@@ -5,12 +5,14 @@ module tb;
   localparam int unsigned Half      = 5;
   localparam int unsigned MaxBlocks = 8;
   localparam int unsigned MaxWindow = 2 * 8192;
+  localparam int unsigned MaxPilots = 4096;
+  localparam logic [31:0] PilotFill = 32'ha5a5_5a5a;   // never a stored pilot at these levels
 
   // CASE
   int unsigned n_log2;
   int unsigned lg;
   int unsigned cp_mode;
-  int unsigned pilot_k0;
+  int          pilot_k0;
   int unsigned dp_log2;
   int unsigned pilots;
   int          cfo_start;
@@ -216,17 +218,95 @@ module tb;
     end
   endtask
 
-  // Nothing may be written outside the arrays of the block's own slot.
-  task automatic clear_outputs();
-    for (int slot = 0; slot < 2; slot++) begin
-      for (int ch = 0; ch < NumCh; ch++) begin
-        for (int k = 0; k < (1 << n_log2); k += 4) begin
-          u_mem.write_word(job.scratch_base + addr_t'(eu_off_y(job.mode, slot[0], 3'(ch)))
-                           + addr_t'(4 * k), '0);
-        end
+  // Y is cleared and the pilot arrays are filled before every block, so an
+  // entry that is never written shows up in the results.
+  task automatic clear_outputs(logic slot);
+    data_t fill;
+    fill = {4{PilotFill}};
+    for (int ch = 0; ch < NumCh; ch++) begin
+      for (int k = 0; k < (1 << n_log2); k += 4) begin
+        u_mem.write_word(job.scratch_base + addr_t'(eu_off_y(job.mode, slot, 3'(ch)))
+                         + addr_t'(4 * k), '0);
+      end
+      for (int p = 0; p < pilots; p += 4) begin
+        u_mem.write_word(job.scratch_base + addr_t'(eu_off_pilot(job.mode, slot, 3'(ch)))
+                         + addr_t'(4 * p), fill);
       end
     end
   endtask
+
+  // PILOT WRITE MONITOR
+  // Every pilot entry of a block must be written exactly once, with whole-lane
+  // strobes, and no lane past the last entry may be strobed.
+  typedef struct packed {
+    addr_t      addr;
+    logic [3:0] len;
+  } aw_entry_t;
+
+  aw_entry_t   aw_queue[$];
+  int unsigned w_beat;
+  logic        monitor_slot;
+  int unsigned pilot_writes[NumCh][MaxPilots];
+  int          pilot_strobe_errors;
+
+  task automatic clear_pilot_writes(logic slot);
+    monitor_slot        = slot;
+    pilot_strobe_errors = 0;
+    for (int ch = 0; ch < NumCh; ch++) begin
+      for (int p = 0; p < MaxPilots; p++) pilot_writes[ch][p] = 0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    addr_t     beat_addr;
+    addr_t     lane_addr;
+    addr_t     base;
+    aw_entry_t head;
+    if (rst_n && mem_req[1].aw_valid && mem_rsp[1].aw_ready) begin
+      aw_queue.push_back('{addr: mem_req[1].aw_addr, len: mem_req[1].aw_len});
+    end
+    if (rst_n && mem_req[1].w_valid && mem_rsp[1].w_ready && aw_queue.size() != 0) begin
+      head      = aw_queue[0];
+      beat_addr = head.addr + addr_t'(16 * w_beat);
+      for (int lane = 0; lane < 4; lane++) begin
+        lane_addr = beat_addr + addr_t'(4 * lane);
+        for (int ch = 0; ch < NumCh; ch++) begin
+          base = job.scratch_base + addr_t'(eu_off_pilot(job.mode, monitor_slot, 3'(ch)));
+          if (lane_addr >= base && lane_addr < base + addr_t'(16 * ((pilots + 3) / 4))) begin
+            if (mem_req[1].w_strb[4*lane+:4] == 4'hf) begin
+              pilot_writes[ch][(lane_addr - base) / 4]++;
+            end else if (mem_req[1].w_strb[4*lane+:4] != 4'h0) begin
+              pilot_strobe_errors++;
+            end
+          end
+        end
+      end
+      if (32'(w_beat) == 32'(head.len)) begin
+        void'(aw_queue.pop_front());
+        w_beat = 0;
+      end else begin
+        w_beat++;
+      end
+    end
+  end
+
+  function automatic int check_pilot_writes(int b);
+    int bad;
+    bad = pilot_strobe_errors;
+    for (int ch = 0; ch < NumCh; ch++) begin
+      if (!chan_mask[ch]) continue;
+      for (int p = 0; p < 4 * ((pilots + 3) / 4); p++) begin
+        if (pilot_writes[ch][p] != ((p < pilots) ? 1 : 0)) begin
+          if (bad < 8) begin
+            $error("block %0d ch %0d: pilot entry %0d written %0d times", b, ch, p,
+                   pilot_writes[ch][p]);
+          end
+          bad++;
+        end
+      end
+    end
+    return bad;
+  endfunction
 
   // HANDSHAKE MONITOR
   int           accept_count;
@@ -273,7 +353,7 @@ module tb;
     cmd       = '0;
     rst_n     = 1'b0;
     load_windows();
-    clear_outputs();
+    w_beat = 0;
     error_test = $test$plusargs("axi_error_test");
     if (error_test) begin
       u_mem.add_error_range(job.scratch_base + addr_t'(eu_off_info(1'b0)),
@@ -292,6 +372,8 @@ module tb;
     for (int b = 0; b < num_blocks; b++) begin
       repeat ($urandom_range(1, 20)) @(posedge clk);
       #1;
+      clear_outputs(block_slot[b][0]);
+      clear_pilot_writes(block_slot[b][0]);
       cmd.tag       = job_tag_t'(b + 1);
       cmd.blk       = 16'(b);
       cmd.slot      = block_slot[b][0];
@@ -343,6 +425,7 @@ module tb;
         $fdisplay(fd, "aborted %0d cycles %0d", b, cycles);
       end else begin
         $display("block %0d done in %0d cycles, offset %0d", b, cycles, $signed(dut.best_offset_q));
+        errors += check_pilot_writes(b);
         dump_block(fd, b, cycles, start);
       end
       abort = 1'b0;

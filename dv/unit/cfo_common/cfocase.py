@@ -30,12 +30,20 @@ def scratch_offsets(n_log2, lg, pilots):
     }
 
 
+def comb_bins(n, k0, dp, pilots):
+    """FFT bins of the pilots, which sit at signed subcarriers k0 + p dp."""
+    f = k0 + dp * np.arange(pilots)
+    assert -n // 2 <= f[0] and f[-1] <= n // 2 - 1, "comb outside the band"
+    return f % n
+
+
 def make_map(n, k0, dp, pilots, edge, symbols):
+    """DC and the band edges near +-N/2 are nulls, and the comb is placed over them."""
     kind = np.full(n, MAP_DATA)
     kind[0] = MAP_NULL
     kind[n // 2 - edge:n // 2 + edge] = MAP_NULL
     sym = np.zeros(n, dtype=int)
-    comb = k0 + dp * np.arange(pilots)
+    comb = comb_bins(n, k0, dp, pilots)
     kind[comb] = MAP_PILOT
     sym[comb] = symbols
     return kind, sym
@@ -85,7 +93,7 @@ def make_case(builddir, seed, p):
 
     map_kind = kind.copy()
     if p.get("wrong_map"):
-        map_kind[p["k0"] + dp * 3] = MAP_DATA
+        map_kind[(p["k0"] + dp * 3) % n] = MAP_DATA
     codes = (sym << 2) | map_kind
 
     blocks = p["blocks"]
@@ -224,7 +232,7 @@ def check(builddir, seed):
     chans = [ch for ch in range(NUM_CH) if (mask >> ch) & 1]
     w = {ch: to_complex(case["windows"][ch]) for ch in chans}
     nulls = kind == MAP_NULL
-    comb = k0 + dp * np.arange(pilots)
+    comb = comb_bins(n, k0, dp, pilots)
     on_comb = np.zeros(n, dtype=bool)
     on_comb[comb] = True
     expect_flag = int(np.any((kind == MAP_PILOT) != on_comb))
@@ -268,9 +276,15 @@ def check(builddir, seed):
             y_exp = np.int8(info & 0xff)
             cand = np.int8((info >> 8) & 0xff)
             flags = (info >> 16) & 0xffff
+            info_offset = (info >> 64) & 0xffff
+            info_offset -= (info_offset & 0x8000) << 1
+            reserved = info >> 80
             noise_bits = (info >> 32) & 0xffffffff
             noise = np.frombuffer(np.uint32(noise_bits).tobytes(), dtype=np.float32)[0]
-            if (int(cand), offset) not in outcomes:
+            if info_offset != offset or reserved != 0:
+                errors += fail(f"block {b} ch {ch}: info offset {info_offset} reserved "
+                               f"{reserved:x}, chosen offset {offset}")
+            if (int(cand), info_offset) not in outcomes:
                 errors += fail(f"block {b} ch {ch}: candidate {cand} offset {offset} not a "
                                f"model outcome")
                 continue
