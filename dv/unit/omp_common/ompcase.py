@@ -1,0 +1,245 @@
+"""Sparse-channel pilot cases and a double-precision OMP reference for the estimator tests."""
+import json
+import pathlib
+import struct
+
+import numpy as np
+
+NUM_CH = 8
+
+
+def pilot_phasors(k0, dp, pilots, o_log2, n_log2, atoms):
+    """Dictionary columns a_q[p] = exp(-j 2 pi (k0 + p Dp) q / (O N))."""
+    bins = k0 + dp * np.arange(pilots)
+    span = float(1 << (o_log2 + n_log2))
+    return np.exp(-2j * np.pi * np.outer(bins, np.asarray(atoms)) / span)
+
+
+def reference_omp(y, sigma2, cfg):
+    """Greedy OMP with the estimator's atoms and stop rule, in double precision."""
+    pilots = cfg["P"]
+    dictionary = pilot_phasors(cfg["k0"], 1 << cfg["dp_log2"], pilots, cfg["o_log2"], cfg["n_log2"],
+                               np.arange(cfg["lg"] * (1 << cfg["o_log2"]) + 1))
+    threshold = cfg["eta"] / 256.0 * pilots * sigma2
+    residual = y.copy()
+    energy = float(np.vdot(y, y).real)
+    chosen, gains, steps = [], np.zeros(0, complex), []
+    while len(chosen) < cfg["s_max"] and energy >= threshold:
+        corr = np.abs(dictionary.conj().T @ residual)
+        corr[chosen] = -1.0
+        pick = int(np.argmax(corr))
+        steps.append({"corr": corr.tolist(), "energy": energy, "threshold": threshold})
+        chosen.append(pick)
+        columns = dictionary[:, chosen]
+        gains = np.linalg.lstsq(columns, y, rcond=None)[0]
+        residual = y - columns @ gains
+        energy = float(np.vdot(residual, residual).real)
+    steps.append({"corr": [], "energy": energy, "threshold": threshold})
+    return chosen, gains, steps
+
+
+def response(chosen, gains, cfg):
+    n = 1 << cfg["n_log2"]
+    span = float(1 << (cfg["o_log2"] + cfg["n_log2"]))
+    if not chosen:
+        return np.zeros(n, complex)
+    return np.exp(-2j * np.pi * np.outer(np.arange(n), chosen) / span) @ gains
+
+
+def float_bits(value):
+    return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+def bits_float(bits):
+    return struct.unpack("<f", struct.pack("<I", bits))[0]
+
+
+def write_case(builddir, seed, cfg, snr_db=25.0, num_paths=5):
+    """Write cfg.txt, blk_<b>.txt and the reference for one test case."""
+    out = pathlib.Path(builddir)
+    rng = np.random.default_rng(7000 + int(seed))
+    n = 1 << cfg["n_log2"]
+    dp = 1 << cfg["dp_log2"]
+    mask = cfg["chan_mask"]
+    (out / "cfg.txt").write_text(" ".join(str(cfg[k]) for k in (
+        "n_log2", "dp_log2", "o_log2", "k0", "P", "lg", "s_max", "eta", "chan_mask", "blocks",
+        "cir_enable")) + "\n")
+    bins = cfg["k0"] + dp * np.arange(cfg["P"])
+    reference = []
+    for blk in range(cfg["blocks"]):
+        lines = []
+        for ch in range(NUM_CH):
+            if not (mask >> ch) & 1:
+                continue
+            # Paths inside the guard, the last one exactly at its edge.
+            delays = np.sort(rng.uniform(0.0, cfg["lg"], num_paths - 1))
+            delays = np.append(delays, float(cfg["lg"]))
+            power = np.exp(-delays / max(cfg["lg"], 1) * 1.5)
+            power[-1] = max(power[-1], 0.15)
+            gains = np.sqrt(power / 2) * (rng.standard_normal(num_paths) +
+                                          1j * rng.standard_normal(num_paths))
+            true_h = np.exp(-2j * np.pi * np.outer(np.arange(n), delays) / n) @ gains
+            signal_power = np.mean(np.abs(true_h[bins]) ** 2)
+            sigma2 = signal_power * 10 ** (-snr_db / 10)
+            level = 10 ** rng.uniform(-3.0, 3.0)
+            noise = np.sqrt(sigma2 / 2) * (rng.standard_normal(cfg["P"]) +
+                                           1j * rng.standard_normal(cfg["P"]))
+            observed = (true_h[bins] + noise) * level
+            true_h = true_h * level
+            sigma2_abs = np.float32(sigma2 * level * level)
+            peak = max(np.max(np.abs(observed.real)), np.max(np.abs(observed.imag)))
+            y_exp = int(np.ceil(np.log2(peak / 16000.0)))
+            mant_re = np.clip(np.round(observed.real / 2.0 ** y_exp), -32768, 32767).astype(int)
+            mant_im = np.clip(np.round(observed.imag / 2.0 ** y_exp), -32768, 32767).astype(int)
+            lines.append(f"{y_exp} {float_bits(float(sigma2_abs)):08x}")
+            lines.extend(f"{a} {b}" for a, b in zip(mant_re, mant_im))
+            y = mant_re + 1j * mant_im
+            sigma2_mant = float(sigma2_abs) * 2.0 ** (-2 * y_exp)
+            chosen, x, steps = reference_omp(y, sigma2_mant, cfg)
+            h_ref = response(chosen, x, cfg) * 2.0 ** y_exp
+            reference.append({
+                "blk": blk, "ch": ch, "y_exp": y_exp, "chosen": chosen,
+                "gains": [[v.real * 2.0 ** y_exp, v.imag * 2.0 ** y_exp] for v in x],
+                "steps": steps,
+                "h_ref": [[v.real, v.imag] for v in h_ref],
+                "h_true": [[v.real, v.imag] for v in true_h]})
+        (out / f"blk_{blk}.txt").write_text("\n".join(lines) + "\n")
+    (out / "ref.json").write_text(json.dumps({"cfg": cfg, "blocks": reference}))
+
+
+def read_outputs(builddir):
+    out = pathlib.Path(builddir)
+    blocks, aborted = {}, set()
+    current = None
+    for line in (out / "out.txt").read_text().split("\n"):
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "A":
+            aborted.add(int(fields[1]))
+        elif fields[0] == "B":
+            current = (int(fields[1]), int(fields[2]))
+            blocks[current] = {"h_exp": int(fields[3]), "paths": int(fields[4]), "h": []}
+        else:
+            blocks[current]["h"].append(int(fields[0]) + 1j * int(fields[1]))
+    cir = []
+    for line in (out / "cir.txt").read_text().split("\n"):
+        fields = line.split()
+        if fields:
+            cir.append((int(fields[1]), int(fields[2]), int(fields[3]),
+                        bits_float(int(fields[4], 16)), bits_float(int(fields[5], 16)),
+                        int(fields[6])))
+    cycles = [tuple(int(v) for v in line.split()[1:])
+              for line in (out / "cycles.txt").read_text().split("\n") if line.strip()]
+    return blocks, aborted, cir, cycles
+
+
+def db(num, den):
+    return 10.0 * np.log10(max(num, 1e-30) / max(den, 1e-30))
+
+
+def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fraction=0.95):
+    """Compare the estimator's outputs with the reference. Returns the number of failures."""
+    out = pathlib.Path(builddir)
+    ref = json.loads((out / "ref.json").read_text())
+    cfg = ref["cfg"]
+    blocks, aborted, cir, cycles = read_outputs(builddir)
+    if not cfg["cir_enable"] and cir:
+        print("FAIL CIR entries with the CIR output disabled")
+        failures_cir = 1
+    else:
+        failures_cir = 0
+    dp = 1 << cfg["dp_log2"]
+    band = np.arange(cfg["k0"], cfg["k0"] + dp * (cfg["P"] - 1) + 1)
+    failures = failures_cir
+    ties = 0
+    within = 0
+    counted = 0
+    worst_gain = 0.0
+    worst_margin = -99.0
+    used = set()
+    for entry in ref["blocks"]:
+        key = (entry["blk"], entry["ch"])
+        if entry["blk"] in aborted:
+            continue
+        if key not in blocks:
+            print(f"FAIL block {key}: no output")
+            failures += 1
+            continue
+        dut = blocks[key]
+        chosen = entry["chosen"]
+        # CIR entries of this channel, in order
+        paths = dut["paths"]
+        picked = [i for i, e in enumerate(cir) if e[0] == entry["blk"] and e[1] == entry["ch"]]
+        used.update(picked)
+        entries = [cir[i][1:] for i in picked]
+        delays = [e[1] for e in entries]
+        if cfg["cir_enable"] and len(entries) != paths:
+            print(f"FAIL block {key}: CIR entries do not match paths {paths}")
+            failures += 1
+            continue
+        tie = False
+        if delays != chosen and cfg["cir_enable"]:
+            steps = entry["steps"]
+            first = next((i for i in range(min(len(delays), len(chosen))) if delays[i] != chosen[i]),
+                         min(len(delays), len(chosen)))
+            if first < min(len(delays), len(chosen)):
+                corr = steps[first]["corr"]
+                ratio = corr[delays[first]] / corr[chosen[first]]
+                tie = ratio >= near_tie
+                why = f"step {first}: atom {delays[first]} against {chosen[first]}, ratio {ratio:.4f}"
+            else:
+                step = steps[first]
+                ratio = step["energy"] / step["threshold"]
+                tie = abs(ratio - 1.0) < 0.02
+                why = f"stop after {len(delays)} against {len(chosen)}, E/T {ratio:.4f}"
+            if tie:
+                ties += 1
+                print(f"near tie in block {key}: {why}")
+            else:
+                print(f"FAIL block {key}: atoms {delays} against {chosen} ({why})")
+                failures += 1
+        elif not cfg["cir_enable"] and paths != len(chosen):
+            print(f"FAIL block {key}: {paths} paths against {len(chosen)}")
+            failures += 1
+        if cfg["cir_enable"] and not tie and delays == chosen and chosen:
+            ref_gains = np.array([g[0] + 1j * g[1] for g in entry["gains"]])
+            dut_gains = np.array([e[2] + 1j * e[3] for e in entries])
+            error = np.max(np.abs(dut_gains - ref_gains)) / np.max(np.abs(ref_gains))
+            worst_gain = max(worst_gain, error)
+            if error > gain_tol:
+                print(f"FAIL block {key}: gain error {error:.2e} of the largest gain")
+                failures += 1
+        # Frequency response against the true channel, over the pilot band
+        h_dut = np.array(dut["h"]) * 2.0 ** dut["h_exp"]
+        h_ref = np.array([v[0] + 1j * v[1] for v in entry["h_ref"]])
+        h_true = np.array([v[0] + 1j * v[1] for v in entry["h_true"]])
+        power = np.sum(np.abs(h_true[band]) ** 2)
+        err_dut = db(np.sum(np.abs(h_dut[band] - h_true[band]) ** 2), power)
+        err_ref = db(np.sum(np.abs(h_ref[band] - h_true[band]) ** 2), power)
+        err_pair = db(np.sum(np.abs(h_dut[band] - h_ref[band]) ** 2), np.sum(np.abs(h_ref[band]) ** 2))
+        margin = err_dut - err_ref
+        worst_margin = max(worst_margin, margin)
+        counted += 1
+        within += margin <= h_margin_db
+        print(f"block {key}: paths {paths}/{len(chosen)} H error {err_dut:.2f} dB, reference "
+              f"{err_ref:.2f} dB, against reference {err_pair:.1f} dB")
+    if cfg["cir_enable"]:
+        stray = [i for i, e in enumerate(cir) if i not in used and e[0] not in aborted]
+        if stray:
+            print(f"FAIL {len(stray)} CIR entries belong to no channel")
+            failures += 1
+        for blk in sorted({e[0] for e in cir} - aborted):
+            flags = [e[5] for e in cir if e[0] == blk]
+            if flags != [0] * (len(flags) - 1) + [1]:
+                print(f"FAIL block {blk}: last flags {flags}")
+                failures += 1
+        print(f"CIR entries {len(cir)}")
+    if counted == 0 or within < h_fraction * counted:
+        print(f"FAIL H within {h_margin_db} dB in {within} of {counted} blocks")
+        failures += 1
+    for blk, count, was_aborted in cycles:
+        print(f"cycles block {blk}: {count}{' (aborted)' if was_aborted else ''}")
+    print(f"summary: {counted} channel blocks, {within} within {h_margin_db} dB, worst margin "
+          f"{worst_margin:.2f} dB, worst gain error {worst_gain:.2e}, near ties {ties}")
+    return failures

@@ -1,0 +1,18 @@
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "omp_common"))
+import ompcase  # noqa: E402
+
+# OMP share of the N 256, Dp 2, S 32 row of the architecture budget, eight
+# channels: IFFTs 0.14 M, MAC lanes 0.14 M and other work 0.03 M cycles.
+BUDGET = 310_000
+
+failures = ompcase.check_case(sys.argv[1])
+_, _, _, cycles = ompcase.read_outputs(sys.argv[1])
+measured = cycles[0][1]
+print(f"block cycles {measured}, budget {BUDGET}, {measured / BUDGET:.2f} of it")
+if measured > BUDGET:
+    print("FAIL block cycles over the budget")
+    failures += 1
+sys.exit(1 if failures else 0)

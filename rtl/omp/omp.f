@@ -1,0 +1,9 @@
+eu_omp_pkg.sv
+eu_omp_phasor.sv
+eu_omp_mac.sv
+eu_omp_argmax.sv
+eu_omp_corr.sv
+eu_omp_qr.sv
+eu_omp_load.sv
+eu_omp_wr.sv
+eu_omp.sv
