@@ -28,7 +28,7 @@ PACKET_FB = 4000            # 0.5 s at fb = 8 kS/s
 REF_LEN = 512
 LEAD_FB = 400
 TAIL_FB = 700
-BB_RMS = 3000.0             # LSB per channel after the DDC
+BB_RMS = 3000.0             # LSB rms of the injected samples
 SNR_DB = 5.0
 
 
@@ -208,33 +208,82 @@ def ideal_fine_time(c, peak, half=40):
                            options={"xatol": 1e-6}).x
 
 
+def hold_peak(c, energy, e_ref, mode, start, stop):
+    """First crossing in [start, stop) and the largest metric in the hold window after it."""
+    span = slice(start, stop + mode.det_hold)
+    metric = np.abs(c[span]) ** 2 / np.maximum(energy[span] * e_ref, 1e-300)
+    hits = np.flatnonzero(metric[:stop - start] >= mode.det_theta)
+    if len(hits) == 0:
+        return None, None
+    first = int(hits[0])
+    return start + first, start + first + int(np.argmax(metric[first:first + mode.det_hold + 1]))
+
+
+def same_path_peak(c_pre, pre_first, pre_peak, c_post, post_first, post_peak, span=64, reach=32):
+    """Postamble peak on the path of the preamble peak, by aligning the two |c|^2 profiles."""
+    offset = pre_peak - pre_first
+    if offset >= span:
+        return post_peak
+    profile_a = np.abs(c_pre[pre_first:pre_first + span]) ** 2
+    profile_b = np.abs(c_post[post_first:post_first + span]) ** 2
+    padded = np.concatenate([np.zeros(reach), profile_b, np.zeros(reach)])
+    scores = [np.dot(profile_a, padded[reach + lag:reach + lag + span]) for lag in range(-reach, reach + 1)]
+    target = offset + int(np.argmax(scores)) - reach
+    candidates = [j for j in range(target - 2, target + 3) if 0 <= j <= span - 5]
+    if not candidates:
+        return post_peak
+    return post_first + candidates[int(np.argmax(profile_b[candidates]))]
+
+
 def float_estimates(mode, re, im):
-    """Scale from the model's detector, and from its integer peaks with two other fine timings."""
-    x = (re + 1j * im).sum(axis=1)
+    """Scale from the model's detector, and from the specified peak rules with two fine timings."""
     estimates = {"model_t_pre": float("nan"), "model_scale": float("nan"),
                  "spec_scale": float("nan"), "ideal_scale": float("nan")}
     found = [det for det in receiver.detect(mode, re + 1j * im) if det.status == "ok"]
-    if not found:
-        return estimates
-    estimates["model_t_pre"] = float(found[0].t_pre)
-    estimates["model_scale"] = float(receiver.doppler_scale(mode, found[0].t_pre, found[0].t_post))
+    if found:
+        estimates["model_t_pre"] = float(found[0].t_pre)
+        estimates["model_scale"] = float(receiver.doppler_scale(mode, found[0].t_pre, found[0].t_post))
 
-    # integer peaks found as in the model's detector
+    # hydrophone sum shifted right by 3, hold-window peaks, postamble window and same-path rule
+    x = np.floor(re.sum(axis=1) / 8) + 1j * np.floor(im.sum(axis=1) / 8)
     c_pre, e_pre = receiver.correlate(x, mode.tables["pre"])
     c_post, e_post = receiver.correlate(x, mode.tables["post"])
     e_ref = np.sum(np.abs(mode.tables["pre"]) ** 2)
-    limit = len(x) - mode.pre_len
-    pre = receiver.find_peak(c_pre, e_pre, e_ref, mode.det_theta, mode.det_hold, 0, limit)
-    t_pre = receiver.fine_peak(c_pre, pre)
-    low = t_pre + 0.99 * mode.l_nom - mode.post_margin
-    high = t_pre + 1.01 * mode.l_nom + mode.post_margin
-    post = receiver.find_peak(c_post, e_post, e_ref, mode.det_theta, mode.det_hold, low, high + 1)
+    limit = len(x) - mode.pre_len - mode.det_hold
+    pre_first, pre = hold_peak(c_pre, e_pre, e_ref, mode, 0, limit)
+    if pre is None:
+        return estimates
+    spread = mode.l_nom * 10486 // 2 ** 20 + 1 + mode.post_margin
+    low, high = pre + mode.l_nom - spread, pre + mode.l_nom + spread
+    if high + 1 > limit:
+        return estimates
+    post_first, post = hold_peak(c_post, e_post, e_ref, mode, low, high + 1)
     if post is None:
         return estimates
+    post = same_path_peak(c_pre, pre_first, pre, c_post, post_first, post)
     for name, timing in (("spec", specified_fine_time), ("ideal", ideal_fine_time)):
         interval = timing(c_post, post) - timing(c_pre, pre)
         estimates[f"{name}_scale"] = float(interval / mode.l_nom - 1)
     return estimates
+
+
+def read_frames(path):
+    words = np.loadtxt(path, converters=lambda v: int(v, 16), dtype=np.int64, ndmin=2)
+    re, im = (words >> 16) & 0xFFFF, words & 0xFFFF
+    return np.where(re >= 1 << 15, re - (1 << 16), re), np.where(im >= 1 << 15, im - (1 << 16), im)
+
+
+def rescore_case(case, mode):
+    """Recomputes the floating-point estimates of an existing case from its frames."""
+    truth = json.loads((Path(case) / "truth.json").read_text())
+    re, im = read_frames(Path(case) / "frames.hex")
+    for index, entry in enumerate(truth):
+        first = entry["start"] - LEAD_FB
+        last = truth[index + 1]["start"] - LEAD_FB if index + 1 < len(truth) else len(re)
+        entry.update(float_estimates(mode, re[first:last], im[first:last]))
+        entry["model_t_pre"] += first
+    (Path(case) / "truth.json").write_text(json.dumps(truth, indent=1))
+    return truth
 
 
 # A CASE OF SEVERAL TRIALS IN ONE STREAM
@@ -258,8 +307,8 @@ def build_case(out, mode, kind, scales, seed, with_model=True, passband=False):
             re, im, chosen = builder(mode, kind, float(scale), rng)
             entry = {"trial": index, "kind": kind + ("_passband" if passband else ""),
                      "scale": float(scale), "start": position + LEAD_FB, "fc_hz": mode.fc_hz,
-                     "paths": [[round(p.delay * 1e3, 3), round(abs(p.gain), 3), p.fading_depth,
-                                round(p.fading_hz, 2)] for p in chosen.paths]}
+                     "paths": [[round(float(p.delay) * 1e3, 3), round(float(abs(p.gain)), 3), p.fading_depth,
+                                round(float(p.fading_hz), 2)] for p in chosen.paths]}
             if with_model:
                 entry.update(float_estimates(mode, re, im))
                 entry["model_t_pre"] += position
@@ -293,14 +342,10 @@ def write_config(out, mode, trials, frames):
         fields[2] -= 2 ** 32
     (Path(out) / "cfg.txt").write_text(" ".join(str(v) for v in fields) + "\n")
     lines = []
-    for table, ref in ((modes_table("pre"), mode.tables["pre"]), (modes_table("post"), mode.tables["post"])):
+    for table, ref in ((0, mode.tables["pre"]), (1, mode.tables["post"])):
         for index, word in enumerate(reference_words(ref)):
             lines.append(f"{table} 0 {index} {int(word)}")
     (Path(out) / "tbl.txt").write_text(f"{len(lines)}\n" + "\n".join(lines) + "\n")
-
-
-def modes_table(name):
-    return {"pre": 0, "post": 1}[name]
 
 
 # RESULTS
@@ -396,6 +441,43 @@ def summary(table, label):
     return f"{label:<26} {len(table):>6} " + " ".join(cells)
 
 
+# CAUSES AT THE LARGEST fc/B
+def diagnose(count, seed):
+    """Floating-point estimates at a = +-1% and fc = 140 kHz with parts of the plant removed."""
+
+    def variant(paths=None, fading=True, snr_db=SNR_DB):
+        def build(rng, scale):
+            chosen = multipath_plant(rng, scale)
+            chosen.paths = chosen.paths[:paths]
+            for path in chosen.paths:
+                path.fading_depth = path.fading_depth if fading else 0.0
+            chosen.snr_db[:] = snr_db
+            return chosen
+        return build
+
+    cases = [("one path, no fading, 80 dB", variant(1, False, 80.0)),
+             ("one path, no fading, 5 dB", variant(1, False)),
+             ("multipath, no fading, 30 dB", variant(None, False, 30.0)),
+             ("multipath, fading, 30 dB", variant(None, True, 30.0)),
+             ("multipath, fading, 5 dB", variant())]
+    mode = make_mode(140e3)
+    names = ("spec", "ideal", "model")
+    lines = [f"{'plant at a = +-1%, fc 140 kHz':<30} " + " ".join(f"{name + ' (max)':>16}" for name in names)]
+    for label, build in cases:
+        PLANTS["diagnose"] = build
+        rng = np.random.default_rng(seed)
+        errors = []
+        for trial in range(count):
+            scale = 0.01 if trial % 2 else -0.01
+            re, im, _ = build_trial(mode, "diagnose", scale, rng)
+            found = float_estimates(mode, re, im)
+            errors.append([found[f"{name}_scale"] - scale for name in names])
+        errors = np.abs(np.nan_to_num(np.array(errors), nan=1.0))
+        cells = [f"{fraction_within(errors[:, i]):>6.2f} {errors[:, i].max():>9.1e}" for i in range(len(names))]
+        lines.append(f"{label:<30} " + " ".join(cells))
+    return "\n".join(lines)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Doppler scale trials on the detector and estimator")
     parser.add_argument("--trials", type=int, default=100, help="multipath trials per carrier")
@@ -405,11 +487,19 @@ def main():
     parser.add_argument("--points", default="", help="comma-separated subset of the sweep points")
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--build", default=str(ROOT / "build" / "doppler"))
+    parser.add_argument("--rescore", action="store_true",
+                        help="recompute the floating-point estimates of the cases already simulated")
+    parser.add_argument("--diagnose", type=int, default=0,
+                        help="only run this many floating-point trials per plant variant")
     args = parser.parse_args()
+
+    if args.diagnose:
+        print(diagnose(args.diagnose, args.seed))
+        return
 
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
-    simulator = build_simulator(build)
+    simulator = None if args.rescore else build_simulator(build)
     rng = np.random.default_rng(args.seed)
 
     points = {
@@ -429,8 +519,12 @@ def main():
         rows = []
         for run, first in enumerate(range(0, count, args.per_run)):
             chunk = scales[first:first + args.per_run]
-            table = run_point(simulator, build, f"{name}_{run}", mode, kind, chunk,
-                              args.seed * 1000 + list(points).index(name) * 100 + run, passband)
+            if args.rescore:
+                case = build / f"{name}_{run}"
+                table = score(rescore_case(case, mode), read_results(case / "results.txt"))
+            else:
+                table = run_point(simulator, build, f"{name}_{run}", mode, kind, chunk,
+                                  args.seed * 1000 + list(points).index(name) * 100 + run, passband)
             for row in table:
                 row["trial"] += first
             rows += table
