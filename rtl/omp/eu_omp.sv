@@ -233,39 +233,55 @@ module eu_omp #(
   assign mac_start  = !pass_started_q && !mac_busy &&
                       (state_q inside {StGram, StCorr, StResid, StSynth});
 
+  // PHASOR BASES
+  // Bins N/2 to N - 1 of the frequency response count from -N so that each
+  // gets its signed subcarrier. Taken as f + N they would be off by a phase
+  // of q / O cycles for a fractional delay q.
+  logic [PhaseWidth-1:0] pilot_base;
+  logic [PhaseWidth-1:0] mac_base;
+  logic [PhaseWidth-1:0] mac_upper_base;
+  logic [           9:0] mac_upper_group;
+
+  assign pilot_base = {{(PhaseWidth - $bits(mode.pilot_k0)) {mode.pilot_k0[12]}}, mode.pilot_k0};
+  assign mac_base = synth_pass ? '0 : pilot_base;
+  assign mac_upper_base = synth_pass ? -(PhaseWidth'(1) << mode.n_log2) : pilot_base;
+  assign mac_upper_group = 10'((16'd1 << mode.n_log2) >> 4);
+
   eu_omp_mac #(
       .Cfg(Cfg)
   ) u_mac (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (mac_start),
-      .pass_i      (mac_pass),
-      .atoms_i     (mac_atoms),
-      .groups_i    (mac_groups),
-      .count_i     (mac_count),
-      .base_i      (synth_pass ? '0 : PhaseWidth'(mode.pilot_k0)),
-      .step_log2_i (synth_pass ? 4'd0 : mode.pilot_dp_log2),
-      .phase_log2_i(phase_log2),
-      .new_atom_i  (new_atom_q),
-      .atom_list_i (atom_list_q),
-      .gain_list_i (gain_fix_q),
-      .scale_i     (resid_shift_q),
-      .busy_o      (mac_busy),
-      .done_o      (mac_done),
-      .sum_we_o    (sum_we),
-      .sum_corr_o  (sum_corr),
-      .sum_idx_o   (sum_idx),
-      .sum_o       (sum_value),
-      .ram_re_o    (mac_ram_re),
-      .ram_raddr_o (mac_ram_raddr),
-      .r_rdata_i   (r_rdata),
-      .y_rdata_i   (y_rdata),
-      .r_we_o      (mac_r_we),
-      .r_waddr_o   (mac_r_waddr),
-      .r_wdata_o   (mac_r_wdata),
-      .h_valid_o   (h_valid),
-      .h_o         (h_group),
-      .h_pop_i     (h_pop)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (mac_start),
+      .pass_i       (mac_pass),
+      .atoms_i      (mac_atoms),
+      .groups_i     (mac_groups),
+      .count_i      (mac_count),
+      .base_i       (mac_base),
+      .upper_group_i(mac_upper_group),
+      .upper_base_i (mac_upper_base),
+      .step_log2_i  (synth_pass ? 4'd0 : mode.pilot_dp_log2),
+      .phase_log2_i (phase_log2),
+      .new_atom_i   (new_atom_q),
+      .atom_list_i  (atom_list_q),
+      .gain_list_i  (gain_fix_q),
+      .scale_i      (resid_shift_q),
+      .busy_o       (mac_busy),
+      .done_o       (mac_done),
+      .sum_we_o     (sum_we),
+      .sum_corr_o   (sum_corr),
+      .sum_idx_o    (sum_idx),
+      .sum_o        (sum_value),
+      .ram_re_o     (mac_ram_re),
+      .ram_raddr_o  (mac_ram_raddr),
+      .r_rdata_i    (r_rdata),
+      .y_rdata_i    (y_rdata),
+      .r_we_o       (mac_r_we),
+      .r_waddr_o    (mac_r_waddr),
+      .r_wdata_o    (mac_r_wdata),
+      .h_valid_o    (h_valid),
+      .h_o          (h_group),
+      .h_pop_i      (h_pop)
   );
 
   // QR

@@ -13,6 +13,8 @@ module eu_omp_mac #(
     input logic [9:0] groups_i,  // minus one
     input logic [13:0] count_i,  // valid lanes in all
     input logic [eu_omp_pkg::PhaseWidth-1:0] base_i,
+    input logic [9:0] upper_group_i,  // first group on upper_base_i
+    input logic [eu_omp_pkg::PhaseWidth-1:0] upper_base_i,
     input logic [3:0] step_log2_i,
     input logic [3:0] phase_log2_i,
     input logic [eu_omp_pkg::AtomWidth-1:0] new_atom_i,
@@ -128,18 +130,20 @@ module eu_omp_mac #(
       .Cfg  (Cfg),
       .tag_t(lane_tag_t)
   ) u_phasor (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_i     (issue),
-      .group_i     (group_q),
-      .delay_i     (delay),
-      .base_i      (base_i),
-      .step_log2_i (step_log2_i),
-      .phase_log2_i(phase_log2_i),
-      .tag_i       (issue_tag),
-      .valid_o     (phasor_valid),
-      .phasor_o    (phasor),
-      .tag_o       (phasor_tag)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (issue),
+      .group_i      (group_q),
+      .delay_i      (delay),
+      .base_i       (base_i),
+      .upper_group_i(upper_group_i),
+      .upper_base_i (upper_base_i),
+      .step_log2_i  (step_log2_i),
+      .phase_log2_i (phase_log2_i),
+      .tag_i        (issue_tag),
+      .valid_o      (phasor_valid),
+      .phasor_o     (phasor),
+      .tag_o        (phasor_tag)
   );
 
   // COEFFICIENTS

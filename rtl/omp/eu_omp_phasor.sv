@@ -9,6 +9,8 @@ module eu_omp_phasor #(
     input  logic                   [                       9:0] group_i,
     input  logic                   [eu_omp_pkg::PhaseWidth-1:0] delay_i,
     input  logic                   [eu_omp_pkg::PhaseWidth-1:0] base_i,
+    input  logic                   [                       9:0] upper_group_i,
+    input  logic                   [eu_omp_pkg::PhaseWidth-1:0] upper_base_i,
     input  logic                   [                       3:0] step_log2_i,
     input  logic                   [                       3:0] phase_log2_i,
     input  tag_t                                                tag_i,
@@ -38,9 +40,13 @@ module eu_omp_phasor #(
     end
   end
 
+  // Base of the group
+  phase_t group_base;
+  assign group_base = (group_i >= upper_group_i) ? upper_base_i : base_i;
+
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      index_q[lane] <= base_i + (phase_t'({group_i, 3'(lane)}) << step_log2_i);
+      index_q[lane] <= group_base + (phase_t'({group_i, 3'(lane)}) << step_log2_i);
     end
     delay_q      <= delay_i;
     phase_log2_q <= phase_log2_i;

@@ -8,11 +8,29 @@ import numpy as np
 NUM_CH = 8
 
 
+def signed_subcarriers(n):
+    """Signed subcarrier f of every FFT bin, bin f mod N."""
+    bins = np.arange(n)
+    return np.where(bins >= n // 2, bins - n, bins)
+
+
+def comb(cfg):
+    """Signed pilot subcarriers k0 + p Dp."""
+    return cfg["k0"] + (1 << cfg["dp_log2"]) * np.arange(cfg["P"])
+
+
+def check_comb(cfg):
+    n = 1 << cfg["n_log2"]
+    subcarriers = comb(cfg)
+    assert subcarriers[0] >= -(n // 2) and subcarriers[-1] <= n // 2 - 1, "comb outside the band"
+    assert cfg["o_log2"] <= cfg["dp_log2"] and cfg["lg"] < n >> cfg["dp_log2"], "dictionary rule"
+
+
 def pilot_phasors(k0, dp, pilots, o_log2, n_log2, atoms):
-    """Dictionary columns a_q[p] = exp(-j 2 pi (k0 + p Dp) q / (O N))."""
-    bins = k0 + dp * np.arange(pilots)
+    """Dictionary columns a_q[p] = exp(-j 2 pi (k0 + p Dp) q / (O N)), k0 signed."""
+    subcarriers = k0 + dp * np.arange(pilots)
     span = float(1 << (o_log2 + n_log2))
-    return np.exp(-2j * np.pi * np.outer(bins, np.asarray(atoms)) / span)
+    return np.exp(-2j * np.pi * np.outer(subcarriers, np.asarray(atoms)) / span)
 
 
 def reference_omp(y, sigma2, cfg):
@@ -39,11 +57,12 @@ def reference_omp(y, sigma2, cfg):
 
 
 def response(chosen, gains, cfg):
+    """H(f) on the signed subcarriers, indexed by bin f mod N."""
     n = 1 << cfg["n_log2"]
     span = float(1 << (cfg["o_log2"] + cfg["n_log2"]))
     if not chosen:
         return np.zeros(n, complex)
-    return np.exp(-2j * np.pi * np.outer(np.arange(n), chosen) / span) @ gains
+    return np.exp(-2j * np.pi * np.outer(signed_subcarriers(n), chosen) / span) @ gains
 
 
 def float_bits(value):
@@ -59,12 +78,12 @@ def write_case(builddir, seed, cfg, snr_db=25.0, num_paths=5):
     out = pathlib.Path(builddir)
     rng = np.random.default_rng(7000 + int(seed))
     n = 1 << cfg["n_log2"]
-    dp = 1 << cfg["dp_log2"]
     mask = cfg["chan_mask"]
+    check_comb(cfg)
     (out / "cfg.txt").write_text(" ".join(str(cfg[k]) for k in (
         "n_log2", "dp_log2", "o_log2", "k0", "P", "lg", "s_max", "eta", "chan_mask", "blocks",
         "cir_enable")) + "\n")
-    bins = cfg["k0"] + dp * np.arange(cfg["P"])
+    bins = comb(cfg) % n
     reference = []
     for blk in range(cfg["blocks"]):
         lines = []
@@ -78,7 +97,7 @@ def write_case(builddir, seed, cfg, snr_db=25.0, num_paths=5):
             power[-1] = max(power[-1], 0.15)
             gains = np.sqrt(power / 2) * (rng.standard_normal(num_paths) +
                                           1j * rng.standard_normal(num_paths))
-            true_h = np.exp(-2j * np.pi * np.outer(np.arange(n), delays) / n) @ gains
+            true_h = np.exp(-2j * np.pi * np.outer(signed_subcarriers(n), delays) / n) @ gains
             signal_power = np.mean(np.abs(true_h[bins]) ** 2)
             sigma2 = signal_power * 10 ** (-snr_db / 10)
             level = 10 ** rng.uniform(-3.0, 3.0)
@@ -138,7 +157,8 @@ def db(num, den):
     return 10.0 * np.log10(max(num, 1e-30) / max(den, 1e-30))
 
 
-def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fraction=0.95):
+def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fraction=0.95,
+               h_pair_db=-40.0):
     """Compare the estimator's outputs with the reference. Returns the number of failures."""
     out = pathlib.Path(builddir)
     ref = json.loads((out / "ref.json").read_text())
@@ -149,14 +169,16 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
         failures_cir = 1
     else:
         failures_cir = 0
+    n = 1 << cfg["n_log2"]
     dp = 1 << cfg["dp_log2"]
-    band = np.arange(cfg["k0"], cfg["k0"] + dp * (cfg["P"] - 1) + 1)
+    band = np.arange(cfg["k0"], cfg["k0"] + dp * (cfg["P"] - 1) + 1) % n
     failures = failures_cir
     ties = 0
     within = 0
     counted = 0
     worst_gain = 0.0
     worst_margin = -99.0
+    worst_pair = -999.0
     used = set()
     for entry in ref["blocks"]:
         key = (entry["blk"], entry["ch"])
@@ -220,6 +242,16 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
         err_pair = db(np.sum(np.abs(h_dut[band] - h_ref[band]) ** 2), np.sum(np.abs(h_ref[band]) ** 2))
         margin = err_dut - err_ref
         worst_margin = max(worst_margin, margin)
+        # Every bin against the reference when the atoms agree
+        if not chosen and np.any(h_dut != 0):
+            print(f"FAIL block {key}: nonzero H without paths")
+            failures += 1
+        elif cfg["cir_enable"] and not tie and delays == chosen and chosen:
+            err_full = db(np.sum(np.abs(h_dut - h_ref) ** 2), np.sum(np.abs(h_ref) ** 2))
+            worst_pair = max(worst_pair, err_full)
+            if err_full > h_pair_db:
+                print(f"FAIL block {key}: H over all bins {err_full:.1f} dB from the reference")
+                failures += 1
         counted += 1
         within += margin <= h_margin_db
         print(f"block {key}: paths {paths}/{len(chosen)} H error {err_dut:.2f} dB, reference "
@@ -240,6 +272,8 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
         failures += 1
     for blk, count, was_aborted in cycles:
         print(f"cycles block {blk}: {count}{' (aborted)' if was_aborted else ''}")
+    pair = f"{worst_pair:.1f} dB" if worst_pair > -999.0 else "not compared"
     print(f"summary: {counted} channel blocks, {within} within {h_margin_db} dB, worst margin "
-          f"{worst_margin:.2f} dB, worst gain error {worst_gain:.2e}, near ties {ties}")
+          f"{worst_margin:.2f} dB, worst gain error {worst_gain:.2e}, worst H against reference "
+          f"{pair}, near ties {ties}")
     return failures
