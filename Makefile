@@ -7,7 +7,7 @@ BUILD      := build
 PYTHON     ?= python3
 TEST_JOBS  ?= 4
 
-.PHONY: all ci lint lint-verilator lint-slang elab test mutants mutants-draw synth pnr sweep clean
+.PHONY: all ci lint lint-verilator lint-slang elab test mutants mutants-draw synth pnr sweep doppler fft-sweep clean
 
 all: ci
 
@@ -39,6 +39,16 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
+
+# LONG SWEEPS (outside CI)
+sweep:
+	$(PYTHON) dv/model/sweep.py
+
+doppler:
+	$(PYTHON) dv/model/doppler_trials.py
+
+fft-sweep:
+	$(PYTHON) dv/unit/fft_common/sweep.py 6
 
 # SYNTHESIS AND LAYOUT (outside CI)
 synth:
