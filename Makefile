@@ -7,7 +7,7 @@ BUILD      := build
 PYTHON     ?= python3
 TEST_JOBS  ?= 4
 
-.PHONY: all ci lint lint-verilator lint-slang elab test mutants mutants-draw synth pnr sweep doppler fft-sweep clean
+.PHONY: formal all ci lint lint-verilator lint-slang elab test mutants mutants-draw synth pnr sweep doppler fft-sweep clean
 
 all: ci
 
@@ -33,6 +33,10 @@ elab:
 test:
 	$(PYTHON) dv/run_tests.py -j $(TEST_JOBS)
 
+# FORMAL
+formal:
+	$(PYTHON) dv/formal/run_formal.py
+
 # MUTANTS
 mutants:
 	$(PYTHON) scripts/mutants.py run
@@ -51,11 +55,13 @@ fft-sweep:
 	$(PYTHON) dv/unit/fft_common/sweep.py 6
 
 # SYNTHESIS AND LAYOUT (outside CI)
+PNR_UNITS  ?= eu_ring_wr
+
 synth:
 	bash syn/run_flow.sh synth
 
 pnr:
-	bash syn/run_flow.sh route
+	set -e; for unit in $(PNR_UNITS); do DESIGN=$$unit bash syn/run_flow.sh route; done
 
 clean:
 	rm -rf $(BUILD)

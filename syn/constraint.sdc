@@ -1,10 +1,11 @@
 # Core clock 333 MHz and TDM bit clock 24.576 MHz, asynchronous to each other.
 # The same file serves the block and a single unit, so ports are looked up with -quiet.
-set core_period 3000
+# The flow reads clk_period by name to give synthesis its delay target.
+set clk_period 3000
 set bclk_period 40690
 
 # CLOCKS
-create_clock -name clk -period $core_period [get_ports clk_i]
+create_clock -name clk -period $clk_period [get_ports clk_i]
 
 set bclk_port [get_ports -quiet tdm_bclk_i]
 if {[llength $bclk_port] > 0} {
@@ -23,10 +24,10 @@ foreach port [concat $clock_ports $reset_ports $tdm_inputs] {
 
 # CORE PORTS
 # The APB and AXI neighbours are registered, so each side of a port gets 40% of the period.
-set_input_delay  -clock clk -max [expr {$core_period * 0.40}] $core_inputs
-set_input_delay  -clock clk -min [expr {$core_period * 0.05}] $core_inputs
-set_output_delay -clock clk -max [expr {$core_period * 0.40}] [all_outputs]
-set_output_delay -clock clk -min [expr {$core_period * 0.05}] [all_outputs]
+set_input_delay  -clock clk -max [expr {$clk_period * 0.40}] $core_inputs
+set_input_delay  -clock clk -min [expr {$clk_period * 0.05}] $core_inputs
+set_output_delay -clock clk -max [expr {$clk_period * 0.40}] [all_outputs]
+set_output_delay -clock clk -min [expr {$clk_period * 0.05}] [all_outputs]
 
 # TDM PORTS
 if {[llength $tdm_inputs] > 0} {

@@ -4,8 +4,8 @@ source $::env(SCRIPTS_DIR)/load.tcl
 # A routed design is timed on extracted parasitics with propagated clocks, a synthesized one on
 # ideal clocks and no wires, which is an estimate of logic depth only.
 set results $::env(RESULTS_DIR)
-if {[file exists $results/5_route.odb]} {
-  set stage route
+set stage $::env(REPORT_STAGE)
+if {$stage == "route"} {
   load_design 5_route.odb 5_route.sdc
   set_propagated_clock [all_clocks]
   define_process_corner -ext_model_index 0 X
@@ -13,7 +13,6 @@ if {[file exists $results/5_route.odb]} {
   write_spef $results/5_route.spef
   read_spef $results/5_route.spef
 } else {
-  set stage synth
   load_design 1_synth.odb 1_synth.sdc
   set sta_recovery_removal_checks_enabled 0
 }

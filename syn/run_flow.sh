@@ -32,11 +32,11 @@ flow() {
 case "$stage" in
   synth)
     flow synth
-    flow run RUN_SCRIPT="$work/src/syn/report_timing.tcl" RUN_LOG_NAME_STEM=synth_timing
+    flow run RUN_SCRIPT="$work/src/syn/report_timing.tcl" RUN_LOG_NAME_STEM=synth_timing REPORT_STAGE=synth
     ;;
   route)
     flow route
-    flow run RUN_SCRIPT="$work/src/syn/report_timing.tcl" RUN_LOG_NAME_STEM=route_timing
+    flow run RUN_SCRIPT="$work/src/syn/report_timing.tcl" RUN_LOG_NAME_STEM=route_timing REPORT_STAGE=route
     ;;
   *)
     flow "$stage"
