@@ -7,7 +7,7 @@ BUILD      := build
 PYTHON     ?= python3
 TEST_JOBS  ?= 4
 
-.PHONY: formal all ci lint lint-verilator lint-slang elab test mutants mutants-draw synth pnr sweep doppler fft-sweep clean
+.PHONY: coverage formal all ci lint lint-verilator lint-slang elab test mutants mutants-draw synth pnr sweep doppler fft-sweep clean
 
 all: ci
 
@@ -32,6 +32,11 @@ elab:
 # TESTS
 test:
 	$(PYTHON) dv/run_tests.py -j $(TEST_JOBS)
+
+# COVERAGE
+coverage:
+	$(PYTHON) dv/run_tests.py --coverage -j $(TEST_JOBS); status=$$?; \
+	$(PYTHON) dv/coverage/report.py && exit $$status
 
 # FORMAL
 formal:

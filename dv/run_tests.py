@@ -19,6 +19,13 @@ VERILATOR_FLAGS = [
     "--top-module", "tb",
 ]
 
+# Line coverage also carries the if, else and case points that the report counts as branches.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+# Instrumented top-level builds ran past the normal timeout on a loaded machine, so coverage runs
+# get three times as long, to avoid a timeout that the plain run would not have.
+COVERAGE_TIMEOUT_SCALE = 3
+
 
 def find_tests(selected):
     tests = []
@@ -55,12 +62,14 @@ def run(cmd, cwd, log, timeout):
     return proc.returncode
 
 
-def run_test(test_dir, extra_defines, timeout):
+def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD):
     name = test_dir.name
-    out = BUILD / name
+    out = build / name
     out.mkdir(parents=True, exist_ok=True)
     log = out / "run.log"
     log.write_text("")
+    for stale in out.glob("coverage*.dat"):
+        stale.unlink()
     seeds_file = test_dir / "seeds"
     seeds = seeds_file.read_text().split() if seeds_file.exists() else ["1"]
     plusargs_file = test_dir / "plusargs"
@@ -68,6 +77,11 @@ def run_test(test_dir, extra_defines, timeout):
 
     cmd = ["verilator", *VERILATOR_FLAGS, "-Mdir", str(out / "obj"), "-o", "Vtb",
            "-F", str(test_dir / "test.f"), *extra_defines]
+    # Top-level builds are instrumented too slowly for CI, and every unit has its own tests.
+    coverage = coverage and test_dir.parent.name == "unit"
+    if coverage:
+        cmd += COVERAGE_FLAGS
+        timeout *= COVERAGE_TIMEOUT_SCALE
     if run(cmd, ROOT, log, timeout) != 0:
         return name, False, "build failed"
 
@@ -77,8 +91,11 @@ def run_test(test_dir, extra_defines, timeout):
                 return name, False, f"gen.py failed, seed {seed}"
         sim_log = out / f"sim_{seed}.log"
         sim_log.write_text("")
-        rc = run([str(out / "obj" / "Vtb"), f"+seed={seed}", "+verilator+rand+reset+2",
-                  f"+verilator+seed+{seed}", *plusargs], out, sim_log, timeout)
+        sim = [str(out / "obj" / "Vtb"), f"+seed={seed}", "+verilator+rand+reset+2",
+               f"+verilator+seed+{seed}", *plusargs]
+        if coverage:
+            sim.append(f"+verilator+coverage+file+coverage_{seed}.dat")
+        rc = run(sim, out, sim_log, timeout)
         text = sim_log.read_text()
         with open(log, "a") as f:
             f.write(text)
@@ -98,6 +115,10 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=int(os.environ.get("TEST_JOBS", "4")))
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("-D", "--define", action="append", default=[])
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage, one coverage_<seed>.dat per simulation")
+    parser.add_argument("--build-dir", type=pathlib.Path, default=BUILD,
+                        help="folder that holds one build folder per test")
     args = parser.parse_args()
 
     tests = find_tests(args.select)
@@ -111,7 +132,8 @@ def main():
     start = time.time()
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_test, t, defines, args.timeout) for t in tests]
+        futures = [pool.submit(run_test, t, defines, args.timeout, args.coverage,
+                               args.build_dir.resolve()) for t in tests]
         for fut in concurrent.futures.as_completed(futures):
             name, ok, why = fut.result()
             tag = "PASS" if ok else ("KNOWN" if name in known else "FAIL")

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs lint, elaboration, the tests, the proofs and the mutants, and sums them into one line.
+# Runs lint, elaboration, the tests with coverage, the proofs and the mutants, and sums them into one line.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 mkdir -p build
@@ -43,7 +43,8 @@ suite() {
 step lint-verilator make --no-print-directory lint-verilator
 step lint-slang make --no-print-directory lint-slang
 step elab make --no-print-directory elab
-suite test python3 dv/run_tests.py -j "${TEST_JOBS:-4}"
+suite test python3 dv/run_tests.py --coverage -j "${TEST_JOBS:-4}"
+suite coverage python3 dv/coverage/report.py
 suite formal python3 dv/formal/run_formal.py
 suite mutants python3 scripts/mutants.py run -j "${TEST_JOBS:-4}"
 
