@@ -34,19 +34,32 @@ def cir_response(mode, entries):
 
 
 def group_cir(entries, blocks, channels):
-    """Lists closed by their last flag, in arrival order, keyed by (block, channel).
+    """Lists of (block, channel) in arrival order, blocks in order and channels rising in a block.
 
-    The block of a list is the number of earlier lists of the same channel."""
-    groups, current, seen = {}, [], {}
+    The memory format only says that the last flag closes a list. We close a list at the flag
+    or where the channel changes, and start a new block where the channel does not rise, so the
+    grouping holds whether the flag closes a channel's list or a whole block."""
+    groups, current = {}, []
+    block, previous = 0, None
+
+    def close():
+        nonlocal block, previous
+        channel = current[0][0]
+        if previous is not None and channel <= previous:
+            block += 1
+        previous = channel
+        if block < blocks and channel in channels:
+            groups[(block, channel)] = list(current)
+        current.clear()
+
     for entry in entries:
+        if current and entry[0] != current[-1][0]:
+            close()
         current.append(entry)
         if entry[3]:
-            channel = entry[0]
-            block = seen.get(channel, 0)
-            seen[channel] = block + 1
-            if block < blocks and channel in channels:
-                groups[(block, channel)] = current
-            current = []
+            close()
+    if current:
+        close()
     return groups
 
 

@@ -21,6 +21,8 @@ CIR_BASE = 0x0400_0000
 SCRATCH_BASE = 0x0500_0000
 SLOT_STRIDE = 0x10_0000
 DESC_COUNT = 4
+# The reset set selects bank 0 of every table and refuses writes to it, so the host loads bank 1.
+HOST_BANK = 1
 
 
 def e2e_mode():
@@ -139,7 +141,7 @@ def mode_change_config(regs, mode, bank):
     cfg.table(TABLE_PREAMBLE, bank, reference_words(mode.tables["pre"]))
     cfg.table(TABLE_POSTAMBLE, bank, reference_words(mode.tables["post"]))
     cfg.table(TABLE_MAP, bank, map_words(mode.tables["map"], mode.pilot_bins(), mode.pilot_symbols()))
-    for offset, value in mode_registers(regs, mode, RING_BASE, bank=bank):
+    for offset, value in mode_registers(regs, mode, RING_BASE, bank=bank, chain_bank=HOST_BANK):
         cfg.write(offset, value)
     cfg.commit(COMMIT_PENDING)
     return cfg
@@ -157,12 +159,12 @@ def host_config(setup, regs, descriptors=2):
     mode = setup.mode
     llr_size, cir_size, scratch_size = buffer_sizes(setup)
     cfg = ConfigFile(regs)
-    cfg.table(TABLE_PREAMBLE, 0, reference_words(mode.tables["pre"]))
-    cfg.table(TABLE_POSTAMBLE, 0, reference_words(mode.tables["post"]))
-    cfg.table(TABLE_MAP, 0, map_words(mode.tables["map"], mode.pilot_bins(), mode.pilot_symbols()))
-    cfg.table(TABLE_DDC_FIR, 0, fir_words(mode.tables["fir"]))
-    cfg.table(TABLE_RS_PROTO, 0, proto_words(mode))
-    for offset, value in mode_registers(regs, mode, RING_BASE):
+    cfg.table(TABLE_PREAMBLE, HOST_BANK, reference_words(mode.tables["pre"]))
+    cfg.table(TABLE_POSTAMBLE, HOST_BANK, reference_words(mode.tables["post"]))
+    cfg.table(TABLE_MAP, HOST_BANK, map_words(mode.tables["map"], mode.pilot_bins(), mode.pilot_symbols()))
+    cfg.table(TABLE_DDC_FIR, HOST_BANK, fir_words(mode.tables["fir"]))
+    cfg.table(TABLE_RS_PROTO, HOST_BANK, proto_words(mode))
+    for offset, value in mode_registers(regs, mode, RING_BASE, bank=HOST_BANK, chain_bank=HOST_BANK):
         cfg.write(offset, value)
     cfg.commit(COMMIT_APPLIED)
 
@@ -188,12 +190,14 @@ def host_config(setup, regs, descriptors=2):
 
 
 def dump_list(setup, count):
-    llr_size, cir_size, _ = buffer_sizes(setup)
+    llr_size, cir_size, scratch_size = buffer_sizes(setup)
     lines = []
     for i in range(count):
         lines.append(f"{DESC_BASE + i * descriptor.DESC_BYTES:010x} {descriptor.DESC_BYTES} desc_{i}.hex")
         lines.append(f"{LLR_BASE + i * SLOT_STRIDE:010x} {llr_size} llr_{i}.hex")
         lines.append(f"{CIR_BASE + i * SLOT_STRIDE:010x} {cir_size} cir_{i}.hex")
+        # scratch is not checked, it is kept for debugging a failing packet
+        lines.append(f"{SCRATCH_BASE + i * SLOT_STRIDE:010x} {scratch_size} scratch_{i}.hex")
     return "\n".join(lines) + "\n"
 
 

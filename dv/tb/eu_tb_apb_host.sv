@@ -24,33 +24,44 @@ module eu_tb_apb_host #(
   end
 
   // ONE TRANSFER
-  // Signals change just after a rising edge so the design samples them one edge later.
+  // The request changes a skew after a rising edge and PREADY is sampled on the falling
+  // edge. Nonblocking writes at the edge were tried first, but Verilator reordered them
+  // between two transfers in a row, so a back-to-back transfer lost its setup phase.
+  localparam realtime Skew = 100ps;
+
   task automatic transfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
                           output logic [31:0] rdata, output logic slverr);
+    apb_req_t    request;
     int unsigned waited = 0;
-    apb_req_o.psel    <= 1'b1;
-    apb_req_o.penable <= 1'b0;
-    apb_req_o.pwrite  <= write;
-    apb_req_o.paddr   <= addr;
-    apb_req_o.pwdata  <= write ? wdata : '0;
-    apb_req_o.pstrb   <= write ? 4'hf : 4'h0;
-    apb_req_o.pprot   <= 3'b000;
+    request         = '0;
+    request.psel    = 1'b1;
+    request.pwrite  = write;
+    request.paddr   = addr;
+    request.pwdata  = write ? wdata : '0;
+    request.pstrb   = write ? 4'hf : 4'h0;
+    #(Skew);
+    apb_req_o = request;
+
     @(posedge clk_i);
-    apb_req_o.penable <= 1'b1;
-    @(posedge clk_i);
-    while (!apb_rsp_i.pready) begin
+    #(Skew);
+    request.penable = 1'b1;
+    apb_req_o = request;
+
+    forever begin
+      @(negedge clk_i);
+      if (apb_rsp_i.pready) break;
       waited++;
       if (waited > WaitLimit) begin
         $error("apb: no PREADY after %0d cycles at 0x%03h", WaitLimit, addr);
         errors++;
         break;
       end
-      @(posedge clk_i);
     end
     rdata  = apb_rsp_i.prdata;
     slverr = apb_rsp_i.pslverr;
-    apb_req_o.psel    <= 1'b0;
-    apb_req_o.penable <= 1'b0;
+    @(posedge clk_i);
+    #(Skew);
+    apb_req_o = '0;
     accesses++;
     if (verbose) begin
       $display("%t apb %s 0x%03h %08h%s", $time, write ? "W" : "R", addr,

@@ -31,15 +31,25 @@ module eu_tb_env #(
   int unsigned     bclk_ratio;   // bit clock period in core clock periods
   logic [31:0]     irq_causes;   // every cause seen by wait_jobs
 
+  // Both resets fall shortly after time zero, before the first clock edge. Starting them at
+  // zero would give no negative edge, and the random flop state would reach the ports until
+  // the first rising edge.
   initial begin
     clk       = 1'b0;
-    rst_n     = 1'b0;
-    tdm_rst_n = 1'b0;
+    rst_n     = 1'b1;
+    tdm_rst_n = 1'b1;
     cycle     = 0;
     irq_causes = '0;
     bclk_ratio = 0;
     void'($value$plusargs("bclk_ratio=%d", bclk_ratio));
     if (bclk_ratio != 0) adc.set_rate(CorePeriod * bclk_ratio);
+    fork
+      begin
+        #(CorePeriod / 8);
+        rst_n     = 1'b0;
+        tdm_rst_n = 1'b0;
+      end
+    join_none
     forever #(CorePeriod / 2) clk = ~clk;
   end
 
@@ -286,6 +296,13 @@ module eu_tb_env #(
       end
     end
   endtask
+
+  // Core cycles until the ADC model has played the rest of its file.
+  function automatic longint unsigned stimulus_cycles_left();
+    longint unsigned frames;
+    frames = longint'(adc.frames.size()) - longint'(adc.next_frame);
+    return longint'(real'(frames) * 128.0 * adc.half_period / CorePeriod);
+  endfunction
 
   // Stops capture so the ring writer goes quiet, lets open bursts finish, then prints the verdict.
   task automatic finish(input bit checks_held);

@@ -1,7 +1,7 @@
 // Missing postamble, then a packet with one dead and one clipping hydrophone.
 module tb;
   eu_tb_env #(
-    .WatchdogCycles(40_000_000)
+    .WatchdogCycles(12_000_000)
   ) env ();
 
   int unsigned seed;
@@ -22,7 +22,7 @@ module tb;
     env.adc.start();
     $display("tb: %0d ADC frames, %0d jobs expected", env.adc.frames.size(), jobs);
 
-    env.wait_jobs(jobs, 36_000_000, reached);
+    env.wait_jobs(jobs, env.stimulus_cycles_left() + 1_000_000, reached);
     if (!reached) $display("tb: only part of the %0d jobs completed", jobs);
     env.run_dumps("dumps.txt");
     env.finish(reached);

@@ -39,7 +39,7 @@ def main():
 
     regs = toptest.load_regs()
     toptest.write_common(setup, out, regs, descriptors=2)
-    toptest.mode_change_config(regs, second, bank=1).save(out / "config_next.txt")
+    toptest.mode_change_config(regs, second, bank=1 - toptest.HOST_BANK).save(out / "config_next.txt")
     toptest.save_expected(setup, out, {"expected_jobs": 2})
     (out / "jobs.txt").write_text("2\n")
     (out / "change.txt").write_text(f"{toptest.frame_of(setup, 0, first.pre_len + 64)}\n")

@@ -1,7 +1,7 @@
 // Mode change committed during one packet and applied before the next.
 module tb;
   eu_tb_env #(
-    .WatchdogCycles(40_000_000)
+    .WatchdogCycles(12_000_000)
   ) env ();
 
   /* verilator lint_off UNUSEDPARAM */
@@ -36,7 +36,7 @@ module tb;
     while (env.adc.frames_sent < change_frame) @(posedge env.clk);
     env.run_config("config_next.txt");
 
-    env.wait_jobs(jobs, 36_000_000, reached);
+    env.wait_jobs(jobs, env.stimulus_cycles_left() + 1_000_000, reached);
     if (!reached) $display("tb: only part of the %0d jobs completed", jobs);
 
     // the rest of the stimulus must open no further packet

@@ -1,7 +1,7 @@
 // Core reset, with the memory, in the middle of a write burst; then a packet decodes.
 module tb;
   eu_tb_env #(
-    .WatchdogCycles(40_000_000)
+    .WatchdogCycles(12_000_000)
   ) env ();
 
   /* verilator lint_off UNUSEDPARAM */
@@ -14,6 +14,9 @@ module tb;
   int unsigned     reset_cycles;
   longint unsigned release_cycle;
   longint unsigned first_aw;
+  longint unsigned quiet_aw;
+  longint unsigned quiet_w;
+  longint unsigned quiet_ar;
   bit              reached;
   bit              ok;
   int              fd;
@@ -49,17 +52,27 @@ module tb;
 
     // APB in the first cycle out of reset
     release_cycle = env.cycle;
+    quiet_aw = env.proto.aw_count;
+    quiet_w  = env.proto.w_count;
+    quiet_ar = env.proto.ar_count;
     env.host.read_expect(EuRegId, EuRegReset[0]);
     env.host.read_expect(EuRegCtrl, EuRegReset[2]);
-    if (env.proto.open_transactions() != 0) begin
-      $display("tb: %0d AXI transactions survived the reset", env.proto.open_transactions());
+    // The checker forgets open transactions at the reset, so a survivor shows up as traffic.
+    // With capture off and no descriptor posted the port must stay quiet until the host
+    // sets the block up again. The wait is twelve whole frames, a multiple of 2R, because the
+    // time of the capture enable sets the DDC decimation phase against the stimulus, and a
+    // wait of whole 2R-frame groups leaves that phase where the setup alone puts it.
+    repeat (int'(12.0 * 128.0 * env.adc.half_period / 3.0ns)) @(posedge env.clk);
+    if (env.proto.aw_count != quiet_aw || env.proto.w_count != quiet_w || env.proto.ar_count != quiet_ar) begin
+      $display("tb: AXI traffic after the reset before any setup, %0d AW %0d W %0d AR",
+               env.proto.aw_count - quiet_aw, env.proto.w_count - quiet_w, env.proto.ar_count - quiet_ar);
       ok = 1'b0;
     end
 
     // set up again and decode packet 1
     first_aw = env.proto.aw_count;
     env.run_config("config_after.txt");
-    env.wait_jobs(jobs, 36_000_000, reached);
+    env.wait_jobs(jobs, env.stimulus_cycles_left() + 1_000_000, reached);
     if (!reached) $display("tb: packet 1 was not completed after the reset");
     $display("tb: %0d write bursts since the release at cycle %0d", env.proto.aw_count - first_aw, release_cycle);
     env.run_dumps("dumps.txt");

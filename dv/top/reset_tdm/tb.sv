@@ -1,7 +1,7 @@
 // TDM reset alone in mid-packet: the open packet reports a capture gap and the next one decodes.
 module tb;
   eu_tb_env #(
-    .WatchdogCycles(40_000_000)
+    .WatchdogCycles(12_000_000)
   ) env ();
 
   /* verilator lint_off UNUSEDPARAM */
@@ -17,6 +17,8 @@ module tb;
   bit              ok;
   int              fd;
   logic [31:0]     value;
+  logic [31:0]     pointer;
+  longint unsigned frames;
 
   initial begin
     seed = 1;
@@ -36,7 +38,6 @@ module tb;
 
     // TDM reset in mid-packet, core untouched
     while (env.adc.frames_sent < reset_frame) @(posedge env.clk);
-    ring_writes = env.proto.aw_count;
     env.tdm_reset(reset_bits);
 
     // APB in the first core cycle after the release
@@ -47,13 +48,20 @@ module tb;
       ok = 1'b0;
     end
 
-    // the core kept writing while the TDM side was held
-    if (env.proto.aw_count == ring_writes) begin
-      $display("tb: no AXI write during or right after the TDM reset");
+    // Capture resumes on the core side. No frame arrives while the TDM side is held, so the
+    // ring writer may have nothing to write during the reset itself, and we look for its
+    // bursts and a moving committed pointer over the next 24 frames instead.
+    env.host.read_ok(EuRegCommitPtrLo, pointer);
+    ring_writes = env.proto.aw_count;
+    frames = env.adc.frames_total;
+    while (env.adc.frames_total < frames + 24) @(posedge env.clk);
+    env.host.read_ok(EuRegCommitPtrLo, value);
+    if (env.proto.aw_count == ring_writes || value == pointer) begin
+      $display("tb: ring writer idle after the TDM reset, pointer %08h then %08h", pointer, value);
       ok = 1'b0;
     end
 
-    env.wait_jobs(jobs, 36_000_000, reached);
+    env.wait_jobs(jobs, env.stimulus_cycles_left() + 1_000_000, reached);
     if (!reached) $display("tb: only part of the %0d jobs completed", jobs);
     env.run_dumps("dumps.txt");
     env.finish(ok && reached);
