@@ -237,7 +237,9 @@ def run(args):
             else:
                 print(f"m{row['id']} must leave the table: {why}")
     pending = [r for r in rows if r["state"] == "pending"]
-    print(f"{len(pending)} rows wait for their unit's tests, {len(waived)} waived")
+    equivalent = [r for r in rows if r["state"] == "equivalent"]
+    print(f"{len(pending)} rows wait for their unit's tests, {len(equivalent)} proved equivalent,"
+          f" {len(waived)} waived")
     print(f"{killed} passed, {len(survived)} failed")
     return 1 if survived else 0
 

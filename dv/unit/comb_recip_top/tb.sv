@@ -1,0 +1,1 @@
+`include "comb_tb.svh"
