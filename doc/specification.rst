@@ -124,7 +124,7 @@ The carrier rule includes the ±1% carrier Doppler, because the host must design
 Packet format
 -------------
 
-A packet is, at the baseband rate fb, a preamble of Lpre samples, a gap, Nblk OFDM blocks and a postamble of Lpost samples. The references must tolerate the carrier Doppler of the mode. At fc = 140 kHz and a = 1% a 64 ms reference turns through about 90 cycles of residual carrier, which leaves no correlation peak for a pseudo-noise sequence, so such modes must use frequency sweeps. A sweep's peak moves with the frequency offset, by sweep_delay a samples, and the sequencer takes that shift out of both peak times. With equal sweeps in the preamble and postamble the shifts cancel in M but not in t_pre, which sets every block window. The host loads the preamble and postamble references (8-bit complex, at fb) and the subcarrier map. L_nom is the nominal distance from the preamble start to the postamble start and d0 the distance from the preamble start to the nominal start of block 0, both in fb samples.
+A packet is, at the baseband rate fb, a preamble of Lpre samples, a gap, Nblk OFDM blocks and a postamble of Lpost samples. The references must tolerate the carrier Doppler of the mode. At fc = 140 kHz and a = 1% a 64 ms reference turns through about 90 cycles of residual carrier, which leaves no correlation peak for a pseudo-noise sequence, so such modes must use frequency sweeps. A sweep's peak moves with the frequency offset, by sweep_delay a samples, and the sequencer takes that shift out of both peak times. With equal sweeps in the preamble and postamble the shifts cancel in M but not in t_pre, which sets every block window. Because the peak can move by up to 0.01 \|sweep_delay\| samples, the host must leave a gap of more than that, plus the correlation's own width, between each reference and the nearest block samples, or block energy leaks into the correlation window. The host loads the preamble and postamble references (8-bit complex, at fb) and the subcarrier map. L_nom is the nominal distance from the preamble start to the postamble start and d0 the distance from the preamble start to the nominal start of block 0, both in fb samples.
 
 Each block has N subcarriers at rate B = fb / OSR and a guard of Lg samples. Block b starts nominally at sample b (N + Lg) at rate B, counted from the start of block 0.
 
@@ -189,7 +189,7 @@ Frame i is written at ring_base + 32 (i mod 2^k), eight frames to an aligned 16-
 Detector
 ~~~~~~~~
 
-The channels in det_mask are summed and correlated against the preamble reference. Detection fires where |c|^2 >= theta E_x E_ref, with E_x the window energy over the reference's own length. The history stores a wrapping cumulative energy C(n) beside each sample, and the energy over a length L is C(n) - C(n - L), so a commit that changes a reference length leaves no stale terms.
+The channels in det_mask are summed and correlated against the preamble reference. Detection fires where \|c\|^2 >= theta E_x E_ref, with E_x the window energy over the reference's own length. The history stores a wrapping cumulative energy C(n) beside each sample, and the energy over a length L is C(n) - C(n - L), so a commit that changes a reference length leaves no stale terms.
 
 The peak is the maximum of the normalized metric in a hold window after the first crossing. The complex correlation is kept for ±4 samples around the peak and evaluated at 1/16-sample offsets by an 8-tap fractional-delay interpolator, and a parabola on that fine grid gives the peak time with 8 fractional bits.
 
@@ -217,28 +217,28 @@ Each block goes through four stages, and the stages work on different blocks at 
 Resample
 ~~~~~~~~
 
-Output n of the job (rate B) lies at input position t_pre + (d0 + OSR (n - Lpc)) (1 + a), kept by a phase accumulator with 32 fractional bits that runs across the blocks of a job, so the output count and final phase over a packet match the exact ratio. Input frame i is first rotated by exp(-j 2 pi c (i - i0)), where c is the job's carrier Doppler step per fb sample and i0 the integer part of t_pre, which removes the carrier Doppler ahead of the filter. Without this step a band shifted by a fc would be cut by the filter's transition band, which at fc = 140 kHz, B = 4 kHz and |a| = 1% loses a third of the subcarriers. The prototype has 65 phases of up to 64 taps, host-loaded, with coefficients interpolated linearly between phases once per output and shared by the eight channels. The host designs it for 60 dB image rejection at the mode's OSR.
+Output n of the job (rate B) lies at input position t_pre + (d0 + OSR (n - Lpc)) (1 + a), kept by a phase accumulator with 32 fractional bits that runs across the blocks of a job, so the output count and final phase over a packet match the exact ratio. Input frame i is first rotated by exp(-j 2 pi c (i - i0)), where c is the job's carrier Doppler step per fb sample and i0 the integer part of t_pre, which removes the carrier Doppler ahead of the filter. Without this step a band shifted by a fc would be cut by the filter's transition band, which at fc = 140 kHz, B = 4 kHz and \|a\| = 1% loses a third of the subcarriers. The prototype has 65 phases of up to 64 taps, host-loaded, with coefficients interpolated linearly between phases once per output and shared by the eight channels. The host designs it for 60 dB image rejection at the mode's OSR.
 
 Block b's window holds outputs b (N + Lg) to b (N + Lg) + N + Lg - 1, which start Lpc samples before the block's nominal start. Paths from Lpc before the sync path to Lg - Lpc after it fall inside the guard.
 
 Residual CFO and demodulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With w[m] the block window of one channel, a candidate offset e (in subcarriers) rotates it to v[m] = w[m] exp(-j 2 pi e m / N). For ZP the FFT input is z[m] = v[m] + v[m + N] for m < Lg and v[m] otherwise. For CP it is z[m] = v[m + Lg]. The null energy of a candidate is the sum of |Z[k]|^2 over null bins and active channels. The grid has up to 32 host-set candidates spaced at most 1/2 subcarrier, and the best is refined to 1/256 subcarrier by a golden-section search of at most 12 further evaluations.
+With w[m] the block window of one channel, a candidate offset e (in subcarriers) rotates it to v[m] = w[m] exp(-j 2 pi e m / N). For ZP the FFT input is z[m] = v[m] + v[m + N] for m < Lg and v[m] otherwise. For CP it is z[m] = v[m + Lg]. The null energy of a candidate is the sum of \|Z[k]\|^2 over null bins and active channels. The grid has up to 32 host-set candidates spaced at most 1/2 subcarrier, and the best is refined to 1/256 subcarrier by a Fibonacci search (the integer form of golden-section search) of at most 12 further evaluations.
 
 The demodulation pass applies the chosen offset, writes Y of every active channel to scratch with a block exponent, writes the pilot array Y[k0 + p Dp] / s_p (s_p the pilot symbol), and writes the mean null-bin energy of each channel as its noise variance. Map entries that disagree with the comb are flagged in the block statistics.
 
 OMP
 ~~~
 
-Atom q, for q = 0 to Lg O, is the delay q / O samples at rate B, with pilot response exp(-j 2 pi (k0 + p Dp) q / (O N)) on the signed pilot subcarrier k0 + p Dp. The correlation of the residual with every atom is, up to a phase per atom, an IFFT of F = O N / Dp points of the residual zero-padded from P, so the argmax over atoms not yet chosen needs one transform per iteration. The R factor of the chosen atoms is extended in floating point, and Q is never stored. The Gram entries of a new atom are sums of P twiddle phasors, forward substitution gives the new column of R, and a reciprocal square root gives the diagonal. The residual energy is updated as ||r||^2 - |z_k|^2, which cannot increase. The loop stops at S_max atoms or when ||r||^2 falls below eta P sigma^2. The gains come from back substitution, the next residual r = y - A x is summed directly at the P pilots, and H over all N subcarriers is written to scratch as sums over the chosen paths, H(f) = sum x_i exp(-j 2 pi f q_i / (O N)) for signed f, stored in bin f mod N.
+Atom q, for q = 0 to Lg O, is the delay q / O samples at rate B, with pilot response exp(-j 2 pi (k0 + p Dp) q / (O N)) on the signed pilot subcarrier k0 + p Dp. The correlation of the residual with every atom is, up to a phase per atom, an IFFT of F = O N / Dp points of the residual zero-padded from P, so the argmax over atoms not yet chosen needs one transform per iteration. The R factor of the chosen atoms is extended in floating point, and Q is never stored. The Gram entries of a new atom are sums of P twiddle phasors, forward substitution gives the new column of R, and a reciprocal square root gives the diagonal. The residual energy E is updated as E - \|z_k\|^2, which cannot increase. The loop stops at S_max atoms or when E falls below eta P sigma^2. The gains come from back substitution, the next residual r = y - A x is summed directly at the P pilots, and H over all N subcarriers is written to scratch as sums over the chosen paths, H(f) = sum x_i exp(-j 2 pi f q_i / (O N)) for signed f, stored in bin f mod N.
 
 Two invariants are checked by assertion in every run: the residual energy never increases, and no atom is picked twice.
 
 Combine and demap
 ~~~~~~~~~~~~~~~~~
 
-For each data subcarrier the combiner forms num = sum H* Y / sigma^2 and den = sum |H|^2 / sigma^2 over the active channels and takes x = num / den with a pipelined reciprocal. The max-log LLR of bit b is
+For each data subcarrier the combiner forms num = sum H* Y / sigma^2 and den = sum \|H\|^2 / sigma^2 over the active channels and takes x = num / den with a pipelined reciprocal. The max-log LLR of bit b is::
 
     LLR_b = sat8(round(g den (min over s with b = 1 of |x - s|^2 - min over s with b = 0 of |x - s|^2)))
 
@@ -349,3 +349,2100 @@ Known limits of this release
 ----------------------------
 
 Jobs run one at a time, so a short packet queued behind a long one waits for it, and its latency can exceed its own air time. Decoding two packets concurrently is later work.
+
+Unit details
+------------
+
+The sections below give each unit's own processing, formats and measured figures.
+
+Capture chain and ring writer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The capture chain turns the four TDM lines into complex baseband frames in the core clock. The
+deserializer (``eu_tdm_rx``) runs on the bit clock and writes one ADC frame of eight 24-bit samples
+per TDM frame into an asynchronous FIFO. On the core side the DDC (``eu_ddc``) mixes every
+channel with one shared NCO, decimates it by a fifth-order CIC and a compensating FIR, and emits
+one ``eu_bb_frame_t`` per baseband sample. The channel health monitor (``eu_chan_health``) watches
+the raw samples. The ring writer (``eu_ring_wr``) packs the baseband frames into bursts of the DRAM
+ring and owns the committed pointer.
+
+TDM interface
+^^^^^^^^^^^^^
+
+Each of the four data lines carries two 32-bit slots per frame, so a frame is 64 bit clocks long.
+Data and frame sync are sampled on the rising edge of ``tdm_bclk_i`` and sent MSB first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Description
+   * - ``tdm_bclk_i``
+     - in
+     - bit clock, 24.576 MHz nominal, asynchronous to ``clk_i``
+   * - ``tdm_rst_ni``
+     - in
+     - active-low reset of the bit-clock domain, asynchronous assertion
+   * - ``tdm_fsync_i``
+     - in
+     - frame sync, high for exactly one bit clock, sampled together with the MSB of slot 0
+   * - ``tdm_data_i[3:0]``
+     - in
+     - one data line per pair of channels
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit clock of the frame
+     - Line ``l`` carries
+   * - 0 (frame sync high)
+     - bit 31 of slot 0
+   * - 0 to 31
+     - slot 0, bits 31 down to 0
+   * - 32 to 63
+     - slot 1, bits 31 down to 0
+
+Bits 31 to 8 of a slot are the signed 24-bit sample and bits 7 to 0 are ignored. Slot ``s`` of
+line ``l`` is channel ``c = 2l + s``, and sample ``c`` of ``eu_adc_frame_t`` holds it.
+
+Framing
+"""""""
+
+The deserializer locks on the first frame sync after reset. Once locked it expects the next sync
+exactly 64 bit clocks after the previous one.
+
+- A sync at any other bit position is an early sync. The partial frame is dropped and the
+  deserializer restarts the frame at that sync.
+- A missing sync at bit 64 is a late sync. The deserializer unlocks and waits for the next sync.
+  The frame before it was complete and is kept.
+
+Each early or late sync gives one ``health_o.frame_err`` pulse and one capture gap. A line that
+falls silent therefore reports exactly one late sync.
+
+Resets
+""""""
+
+The deserializer, the FIFO and the event crossings leave reset only when both ``tdm_rst_ni`` and
+the core reset are released. Each side is released through its own two-flop reset synchronizer, so
+the first frame sync that is taken is the one sampled on the third rising edge of ``tdm_bclk_i``
+after the later of the two resets is released.
+
+- A TDM reset alone flushes the FIFO, drops the frame in progress and any frame not yet read by the
+  DDC, and gives one capture gap when the core sees the reset. The DDC keeps its state and its frame
+  index.
+- A core reset alone resets the DDC, the health monitor, the gap counter and the frame index to 0.
+  The deserializer is reset with it and writes again from the first frame sync after release. A
+  core reset is not counted as a gap.
+
+Capture events
+""""""""""""""
+
+``health_o.gap`` pulses for one core cycle for each framing error, each frame lost to a full FIFO
+and each TDM reset, and ``gap_count_o`` counts the pulses from the last core reset. Events that
+fall in the same core cycle give one pulse. The events cross from the bit clock as toggles, so the
+counts are exact only while the core clock is at least twice the bit clock.
+
+DDC
+^^^
+
+Number formats
+""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Format
+     - Rule
+   * - ADC sample ``x``
+     - signed 24 bits
+     - from the slot
+   * - NCO phase ``p``
+     - unsigned 0.32 cycles
+     - 0 after core reset, advanced by ``nco_word`` after each frame
+   * - oscillator ``cos``, ``sin``
+     - signed 18 bits, amplitude 131,056
+     - table and first-order step, below
+   * - mixer output
+     - signed 24 bits
+     - ``I = (x·cos + 2^16) >> 17``, ``Q = (x·(-sin) + 2^16) >> 17``
+   * - CIC state
+     - 54 bits, modulo 2^54
+     - five integrators, five combs of delay 1
+   * - FIR input ``u``
+     - signed 18 bits
+     - ``sat18(cic >> (cic_shift + 6))``, arithmetic shift
+   * - FIR tap ``h``
+     - signed 18 bits, 1.17
+     - table TblDdcFir, bank ``fir_bank``, word index = tap, data[17:0]
+   * - FIR sum
+     - signed 41 bits
+     - exact
+   * - output I, Q
+     - signed 16 bits
+     - ``sat16((sum + 2^18) >> 19)``
+
+Every shift is arithmetic (rounding toward minus infinity) and every saturation clamps to the
+signed range of the stated width.
+
+Oscillator
+""""""""""
+
+One phase serves all eight channels, so the array stays coherent. Frame ``n`` after a core reset
+is mixed with phase ``p_n``, with ``p_0 = 0`` and ``p_(n+1) = p_n + nco_word`` modulo 2^32. The
+oscillator splits the phase into a 10-bit table index ``i = p[31:22]`` and a 12-bit fraction
+``f = p[21:10]``. A quarter-wave table of 257 entries, ``T[k] = round(131056·sin(πk/512))``, gives
+``sin0`` and ``cos0`` of the index by quadrant symmetry, with ``q = i[9:8]`` and ``j = i[7:0]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``q``
+     - ``sin0``
+     - ``cos0``
+   * - 0
+     - ``T[j]``
+     - ``T[256-j]``
+   * - 1
+     - ``T[256-j]``
+     - ``-T[j]``
+   * - 2
+     - ``-T[j]``
+     - ``-T[256-j]``
+   * - 3
+     - ``-T[256-j]``
+     - ``T[j]``
+
+The fraction then adds a first-order step with ``d = (f·51472 + 2^13) >> 14`` (the step angle in
+units of 2^-21 rad, 51,472 being 2π in 3.13):
+
+- ``sin = sin0 + ((cos0·d + 2^20) >> 21)``
+- ``cos = cos0 - ((sin0·d + 2^20) >> 21)``
+
+The error vector is at most 3.5 LSB of the 18-bit amplitude (-91 dB), and the largest spur we
+found over several frequency words is -104 dBc. The table is a generated constant,
+``rtl/capture/eu_ddc_sin_rom.sv``, written by ``rtl/capture/gen_sin_rom.py``.
+
+CIC and FIR
+"""""""""""
+
+Frames are counted modulo ``R = cic_ratio`` from the core reset (0 is taken as 1), and the
+integrator outputs of frames ``R-1, 2R-1, ...`` enter the combs. ``R = 1`` passes the mixer output
+unchanged, any ``R`` from 1 to 64 is allowed, and the CIC gain ``R^5`` is removed by ``cic_shift``.
+The remaining fine gain and the droop belong in the FIR taps. The 54-bit adds are split into two
+27-bit halves with a registered carry, and the high half runs one cycle behind the low half.
+
+With comb outputs ``u[0], u[1], ...`` per stream, output ``m`` is
+
+``y[m] = sum over k = 0..31 of h[k]·u[2m + 1 - k]``, with ``u`` zero before the first comb output.
+
+The output rate is therefore ``fb = fs / (2R)``. ``bb_frame_o.index`` counts output frames from 0
+after a core reset and is the time base of the whole block. The FIR history is cleared during the
+first 128 core cycles after reset, and frames wait in the FIFO meanwhile.
+
+Changes of ``nco_word``, ``cic_ratio``, ``cic_shift`` and the taps take effect at the next frame
+(the taps at the next multiply), without a restart, so the host must leave the settling gap given
+under configuration. While ``enable_i`` is low, ADC frames are read from the FIFO and discarded, no
+baseband frame is produced and the index holds.
+
+Throughput
+""""""""""
+
+The sixteen real streams share one mixer multiplier and one CIC pipeline, one stream per cycle, so
+a frame takes 17 core cycles to issue. The FIR has eight lanes (one per channel, I then Q), each
+with its own 128-word history RAM, and spends 64 cycles per output. A frame that completes an FIR
+input pair waits until the previous output has started. The DDC therefore needs 17 core cycles per
+ADC frame for ``R >= 2`` and 65 cycles per pair of frames (33 per frame) for ``R = 1``, against
+about 860 core cycles per frame at the real clocks. The bit clock may run up to the core clock,
+and the limit of half the core clock comes from the event crossing, not from the DDC.
+
+Channel health
+^^^^^^^^^^^^^^
+
+The health monitor scans the eight samples of every processed ADC frame. A window is
+``2^health_log2`` frames.
+
+- The clip count of a channel is the number of samples with ``|x| >= clip_level`` in the window,
+  held at 2^17 - 1.
+- The energy of a channel is the sum of ``(x >> 8)^2`` over the window (``x >> 8`` is a signed
+  16-bit value), held at 2^32 - 1.
+
+At the end of each window ``clip`` is set for a channel whose count is above ``clip_limit`` and
+``dead`` for a channel whose energy is below ``dead_floor``. ``health_o.dead`` and
+``health_o.clip`` are levels that hold the flags of the last complete window and are 0 after a
+core reset.
+
+Ring writer
+^^^^^^^^^^^
+
+Layout
+""""""
+
+Frame ``f`` is stored at ``ring_base + 32·(f mod 2^ring_log2)`` as two 16-byte beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes of the frame
+     - Beat
+     - Content
+   * - 0 to 15
+     - first
+     - channels 0 to 3, four bytes each
+   * - 16 to 31
+     - second
+     - channels 4 to 7, four bytes each
+
+In the four bytes of a channel, bits 15 to 0 hold I and bits 31 to 16 hold Q, both signed 16-bit.
+
+Bursts
+""""""
+
+Eight frames with the same ``f >> 3`` form one INCR burst of 16 beats at a 256-byte aligned
+address, so no burst crosses the ring end or a 4 KB line. The writer buffers up to
+``2·MemOutstanding`` bursts, rounded up to a power of two (eight at the default configuration), in
+a 128-word RAM and raises
+``aw_valid`` only when the whole burst is buffered and its first beats are on the way to W, so W
+never stalls once AW is taken. A burst holds its buffer from its first frame until its B response.
+A burst is written once its eighth frame has arrived, so the last frames before capture stops wait
+for the next frames.
+
+Committed pointer
+"""""""""""""""""
+
+``commit_ptr_o`` is a frame index. Every frame below it is either in DRAM with an OKAY B response
+or was reported dropped. It moves in whole bursts, in order, only on B responses and past dropped
+bursts, and it never moves back. Without a claim, a B latency longer than the ring allows a newer
+frame to replace one that is not yet committed, so only claimed frames are certain to be intact.
+
+Protection
+""""""""""
+
+While ``protect_valid_i`` is high, frame ``f`` is never written if
+``f >= protect_ptr_i + 2^ring_log2``, because its slot still holds a claimed frame. The check is
+made per frame just before the burst is issued, and the frames that fail it are sent with their
+strobes low. A burst whose every frame fails is not issued at all. The check relies on the
+protection pointer never moving back while it is valid.
+
+Drops and errors
+""""""""""""""""
+
+``drop_o`` pulses once per burst that lost frames, with ``drop_index_o`` set to the index of the
+burst's first frame (a multiple of 8). A burst loses frames when the protection check refuses
+them, when its B response is not OKAY, or when its first frame arrives while every buffer is
+busy, in which case all eight frames are dropped. Protection and B-error reports come in burst
+order as the committed pointer passes the burst. A B response other than OKAY also pulses
+``error_o`` once.
+
+A buffer is busy from the burst's first frame until its B response, so with frame period ``T`` the
+writer drops nothing while the B response of each burst arrives within ``57·T`` of its last frame
+(about 290 µs at ``fb = 192`` kS/s).
+
+Measured results
+^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Test
+   * - DDC output against the bit-exact NumPy model, ``R = 1, 2, 24``
+     - every frame identical, eight cases on two seeds
+     - ``capture_ddc``
+   * - ``nco_word`` and ``cic_ratio`` changed between two frames, output saturating
+     - every frame identical to the model
+     - ``capture_ddc``
+   * - frames accepted with the bit period at 4, 13.56 (real ratio) and 0.8 core clock periods
+     - every frame, no gap
+     - ``capture_ddc``
+   * - core cycles the DDC needs under backlog, ``R = 1``
+     - 17 per frame, 48 for a frame that completes an FIR pair
+     - ``capture_ddc``
+   * - core cycles the DDC needs under backlog, ``R = 2``
+     - 17 per frame
+     - ``capture_ddc``
+   * - framing errors, TDM reset, core reset, overflow, capture disabled
+     - counted and resynchronized as specified, first sync after each reset taken, index held
+       while disabled
+     - ``capture_tdm``
+   * - dead and clipping channel flags
+     - set after one window, cleared one window after recovery
+     - ``capture_tdm``
+   * - B latency of 1,200 to 1,500 cycles, a frame every 30 to 50 cycles
+     - no frame dropped
+     - ``ring_wr``
+   * - claim held 40 frames behind the writer
+     - claimed frames intact in memory, later frames dropped and reported
+     - ``ring_wr``
+   * - B latency of 3,000 to 3,500 cycles, a frame every 16 to 20 cycles
+     - whole bursts dropped and reported, no loss once the latency returns to normal
+     - ``ring_wr``
+   * - B errors, then a core reset with bursts in flight
+     - one ``error_o`` pulse per error, frames reported dropped, clean restart from frame 0
+     - ``ring_wr``
+
+Preamble detector
+~~~~~~~~~~~~~~~~~
+
+eu_detector watches the sum of the selected hydrophones for preambles and postambles. It correlates
+the sum against the host-loaded references on eight complex MAC lanes, tests each correlation
+against a threshold normalized by the window energy, picks the peak in a hold window after the first
+crossing and refines its time to 1/256 sample. It keeps at most two open packets and reports every
+finding as one event to eu_job_seq.
+
+Ports
+^^^^^
+
+============  =========  ==================================================================
+Port          Direction  Meaning
+============  =========  ==================================================================
+enable_i      in         Detection on. Low closes every open packet (see below)
+mode_i        in         Active configuration set, detector fields only
+tbl_wr_i      in         Table writes, TblPreamble and TblPostamble are taken here
+bb_valid_i    in         One baseband frame
+bb_frame_i    in         Eight channels of 16-bit I and Q and the 48-bit frame index
+evt_o         out        Event, valid for one cycle (eu_det_evt_t)
+boundary_o    out        No packet open, a pending configuration may be applied
+============  =========  ==================================================================
+
+Normal operation
+^^^^^^^^^^^^^^^^
+
+Each frame is reduced to one complex sample x(n). The channels in det_mask are added and the sum is
+shifted right by ceil(log2 k) for k selected channels (0 for one channel, 3 for five to eight), with
+the arithmetic shift rounding toward minus infinity. The frame index of the frame is the sample's
+time n.
+
+The sample is written into a history of 4,096 entries. Beside each entry the detector stores the
+cumulative energy C(n), the sum of I² + Q² over all samples since enable, modulo 2^44. The energy of
+any window of L samples ending at n is C(n) - C(n - L) in the same modulus. A change of reference
+length therefore takes effect on the next sample without a refill.
+
+A reference r of length L is loaded through tbl_wr_i as r(0) to r(L - 1), one sample per word at
+the word index j, with I in data[7:0] and Q in data[15:8]. Words at index 4,096 and above are
+ignored. The correlation at sample n is ::
+
+   c(n) = sum over j of x(n - L + 1 + j) · conj(r(j)),   j = 0 to L - 1
+
+and a crossing is declared where ::
+
+   |c(n)|² >= θ · E_x(n) · E_ref,   E_x(n) = C(n) - C(n - L),   E_ref = sum of |r(j)|²
+
+with θ = det_theta / 65,536. The comparison is made without division, in floating point with a
+16-bit mantissa on each side. A window energy of zero never gives a crossing. The position of c(n)
+is the start of the reference in the sample stream, n - L + 1, and every time the detector reports
+is such a start position.
+
+After a first crossing at position s the detector holds for det_hold further samples and takes the
+position of the largest normalized metric \|c\|² / (E_x · E_ref) in positions s to s + det_hold.
+An earlier sample wins a tie. The peak is final once the hold window has ended and four samples
+past the peak have been correlated, because fine timing needs the correlation up to p + 4.
+
+The detector correlates only what the packet state needs.
+
+- With no packet open, only the preamble is correlated.
+- After a preamble event, preamble detection is blanked for positions after the preamble peak and
+  before the packet's postamble window opens, so that echoes of the preamble open no packet.
+- The postamble window of a packet whose preamble peak is at position p is
+  [p + L_nom - d - m, p + L_nom + d + m], with L_nom = l_nom, m = post_margin and
+  d = floor(L_nom · 10,486 / 2^20) + 1, which is 0.01·L_nom rounded up.
+- The postamble is correlated from 8 positions before the window opens until det_hold + 8 positions
+  after it closes. Inside the window both references are correlated for every sample, the preamble
+  first, so a preamble that starts inside a window is still found.
+
+A postamble crossing counts only inside the window of an open packet. When the windows of both
+packets hold it, it belongs to the older packet.
+
+Fine timing
+^^^^^^^^^^^
+
+The detector keeps the complex correlation at the peak position p and the four positions on
+either side. It interpolates this snapshot at the 33 offsets f/16, f = -16 to 16, with an 8-tap
+fractional-delay filter ::
+
+   y(f) = sum over i of h(φ, i) · c(p + k - 3 + i),   k = floor(f / 16),   φ = f mod 16
+
+where samples outside p - 4 to p + 4 count as zero. The taps h(φ, i) are a Blackman-windowed sinc,
+sinc(x)·w(x) with x = i - 3 - φ/16 and w(x) = 0.42 + 0.5 cos(πx/4) + 0.08 cos(πx/2), normalized to
+unit sum per phase and held as signed 2.14 values. The table is generated by
+rtl/detector/gen_fd_rom.py into eu_det_fd_rom.sv.
+
+With P(f) = \|y(f)\|², the fine maximum is the first largest P(f). Unless it lies at f = -16 or 16, a
+parabola through it and its two neighbours gives the vertex offset
+8·(P(f+1) - P(f-1)) / (2P(f) - P(f-1) - P(f+1)) in 1/256 sample, rounded to nearest by an eu_div
+division. The reported time is
+t = 256·p + 16·f + vertex offset. The sweep bias of chirps is not corrected here.
+
+Events
+^^^^^^
+
+=============  ====  ===========================================================================
+Kind           pkt   t and metric
+=============  ====  ===========================================================================
+DetPreamble    slot  Preamble peak, opens the packet in a free slot
+DetPostamble   slot  Postamble peak of the packet in that slot, closes it
+DetTimeout     slot  256 times the last window position, metric 0, closes the packet
+DetDrop        0     Preamble peak found while both slots were open, no packet is opened
+=============  ====  ===========================================================================
+
+When both slots are free, a new packet takes the one that was closed longer ago (slot 0 after reset),
+so the job sequencer has the most time to finish with a closed slot before it is used again.
+
+metric is \|c\|² / (E_x · E_ref) at the integer peak as unsigned 0.16, saturated at 0xFFFF. Events
+leave in the order the detector decided them, one at a time, with at least one idle cycle between
+two events. A packet times out once the postamble position of the newest sample is past its window
+and no postamble crossing of that packet is still being held.
+
+Special cases
+^^^^^^^^^^^^^
+
+Equal references. When the preamble and postamble peaks resolve within two positions of each other,
+they are taken as one peak. The event is DetPostamble for the packet that owns the postamble
+crossing, with the time and metric of the larger normalized peak, and a tie goes to the postamble.
+No packet is opened from it, so a host that loads the same waveform twice loses no packet.
+
+Different paths at the two ends. Two paths of similar mean power that fade independently can make
+the preamble and the postamble peak on different paths, which shifts the interval by the path
+spacing. The postamble peak is therefore taken on the path that gave the preamble peak.
+
+- Each tracker keeps the profile \|c\|² of 64 positions from its first crossing, for every sample it
+  takes until its peak is final. An open packet keeps its preamble's profile and the offset of the
+  preamble peak in it.
+- At a postamble peak, the preamble profile A and the postamble profile B are each turned into
+  16-bit linear values against their own largest exponent, and the score sum over k of
+  A(k)·B(k + l) is formed for lags l = -32 to 32. The first lag with the largest score wins.
+- The same path lies at the preamble peak's offset plus that lag. The largest B within two positions
+  of it, at offsets 0 to 59, becomes the postamble peak, and its metric and fine time are taken there.
+  The correlation of the four positions before the first crossing is always available, because the
+  postamble is correlated from eight positions before its window opens.
+- The tracker's own peak stands when the preamble peak lies 64 or more positions after its first
+  crossing, when no position qualifies, and for a peak merged with the preamble (equal references,
+  preamble larger).
+
+The alignment takes 65 · 64 cycles and one postamble event waits for it. Note that aligning power
+profiles finds the right lag only while the matched paths outweigh the two strongest ones. For two
+paths whose powers swap between the ends, it fails once the swap exceeds 3 dB. The hold window must
+cover the path spread, and paths further apart than 32 positions are not aligned.
+
+Enable. With enable_i low the detector takes no frames, clears its history, drops any crossing in
+progress and closes each open packet with DetTimeout, slot 0 first. Events already decided are still
+sent. After enable_i rises, a reference of length L is correlated only once L + 1 samples have been
+taken.
+
+Configuration. boundary_o is high when no packet is open, no event is waiting, and no preamble
+crossing is being held (the last condition is dropped while enable_i is low). The reference energy
+E_ref is computed by one extra pass of L/8 cycles over the reference before the first correlation
+that needs it, and again after any change of the bank or length and after any write into the bank in
+use. A write into the bank in use while it is being correlated corrupts that correlation, so the host
+must write only the other bank.
+
+Reset. A core reset returns every control state to idle, closes nothing by event, and forgets the
+history and E_ref. The reference tables are RAM and are not cleared.
+
+Throughput
+^^^^^^^^^^
+
+The correlator issues one group of eight reference samples per cycle, so a reference of length L
+costs ceil(L/8) cycles per sample. A sample with both references costs ceil(L_pre/8) +
+ceil(L_post/8) cycles with no gap between samples, and a sample with neither costs at least 8
+cycles. Frames must not arrive faster on average than this. A 16-frame input FIFO absorbs the
+extra L/8 cycles of an energy pass and short bursts. Event decisions, fine timing (about 300
+cycles per event) and profile alignment (4,160 cycles per postamble event) run beside the
+correlator and never stall it.
+
+Formats
+^^^^^^^
+
+==================  ===========================================================
+Quantity            Format
+==================  ===========================================================
+x(n)                16-bit signed I and Q
+C(n)                44-bit unsigned, wrapping
+reference           8-bit signed I and Q
+c(n)                37-bit signed I and Q
+E_ref               32-bit unsigned
+fine-timing taps    16-bit signed, 14 fractional bits
+t                   48-bit start position and 8 fractional bits (time_t)
+metric              unsigned 0.16
+==================  ===========================================================
+
+Storage
+^^^^^^^
+
+The history is eight eu_ram_1r1w banks of 512 x 32 bits, with the new sample written while the
+previous sample's passes still read. The cumulative energy is one eu_ram_sp of 4,096 x 44 bits.
+Each reference has two banks of eight eu_ram_sp lanes of 512 x 16 bits, 32 RAMs in all. The
+postamble tracker writes its correlations into a circular eu_ram_1r1w of 128 x 74 bits, and the
+five profiles of 64 entries (two trackers, two packet slots and the alignment copy) are flops.
+
+Measured results
+^^^^^^^^^^^^^^^^
+
+The unit tests inject baseband at the bb port and compare every event with an independent
+floating-point NumPy correlator, interpolator and parabola. Peak times are checked against it
+within 1/16 sample and metrics within 1% plus 4 LSB.
+
+=====================================================  ===============================  ==============
+Figure                                                 Result                           Measured by
+=====================================================  ===============================  ==============
+Cycles per sample, both references of 4,096 samples    1,024 (159 samples, no gap)      det_throughput
+Peak time, chirps of 64 and 512                        at most 0.50/256 sample          det_chirp
+Peak time, pseudo-noise of 64, 512 and 4,096           at most 0.44/256 sample          det_pn
+Peak time, every directed test                         at most 0.54/256 sample          det_*
+Peak time, 20 random packets, all 40 peaks             at most 0.52/256 sample          det_sweep.py
+Algorithm bias against a planted delay, band ±0.25     at most 4.9/256 sample           det_bias.py
+Algorithm bias against a planted delay, band ±0.4      at most 15.4/256 sample          det_bias.py
+=====================================================  ===============================  ==============
+
+The bias figures are for the floating-point algorithm on clean signals and show how the 8-tap
+interpolator loses accuracy as the signal fills the band. A mode at OSR 2 occupies ±0.25 cycles per
+sample. Both scripts are in dv/unit/det_common and run outside CI.
+
+The following rules are covered by directed tests: hold window maximum, echo blanking, a preamble
+under the threshold, two open packets, drop and timeout (det_slots), equal references over three
+packets (det_equal), 1,024-sample references followed by 4,096-sample references with no false
+detection (det_mode), the same-path rule with either path the stronger at the preamble (det_paths),
+and disable and core reset in the middle of a packet (det_disable, det_reset).
+
+Job sequencer
+~~~~~~~~~~~~~
+
+eu_job_seq turns detector events into jobs and runs them. It tracks the packets that the detector has open, estimates the Doppler scale when a postamble is found, keeps a four-entry job queue with a configuration snapshot per job, owns the ring claims that form the protection pointer, binds each job to a descriptor, and schedules the blocks of the running job through the resampler, eu_cfo, eu_omp and the combiner. The sub-modules are eu_doppler_est (estimator), eu_mul_serial (its multiplier), eu_job_queue (records), eu_claims (protection pointer) and eu_blk_sched (block scheduler).
+
+Packets
+^^^^^^^
+
+We keep one packet record for each of the detector's two packet slots. A DetPreamble event opens the record of its slot. It stores t_pre, a copy of the active mode (the configuration snapshot) and a ring claim. The claim starts at
+
+``floor(t_pre) - (ceil(rs_taps / 2) + 4 + floor(\|sweep_delay\| / 2^14))``
+
+frames, where sweep_delay is taken as its raw signed 24.8 value. The first two terms are the resampler filter margin. The last term covers the sweep correction below, which can move t_pre back by up to 1.56% of sweep_delay. The claim is set three cycles after the event, limited below by zero and by the current protection pointer, so the pointer never moves back. A ring drop in those three cycles marks the packet, because a dropped frame is always newer than a preamble that has already been found.
+
+While a packet is open it collects the following:
+
+- the OR of ``health_i.dead | health_i.clip``, so a channel flagged at any time between preamble and postamble is removed from the job's channel mask on top of ``hydro_mask``;
+- ``health_i.gap``, which gives status CAPTURE_GAP;
+- a ring drop at or after its claim start, or any ``ring_error_i``, which gives status OVERRUN.
+
+DetPostamble closes the record with t_post and the value of ``cycle_i`` in the event's cycle (post_cycle). DetTimeout closes it with status NO_POSTAMBLE. DetDrop raises IrqQueueFull. A DetPreamble for a slot that is still open, or still closing, is refused and also raises IrqQueueFull. Closing takes 154 cycles at most, and the detector's events are at least one baseband sample (over a thousand cycles) apart, so this does not happen in normal operation.
+
+Doppler estimate
+^^^^^^^^^^^^^^^^
+
+At the close we run the estimator on the record's t_pre, t_post and snapshot. It uses the eu_div sequential divider twice (36 quotient bits each) and a digit-serial 40 by 40 bit multiplier (8-bit digits, registered partial products, 48-bit accumulator) eight times. From the postamble event to the job being ready takes 154 cycles in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Computation
+     - Format
+   * - M
+     - t_post - t_pre
+     - 1/256 sample
+   * - ratio = 1 + a
+     - (M·2^24 + floor(L_nom / 2)) / L_nom, rounded to nearest
+     - unsigned 4.32
+   * - 1 / (1 + a)
+     - (L_nom·2^40 + floor(M / 2)) / M, rounded to nearest
+     - unsigned 4.32
+   * - rs_step
+     - ratio · OSR (a shift)
+     - unsigned 4.32
+   * - fc/fb
+     - nco_word · 2R / 2^32
+     - unsigned 8.32
+   * - cd_step_in
+     - (1 / (1 + a) - 1) · fc/fb, rounded, modulo one cycle
+     - signed 0.32 cycles per fb sample
+   * - cd_step_out
+     - -a · OSR · fc/fb, rounded, modulo one cycle
+     - signed 0.32 cycles per output sample
+   * - t_pre, t_post
+     - t - sweep_delay · a, rounded to 1/256
+     - 48.8 samples
+   * - rs_start
+     - t_pre + (d0 - OSR·Lpc) · ratio
+     - unsigned 48.32
+   * - claim_end
+     - floor(rs_start + (nblk·(N + Lg) - 1) · rs_step) + margin + 1
+     - frame index
+
+Both carrier steps describe the turn of the received carrier after mixing, which arrives at fc / (1 + a). The input step comes from the second division, so no 1/(1 + a) term is approximated. The steps wrap modulo one cycle. A step of 0.6 cycles is therefore held as -0.4 cycles, which is the same rotation. The margin in claim_end is ``ceil(rs_taps / 2) + 4`` frames, so claim_end is one past the last frame that the job reads. The job record carries the corrected t_pre and t_post, and the completion reports them.
+
+The interval is usable when M < 2^31 and 128·L_nom <= M < 512·L_nom, that is, when the ratio lies between 1/2 and 2. Otherwise the job gets status NO_POSTAMBLE and no estimate. The detector's postamble window keeps M within about 1% of 256·L_nom, so this only catches a corrupted event.
+
+Against exact rational arithmetic the results are within these bounds (2^-33 is half an LSB of the 0.32 formats):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Bound
+   * - ratio
+     - 2^-33
+   * - rs_step
+     - OSR · 2^-33, and exactly ratio · OSR
+   * - cd_step_in
+     - (fc/fb + 1) · 2^-33 cycles
+   * - cd_step_out
+     - (OSR · fc/fb + 1) · 2^-33 cycles
+   * - t_pre, t_post
+     - \|sweep_delay\| · 2^-33 + 2^-9 samples
+   * - rs_start
+     - the t_pre bound + \|d0 - OSR·Lpc\| · 2^-33 samples
+   * - claim_end
+     - floor of the last input position within the rs_start bound + OSR · (nblk·(N + Lg) - 1) · 2^-33
+
+Note that the design needs d0 >= OSR·Lpc. With a smaller d0 the first block window opens before the claim start, and the first frames of the window are not protected.
+
+Job record and queue
+^^^^^^^^^^^^^^^^^^^^
+
+A closed packet becomes an ``eu_job_t`` record with the next tag. Its status is decided in this order: NO_POSTAMBLE (timeout or unusable interval), OVERRUN, CAPTURE_GAP, OK. The queue holds four records, and the running job stays at its head until its completion is acknowledged. A packet that closes while four jobs are held is dropped, raises IrqQueueFull and releases its claim. eu_regs can count these pulses.
+
+The record fields that differ from a plain copy are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - status
+     - the live status of the running job (ABORTED, TIMEOUT or AXI_ERROR once it stops)
+   * - chan_mask
+     - ``hydro_mask`` of the snapshot minus every channel flagged while the packet was open
+   * - claim_start
+     - the claim start set at the preamble
+   * - scratch_base, scratch_size
+     - ``scratch_addr`` and ``scratch_size`` of the descriptor taken at the start
+   * - ratio and every derived field
+     - zero for a job with status NO_POSTAMBLE
+
+A queued job that has not started is marked OVERRUN when a ring drop falls in [claim_start, claim_end) or a ring error arrives while claim_end is beyond the committed pointer.
+
+``bank_use_o`` has a bit set for each table bank that the snapshot of an open packet or of a queued or running job selects.
+
+Ring claims
+^^^^^^^^^^^
+
+Every open packet and every queued job with status OK holds a claim. ``protect_ptr_o`` is the oldest claim start and ``protect_valid_o`` (and ``claims_held_o``) is set while any claim exists. The minimum is taken over the six claims in two registered stages and a third register drives the pointer, so the ring writer sees a release three cycles late. From the edge that adds a claim until the minimum includes it, the pointer is held. Because claims only grow and a new claim is clamped to the pointer, the pointer never moves back and is never ahead of the oldest claim.
+
+The claim of the running job advances with the resampler. For each ``rs_done`` it becomes
+
+``floor(rs_start + (b + 1) · (N + Lg) · rs_step) - margin``
+
+for block b, if that is larger. The 80-bit position is updated in two 40-bit halves, and the claim changes four cycles after the done.
+
+Claims are released as follows:
+
+- at the job's completion, after ``cpl_done_i``;
+- at the close of a packet whose status is not OK, because such a job reads no samples;
+- when a queued job is marked OVERRUN;
+- when a closing packet is dropped for a full queue.
+
+Job start
+^^^^^^^^^
+
+The head job starts when all of these hold:
+
+- ``desc_valid_i`` is set and ``desc_error_i`` is clear;
+- its status is not OK, or ``commit_ptr_i > claim_end``.
+
+In the start cycle ``desc_take_o`` is asserted and the descriptor's scratch address and size are copied into the record. ``job_active_o`` is set from the next cycle until the job leaves the queue. A head job that is ready except for a descriptor raises IrqNoDesc once and keeps its claim. A job whose status is not OK goes straight to completion and issues no block command.
+
+Block scheduling
+^^^^^^^^^^^^^^^^
+
+Blocks 0 to nblk - 1 pass through four stages. Each stage takes one block at a time, in order, and the command carries the tag, the block, the slot (block mod 2), first, last and the channel mask. A stage's done means that every write into its output slot has its B response and every read from its input slot has its last R beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - May start block b when
+   * - resampler
+     - eu_cfo is done with b - 2 (resampled slot free)
+   * - eu_cfo
+     - the resampler is done with b, eu_omp is done with b - 2 (pilot slot free) and the combiner is done with b - 2 (Y and info slots free)
+   * - eu_omp
+     - eu_cfo is done with b and the combiner is done with b - 2 (H slot free)
+   * - combiner
+     - eu_omp and eu_cfo are done with b
+
+A command, once offered, stays valid and unchanged until it is taken. The pilot-slot condition of eu_cfo and the H-slot condition of eu_omp follow from the other rows, because the combiner cannot finish b - 2 before eu_omp has, and eu_cfo cannot start b before the combiner has finished b - 2. We keep them so that every slot has its own rule, and a fault in either alone cannot be seen at the ports.
+
+Completion
+^^^^^^^^^^
+
+When the combiner is done with the last block and no command is outstanding, we offer ``cpl_o`` on ``cpl_valid_o``. It holds the tag, status, ratio, corrected t_pre and t_post, the number of blocks the combiner finished, post_cycle and the channel mask. After the handshake we wait for ``cpl_done_i``, the B response of the descriptor write-back. In that cycle the job leaves the queue, its claim is released, and the next cycle carries IrqJobDone, with IrqJobError when the status is not OK and IrqNoPost when it is NO_POSTAMBLE. The next job can start one cycle later.
+
+Abort, watchdog and AXI errors
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Three events stop the running job:
+
+- ``host_abort_i`` gives ABORTED;
+- the watchdog gives TIMEOUT when the job has been running for ``job_watchdog`` cycles (0 turns it off);
+- a done with ``axi_error`` set gives AXI_ERROR.
+
+The first event decides the status. No new command is offered from the cycle of the event, and ``job_abort_o`` is held from the next cycle until every command that a stage took has its done and no command is waiting. A unit that sees ``job_abort_o`` must stop issuing, drain its outstanding bursts, and then report done for the block it holds. A command that was offered before the stop is still taken, and the unit reports it done at once. The completion follows the drain as above, and the queued jobs go on. An abort while no job runs has no effect.
+
+Interrupt causes
+^^^^^^^^^^^^^^^^
+
+``irq_events_o`` carries one-cycle pulses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Raised when
+   * - IrqJobDone
+     - a completion write-back is acknowledged
+   * - IrqJobError
+     - the same, for a job whose status is not OK
+   * - IrqNoPost
+     - the same, for a NO_POSTAMBLE job
+   * - IrqNoDesc
+     - the head job is ready but no descriptor is offered (once per job)
+   * - IrqOverrun
+     - ``ring_drop_i`` is set
+   * - IrqCaptureGap
+     - ``health_i.gap`` rises
+   * - IrqHealth
+     - a bit of ``health_i.dead | health_i.clip`` rises
+   * - IrqQueueFull
+     - a packet is dropped for a full queue, a DetDrop arrives, or a preamble finds its slot busy
+
+Verification
+^^^^^^^^^^^^
+
+The unit tests drive eu_job_seq at its ports with four stub stages that answer after random delays and with random ready. The testbench keeps its own model of the credit rules, slot use, block order and completion order. Each test runs on several seeds from random initial state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - seq_doppler
+     - 120 random cases per seed within the range rules, including scale 0 and ±1%, against exact rational arithmetic with the bounds above
+   * - seq_queue
+     - four jobs queued and a fifth dropped with its claim released, timeout job with no block command, overrun inside and outside the claim, ring error, capture gap, flagged channel, snapshot at the preamble, queued job marked by a drop, bank use
+   * - seq_sched
+     - credit rules and slot use, completion after the last combiner done and after the write-back, abort in mid-job with the next job going on, watchdog, AXI error
+   * - seq_claims
+     - oldest claim protected, advance per resampler block at scale 0 and 1.005, release at completion, no start until the committed pointer passes claim_end
+   * - seq_reset
+     - core reset in mid-job, nothing offered across reset, a preamble in the first cycle after it
+
+The Doppler accuracy target (2e-5 in 95% of trials at B = 4 kHz, OSR 2, 0.5 s packets, 5 dB per hydrophone) depends on the detector's peak times. It will be measured by the detector-plus-estimator trials, which have not been run yet.
+
+Resampler
+~~~~~~~~~
+
+The resampler (``eu_resampler``) turns the ring window of one block into N + Lg outputs per
+channel at rate B. For every block command it reads the frames of the window from the DRAM ring,
+rotates each frame by the carrier Doppler ramp, keeps the rotated frames in an on-chip window of
+128 frames, and runs a polyphase filter whose coefficients are interpolated between 64 phases.
+The outputs go to the resampled-block array of the command's scratch slot. Three sub-units do
+the work: the fetch unit (``eu_rs_fetch``) with the ring reads and four CORDIC lanes, the filter
+(``eu_rs_core``) with the prototype banks and four complex MAC lanes, and the store unit
+(``eu_rs_store``) with the burst buffer and the scratch writes.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``job_i``
+     - in
+     - job record, stable while the job runs; the unit reads ``rs_start``, ``rs_step``,
+       ``cd_step_in``, ``t_pre``, ``scratch_base`` and the mode fields ``n_log2``, ``lg``,
+       ``rs_taps``, ``rs_bank``, ``ring_base`` and ``ring_log2``
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
+     - in, out, in
+     - block command; one block is processed at a time, and ``cmd_ready_o`` is low from the
+       accepted command until its done and while ``abort_i`` is high
+   * - ``done_valid_o``, ``done_o``
+     - out
+     - one pulse per accepted command, in order, with its tag, block and slot
+   * - ``abort_i``
+     - in
+     - job abort, see below
+   * - ``tbl_wr_i``
+     - in
+     - table writes; entries with table ``TblRsProto`` load the prototype banks
+   * - ``commit_ptr_i``
+     - in
+     - committed ring pointer; no frame at or beyond it is read
+   * - ``rd_req_o``, ``rd_rsp_i``
+     - out, in
+     - ring reads, internal burst port
+   * - ``wr_req_o``, ``wr_rsp_i``
+     - out, in
+     - scratch writes, internal burst port
+
+Output positions
+^^^^^^^^^^^^^^^^
+
+Output n of a job (n = 0 at the first output of its first block) lies at the input position
+
+    p_n = rs_start + n rs_step
+
+in frames, unsigned 48.32, with ``rs_start`` from the job and ``rs_step`` = OSR (1 + a) in 4.32.
+Block b holds n = b (N + Lg) to b (N + Lg) + N + Lg - 1. We keep the position of the next
+block's first output in an 80-bit register that is loaded with ``rs_start`` by a command with
+``first`` set and otherwise advanced by (N + Lg) rs_step at each block, from one product. The
+positions inside a block are the block's first position plus n' rs_step, summed exactly. Every
+p_n is therefore the exact value of the formula, with no drift across blocks, and the only
+difference from the true ratio is the rounding of ``rs_step`` to 32 fractional bits, at most
+2^-33 frames per output.
+
+With i = floor(p_n) and mu = frac(p_n), the phase is ph = floor(64 mu) (the top 6 bits of mu) and
+the weight w = frac(64 mu), of which the next 18 bits are used.
+
+Ring reads
+^^^^^^^^^^
+
+With T = ``rs_taps``, block b reads frames i_first - floor((T - 1)/2) to i_last + floor(T/2),
+where i_first and i_last are the integer parts of the positions of its first and last outputs.
+Frame f sits at ``ring_base + 32 (f mod 2^ring_log2)``, channels 0 to 3 in its first beat and 4
+to 7 in the second, I in bits 15:0 and Q in bits 31:16 of each channel's word.
+
+- Reads cover the frames of the block in increasing order, each burst holding up to eight frames
+  (16 beats) and ending at a multiple of eight frames, so no burst crosses the ring end or a
+  4 KB line.
+- A burst is issued only when its last frame is below ``commit_ptr_i``. Otherwise the fetch unit
+  waits for the pointer.
+- A burst is issued only when the window has room for all its frames, so ``r_ready`` stays high.
+  At most ``MemOutstanding`` reads are in flight.
+
+Carrier Doppler rotation
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every channel of frame f is multiplied by exp(-j 2 pi phi_f) before it enters the window, with
+
+    phi_f = cd_step_in (f - i0) mod 1,    i0 = t_pre >> 8
+
+computed as the low 32 bits of the product of ``cd_step_in`` and the low 32 bits of f - i0. The
+ramp depends only on the absolute frame index, so it is continuous across blocks and identical on
+every channel. A 16-bit CORDIC rotates each sample. The rotated value is rounded to 16 bits and
+saturates, so a sample whose magnitude exceeds 32,767 is clipped.
+
+Prototype and tap alignment
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The prototype is a symmetric lowpass g[m] on a grid of 64 points per input sample, m = 0 to 64 T,
+with point m at an offset of (m - 32 T)/64 frames from the output position. The host loads it as a
+table of 65 phases by 64 taps, signed Q1.17 in bits 17:0 of each word, at word index
+64 ph + k:
+
+    h[ph][k] = g[64 k + ph],    ph = 0 to 64, k = 0 to T - 1
+
+Phase 64 is the closing phase, h[64][k] = h[0][k + 1], and it is used whenever ph = 63. Taps k >= T
+of each phase are never read.
+
+Each output takes
+
+    c_k = h[ph][k] + round((h[ph + 1][k] - h[ph][k]) w),    y_n = sum over k of c_k x[i + floor(T/2) - k]
+
+with x the rotated input. Tap k therefore sits at an offset of k - floor(T/2) + mu frames from the
+output, which is g at its own offset: a symmetric g gives a zero-phase filter, and for mu = 0 the
+centre tap lands exactly on frame i. ``c_k`` is rounded to Q1.17 once per output and shared by all
+eight channels.
+
+Two banks of 4,160 words are placed in two one-port RAMs, and ``mode.rs_bank`` of the job selects
+the bank that is read. A table write takes the port of its bank at once, so the host must not write
+the bank of a running job (the register rules refuse it).
+
+Gain rule
+^^^^^^^^^
+
+The sum is kept at full precision (40 bits) and the output is
+
+    y = sat16(round(sum c_k x_k / 2^17))
+
+rounding half up. A prototype whose phases each sum to 1.0 (2^17) passes a DC input at its own
+level, so the resampled block has the scale of the ring samples.
+
+Output layout
+^^^^^^^^^^^^^
+
+Sample m of channel c (m = 0 to N + Lg - 1) is written at
+``scratch_base + eu_off_rs(mode, slot, c) + 4 m``, I in bits 15:0 and Q in bits 31:16. The store
+unit collects 64 outputs of every channel (16 beats each) in a buffer of two such groups and
+writes one 16-beat burst per channel and group. The last group of a block is shorter, and the
+strobes of its last beat cover only the samples of the block. Channels outside ``cmd.chan_mask``
+are not written, and the bytes of the array past sample N + Lg - 1 are never written.
+
+A write burst is requested only when its first two beats wait in a four-beat queue in front of W
+and the rest are in the buffer, which then keeps W busy on every cycle. A block's done is sent once
+every write has its B response and every read its last beat.
+
+Throughput
+^^^^^^^^^^
+
+The filter spends 2 T cycles per output: lane l takes channel l on even cycles and channel l + 4 on
+odd cycles, and the prototype port reads h[ph][k] and h[ph + 1][k] on the two cycles of tap k. An
+output starts when every frame it needs is in the window and the buffer has room for it, and
+outputs follow each other without a gap for T >= 2 (one idle cycle per output at T = 1). The fixed
+cost of a block is the setup, the first reads and the CORDIC latency at the start, and the last
+group's writes and B responses at the end.
+
+Abort
+^^^^^
+
+While ``abort_i`` is high, or after it was seen during a block, no new output is started and no
+new read is issued. A write burst whose first beats are already queued still goes out with all its
+beats, and nothing else is written. The unit then waits for every R beat and B response still owed,
+reports done for the block and goes idle. A block aborted before its setup ends issues no traffic.
+An R or B response other than OKAY sets ``axi_error`` in the done of the block, and the block runs
+to its end.
+
+Reset
+^^^^^
+
+A core reset drops the block in progress, and ``cmd_ready_o`` stays low until the reset ends. The
+memory port is reset with the core, so no burst is left half done. The prototype banks keep their
+contents, and the next command must start a job (``first`` set), because the position register
+is cleared.
+
+Storage
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Shape
+     - Wrapper
+   * - prototype, one per bank
+     - 4,160 x 18
+     - ``eu_ram_sp``
+   * - input window, 128 frames of two beats
+     - 256 x 128
+     - ``eu_ram_1r1w``
+   * - burst buffer, two groups of eight channels by 16 beats
+     - 256 x 128
+     - ``eu_ram_1r1w``
+
+Host prototype design
+^^^^^^^^^^^^^^^^^^^^^
+
+``scripts/design_rs_proto.py`` designs the table for a mode. It is a Kaiser-window sinc of
+64 T + 1 points for 70 dB, with the cutoff at B/2, scaled to a DC gain of 1.0 per phase and
+rounded to Q1.17. Its passband runs to B/2 minus half the Kaiser transition and its image band
+starts at B/2 plus half of it, so whatever lies in the image band folds onto frequencies outside
+the passband. The band-edge nulls of the subcarrier map must cover the transition band.
+
+.. list-table::
+   :header-rows: 1
+
+   * - OSR
+     - Taps
+     - Passband edge
+     - Image band from
+     - Image rejection
+     - Passband ripple
+   * - 2
+     - 64
+     - 0.432 B
+     - 0.568 B
+     - 69.7 dB
+     - 0.005 dB
+   * - 4
+     - 64
+     - 0.365 B
+     - 0.635 B
+     - 69.0 dB
+     - 0.005 dB
+
+We take the rejection as the worst attenuation of the quantized, linearly interpolated kernel from the
+start of the image band to 32 cycles per frame.
+
+Measured results
+^^^^^^^^^^^^^^^^
+
+We run the RTL against an independent NumPy model that rotates and filters in double
+precision with exact integer positions. The RTL must stay within 4 LSB of the model on every
+component of every sample, with an RMS error of at most 1.5 LSB. The memory model adds random
+latency of 2 to 24 cycles and backpressure unless noted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Test
+   * - model against ``scipy.signal.resample_poly`` with the same prototype, ratio 129/64
+     - identical
+     - ``rs_poly``
+   * - RTL against the model, OSR 2, a = 1/128, T = 16, two blocks
+     - 0.50 LSB largest, 0.29 LSB RMS
+     - ``rs_poly``
+   * - every output at ph = 63, w = 1/2 (closing phase), five of eight channels
+     - 0.60 LSB largest, masked channels untouched
+     - ``rs_poly``
+   * - a = 0 (OSR 2, T = 32), +1% (OSR 4, T = 16), -1% (OSR 2, T = 24), N + Lg not a multiple
+       of 4
+     - 0.64 LSB largest, no byte written past the block
+     - ``rs_scale``
+   * - accumulator after each of 24 blocks, 3,288 outputs per channel, rotation on
+     - equal to rs_start + (b + 1)(N + Lg) rs_step bit for bit; final position 3.9e-8 frames
+       from the true ratio 1.0031415926, and equal to it for 1 + a = 1029/1024
+     - ``rs_accum``
+   * - fc/B = 35, a = 1%, four tones across the band
+     - every tone within 0.001 dB of its input level; without the rotation the tone at
+       +0.3 B sits 69 dB down
+     - ``rs_doppler``
+   * - image tones on the RTL output, T = 64, six tones from the image band edge to fb/2
+     - at least 75.4 dB down at OSR 2 and 68.9 dB at OSR 4, passband tones at 0.0 dB
+     - ``rs_image``
+   * - block window across the end of a 512-frame ring
+     - 1.01 LSB largest
+     - ``rs_ring``
+   * - committed pointer advancing one frame per 40 cycles, two blocks
+     - no read beyond it, 0.97 LSB largest
+     - ``rs_ring``
+   * - abort 5, 3,000 and 8,500 cycles into a block, memory latency up to 80 cycles
+     - done 4, 59 and 94 cycles after the abort with nothing outstanding, next job correct
+     - ``rs_abort``
+   * - SLVERR on eight ring frames of block 1, DECERR on the scratch writes of block 2
+     - ``axi_error`` set for those two blocks only, blocks 0 and 3 within 1.00 LSB, accumulator
+       exact through all four
+     - ``rs_axi_error``
+   * - core reset 2,500 cycles into block 1, command in the first cycle after it
+     - fresh job accepted at once, its block within 0.99 LSB
+     - ``rs_reset``
+   * - cycles per block, N = 256, Lg = 32, OSR 4, fast memory
+     - 37,161 at T = 64 (budget 36,864 plus 297), 4,795 at T = 8 (4,608 plus 187)
+     - ``rs_cycles``
+   * - N = 8,192, Lg = 1,000, OSR 2, T = 16, one block
+     - 294,437 cycles (budget 294,144 plus 293), 1.15 LSB largest
+     - ``sweep.py``
+   * - N = 8,192, Lg = 2,047, OSR 4, T = 64, one block
+     - 1,311,065 cycles (budget 1,310,592 plus 473), 1.04 LSB largest
+     - ``sweep.py``
+   * - N = 2,048, Lg = 200, OSR 2, T = 64, three blocks
+     - 288,071 cycles per block at most (budget 287,744 plus 327), 1.20 LSB largest
+     - ``sweep.py``
+
+The last three rows come from ``dv/unit/rs_common/sweep.py``, which is not in the test list and
+reuses the bench that the ``rs_poly`` test builds.
+
+FFT engine
+~~~~~~~~~~
+
+eu_fft is one memory-based FFT engine shared by two clients, eu_cfo on port A and eu_omp on port B.
+It computes transforms of 32 to 8,192 points one at a time, with one radix-4 butterfly per cycle in
+18-bit block floating point, and returns each result in natural order to the client that issued it.
+While one transform computes, the engine returns the previous result and takes in the next input, so
+a client that streams back to back keeps the butterfly busy.
+
+Client port
+^^^^^^^^^^^
+
+Each client port is a pair of eu_fft_req_t and eu_fft_rsp_t structs.
+
+==============  =========  ======================================================================
+Signal          Direction  Meaning
+==============  =========  ======================================================================
+cmd_valid       in         The client requests one transform
+cmd_log2n       in         log2 N, 5 to 13, valid with cmd_valid
+cmd_inverse     in         1 for the inverse transform, valid with cmd_valid
+cmd_ready       out        The engine grants the request (handshake with cmd_valid)
+in_valid        in         An input point is offered
+in_data         in         Input point, 18-bit I and Q (cplx18_t)
+in_ready        out        The engine takes the point (handshake with in_valid)
+out_valid       out        A result point is offered
+out_data        out        Result point, 18-bit I and Q (cplx18_t)
+out_last        out        Asserted with point N - 1 of a result
+out_exp         out        Signed block exponent of the result, constant over the transform
+out_ready       in         The client takes the point (handshake with out_valid)
+==============  =========  ======================================================================
+
+A transfer takes place on a rising clock edge where valid and ready are both high.
+A transform runs as follows.
+
+- The client raises cmd_valid with cmd_log2n and cmd_inverse and holds them until cmd_ready.
+  cmd_ready may depend combinationally on both clients' cmd_valid.
+- The engine grants one transform at a time. When both clients request in the same cycle, the
+  client that was not granted most recently wins, so two competing clients alternate.
+- After the grant the client streams exactly N points x[0] to x[N-1] in natural order with
+  in_valid and in_ready. The engine takes one point per cycle when it is not stalled.
+- The result goes back to the same client in natural order, X[0] first, one point per cycle when
+  out_ready is high. out_last is asserted with X[N-1] and out_exp holds the same value for every
+  point of the result.
+- Results leave in the order the commands were granted. A client may issue its next command and
+  stream its next input while its previous result is still being returned.
+
+The forward transform is X[k] = sum over n of x[n] exp(-j 2 pi k n / N). The inverse transform uses
+exp(+j 2 pi k n / N) and has no 1/N factor. A client that wants the scaled inverse subtracts
+log2 N from out_exp. The true result is out_data * 2^out_exp in the units of in_data.
+
+The following rules apply to clients.
+
+- A client must return out_ready without waiting for its own input or command handshakes. The next
+  load can share a buffer with the previous unload and follows its read pointer, so a client that
+  holds back out_ready until its next input is taken can stall the engine for both clients.
+- cmd_log2n must lie in 5 to 13. An assertion flags any other value, and the engine clamps it into
+  that range.
+- No port signals cmd_ready, in_ready or out_valid while rst_ni is low or in the first cycle after
+  it rises. A reset discards the transforms in flight on both ports. A command raised in the first
+  cycle after reset is granted in the second.
+
+Number formats and scaling
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Data are 18-bit two's complement I and Q everywhere inside the engine. Twiddles are 18-bit with
+1.0 at 2^16. They come from a table of cos and sin over the first octant (1,025 entries of two
+17-bit values, generated by rtl/fft/gen_twiddle_rom.py) and are unfolded to the full circle by
+symmetry. The inverse transform uses the conjugate twiddles.
+
+Every pass computes its butterflies at full width (20-bit sums, 40-bit products), adds a rounding
+half, shifts right by 16 + s and saturates to plus or minus (2^17 - 1). The shift s is chosen before
+the pass from the largest magnitude estimate E of the pass's input, max(\|I\|, \|Q\|) + min(\|I\|, \|Q\|)/2,
+which never underestimates \|x\|. It is the smallest shift that keeps every result magnitude below 2^17
+given a growth of at most 4 in a radix-4 pass and 2 in a radix-2 pass.
+
+=============  ==================  ==================  ==================  ================
+Pass           s = 0               s = 1               s = 2               s = 3
+=============  ==================  ==================  ==================  ================
+radix-4        E < 2^15            E < 2^16            E < 2^17            otherwise
+radix-2        E < 2^16            E < 2^17            otherwise           never
+=============  ==================  ==================  ==================  ================
+
+The first pass may also shift left, so that a small input uses the full width before any rounding.
+It takes s = -k when E < 2^(15 - k), for k up to 14. Later passes never shift left, which keeps the
+exponent of an all-zero input in range. out_exp is the sum of the shifts of all passes and lies
+between -14 and 21. A result only saturates when rounding carries it to 2^17, so saturation is an
+error of one LSB at most.
+
+Dataflow
+^^^^^^^^
+
+The engine runs decimation in frequency. It makes floor(log2 N / 2) radix-4 passes with spans N/4,
+N/16 and so on, and a last radix-2 pass when log2 N is odd. The radix-2 pass has unit twiddles. It
+runs two radix-2 butterflies per cycle in the first adder stage of the radix-4 datapath. Every pass
+takes N/4 cycles, reading four points and writing four points per cycle.
+
+The last pass writes each result to its natural index, so the digit reversal costs no pass. Input and
+output then both sit in natural order, and one buffer can be unloaded and loaded in the same order at
+the same time.
+
+Three buffers of four one-port banks hold the data. At 8,192 points each bank is an eu_ram_sp of
+2,048 words of 36 bits on one fakeram7_2048x39 macro, twelve macros in all. A transform is loaded into
+a free buffer. It then computes between that buffer and a scratch buffer, reading one and writing the
+other on alternate passes, and its result ends in one of the two. The result is unloaded while the
+next transform computes in the other two buffers, and the transform after that is loaded into the
+result's buffer behind the unload's read pointer. When a load write and an unload read meet in one
+bank, the load write goes first and the unload read waits a cycle.
+
+Bank mapping
+^^^^^^^^^^^^
+
+A word with address a (bits a12 to a0) is placed in row a >> 2 of bank {b1, b0}, where
+
+- b0 is the XOR of the even bits a0, a2, a4 and so on,
+- b1 is the XOR of a0 and the odd bits a1, a3, a5 and so on.
+
+The four words of a row are in four different banks, so load and unload each use one bank per cycle.
+The four operands of a butterfly differ in two address bits, and the mapping puts them in four banks
+for every pass.
+
+=====================================  ==========================================================
+Access                                 Address bits that vary within a cycle
+=====================================  ==========================================================
+radix-4 pass p, reads and writes       a(d+1) and a(d), with d = log2 N - 2 - 2p
+radix-2 pass, reads                    a2 and a0
+last pass, writes to natural index     a(log2 N - 1) and a(log2 N - 2)
+=====================================  ==========================================================
+
+Each such pair is either an even bit at 2 or above with an odd bit, or a0 with any other bit, so the
+four combinations give four banks.
+
+Pipeline and timing
+^^^^^^^^^^^^^^^^^^^
+
+A butterfly passes eight register stages from address issue to its RAM write: issue, read, operand
+select, two adder stages, the registered multiply, the product sum with rounding, and scale with
+saturation. Twiddles are looked up in parallel with a registered table read. The largest magnitude estimate follows the
+writes in three more stages. A pass starts only when every write and estimate of the previous pass is
+in, because its shift depends on them, so each pass boundary costs about eleven cycles.
+
+Measured figures
+^^^^^^^^^^^^^^^^
+
+We measured cycles per transform as the interval between the out_last of consecutive transforms of
+one size, streamed back to back on one client with no stalls (test fft_cycles, seed 1). The limit is
+1.75 N + 100.
+
+=======  =====================  =======
+N        Cycles per transform   Limit
+=======  =====================  =======
+128      171                    324
+1,024    1,333                  1,892
+8,192    14,409                 14,436
+=======  =====================  =======
+
+We measured SNR against numpy.fft in double precision, with the result scaled by 2^out_exp. Inputs
+have I and Q uniform within full scale, or within -20 dB or -60 dB of it. The figures are the lowest
+over six seeds of dv/unit/fft_common/sweep.py, which runs every size in both directions at the three
+levels. The CI test fft_snr runs a subset at full scale, -40 dB and -80 dB and stays above the same
+floors.
+
+=======  ======================  ======================  ===================  ========
+N        Full scale, forward     Full scale, inverse     Lowest, any level    Floor
+=======  ======================  ======================  ===================  ========
+32       88.7 dB                 88.5 dB                 88.5 dB              87 dB
+64       87.1 dB                 86.8 dB                 86.4 dB              85 dB
+128      85.1 dB                 85.7 dB                 85.1 dB              84 dB
+256      83.1 dB                 83.5 dB                 82.9 dB              81 dB
+512      83.9 dB                 83.3 dB                 83.3 dB              81 dB
+1,024    81.6 dB                 81.8 dB                 80.8 dB              79.5 dB
+2,048    82.2 dB                 82.1 dB                 81.2 dB              79.5 dB
+4,096    80.8 dB                 80.9 dB                 79.6 dB              78.5 dB
+8,192    81.3 dB                 81.2 dB                 80.0 dB              78.5 dB
+=======  ======================  ======================  ===================  ========
+
+The floors are the thresholds the tests check, about 1 dB under the lowest figure. The spread of about
+3 dB at one size comes from how much of the 18-bit range a block fills after each pass reserves
+headroom for the worst-case growth. A block whose magnitude estimate falls just under a shift
+threshold fills about half the range, which is why the -20 dB inputs are the worst case at the
+largest sizes. The first-pass normalization keeps small inputs at the full-scale figures (the
+-80 dB input at N = 128 reaches 86.3 dB).
+
+Tests
+^^^^^
+
+==============  =============================================================================
+Test            Checks
+==============  =============================================================================
+fft_snr         Forward and inverse at N = 32, 128 and 1,024, forward at 8,192, and inputs at
+                -40 dB and -80 dB, each against numpy.fft with the SNR floor above
+fft_cycles      Cycles per back-to-back transform at N = 128, 1,024 and 8,192 against
+                1.75 N + 100, and the SNR of every result
+fft_clients     Both clients requesting at once with random sizes, directions and in and out
+                backpressure, results checked per client, grants alternating when both wait
+fft_reset       Reset during load and compute, no handshake during reset, then transforms on
+                both ports from the first cycle after it, checked against numpy.fft
+==============  =============================================================================
+
+dv/unit/fft_common/sweep.py runs every size from 32 to 8,192 in both directions at 0, -20 and -60 dB
+against the same floors (python3 dv/unit/fft_common/sweep.py 6 for six seeds). It is kept out of CI
+because of its run time and is run by hand.
+
+Residual CFO and demodulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+eu_cfo takes one block command at a time. For every active channel of the block it rotates the resampled window by a set of candidate offsets, transforms each on port A of eu_fft and measures the energy left in the null bins. The candidate with the least energy summed over the channels is refined, and a last pass with the chosen offset writes the spectrum Y, the pilot array and the info word of each channel to scratch. Nothing reaches the combiner or OMP before the block's done.
+
+The unit has five parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - eu_cfo
+     - command and done, the search state machine, drain after an abort
+   * - eu_cfo_addr
+     - base addresses of every channel's arrays in the block's slot, built in 12 cycles after the command
+   * - eu_cfo_feed
+     - window reads, phase of each sample, CORDIC rotation, ZP fold or CP removal, FFT command and input
+   * - eu_cfo_spectrum
+     - FFT results, map lookup, null energy per channel and per candidate, Y scaling, pilots, comb check, noise
+   * - eu_cfo_writer
+     - packs Y, pilots and info words into bursts on the write port
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - use
+   * - clk_i, rst_ni
+     - in
+     - core clock, active-low asynchronous reset
+   * - job_i
+     - in
+     - scratch_base and the mode fields n_log2, lg, cp_mode, map_bank, pilot_k0, pilot_dp_log2, pilot_count, cfo_start, cfo_step, cfo_count and cfo_refine
+   * - abort_i
+     - in
+     - job abort, held until every taken command has its done
+   * - cmd_valid_i, cmd_ready_o, cmd_i
+     - in, out, in
+     - block command, taken only while the unit is idle
+   * - done_valid_o, done_o
+     - out
+     - one pulse per command, in order, with axi_error
+   * - map_req_o, map_rsp_i
+     - out, in
+     - subcarrier map reads, one per result bin
+   * - fft_req_o, fft_rsp_i
+     - out, in
+     - client A of eu_fft, forward transforms only
+   * - rd_req_o, rd_rsp_i
+     - out, in
+     - window reads (MemCfoRd)
+   * - wr_req_o, wr_rsp_i
+     - out, in
+     - Y, pilot and info writes (MemCfoWr)
+
+Evaluation
+^^^^^^^^^^
+
+An evaluation is one channel transformed at one candidate offset e, in units of 1/256 subcarrier. The window w[m], m = 0 to N + Lg - 1, is read from the channel's resampled slot and every sample is rotated by the CORDIC to
+
+    v[m] = w[m] exp(-j 2 pi e m / (256 N))
+
+The phase is computed per sample as -(m e) 2^(24 - log2 N) in 0.32 cycles, which is exact for every legal N, so no phase error builds up along the window. The FFT input is z[m] = v[m] + v[m + N] for m < Lg and v[m] otherwise in ZP mode, and z[m] = v[m + Lg] in CP mode. The 16-bit samples enter the 18-bit CORDIC unscaled, so the folded sum cannot overflow.
+
+The window is read again from scratch for every evaluation. We keep no window RAM, because a buffer of N + Lg samples per channel would add up to 393 kbit at N = 8,192. Reads are bursts of up to 16 beats inside one 256-byte chunk of the array. In ZP mode the tail chunk N + 64 j is read just before head chunk j, so a 64-entry buffer holds v[m + N] when v[m] passes. The reader runs ahead of the FFT by up to 32 beats and 32 rotated points, so it loads the next transform while the engine computes the current one.
+
+For each result bin k the map entry of bank ``job_i.mode.map_bank`` is read. Over the null bins we sum \|Z[k]\|^2 in 49 bits and count the bins. At the end of the transform the sum is scaled by 2^(2 out_exp), converted to eu_float_t with the mantissa truncated to 24 bits, and added over the active channels with eu_fp_add. The largest \|I\| or \|Q\| of the transform and its out_exp are kept per channel for the demodulation pass.
+
+Search
+^^^^^^
+
+The search is stated exactly, because the reference model must follow it. Offsets are integers in 1/256 subcarrier throughout and are never rounded again. E(x) is the candidate energy above, and a comparison of two energies compares the eu_float_t values.
+
+1. The grid has the candidates e_c = cfo_start + c cfo_step for c = 0 to C - 1 (C = cfo_count, 0 is taken as 1), evaluated in increasing c.
+2. A running best starts at e_0. Every later evaluation, grid or refinement, replaces it only when its energy is strictly smaller, so a tie keeps the earlier point. The best grid point e* gives the reported candidate index.
+3. Refinement is skipped when cfo_refine = 0 or cfo_step = 0. Otherwise it is a Fibonacci search, the integer form of a golden-section search, over [e* - s, e* + s] with s = cfo_step. With F(1) = F(2) = 1, k is the smallest index from 4 with F(k) >= 2 s (k = 14 for s = 128). The bracket starts at low = e* - s with length F(k).
+4. The points x1 = low + F(k - 2) and x2 = low + F(k - 1) are evaluated in that order (x2 only when cfo_refine >= 2).
+5. While fewer than cfo_refine refinement points have been evaluated and k >= 5, one step is taken. If E(x1) <= E(x2), x2 takes x1 and its energy and the new point is x1 = low + F(k - 3). Otherwise low takes x1, x1 takes x2 and its energy, and the new point is x2 = low + F(k - 2) with the new low. Then k decreases by one. A new point above e* + s is not evaluated and counts as larger than every energy. Any other new point is evaluated.
+6. The chosen offset is the running best.
+
+The last bracket has length 3, so the chosen offset is within 1/256 subcarrier of the bracketed minimum after k - 2 evaluations. At cfo_step = 128 that is the full 12, and a block costs at most 44 evaluations per active channel plus one demodulation transform.
+
+Grid points go to the FFT back to back. Each refinement point waits for the energy of the one before it, which costs one transform latency per point.
+
+Demodulation pass
+^^^^^^^^^^^^^^^^^
+
+The chosen offset is applied once more to every active channel, in increasing channel order. The transform is bit-identical to the evaluation that chose the offset, so its largest component M is known before the first bin arrives. An assertion checks that they agree.
+
+- Y is scaled by the shift s = msb(M) - 14 (s = 0 when M = 0), which puts the largest component in [2^14, 2^15). For s < 0 the bin is shifted left exactly. For s > 0 it is rounded half up and saturated to plus or minus 32,767. y_exp = out_exp + s.
+- Pilot p sits at the signed subcarrier k0 + p Dp, in bin (k0 + p Dp) mod N. With the map's pilot bits b0 and b1 of that bin, u = (2 b0 - 1) Y_I + (2 b1 - 1) Y_Q and v = (2 b0 - 1) Y_Q - (2 b1 - 1) Y_I are exact, and the stored pilot is (u, v) times 46,341 / 65,536, rounded half up and saturated like Y. It has the exponent y_exp. Saturation happens only where \|Y\| exceeds 2^15 at a pilot bin.
+- The flag is set when any bin disagrees with the comb, that is a pilot outside the bins of k0 + p Dp (p < P) or a comb bin that the map does not mark as pilot.
+- The offset field holds the chosen offset in 1/256 subcarrier, clipped to the signed 16-bit range.
+
+The bins arrive in natural order 0 to N - 1, so a comb that crosses DC comes out as two runs. With p0 the first pilot at or above DC (p0 = ceil(-k0 / Dp) for k0 < 0, else 0, at most P), the first run holds pilots p0 to P - 1 from bin k0 + p0 Dp, and the second holds pilots 0 to p0 - 1 from bin k0 + N. A comb wholly above DC has only the first run, and a comb wholly below DC only the second. p0, the first bin and k0 + N are registered from the mode, which is stable for the job. The comb tracker follows each run with the pilot index, and the writer places entry p at byte 4 p of the array whatever order it arrives in.
+
+Each run closes its own beats and bursts. A beat holds the lanes of one run only and is strobed for them, so the beat shared by pilots p0 - 1 and p0 is written twice with disjoint strobes. A burst also ends at every 256-byte chunk of the array, so it never crosses 4 KB.
+- noise = S 2^(2 out_exp) / n_null, with S the 49-bit null power sum and n_null the number of null bins. The division is a 62-bit by 14-bit eu_div after S is normalized, and the mantissa is truncated. noise is 0 when the map has no null bin.
+
+The info word of channel c is one 16-byte write at eu_off_info(slot) + 16 c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - value
+   * - 7:0
+     - y_exp
+     - Y = mantissa 2^y_exp, signed
+   * - 15:8
+     - cfo_index
+     - grid index of the best grid point
+   * - 31:16
+     - flags
+     - bit 0 map mismatch, others 0
+   * - 63:32
+     - noise
+     - mean \|Y\|^2 over null bins, eu_float_t, absolute units
+   * - 79:64
+     - cfo_offset
+     - chosen offset, 1/256 subcarrier, signed
+   * - 127:80
+     - reserved
+     - 0
+
+Y and the pilot array use the scratch sample format (I in bits 15:0, Q in bits 31:16). The edge beats of each pilot run are strobed for their own samples only.
+
+Memory traffic
+^^^^^^^^^^^^^^
+
+Every evaluation reads N + Lg samples in ZP mode, rounded up to whole beats, and the 64-sample chunks from floor(Lg / 64) 64 to N + Lg - 1 in CP mode, at most N + 63 samples. The reader moves one sample per cycle (4 bytes), and at N = 8,192 the FFT at 1.75 N + 100 cycles is the limit, which gives at most 3.4 bytes per cycle. The demodulation pass writes 4 N bytes of Y, P samples of pilots in up to ceil(P / 4) + 1 beats and one info beat per channel. At most 32 read beats and 4 write bursts are outstanding.
+
+Result bins are taken without waiting for any input or command handshake of the unit. During the demodulation pass out_ready falls only when the Y or pilot FIFO has fewer than two free beats, or the queue of pilot bursts has fewer than three free entries. Up to two pilots can still be in the pipeline when it falls, and at a run end each can close a beat and a burst.
+
+Abort and errors
+^^^^^^^^^^^^^^^^
+
+When abort_i is seen the unit stops starting bursts, and an AR or AW already raised is held until it is taken. It takes every R beat and B response still owed and completes a burst whose AW was accepted. A transform already granted is completed with zero points, because the engine is shared and waits for N points, and every result still due is taken and dropped. done follows when nothing is left in flight, and the internal FIFOs are then cleared. An R or B error sets axi_error in the block's done, and the block runs to its end with whatever data it got.
+
+Measured figures
+^^^^^^^^^^^^^^^^
+
+Cycles are counted from the command handshake to done, with the eu_fft engine on port A and the random-latency memory model (2 to 24 cycles, 70% ready). The budget is 44 evaluations per channel at 1.75 N + 100 cycles each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - mode
+     - transforms
+     - cycles
+     - budget
+   * - cfo_zp, seed 1
+     - ZP, N = 256, Lg = 32, 8 channels, 32 candidates, step 128, 12 refinement points
+     - 360
+     - 115,769 (grid 77,176, refinement 35,420)
+     - 192,896
+   * - cfo_cp, seed 1
+     - CP, N = 256, Lg = 48, 4 channels, 8 candidates, 10 refinement points, memory latency 4 to 80 cycles
+     - 76
+     - 30,992 (grid 10,690, refinement 18,305)
+     - 96,448
+   * - cfo_large, seed 1
+     - ZP, N = 8,192, Lg = 1,500, 1 channel, 3 candidates, 3 refinement points
+     - 7
+     - 172,734 (grid 61,191, refinement 79,114)
+     - 635,184
+   * - budget.py
+     - ZP, N = 8,192, Lg = 1,024, 8 channels, 32 candidates, step 128, 12 refinement points
+     - 360
+     - 5,414,488 (grid 3,706,198, refinement 1,575,477)
+     - 5,081,472
+   * - cfo_abort, seed 1, block 1
+     - ZP, N = 256, Lg = 96, 4 channels, 8 candidates, 6 refinement points
+     - 60
+     - 25,566 (grid 11,904, refinement 11,569)
+     - 96,448
+
+In the grid phase a transform takes 301 cycles at N = 256 and Lg = 32, which is the engine's own rate. With Lg = 96 the reader sets the pace at 372 cycles, one per window sample plus the burst overhead, which still fits 1.75 N + 100 because Lg < N / Dp. A refinement point costs more than its transforms, because it waits for the energy of the point before it. The engine then idles through the unload of the last result and the load of the next window, about 550 cycles at N = 256 and 15,800 cycles at N = 8,192. At N = 256 the block stays at 60% of the budget. At N = 8,192 with eight channels the twelve waits take the block to 107% of 44 back-to-back transforms per channel, which is 19% of the block's air time of 28.4 M cycles instead of the 18% that the budget assumes.
+
+budget.py in dv/unit/cfo_common runs the N = 8,192 case outside CI (python3 dv/unit/cfo_common/budget.py, about three minutes). Its model outcomes were offsets 74 and 75, because one comparison fell inside the 2e-4 margin, and the design chose 75.
+
+Against the NumPy model the Y error is between -76.4 and -83.1 dB rms and at most 5.8e-4 of the largest component, the pilot error at most 7.6e-4 of the largest component, and the noise within 1.5e-3 of the model. These are the worst of 77 channel results over the five CI tests below with every seed in their seed lists. The largest errors come from the 8,192-point transform, and budget.py reaches 6.9e-4 for Y and 9.1e-4 for the pilots, so the peak bound of 2^-10 has little margin at that size. Every block chose one of the model's (candidate index, offset) outcomes.
+
+Tests
+^^^^^
+
+The tests run eu_cfo with eu_fft, a testbench model of the map port (response one cycle after the request) and dv/tb/eu_tb_mem_port.sv behind both memory ports. gen.py draws a QPSK block with a comb of pilots, a null at DC and nulls at the band edges, passes it through channels of up to three paths with a residual offset of a few tenths of a subcarrier and adds noise at 30 dB SNR. check.py runs the NumPy model of the search above on the same 16-bit windows. A comparison whose energies differ by less than 2e-4 may go either way in fixed point, so the model follows both branches and the design must land on one of the resulting (candidate index, offset) pairs. The offset field of every info word must equal the chosen offset.
+
+Before each block the testbench clears Y and fills the pilot arrays with a marker, and it watches the write port. Every pilot entry of an active channel must be written exactly once with a whole-lane strobe, and no lane past entry P - 1 may be strobed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - cfo_zp
+     - ZP with the largest search on eight channels and a comb from -37 through DC to 25 (p0 = 19), candidate index and refined offset, Y within -60 dB rms and 2^-10 of the largest component, Y normalized, pilots within 2^-10, noise within 1%, flag clear, cycles per block
+   * - cfo_cp
+     - CP on four channels in both slots with long memory latency (4 to 80 cycles, 40% ready), a comb wholly below DC (-81 to -3), the same checks, and the mismatch flag raised by a map with one comb bin marked data
+   * - cfo_large
+     - ZP at N = 8,192 with a guard of 1,500 samples (24 tail bursts per fold), Dp = 4 and P = 900 from -1,799 to 1,797 (p0 = 450, so both runs share a beat), the same checks as cfo_zp
+   * - cfo_axi_error
+     - ZP at N = 128 with no guard on channels 0 and 7 and a comb wholly above DC. Slot 0 answers SLVERR on the first window burst of channel 0 and on its info words, and its blocks must finish with axi_error and nothing outstanding. The blocks in slot 1 get the full checks
+   * - cfo_abort
+     - ZP with a guard of two tail bursts and pilot 15 on DC, aborts in the first cycle, in the grid, in the refinement and late in the demodulation pass, no burst outstanding at done, and each abort followed by a block that must pass the full checks
+
+OMP channel estimator
+~~~~~~~~~~~~~~~~~~~~~
+
+eu_omp estimates the channel of every active hydrophone of a block from its comb pilots by
+orthogonal matching pursuit. It takes one block command at a time from the job sequencer and
+works through the channels of cmd.chan_mask in ascending order. For each channel it reads the
+pilot array into on-chip y and r arrays, runs the greedy loop with one inverse transform on the
+FFT engine per chosen atom, and then writes the channel impulse response to the CIR stream, the
+frequency response to the H slot and its info beat to scratch. The unit uses client port B of
+eu_fft, the MemOmpRd read port and the MemOmpWr write port.
+
+Ports
+^^^^^
+
+============  =========  =============================================================
+Port          Direction  Use
+============  =========  =============================================================
+job_i         in         Job record; only job_i.mode and job_i.scratch_base are read
+abort_i       in         Job abort, see below
+cmd_valid_i   in         Block command offered
+cmd_ready_o   out        Command taken (only when idle, never in the first cycle after reset)
+cmd_i         in         eu_blk_cmd_t: tag, blk, slot, chan_mask
+done_valid_o  out        One pulse per command, in order
+done_o        out        eu_blk_done_t: tag, blk, slot, axi_error
+fft_req_o     out        FFT client B, inverse transforms only
+fft_rsp_i     in         FFT client B; out_ready is held high at all times
+cir_o         out        eu_cir_entry_t, valid inside the struct
+cir_ready_i   in         Handshake with cir_o.valid
+rd_req_o      out        Reads of the info beats and pilot arrays
+rd_rsp_i      in
+wr_req_o      out        Writes of H and of the OMP info beats
+wr_rsp_i      in
+============  =========  =============================================================
+
+Processing of one channel
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We read the channel's info beat (eu_off_info(slot) + 16 c) as a single-beat burst, then the P
+pilot entries from eu_off_pilot in bursts of up to 16 beats, with up to four bursts in flight.
+The info beat gives y_exp and sigma^2 (the noise word, absolute units). Pilots are widened to
+18-bit I and Q and stored eight to a word in the y and r arrays (256 words of 288 bits each).
+Entries from P up to the next multiple of eight are stored as zero, so every later pass runs
+whole words. The energy E = ``|\|y|\|^2`` is summed exactly while the beats arrive.
+
+The stop threshold T = eta P sigma^2 2^(-2 y_exp) is formed in floating point, in the units of
+the pilot mantissas. The loop then repeats the following steps for k = 0, 1, ...
+
+- **Correlation.** The r array is streamed into an inverse transform of F = O N / Dp points,
+  entry p at index p and zeros from P on. ``|X[q]|^2`` is compared as the result streams out, over
+  q = 0 to Lg O and skipping the atoms already chosen, and the first largest value wins a tie.
+  The transform exponent is not needed for the argmax.
+- **Gram entries.** G[i][k] = sum over p of conj(a_i[p]) a_k[p] for every chosen i < k, as sums of
+  P twiddle phasors on the eight MAC lanes (P / 8 cycles each).
+- **Projection.** c = sum over p of conj(a_k[p]) r[p] on the same lanes. The fixed-point terms
+  drop 8 bits so that 2,048 of them fit the 40-bit lane accumulators.
+- **QR update.** Forward substitution gives the new column of R, eu_fp_rsqrt gives 1/R[k][k],
+  z_k = c / R[k][k] and E is replaced by E - ``|z_k|^2``, clamped at zero. Q is never stored.
+  Back substitution then gives the gains x of all chosen atoms.
+- **Stop test.** The loop ends when k + 1 atoms reach mode.s_max or when E < T. Otherwise the
+  residual r = y - A x is recomputed at all P pilots on the MAC lanes (k cycles per word of
+  eight pilots) and written back to the r array.
+
+The loop is also skipped entirely when ``|\|y|\|^2 < T`` or s_max is zero, and the channel then has
+no paths and an all-zero H.
+
+Phasors come from a generator of eight CORDIC lanes. Lane l of group m computes
+exp(+j 2 pi ((b + (8 m + l) s) d mod 2^W) / 2^W) with W = log2(O N). The pilot passes use
+s = Dp and b = k0, where the signed k0 is sign-extended to the 15-bit phase width. The H pass
+uses s = 1 with b = 0 for groups below N/16 and b = -N from there on, so bin k carries its
+signed subcarrier f (k for k < N/2, k - N above). The delay d is q_i - q_k for a Gram entry,
+q_k for the projection and -q_i for the residual and for H. Phasors are 18-bit with 1.0 at
+2^16.
+
+Outputs
+^^^^^^^
+
+When job_i.mode.cir_enable is set, one eu_cir_entry_t goes out per chosen atom, in the order
+of choice: ch, delay = q (in 1/O samples) and the gain x 2^y_exp as eu_float_t re and im. Each
+entry is held until the next one is known, so last is set on the final entry of the block. A
+block in which no channel has a path sends no entry.
+
+H(f) = sum over i of x_i exp(-j 2 pi f q_i / (O N)) is evaluated for the signed subcarriers f
+and stored in bin f mod N. The MAC lanes produce bins 0 to N - 1 in order, eight bins per K
+cycles for K atoms, and they are written to eu_off_h in 16-beat bursts. Note that bins k and
+k - N differ by exp(+j 2 pi q_i / O) for a fractional delay, so the unsigned index would give
+a wrong H on the lower half of the band whenever O is 2 or 4. The base switch costs no
+cycles. The gains enter the lanes as 17-bit fixed-point values with one exponent e per channel, chosen from
+the float exponents so that the sum of the magnitudes of the real and imaginary parts of the
+gains stays below 2^(15 + e). The stored mantissa is round(sum / 2^16), saturated to 16 bits,
+and h_exp = y_exp + e. The same fixed-point gains give the residual. The info beat eu_info_omp_t at eu_off_info(slot) + 16 (8 + c) carries
+h_exp and paths, with flags zero, and is written after the last H burst of the channel.
+
+done_valid_o follows once every write of the block has its B response and every read has
+returned its last beat.
+
+Arithmetic
+^^^^^^^^^^
+
+============================  =====================================================
+Quantity                      Format
+============================  =====================================================
+y, r arrays                   18-bit I and Q, r saturated to 18 bits
+Phasors                       18-bit I and Q, 1.0 at 2^16, eu_cordic with 20 stages
+Lane accumulators             40 bits, lane sum 44 bits
+Gram entries, projection      eu_float_t, converted from the lane sum with rounding
+R, 1/R[j][j]^2, z, x, E, T    eu_float_t, eu_fp_mul, eu_fp_add and eu_fp_rsqrt
+Fixed-point gains             17-bit I and Q with one exponent per channel
+============================  =====================================================
+
+Row j of R is stored divided by R[j][j] (a 1,024 by 64-bit one-read one-write RAM), and the
+diagonal is kept as 1/R[j][j]^2. Forward and back substitution then need no division, and
+every floating-point step is a complex multiply-subtract on one pipeline of four multipliers
+and four adders, 17 cycles from issue to writeback. A substitution sweep issues one operation
+per cycle, and its first operation produces the only value that the next sweep waits for, so
+the next sweep starts 18 cycles after it or once it has issued everything, whichever is later.
+The steps between the substitutions wait for the pipeline to drain.
+
+Abort, errors and reset
+^^^^^^^^^^^^^^^^^^^^^^^
+
+- abort_i stops new read and write bursts at once. Outstanding bursts complete, a transform
+  already requested on the FFT port is streamed and drained to its last point, and done follows
+  for the current command with no further output for the remaining channels.
+- An R or B error response sets axi_error in the done of the block. Processing goes on with
+  whatever data arrived.
+- A reset discards the command in progress. cmd_ready_o stays low in the first cycle after reset.
+
+Assertions
+^^^^^^^^^^
+
+Every run checks that the residual energy never increases, that no atom is chosen twice (a
+chosen-bit vector per channel) and that every chosen atom lies within 0 to Lg O. The FFT command,
+AR and AW stay asserted until taken, no R beat or B response arrives without a burst, the H
+buffer never overflows, and a CIR entry does not change while it waits.
+
+Measured results
+^^^^^^^^^^^^^^^^
+
+Unit tests drive eu_omp with blocks of sparse channels of five paths, one of them exactly at the
+guard edge Lg, at 25 dB SNR per pilot, and compare it with a double-precision OMP in NumPy on
+the same quantized pilots, with the same atoms and stop rule. Every comb starts at a negative
+k0, crosses DC and leaves nulls at both band edges, and the model uses the signed subcarrier
+throughout (dictionary, true channel and H). The checks are:
+
+- The frequency-response error of a channel block is 10 log10(sum of abs(H - H_true)^2 over
+  sum of abs(H_true)^2) over the pilot band, signed subcarriers k0 to k0 + (P - 1) Dp. The
+  design's error must be within 1 dB of the reference error in 95% of the channel blocks of a
+  seed.
+- Atoms must match in order, except that a different choice counts as a near tie when the
+  reference correlation of the design's atom is at least 0.98 of the largest.
+- Gains must agree within 2e-3 of the largest reference gain.
+- Where the atoms match, H over all N bins must lie within -40 dB of the reference H, and a
+  channel without paths must have an all-zero H.
+
+=============  ==========================================================  =================================================
+Test           Cases                                                       Result of the last run
+=============  ==========================================================  =================================================
+omp_behav      8 modes (N 256, 1,024 and 4,096, Dp 2 and 4, O 1, 2 and     96 channel blocks, all atoms equal, worst gain
+               4), 3 blocks of 4 channels, behavioral IFFT in the          error 3.5e-4, all H within 1 dB (worst +0.02 dB),
+               testbench, one mode at 3 dB SNR that stops at 0 or 1 atom,  H at most -61.8 dB from the reference
+               one mode with O N = 2^14
+omp_fft        4 modes on eu_fft, 2 blocks, 1 to 8 channels, one mode      32 channel blocks, 1 near tie (0.9999), worst
+               with the CIR output off                                     gain error 4.2e-4, all H within 1 dB, H at most
+                                                                           -62.9 dB from the reference
+omp_abort      4 seeds, abort at a random cycle of block 1, SLVERR on the  32 channel blocks checked, all atoms equal,
+               pilots of block 2, CIR ready 40%                            worst gain error 1.2e-4, all H within 1 dB
+omp_reset      4 seeds on eu_fft, core reset at a random cycle of block 1  Fails on seed 3, see below. Seeds 1, 2 and 4 pass
+               and the next command in the first cycle after it            (20 channel blocks, all atoms equal)
+omp_cycles     N 256, Dp 2, P 128, O 2, S 32 on 8 channels, eu_fft         8 channel blocks, 2 near ties (0.9995), worst
+                                                                           gain error 1.4e-3, all H within 1 dB
+=============  ==========================================================  =================================================
+
+Against the true channel, the design and the reference reach the same error to within 0.02 dB
+in every channel block but one (-32 to -11 dB at 25 dB SNR, -7 to 0 dB at 3 dB SNR). Where the
+atoms agree, the design's H differs from the reference H by -62 to -93 dB over all N bins. In
+the near-tie blocks the atoms differ from the tie on, and the two responses differ by -18 to
+-38 dB over the pilot band while fitting the pilots equally well.
+
+In omp_reset seed 3 the eighth atom of one channel block is a near tie (ratio 0.9984). The
+design's H is then 2.6 dB further from the true channel than the reference H, so only 5 of the
+6 channel blocks of the seed are within 1 dB. Because a seed holds so few blocks, one such miss
+fails the 95% rule.
+
+Cycle cost
+^^^^^^^^^^
+
+omp_cycles runs the worst legal mode of the budget table (N 256, Dp 2, P 128, O 2) with S = 32
+atoms on all eight channels on eu_fft. The block takes 574,908 cycles. The table splits them by
+step and compares them with the OMP columns of the budget row, whose block has an air time of
+0.89 M cycles.
+
+====================================  ============  ==============
+Step                                  Budget        Measured
+====================================  ============  ==============
+Inverse transforms (256 of F = 256)   0.14 M        0.21 M
+MAC lanes (Gram, projection, H)       0.14 M        0.17 M
+QR, gain scaling, pilot reads         0.03 M        0.19 M
+Total                                 0.31 M        0.57 M
+====================================  ============  ==============
+
+A transform costs 821 cycles from request to argmax, against the 548 of the back-to-back
+figure 1.75 F + 100, because the loop cannot issue the next transform before the residual of
+this one is known. The QR update averages 708 cycles per atom. With the other stages at their
+budget the block would use about 88% of its air time instead of 58%.
+
+Known limits
+^^^^^^^^^^^^
+
+- The block cost exceeds the OMP share of the budget table, as measured above.
+- omp_reset fails its 95% rule on seed 3 because of a single near tie, as described above.
+- Every iteration waits for a whole inverse transform and for a serial QR update, and the
+  channels of a block are processed one after another.
+
+Combiner and demapper
+~~~~~~~~~~~~~~~~~~~~~
+
+eu_combiner takes one block command at a time from the job sequencer. For every bin of the block it
+reads Y and H of the active channels from scratch, forms the MMSE combination over the channels,
+and turns the equalized symbol of every data bin into 8-bit max-log LLRs for eu_dma. It also gives
+the DMA one statistics record per block and, when enabled, the equalized symbols. The combiner
+writes nothing to scratch.
+
+Ports
+^^^^^
+
+=============  =========  ==================================================================
+Port           Direction  Meaning
+=============  =========  ==================================================================
+job_i          in         Record of the running job. Only mode and scratch_base are read.
+abort_i        in         Job abort, held by the sequencer until the done of the held block
+cmd_*          in/out     Block command (eu_blk_cmd_t), taken only while the unit is idle
+done_*         out        One pulse per command, in order, with axi_error
+map_req_o      out        Subcarrier map read, bank job_i.mode.map_bank, one request a cycle
+map_rsp_i      in         Map entry, one cycle after its request
+llr_o          out        LLR words (eu_llr_beat_t) with llr_ready_i backpressure
+stats_*        out        One eu_blk_stats_t per block while mode.stats_enable is set
+snap_*         out        One 64-bit equalized symbol per data bin while mode.snap_enable is set
+rd_req_o       out        Internal burst read port (AXI ID 7)
+rd_rsp_i       in         Read responses, r_ready always high
+=============  =========  ==================================================================
+
+Block sequence
+^^^^^^^^^^^^^^
+
+A command runs through these steps:
+
+1. The 16-beat info burst of the slot, eu_off_info(slot), is read. Beat c gives y_exp, the CFO
+   index, the refined CFO offset, the map-mismatch flag and the noise variance of channel c, and
+   beat 8 + c gives h_exp and the path count. Beats of channels outside cmd.chan_mask are read but never used.
+2. The channel weights of the block are formed (about 20 cycles, see below).
+3. The bins are processed in increasing order. A data bin takes one cycle per active channel and
+   any other bin takes one cycle.
+4. When the last bin has left the pipeline, the statistics record is offered and, on the job's
+   last block (cmd.last), the end of the LLR stream is marked.
+5. done is reported once every read has returned its last beat, the pipeline is empty and every
+   LLR word, symbol and statistics record of the block has been taken by the DMA. On the last
+   block this includes the word that carries last, so no output of a job can reach the DMA after
+   its completion.
+
+A new command can be taken from the cycle in which done is reported.
+
+Scratch reads
+^^^^^^^^^^^^^
+
+Y and H are read in 16-beat bursts of 256 bytes, which hold 64 bins of one channel. For each group
+of 64 bins we read Y then H of every active channel in channel order, and call each Y and H burst a
+pair. Pairs land in a ring of 16 pair slots held in two 256 x 128 one-read one-write RAMs, one for Y
+and one for H. A pair is requested only when its slot is free, so room for every beat is reserved
+before ar_valid and r_ready stays high. At most four bursts are in flight (Cfg.MemOutstanding).
+The slots of a group of bins are freed when its last bin has been read from the RAMs. With eight
+channels the ring holds two groups, so the next group loads while the current one is processed.
+
+Every burst address is aligned to 256 bytes, so the scratch base must be aligned to 256 bytes as
+the scratch layout already assumes. Array addresses are formed with shifts from the layout
+functions of the package, which an assertion compares against eu_off_y in simulation.
+
+Number formats
+^^^^^^^^^^^^^^
+
+With a_c = 2^(y_exp + h_exp) / sigma_c^2 and b_c = 2^(2 h_exp) / sigma_c^2, the sums are
+num = sum_c a_c conj(Hm) Ym and den = sum_c b_c abs(Hm)^2, where Hm and Ym are the stored 16-bit
+mantissas. Once per block, eu_recip gives 1 / sigma_c^2 as a 20-bit mantissa m_c and an exponent,
+so a_c = m_c 2^(ea_c) and b_c = m_c 2^(eb_c). The block exponents are Ea = max ea_c and
+Eb = max eb_c over the active channels.
+
+================================  ===============================================================
+Quantity                          Format
+================================  ===============================================================
+channel weight                    m_c (20 bits, top bit set) and a shift Ea - ea_c (or Eb - eb_c),
+                                  limited to 63
+conj(Hm) Ym, abs(Hm)^2            33-bit signed, exact
+weighted term                     (product x m_c) >> (12 + shift), truncated
+NUM, DEN                          43-bit signed sums over the channels of a bin,
+                                  num = NUM 2^(Ea + 12) and den = DEN 2^(Eb + 12)
+x                                 eu_float_t, NUM / DEN 2^(Ea - Eb) with the 20-bit reciprocal
+                                  of DEN from eu_recip and eu_fp_mul
+u = x / scale                     signed 24 bits with 14 fraction bits, saturating at ±512
+LLR scale K = g den scale^2       eu_float_t, of which 16 mantissa bits are used
+LLR                               round(K D), rounding half up, saturated to -127 to +127
+================================  ===============================================================
+
+The channel shift is applied after the product, so a weak channel keeps every bit of its weight.
+Dropping only 12 bits keeps 16 significant bits in a term down to a mantissa magnitude of 23, which is 57 dB under
+the block peak of H, and is the reason the sums are 43 bits wide rather than under 40.
+A block exponent counts only active channels, so a dead channel with zero noise cannot move it.
+
+Demapping
+^^^^^^^^^
+
+Each axis of the constellation is a Gray PAM with levels l = ±1, ±3, ±5, ±7 in units of the scale
+(1, 1/sqrt(2), 1/sqrt(10), 1/sqrt(42)) and the bit labels of the Constellations table. Because
+``|u - l|^2 - u^2 = l^2 - 2 u l``, we form that metric for every level of the modulation from shifts and
+adds of u, and take for every bit D = (min over levels with the bit set) - (min over levels with the
+bit clear). This is the max-log difference of the specification without any approximation, and
+the LLR is K D. BPSK uses the in-phase axis only. The bits of a symbol leave in the order b0 first,
+in-phase bits before quadrature bits.
+
+LLR stream
+^^^^^^^^^^
+
+Sixteen LLRs are packed into a 128-bit word, the first LLR in the low byte, and words carry count
+16 except the last word of the job, which may be partial. LLRs of consecutive blocks are packed
+without a gap. The last complete word is held back until either another LLR arrives or the end of
+the job is marked, so that last can be set on it. A job without any data bin sends no word at all.
+
+Statistics and snapshot
+^^^^^^^^^^^^^^^^^^^^^^^
+
+================  =======================================================================
+Field             Value
+================  =======================================================================
+blk               cmd.blk
+cfo_index         CFO index of the lowest active channel
+cfo_offset        refined CFO offset of the same channel, 1/256 subcarrier
+map_mismatch      OR of the mismatch flags of the active channels
+paths             path count of each active channel, zero for the others
+noise             log2 of each active channel's noise variance, signed 8.8, zero for others
+post_snr          sum of den over the data bins of the block, eu_float_t
+================  =======================================================================
+
+The log2 uses a 65-point table of log2(1 + f) with linear interpolation and is within 2/256 of the
+exact value.
+
+A snapshot word holds x of one data bin as two eu_float_t values, I in bits 31:0 and Q in bits
+63:32, in bin order.
+
+Special cases
+^^^^^^^^^^^^^
+
+- A data bin whose power sum DEN is zero gives x = 0 and LLRs of 0.
+- A block with no active channel still sends one group of zero LLRs per data bin.
+- A noise variance of zero is taken as 2^-127 and gives that channel all the weight.
+- An error response on any read sets axi_error in the done of the block. The block still runs to
+  its end with the data as returned, so the LLR count of the job is kept.
+
+Abort
+^^^^^
+
+While abort_i is asserted no new burst is requested. A bin whose first channel has entered the
+pipeline is still completed, every outstanding burst is drained, and then LLRs, symbols and
+statistics not yet taken by the DMA are discarded and done is reported. A command offered during
+an abort is taken and reported done at once. An abort while the unit is idle discards the
+outputs that are still waiting, such as a partial LLR word of an earlier block. The valid of an
+output may therefore fall without a handshake in the cycle of the discard.
+
+Measured figures
+^^^^^^^^^^^^^^^^
+
+The cycles from the command to done were measured by comb_rate at a fixed memory latency of 30
+cycles with no backpressure. A channel-bin is one active channel of a data bin, and every other
+bin counts as one.
+
+========  ==========  =====  =========  =============  ======  ===================
+N         Channels    Mod    Data bins  Channel-bins   Cycles  Cycles per ch-bin
+========  ==========  =====  =========  =============  ======  ===================
+256       1           QPSK   160        256            373     1.46
+256       1           64QAM  159        256            375     1.46
+256       3           QPSK   164        584            767     1.31
+256       8           QPSK   161        1,383          1,726   1.25
+1,024     8           16QAM  643        5,525          6,287   1.14
+8,192     8           64QAM  5,207      44,641         48,089  1.08
+8,192     1           QPSK   5,190      8,192          8,314   1.01
+========  ==========  =====  =========  =============  ======  ===================
+
+A block costs about 110 cycles plus 32 cycles per channel before the first bin (the info read, the
+weights and the first group of bins), and about 45 cycles of pipeline drain at the end. With eight
+channels the ring also stalls in the null band at the centre of the block, where a group of 64 bins
+is processed faster than the next group loads, which costs about 7% at N = 8,192. All of this
+stays far inside the share of the block budget that the architecture gives to other work.
+
+Over the seeds of comb_modes, every unsaturated LLR is within 0.51 of the double-precision value
+of the specification's formula (so within 1 after rounding), and every saturated one is exact. The
+equalized symbols are within ``4.7e-6 \|x\|`` of the double-precision x, and the test allows
+``2^-15 \|x\| + 2^-18``.
+
+Tests
+^^^^^
+
+===========  ========================================================================================
+Test         What it checks
+===========  ========================================================================================
+comb_modes   1, 3 and 8 active channels and a dead channel excluded by the mask, all four
+             modulations, N = 128 and 256, random memory latency and backpressure on every output.
+             LLRs against an independent NumPy model, packing, order and last, statistics and symbols
+comb_abort   aborts right after the command, early in a block, in mid-block and while idle between
+             blocks, with heavy output backpressure. No read is outstanding at done, no output
+             follows it, every LLR sent before it matches the model, and the next job is correct
+comb_rate    cycles per block as in the table above, against 1.1 cycles per channel-bin plus the
+             start and drain allowance, and that four read bursts are in flight at once
+comb_corner  N = 8,192 with one channel, a block with no active channel (all LLRs zero), the largest
+             gain (mostly saturated LLRs) and the smallest gain (mostly zero LLRs)
+comb_error   SLVERR on every read of one block: axi_error in its done, no hang, LLR count and last
+             kept, and the next job correct
+===========  ========================================================================================
+
+Common library
+~~~~~~~~~~~~~~
+
+Every unit builds its storage, clock crossings, queues and shared arithmetic from one library of
+modules in ``rtl/common``. The file list ``rtl/common/common.f`` names them after the package, and
+``rtl/macros/macros.f`` adds the simulation models of the ASAP7 memory macros. All modules use the
+active-low asynchronous reset ``rst_ni`` and reset their control state only. Data registers and
+memories start undefined.
+
+Storage
+^^^^^^^
+
+``eu_ram_sp`` has one port and ``eu_ram_1r1w`` one read and one write port on the same clock. Both
+take the parameters ``Depth`` and ``Width`` and return read data one cycle after the access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Ports
+     - Read behaviour
+   * - ``eu_ram_sp``
+     - ``clk_i``, ``ce_i``, ``we_i``, ``addr_i``, ``wdata_i``, ``rdata_o``
+     - every access with ``ce_i`` high reads, so a write returns the old word at its address
+   * - ``eu_ram_1r1w``
+     - ``clk_i``, ``we_i``, ``waddr_i``, ``wdata_i``, ``re_i``, ``raddr_i``, ``rdata_o``
+     - a read of the address written in the same cycle returns the old word
+
+``rdata_o`` holds its value while ``ce_i`` (or ``re_i``) is low. An array of at most 4,096 bits
+is built from flops. A larger one is tiled from macros in width and depth, and the tile that
+serves a read is registered for the output multiplexer. The wrapper picks the macro shape at
+elaboration with the smallest total footprint, counting a 2 um halo around each macro.
+
+- One-port arrays use the fakeram macros 2048x39, 256x256, 256x32, 256x34, 128x64, 64x256,
+  64x28, 64x25, 64x21 (``fakeram7_``) and 256x128, 256x64, 512x8, 64x22, 64x20, 32x46
+  (``fakeram_``). An 8,192 by 36 FFT bank, for example, becomes four 2048x39 macros.
+- Arrays with one read and one write port use the fakeregfile macros 128x64, 64x64 and 32x46,
+  which have separate read and write ports, so both ports are available in every cycle.
+
+The macro models write the whole word (the regfile write mask is tied high) and return the old
+word on a read of the address being written. The PDK's own Verilog of the 128x64 and 64x64
+regfiles has one-port pins, so we model them from their LEF and Liberty pins (``raddr_in``,
+``ren_in``, ``rdata_out``, ``waddr_in``, ``wen_in``, ``wdata_in``, ``wmask_in``, ``rclk``,
+``wclk``).
+
+Queues and handshakes
+^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Behaviour
+   * - ``eu_fifo``
+     - First-word fall-through, ``Width`` and ``Depth`` of any size. A word is visible on
+       ``data_o`` in the cycle after its push. ``count_o`` counts the stored words, and a push
+       while ``full_o`` or a pop while ``empty_o`` is ignored. ``flush_i`` empties the FIFO.
+       Above 4,096 bits the words are held in ``eu_ram_1r1w`` behind a two-entry output stage
+       with the same timing.
+   * - ``eu_async_fifo``
+     - Dual-clock FIFO with Gray-coded pointers, ``Depth`` a power of two of at least 4, at most
+       4,096 bits. A pushed word reaches ``empty_o`` in the read domain after two or three read
+       clocks.
+   * - ``eu_skid``
+     - Two-entry valid/ready buffer with registered ``ready_o`` and data, one transfer per cycle.
+   * - ``eu_rr_arb``
+     - Combinational one-hot grant for ``N`` requesters. ``advance_i`` with a grant moves the
+       lowest priority to the granted requester.
+   * - ``eu_sync``, ``eu_rst_sync``
+     - Flop chains of ``Stages`` (default 2) for one bit, and two flops for a reset that is
+       asserted asynchronously and released on the second clock edge.
+
+Either reset of ``eu_async_fifo`` flushes both of its sides. Each side carries the AND of the two
+resets through its own reset synchronizer, so an assertion on one side clears both pointers at
+once and each side leaves reset only after both resets are released. While a side is held,
+``full_o`` or ``empty_o`` is high and no transfer is accepted. A write-side reset therefore also
+discards words that the read side has not yet taken.
+
+Arithmetic
+^^^^^^^^^^
+
+Every pipelined module takes one operation per cycle with ``valid_i`` and returns it with
+``valid_o`` after a fixed latency, which is the localparam ``Latency`` of the module. An optional
+type parameter ``tag_t`` carries data alongside (``tag_i`` to ``tag_o``). There is no
+backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Latency (cycles)
+     - Function
+   * - ``eu_div``
+     - ``QuoWidth`` + 1 from ``start_i`` to ``done_o``
+     - restoring unsigned division, one quotient bit per cycle
+   * - ``eu_cordic``
+     - ``Stages`` + 3 (23 at the default ``Width`` of 18)
+     - ``(x_o, y_o) = (x_i + j y_i) exp(+j 2 pi phase_i)``
+   * - ``eu_recip``
+     - 6
+     - ``1/x_i = mant_o * 2^-shift_o``
+   * - ``eu_fp_add``
+     - 6
+     - ``a_i + b_i``, or ``a_i - b_i`` with ``sub_i`` high
+   * - ``eu_fp_mul``
+     - 4
+     - ``a_i * b_i``
+   * - ``eu_fp_rsqrt``
+     - 15
+     - ``1/sqrt(\|x_i\|)``
+
+``eu_div`` computes the ``QuoWidth`` low bits of the quotient and the remainder. ``busy_o`` is
+high from the cycle after ``start_i`` until ``done_o``, and ``start_i`` must stay low meanwhile.
+A zero divisor sets ``div_zero_o`` and, like a quotient that does not fit in ``QuoWidth`` bits,
+gives a quotient of all ones and an undefined remainder.
+
+``eu_cordic`` takes ``phase_i`` in cycles as an unsigned 0.32 number. The nearest quarter turn is
+removed exactly before the micro-rotations, and the CORDIC gain is removed by a registered
+multiplier, so the output has the scale of the input. Each rail is rounded and saturates to the
+``Width`` range, which a full-scale input can reach at angles off the axes.
+
+``eu_recip`` normalizes a nonzero ``Width``-bit input, takes a 256-entry seed and makes one
+Newton step. ``mant_o`` has ``MantWidth`` bits (default 20) with its top bit set. An input of
+zero gives ``mant_o`` all ones and ``shift_o`` zero.
+
+The floating-point modules use ``eu_float_t`` (sign, 8-bit exponent biased by 127, 23-bit
+fraction) with these rules:
+
+- An input with exponent 0 is zero, whatever its fraction.
+- Results are rounded to nearest even. A rounded result below the smallest normal number becomes
+  zero with its sign.
+- A result above the largest finite value saturates to it (exponent 254, fraction all ones).
+  Exponent 255 is never produced, and an input that has it is read as an ordinary number.
+- The sum of two zeros is negative only if both are negative, and an exact cancellation gives
+  positive zero.
+- ``eu_fp_rsqrt`` ignores the sign of its input, and a zero input gives the largest finite
+  value.
+
+Measured accuracy
+^^^^^^^^^^^^^^^^^
+
+The bounds below are checked in every run of the named unit test against an independent model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Bound
+     - Measured
+     - Test
+   * - ``eu_cordic`` (``Width`` 18, 20 stages)
+     - 1.5 LSB per rail
+     - 1.09 LSB worst, 0.29 LSB rms, 60,000 vectors
+     - ``common_cordic``
+   * - ``eu_cordic`` (``Width`` 12, 14 stages)
+     - 1.5 LSB per rail
+     - 0.99 LSB worst, 60,000 vectors
+     - ``common_cordic``
+   * - ``eu_recip`` (``Width`` 32, ``MantWidth`` 20)
+     - relative error 2^-17
+     - 4.64e-6 (2^-17.7), every input below 65,536 and 84,464 edge and random ones
+     - ``common_recip``
+   * - ``eu_fp_add``
+     - bit exact
+     - 80,000 sums and differences, no mismatch
+     - ``common_fp_add``
+   * - ``eu_fp_mul``
+     - bit exact
+     - 80,000 products, no mismatch
+     - ``common_fp_mul``
+   * - ``eu_fp_rsqrt``
+     - 1 ulp
+     - 0.516 ulp worst over 80,000 inputs
+     - ``common_fp_rsqrt``
+
+The CORDIC test compares with double-precision rotation in the testbench, with the reference
+clipped to the output range. The reciprocal test checks ``mant_o * 2^-shift_o * x - 1`` in double
+precision. The floating-point tests compare with a Python model that rounds the double-precision
+result to 24 bits and applies the rules above.

@@ -1,0 +1,1184 @@
+Verification
+============
+
+We verify the receiver against one transaction-level reference model, written from the
+specification without reading the RTL. The model is a floating-point receiver in NumPy and SciPy
+that works on the same 24-bit ADC samples the testbench drives onto the TDM lines. It also contains
+the transmitter, the acoustic plant and the ADCs that produce those samples. Every expected value in
+the top-level tests comes from this model. Where the model and the RTL disagree, the specification
+decides which one is fixed.
+
+Reference model
+---------------
+
+The model lives in ``dv/model``. It is packet-level and block-level, not cycle-level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``mode.py``
+     - operating mode, range rules, subcarrier map, host tables (DDC FIR, resampler prototype, chirp references)
+   * - ``transmitter.py``
+     - preamble, OFDM blocks from the map (data, comb pilots with QPSK symbols, band-edge nulls), postamble, recorded bits
+   * - ``plant.py``
+     - paths with their own delay, gain and time dilation, surface-scatter fading, colored ambient noise at a set SNR per hydrophone, dead and clipping hydrophones, 24-bit ADC
+   * - ``receiver.py``
+     - DDC, detector, Doppler estimate, carrier Doppler removal, resampler, residual CFO search, ZP overlap-add or CP removal, FFT, OMP, noise variance, MMSE combining, max-log LLRs, post-equalization SNR
+   * - ``stimulus.py``
+     - scenarios of packets in a row and the ADC stimulus file (one frame a line, eight 24-bit words in hex, channel 0 first)
+   * - ``regmap.py``, ``hostfile.py``, ``descriptor.py``
+     - register fields read from ``dv/tb/eu_reg_map.svh``, table word formats, the configuration file the testbench replays, memory layouts
+   * - ``toptest.py``, ``topcheck.py``
+     - scenario and expected results of the top-level tests, and the comparison of memory dumps with the model
+   * - ``selftest.py``
+     - checks of the model against independent implementations
+   * - ``sweep.py``
+     - the parameter sweep
+
+The model follows the specification in these points, because the RTL comparison depends on them:
+
+- The DDC is the fifth-order CIC (decimation phase R - 1) and the 32-tap FIR with the quantized host taps, in floating point.
+- The detector takes the largest normalized metric in the hold window after the first crossing, interpolates the complex correlation to 1/16 sample with a band-limited kernel and fits a parabola on that grid. Times are reference start positions.
+- The scale is a = M / L_nom - 1, both peak times are corrected by sweep_delay·a, and the resampler places output n at t_pre + (d0 + OSR (n - Lpc))(1 + a), with the 65-phase prototype and linear interpolation between phases.
+- The residual CFO search evaluates the host grid, then a golden-section search of cfo_refine evaluations, rounded to 1/256 subcarrier. Rotation restarts at every block window.
+- OMP runs in double precision with atoms at delays q / O, q = 0 to Lg O, and stops at S_max atoms or when the residual energy falls below eta P sigma^2. Noise variance is the mean null-bin energy per channel.
+- LLRs use the constellation table of the specification, g den (d1 - d0), rounded and saturated to ±127, in increasing bin order within a block.
+
+The model departs from the specification in two places, and both are reported as specification
+faults below. It removes the carrier Doppler as exp(+j 2 pi a/(1 + a) (fc/fb)(i - i0)), and it
+evaluates atoms and H with the signed subcarrier frequency (k - N for k >= N/2).
+
+The model checks itself with ``python3 dv/model/selftest.py``, which prints one PASS or FAIL line
+per check and exits non-zero on a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Against
+     - Limit
+   * - resampler at ratios 1/2, 200/402 and 201/400
+     - ``scipy.signal.resample_poly``
+     - error below -50 dB in band
+   * - ZP overlap-add and FFT of a block through a four-tap channel
+     - ``numpy.fft`` of the circular convolution
+     - relative error below 1e-9
+   * - OMP on a synthetic channel of four paths, one at the guard edge
+     - the planted delays and gains
+     - exact delays, gains within 0.01
+   * - OMP invariants
+     - residual energy never increases, no atom picked twice
+     - exact
+   * - LLR signs of BPSK, QPSK, 16-QAM and 64-QAM at high SNR, Gray levels
+     - transmitted bits, the constellation table
+     - every sign
+   * - DDC tone
+     - tone frequency and gain
+     - within one bin, gain 0.125 ± 0.01
+   * - fractional peak of a shifted chirp
+     - the planted shift
+     - 1/32 sample
+   * - end to end at a = -1%, 0, +0.5% and +1%, 25 dB per hydrophone
+     - plant scale and bits
+     - scale within 1e-4, every LLR sign
+   * - the top-level checks on memory dumps made from the model, and on the same dumps with every seventh LLR negated
+     - ``topcheck.Checker``
+     - the first accepted, the second refused
+
+Testbench
+---------
+
+The testbench is SystemVerilog in ``dv/tb``, built with Verilator 5.052 as the test contract
+describes. ``eu_tb_env`` instantiates the top level with every model and is shared by the top-level
+tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``eu_tb_tdm_drv``
+     - ADC model. Plays the stimulus file on four lines, two 32-bit slots per line, samples MSB first in bits 31 to 8, sync during the MSB of slot 0. Idle frames are zero. The bit clock rate is set per test, and a frame sync can be moved to make framing errors.
+   * - ``eu_tb_apb_host``
+     - APB4 host. Read, write, expected-error write, read-and-compare, polling, table loading through TBL_SEL and TBL_DATA, commit with the COMMIT_STATUS result.
+   * - ``eu_tb_axi_mem``
+     - AXI memory with seeded random latency and backpressure, reset with the core.
+   * - ``eu_tb_proto_chk``
+     - AXI and APB protocol assertions on the top's ports: handshake stability, INCR bursts of at most 16 beats of 16 bytes that never cross 4 KB, W bursts matching AW lengths, R and B only for open IDs, RLAST placement, nothing raised or accepted in reset, APB phases and PSTRB.
+   * - ``eu_tb_cpl_chk``
+     - Ordering from port-visible behaviour. No read overlaps an open write, no write overlaps an open read or another ID's open write, a descriptor write-back only after every output write of its job has its B response, the job-done interrupt only after the write-back's B response, and every ring frame a job reads comes from one pass of the writer.
+   * - ``eu_tb_watchdog``
+     - cycle limit per test, ``+watchdog_cycles=N`` overrides it
+   * - ``eu_tb_env``
+     - clocks (core 333 MHz), resets, configuration file replay, interrupt service, memory dumps
+
+Tests feed the environment three kinds of file from their ``gen.py``: ``adc.hex`` (the stimulus),
+``config.txt`` (register writes, table loads, commits with the expected outcome, descriptors and the
+checker's memory regions) and ``dumps.txt`` (memory areas written out for ``check.py``).
+
+Top-level tests run the TDM bit clock three times the core period (111 MHz against 333 MHz) rather
+than 13.5 times. The capture needs 17 core cycles per frame and its event crossings need the core
+clock at least twice the bit clock, and the detector needs 2 ceil(L/8) cycles per baseband sample,
+so a frame of 192 core cycles leaves both far from their limits with 128-sample references.
+
+Metrics
+-------
+
+These limits are used by ``dv/model/topcheck.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Metric
+     - Limit
+   * - LLR agreement
+     - sign agreement on data bits whose reference LLR magnitude is at least 16, and mean absolute difference over every data LLR
+     - 0.98 and 6 LSB
+   * - Doppler estimate
+     - a = ratio / 2^32 - 1 from the completion, against the model and against the plant's first path
+     - 5e-5 and 2e-4 for the short CI packets, 2e-5 in 95% of trials in the sweep
+   * - OMP response
+     - error of H from the written CIR against the channel the block saw (noise-free model run, LS on every used bin), after one complex scale per block and channel, compared with the same error of the double-precision OMP
+     - within 1 dB in 95% of block-channel pairs
+   * - latency
+     - completion cycle minus post_cycle from the completion
+     - the packet's air time, packet length / fb at 333 MHz
+   * - post-equalization SNR
+     - transmitted symbol energy over the equalization error
+     - within 0.5 dB of the model, sweep only
+
+The complex scale in the OMP metric removes block exponents and the free phase origin of the
+rotations, which the specification does not fix. A delay error is not removed by it.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Checks
+   * - ``dv/unit/model_selftest``
+     - runs ``selftest.py`` from ``check.py``, the testbench only carries it
+     - the reference model, not the RTL
+   * - ``dv/top/smoke_regs``
+     - after reset: ID and VERSION, one legal mode committed and applied, a table write into the active bank refused and one into the other bank accepted, 25 commits that each break one range rule (including P = 4,096 and Lg at N/Dp), Lg = N/Dp - 1 accepted
+     - COMMIT_STATUS result and rule of every commit, the whole active set unchanged after every refusal
+   * - ``dv/top/e2e_qpsk``
+     - N 256, B 48 kHz at OSR 2, R 2 (fb 96 kS/s), fc 60.5 kHz, ZP with Lg 32 and Lpc 8, Dp 2, P 56, O 2, S_max 14, QPSK, 8 hydrophones at 15 dB, five paths inside Lg - Lpc, scale 0.5% ± 0.02%, three blocks, two packets 96 samples apart
+     - LLRs, Doppler, OMP response and latency per packet, plus every checker
+   * - ``dv/top/reset_tdm``
+     - TDM reset alone for 200 to 263 bit clocks in the second block of packet 0, packet 1 after 1,500 samples
+     - APB in the first core cycle after the release, CAPTURE_GAPS non-zero, AXI traffic through the reset, packet 0 completes with CAPTURE_GAP, packet 1 against the model
+   * - ``dv/top/reset_core``
+     - core and memory reset after packet 0's postamble, in the middle of a W burst, then the host sets the block up again and posts one descriptor
+     - APB in the first cycle after the release, no AXI transaction survives the reset, packet 1 against the model
+   * - ``dv/top/faults``
+     - packet 0 sent without its postamble, packet 1 with hydrophone 3 dead (zero samples) and hydrophone 5 clipping (40 times the level), 400 samples apart
+     - packet 0 completes with NO_POSTAMBLE, packet 1 has channel mask 0xD7 and matches the model run on the six remaining channels
+   * - ``dv/top/ring_wrap``
+     - ring of 2^12 frames, one packet placed across the ring end, memory slowed to 35% AW, W and AR readiness, 40% R and B validity and up to 64 cycles of latency
+     - the packet against the model, ring generations in ``eu_tb_cpl_chk``, no deadlock within the watchdog
+   * - ``dv/top/mode_change``
+     - packet 0 in the e2e mode, then a second mode (N 512, Lg 24, references of 256, S_max 16, O 1) loaded into bank 1 and committed while packet 0 is open, packet 1 in the second mode
+     - COMMIT_STATUS reads PENDING, each packet against the model in its own mode, the active reference lengths are 256 afterwards, no extra packet is found
+
+After a core reset every register is back at reset, so the first AXI transfer after it can only come
+once the host has set up a descriptor. The reset tests therefore check the first-cycle access on APB
+and check on AXI that the port starts clean, not that a transfer happens in that cycle.
+
+Parameter sweep
+---------------
+
+``python3 dv/model/sweep.py`` runs the sweep on the model, at 5 dB SNR per hydrophone, with five
+paths and packets of at least 0.5 s. With ``--write DIR`` it also writes the stimulus, configuration
+and expected results of every trial, in the files the end-to-end testbench reads, so the RTL can be
+run on the same samples. It is a make target outside CI (``make sweep``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - fc
+     - B, OSR, R
+     - N, Dp, P
+     - S_max
+     - Scales
+   * - B4k_osr2_fc140k_N128
+     - 140 kHz (largest fc/B, 35)
+     - 4 kHz, 2, 24
+     - 128, 2, 56
+     - 14
+     - -1%, 0, +1%
+   * - B4k_osr2_fc140k_N8192
+     - 140 kHz
+     - 4 kHz, 2, 24
+     - 8,192, 4, 1,792
+     - 32
+     - -1%, 0, +1%
+   * - B48k_osr2_fc60k_N256
+     - 60.5 kHz
+     - 48 kHz, 2, 2
+     - 256, 2, 112
+     - 28
+     - -1%, 0, +1%
+   * - B24k_osr4_fc40k_N128
+     - 40 kHz
+     - 24 kHz, 4, 2
+     - 128, 2, 48
+     - 12
+     - -1%, 0, +1%
+   * - B96k_osr2_fc60k_N8192
+     - 60 kHz
+     - 96 kHz, 2, 1
+     - 8,192, 4, 1,792
+     - 32
+     - -1%, 0, +1%
+
+S_max is the largest the mode allows, min(32, P/4). Every point uses one 256-sample up-chirp as
+both references and a detection threshold of 0.15. The sweep uses a pilot comb that runs through
+bin 0 across the whole used band (``--comb wrap``), because the specified comb cannot cover both
+halves of the band (see the findings). ``--comb half`` runs the specified comb.
+
+The points below have been run on the model, with few trials, so the 95% figures are the
+largest error seen. The other three points and the RTL runs have not been made.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Scale
+     - Trials detected
+     - Scale error, largest
+     - Post-EQ SNR, lowest
+     - OMP error, median
+   * - B4k_osr2_fc140k_N128
+     - -1%
+     - 4 of 4
+     - 1.7e-4
+     - 7.7 dB
+     - -9.0 dB
+   * - B4k_osr2_fc140k_N128
+     - 0
+     - 4 of 4
+     - 5.0e-5
+     - 7.2 dB
+     - -8.5 dB
+   * - B4k_osr2_fc140k_N128
+     - +1%
+     - 4 of 4
+     - 1.9e-4
+     - 7.2 dB
+     - -8.6 dB
+   * - B48k_osr2_fc60k_N256
+     - -1%
+     - 3 of 3
+     - 2.4e-6
+     - 10.1 dB
+     - -12.3 dB
+   * - B48k_osr2_fc60k_N256
+     - 0
+     - 3 of 3
+     - 4.9e-7
+     - 9.6 dB
+     - -10.9 dB
+   * - B48k_osr2_fc60k_N256
+     - +1%
+     - 3 of 3
+     - 3.0e-6
+     - 9.1 dB
+     - -10.3 dB
+
+At B = 4 kHz the model itself misses the 2e-5 Doppler target by up to ten times. A 256-sample
+chirp at fc/B = 35 has a sweep bias of 11,500 fb samples per unit scale (115 samples at 1%), the
+dilated chirp loses correlation, and fading paths a few samples apart pull the interpolated peak
+differently at the two ends. With the default threshold of 0.25 two of four packets at -1% were
+not detected. We expect the target to need longer, Doppler-invariant (hyperbolic) references at
+this point, which the host can load without a design change.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Covered by
+     - State
+   * - postamble missing
+     - ``faults``
+     - written
+   * - postamble running into the next packet's preamble
+     - model and RTL: packets closer than the postamble window, with equal references
+     - not written
+   * - scale exactly 0 and ±1%
+     - ``selftest.py`` end-to-end checks, the sweep
+     - model only
+   * - path at the edge of the guard
+     - ``selftest.py`` OMP check (delay Lg); at top level the plant's paths reach Lg - Lpc - 1, and a path exactly at Lg - Lpc is not yet placed
+     - model only
+   * - dead or clipping hydrophone
+     - ``faults``
+     - written
+   * - ring wrap in the middle of a packet
+     - ``ring_wrap``
+     - written
+   * - mode change between back-to-back packets, with reference lengths 128 then 256
+     - ``mode_change``
+     - written
+   * - core reset in mid-burst, TDM reset alone
+     - ``reset_core``, ``reset_tdm``
+     - written
+   * - AXI error on a job, abort, watchdog, queue full, no descriptor
+     - ``eu_tb_axi_mem`` error ranges, CTRL.ABORT, JOB_WATCHDOG
+     - not written
+   * - R backpressure and W stalls
+     - counted by ``eu_tb_proto_chk`` in every top test
+     - written
+
+Review cases
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - State
+   * - resampler filtering before carrier Doppler removal (fc 140 kHz, B 4 kHz, ±1%): every subcarrier must survive
+     - sweep point B4k_osr2_fc140k, checked on the model first; the RTL run of the same files
+     - model written, RTL not run
+   * - sweep bias of the preamble peak
+     - chirp references in every test, sweep_delay from ``receiver.sweep_delay``; the scale check at ±1%
+     - model written
+   * - peaks from different fading paths at the two ends
+     - plant with two equal paths fading apart; the detector's own det_paths test is a listed known issue
+     - not written at top level
+   * - AXI deadlock through W order and R backpressure
+     - every top test runs with random AW, W and AR readiness, ``ring_wrap`` with a slow memory; the R stall cycles that the design causes are counted by ``eu_tb_proto_chk``
+     - written
+   * - equal preamble and postamble
+     - every top test loads one chirp as both references
+     - written
+   * - ring enlargement with a queued job
+     - commit of a larger ring while a job is queued must be refused with RING_BUSY
+     - not written
+   * - P = 4,096 refused, Lg at N/Dp refused and N/Dp - 1 accepted
+     - ``smoke_regs``
+     - written
+
+Make targets
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+   * - ``make test``
+     - ``dv/run_tests.py``: every unit test and the top-level tests above, on their seeds
+   * - ``make sweep``
+     - ``python3 dv/model/sweep.py`` with 20 trials a point, outside CI
+   * - ``python3 dv/model/selftest.py``
+     - the model's own checks, also run in CI by ``model_selftest``
+
+Status
+------
+
+- ``model_selftest`` passes (20 checks).
+- The seven top-level tests compile against a stub of the top's ports but not against the real top, which does not build yet. They are listed in ``dv/known_issues.txt``. None of them has run on the RTL.
+- The descriptor, completion and CIR layouts in ``descriptor.py`` follow the memory interface section. The order of CIR lists (one list per block and channel, closed by its last flag) is our reading of it.
+- The checkers were tested against a model-as-device run (every check passes) and against corrupted LLRs (sign and mean checks fail), not yet against the RTL.
+- The sweep has been run on the model only, on part of its points.
+
+Findings for the specification
+------------------------------
+
+- The carrier Doppler rotation has the wrong sign. With 1 + a = M / L_nom, a packet stretched by 1 + a has its carrier at fc / (1 + a), so the baseband turns by -a/(1 + a)(fc/fb) cycles per fb sample and must be rotated by exp(+j 2 pi a/(1 + a)(fc/fb) i). In the model the specified rotation leaves 2a fc/B N subcarriers of offset (3.2 in e2e_qpsk) and the post-equalization SNR falls from 24 dB to -8 dB.
+- The step a fc/fb per fb sample leaves a^2/(1 + a) fc/fb, that is a^2 fc/B per output sample. At fc = 140 kHz, B = 4 kHz, N = 8,192 and a = 1% that is 28.7 subcarriers, outside the CFO grid. The output step a fc/B in the review is right, and the input step that matches it is a/(1 + a) fc/fb.
+- Pilots must satisfy k0 + (P - 1) Dp < N, so the comb cannot pass bin 0 and covers at most one half of the used band when the band edges are nulls. In e2e_qpsk the half without pilots equalizes at 5 dB against 27 dB on the other half, and at N = 128 with edge nulls no comb of 32 pilots fits. A comb taken modulo N fixes both.
+- With one waveform loaded as both references, a packet whose postamble is missing is closed by the next packet's preamble if that starts inside the postamble window. The packet then gets a wrong scale and the next packet is lost. This is the specified behaviour of the equal-reference rule, and we have no test of it yet.
+- For fractional atoms (O > 1) the atom phase exp(-j 2 pi (k0 + p Dp) q/(O N)) differs from the physical response at signed frequency by a constant per atom, so CIR phases and H on the other half of the band depend on which is meant. The model uses the signed frequency.
+
+Doppler scale trials
+--------------------
+
+We measure the Doppler scale estimate on eu_detector and eu_job_seq together, with baseband frames
+injected at the detector's bb port. The target is an estimate within 2e-5 of the plant's scale in
+95% of trials, for packets of 0.5 s at 5 dB SNR per hydrophone. A full packet at the real clock
+ratio is too long for the top level, so the capture chain and the packet half are left out and the
+testbench stands in for them.
+
+Testbench
+~~~~~~~~~
+
+``dv/unit/doppler_trials/tb.sv`` wires the detector's ``evt_o`` to the sequencer's ``det_evt_i`` as
+the top level does. It loads both references into bank 0 through ``tbl_wr_i`` and then feeds one
+frame every ceil(L_pre/8) + ceil(L_post/8) + 8 cycles (136 cycles here), which the correlator can
+follow with both references in a window. The committed pointer is the count of frames sent, a
+descriptor is always offered, and each of the four stages is a responder that takes one block and
+reports it done 2 to 8 cycles later. ``cpl_done_i`` follows each completion after three cycles.
+Every completion is logged with its status, ``ratio``, ``t_pre`` and ``t_post``. The testbench
+fails when the number of completions differs from the number of trials or ``job_abort_o`` is
+raised.
+
+``check.py`` pairs each trial with the completion whose t_pre lies within 1,500 samples of the
+packet start and takes ratio / 2^32 - 1 as the estimate. A trial with no completion, two
+completions or a status other than OK counts as a miss.
+
+Mode and references
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - B, OSR, fb
+     - 4 kHz, 2, 8 kS/s (R = 24)
+   * - fc
+     - 140 kHz (fc/B = 35, the largest of the sweep) and 10 kHz
+   * - N, Lg, Lpc, nblk
+     - 256, 64, 8, 3 (ZP)
+   * - packet
+     - 4,000 samples at fb, exactly 0.5 s
+   * - preamble and postamble
+     - the same up-chirp of 512 samples sweeping 0.39 fb, from the model's host tables
+   * - gaps
+     - 528 samples after the preamble and before the postamble
+   * - L_nom, d0
+     - 3,488 and 1,040
+   * - det_theta, det_hold, post_margin
+     - 0.08, 128, 80
+   * - sweep_delay
+     - 23,020 samples per unit scale at 140 kHz, 1,875 at 10 kHz, from ``receiver.sweep_delay``
+
+Pseudo-noise references cannot be used at fc/B = 35, because a carrier Doppler of 1% turns them by
+90 cycles over 512 samples. A chirp survives it, but its peak moves by sweep_delay·a, which is 230
+samples at 1%. The gaps must be wider than that, or the correlation window of one reference takes
+in block samples while the other does not. With gaps of 208 samples an earlier layout gave errors
+of 1e-5 at +1% even on noise-free trials, and ``make_mode`` now asserts the rule. We suggest that the specification states the rule
+(gap > 0.01·\|sweep_delay\| plus a margin) for the host.
+
+Plant
+~~~~~
+
+Each trial draws a scale a, common to all paths, uniformly in [-1%, +1%]. In every point a tenth of
+the trials sit at exactly -1%, 0 and +1% each. The paths are these:
+
+- a direct path of unit amplitude with fading depth 0.1 and a spread of 0.2 to 1 Hz;
+- two or three surface paths, 1 to 8 ms later, of amplitude 0.2 to 0.5, fading depth 0.5 and
+  spread 1 to 3 Hz.
+
+Fading is the model's sum of sinusoids, drawn separately for every path and hydrophone. Noise
+follows the model's power law (slope -1.7) around fc, is kept inside the DDC passband (B/2 plus
+1% of fc) and is set on each of the 8 hydrophones to 5 dB below the mean packet power of the
+hydrophones, measured over the signal band. The samples are scaled to 3,000 LSB rms over the
+packet and rounded to 16 bits.
+
+The plant works at fb after an ideal mix with the nominal carrier. Each path reads the model
+transmitter's baseband at (t - τ)/(1 + a) with a 48-tap Kaiser sinc and turns it by
+exp(j2π fc (u - t)), which is the model's passband plant seen after the mixer. The model's own
+passband plant, ADC and DDC take 20 s a trial against 2 s, so they are used only for a cross-check
+of 10 trials (point fc140k_passband).
+
+The review case of different paths at the two ends is a separate point: two paths of equal power
+2 ms (16 samples) apart, each fully faded (depth 1, spread 1 to 3 Hz).
+
+Estimators
+~~~~~~~~~~
+
+Every trial is also estimated in floating point on the same 16-bit samples:
+
+- spec: the specified peak rules (hydrophone sum shifted right by 3, first crossing and hold
+  window, postamble window, same-path alignment of the two \|c\|² profiles) and the specified fine
+  timing (8-tap Blackman sinc over p ± 4 at 1/16 steps and a parabola);
+- ideal: the same integer peaks with an 81-tap Kaiser-sinc interpolator and a search to 1e-6 sample;
+- model: ``receiver.detect`` and ``receiver.doppler_scale`` as they stand, which have no same-path
+  rule.
+
+A design error that the spec estimate shares is a limit of the method. A design error that the
+ideal estimate shares is a limit of the references and the plant. ``--rescore`` recomputes the
+floating-point estimates of the cases already simulated.
+
+Results
+~~~~~~~
+
+The long run is ``dv/model/doppler_trials.py`` (``make doppler``, about 45 minutes, not in CI). It
+writes ``build/doppler/summary.txt``. The CI test is ``doppler_trials`` with 12 trials at fc =
+140 kHz on seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Trials
+     - Design
+     - Spec
+     - Ideal
+     - Model
+     - Design p95 of \|error\|
+   * - fc 140 kHz, multipath
+     - 100
+     - 0.75
+     - 0.76
+     - 0.75
+     - 0.68
+     - 4.9e-5
+   * - fc 10 kHz, multipath
+     - 100
+     - 0.95
+     - 0.95
+     - 0.94
+     - 0.96
+     - 1.9e-5
+   * - both carriers
+     - 200
+     - 0.85
+     - 0.855
+     - 0.845
+     - 0.82
+     - 3.3e-5
+   * - both carriers, a = 0
+     - 20
+     - 1.00
+     - 1.00
+     - 1.00
+     - 0.95
+     - 8.2e-6
+   * - both carriers, a = -1%
+     - 20
+     - 0.65
+     - 0.65
+     - 0.65
+     - 0.60
+     - 8.4e-5
+   * - both carriers, a = +1%
+     - 20
+     - 0.70
+     - 0.70
+     - 0.65
+     - 0.70
+     - 5.1e-5
+   * - fc 140 kHz, passband plant
+     - 10
+     - 0.70
+     - 0.70
+     - 0.60
+     - 0.40
+     - 2.7e-5
+   * - fc 140 kHz, two equal paths
+     - 40
+     - 0.05
+     - 0.05
+     - 0.05
+     - 0.05
+     - 4.7e-3
+   * - CI test doppler_trials, fc 140 kHz
+     - 12
+     - 0.83
+     - 0.83
+     - 0.83
+     - 0.83
+     - 9.7e-5 (largest)
+
+The figures are fractions of trials within 2e-5. The target holds at fc = 10 kHz (0.95) and is
+missed at fc/B = 35 (0.75). The design agrees with the spec estimate within 5.3e-6 on all 250
+trials, two-path ones included, so the RTL carries out the specified method. The ideal
+interpolator misses on the same trials, so the shortfall lies in the signal reaching the detector
+and not in the fine timing.
+
+Causes
+~~~~~~
+
+At fc = 140 kHz and \|a\| = 1% the carrier Doppler moves the received chirp by 0.175 fb against a
+sweep of 0.39 fb, so only 55% of the band overlaps the reference. The peak widens to about ±3
+samples at half amplitude and its timing noise grows. ``doppler_trials.py --diagnose 20`` takes
+20 floating-point trials at a = ±1% and fc = 140 kHz for each plant below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plant
+     - Spec within 2e-5 (largest error)
+     - Ideal within 2e-5 (largest error)
+   * - one path, no fading, 80 dB
+     - 1.00 (3.9e-6)
+     - 1.00 (8.6e-8)
+   * - one path, no fading, 5 dB
+     - 0.50 (4.8e-5)
+     - 0.55 (4.8e-5)
+   * - multipath, no fading, 30 dB
+     - 1.00 (6.3e-6)
+     - 1.00 (4.2e-6)
+   * - multipath, fading, 30 dB
+     - 0.95 (2.7e-5)
+     - 0.95 (2.6e-5)
+   * - multipath, fading, 5 dB
+     - 0.40 (7.6e-5)
+     - 0.30 (8.6e-5)
+
+Noise on the narrowed overlap costs the most, and fading adds to it.
+Fading moves the chirp peaks by (instantaneous frequency)/(sweep rate), differently at the two
+ends, which also costs trials at fc = 10 kHz when the surface paths are strong.
+
+In the two-path point the design peaks on different paths at the two ends in 19 of 40 trials,
+which gives an error of one path spacing (16/3,488 = 4.6e-3). The same-path rule picks the right
+path only while the swap between the ends stays under about 3 dB, and full fading of both paths
+often exceeds that. Of the 21 trials on the same path at both ends, 2 are within 2e-5 and the rest
+miss by 2.8e-5 to 7.3e-4, because each path's sidelobes and fading move the other's peak. The model,
+which has no same-path rule, takes different paths in 28 of 40 trials.
+
+Findings for the designer and the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``receiver.fine_peak`` is off by up to 2.9e-5 at a = ±1% and fc/B = 35 on noise-free
+  single-path trials, where the specified 8-tap method is within 3.9e-6 and the ideal
+  interpolator within 8.6e-8, so none of those 20 model trials is within 2e-5. Its window is indexed by tap rather than by distance from the
+  interpolation point. The model figures above include this bias.
+- The cross-check on the model's passband plant gives 7 of 10 for the design. It is too small to
+  tell from the baseband plant.
+
+Failing cases
+~~~~~~~~~~~~~
+
+Every trial outside the target is listed in ``build/doppler/summary.txt`` with its paths. Typical
+cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stimulus
+     - Expected
+     - Seen (design, ideal)
+   * - fc 140 kHz, a = -1%, paths 0, 4.75, 6.24, 7.21 ms (CI trial 6)
+     - -0.010000 ± 2e-5
+     - +9.7e-5, +1.1e-4
+   * - fc 140 kHz, a = +1%, paths 0, 1.76, 2.19 ms (CI trial 11)
+     - +0.010000 ± 2e-5
+     - -6.1e-5, -6.3e-5
+   * - fc 10 kHz, a = -1%, paths 0, 1.14, 3.13, 6.02 ms (fc10k trial 49)
+     - -0.010000 ± 2e-5
+     - -5.5e-5, -5.5e-5
+   * - fc 140 kHz, two equal paths 2 ms apart, a = +0.07% (two-path trial 1)
+     - +0.000722 ± 2e-5
+     - +4.6e-3, +4.6e-3
+   * - fc 140 kHz, two equal paths 2 ms apart, a = -0.93%, same path at both ends (two-path trial 15)
+     - -0.009333 ± 2e-5
+     - -7.3e-4, -7.2e-4
+
+Formal proofs
+-------------
+
+We prove with SymbiYosys the properties that random simulation reaches least reliably: ordering,
+exclusive ownership, nothing lost or duplicated, and bounded waits. Each proof runs at a small size
+on an unchanged RTL module, inside a harness in ``dv/formal`` that drives the ports from free inputs
+and keeps the environment legal with a few assumptions or small client models. Yosys reads the RTL
+and the harness with ``read_slang -D FORMAL``. The modules' own concurrent assertions are kept and
+proved along with ours, except in the AXI manager proof (see below). Note that ``read_slang``
+defines ``SYNTHESIS``, so assertions under ``ifndef SYNTHESIS`` (as in ``eu_blk_sched``) are not part
+of a proof.
+
+The FIFO and skid buffer proofs follow one symbolic word. The harness holds an arbitrary value and
+allows it into the unit again only after it has left. A scoreboard records how many words are ahead
+of it when it enters and counts them down on every pop. The word must appear at the output exactly
+when that count reaches zero, and never at any other pop, which covers loss, duplication, corruption
+and reordering of every word at once.
+
+``python3 dv/formal/run_formal.py`` runs every proof and ends with ``N passed, N failed``. A proof
+that errors, times out (240 s each) or ends undecided counts as failed. Work files go to
+``build/formal``. An optional argument selects proofs by name.
+
+Results
+~~~~~~~
+
+Run on the shared build machine under load, with the wall-clock time that the runner reports.
+PDR (``abc pdr``) proofs are unbounded. The BMC proof (``abc bmc3``) holds for the stated number
+of cycles from reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Module and size
+     - Properties
+     - Engine
+     - Depth
+     - Time
+     - Result
+   * - ``fifo_flops_d4``
+     - ``eu_fifo``, flops, Depth 4, Width 4
+     - followed word on time and once, count, full, empty, count bound
+     - PDR
+     - unbounded
+     - 12 s
+     - pass
+   * - ``fifo_flops_d3``
+     - ``eu_fifo``, flops, Depth 3, Width 4
+     - as above, pointers wrapping at a depth that is not a power of two
+     - PDR
+     - unbounded
+     - 6 s
+     - pass
+   * - ``fifo_ram_d4``
+     - ``eu_fifo``, RAM with output stage, Depth 4, Width 4
+     - as above, plus the module's own ``ram_feeds_output``
+     - PDR
+     - unbounded
+     - 9 s
+     - pass
+   * - ``rr_arb_n4``, ``rr_arb_n9``
+     - ``eu_rr_arb``, N 4 and N 9
+     - one-hot grant, grant only to a requester, a grant whenever any request, a held request loses at most N - 1 rounds
+     - PDR
+     - unbounded
+     - 2 s each
+     - pass
+   * - ``skid``
+     - ``eu_skid``, 4-bit data
+     - followed word on time and once, valid and ready match occupancy (at most two words), output held while stalled
+     - PDR
+     - unbounded
+     - 1 s
+     - pass
+   * - ``axi_mgr``
+     - ``eu_axi_mgr``, all 10 ports, MemOutstanding 4, order FIFO depth 8, bursts of 1 to 4 beats
+     - W beats in AW order, one owner per AW, AR, W, B and R, B and R only to a port with that transfer outstanding, at most 4 reads and 4 writes outstanding per port, ring writer first on AW
+     - BMC
+     - 15 cycles
+     - 25 s
+     - pass
+   * - ``blk_sched``
+     - ``eu_blk_sched``, jobs of 1 to 6 blocks
+     - blocks issued in order and one at a time per stage, slot equals block parity, no block into an occupied X, Y, pilot or H slot, no stage before its inputs are done
+     - PDR
+     - unbounded
+     - 103 s
+     - pass
+
+The whole run took 2 minutes 38 seconds. The W order property of the AXI manager is stated at its
+memory ports: when the oldest granted write burst with beats left belongs to port P, every W beat
+taken comes from P. The harness picks the followed burst freely at any AW handshake.
+
+Environment of each proof
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``eu_fifo``: no push while full and no pop while empty, as the module's own assertions require.
+  Flush is free.
+- ``eu_skid``: an offered input word is held until taken. The sink is free.
+- ``eu_rr_arb``: requests and ``advance_i`` are free.
+- ``eu_axi_mgr``: every port runs a client that keeps the internal memory port rule. A client raises
+  a request at will, holds it until taken, presents its W beats back to back once its AW is granted
+  and keeps ``r_ready`` and ``b_ready`` high. Each port has one burst length, chosen freely.
+  Addresses are zero. The AXI subordinate is free except that B and R carry the ID of an open burst
+  and hold while stalled.
+- ``eu_blk_sched``: each stage takes one command at a time and answers it after any delay, in order.
+  ``clear_i`` is held low, so a proof covers a single job.
+
+Limits
+~~~~~~
+
+- The AXI manager proof is bounded at 15 cycles. PDR did not converge within 300 s on it. In 15
+  cycles a port reaches its limit of four writes and the order FIFO fills.
+- The manager's own assertions are removed from its proof with ``chformal``, because their wide
+  past-value comparisons tripled the solver time. They still run in every simulation.
+- The AXI side of the manager (AW ID equal to the port, W order on the bus) is not proved. The skid
+  buffers that carry it are proved on their own.
+- ``clear_i`` of the block scheduler is covered in simulation only.
+
+Simulation of the same properties
+---------------------------------
+
+Every proved property is also written as concurrent SVA (with implications and ``disable iff``) in
+a checker module, ``eu_<unit>_props`` in ``dv/formal``. The proof reads the same module with
+``FORMAL`` defined, which selects the single-expression form that Yosys accepts. Five unit tests
+instantiate these checkers next to the design, with random legal stimulus and a reset under traffic:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Minimum activity required
+   * - ``formal_sva_fifo``
+     - flop FIFO (Depth 5) and RAM FIFO (Depth 4), four followed values each, random rates and flushes
+     - 100 followed words out of each FIFO
+   * - ``formal_sva_skid``
+     - random source and sink rates, four followed values
+     - 500 followed words out
+   * - ``formal_sva_rr_arb``
+     - N 5, requests held until served at random
+     - 10,000 rounds and a wait of exactly N - 1 rounds reached
+   * - ``formal_sva_axi_mgr``
+     - the proof clients on all ports, ``eu_tb_axi_mem`` as subordinate
+     - 1,000 followed bursts, ports at their write limit, the ring writer holding back other ports
+   * - ``formal_sva_blk_sched``
+     - 60 jobs of 1 to 24 blocks, random stage delays and enable
+     - every job finished
+
+Coverage
+--------
+
+We measure line and branch coverage of the shipped RTL with Verilator's own instrumentation, on
+the normal test run. ``dv/run_tests.py --coverage`` adds ``--coverage-line --coverage-user`` to the
+single Verilator build of each test, and every simulation of a test writes
+``coverage_<seed>.dat`` into the test's build folder (``+verilator+coverage+file``). Nothing is
+built twice, and the option does not change how a test passes or fails. Coverage runs get three
+times the normal timeout, because instrumented builds of the whole design take much longer.
+Verilator 5.052 has no separate branch option: its line coverage already places a point on each
+arm of an ``if`` (the implicit ``else`` included), each ``case`` item and each arm of a ``?:``.
+
+``dv/coverage/report.py`` then merges every coverage file with ``verilator_coverage --write`` and
+keeps the points in the files of ``rtl/eu_uam_rx.f``, so the testbench in ``dv/`` and the macro
+models in ``rtl/macros`` are left out. Points of one source line are summed over instances and
+parameter sets. The figures are:
+
+- line coverage, the source lines inside the statement spans of the points, a line being covered
+  when a point that spans it has a count above zero;
+- branch coverage, the ``if``, ``else``, ``case`` and ``?:`` arms, each counted once.
+
+A unit is a folder under ``rtl/`` and passes when both figures reach 90%. The report fails a unit
+with a file that contains procedural code but no points, and counts every simulation that left
+no coverage file as one failure. It ends with ``N passed, N failed``. The merged database, the
+list of every uncovered area (``uncovered.txt``) and, with ``--annotate``, annotated sources are
+written to ``build/coverage_report``.
+
+.. code-block:: sh
+
+   python3 dv/run_tests.py --coverage -j 4
+   python3 dv/coverage/report.py
+
+Continuous assignments carry no line points in Verilator, only their ``?:`` arms do, so logic
+written as ``assign`` is measured through its conditional arms alone.
+
+Results
+~~~~~~~
+
+The figures below come from one run of the whole suite with coverage on, on the tree as it stood
+while the OMP, CFO and top-level work was still landing, so those three will move.
+
+=========  =================  =================  =====  ===  ======
+Unit       Lines              Branches           Excl.  ret  Result
+=========  =================  =================  =====  ===  ======
+common     445/451 (98.7%)    152/157 (96.8%)    83     2    pass
+regs       468/475 (98.5%)    146/153 (95.4%)    0      6    pass
+axi        91/91 (100%)       25/25 (100%)       0      0    pass
+dma        289/291 (99.3%)    122/125 (97.6%)    0      0    pass
+capture    548/569 (96.3%)    375/398 (94.2%)    1      0    pass
+ring       149/152 (98.0%)    64/66 (97.0%)      0      0    pass
+detector   1041/1061 (98.1%)  485/501 (96.8%)    0      0    pass
+jobseq     581/592 (98.1%)    200/205 (97.6%)    4      0    pass
+resampler  438/446 (98.2%)    155/161 (96.3%)    0      0    pass
+fft        1510/1523 (99.1%)  1199/1207 (99.3%)  1      1    pass
+cfo        674/690 (97.7%)    313/328 (95.4%)    2      4    pass
+omp        813/830 (98.0%)    374/391 (95.7%)    9      10   pass
+combiner   629/652 (96.5%)    283/315 (89.8%)    4      21   fail
+top        no data            no data            0      0    fail
+total      7676/7823 (98.1%)  3893/4032 (96.6%)  104    44
+=========  =================  =================  =====  ===  ======
+
+The ``Excl.`` column counts excluded points. ``pkg`` holds only the shared package and is not
+scored (see the limits below).
+
+The run had 172 of 198 simulations write a coverage file, and the report ended with
+``12 passed, 28 failed``. The failures are the combiner, the top level, and the 26 simulations
+without data:
+
+- the seven top-level tests. Four of them ran into the 1,800 s build timeout with coverage on,
+  four builds running at once on the loaded machine, and the other three were stopped
+  unfinished when the run was ended. A plain top-level build took about 11 minutes on the same
+  machine. Coverage runs now get three times the normal timeout, which has not yet been tried on
+  the top level.
+- ``omp_reset`` seed 4, not run because seed 3 failed its check, as it does without coverage;
+- ``comb_recip_top``, ``seq_nodesc`` and the five ``formal_sva_*`` tests, added after the run
+  had started.
+
+We did not count these as passes, and the top level has no figure until its tests complete.
+
+The ``ret`` column counts missed arms whose statement is a ``return``. Verilator 5.052 never
+increments such a point: a function whose ``case`` items each return a value shows every item at
+zero, while the same function written with assignments counts correctly. We leave these arms in
+the figures, so they are lower bounds, and the designers can rewrite the functions if the arms
+matter.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one rule a line, a file and a location followed by the
+reason. A location is a line or range, a regular expression on the line text, ``function:name``
+or ``SYNTHESIS`` (every ```ifndef SYNTHESIS`` region of the file). The report fails a rule that
+matches no point, and a rule whose code ran, except for the assertion regions, because those are
+meant to run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - macro shape functions of ``eu_ram_sp`` and ``eu_ram_1r1w``
+     - constant functions that choose the macro tiling, evaluated only while elaborating, so no simulation cycle reaches them
+   * - ``step_angle`` and ``inverse_gain`` in ``eu_cordic``
+     - CORDIC constants computed in real arithmetic while elaborating
+   * - state machine ``default`` arms in ``eu_ddc``, ``eu_cfo``, ``eu_cfo_spectrum``, ``eu_comb_weights``, ``eu_combiner``, ``eu_fft_agu``, ``eu_doppler_est`` and ``eu_job_seq`` (three)
+     - each ``case`` lists every member of its state enum, so the default is reached only from an illegal encoding, which reset rules out
+   * - ```ifndef SYNTHESIS`` regions of ``eu_omp``, ``eu_omp_qr`` and ``eu_combiner``
+     - bookkeeping and immediate assertions that exist only for the checks and are not synthesized
+
+Each state machine default was checked against its enum before it was listed. The defaults in
+the other units have not been reviewed, so they still count as missed where they are.
+
+Units below 90%
+~~~~~~~~~~~~~~~
+
+The combiner misses 90% branch coverage. Of its 32 missed arms, 21 are ``return`` arms in the
+demapper and weight functions (``level_label``, ``level_used``, ``axis_bits``, ``scale_square``
+and the LLR rounding), which ``comb_modes`` does run with 16-QAM and 64-QAM. Without the counting
+fault the unit would stand at about 96%. The arms that no test reaches are:
+
+- ``abort_i`` arriving while ``eu_combiner`` is in ``StInfo``, ``StFold``, ``StNorm``,
+  ``StStats`` or ``StWait``;
+- the saturation at 63 of the OMP path count (``eu_comb_fetch``) and of the weight shift
+  (``eu_comb_weights``);
+- a noise exponent of 255 in ``eu_comb_weights``;
+- a full output FIFO in ``eu_comb_pack``.
+
+The top level has no figure, because none of its tests had finished.
+
+The largest gaps in the units that pass, for the designers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Uncovered
+   * - jobseq
+     - the Doppler estimator's refusal of an interval outside the ratio range 1/2 to 2 (``eu_doppler_est`` ``StCheck``, 11 lines), a negative first offset, a detector event for a slot that is closing
+   * - capture
+     - 21 entries of the DDC sine table, which the tests' carrier phases never reach, a CIC ratio of 0 and a clip count at its ceiling
+   * - cfo
+     - a golden-section step beyond the upper bound (``eu_cfo``), ``cfo_refine`` of 0, saturation of the spectrum terms, a zero hold power
+   * - omp
+     - abort in ``StLoad`` and ``StPrep``, and ten ``return`` arms of the MAC helpers
+   * - detector
+     - a preamble and postamble tracker finishing on the same peak with the preamble larger, the slot 1 timeout, a full event queue
+   * - fft
+     - ``clamp_log2n`` out of range and saturation in the butterfly
+   * - resampler
+     - output saturation in ``eu_rs_core``, one store arm in ``eu_rs_store``
+   * - regs
+     - the table depth function (six ``return`` arms) and the default arm of the mode update
+   * - ring
+     - a protection limit that arrives during ``CheckCompare``
+   * - dma
+     - a B error on the completion write-back and the completion state machine's default
+   * - common
+     - CORDIC output saturation, two leading-zero ``return`` arms
+
+The full list, with line numbers, is written to ``build/coverage_report/uncovered.txt``.
+
+Cover points
+~~~~~~~~~~~~
+
+No test declares a covergroup or a ``cover property``, so the coverage database holds no user
+points and the report checks none. The cover points of the test plan are scenarios that named
+tests run, and whether they are reached is shown by those tests passing, not by this report.
+A covergroup per cover point would let the report check them.
+
+Cost
+~~~~
+
+We built and ran seven tests twice, once plain and once with coverage, each into its own build
+folder, and then ran one seed's simulation of each binary twice more, alternating the two. The
+machine carried a load of 10 to 14 on eight cores from other runs, so single figures vary by
+about 30%.
+
+===========  ==================  ==================  ======================  ======================
+Test         Build and run,      Build and run,      Simulation, plain       Simulation, coverage
+             plain (s)           coverage (s)        (s, two runs)           (s, two runs)
+===========  ==================  ==================  ======================  ======================
+det_mode     156                 236                 75.1, 66.2              126.4, 72.9
+omp_cycles   220                 510                 16.9, 13.8              24.2, 15.9
+det_chirp    118                 271                 3.6, 3.7                6.6, 4.9
+regs_rules   194                 285                 0.1, 0.1                0.1, 0.4
+comb_modes   91                  100                 0.2, 0.1                0.2, 0.3
+fft_snr      50                  109                 0.3, 0.7                0.8, 0.5
+common_fifo  58                  51                  0.07, 0.07              0.08, 0.08
+===========  ==================  ==================  ======================  ======================
+
+Simulation slows by a factor of 1.3 to 1.6 on the three tests that simulate for more than a few
+seconds (mean of the two runs, 1.1 to 1.4 on the faster run of each). Most tests are dominated by
+the C++ compile, which grows more: the seven tests took 887 s plain and 1,562 s with coverage, a
+factor of 1.8. Collecting coverage on the normal test run costs less than a second run of the
+suite would, but it makes the test step slower, mostly in compiling the larger designs.
+
+Limits
+~~~~~~
+
+- Data from a simulation that fails is still merged when the file was written. A simulation that
+  ends in ``$fatal`` writes no file and counts as a failure.
+- Packages (``eu_pkg``, ``eu_det_pkg``, ``eu_cfo_pkg``, ``eu_omp_pkg``) got no points, their
+  functions being called from continuous assignments or constant expressions. They are listed and
+  not scored. ``eu_comb_pkg`` functions, called from ``always`` blocks, are scored with the
+  combiner.
+- A rule written as a regular expression follows its line when the file changes, but it can
+  start matching a new line. The check on excluded code that ran catches most such cases.
+
+Synthesis and layout
+--------------------
+
+The receiver is taken through the stock OpenROAD flow on the ASAP7 PDK from one configuration
+(syn/config.mk) and one constraint file (syn/constraint.sdc). The same pair serves the whole block
+eu_uam_rx and any single unit, because the top is taken from DESIGN and every port that a unit may
+lack is looked up with ``get_ports -quiet``. The RAM wrappers map every array above 4,096 bits onto
+the platform's fakeram macros (one port) and fakeregfile macros (one read and one write port). The
+macros are black boxes from their LEF and Liberty views, so the simulation models in rtl/macros
+are never given to synthesis.
+
+Running the flow
+~~~~~~~~~~~~~~~~
+
+``make synth`` synthesizes the whole block and times the netlist. ``make pnr`` takes the units
+listed in PNR_UNITS through placement, clock tree and detailed routing, one at a time, and fails
+when a unit has an unrouted net, a router DRC violation or a negative setup or hold slack at
+either corner.
+
+.. code-block:: sh
+
+   make synth
+   make pnr PNR_UNITS="eu_ring_wr"
+   DESIGN=eu_regs bash syn/run_flow.sh floorplan
+
+syn/run_flow.sh copies rtl/ and syn/ into the work folder before it starts, so that edits in the
+tree cannot change the sources between stages. The flow then runs there, never inside the
+repository.
+
+=============  ======================  ====================================================
+Variable       Default                 Meaning
+=============  ======================  ====================================================
+DESIGN         eu_uam_rx               Top module, the block or one unit
+FLOW_WORK      /tmp/eu_uam_rx_flow     Work folder, one subfolder per design
+NUM_CORES      3                       Cores given to the flow
+PNR_UNITS      eu_ring_wr              Units that ``make pnr`` lays out
+=============  ======================  ====================================================
+
+Every run leaves its timing summary in
+``$FLOW_WORK/<design>/reports/asap7/<design>/base/synth_timing.rpt`` or ``route_timing.rpt``.
+
+Flow settings
+~~~~~~~~~~~~~
+
+- The SystemVerilog is read by slang (``SYNTH_HDL_FRONTEND = slang``) and mapped with
+  ``SYNTH_ARGS = -noabc`` and an empty ADDER_MAP_FILE. Synthesis keeps the hierarchy of modules
+  above 1,000 gate equivalents.
+- Timing is checked at two corners, WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 25 C).
+  Synthesis maps against WC, and the repairs after placement look at both. Each corner's Liberty
+  list also holds the macro views.
+- All 18 macro shapes are listed in ADDITIONAL_LEFS and ADDITIONAL_LIBS, with a 2 um halo
+  around each. eu_ram_1r1w can map to fakeregfile_128x64, fakeregfile_64x64 and
+  fakeregfile_32x46, picked by footprint for each array shape.
+- SYNTH_MEMORY_MAX_BITS is 67,584. The only arrays above 4,096 bits that reach synthesis are
+  constant tables, which become gates because ASAP7 has no ROM macro: the FFT twiddle ROM (three
+  copies of 2,048 x 33) and the DDC sine and cosine ROMs (512 x 17 each). Every RAM above
+  4,096 bits goes through a wrapper.
+- Recovery and removal checks are switched off in floorplanning and global placement, because
+  the reset nets are not buffered until the resizer runs after placement. Only data pins are
+  timed until then.
+
+Constraints
+~~~~~~~~~~~
+
+=============  ===========  ===============================================================
+Clock          Period       Source
+=============  ===========  ===============================================================
+clk            3,000 ps     clk_i, core clock, also APB and AXI
+tdm_bclk       40,690 ps    tdm_bclk_i, ADC bit clock, asynchronous to clk
+=============  ===========  ===============================================================
+
+=======================  ============  ============  ==========================================
+Ports                    Max delay     Min delay     Reference clock
+=======================  ============  ============  ==========================================
+core inputs              1,200 ps      150 ps        clk
+every output             1,200 ps      150 ps        clk
+tdm_fsync_i, tdm_data_i  12,207 ps     2,035 ps      tdm_bclk
+rst_ni, tdm_rst_ni       false path    false path    released through eu_rst_sync
+=======================  ============  ============  ==========================================
+
+The APB and AXI neighbours are assumed to be registered, so 40% of the period is given to each
+side of a port. When a unit is laid out alone, all of its ports are treated as core ports.
+
+Results
+~~~~~~~
+
+We ran on a shared machine with three cores for the flow and a load average between 9 and 14
+from other jobs, so every run time below is longer than on an idle host.
+
+Whole block
+^^^^^^^^^^^
+
+``make synth`` on eu_uam_rx did not finish in the session. The run got this far:
+
+===================================  =========================================================
+Step                                 Result
+===================================  =========================================================
+slang read and canonical RTLIL       passed, 1 min
+coarse synthesis and memory check    passed with the 67,584-bit limit, 5 min after the read
+fine synthesis to the ABC step       reached after 30 min
+ABC mapping per kept module          22 modules mapped in 10 min, then stopped by us
+===================================  =========================================================
+
+The first attempt stopped at the memory check with the stock 4,096-bit limit. The five ROMs
+listed under flow settings were the only arrays over the limit, and 189 memories with 348,257
+bits were inferred in all. ABC calls took about 25 s each on average. We did not count the kept modules, but the design
+holds 568 module variants before flattening, so the remaining calls could take an hour or more on
+this machine. We stopped the run so that one unit could be laid out in the time left.
+
+Cell count, area, macro count and the post-synthesis slack of the block are therefore not
+known yet, and no list of failing paths exists for it.
+
+Note that Yosys warned during this run that bits 0 to 15 of ``word`` in each of the three
+eu_fft_twiddle_rom copies are used but have no driver. The same module read alone by slang and
+mapped by Yosys gives no such warning, and the canonical RTLIL of the run maps it to a clean ROM.
+The warning must be checked on the block netlist before the FFT is trusted at gate level.
+
+Unit layout
+^^^^^^^^^^^
+
+We laid out eu_ring_wr, whose burst buffer of 128-bit beats sits in two fakeregfile_128x64
+macros.
+
+==========================================  ==================================================
+Measure                                     eu_ring_wr
+==========================================  ==================================================
+cells after synthesis                       11,150 standard cells and 2 macros
+flops                                       1,841 (820 with asynchronous reset)
+area after synthesis                        2,063 um^2, 550 um^2 of it macros
+die and core area                           5,479 um^2 and 5,170 um^2 at 40% utilization
+instances after global route                13,517, taps, ties and buffers included
+setup WS at WC after CTS                    +922 ps
+global route wire length                    66,427 um
+nets after detailed route                   13,853, none unrouted
+router DRC violations                       0 (2,448, 133 and 0 after iterations 0 to 2)
+setup WS, WC and BC                         +891 ps and +1,395 ps, TNS 0
+hold WS, WC and BC                          +9.9 ps and +2.0 ps
+==========================================  ==================================================
+
+The whole run took 58 min. Synthesis took under 1 min, floorplan and macro placement 2 min,
+placement 4 min, the clock tree 1.5 min, global routing 6 min and detailed routing 34 min on
+three threads. Slack was taken on parasitics extracted by OpenRCX after detailed routing, with
+propagated clocks. The unit therefore meets every layout criterion of the release at both corners.
+
+Hold is the thin margin. The resizer fixed 531 hold endpoints after CTS with 469 buffers, and
+BC ends 2.0 ps above zero. A HOLD_SLACK_MARGIN of a few picoseconds will be needed if another unit
+comes out negative.
+
+Not run
+~~~~~~~
+
+- Synthesis of the whole block to a netlist, and its timing at WC (see above).
+- Layout of eu_regs and eu_axi_mgr, and of every unit but eu_ring_wr.
+- The gate-level test of the synthesized netlist in Icarus from unknown values.
+- The flow's latch check on the block netlist. ``make elab`` covers latches on the RTL.

@@ -34,3 +34,20 @@ make ci
 It runs Verilator lint (`-Wall`, waivers with reasons in `rtl/lint_waivers.vlt` and the unit folders), slang, the Yosys elaboration check (no latch, loop, undriven or multiply driven net), every self-checking test under `dv/unit` and `dv/top`, and the mutants whose units pass their tests, and ends with one line `N passed, N failed`. It needs Verilator 5.052, slang, Yosys with `read_slang`, gcc, Python 3 with NumPy and SciPy. `.ci/run` installs SciPy and runs it.
 
 Other targets: `make lint`, `make elab`, `make test`, `make mutants`, `make synth` and `make pnr` (the OpenROAD flow, outside CI), and the long sweeps listed in `doc/verification.rst`.
+
+## Features
+
+Everything below is built, wired into `eu_uam_rx` and exercised by the tests named in `doc/verification.rst`.
+
+- Capture: TDM deserializer with framing-error detection, asynchronous FIFO flushed from either reset, one shared 32-bit NCO, fifth-order CIC with any ratio from 1 to 64, 32-tap host-loaded compensating FIR decimating by 2, channel health (clip count and window energy).
+- Ring writer: aligned 16-beat bursts, committed pointer on B responses, protection against overwriting claimed frames.
+- Detector: channel sum, cumulative-energy history, eight-lane correlator over two reference banks, normalized threshold, hold-window peak, 1/16-sample fine timing, postamble window with both references interleaved, equal-reference rule, same-path alignment of the postamble peak, two open packets.
+- Job sequencer: Doppler ratio and carrier steps from two divisions, sweep-bias correction, four-deep job queue with configuration snapshots, ring claims, descriptor binding, block scheduler with slot credits, abort, watchdog and error status.
+- Resampler: carrier Doppler removal ahead of the filter, 65-phase prototype with linear coefficient interpolation, phase accumulator with 32 fractional bits running across a job, four MAC lanes.
+- FFT: 32 to 8,192 points, radix-4 with a radix-2 pass, three buffers of four one-port banks, block floating point, two clients.
+- Residual CFO: candidate grid and Fibonacci refinement to 1/256 subcarrier, ZP overlap-add or CP removal, demodulation with pilot array and noise estimate, map check against the comb.
+- OMP: IFFT correlation on the shared engine, floating-point incremental QR, MAC lanes with a phasor generator, residual and stop rule, CIR and H.
+- Combiner: MMSE over up to eight hydrophones, max-log LLRs for BPSK, QPSK, 16-QAM and 64-QAM, statistics and equalized-symbol snapshot.
+- DMA: descriptor ring with prefetch, LLR, CIR, statistics and snapshot writers, completion written only after every output B response.
+- AXI manager: ten client ports with their own IDs, ring writer first, W in AW order, four bursts in flight per port.
+- Registers: shadow set, commit with range checks, apply at a packet boundary, double-banked tables with protection, subcarrier map, interrupt.
