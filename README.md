@@ -51,3 +51,45 @@ Everything below is built, wired into `eu_uam_rx` and exercised by the tests nam
 - DMA: descriptor ring with prefetch, LLR, CIR, statistics and snapshot writers, completion written only after every output B response.
 - AXI manager: ten client ports with their own IDs, ring writer first, W in AW order, four bursts in flight per port.
 - Registers: shadow set, commit with range checks, apply at a packet boundary, double-banked tables with protection, subcarrier map, interrupt.
+
+## Measured results
+
+Targets are the requirements' figures. Each result names the test or make target that measured it. Top-level tests run the TDM bit clock at one third of the core clock (faster than the real ratio of 13.5), which the capture and detector keep up with.
+
+| quantity | target | measured | measured by |
+|---|---|---|---|
+| Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2 | 95% of trials | 95% of 100 trials at fc = 10 kHz, 75% of 100 trials at fc = 140 kHz (missed) | `make doppler` |
+| same, short fixed-seed run at fc = 140 kHz | every trial | 10 of 12 (missed) | `doppler_trials` |
+| OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit), 47 of 48 block-channel pairs (top level) | `omp_behav`, `e2e_qpsk` |
+| LLRs against the reference receiver, e2e mode | sign agreement 0.98, mean difference 6 LSB | 1.000, 0.32 and 0.35 LSB | `e2e_qpsk` |
+| Doppler estimate in the e2e mode (plant +0.005005) | | +0.005011 and +0.005007 | `e2e_qpsk` |
+| last LLR after the postamble, e2e mode with 8 hydrophones and S_max 14 | packet air time, 7.10 M cycles | 250 k and 256 k cycles | `e2e_qpsk` |
+| post-equalization SNR within 0.5 dB of the double-precision model | every sweep point | not measured on the RTL yet | |
+| FFT cycles per back-to-back transform | 1.75 N + 100 | 171 (N 128), 1,333 (N 1,024), 14,409 (N 8,192) | `fft_cycles` |
+| FFT SNR against numpy.fft, full-scale random input | | 81 dB or better at every size | `fft_snr`, `make fft-sweep` |
+| detector cycles per baseband sample, both references 4,096 long | 1,024 | 1,024 | `det_throughput` |
+| detector fine timing against the floating-point detector | 1/16 sample | 0.54/256 sample worst | `det_*` |
+| resampler image rejection | 60 dB | prototype 69.7 dB (OSR 2) and 69.0 dB (OSR 4), RTL output 68.9 dB or more | `rs_image` |
+| resampler output count and final phase over a job | exact ratio | bit-exact accumulator over 24 blocks | `rs_accum` |
+| OMP cycles per block at N 256, Dp 2, P 128, S 32, 8 channels | 0.31 M (budget share) | 0.575 M (missed) | `omp_cycles` |
+| CFO cycles per block at N 8,192, 8 channels | 44 evaluations at 1.75 N + 100 | 107% of that (missed) | `dv/unit/cfo_common/budget.py` |
+| combiner cycles per channel-bin, N 8,192, 8 channels | | 1.08 | `comb_rate` |
+| line and branch coverage per unit, unit tests | 90% each | line 96% or more in every unit; branch 94% or more except the combiner at 89.8% | `make coverage` |
+| formal proofs | | 8 of 8 (7 unbounded, the AXI manager bounded at 15 cycles) | `make formal` |
+| mutants | 30 killed, at most 2 waived | 27 killed by their tests, 2 proved equivalent by eqy, 1 waived | `make mutants` |
+| layout of `eu_ring_wr` on ASAP7 at 333 MHz | routed, no DRC, no negative slack | 13,853 nets routed, 0 DRC, setup +891 ps and hold +9.9 ps (WC), hold +2.0 ps (BC) | `make pnr` |
+
+## Known issues
+
+Each failing test below stays in the suite and is listed, with its reason, in `dv/known_issues.txt`, so it does not fail CI.
+
+- `doppler_trials` and `make doppler`: the Doppler target is missed at fc/B = 35. At |a| near 1% the carrier Doppler moves the chirp a sixth of the band off its sweep, and the floating-point version of the specified method misses on the same trials, so this is a method limit rather than an RTL fault. The two-path case of the design review still gives the wrong path at one end in about half of the trials.
+- `omp_cycles`: OMP needs 1.85 times its budget share at N = 256 with S = 32, because each iteration waits for a whole IFFT and a serial QR update. A block then takes about 88% of its air time instead of 58%. Interleaving two channels would fix it, and that changes the architecture.
+- The CFO stage needs 107% of its 44-evaluation budget at N = 8,192, because each golden-section point waits for the previous one.
+- `mode_change`: one block-channel pair sits at the OMP stop threshold, the device stops one atom before the model, and the pair misses the 1 dB check (15 of 16 against the 95% rule).
+- `omp_reset`, seed 3: a near tie between two atoms (0.9984) picks the branch that is 2.6 dB further from the true channel, and six blocks a seed allow no miss.
+- `coverage_combiner`: branch coverage is 89.8%. Some abort states and saturation arms are not reached, and 21 missed arms are return statements that Verilator 5.052 never counts.
+- Jobs run one at a time, so a short packet queued behind a long one waits for it, and its latency can exceed its own air time. Decoding two packets at once is later work.
+- Not yet run: the post-equalization SNR sweep on the RTL, a top-level test at the real bit-clock ratio, top-level runs at a = -1% and +1% with the largest fc/B and with a sweep-biased preamble, a top-level run at N = 256, Dp = 2, S = 32 with eight channels, a top-level path at the edge of the guard, a long packet followed at once by a short one, a postamble that runs into the next preamble with equal references, full-block `make synth` (it did not finish in the available time), layout of any unit other than `eu_ring_wr`, and the gate-level run of a synthesized netlist.
+- Top-level tests are not instrumented for coverage, because the instrumented builds take too long for CI. The coverage figures come from the unit tests.
+- The first APB access after a core reset completes with up to two wait states while the reset synchronizer releases the block.
