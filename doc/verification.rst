@@ -1119,7 +1119,7 @@ from other jobs, so every run time below is longer than on an idle host.
 Whole block
 ^^^^^^^^^^^
 
-``make synth`` on eu_uam_rx did not finish in the session. The run got this far:
+``make synth`` on eu_uam_rx was stopped after 40 minutes, before it finished. The run got this far:
 
 ===================================  =========================================================
 Step                                 Result
