@@ -316,8 +316,8 @@ Cover points
      - model and RTL: packets closer than the postamble window, with equal references
      - not written
    * - scale exactly 0 and ±1%
-     - ``selftest.py`` end-to-end checks, the sweep
-     - model only
+     - ``seq_doppler`` and ``rs_scale`` on the units, ``doppler_trials``, the model's ``selftest.py`` and the sweep
+     - units and model, not at top level
    * - path at the edge of the guard
      - ``selftest.py`` OMP check (delay Lg); at top level the plant's paths reach Lg - Lpc - 1, and a path exactly at Lg - Lpc is not yet placed
      - model only
@@ -334,8 +334,8 @@ Cover points
      - ``reset_core``, ``reset_tdm``
      - written
    * - AXI error on a job, abort, watchdog, queue full, no descriptor
-     - ``eu_tb_axi_mem`` error ranges, CTRL.ABORT, JOB_WATCHDOG
-     - not written
+     - ``seq_sched``, ``seq_queue``, ``seq_nodesc``, ``rs_abort``, ``cfo_abort``, ``omp_abort``, ``comb_abort``, ``dma_ring`` and the units' AXI error tests
+     - units only, not at top level
    * - R backpressure and W stalls
      - counted by ``eu_tb_proto_chk`` in every top test
      - written
@@ -350,14 +350,14 @@ Review cases
      - Test
      - State
    * - resampler filtering before carrier Doppler removal (fc 140 kHz, B 4 kHz, ±1%): every subcarrier must survive
-     - sweep point B4k_osr2_fc140k, checked on the model first; the RTL run of the same files
-     - model written, RTL not run
+     - ``rs_doppler`` on the resampler (fc/B = 35, a = 1%), the sweep point B4k_osr2_fc140k on the model
+     - unit and model, not at top level
    * - sweep bias of the preamble peak
      - chirp references in every test, sweep_delay from ``receiver.sweep_delay``; the scale check at ±1%
      - model written
    * - peaks from different fading paths at the two ends
-     - plant with two equal paths fading apart; the detector's own det_paths test is a listed known issue
-     - not written at top level
+     - ``det_paths`` on the detector, the two-path trials of ``make doppler``
+     - unit, not at top level
    * - AXI deadlock through W order and R backpressure
      - every top test runs with random AW, W and AR readiness, ``ring_wrap`` with a slow memory; the R stall cycles that the design causes are counted by ``eu_tb_proto_chk``
      - written
@@ -365,8 +365,8 @@ Review cases
      - every top test loads one chirp as both references
      - written
    * - ring enlargement with a queued job
-     - commit of a larger ring while a job is queued must be refused with RING_BUSY
-     - not written
+     - ``regs_rules``: a ring change refused with RING_BUSY while capture is on or a claim is held
+     - unit, not at top level
    * - P = 4,096 refused, Lg at N/Dp refused and N/Dp - 1 accepted
      - ``smoke_regs``
      - written
@@ -379,30 +379,61 @@ Make targets
 
    * - Target
      - Runs
+     - In CI
+   * - ``make ci``
+     - lint, elaboration, tests with coverage, coverage report, proofs and mutants, summed into one line
+     - yes
+   * - ``make lint``
+     - Verilator -Wall and slang on the whole block
+     - yes
+   * - ``make elab``
+     - Yosys read of the whole block, no latch, loop, undriven or multiply driven net
+     - yes
    * - ``make test``
-     - ``dv/run_tests.py``: every unit test and the top-level tests above, on their seeds
+     - ``dv/run_tests.py``: every unit test and top-level test on its seeds
+     - yes, with coverage on
+   * - ``make coverage``
+     - the tests with coverage, then ``dv/coverage/report.py``
+     - yes
+   * - ``make formal``
+     - ``dv/formal/run_formal.py``
+     - yes
+   * - ``make mutants``
+     - ``scripts/mutants.py run`` on the rows of ``dv/mutants.tsv``
+     - yes
    * - ``make sweep``
-     - ``python3 dv/model/sweep.py`` with 20 trials a point, outside CI
-   * - ``python3 dv/model/selftest.py``
-     - the model's own checks, also run in CI by ``model_selftest``
+     - ``dv/model/sweep.py`` with 20 trials a point, model only
+     - no
+   * - ``make doppler``
+     - ``dv/model/doppler_trials.py``, the long Doppler trials
+     - no
+   * - ``make fft-sweep``
+     - ``dv/unit/fft_common/sweep.py``, the FFT SNR sweep
+     - no
+   * - ``make synth``, ``make pnr``
+     - the OpenROAD flow on ASAP7
+     - no
 
 Status
 ------
 
-- ``model_selftest`` passes (20 checks).
-- The seven top-level tests compile against a stub of the top's ports but not against the real top, which does not build yet. They are listed in ``dv/known_issues.txt``. None of them has run on the RTL.
-- The descriptor, completion and CIR layouts in ``descriptor.py`` follow the memory interface section. The order of CIR lists (one list per block and channel, closed by its last flag) is our reading of it.
-- The checkers were tested against a model-as-device run (every check passes) and against corrupted LLRs (sign and mean checks fail), not yet against the RTL.
+- ``model_selftest`` passes its 22 checks.
+- Six of the seven top-level tests pass on the RTL: ``smoke_regs``, ``e2e_qpsk``, ``reset_tdm``, ``reset_core``, ``faults`` and ``ring_wrap``. ``mode_change`` fails its OMP response check on one block-channel pair at the stop threshold and is listed in ``dv/known_issues.txt``.
+- In ``e2e_qpsk`` the LLR signs agree with the model on every strong bit (mean difference 0.32 and 0.35 LSB), 47 of 48 block-channel pairs meet the OMP response check, the scale estimates are +0.005011 and +0.005007 against a plant of +0.005005, and the last LLR lands 250 k and 256 k cycles after the postamble event against 7.10 M cycles of air time.
+- The testbench does not pin the decimation phase of capture against the stimulus, so the design can sample one ADC frame off the model's grid. The model should be run on the design's phase.
+- t_pre and t_post are not compared with the model at top level.
 - The sweep has been run on the model only, on part of its points.
 
 Findings for the specification
 ------------------------------
 
-- The carrier Doppler rotation has the wrong sign. With 1 + a = M / L_nom, a packet stretched by 1 + a has its carrier at fc / (1 + a), so the baseband turns by -a/(1 + a)(fc/fb) cycles per fb sample and must be rotated by exp(+j 2 pi a/(1 + a)(fc/fb) i). In the model the specified rotation leaves 2a fc/B N subcarriers of offset (3.2 in e2e_qpsk) and the post-equalization SNR falls from 24 dB to -8 dB.
-- The step a fc/fb per fb sample leaves a^2/(1 + a) fc/fb, that is a^2 fc/B per output sample. At fc = 140 kHz, B = 4 kHz, N = 8,192 and a = 1% that is 28.7 subcarriers, outside the CFO grid. The output step a fc/B in the review is right, and the input step that matches it is a/(1 + a) fc/fb.
-- Pilots must satisfy k0 + (P - 1) Dp < N, so the comb cannot pass bin 0 and covers at most one half of the used band when the band edges are nulls. In e2e_qpsk the half without pilots equalizes at 5 dB against 27 dB on the other half, and at N = 128 with edge nulls no comb of 32 pilots fits. A comb taken modulo N fixes both.
-- With one waveform loaded as both references, a packet whose postamble is missing is closed by the next packet's preamble if that starts inside the postamble window. The packet then gets a wrong scale and the next packet is lost. This is the specified behaviour of the equal-reference rule, and we have no test of it yet.
-- For fractional atoms (O > 1) the atom phase exp(-j 2 pi (k0 + p Dp) q/(O N)) differs from the physical response at signed frequency by a constant per atom, so CIR phases and H on the other half of the band depend on which is meant. The model uses the signed frequency.
+The model found four faults in the first version of the specification. Each is fixed there and in the design.
+
+- The carrier Doppler rotation had the wrong sign and a step off by 1 + a. With 1 + a = M / L_nom, a packet stretched by 1 + a has its carrier at fc / (1 + a), so the ring samples turn by -a/(1 + a)(fc/fb) cycles per fb sample. The sequencer now computes that step from a second division, and the resampler removes it.
+- The pilot comb could not pass bin 0. Subcarriers now use a signed index, k0 is signed, and the comb is contiguous across DC.
+- For fractional atoms (O > 1) the unsigned bin index gave the wrong phase on the upper half of the band. Atoms and H now use the signed subcarrier.
+
+One finding is still open. With one waveform loaded as both references, a packet whose postamble is missing is closed by the next packet's preamble if that starts inside the postamble window. The packet then gets a wrong scale and the next packet is lost. This follows from the equal-reference rule, and there is no test of it yet.
 
 Doppler scale trials
 --------------------
