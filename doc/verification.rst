@@ -664,8 +664,8 @@ often exceeds that. Of the 21 trials on the same path at both ends, 2 are within
 miss by 2.8e-5 to 7.3e-4, because each path's sidelobes and fading move the other's peak. The model,
 which has no same-path rule, takes different paths in 28 of 40 trials.
 
-Findings for the designer and the model
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Findings for the design and the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - ``receiver.fine_peak`` is off by up to 2.9e-5 at a = ±1% and fc/B = 35 on noise-free
   single-path trials, where the specified 8-tap method is within 3.9e-6 and the ideal
@@ -933,7 +933,7 @@ We did not count these as passes, and the top level has no figure until its test
 The ``ret`` column counts missed arms whose statement is a ``return``. Verilator 5.052 never
 increments such a point: a function whose ``case`` items each return a value shows every item at
 zero, while the same function written with assignments counts correctly. We leave these arms in
-the figures, so they are lower bounds, and the designers can rewrite the functions if the arms
+the figures, so they are lower bounds, and the functions can be rewritten if the arms
 matter.
 
 Exclusions
@@ -979,7 +979,7 @@ fault the unit would stand at about 96%. The arms that no test reaches are:
 
 The top level has no figure, because none of its tests had finished.
 
-The largest gaps in the units that pass, for the designers:
+The largest gaps in the units that pass:
 
 .. list-table::
    :header-rows: 1
