@@ -8,6 +8,8 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import read_known_issues  # noqa: E402
 RTL = ROOT / "rtl"
 FILE_LIST = RTL / "eu_uam_rx.f"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
@@ -37,18 +39,6 @@ def shipped_files(file_list):
 
 def unit_of(path):
     return path.relative_to(RTL).parts[0]
-
-
-def read_known_issues():
-    known = {}
-    path = ROOT / "dv" / "known_issues.txt"
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
-    return known
 
 
 def expected_runs(build):
