@@ -7,7 +7,7 @@ BUILD      := build
 PYTHON     ?= python3
 TEST_JOBS  ?= 4
 
-.PHONY: coverage formal all ci lint lint-verilator lint-slang elab test mutants mutants-draw synth pnr sweep doppler fft-sweep clean
+.PHONY: coverage formal all ci lint lint-verilator lint-slang lint-format lint-verible elab test mutants mutants-draw synth pnr sweep doppler fft-sweep clean
 
 all: ci
 
@@ -15,13 +15,25 @@ ci:
 	TEST_JOBS=$(TEST_JOBS) bash scripts/ci.sh
 
 # LINT
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format lint-verible
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt $(wildcard rtl/*/lint_waivers.vlt) -F $(RTL_F) -F $(SIM_F)
 
 lint-slang:
 	slang --top $(TOP) -F $(RTL_F) -F $(SIM_F) --error-limit=50
+
+# Every RTL and testbench file must equal verible-verilog-format's output.
+SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
+
+lint-format:
+	@status=0; for file in $(SV_FILES); do \
+	  verible-verilog-format --flagfile=scripts/verible_format.flags --verify $$file >/dev/null 2>&1 \
+	    || { echo "not in verible format: $$file"; status=1; }; \
+	done; exit $$status
+
+lint-verible:
+	verible-verilog-lint --rules_config=rtl/verible_lint.rules $(shell find rtl -name '*.sv' | sort)
 
 # ELABORATION
 elab:

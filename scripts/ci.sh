@@ -42,6 +42,8 @@ suite() {
 
 step lint-verilator make --no-print-directory lint-verilator
 step lint-slang make --no-print-directory lint-slang
+step lint-format make --no-print-directory lint-format
+step lint-verible make --no-print-directory lint-verible
 step elab make --no-print-directory elab
 suite test python3 dv/run_tests.py --coverage -j "${TEST_JOBS:-4}"
 suite coverage python3 dv/coverage/report.py

@@ -3,6 +3,7 @@ import argparse
 import pathlib
 import re
 import sys
+import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PKG = ROOT / "rtl" / "pkg" / "eu_pkg.sv"
@@ -353,6 +354,12 @@ def sv_include(regs, enums):
     return "\n".join(out) + "\n"
 
 
+def verible_format(text):
+    """Return text in verible-verilog-format's layout, as make lint requires of every RTL file."""
+    return subprocess.run(["verible-verilog-format", "-"], input=text, capture_output=True,
+                          text=True, check=True).stdout
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the C header and testbench include of the register map.")
     parser.add_argument("--check", action="store_true", help="fail if a generated file is out of date")
@@ -365,7 +372,7 @@ def main():
     regs = expand_registers(irq_bits)
     check(regs, read_mode_fields(text))
 
-    outputs = {C_HEADER: c_header(regs, enums), SV_INCLUDE: sv_include(regs, enums)}
+    outputs = {C_HEADER: c_header(regs, enums), SV_INCLUDE: verible_format(sv_include(regs, enums))}
     stale = False
     for path, content in outputs.items():
         if args.check:

@@ -2,8 +2,8 @@
 module eu_axi_mgr_fv
   import eu_pkg::*;
 #(
-    parameter int unsigned          LenWidth   = 2,
-    parameter logic [NumMemPorts-1:0] ActivePorts = '1  // ports that may raise requests
+    parameter int unsigned                   LenWidth    = 2,
+    parameter logic        [NumMemPorts-1:0] ActivePorts = '1  // ports that may raise requests
 ) (
     input logic                   clk_i,
     input logic [NumMemPorts-1:0] aw_want_i,
@@ -23,19 +23,19 @@ module eu_axi_mgr_fv
 
   typedef logic [CountWidth-1:0] count_t;
 
-  logic                                     rst_ni = 1'b0;
+  logic                                        rst_ni = 1'b0;
   logic        [NumMemPorts-1:0][LenWidth-1:0] len;  // free initial value, then held
-  eu_mem_req_t [NumMemPorts-1:0]            mem_req;
-  eu_mem_rsp_t [NumMemPorts-1:0]            mem_rsp;
-  eu_axi_req_t                              axi_req;
-  eu_axi_rsp_t                              axi_rsp;
-  count_t      [NumMemPorts-1:0]            axi_wr_open_q;
-  count_t      [NumMemPorts-1:0]            axi_rd_open_q;
-  logic                                     b_stalled_q;
-  logic                                     r_stalled_q;
-  id_t                                      b_id_q;
-  id_t                                      r_id_q;
-  logic                                     r_last_q;
+  eu_mem_req_t [NumMemPorts-1:0]               mem_req;
+  eu_mem_rsp_t [NumMemPorts-1:0]               mem_rsp;
+  eu_axi_req_t                                 axi_req;
+  eu_axi_rsp_t                                 axi_rsp;
+  count_t      [NumMemPorts-1:0]               axi_wr_open_q;
+  count_t      [NumMemPorts-1:0]               axi_rd_open_q;
+  logic                                        b_stalled_q;
+  logic                                        r_stalled_q;
+  id_t                                         b_id_q;
+  id_t                                         r_id_q;
+  logic                                        r_last_q;
 
   always_ff @(posedge clk_i) rst_ni <= 1'b1;
 

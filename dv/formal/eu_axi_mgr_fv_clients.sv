@@ -4,13 +4,13 @@ module eu_axi_mgr_fv_clients
 #(
     parameter int unsigned LenWidth = 2
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic        [NumMemPorts-1:0]           aw_want_i,
-    input  logic        [NumMemPorts-1:0]           ar_want_i,
-    input  logic        [NumMemPorts-1:0][LenWidth-1:0] len_i,  // beats minus one, held
-    output eu_mem_req_t [NumMemPorts-1:0]           mem_req_o,
-    input  eu_mem_rsp_t [NumMemPorts-1:0]           mem_rsp_i
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic        [NumMemPorts-1:0]               aw_want_i,
+    input  logic        [NumMemPorts-1:0]               ar_want_i,
+    input  logic        [NumMemPorts-1:0][LenWidth-1:0] len_i,      // beats minus one, held
+    output eu_mem_req_t [NumMemPorts-1:0]               mem_req_o,
+    input  eu_mem_rsp_t [NumMemPorts-1:0]               mem_rsp_i
 );
 
   for (genvar p = 0; p < NumMemPorts; p++) begin : g_port

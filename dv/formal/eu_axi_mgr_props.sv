@@ -9,12 +9,12 @@ module eu_axi_mgr_props
     input logic                          rst_ni,
     input eu_mem_req_t [NumMemPorts-1:0] mem_req_i,
     input eu_mem_rsp_t [NumMemPorts-1:0] mem_rsp_o,
-    input logic                          pick_i  // follow the burst granted now
+    input logic                          pick_i      // follow the burst granted now
 );
 
-  localparam int unsigned PortWidth  = $clog2(NumMemPorts);
+  localparam int unsigned PortWidth = $clog2(NumMemPorts);
   localparam int unsigned CountWidth = $clog2(Cfg.MemOutstanding + 2);
-  localparam int unsigned OpenWidth  = $clog2(WrOrderDepth + 2);
+  localparam int unsigned OpenWidth = $clog2(WrOrderDepth + 2);
 
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [OpenWidth-1:0] open_t;
@@ -103,32 +103,46 @@ module eu_axi_mgr_props
 
   // PROPERTIES
 `ifdef FORMAL
-  aw_one_owner : assert property (@(posedge clk_i)
+  aw_one_owner :
+  assert property (@(posedge clk_i)
       !rst_ni || ((aw_ready & (aw_ready - 1'b1)) == '0 && (aw_done == aw_ready)));
-  ar_one_owner : assert property (@(posedge clk_i)
+  ar_one_owner :
+  assert property (@(posedge clk_i)
       !rst_ni || ((ar_ready & (ar_ready - 1'b1)) == '0 && (ar_done == ar_ready)));
-  w_one_owner : assert property (@(posedge clk_i) !rst_ni || (w_ready & (w_ready - 1'b1)) == '0);
-  b_one_owner : assert property (@(posedge clk_i) !rst_ni || (b_valid & (b_valid - 1'b1)) == '0);
-  r_one_owner : assert property (@(posedge clk_i) !rst_ni || (r_valid & (r_valid - 1'b1)) == '0);
-  ring_first : assert property (@(posedge clk_i) !rst_ni || (aw_ready & ring_blocked) == '0);
-  open_bounded : assert property (@(posedge clk_i) !rst_ni || 32'(open_q) <= WrOrderDepth);
-  w_in_order : assert property (@(posedge clk_i)
+  w_one_owner :
+  assert property (@(posedge clk_i) !rst_ni || (w_ready & (w_ready - 1'b1)) == '0);
+  b_one_owner :
+  assert property (@(posedge clk_i) !rst_ni || (b_valid & (b_valid - 1'b1)) == '0);
+  r_one_owner :
+  assert property (@(posedge clk_i) !rst_ni || (r_valid & (r_valid - 1'b1)) == '0);
+  ring_first :
+  assert property (@(posedge clk_i) !rst_ni || (aw_ready & ring_blocked) == '0);
+  open_bounded :
+  assert property (@(posedge clk_i) !rst_ni || 32'(open_q) <= WrOrderDepth);
+  w_in_order :
+  assert property (@(posedge clk_i)
       !rst_ni || !(follow_q && follow_ahead_q == '0 && w_done != '0)
       || w_done == (NumMemPorts'(1) << follow_port_q));
   for (genvar p = 0; p < NumMemPorts; p++) begin : g_check
-    wr_limit : assert property (@(posedge clk_i) !rst_ni || wr_open_q[p] <= Limit);
-    rd_limit : assert property (@(posedge clk_i) !rst_ni || rd_open_q[p] <= Limit);
-    b_to_owner : assert property (@(posedge clk_i) !rst_ni || !b_valid[p] || wr_open_q[p] != '0);
-    r_to_owner : assert property (@(posedge clk_i) !rst_ni || !r_valid[p] || rd_open_q[p] != '0);
+    wr_limit :
+    assert property (@(posedge clk_i) !rst_ni || wr_open_q[p] <= Limit);
+    rd_limit :
+    assert property (@(posedge clk_i) !rst_ni || rd_open_q[p] <= Limit);
+    b_to_owner :
+    assert property (@(posedge clk_i) !rst_ni || !b_valid[p] || wr_open_q[p] != '0);
+    r_to_owner :
+    assert property (@(posedge clk_i) !rst_ni || !r_valid[p] || rd_open_q[p] != '0);
   end
 `else
   aw_one_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aw_ready != '0 |-> $onehot(aw_ready) && aw_done == aw_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_ready != '0 |-> $onehot(
+      aw_ready
+  ) && aw_done == aw_ready)
   else $error("eu_axi_mgr AW ready %b with valid %b", aw_ready, aw_done);
   ar_one_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_ready != '0 |-> $onehot(ar_ready) && ar_done == ar_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_ready != '0 |-> $onehot(
+      ar_ready
+  ) && ar_done == ar_ready)
   else $error("eu_axi_mgr AR ready %b with valid %b", ar_ready, ar_done);
   w_one_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(w_ready))
@@ -150,8 +164,8 @@ module eu_axi_mgr_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       follow_q && follow_ahead_q == '0 && w_done != '0
       |-> w_done == (NumMemPorts'(1) << follow_port_q))
-  else $error("eu_axi_mgr W beat from ports %b, oldest burst is on port %0d", w_done,
-              follow_port_q);
+  else
+    $error("eu_axi_mgr W beat from ports %b, oldest burst is on port %0d", w_done, follow_port_q);
   for (genvar p = 0; p < NumMemPorts; p++) begin : g_check
     wr_limit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) wr_open_q[p] <= Limit)

@@ -4,28 +4,28 @@ module eu_blk_sched_fv
 #(
     parameter int unsigned MaxBlocks = 6
 ) (
-    input logic                 clk_i,
-    input logic                 enable_i,
-    input logic [3:0]           cmd_ready_i,
-    input logic [3:0]           done_valid_i,
-    input logic [3:0]           done_error_i
+    input logic       clk_i,
+    input logic       enable_i,
+    input logic [3:0] cmd_ready_i,
+    input logic [3:0] done_valid_i,
+    input logic [3:0] done_error_i
 );
 
   localparam int unsigned NumStages = 4;
 
-  logic                        rst_ni = 1'b0;
-  logic [15:0]                 nblk;  // free initial value, then held
-  logic [NumStages-1:0]        cmd_valid;
-  eu_blk_cmd_t [NumStages-1:0] cmd;
-  eu_blk_done_t [NumStages-1:0] done;
-  logic [NumStages-1:0]        busy_q;  // stage holds a command
-  logic [NumStages-1:0][15:0]  busy_blk_q;
-  logic [NumStages-1:0]        done_valid;
-  logic [15:0]                 blocks_done;
-  logic                        finished;
-  logic                        drained;
-  logic                        axi_error;
-  logic                        rs_advance;
+  logic                               rst_ni = 1'b0;
+  logic         [         15:0]       nblk;  // free initial value, then held
+  logic         [NumStages-1:0]       cmd_valid;
+  eu_blk_cmd_t  [NumStages-1:0]       cmd;
+  eu_blk_done_t [NumStages-1:0]       done;
+  logic         [NumStages-1:0]       busy_q;  // stage holds a command
+  logic         [NumStages-1:0][15:0] busy_blk_q;
+  logic         [NumStages-1:0]       done_valid;
+  logic         [         15:0]       blocks_done;
+  logic                               finished;
+  logic                               drained;
+  logic                               axi_error;
+  logic                               rs_advance;
 
   always_ff @(posedge clk_i) rst_ni <= 1'b1;
 

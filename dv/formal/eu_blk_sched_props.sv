@@ -2,26 +2,26 @@
 module eu_blk_sched_props
   import eu_pkg::*;
 (
-    input logic         clk_i,
-    input logic         rst_ni,
-    input logic         clear_i,
-    input logic [15:0]  nblk_i,
-    input logic         rs_cmd_valid_o,
-    input logic         rs_cmd_ready_i,
-    input eu_blk_cmd_t  rs_cmd_o,
-    input logic         rs_done_valid_i,
-    input logic         cfo_cmd_valid_o,
-    input logic         cfo_cmd_ready_i,
-    input eu_blk_cmd_t  cfo_cmd_o,
-    input logic         cfo_done_valid_i,
-    input logic         omp_cmd_valid_o,
-    input logic         omp_cmd_ready_i,
-    input eu_blk_cmd_t  omp_cmd_o,
-    input logic         omp_done_valid_i,
-    input logic         comb_cmd_valid_o,
-    input logic         comb_cmd_ready_i,
-    input eu_blk_cmd_t  comb_cmd_o,
-    input logic         comb_done_valid_i
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               clear_i,
+    input logic        [15:0] nblk_i,
+    input logic               rs_cmd_valid_o,
+    input logic               rs_cmd_ready_i,
+    input eu_blk_cmd_t        rs_cmd_o,
+    input logic               rs_done_valid_i,
+    input logic               cfo_cmd_valid_o,
+    input logic               cfo_cmd_ready_i,
+    input eu_blk_cmd_t        cfo_cmd_o,
+    input logic               cfo_done_valid_i,
+    input logic               omp_cmd_valid_o,
+    input logic               omp_cmd_ready_i,
+    input eu_blk_cmd_t        omp_cmd_o,
+    input logic               omp_done_valid_i,
+    input logic               comb_cmd_valid_o,
+    input logic               comb_cmd_ready_i,
+    input eu_blk_cmd_t        comb_cmd_o,
+    input logic               comb_done_valid_i
 );
 
   localparam int unsigned NumStages = 4;
@@ -30,17 +30,21 @@ module eu_blk_sched_props
   localparam int unsigned Omp = 2;
   localparam int unsigned Comb = 3;
 
-  eu_blk_cmd_t [NumStages-1:0] cmd;
-  logic        [NumStages-1:0] taken;
-  logic        [NumStages-1:0] done_valid;
-  logic        [NumStages-1:0] order_ok;
-  logic [NumStages-1:0][16:0]  issued_q;  // commands taken
-  logic [NumStages-1:0][16:0]  done_q;  // done pulses seen
-  logic [NumStages-1:0][16:0]  blk;
+  eu_blk_cmd_t [NumStages-1:0]       cmd;
+  logic        [NumStages-1:0]       taken;
+  logic        [NumStages-1:0]       done_valid;
+  logic        [NumStages-1:0]       order_ok;
+  logic        [NumStages-1:0][16:0] issued_q;  // commands taken
+  logic        [NumStages-1:0][16:0] done_q;  // done pulses seen
+  logic        [NumStages-1:0][16:0] blk;
 
-  assign cmd        = {comb_cmd_o, omp_cmd_o, cfo_cmd_o, rs_cmd_o};
-  assign taken      = {comb_cmd_valid_o && comb_cmd_ready_i, omp_cmd_valid_o && omp_cmd_ready_i,
-                       cfo_cmd_valid_o && cfo_cmd_ready_i, rs_cmd_valid_o && rs_cmd_ready_i};
+  assign cmd = {comb_cmd_o, omp_cmd_o, cfo_cmd_o, rs_cmd_o};
+  assign taken = {
+    comb_cmd_valid_o && comb_cmd_ready_i,
+    omp_cmd_valid_o && omp_cmd_ready_i,
+    cfo_cmd_valid_o && cfo_cmd_ready_i,
+    rs_cmd_valid_o && rs_cmd_ready_i
+  };
   assign done_valid = {comb_done_valid_i, omp_done_valid_i, cfo_done_valid_i, rs_done_valid_i};
 
   // REFERENCE COUNTS
@@ -61,7 +65,7 @@ module eu_blk_sched_props
 
   // Every command names the next block of its stage, in the slot of its parity.
   for (genvar s = 0; s < NumStages; s++) begin : g_order
-    assign blk[s]      = 17'(cmd[s].blk);
+    assign blk[s] = 17'(cmd[s].blk);
     assign order_ok[s] = !taken[s] || (blk[s] == issued_q[s] && blk[s] < 17'(nblk_i)
         && cmd[s].slot == cmd[s].blk[0] && issued_q[s] == done_q[s]);
   end
@@ -69,20 +73,26 @@ module eu_blk_sched_props
   // PROPERTIES
   // A producer may take a slot only while the block two back has left it.
 `ifdef FORMAL
-  in_order : assert property (@(posedge clk_i) !rst_ni || clear_i || order_ok == '1);
-  x_slot_free : assert property (@(posedge clk_i)
+  in_order :
+  assert property (@(posedge clk_i) !rst_ni || clear_i || order_ok == '1);
+  x_slot_free :
+  assert property (@(posedge clk_i)
       !rst_ni || clear_i || !taken[Rs] || blk[Rs] < done_q[Cfo] + 17'd2);
-  y_slot_free : assert property (@(posedge clk_i)
+  y_slot_free :
+  assert property (@(posedge clk_i)
       !rst_ni || clear_i || !taken[Cfo] || blk[Cfo] < done_q[Comb] + 17'd2);
-  pilot_slot_free : assert property (@(posedge clk_i)
+  pilot_slot_free :
+  assert property (@(posedge clk_i)
       !rst_ni || clear_i || !taken[Cfo] || blk[Cfo] < done_q[Omp] + 17'd2);
-  h_slot_free : assert property (@(posedge clk_i)
+  h_slot_free :
+  assert property (@(posedge clk_i)
       !rst_ni || clear_i || !taken[Omp] || blk[Omp] < done_q[Comb] + 17'd2);
-  cfo_input_ready : assert property (@(posedge clk_i)
-      !rst_ni || clear_i || !taken[Cfo] || blk[Cfo] < done_q[Rs]);
-  omp_input_ready : assert property (@(posedge clk_i)
-      !rst_ni || clear_i || !taken[Omp] || blk[Omp] < done_q[Cfo]);
-  comb_input_ready : assert property (@(posedge clk_i)
+  cfo_input_ready :
+  assert property (@(posedge clk_i) !rst_ni || clear_i || !taken[Cfo] || blk[Cfo] < done_q[Rs]);
+  omp_input_ready :
+  assert property (@(posedge clk_i) !rst_ni || clear_i || !taken[Omp] || blk[Omp] < done_q[Cfo]);
+  comb_input_ready :
+  assert property (@(posedge clk_i)
       !rst_ni || clear_i || !taken[Comb] || (blk[Comb] < done_q[Omp] && blk[Comb] < done_q[Cfo]));
 `else
   in_order :

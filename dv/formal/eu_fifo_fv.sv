@@ -19,7 +19,7 @@ module eu_fifo_fv #(
   logic                  empty;
   logic [CountWidth-1:0] count;
   logic                  tracked_free;
-  logic [Width-1:0] tracked;  // free initial value, then held
+  logic [     Width-1:0] tracked;  // free initial value, then held
 
   // One reset cycle, then free running.
   always_ff @(posedge clk_i) rst_ni <= 1'b1;

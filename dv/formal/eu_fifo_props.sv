@@ -14,7 +14,7 @@ module eu_fifo_props #(
     input  logic [     Width-1:0] data_o,
     input  logic                  empty_o,
     input  logic [CountWidth-1:0] count_o,
-    input  logic [     Width-1:0] tracked_i,  // held constant
+    input  logic [     Width-1:0] tracked_i,      // held constant
     output logic                  tracked_free_o  // tracked value may be pushed
 );
 
@@ -60,14 +60,21 @@ module eu_fifo_props #(
 
   // PROPERTIES
 `ifdef FORMAL
-  count_matches : assert property (@(posedge clk_i) !rst_ni || count_o == count_q);
-  full_matches : assert property (@(posedge clk_i) !rst_ni || full_o == (32'(count_o) == Depth));
-  empty_matches : assert property (@(posedge clk_i) !rst_ni || empty_o == (count_o == '0));
-  count_bounded : assert property (@(posedge clk_i) !rst_ni || 32'(count_o) <= Depth);
-  tracked_ahead : assert property (@(posedge clk_i) !rst_ni || !inside_q || ahead_q < count_o);
-  tracked_on_time : assert property (@(posedge clk_i)
+  count_matches :
+  assert property (@(posedge clk_i) !rst_ni || count_o == count_q);
+  full_matches :
+  assert property (@(posedge clk_i) !rst_ni || full_o == (32'(count_o) == Depth));
+  empty_matches :
+  assert property (@(posedge clk_i) !rst_ni || empty_o == (count_o == '0));
+  count_bounded :
+  assert property (@(posedge clk_i) !rst_ni || 32'(count_o) <= Depth);
+  tracked_ahead :
+  assert property (@(posedge clk_i) !rst_ni || !inside_q || ahead_q < count_o);
+  tracked_on_time :
+  assert property (@(posedge clk_i)
       !rst_ni || !(popped && inside_q && ahead_q == '0) || data_o == tracked_i);
-  tracked_once : assert property (@(posedge clk_i)
+  tracked_once :
+  assert property (@(posedge clk_i)
       !rst_ni || !(popped && data_o == tracked_i) || (inside_q && ahead_q == '0));
 `else
   count_matches :

@@ -30,7 +30,8 @@ module eu_rr_arb_props #(
 
     // A held request loses at most N - 1 rounds.
 `ifdef FORMAL
-    served_in_time : assert property (@(posedge clk_i) !rst_ni || 32'(wait_q[i]) < N);
+    served_in_time :
+    assert property (@(posedge clk_i) !rst_ni || 32'(wait_q[i]) < N);
 `else
     served_in_time :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -41,9 +42,12 @@ module eu_rr_arb_props #(
 
   // GRANTS
 `ifdef FORMAL
-  grant_onehot : assert property (@(posedge clk_i) !rst_ni || (gnt_o & (gnt_o - 1'b1)) == '0);
-  grant_subset : assert property (@(posedge clk_i) !rst_ni || (gnt_o & ~req_i) == '0);
-  grant_busy : assert property (@(posedge clk_i) !rst_ni || (req_i == '0) || (gnt_o != '0));
+  grant_onehot :
+  assert property (@(posedge clk_i) !rst_ni || (gnt_o & (gnt_o - 1'b1)) == '0);
+  grant_subset :
+  assert property (@(posedge clk_i) !rst_ni || (gnt_o & ~req_i) == '0);
+  grant_busy :
+  assert property (@(posedge clk_i) !rst_ni || (req_i == '0) || (gnt_o != '0));
 `else
   grant_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o))

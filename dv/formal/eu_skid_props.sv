@@ -10,16 +10,16 @@ module eu_skid_props #(
     input  logic             valid_o,
     input  logic             ready_i,
     input  logic [Width-1:0] data_o,
-    input  logic [Width-1:0] tracked_i,  // held constant
+    input  logic [Width-1:0] tracked_i,      // held constant
     output logic             tracked_free_o  // tracked value may be sent
 );
 
-  logic       in_fire;
-  logic       out_fire;
-  logic [1:0] count_q;
-  logic       inside_q;
-  logic       ahead_q;  // a word sits in front of the followed one
-  logic       stalled_q;
+  logic             in_fire;
+  logic             out_fire;
+  logic [      1:0] count_q;
+  logic             inside_q;
+  logic             ahead_q;  // a word sits in front of the followed one
+  logic             stalled_q;
   logic [Width-1:0] stalled_data_q;
 
   assign in_fire        = valid_i && ready_o;
@@ -64,14 +64,19 @@ module eu_skid_props #(
 
   // PROPERTIES
 `ifdef FORMAL
-  count_bounded : assert property (@(posedge clk_i) !rst_ni || count_q <= 2'd2);
-  valid_matches : assert property (@(posedge clk_i) !rst_ni || valid_o == (count_q != '0));
-  ready_matches : assert property (@(posedge clk_i) !rst_ni || ready_o == (count_q != 2'd2));
-  output_held : assert property (@(posedge clk_i)
-      !rst_ni || !stalled_q || (valid_o && data_o == stalled_data_q));
-  tracked_on_time : assert property (@(posedge clk_i)
+  count_bounded :
+  assert property (@(posedge clk_i) !rst_ni || count_q <= 2'd2);
+  valid_matches :
+  assert property (@(posedge clk_i) !rst_ni || valid_o == (count_q != '0));
+  ready_matches :
+  assert property (@(posedge clk_i) !rst_ni || ready_o == (count_q != 2'd2));
+  output_held :
+  assert property (@(posedge clk_i) !rst_ni || !stalled_q || (valid_o && data_o == stalled_data_q));
+  tracked_on_time :
+  assert property (@(posedge clk_i)
       !rst_ni || !(out_fire && inside_q && !ahead_q) || data_o == tracked_i);
-  tracked_once : assert property (@(posedge clk_i)
+  tracked_once :
+  assert property (@(posedge clk_i)
       !rst_ni || !(out_fire && data_o == tracked_i) || (inside_q && !ahead_q));
 `else
   count_bounded :

@@ -1,12 +1,12 @@
 // APB4 host model with register and table access tasks.
 module eu_tb_apb_host #(
-  parameter type         apb_req_t   = eu_pkg::eu_apb_req_t,
-  parameter type         apb_rsp_t   = eu_pkg::eu_apb_rsp_t,
-  parameter int unsigned WaitLimit   = 256    // cycles an access may wait for PREADY
+    parameter type apb_req_t = eu_pkg::eu_apb_req_t,
+    parameter type apb_rsp_t = eu_pkg::eu_apb_rsp_t,
+    parameter int unsigned WaitLimit = 256  // cycles an access may wait for PREADY
 ) (
-  input  logic     clk_i,
-  output apb_req_t apb_req_o,
-  input  apb_rsp_t apb_rsp_i
+    input  logic     clk_i,
+    output apb_req_t apb_req_o,
+    input  apb_rsp_t apb_rsp_i
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "eu_reg_map.svh"
@@ -33,12 +33,12 @@ module eu_tb_apb_host #(
                           output logic [31:0] rdata, output logic slverr);
     apb_req_t    request;
     int unsigned waited = 0;
-    request         = '0;
-    request.psel    = 1'b1;
-    request.pwrite  = write;
-    request.paddr   = addr;
-    request.pwdata  = write ? wdata : '0;
-    request.pstrb   = write ? 4'hf : 4'h0;
+    request        = '0;
+    request.psel   = 1'b1;
+    request.pwrite = write;
+    request.paddr  = addr;
+    request.pwdata = write ? wdata : '0;
+    request.pstrb  = write ? 4'hf : 4'h0;
     #(Skew);
     apb_req_o = request;
 
@@ -64,8 +64,8 @@ module eu_tb_apb_host #(
     apb_req_o = '0;
     accesses++;
     if (verbose) begin
-      $display("%t apb %s 0x%03h %08h%s", $time, write ? "W" : "R", addr,
-               write ? wdata : rdata, slverr ? " SLVERR" : "");
+      $display("%t apb %s 0x%03h %08h%s", $time, write ? "W" : "R", addr, write ? wdata : rdata,
+               slverr ? " SLVERR" : "");
     end
   endtask
 
@@ -141,13 +141,14 @@ module eu_tb_apb_host #(
     logic [31:0] sel;
     sel = '0;
     sel[EuTblSelTableLsb+:EuTblSelTableWidth] = table_id;
-    sel[EuTblSelBankLsb+:EuTblSelBankWidth]   = bank;
+    sel[EuTblSelBankLsb+:EuTblSelBankWidth] = bank;
     sel[EuTblSelIndexLsb+:EuTblSelIndexWidth] = index;
     write_ok(EuRegTblSel, sel);
     write(EuRegTblData, data, slverr);
   endtask
 
-  task automatic table_load(input logic [2:0] table_id, input logic bank, input logic [31:0] words[$]);
+  task automatic table_load(input logic [2:0] table_id, input logic bank,
+                            input logic [31:0] words[$]);
     logic slverr;
     foreach (words[i]) begin
       table_write(table_id, bank, 14'(i), words[i], slverr);

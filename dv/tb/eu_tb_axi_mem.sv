@@ -5,20 +5,20 @@
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off SYNCASYNCNET */
 module eu_tb_axi_mem #(
-  parameter type         axi_req_t      = eu_pkg::eu_axi_req_t,
-  parameter type         axi_rsp_t      = eu_pkg::eu_axi_rsp_t,
-  parameter int unsigned MinLatency     = 2,      // cycles before a response is due
-  parameter int unsigned MaxLatency     = 24,
-  parameter int unsigned ReadyPercent   = 70,     // AW, W and AR
-  parameter int unsigned ValidPercent   = 80,     // R and B once due
-  parameter int unsigned MaxBursts      = 64,     // per direction, accepted and unanswered
-  parameter bit          ReadInterleave = 1'b1,   // R beats of different IDs may mix
-  parameter int unsigned SeedSalt       = 0
+    parameter type axi_req_t = eu_pkg::eu_axi_req_t,
+    parameter type axi_rsp_t = eu_pkg::eu_axi_rsp_t,
+    parameter int unsigned MinLatency = 2,  // cycles before a response is due
+    parameter int unsigned MaxLatency = 24,
+    parameter int unsigned ReadyPercent = 70,  // AW, W and AR
+    parameter int unsigned ValidPercent = 80,  // R and B once due
+    parameter int unsigned MaxBursts = 64,  // per direction, accepted and unanswered
+    parameter bit ReadInterleave = 1'b1,  // R beats of different IDs may mix
+    parameter int unsigned SeedSalt = 0
 ) (
-  input  logic     clk_i,
-  input  logic     rst_ni,
-  input  axi_req_t axi_req_i,
-  output axi_rsp_t axi_rsp_o
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  axi_req_t axi_req_i,
+    output axi_rsp_t axi_rsp_o
 );
   import eu_pkg::*;
 
@@ -49,37 +49,37 @@ module eu_tb_axi_mem #(
   } err_range_t;
 
   // STORAGE AND SETTINGS
-  data_t       mem[word_addr_t];
-  err_range_t  err_ranges[$];
+  data_t              mem               [word_addr_t];
+  err_range_t         err_ranges        [          $];
 
-  int unsigned lat_min;
-  int unsigned lat_max;
-  int unsigned ready_pct;
-  int unsigned valid_pct;
-  logic [31:0] rng;
+  int unsigned        lat_min;
+  int unsigned        lat_max;
+  int unsigned        ready_pct;
+  int unsigned        valid_pct;
+  logic        [31:0] rng;
 
   // OUTSTANDING WORK
-  burst_t      aw_wait[$];
-  beat_t       w_wait[$];
-  burst_t      b_pend[NumIds][$];
-  burst_t      r_pend[NumIds][$];
-  logic [63:0] cycle;
-  logic        b_busy;
-  id_t         b_id;
-  logic        r_busy;
-  id_t         r_id;
-  logic        r_locked;
-  axi_rsp_t    rsp_next;
+  burst_t             aw_wait           [          $];
+  beat_t              w_wait            [          $];
+  burst_t             b_pend            [     NumIds] [$];
+  burst_t             r_pend            [     NumIds] [$];
+  logic        [63:0] cycle;
+  logic               b_busy;
+  id_t                b_id;
+  logic               r_busy;
+  id_t                r_id;
+  logic               r_locked;
+  axi_rsp_t           rsp_next;
 
   // Counters that a testbench may read.
-  int unsigned wr_outstanding[NumIds];
-  int unsigned rd_outstanding[NumIds];
-  int unsigned wr_outstanding_max[NumIds];
-  int unsigned rd_outstanding_max[NumIds];
-  int unsigned wr_bursts;
-  int unsigned rd_bursts;
-  int unsigned wr_beats;
-  int unsigned rd_beats;
+  int unsigned        wr_outstanding    [     NumIds];
+  int unsigned        rd_outstanding    [     NumIds];
+  int unsigned        wr_outstanding_max[     NumIds];
+  int unsigned        rd_outstanding_max[     NumIds];
+  int unsigned        wr_bursts;
+  int unsigned        rd_bursts;
+  int unsigned        wr_beats;
+  int unsigned        rd_beats;
 
   // RANDOM NUMBERS
   function automatic logic [31:0] next_random();
@@ -117,8 +117,11 @@ module eu_tb_axi_mem #(
     if ($value$plusargs("axi_mem_valid_pct=%d", value)) valid_pct = value;
     rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b) ^ (SeedSalt * 32'hc2b2_ae35);
     if (rng == 0) rng = 32'h1;
-    if ($value$plusargs("axi_mem_err_low=%h", err_low) &&
-        $value$plusargs("axi_mem_err_high=%h", err_high)) begin
+    if ($value$plusargs(
+            "axi_mem_err_low=%h", err_low
+        ) && $value$plusargs(
+            "axi_mem_err_high=%h", err_high
+        )) begin
       value = 2;
       void'($value$plusargs("axi_mem_err_resp=%d", value));
       add_error_range(err_low, err_high, value[1:0]);
@@ -207,19 +210,19 @@ module eu_tb_axi_mem #(
         wr_outstanding[i] = 0;
         rd_outstanding[i] = 0;
       end
-      cycle     = '0;
-      b_busy    = 1'b0;
-      b_id      = '0;
-      r_busy    = 1'b0;
-      r_id      = '0;
-      r_locked  = 1'b0;
+      cycle    = '0;
+      b_busy   = 1'b0;
+      b_id     = '0;
+      r_busy   = 1'b0;
+      r_id     = '0;
+      r_locked = 1'b0;
       rsp_next = '0;
     end else begin
-      burst_t      burst;
-      beat_t       beat;
-      id_t         due_ids[$];
-      logic [63:0] aw_count;
-      logic [63:0] ar_count;
+      burst_t        burst;
+      beat_t         beat;
+      id_t           due_ids  [$];
+      logic   [63:0] aw_count;
+      logic   [63:0] ar_count;
 
       cycle++;
 
@@ -280,8 +283,8 @@ module eu_tb_axi_mem #(
       while (aw_wait.size() > 0 && w_wait.size() > 0) begin
         beat = w_wait.pop_front();
         if (beat.last != (aw_wait[0].beat == aw_wait[0].len)) begin
-          $error("%m: WLAST %0b on beat %0d of a %0d-beat burst at %h", beat.last,
-                 aw_wait[0].beat, aw_wait[0].len + 1, aw_wait[0].addr);
+          $error("%m: WLAST %0b on beat %0d of a %0d-beat burst at %h", beat.last, aw_wait[0].beat,
+                 aw_wait[0].len + 1, aw_wait[0].addr);
         end
         if (aw_wait[0].resp == AxiRespOkay) begin
           write_word(aw_wait[0].addr + (addr_t'(aw_wait[0].beat) << 4), beat.data, beat.strb);
@@ -302,7 +305,7 @@ module eu_tb_axi_mem #(
           if (b_pend[i].size() > 0 && b_pend[i][0].due <= cycle) due_ids.push_back(id_t'(i));
         end
         if (due_ids.size() > 0) begin
-          b_id   = due_ids[next_random() % due_ids.size()];
+          b_id   = due_ids[next_random()%due_ids.size()];
           b_busy = 1'b1;
         end
       end
@@ -317,7 +320,7 @@ module eu_tb_axi_mem #(
             if (r_pend[i].size() > 0 && r_pend[i][0].due <= cycle) due_ids.push_back(id_t'(i));
           end
           if (due_ids.size() > 0) begin
-            r_id   = due_ids[next_random() % due_ids.size()];
+            r_id   = due_ids[next_random()%due_ids.size()];
             r_busy = 1'b1;
           end
         end
@@ -334,7 +337,7 @@ module eu_tb_axi_mem #(
       rsp_next.w_ready  = chance(ready_pct);
       rsp_next.ar_ready = (ar_count < 64'(MaxBursts)) && chance(ready_pct);
 
-      rsp_next.b_valid = b_busy;
+      rsp_next.b_valid  = b_busy;
       if (b_busy) begin
         rsp_next.b.id   = b_id;
         rsp_next.b.resp = b_pend[b_id][0].resp;
@@ -343,11 +346,11 @@ module eu_tb_axi_mem #(
       rsp_next.r_valid = r_busy;
       if (r_busy) begin
         burst = r_pend[r_id][0];
-        rsp_next.r.id   = r_id;
+        rsp_next.r.id = r_id;
         rsp_next.r.resp = burst.resp;
         rsp_next.r.last = burst.beat == burst.len;
         rsp_next.r.data = (burst.resp == AxiRespOkay) ?
-                            read_word(burst.addr + (addr_t'(burst.beat) << 4)) : '0;
+            read_word(burst.addr + (addr_t'(burst.beat) << 4)) : '0;
       end
     end
   end
@@ -365,35 +368,45 @@ module eu_tb_axi_mem #(
   assign aw_end = 13'(axi_req_i.aw.addr[11:0]) + ((13'(axi_req_i.aw.len) + 13'd1) << 4);
   assign ar_end = 13'(axi_req_i.ar.addr[11:0]) + ((13'(axi_req_i.ar.len) + 13'd1) << 4);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({axi_req_i.aw_valid, axi_req_i.w_valid, axi_req_i.ar_valid,
-                 axi_req_i.b_ready, axi_req_i.r_ready}))
-    else $error("%m: unknown valid or ready");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        axi_req_i.aw_valid,
+        axi_req_i.w_valid,
+        axi_req_i.ar_valid,
+        axi_req_i.b_ready,
+        axi_req_i.r_ready
+      }
+  ))
+  else $error("%m: unknown valid or ready");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_i.aw_valid && !axi_rsp_o.aw_ready |=> axi_req_i.aw_valid && $stable(axi_req_i.aw))
-    else $error("%m: AW changed while stalled");
+    axi_req_i.aw_valid && !axi_rsp_o.aw_ready |=> axi_req_i.aw_valid && $stable(
+      axi_req_i.aw
+  ))
+  else $error("%m: AW changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_i.w_valid && !axi_rsp_o.w_ready |=> axi_req_i.w_valid && $stable(axi_req_i.w))
-    else $error("%m: W changed while stalled");
+    axi_req_i.w_valid && !axi_rsp_o.w_ready |=> axi_req_i.w_valid && $stable(
+      axi_req_i.w
+  ))
+  else $error("%m: W changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_i.ar_valid && !axi_rsp_o.ar_ready |=> axi_req_i.ar_valid && $stable(axi_req_i.ar))
-    else $error("%m: AR changed while stalled");
+    axi_req_i.ar_valid && !axi_rsp_o.ar_ready |=> axi_req_i.ar_valid && $stable(
+      axi_req_i.ar
+  ))
+  else $error("%m: AR changed while stalled");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_req_i.aw_valid |-> axi_req_i.aw.burst == 2'b01 && axi_req_i.aw.size == 3'd4
                            && axi_req_i.aw.len <= 8'd15 && axi_req_i.aw.addr[3:0] == 4'd0)
-    else $error("%m: AW not an aligned INCR burst of at most 16 beats of 16 bytes");
+  else $error("%m: AW not an aligned INCR burst of at most 16 beats of 16 bytes");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_req_i.ar_valid |-> axi_req_i.ar.burst == 2'b01 && axi_req_i.ar.size == 3'd4
                            && axi_req_i.ar.len <= 8'd15 && axi_req_i.ar.addr[3:0] == 4'd0)
-    else $error("%m: AR not an aligned INCR burst of at most 16 beats of 16 bytes");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_i.aw_valid |-> aw_end <= 13'h1000)
-    else $error("%m: AW crosses 4 KB at %h", axi_req_i.aw.addr);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_i.ar_valid |-> ar_end <= 13'h1000)
-    else $error("%m: AR crosses 4 KB at %h", axi_req_i.ar.addr);
+  else $error("%m: AR not an aligned INCR burst of at most 16 beats of 16 bytes");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_i.aw_valid |-> aw_end <= 13'h1000)
+  else $error("%m: AW crosses 4 KB at %h", axi_req_i.aw.addr);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_i.ar_valid |-> ar_end <= 13'h1000)
+  else $error("%m: AR crosses 4 KB at %h", axi_req_i.ar.addr);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

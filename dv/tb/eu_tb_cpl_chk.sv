@@ -1,16 +1,16 @@
 // Ordering checker for completions, memory hazards and the ring, from the AXI port alone.
 module eu_tb_cpl_chk #(
-  parameter type axi_req_t = eu_pkg::eu_axi_req_t,
-  parameter type axi_rsp_t = eu_pkg::eu_axi_rsp_t
+    parameter type axi_req_t = eu_pkg::eu_axi_req_t,
+    parameter type axi_rsp_t = eu_pkg::eu_axi_rsp_t
 ) (
-  input logic     clk_i,
-  input logic     rst_ni,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Data beats play no part in ordering.
-  input axi_req_t axi_req_i,
-  input axi_rsp_t axi_rsp_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic     irq_i
+    input logic     clk_i,
+    input logic     rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Data beats play no part in ordering.
+    input axi_req_t axi_req_i,
+    input axi_rsp_t axi_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     irq_i
 );
   import eu_pkg::*;
 
@@ -18,14 +18,14 @@ module eu_tb_cpl_chk #(
 
   typedef enum int {
     KindOther,
-    KindOutput,       // LLR, CIR, statistics and snapshot areas of one descriptor
-    KindDesc,         // one descriptor entry
+    KindOutput,  // LLR, CIR, statistics and snapshot areas of one descriptor
+    KindDesc,    // one descriptor entry
     KindRing
   } kind_e;
 
   typedef struct {
     addr_t low;
-    addr_t high;      // inclusive
+    addr_t high;  // inclusive
     kind_e kind;
     int    desc;
   } region_t;
@@ -39,27 +39,27 @@ module eu_tb_cpl_chk #(
   } burst_t;
 
   // SETTINGS
-  region_t regions[$];
-  addr_t   ring_base;
-  int unsigned ring_frames;
-  bit      ring_set;
+  region_t         regions              [$];
+  addr_t           ring_base;
+  int unsigned     ring_frames;
+  bit              ring_set;
 
   // STATE
-  burst_t  writes_open[$];
-  burst_t  reads_open[$];
-  int unsigned ring_gen[int unsigned];
-  longint  job_seq_min;
-  longint  job_seq_max;
-  bit      job_seq_valid;
+  burst_t          writes_open          [$];
+  burst_t          reads_open           [$];
+  int unsigned     ring_gen             [int unsigned];
+  longint          job_seq_min;
+  longint          job_seq_max;
+  bit              job_seq_valid;
 
-  int unsigned errors;
-  int unsigned writebacks_issued;
-  int unsigned writebacks_done;
-  int unsigned writebacks_announced;
-  int unsigned irq_edges;
+  int unsigned     errors;
+  int unsigned     writebacks_issued;
+  int unsigned     writebacks_done;
+  int unsigned     writebacks_announced;
+  int unsigned     irq_edges;
   longint unsigned ring_frames_read;
   longint unsigned cycle;
-  logic irq_q;
+  logic            irq_q;
 
   initial begin
     errors = 0;
@@ -79,8 +79,8 @@ module eu_tb_cpl_chk #(
   endfunction
 
   // CONFIGURATION FROM THE TEST
-  function automatic void add_region(input addr_t base, input longint unsigned bytes, input kind_e kind,
-                                     input int desc);
+  function automatic void add_region(input addr_t base, input longint unsigned bytes,
+                                     input kind_e kind, input int desc);
     region_t r;
     if (bytes == 0) return;
     r.low  = base;
@@ -90,11 +90,13 @@ module eu_tb_cpl_chk #(
     regions.push_back(r);
   endfunction
 
-  function automatic void add_output(input int desc, input addr_t base, input longint unsigned bytes);
+  function automatic void add_output(input int desc, input addr_t base,
+                                     input longint unsigned bytes);
     add_region(base, bytes, KindOutput, desc);
   endfunction
 
-  function automatic void add_descriptor(input int desc, input addr_t base, input longint unsigned bytes);
+  function automatic void add_descriptor(input int desc, input addr_t base,
+                                         input longint unsigned bytes);
     add_region(base, bytes, KindDesc, desc);
   endfunction
 
@@ -114,7 +116,8 @@ module eu_tb_cpl_chk #(
   endfunction
 
   // LOOKUP
-  function automatic void classify(input addr_t low, input addr_t high, output kind_e kind, output int desc);
+  function automatic void classify(input addr_t low, input addr_t high, output kind_e kind,
+                                   output int desc);
     kind = KindOther;
     desc = -1;
     foreach (regions[i]) begin
@@ -151,8 +154,8 @@ module eu_tb_cpl_chk #(
       end
       seq = (longint'(ring_gen[slot]) - 1) * longint'(ring_frames) + longint'(slot);
       if (!job_seq_valid) begin
-        job_seq_min = seq;
-        job_seq_max = seq;
+        job_seq_min   = seq;
+        job_seq_max   = seq;
         job_seq_valid = 1'b1;
       end
       if (seq < job_seq_min) job_seq_min = seq;
@@ -165,102 +168,106 @@ module eu_tb_cpl_chk #(
   endfunction
 
   // MONITOR
-  initial forever begin
-    burst_t b;
-    kind_e  kind;
-    int     desc;
-    int     hit;
-    @(posedge clk_i or negedge rst_ni);
-    if (!rst_ni) begin
-      writes_open.delete();
-      reads_open.delete();
-      job_seq_valid = 1'b0;
-      irq_q = 1'b0;
-      continue;
-    end
-    cycle++;
+  initial
+    forever begin
+      burst_t b;
+      kind_e  kind;
+      int     desc;
+      int     hit;
+      @(posedge clk_i or negedge rst_ni);
+      if (!rst_ni) begin
+        writes_open.delete();
+        reads_open.delete();
+        job_seq_valid = 1'b0;
+        irq_q = 1'b0;
+        continue;
+      end
+      cycle++;
 
-    // write responses first, so a B and an AR in one cycle see the write as done
-    if (axi_rsp_i.b_valid && axi_req_i.b_ready) begin
-      hit = -1;
-      foreach (writes_open[i]) begin
-        if (writes_open[i].id == axi_rsp_i.b.id) begin
-          hit = i;
-          break;
-        end
-      end
-      if (hit < 0) begin
-        fail($sformatf("B for ID %0d with no open write", axi_rsp_i.b.id));
-      end else begin
-        if (writes_open[hit].kind == KindDesc) begin
-          writebacks_done++;
-        end
-        writes_open.delete(hit);
-      end
-    end
-    if (axi_rsp_i.r_valid && axi_req_i.r_ready && axi_rsp_i.r.last) begin
-      hit = -1;
-      foreach (reads_open[i]) begin
-        if (reads_open[i].id == axi_rsp_i.r.id) begin
-          hit = i;
-          break;
-        end
-      end
-      if (hit >= 0) reads_open.delete(hit);
-    end
-
-    // write bursts
-    if (axi_req_i.aw_valid && axi_rsp_i.aw_ready) begin
-      b.id   = axi_req_i.aw.id;
-      b.low  = axi_req_i.aw.addr;
-      b.high = axi_req_i.aw.addr + ((addr_t'(axi_req_i.aw.len) + 1) << 4) - 1;
-      classify(b.low, b.high, kind, desc);
-      b.kind = kind;
-      b.desc = desc;
-      foreach (reads_open[i]) begin
-        if (overlaps(reads_open[i], b.low, b.high)) begin
-          fail($sformatf("write to %h while a read of it is open", b.low));
-        end
-      end
-      foreach (writes_open[i]) begin
-        if (writes_open[i].id != b.id && overlaps(writes_open[i], b.low, b.high)) begin
-          fail($sformatf("write to %h while another ID's write to it is open", b.low));
-        end
-      end
-      if (kind == KindDesc) begin
-        writebacks_issued++;
+      // write responses first, so a B and an AR in one cycle see the write as done
+      if (axi_rsp_i.b_valid && axi_req_i.b_ready) begin
+        hit = -1;
         foreach (writes_open[i]) begin
-          if (writes_open[i].kind == KindOutput && writes_open[i].desc == desc) begin
-            fail($sformatf("descriptor %0d written back before its output write to %h had its B",
-                           desc, writes_open[i].low));
+          if (writes_open[i].id == axi_rsp_i.b.id) begin
+            hit = i;
+            break;
           end
         end
-        job_seq_valid = 1'b0;
-      end
-      if (kind == KindRing && ring_set) ring_write(b.low, b.high);
-      writes_open.push_back(b);
-    end
-
-    // read bursts
-    if (axi_req_i.ar_valid && axi_rsp_i.ar_ready) begin
-      b.id   = axi_req_i.ar.id;
-      b.low  = axi_req_i.ar.addr;
-      b.high = axi_req_i.ar.addr + ((addr_t'(axi_req_i.ar.len) + 1) << 4) - 1;
-      classify(b.low, b.high, kind, desc);
-      b.kind = kind;
-      b.desc = desc;
-      foreach (writes_open[i]) begin
-        if (overlaps(writes_open[i], b.low, b.high)) begin
-          fail($sformatf("read of %h while a write to it is open", b.low));
+        if (hit < 0) begin
+          fail($sformatf("B for ID %0d with no open write", axi_rsp_i.b.id));
+        end else begin
+          if (writes_open[hit].kind == KindDesc) begin
+            writebacks_done++;
+          end
+          writes_open.delete(hit);
         end
       end
-      if (kind == KindRing && ring_set && b.id == id_t'(MemRsRd)) ring_read(b.low, b.high);
-      reads_open.push_back(b);
-    end
+      if (axi_rsp_i.r_valid && axi_req_i.r_ready && axi_rsp_i.r.last) begin
+        hit = -1;
+        foreach (reads_open[i]) begin
+          if (reads_open[i].id == axi_rsp_i.r.id) begin
+            hit = i;
+            break;
+          end
+        end
+        if (hit >= 0) reads_open.delete(hit);
+      end
 
-    // interrupt edges
-    if (irq_i && !irq_q) irq_edges++;
-    irq_q = irq_i;
-  end
+      // write bursts
+      if (axi_req_i.aw_valid && axi_rsp_i.aw_ready) begin
+        b.id   = axi_req_i.aw.id;
+        b.low  = axi_req_i.aw.addr;
+        b.high = axi_req_i.aw.addr + ((addr_t'(axi_req_i.aw.len) + 1) << 4) - 1;
+        classify(b.low, b.high, kind, desc);
+        b.kind = kind;
+        b.desc = desc;
+        foreach (reads_open[i]) begin
+          if (overlaps(reads_open[i], b.low, b.high)) begin
+            fail($sformatf("write to %h while a read of it is open", b.low));
+          end
+        end
+        foreach (writes_open[i]) begin
+          if (writes_open[i].id != b.id && overlaps(writes_open[i], b.low, b.high)) begin
+            fail($sformatf("write to %h while another ID's write to it is open", b.low));
+          end
+        end
+        if (kind == KindDesc) begin
+          writebacks_issued++;
+          foreach (writes_open[i]) begin
+            if (writes_open[i].kind == KindOutput && writes_open[i].desc == desc) begin
+              fail($sformatf(
+                   "descriptor %0d written back before its output write to %h had its B",
+                   desc,
+                   writes_open[i].low
+                   ));
+            end
+          end
+          job_seq_valid = 1'b0;
+        end
+        if (kind == KindRing && ring_set) ring_write(b.low, b.high);
+        writes_open.push_back(b);
+      end
+
+      // read bursts
+      if (axi_req_i.ar_valid && axi_rsp_i.ar_ready) begin
+        b.id   = axi_req_i.ar.id;
+        b.low  = axi_req_i.ar.addr;
+        b.high = axi_req_i.ar.addr + ((addr_t'(axi_req_i.ar.len) + 1) << 4) - 1;
+        classify(b.low, b.high, kind, desc);
+        b.kind = kind;
+        b.desc = desc;
+        foreach (writes_open[i]) begin
+          if (overlaps(writes_open[i], b.low, b.high)) begin
+            fail($sformatf("read of %h while a write to it is open", b.low));
+          end
+        end
+        if (kind == KindRing && ring_set && b.id == id_t'(MemRsRd)) ring_read(b.low, b.high);
+        reads_open.push_back(b);
+      end
+
+      // interrupt edges
+      if (irq_i && !irq_q) irq_edges++;
+      irq_q = irq_i;
+    end
 
 endmodule

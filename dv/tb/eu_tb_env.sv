@@ -1,44 +1,44 @@
 // Top-level test environment: the receiver with its clocks, resets and every testbench model.
 module eu_tb_env #(
-  parameter eu_pkg::eu_cfg_t Cfg = eu_pkg::EuCfgDefault,
-  parameter longint unsigned WatchdogCycles = 2_000_000
+    parameter eu_pkg::eu_cfg_t Cfg = eu_pkg::EuCfgDefault,
+    parameter longint unsigned WatchdogCycles = 2_000_000
 ) ();
   import eu_pkg::*;
   /* verilator lint_off UNUSEDPARAM */
   `include "eu_reg_map.svh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam realtime CorePeriod = 3.0ns;   // 333 MHz
+  localparam realtime CorePeriod = 3.0ns;  // 333 MHz
 
   // CLOCKS AND RESETS
-  logic clk;
+  logic                                  clk;
   /* verilator lint_off SYNCASYNCNET */
   // The memory model resets asynchronously and samples the reset on the clock as well.
-  logic rst_n;
+  logic                                  rst_n;
   /* verilator lint_on SYNCASYNCNET */
-  logic tdm_rst_n;
-  logic tdm_bclk;
-  logic tdm_fsync;
-  logic [Cfg.NumTdmLines-1:0] tdm_data;
+  logic                                  tdm_rst_n;
+  logic                                  tdm_bclk;
+  logic                                  tdm_fsync;
+  logic            [Cfg.NumTdmLines-1:0] tdm_data;
 
-  eu_apb_req_t apb_req;
-  eu_apb_rsp_t apb_rsp;
-  eu_axi_req_t axi_req;
-  eu_axi_rsp_t axi_rsp;
-  logic        irq;
+  eu_apb_req_t                           apb_req;
+  eu_apb_rsp_t                           apb_rsp;
+  eu_axi_req_t                           axi_req;
+  eu_axi_rsp_t                           axi_rsp;
+  logic                                  irq;
 
-  longint unsigned cycle;
-  int unsigned     bclk_ratio;   // bit clock period in core clock periods
-  logic [31:0]     irq_causes;   // every cause seen by wait_jobs
+  longint unsigned                       cycle;
+  int unsigned                           bclk_ratio;  // bit clock period in core clock periods
+  logic            [               31:0] irq_causes;  // every cause seen by wait_jobs
 
   // Both resets fall shortly after time zero, before the first clock edge. Starting them at
   // zero would give no negative edge, and the random flop state would reach the ports until
   // the first rising edge.
   initial begin
-    clk       = 1'b0;
-    rst_n     = 1'b1;
-    tdm_rst_n = 1'b1;
-    cycle     = 0;
+    clk        = 1'b0;
+    rst_n      = 1'b1;
+    tdm_rst_n  = 1'b1;
+    cycle      = 0;
     irq_causes = '0;
     bclk_ratio = 0;
     void'($value$plusargs("bclk_ratio=%d", bclk_ratio));
@@ -57,72 +57,68 @@ module eu_tb_env #(
 
   // DESIGN
   eu_uam_rx #(
-    .Cfg      (Cfg),
-    .apb_req_t(eu_apb_req_t),
-    .apb_rsp_t(eu_apb_rsp_t),
-    .axi_req_t(eu_axi_req_t),
-    .axi_rsp_t(eu_axi_rsp_t),
-    .mem_req_t(eu_mem_req_t),
-    .mem_rsp_t(eu_mem_rsp_t)
+      .Cfg      (Cfg),
+      .apb_req_t(eu_apb_req_t),
+      .apb_rsp_t(eu_apb_rsp_t),
+      .axi_req_t(eu_axi_req_t),
+      .axi_rsp_t(eu_axi_rsp_t),
+      .mem_req_t(eu_mem_req_t),
+      .mem_rsp_t(eu_mem_rsp_t)
   ) dut (
-    .clk_i      (clk),
-    .rst_ni     (rst_n),
-    .tdm_bclk_i (tdm_bclk),
-    .tdm_rst_ni (tdm_rst_n),
-    .tdm_fsync_i(tdm_fsync),
-    .tdm_data_i (tdm_data),
-    .apb_req_i  (apb_req),
-    .apb_rsp_o  (apb_rsp),
-    .axi_req_o  (axi_req),
-    .axi_rsp_i  (axi_rsp),
-    .irq_o      (irq)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .tdm_bclk_i (tdm_bclk),
+      .tdm_rst_ni (tdm_rst_n),
+      .tdm_fsync_i(tdm_fsync),
+      .tdm_data_i (tdm_data),
+      .apb_req_i  (apb_req),
+      .apb_rsp_o  (apb_rsp),
+      .axi_req_o  (axi_req),
+      .axi_rsp_i  (axi_rsp),
+      .irq_o      (irq)
   );
 
   // MODELS
   eu_tb_tdm_drv #(
-    .NumLines(Cfg.NumTdmLines)
+      .NumLines(Cfg.NumTdmLines)
   ) adc (
-    .bclk_o (tdm_bclk),
-    .fsync_o(tdm_fsync),
-    .data_o (tdm_data)
+      .bclk_o (tdm_bclk),
+      .fsync_o(tdm_fsync),
+      .data_o (tdm_data)
   );
 
   eu_tb_apb_host host (
-    .clk_i    (clk),
-    .apb_req_o(apb_req),
-    .apb_rsp_i(apb_rsp)
+      .clk_i    (clk),
+      .apb_req_o(apb_req),
+      .apb_rsp_i(apb_rsp)
   );
 
   // The memory shares the core reset, as the AXI reset of both ends.
   eu_tb_axi_mem mem (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .axi_req_i(axi_req),
-    .axi_rsp_o(axi_rsp)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
   );
 
   eu_tb_proto_chk proto (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .axi_req_i(axi_req),
-    .axi_rsp_i(axi_rsp),
-    .apb_req_i(apb_req),
-    .apb_rsp_i(apb_rsp)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .apb_req_i(apb_req),
+      .apb_rsp_i(apb_rsp)
   );
 
   eu_tb_cpl_chk cpl (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .axi_req_i(axi_req),
-    .axi_rsp_i(axi_rsp),
-    .irq_i    (irq)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .irq_i    (irq)
   );
 
-  eu_tb_watchdog #(
-    .DefaultLimit(WatchdogCycles)
-  ) watchdog (
-    .clk_i(clk)
-  );
+  eu_tb_watchdog #(.DefaultLimit(WatchdogCycles)) watchdog (.clk_i(clk));
 
   // RESETS
   task automatic start_up(input int unsigned cycles = 20);
@@ -157,22 +153,24 @@ module eu_tb_env #(
   // X table bank index data (expects PSLVERR) | M addr word128 | C result rule |
   // O desc addr bytes | P desc addr bytes | G addr log2
   task automatic run_config(input string path);
-    int          fd;
-    int          code;
-    string       op;
-    logic [39:0] addr;
-    logic [31:0] data;
-    logic [31:0] mask;
-    logic [127:0] word;
-    int unsigned table_id;
-    int unsigned bank;
-    int unsigned index;
-    longint unsigned bytes;
-    logic        slverr;
-    logic [31:0] status;
+    int                      fd;
+    int                      code;
+    string                   op;
+    logic            [ 39:0] addr;
+    logic            [ 31:0] data;
+    logic            [ 31:0] mask;
+    logic            [127:0] word;
+    int unsigned             table_id;
+    int unsigned             bank;
+    int unsigned             index;
+    longint unsigned         bytes;
+    logic                    slverr;
+    logic            [ 31:0] status;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "env: cannot open %s", path);
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       code = $fscanf(fd, "%s", op);
       if (code != 1) break;
       case (op)
@@ -205,7 +203,8 @@ module eu_tb_env #(
           if (code != 4) $fatal(1, "env: bad X line in %s", path);
           host.table_write(table_id[2:0], bank[0], index[13:0], data, slverr);
           if (!slverr) begin
-            $error("env: table %0d bank %0d in use but word %0d was accepted", table_id, bank, index);
+            $error("env: table %0d bank %0d in use but word %0d was accepted", table_id, bank,
+                   index);
             host.errors++;
           end
         end
@@ -256,10 +255,10 @@ module eu_tb_env #(
   endtask
 
   task automatic run_dumps(input string path);
-    int          fd;
-    logic [39:0] addr;
-    int unsigned bytes;
-    string       name;
+    int                 fd;
+    logic        [39:0] addr;
+    int unsigned        bytes;
+    string              name;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "env: cannot open %s", path);
     while ($fscanf(fd, "%h %d %s", addr, bytes, name) == 3) dump(addr, bytes, name);
@@ -275,7 +274,8 @@ module eu_tb_env #(
   endtask
 
   // Waits until the descriptor head has passed jobs entries, serving interrupts meanwhile.
-  task automatic wait_jobs(input logic [15:0] jobs, input longint unsigned limit, output bit reached);
+  task automatic wait_jobs(input logic [15:0] jobs, input longint unsigned limit,
+                           output bit reached);
     logic [31:0] causes;
     logic [31:0] head;
     longint unsigned start;
@@ -315,8 +315,9 @@ module eu_tb_env #(
     end
     $display("env: %0d cycles, AXI %0d writes %0d reads, %0d R stall cycles, %0d W stall cycles",
              cycle, proto.aw_count, proto.ar_count, proto.r_stall_cycles, proto.w_stall_cycles);
-    $display("env: errors host %0d protocol %0d ordering %0d, %0d write-backs, %0d ring frames read",
-             host.errors, proto.errors, cpl.errors, cpl.writebacks_done, cpl.ring_frames_read);
+    $display(
+        "env: errors host %0d protocol %0d ordering %0d, %0d write-backs, %0d ring frames read",
+        host.errors, proto.errors, cpl.errors, cpl.writebacks_done, cpl.ring_frames_read);
     if (checks_held && error_count() == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -5,20 +5,20 @@
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off SYNCASYNCNET */
 module eu_tb_mem_port #(
-  parameter type         mem_req_t    = eu_pkg::eu_mem_req_t,
-  parameter type         mem_rsp_t    = eu_pkg::eu_mem_rsp_t,
-  parameter int unsigned NumPorts     = 1,
-  parameter int unsigned MinLatency   = 2,    // cycles before a response is due
-  parameter int unsigned MaxLatency   = 24,
-  parameter int unsigned ReadyPercent = 70,   // AW, W and AR
-  parameter int unsigned ValidPercent = 80,   // R and B once due
-  parameter int unsigned MaxBursts    = 8,    // per port and direction
-  parameter int unsigned SeedSalt     = 0
+    parameter type         mem_req_t    = eu_pkg::eu_mem_req_t,
+    parameter type         mem_rsp_t    = eu_pkg::eu_mem_rsp_t,
+    parameter int unsigned NumPorts     = 1,
+    parameter int unsigned MinLatency   = 2,                     // cycles before a response is due
+    parameter int unsigned MaxLatency   = 24,
+    parameter int unsigned ReadyPercent = 70,                    // AW, W and AR
+    parameter int unsigned ValidPercent = 80,                    // R and B once due
+    parameter int unsigned MaxBursts    = 8,                     // per port and direction
+    parameter int unsigned SeedSalt     = 0
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  mem_req_t [NumPorts-1:0] mem_req_i,
-  output mem_rsp_t [NumPorts-1:0] mem_rsp_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  mem_req_t [NumPorts-1:0] mem_req_i,
+    output mem_rsp_t [NumPorts-1:0] mem_rsp_o
 );
   import eu_pkg::*;
 
@@ -41,8 +41,8 @@ module eu_tb_mem_port #(
   } err_range_t;
 
   // STORAGE AND SETTINGS
-  data_t       mem[word_addr_t];
-  err_range_t  err_ranges[$];
+  data_t mem[word_addr_t];
+  err_range_t err_ranges[$];
 
   int unsigned lat_min;
   int unsigned lat_max;
@@ -51,11 +51,11 @@ module eu_tb_mem_port #(
   logic [31:0] rng;
 
   // OUTSTANDING WORK
-  burst_t        aw_wait[NumPorts][$];
-  burst_t        b_pend[NumPorts][$];
-  burst_t        r_pend[NumPorts][$];
-  logic [63:0]   cycle;
-  logic [NumPorts-1:0] w_owed;     // an accepted burst still waits for W beats
+  burst_t aw_wait[NumPorts][$];
+  burst_t b_pend[NumPorts][$];
+  burst_t r_pend[NumPorts][$];
+  logic [63:0] cycle;
+  logic [NumPorts-1:0] w_owed;  // an accepted burst still waits for W beats
   logic [NumPorts-1:0] rd_owed;
   logic [NumPorts-1:0] wr_owed;
   mem_rsp_t [NumPorts-1:0] rsp_next;
@@ -104,8 +104,11 @@ module eu_tb_mem_port #(
     if ($value$plusargs("mem_port_valid_pct=%d", value)) valid_pct = value;
     rng = 32'h7f4a_7c15 ^ (seed * 32'h85eb_ca6b) ^ (SeedSalt * 32'hc2b2_ae35);
     if (rng == 0) rng = 32'h1;
-    if ($value$plusargs("mem_port_err_low=%h", err_low) &&
-        $value$plusargs("mem_port_err_high=%h", err_high)) begin
+    if ($value$plusargs(
+            "mem_port_err_low=%h", err_low
+        ) && $value$plusargs(
+            "mem_port_err_high=%h", err_high
+        )) begin
       value = 2;
       void'($value$plusargs("mem_port_err_resp=%d", value));
       add_error_range(err_low, err_high, value[1:0]);
@@ -193,10 +196,10 @@ module eu_tb_mem_port #(
         wr_outstanding[p] = 0;
         rd_outstanding[p] = 0;
       end
-      cycle     = '0;
-      w_owed    <= '0;
-      rd_owed   <= '0;
-      wr_owed   <= '0;
+      cycle = '0;
+      w_owed  <= '0;
+      rd_owed <= '0;
+      wr_owed <= '0;
       rsp_next = '0;
     end else begin
       cycle++;
@@ -234,8 +237,8 @@ module eu_tb_mem_port #(
                    mem_req_i[p].w_last, aw_wait[p][0].beat, aw_wait[p][0].len + 1);
           end
           if (aw_wait[p][0].resp == AxiRespOkay) begin
-            write_word(aw_wait[p][0].addr + (addr_t'(aw_wait[p][0].beat) << 4),
-                       mem_req_i[p].w_data, mem_req_i[p].w_strb);
+            write_word(aw_wait[p][0].addr + (addr_t'(aw_wait[p][0].beat) << 4), mem_req_i[p].w_data,
+                       mem_req_i[p].w_strb);
           end
           if (aw_wait[p][0].beat == 5'(aw_wait[p][0].len)) begin
             burst     = aw_wait[p].pop_front();
@@ -281,10 +284,10 @@ module eu_tb_mem_port #(
         end else if (r_pend[p].size() > 0 && r_pend[p][0].due <= cycle && chance(valid_pct)) begin
           burst = r_pend[p][0];
           rsp_next[p].r_valid = 1'b1;
-          rsp_next[p].r_resp  = burst.resp;
-          rsp_next[p].r_last  = burst.beat == 5'(burst.len);
-          rsp_next[p].r_data  = (burst.resp == AxiRespOkay) ?
-                                  read_word(burst.addr + (addr_t'(burst.beat) << 4)) : '0;
+          rsp_next[p].r_resp = burst.resp;
+          rsp_next[p].r_last = burst.beat == 5'(burst.len);
+          rsp_next[p].r_data = (burst.resp == AxiRespOkay) ?
+              read_word(burst.addr + (addr_t'(burst.beat) << 4)) : '0;
         end else begin
           rsp_next[p].r_valid = 1'b0;
         end
@@ -306,42 +309,58 @@ module eu_tb_mem_port #(
     assign aw_end = 13'(mem_req_i[p].aw_addr[11:0]) + ((13'(mem_req_i[p].aw_len) + 13'd1) << 4);
     assign ar_end = 13'(mem_req_i[p].ar_addr[11:0]) + ((13'(mem_req_i[p].ar_len) + 13'd1) << 4);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown({mem_req_i[p].aw_valid, mem_req_i[p].w_valid, mem_req_i[p].ar_valid,
-                   mem_req_i[p].b_ready, mem_req_i[p].r_ready}))
-      else $error("%m: port %0d unknown valid or ready", p);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+        {
+          mem_req_i[p].aw_valid,
+          mem_req_i[p].w_valid,
+          mem_req_i[p].ar_valid,
+          mem_req_i[p].b_ready,
+          mem_req_i[p].r_ready
+        }
+    ))
+    else $error("%m: port %0d unknown valid or ready", p);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_req_i[p].aw_valid && !mem_rsp_o[p].aw_ready
-      |=> mem_req_i[p].aw_valid && $stable(mem_req_i[p].aw_addr) && $stable(mem_req_i[p].aw_len))
-      else $error("%m: port %0d AW changed while stalled", p);
+      |=> mem_req_i[p].aw_valid && $stable(
+        mem_req_i[p].aw_addr
+    ) && $stable(
+        mem_req_i[p].aw_len
+    ))
+    else $error("%m: port %0d AW changed while stalled", p);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_req_i[p].ar_valid && !mem_rsp_o[p].ar_ready
-      |=> mem_req_i[p].ar_valid && $stable(mem_req_i[p].ar_addr) && $stable(mem_req_i[p].ar_len))
-      else $error("%m: port %0d AR changed while stalled", p);
+      |=> mem_req_i[p].ar_valid && $stable(
+        mem_req_i[p].ar_addr
+    ) && $stable(
+        mem_req_i[p].ar_len
+    ))
+    else $error("%m: port %0d AR changed while stalled", p);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_req_i[p].w_valid && !mem_rsp_o[p].w_ready
-      |=> mem_req_i[p].w_valid && $stable(mem_req_i[p].w_data) && $stable(mem_req_i[p].w_strb)
-          && $stable(mem_req_i[p].w_last))
-      else $error("%m: port %0d W changed while stalled", p);
+      |=> mem_req_i[p].w_valid && $stable(
+        mem_req_i[p].w_data
+    ) && $stable(
+        mem_req_i[p].w_strb
+    ) && $stable(
+        mem_req_i[p].w_last
+    ))
+    else $error("%m: port %0d W changed while stalled", p);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_req_i[p].aw_valid |-> mem_req_i[p].aw_addr[3:0] == 4'd0 && aw_end <= 13'h1000)
-      else $error("%m: port %0d AW unaligned or across 4 KB at %h", p, mem_req_i[p].aw_addr);
+    else $error("%m: port %0d AW unaligned or across 4 KB at %h", p, mem_req_i[p].aw_addr);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_req_i[p].ar_valid |-> mem_req_i[p].ar_addr[3:0] == 4'd0 && ar_end <= 13'h1000)
-      else $error("%m: port %0d AR unaligned or across 4 KB at %h", p, mem_req_i[p].ar_addr);
+    else $error("%m: port %0d AR unaligned or across 4 KB at %h", p, mem_req_i[p].ar_addr);
 
     // Port rule: beats back to back once the burst is accepted, responses never stalled.
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_owed[p] |-> mem_req_i[p].w_valid)
-      else $error("%m: port %0d gap in the W beats of an accepted burst", p);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_owed[p] |-> mem_req_i[p].r_ready)
-      else $error("%m: port %0d r_ready low with reads outstanding", p);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_owed[p] |-> mem_req_i[p].b_ready)
-      else $error("%m: port %0d b_ready low with writes outstanding", p);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) w_owed[p] |-> mem_req_i[p].w_valid)
+    else $error("%m: port %0d gap in the W beats of an accepted burst", p);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_owed[p] |-> mem_req_i[p].r_ready)
+    else $error("%m: port %0d r_ready low with reads outstanding", p);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_owed[p] |-> mem_req_i[p].b_ready)
+    else $error("%m: port %0d b_ready low with writes outstanding", p);
   end
 
 endmodule

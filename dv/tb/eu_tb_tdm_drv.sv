@@ -1,29 +1,29 @@
 // ADC model that plays a file of frames onto the TDM lines.
 module eu_tb_tdm_drv #(
-  parameter int unsigned NumLines     = 4,
-  parameter int unsigned SlotsPerLine = 2,
-  parameter int unsigned SlotBits     = 32,
-  parameter int unsigned SampleBits   = 24
+    parameter int unsigned NumLines     = 4,
+    parameter int unsigned SlotsPerLine = 2,
+    parameter int unsigned SlotBits     = 32,
+    parameter int unsigned SampleBits   = 24
 ) (
-  output logic                bclk_o,
-  output logic                fsync_o,
-  output logic [NumLines-1:0] data_o
+    output logic                bclk_o,
+    output logic                fsync_o,
+    output logic [NumLines-1:0] data_o
 );
   localparam int unsigned NumSamples = NumLines * SlotsPerLine;
-  localparam int unsigned FrameBits  = SlotsPerLine * SlotBits;
+  localparam int unsigned FrameBits = SlotsPerLine * SlotBits;
 
   typedef logic [SampleBits-1:0] sample_t;
   typedef sample_t [NumSamples-1:0] frame_t;
 
   // STATE
-  frame_t      frames[$];
-  realtime     half_period = 20.345ns;   // 24.576 MHz
-  bit          playing = 1'b0;
-  bit          fsync_early = 1'b0;       // sync on the last bit of the previous frame
-  int          fsync_shift = 0;          // bit clocks to move the next frame sync, 0 for none
-  longint unsigned frames_sent = 0;      // frames taken from the file
-  longint unsigned frames_total = 0;     // frames put on the lines, idle ones included
-  int unsigned next_frame = 0;
+  frame_t          frames                                                                 [$];
+  realtime         half_period = 20.345ns;  // 24.576 MHz
+  bit              playing = 1'b0;
+  bit              fsync_early = 1'b0;  // sync on the last bit of the previous frame
+  int              fsync_shift = 0;  // bit clocks to move the next frame sync, 0 for none
+  longint unsigned frames_sent = 0;  // frames taken from the file
+  longint unsigned frames_total = 0;  // frames put on the lines, idle ones included
+  int unsigned     next_frame = 0;
 
   // CONTROL
   task automatic load(input string path);
@@ -34,7 +34,9 @@ module eu_tb_tdm_drv #(
     frames.delete();
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "eu_tb_tdm_drv: cannot open %s", path);
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       code = 0;
       for (int s = 0; s < NumSamples; s++) begin
         code += $fscanf(fd, "%h", word);
@@ -43,7 +45,7 @@ module eu_tb_tdm_drv #(
       if (code == NumSamples) frames.push_back(frame);
     end
     $fclose(fd);
-    next_frame = 0;
+    next_frame  = 0;
     frames_sent = 0;
   endtask
 
@@ -120,8 +122,8 @@ module eu_tb_tdm_drv #(
         @(negedge bclk_o);
         fsync_o = fsync_early ? (bit_index == FrameBits - 1) : (bit_index == 0);
         for (int line = 0; line < NumLines; line++) begin
-          sample = frame[line * SlotsPerLine + slot];
-          data_o[line] = (pos >= SlotBits - SampleBits) ? sample[pos - (SlotBits - SampleBits)] : 1'b0;
+          sample = frame[line*SlotsPerLine+slot];
+          data_o[line] = (pos >= SlotBits - SampleBits) ? sample[pos-(SlotBits-SampleBits)] : 1'b0;
         end
       end
       frames_total++;

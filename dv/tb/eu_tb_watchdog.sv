@@ -1,8 +1,8 @@
 // Cycle watchdog that ends a stuck simulation.
 module eu_tb_watchdog #(
-  parameter longint unsigned DefaultLimit = 1_000_000   // cycles, +watchdog_cycles=N overrides
+    parameter longint unsigned DefaultLimit = 1_000_000  // cycles, +watchdog_cycles=N overrides
 ) (
-  input logic clk_i
+    input logic clk_i
 );
   longint unsigned limit;
   longint unsigned cycles;

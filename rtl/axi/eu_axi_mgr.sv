@@ -2,26 +2,26 @@
 module eu_axi_mgr
   import eu_pkg::*;
 #(
-  parameter eu_cfg_t     Cfg          = EuCfgDefault,
-  parameter type         mem_req_t    = eu_mem_req_t,
-  parameter type         mem_rsp_t    = eu_mem_rsp_t,
-  parameter type         axi_req_t    = eu_axi_req_t,
-  parameter type         axi_rsp_t    = eu_axi_rsp_t,
-  parameter int unsigned WrOrderDepth = 8   // granted bursts whose W beats are not all sent
+    parameter eu_cfg_t Cfg = EuCfgDefault,
+    parameter type mem_req_t = eu_mem_req_t,
+    parameter type mem_rsp_t = eu_mem_rsp_t,
+    parameter type axi_req_t = eu_axi_req_t,
+    parameter type axi_rsp_t = eu_axi_rsp_t,
+    parameter int unsigned WrOrderDepth = 8  // granted bursts whose W beats are not all sent
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  mem_req_t [NumMemPorts-1:0] mem_req_i,
-  output mem_rsp_t [NumMemPorts-1:0] mem_rsp_o,
-  output axi_req_t                   axi_req_o,
-  input  axi_rsp_t                   axi_rsp_i
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  mem_req_t [NumMemPorts-1:0] mem_req_i,
+    output mem_rsp_t [NumMemPorts-1:0] mem_rsp_o,
+    output axi_req_t                   axi_req_o,
+    input  axi_rsp_t                   axi_rsp_i
 );
 
-  localparam int unsigned PortWidth  = $clog2(NumMemPorts);
+  localparam int unsigned PortWidth = $clog2(NumMemPorts);
   localparam int unsigned CountWidth = $clog2(Cfg.MemOutstanding + 1);
   localparam int unsigned OrderWidth = PortWidth + 4;
 
-  typedef logic [PortWidth-1:0]  port_t;
+  typedef logic [PortWidth-1:0] port_t;
   typedef logic [CountWidth-1:0] count_t;
 
   localparam count_t Limit = count_t'(Cfg.MemOutstanding);
@@ -30,24 +30,24 @@ module eu_axi_mgr
   localparam logic [3:0] AxCache = 4'b0011;
 
   // OUTSTANDING COUNTS
-  count_t [NumMemPorts-1:0] wr_count_q;
-  count_t [NumMemPorts-1:0] rd_count_q;
+  count_t     [           NumMemPorts-1:0] wr_count_q;
+  count_t     [           NumMemPorts-1:0] rd_count_q;
 
   // WRITE ADDRESS
-  logic [NumMemPorts-1:0] aw_req;
-  logic [NumMemPorts-2:0] aw_rr_gnt;
-  logic [NumMemPorts-1:0] aw_gnt;
-  logic                   aw_open;
-  logic                   aw_fire;
-  port_t                  aw_port;
-  eu_axi_ax_t             aw_next;
-  logic                   aw_skid_ready;
-  logic                   aw_out_valid;
-  eu_axi_ax_t             aw_out;
-  logic                   order_full;
-  logic                   order_empty;
-  logic [OrderWidth-1:0]  order_head;
-  logic [$clog2(WrOrderDepth+1)-1:0] order_count;
+  logic       [           NumMemPorts-1:0] aw_req;
+  logic       [           NumMemPorts-2:0] aw_rr_gnt;
+  logic       [           NumMemPorts-1:0] aw_gnt;
+  logic                                    aw_open;
+  logic                                    aw_fire;
+  port_t                                   aw_port;
+  eu_axi_ax_t                              aw_next;
+  logic                                    aw_skid_ready;
+  logic                                    aw_out_valid;
+  eu_axi_ax_t                              aw_out;
+  logic                                    order_full;
+  logic                                    order_empty;
+  logic       [            OrderWidth-1:0] order_head;
+  logic       [$clog2(WrOrderDepth+1)-1:0] order_count;
 
   always_comb begin
     for (int p = 0; p < NumMemPorts; p++) begin
@@ -56,13 +56,13 @@ module eu_axi_mgr
   end
 
   eu_rr_arb #(
-    .N (NumMemPorts - 1)
+      .N(NumMemPorts - 1)
   ) u_aw_arb (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .req_i     (aw_req[NumMemPorts-1:1]),
-    .gnt_o     (aw_rr_gnt),
-    .advance_i (aw_fire && !aw_req[MemRingWr])
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (aw_req[NumMemPorts-1:1]),
+      .gnt_o    (aw_rr_gnt),
+      .advance_i(aw_fire && !aw_req[MemRingWr])
   );
 
   // The ring writer wins AW outright so that capture never waits behind the packet half.
@@ -87,44 +87,44 @@ module eu_axi_mgr
   end
 
   eu_skid #(
-    .data_t (eu_axi_ax_t)
+      .data_t(eu_axi_ax_t)
   ) u_aw_skid (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (aw_fire),
-    .ready_o (aw_skid_ready),
-    .data_i  (aw_next),
-    .valid_o (aw_out_valid),
-    .ready_i (axi_rsp_i.aw_ready),
-    .data_o  (aw_out)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(aw_fire),
+      .ready_o(aw_skid_ready),
+      .data_i (aw_next),
+      .valid_o(aw_out_valid),
+      .ready_i(axi_rsp_i.aw_ready),
+      .data_o (aw_out)
   );
 
   // WRITE DATA ORDER
-  port_t      w_port;
-  logic [3:0] w_len;
-  logic [3:0] w_beat_q;
-  logic       w_sel_valid;
-  logic       w_skid_ready;
-  logic       w_fire;
-  logic       w_last;
-  eu_axi_w_t  w_next;
-  logic       w_out_valid;
-  eu_axi_w_t  w_out;
+  port_t           w_port;
+  logic      [3:0] w_len;
+  logic      [3:0] w_beat_q;
+  logic            w_sel_valid;
+  logic            w_skid_ready;
+  logic            w_fire;
+  logic            w_last;
+  eu_axi_w_t       w_next;
+  logic            w_out_valid;
+  eu_axi_w_t       w_out;
 
   eu_fifo #(
-    .Width (OrderWidth),
-    .Depth (WrOrderDepth)
+      .Width(OrderWidth),
+      .Depth(WrOrderDepth)
   ) u_order_fifo (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .flush_i (1'b0),
-    .push_i  (aw_fire),
-    .data_i  ({aw_port, mem_req_i[aw_port].aw_len}),
-    .full_o  (order_full),
-    .pop_i   (w_fire && w_last),
-    .data_o  (order_head),
-    .empty_o (order_empty),
-    .count_o (order_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (aw_fire),
+      .data_i ({aw_port, mem_req_i[aw_port].aw_len}),
+      .full_o (order_full),
+      .pop_i  (w_fire && w_last),
+      .data_o (order_head),
+      .empty_o(order_empty),
+      .count_o(order_count)
   );
 
   assign {w_port, w_len} = order_head;
@@ -155,27 +155,27 @@ module eu_axi_mgr
   end
 
   eu_skid #(
-    .data_t (eu_axi_w_t)
+      .data_t(eu_axi_w_t)
   ) u_w_skid (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (w_fire),
-    .ready_o (w_skid_ready),
-    .data_i  (w_next),
-    .valid_o (w_out_valid),
-    .ready_i (axi_rsp_i.w_ready),
-    .data_o  (w_out)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(w_fire),
+      .ready_o(w_skid_ready),
+      .data_i (w_next),
+      .valid_o(w_out_valid),
+      .ready_i(axi_rsp_i.w_ready),
+      .data_o (w_out)
   );
 
   // READ ADDRESS
-  logic [NumMemPorts-1:0] ar_req;
-  logic [NumMemPorts-1:0] ar_gnt;
-  logic                   ar_fire;
-  port_t                  ar_port;
-  eu_axi_ax_t             ar_next;
-  logic                   ar_skid_ready;
-  logic                   ar_out_valid;
-  eu_axi_ax_t             ar_out;
+  logic       [NumMemPorts-1:0] ar_req;
+  logic       [NumMemPorts-1:0] ar_gnt;
+  logic                         ar_fire;
+  port_t                        ar_port;
+  eu_axi_ax_t                   ar_next;
+  logic                         ar_skid_ready;
+  logic                         ar_out_valid;
+  eu_axi_ax_t                   ar_out;
 
   always_comb begin
     for (int p = 0; p < NumMemPorts; p++) begin
@@ -184,13 +184,13 @@ module eu_axi_mgr
   end
 
   eu_rr_arb #(
-    .N (NumMemPorts)
+      .N(NumMemPorts)
   ) u_ar_arb (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .req_i     (ar_req),
-    .gnt_o     (ar_gnt),
-    .advance_i (ar_fire)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ar_req),
+      .gnt_o    (ar_gnt),
+      .advance_i(ar_fire)
   );
 
   assign ar_fire = ar_skid_ready && (ar_req != '0);
@@ -212,16 +212,16 @@ module eu_axi_mgr
   end
 
   eu_skid #(
-    .data_t (eu_axi_ax_t)
+      .data_t(eu_axi_ax_t)
   ) u_ar_skid (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (ar_fire),
-    .ready_o (ar_skid_ready),
-    .data_i  (ar_next),
-    .valid_o (ar_out_valid),
-    .ready_i (axi_rsp_i.ar_ready),
-    .data_o  (ar_out)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ar_fire),
+      .ready_o(ar_skid_ready),
+      .data_i (ar_next),
+      .valid_o(ar_out_valid),
+      .ready_i(axi_rsp_i.ar_ready),
+      .data_o (ar_out)
   );
 
   // WRITE RESPONSE
@@ -234,16 +234,16 @@ module eu_axi_mgr
   logic      b_fire;
 
   eu_skid #(
-    .data_t (eu_axi_b_t)
+      .data_t(eu_axi_b_t)
   ) u_b_skid (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (axi_rsp_i.b_valid),
-    .ready_o (b_skid_ready),
-    .data_i  (axi_rsp_i.b),
-    .valid_o (b_out_valid),
-    .ready_i (b_port_ready),
-    .data_o  (b_out)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(axi_rsp_i.b_valid),
+      .ready_o(b_skid_ready),
+      .data_i (axi_rsp_i.b),
+      .valid_o(b_out_valid),
+      .ready_i(b_port_ready),
+      .data_o (b_out)
   );
 
   assign b_port  = b_out.id[PortWidth-1:0];
@@ -269,16 +269,16 @@ module eu_axi_mgr
   logic      r_fire;
 
   eu_skid #(
-    .data_t (eu_axi_r_t)
+      .data_t(eu_axi_r_t)
   ) u_r_skid (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (axi_rsp_i.r_valid),
-    .ready_o (r_skid_ready),
-    .data_i  (axi_rsp_i.r),
-    .valid_o (r_out_valid),
-    .ready_i (r_port_ready),
-    .data_o  (r_out)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(axi_rsp_i.r_valid),
+      .ready_o(r_skid_ready),
+      .data_i (axi_rsp_i.r),
+      .valid_o(r_out_valid),
+      .ready_i(r_port_ready),
+      .data_o (r_out)
   );
 
   assign r_port  = r_out.id[PortWidth-1:0];
@@ -329,12 +329,16 @@ module eu_axi_mgr
       rd_count_q <= '0;
     end else begin
       for (int p = 0; p < NumMemPorts; p++) begin
-        case ({aw_fire && aw_gnt[p], b_fire && (b_port == port_t'(p))})
+        case ({
+          aw_fire && aw_gnt[p], b_fire && (b_port == port_t'(p))
+        })
           2'b10:   wr_count_q[p] <= wr_count_q[p] + count_t'(1);
           2'b01:   wr_count_q[p] <= wr_count_q[p] - count_t'(1);
           default: ;
         endcase
-        case ({ar_fire && ar_gnt[p], r_fire && r_out.last && (r_port == port_t'(p))})
+        case ({
+          ar_fire && ar_gnt[p], r_fire && r_out.last && (r_port == port_t'(p))
+        })
           2'b10:   rd_count_q[p] <= rd_count_q[p] + count_t'(1);
           2'b01:   rd_count_q[p] <= rd_count_q[p] - count_t'(1);
           default: ;
@@ -350,71 +354,98 @@ module eu_axi_mgr
     assign aw_end = 13'(mem_req_i[p].aw_addr[11:0]) + ((13'(mem_req_i[p].aw_len) + 13'd1) << 4);
     assign ar_end = 13'(mem_req_i[p].ar_addr[11:0]) + ((13'(mem_req_i[p].ar_len) + 13'd1) << 4);
 
-    aw_in_page : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_in_page :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(mem_req_i[p].aw_valid && mem_rsp_o[p].aw_ready)
         || (mem_req_i[p].aw_addr[3:0] == 4'd0 && aw_end <= 13'h1000))
-      else $error("eu_axi_mgr port %0d write burst unaligned or across 4 KB", p);
-    ar_in_page : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    else $error("eu_axi_mgr port %0d write burst unaligned or across 4 KB", p);
+    ar_in_page :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(mem_req_i[p].ar_valid && mem_rsp_o[p].ar_ready)
         || (mem_req_i[p].ar_addr[3:0] == 4'd0 && ar_end <= 13'h1000))
-      else $error("eu_axi_mgr port %0d read burst unaligned or across 4 KB", p);
-    aw_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !$past(mem_req_i[p].aw_valid && !mem_rsp_o[p].aw_ready)
-        || (mem_req_i[p].aw_valid && mem_req_i[p].aw_addr == $past(mem_req_i[p].aw_addr)
-            && mem_req_i[p].aw_len == $past(mem_req_i[p].aw_len)))
-      else $error("eu_axi_mgr port %0d withdrew or changed a write burst", p);
-    ar_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !$past(mem_req_i[p].ar_valid && !mem_rsp_o[p].ar_ready)
-        || (mem_req_i[p].ar_valid && mem_req_i[p].ar_addr == $past(mem_req_i[p].ar_addr)
-            && mem_req_i[p].ar_len == $past(mem_req_i[p].ar_len)))
-      else $error("eu_axi_mgr port %0d withdrew or changed a read burst", p);
-    w_back_to_back : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    else $error("eu_axi_mgr port %0d read burst unaligned or across 4 KB", p);
+    aw_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+        mem_req_i[p].aw_valid && !mem_rsp_o[p].aw_ready
+    ) || (mem_req_i[p].aw_valid && mem_req_i[p].aw_addr == $past(
+        mem_req_i[p].aw_addr
+    ) && mem_req_i[p].aw_len == $past(
+        mem_req_i[p].aw_len
+    )))
+    else $error("eu_axi_mgr port %0d withdrew or changed a write burst", p);
+    ar_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+        mem_req_i[p].ar_valid && !mem_rsp_o[p].ar_ready
+    ) || (mem_req_i[p].ar_valid && mem_req_i[p].ar_addr == $past(
+        mem_req_i[p].ar_addr
+    ) && mem_req_i[p].ar_len == $past(
+        mem_req_i[p].ar_len
+    )))
+    else $error("eu_axi_mgr port %0d withdrew or changed a read burst", p);
+    w_back_to_back :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(!order_empty && w_port == port_t'(p)) || mem_req_i[p].w_valid)
-      else $error("eu_axi_mgr port %0d W beats not back to back", p);
-    w_last_beat : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    else $error("eu_axi_mgr port %0d W beats not back to back", p);
+    w_last_beat :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(w_fire && w_port == port_t'(p)) || (w_last == (w_beat_q == w_len)))
-      else $error("eu_axi_mgr port %0d w_last on the wrong beat", p);
-    r_ready_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    else $error("eu_axi_mgr port %0d w_last on the wrong beat", p);
+    r_ready_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         rd_count_q[p] == '0 || mem_req_i[p].r_ready)
-      else $error("eu_axi_mgr port %0d r_ready low with reads outstanding", p);
-    b_ready_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    else $error("eu_axi_mgr port %0d r_ready low with reads outstanding", p);
+    b_ready_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         wr_count_q[p] == '0 || mem_req_i[p].b_ready)
-      else $error("eu_axi_mgr port %0d b_ready low with writes outstanding", p);
-    count_limit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    else $error("eu_axi_mgr port %0d b_ready low with writes outstanding", p);
+    count_limit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         wr_count_q[p] <= Limit && rd_count_q[p] <= Limit)
-      else $error("eu_axi_mgr port %0d over its outstanding limit", p);
+    else $error("eu_axi_mgr port %0d over its outstanding limit", p);
   end
 
-  b_no_underflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !b_fire || (wr_count_q[b_port] != '0))
-    else $error("eu_axi_mgr write count underflow");
-  r_no_underflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  b_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !b_fire || (wr_count_q[b_port] != '0))
+  else $error("eu_axi_mgr write count underflow");
+  r_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(r_fire && r_out.last) || (rd_count_q[r_port] != '0))
-    else $error("eu_axi_mgr read count underflow");
-  b_id_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("eu_axi_mgr read count underflow");
+  b_id_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !axi_rsp_i.b_valid
       || (axi_rsp_i.b.id < id_t'(NumMemPorts) && wr_count_q[axi_rsp_i.b.id[PortWidth-1:0]] != '0))
-    else $error("eu_axi_mgr B with ID %0d of no outstanding write", axi_rsp_i.b.id);
-  r_id_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("eu_axi_mgr B with ID %0d of no outstanding write", axi_rsp_i.b.id);
+  r_id_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !axi_rsp_i.r_valid
       || (axi_rsp_i.r.id < id_t'(NumMemPorts) && rd_count_q[axi_rsp_i.r.id[PortWidth-1:0]] != '0))
-    else $error("eu_axi_mgr R with ID %0d of no outstanding read", axi_rsp_i.r.id);
-  order_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      order_count <= ($clog2(WrOrderDepth+1))'(WrOrderDepth))
-    else $error("eu_axi_mgr write order FIFO over its depth");
-  ring_first : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("eu_axi_mgr R with ID %0d of no outstanding read", axi_rsp_i.r.id);
+  order_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_count <= ($clog2(
+      WrOrderDepth + 1
+  ))'(WrOrderDepth))
+  else $error("eu_axi_mgr write order FIFO over its depth");
+  ring_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !aw_req[MemRingWr] || (aw_gnt == NumMemPorts'(1)))
-    else $error("eu_axi_mgr ring writer not served first");
-  aw_grant_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (aw_gnt & (aw_gnt - 1'b1)) == '0)
-    else $error("eu_axi_mgr AW grant not one-hot");
-  axi_aw_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$past(axi_req_o.aw_valid && !axi_rsp_i.aw_ready)
-      || (axi_req_o.aw_valid && axi_req_o.aw == $past(axi_req_o.aw)))
-    else $error("eu_axi_mgr AW changed while stalled");
-  axi_ar_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$past(axi_req_o.ar_valid && !axi_rsp_i.ar_ready)
-      || (axi_req_o.ar_valid && axi_req_o.ar == $past(axi_req_o.ar)))
-    else $error("eu_axi_mgr AR changed while stalled");
+  else $error("eu_axi_mgr ring writer not served first");
+  aw_grant_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (aw_gnt & (aw_gnt - 1'b1)) == '0)
+  else $error("eu_axi_mgr AW grant not one-hot");
+  axi_aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      axi_req_o.aw_valid && !axi_rsp_i.aw_ready
+  ) || (axi_req_o.aw_valid && axi_req_o.aw == $past(
+      axi_req_o.aw
+  )))
+  else $error("eu_axi_mgr AW changed while stalled");
+  axi_ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      axi_req_o.ar_valid && !axi_rsp_i.ar_ready
+  ) || (axi_req_o.ar_valid && axi_req_o.ar == $past(
+      axi_req_o.ar
+  )))
+  else $error("eu_axi_mgr AR changed while stalled");
 
 endmodule

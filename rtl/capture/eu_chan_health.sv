@@ -105,7 +105,7 @@ module eu_chan_health
 
   assign count_next  = (count_q[square_channel_q] == '1)
                        ? '1 : count_q[square_channel_q] + count_t'(square_clip_q);
-  assign energy_sum  = {1'b0, energy_q[square_channel_q]} + {1'b0, square_q};
+  assign energy_sum = {1'b0, energy_q[square_channel_q]} + {1'b0, square_q};
   assign energy_next = energy_sum[EnergyBits] ? '1 : energy_sum[EnergyBits-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

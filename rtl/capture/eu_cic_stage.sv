@@ -32,8 +32,8 @@ module eu_cic_stage #(
   half_t                   sum_high;
   logic                    carry_q;
 
-  assign stream_in = tag_i[StreamWidth-1:0];
-  assign stream_q  = tag_o[StreamWidth-1:0];
+  assign stream_in    = tag_i[StreamWidth-1:0];
+  assign stream_q     = tag_o[StreamWidth-1:0];
 
   // A comb subtracts its delayed input as the sum with the complement plus one.
   assign operand_low  = Comb ? ~state_low_q[stream_in] : state_low_q[stream_in];

@@ -132,16 +132,16 @@ module eu_ddc
   logic          [           6:0] ratio;
   logic                           fir_start;
 
-  assign ratio      = (mode_i.cic_ratio == 7'd0) ? 7'd1 : mode_i.cic_ratio;
+  assign ratio = (mode_i.cic_ratio == 7'd0) ? 7'd1 : mode_i.cic_ratio;
   assign comb_frame = (decimation_q >= ratio - 7'd1);
-  assign fir_frame  = comb_frame && fir_phase_q;
+  assign fir_frame = comb_frame && fir_phase_q;
 
   // A frame that completes an FIR input pair waits while the previous pair's
   // output has not started, so the history is never overwritten under a read.
   assign accept       = (state_q == DdcIdle) && enable_i && frame_valid_i
                         && (nco_age_q == 2'(NcoLatency)) && !(fir_frame && fir_wait_q);
   assign frame_take_o = accept;
-  assign frame_pop_o  = accept || ((state_q != DdcClear) && !enable_i && frame_valid_i);
+  assign frame_pop_o = accept || ((state_q != DdcClear) && !enable_i && frame_valid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,7 +294,7 @@ module eu_ddc
   logic        [         5:0] shift_amount;
   logic                       fits;
 
-  assign cic_out      = {stage_high[2*CicOrder], join_low_q};
+  assign cic_out = {stage_high[2*CicOrder], join_low_q};
   assign shift_amount = 6'(mode_i.cic_shift) + 6'(FirShift);
   assign fits         = (shifted_q[CicWidth-1:FirWidth-1] == '0)
                         || (shifted_q[CicWidth-1:FirWidth-1] == '1);
@@ -335,7 +335,7 @@ module eu_ddc
 
   assign last_stream = fir_input_valid_q
                        && (fir_input_tag_q[StreamBits-1:0] == StreamBits'(Streams - 1));
-  assign fir_start   = fir_request_q && !fir_busy_q;
+  assign fir_start = fir_request_q && !fir_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,11 +437,11 @@ module eu_ddc
   end
 
   // FIR LANES
-  logic    [RamAddr-1:0]     ram_waddr;
-  logic    [RamAddr-1:0]     ram_raddr;
+  logic    [    RamAddr-1:0] ram_waddr;
+  logic    [    RamAddr-1:0] ram_raddr;
   logic                      clearing;
   logic    [ChannelBits-1:0] fir_input_channel;
-  cplx16_t [Channels-1:0]    result_q;
+  cplx16_t [   Channels-1:0] result_q;
 
   assign clearing          = (state_q == DdcClear);
   assign fir_input_channel = fir_input_tag_q[StreamBits-1:1];

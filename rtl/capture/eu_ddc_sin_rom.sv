@@ -1,7 +1,7 @@
 // Quarter-wave sine table of the DDC oscillator, written by gen_sin_rom.py.
 module eu_ddc_sin_rom (
-  input  logic [8:0]         addr_i,
-  output logic signed [17:0] data_o
+    input  logic        [ 8:0] addr_i,
+    output logic signed [17:0] data_o
 );
 
   always_comb begin

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import math
 import pathlib
+import subprocess
 
 POINTS = 256            # quarter wave, one extra entry closes it at pi/2
 AMPLITUDE = 131056      # 2^17 - 16 leaves room for the interpolation step
@@ -8,6 +9,12 @@ AMPLITUDE = 131056      # 2^17 - 16 leaves room for the interpolation step
 
 def table():
     return [round(AMPLITUDE * math.sin(math.pi / 2 * k / POINTS)) for k in range(POINTS + 1)]
+
+
+def verible_format(text):
+    """Return text in verible-verilog-format's layout, as make lint requires of every RTL file."""
+    return subprocess.run(["verible-verilog-format", "-"], input=text, capture_output=True,
+                          text=True, check=True).stdout
 
 
 def main():
@@ -32,7 +39,7 @@ def main():
         "",
     ]
     out = pathlib.Path(__file__).resolve().parent / "eu_ddc_sin_rom.sv"
-    out.write_text("\n".join(lines))
+    out.write_text(verible_format("\n".join(lines)))
 
 
 if __name__ == "__main__":

@@ -1,28 +1,28 @@
 // Scratch base addresses of every channel's window, spectrum and pilot array for one block.
 module eu_cfo_addr (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
-  input  logic                                start_i,
-  input  eu_pkg::eu_mode_t                    mode_i,
-  input  eu_pkg::addr_t                       scratch_base_i,
-  input  logic                                slot_i,
-  output logic                                ready_o,
-  output eu_pkg::addr_t [eu_pkg::NumCh-1:0]   rs_base_o,
-  output eu_pkg::addr_t [eu_pkg::NumCh-1:0]   y_base_o,
-  output eu_pkg::addr_t [eu_pkg::NumCh-1:0]   pilot_base_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 start_i,
+    input  eu_pkg::eu_mode_t                     mode_i,
+    input  eu_pkg::addr_t                        scratch_base_i,
+    input  logic                                 slot_i,
+    output logic                                 ready_o,
+    output eu_pkg::addr_t    [eu_pkg::NumCh-1:0] rs_base_o,
+    output eu_pkg::addr_t    [eu_pkg::NumCh-1:0] y_base_o,
+    output eu_pkg::addr_t    [eu_pkg::NumCh-1:0] pilot_base_o
 );
 
   import eu_pkg::*;
 
   // The layout functions chain several adders, so the table is built over a
   // few cycles at the start of each block, one adder level per cycle.
-  logic [3:0] step_q;
-  addr_t      rs_stride_q;
-  addr_t      y_stride_q;
-  addr_t      pilot_stride_q;
-  addr_t      y_region_q;
-  addr_t      pilot_region_q;
-  logic       busy_q;
+  logic  [3:0] step_q;
+  addr_t       rs_stride_q;
+  addr_t       y_stride_q;
+  addr_t       pilot_stride_q;
+  addr_t       y_region_q;
+  addr_t       pilot_region_q;
+  logic        busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -52,7 +52,7 @@ module eu_cfo_addr (
         4'd1: begin
           rs_base_o[0] <= scratch_base_i + addr_t'(ScratchInfoBytes)
                           + (slot_i ? rs_stride_q << 3 : '0);
-          y_region_q   <= scratch_base_i + addr_t'(ScratchInfoBytes) + (rs_stride_q << 4);
+          y_region_q <= scratch_base_i + addr_t'(ScratchInfoBytes) + (rs_stride_q << 4);
         end
         4'd2: begin
           y_base_o[0]    <= y_region_q + (slot_i ? y_stride_q << 3 : '0);
@@ -75,14 +75,18 @@ module eu_cfo_addr (
   end
 
   // ASSERTIONS
-  `ifndef SYNTHESIS
+`ifndef SYNTHESIS
   a_layout :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $fell(busy_q) |-> rs_base_o[NumCh-1] == scratch_base_i + addr_t'(eu_off_rs(mode_i, slot_i, 3'(NumCh - 1)))
-                      && y_base_o[NumCh-1] == scratch_base_i + addr_t'(eu_off_y(mode_i, slot_i, 3'(NumCh - 1)))
-                      && pilot_base_o[NumCh-1]
-                         == scratch_base_i + addr_t'(eu_off_pilot(mode_i, slot_i, 3'(NumCh - 1))))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      busy_q
+  ) |-> rs_base_o[NumCh-1] == scratch_base_i + addr_t'(eu_off_rs(
+      mode_i, slot_i, 3'(NumCh - 1)
+  )) && y_base_o[NumCh-1] == scratch_base_i + addr_t'(eu_off_y(
+      mode_i, slot_i, 3'(NumCh - 1)
+  )) && pilot_base_o[NumCh-1] == scratch_base_i + addr_t'(eu_off_pilot(
+      mode_i, slot_i, 3'(NumCh - 1)
+  )))
   else $error("eu_cfo_addr: base table disagrees with the scratch layout");
-  `endif
+`endif
 
 endmodule

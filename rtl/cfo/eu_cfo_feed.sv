@@ -1,37 +1,37 @@
 // Window reader, candidate rotation, guard fold and FFT input of the CFO stage.
 module eu_cfo_feed #(
-  parameter eu_pkg::eu_cfg_t Cfg = eu_pkg::EuCfgDefault,
-  parameter type mem_req_t = eu_pkg::eu_mem_req_t,
-  parameter type mem_rsp_t = eu_pkg::eu_mem_rsp_t
+    parameter eu_pkg::eu_cfg_t Cfg = eu_pkg::EuCfgDefault,
+    parameter type mem_req_t = eu_pkg::eu_mem_req_t,
+    parameter type mem_rsp_t = eu_pkg::eu_mem_rsp_t
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  eu_pkg::eu_mode_t     mode_i,
-  input  eu_pkg::addr_t [eu_pkg::NumCh-1:0] rs_base_i,
-  input  logic                 drain_i,
-  input  logic                 flush_i,
-  input  logic                 eval_valid_i,
-  output logic                 eval_ready_o,
-  input  eu_cfo_pkg::eval_t    eval_i,
-  output mem_req_t             rd_req_o,
-  input  mem_rsp_t             rd_rsp_i,
-  output logic                 cmd_valid_o,
-  output logic [3:0]           cmd_log2n_o,
-  input  logic                 cmd_ready_i,
-  output logic                 in_valid_o,
-  output eu_pkg::cplx18_t      in_data_o,
-  input  logic                 in_ready_i,
-  output logic                 granted_o,
-  output logic                 rd_error_o,
-  output logic                 quiet_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  eu_pkg::eu_mode_t                      mode_i,
+    input  eu_pkg::addr_t     [eu_pkg::NumCh-1:0] rs_base_i,
+    input  logic                                  drain_i,
+    input  logic                                  flush_i,
+    input  logic                                  eval_valid_i,
+    output logic                                  eval_ready_o,
+    input  eu_cfo_pkg::eval_t                     eval_i,
+    output mem_req_t                              rd_req_o,
+    input  mem_rsp_t                              rd_rsp_i,
+    output logic                                  cmd_valid_o,
+    output logic              [              3:0] cmd_log2n_o,
+    input  logic                                  cmd_ready_i,
+    output logic                                  in_valid_o,
+    output eu_pkg::cplx18_t                       in_data_o,
+    input  logic                                  in_ready_i,
+    output logic                                  granted_o,
+    output logic                                  rd_error_o,
+    output logic                                  quiet_o
 );
 
   import eu_pkg::*;
   import eu_cfo_pkg::*;
 
-  localparam int unsigned BeatDepth  = 32;
-  localparam int unsigned ZDepth     = 32;
-  localparam int unsigned DescDepth  = 4;
+  localparam int unsigned BeatDepth = 32;
+  localparam int unsigned ZDepth = 32;
+  localparam int unsigned DescDepth = 4;
   localparam int unsigned ChunkWidth = IndexWidth - 6;
   localparam int unsigned LevelWidth = 7;
 
@@ -76,41 +76,41 @@ module eu_cfo_feed #(
   eval_t eval_head;
 
   eu_fifo #(
-    .Width($bits(eval_t)),
-    .Depth(2)
+      .Width($bits(eval_t)),
+      .Depth(2)
   ) u_eval_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (eval_valid_i && !eval_full),
-    .data_i (eval_i),
-    .full_o (eval_full),
-    .pop_i  (eval_pop),
-    .data_o (eval_head),
-    .empty_o(eval_empty),
-    .count_o()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (eval_valid_i && !eval_full),
+      .data_i (eval_i),
+      .full_o (eval_full),
+      .pop_i  (eval_pop),
+      .data_o (eval_head),
+      .empty_o(eval_empty),
+      .count_o()
   );
 
   assign eval_ready_o = !eval_full;
 
   // BURST WALKER
-  logic                  walk_active_q;
-  logic [ChunkWidth-1:0] chunk_q;
-  logic                  tail_phase_q;
-  addr_t                 rs_base_q;
-  index_t                chunk_start;
-  index_t                burst_start;
-  index_t                burst_end;
-  index_t                burst_limit;
-  logic [ChunkWidth-1:0] last_chunk;
-  logic                  burst_is_last;
-  burst_t                burst;
-  logic                  ar_fire;
-  logic                  ar_hold_q;
-  level_t                reserved_q;
-  logic [LevelWidth:0]   outstanding_q;
-  logic                  desc_full;
-  logic                  credit_ok;
+  logic                    walk_active_q;
+  logic   [ChunkWidth-1:0] chunk_q;
+  logic                    tail_phase_q;
+  addr_t                   rs_base_q;
+  index_t                  chunk_start;
+  index_t                  burst_start;
+  index_t                  burst_end;
+  index_t                  burst_limit;
+  logic   [ChunkWidth-1:0] last_chunk;
+  logic                    burst_is_last;
+  burst_t                  burst;
+  logic                    ar_fire;
+  logic                    ar_hold_q;
+  level_t                  reserved_q;
+  logic   [  LevelWidth:0] outstanding_q;
+  logic                    desc_full;
+  logic                    credit_ok;
 
   assign chunk_start = index_t'(chunk_q) << 6;
   assign last_chunk  = cp ? ChunkWidth'((window - 1'b1) >> 6) : ChunkWidth'((points >> 6) - 1'b1);
@@ -129,15 +129,15 @@ module eu_cfo_feed #(
     burst_end = (burst_start + 63 < burst_limit) ? burst_start + 63 : burst_limit;
   end
 
-  assign burst.offset  = eval_head.offset;
-  assign burst.start   = burst_start;
-  assign burst.len     = 4'((burst_end - burst_start) >> 2);
-  assign burst.tail    = !cp && tail_phase_q;
-  assign burst_is_last = (chunk_q == last_chunk) && !(!cp && tail_phase_q);
+  assign burst.offset      = eval_head.offset;
+  assign burst.start       = burst_start;
+  assign burst.len         = 4'((burst_end - burst_start) >> 2);
+  assign burst.tail        = !cp && tail_phase_q;
+  assign burst_is_last     = (chunk_q == last_chunk) && !(!cp && tail_phase_q);
 
-  assign credit_ok = (32'(reserved_q) + 32'(burst.len) + 1 <= BeatDepth) && !desc_full;
+  assign credit_ok         = (32'(reserved_q) + 32'(burst.len) + 1 <= BeatDepth) && !desc_full;
   assign rd_req_o.ar_valid = walk_active_q && (ar_hold_q || (!drain_i && credit_ok));
-  assign ar_fire = rd_req_o.ar_valid && rd_rsp_i.ar_ready;
+  assign ar_fire           = rd_req_o.ar_valid && rd_rsp_i.ar_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,17 +173,17 @@ module eu_cfo_feed #(
 
   assign eval_pop = walk_active_q && ar_fire && burst_is_last;
 
-  assign rd_req_o.ar_addr  = rs_base_q + addr_t'({burst_start, 2'b00});
-  assign rd_req_o.ar_len   = burst.len;
-  assign rd_req_o.r_ready  = 1'b1;
+  assign rd_req_o.ar_addr = rs_base_q + addr_t'({burst_start, 2'b00});
+  assign rd_req_o.ar_len = burst.len;
+  assign rd_req_o.r_ready = 1'b1;
   assign rd_req_o.aw_valid = 1'b0;
-  assign rd_req_o.aw_addr  = '0;
-  assign rd_req_o.aw_len   = '0;
-  assign rd_req_o.w_valid  = 1'b0;
-  assign rd_req_o.w_data   = '0;
-  assign rd_req_o.w_strb   = '0;
-  assign rd_req_o.w_last   = 1'b0;
-  assign rd_req_o.b_ready  = 1'b1;
+  assign rd_req_o.aw_addr = '0;
+  assign rd_req_o.aw_len = '0;
+  assign rd_req_o.w_valid = 1'b0;
+  assign rd_req_o.w_data = '0;
+  assign rd_req_o.w_strb = '0;
+  assign rd_req_o.w_last = 1'b0;
+  assign rd_req_o.b_ready = 1'b1;
 
   // READ DATA
   logic   desc_empty;
@@ -194,35 +194,35 @@ module eu_cfo_feed #(
   data_t  beat_head;
 
   eu_fifo #(
-    .Width($bits(burst_t)),
-    .Depth(DescDepth)
+      .Width($bits(burst_t)),
+      .Depth(DescDepth)
   ) u_desc_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (ar_fire),
-    .data_i (burst),
-    .full_o (desc_full),
-    .pop_i  (desc_pop),
-    .data_o (desc_head),
-    .empty_o(desc_empty),
-    .count_o()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (ar_fire),
+      .data_i (burst),
+      .full_o (desc_full),
+      .pop_i  (desc_pop),
+      .data_o (desc_head),
+      .empty_o(desc_empty),
+      .count_o()
   );
 
   eu_fifo #(
-    .Width(DataWidth),
-    .Depth(BeatDepth)
+      .Width(DataWidth),
+      .Depth(BeatDepth)
   ) u_beat_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (rd_rsp_i.r_valid),
-    .data_i (rd_rsp_i.r_data),
-    .full_o (),
-    .pop_i  (beat_pop),
-    .data_o (beat_head),
-    .empty_o(beat_empty),
-    .count_o()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (rd_rsp_i.r_valid),
+      .data_i (rd_rsp_i.r_data),
+      .full_o (),
+      .pop_i  (beat_pop),
+      .data_o (beat_head),
+      .empty_o(beat_empty),
+      .count_o()
   );
 
   assign rd_error_o = rd_rsp_i.r_valid && (rd_rsp_i.r_resp != 2'b00);
@@ -243,18 +243,18 @@ module eu_cfo_feed #(
   end
 
   // SAMPLE UNPACKER
-  logic [1:0] sample_q;
-  logic [3:0] beat_q;
-  index_t     sample_index;
-  logic       sample_keep;
-  logic       sample_step;
-  logic       sample_emit;
-  level_t     head_inflight_q;
-  level_t     all_inflight_q;
-  level_t     z_count;
-  cplx16_t    sample;
-  index_t     keep_low;
-  index_t     keep_high;
+  logic    [1:0] sample_q;
+  logic    [3:0] beat_q;
+  index_t        sample_index;
+  logic          sample_keep;
+  logic          sample_step;
+  logic          sample_emit;
+  level_t        head_inflight_q;
+  level_t        all_inflight_q;
+  level_t        z_count;
+  cplx16_t       sample;
+  index_t        keep_low;
+  index_t        keep_high;
 
   assign sample_index = desc_head.start + index_t'({beat_q, sample_q});
   assign keep_low     = cp ? guard : (desc_head.tail ? points : '0);
@@ -297,19 +297,19 @@ module eu_cfo_feed #(
   // PHASE OF EACH SAMPLE
   // The rotation is exp(-j 2 pi e m / (256 N)), so the phase in 0.32 cycles
   // is -(m e) << (24 - n_log2), exact for every legal N.
-  logic                              stage1_valid_q;
-  logic                              stage2_valid_q;
-  cplx16_t                           stage1_sample_q;
-  cplx16_t                           stage2_sample_q;
-  tag_t                              stage1_tag_q;
-  tag_t                              stage2_tag_q;
-  index_t                            stage1_index_q;
-  offset_t                           stage1_offset_q;
+  logic                                   stage1_valid_q;
+  logic                                   stage2_valid_q;
+  cplx16_t                                stage1_sample_q;
+  cplx16_t                                stage2_sample_q;
+  tag_t                                   stage1_tag_q;
+  tag_t                                   stage2_tag_q;
+  index_t                                 stage1_index_q;
+  offset_t                                stage1_offset_q;
   logic signed [IndexWidth+OffsetWidth:0] stage2_product_q;
-  logic                              stage3_valid_q;
-  cplx16_t                           stage3_sample_q;
-  tag_t                              stage3_tag_q;
-  logic [31:0]                       stage3_phase_q;
+  logic                                   stage3_valid_q;
+  cplx16_t                                stage3_sample_q;
+  tag_t                                   stage3_tag_q;
+  logic        [                    31:0] stage3_phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,36 +332,36 @@ module eu_cfo_feed #(
     stage1_tag_q.pos  <= sample_index[5:0];
     stage1_tag_q.last <= !desc_head.tail && (sample_index == keep_high - 1);
 
-    stage2_sample_q  <= stage1_sample_q;
-    stage2_tag_q     <= stage1_tag_q;
-    stage2_product_q <= $signed({1'b0, stage1_index_q}) * stage1_offset_q;
+    stage2_sample_q   <= stage1_sample_q;
+    stage2_tag_q      <= stage1_tag_q;
+    stage2_product_q  <= $signed({1'b0, stage1_index_q}) * stage1_offset_q;
 
-    stage3_sample_q <= stage2_sample_q;
-    stage3_tag_q    <= stage2_tag_q;
-    stage3_phase_q  <= 32'(-(32'(stage2_product_q) << (5'd24 - 5'(mode_i.n_log2))));
+    stage3_sample_q   <= stage2_sample_q;
+    stage3_tag_q      <= stage2_tag_q;
+    stage3_phase_q    <= 32'(-(32'(stage2_product_q) << (5'd24 - 5'(mode_i.n_log2))));
   end
 
   // ROTATION
-  logic                            rot_valid;
-  logic signed [FftDataWidth-1:0]  rot_x;
-  logic signed [FftDataWidth-1:0]  rot_y;
-  tag_t                            rot_tag;
+  logic                           rot_valid;
+  logic signed [FftDataWidth-1:0] rot_x;
+  logic signed [FftDataWidth-1:0] rot_y;
+  tag_t                           rot_tag;
 
   eu_cordic #(
-    .Width(FftDataWidth),
-    .tag_t(tag_t)
+      .Width(FftDataWidth),
+      .tag_t(tag_t)
   ) u_cordic (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(stage3_valid_q),
-    .x_i    (FftDataWidth'(stage3_sample_q.re)),
-    .y_i    (FftDataWidth'(stage3_sample_q.im)),
-    .phase_i(stage3_phase_q),
-    .tag_i  (stage3_tag_q),
-    .valid_o(rot_valid),
-    .x_o    (rot_x),
-    .y_o    (rot_y),
-    .tag_o  (rot_tag)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(stage3_valid_q),
+      .x_i    (FftDataWidth'(stage3_sample_q.re)),
+      .y_i    (FftDataWidth'(stage3_sample_q.im)),
+      .phase_i(stage3_phase_q),
+      .tag_i  (stage3_tag_q),
+      .valid_o(rot_valid),
+      .x_o    (rot_x),
+      .y_o    (rot_y),
+      .tag_o  (rot_tag)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -371,7 +371,7 @@ module eu_cfo_feed #(
     end else begin
       head_inflight_q <= head_inflight_q + level_t'(sample_emit && !desc_head.tail)
                          - level_t'(rot_valid && !rot_tag.tail);
-      all_inflight_q  <= all_inflight_q + level_t'(sample_emit) - level_t'(rot_valid);
+      all_inflight_q <= all_inflight_q + level_t'(sample_emit) - level_t'(rot_valid);
     end
   end
 
@@ -400,19 +400,19 @@ module eu_cfo_feed #(
   assign z_push          = rot_valid && !rot_tag.tail && !drain_i;
 
   eu_fifo #(
-    .Width($bits(zpoint_t)),
-    .Depth(ZDepth)
+      .Width($bits(zpoint_t)),
+      .Depth(ZDepth)
   ) u_z_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (z_push),
-    .data_i (zpoint),
-    .full_o (z_full),
-    .pop_i  (z_pop),
-    .data_o (z_head),
-    .empty_o(z_empty),
-    .count_o(z_count[5:0])
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (z_push),
+      .data_i (zpoint),
+      .full_o (z_full),
+      .pop_i  (z_pop),
+      .data_o (z_head),
+      .empty_o(z_empty),
+      .count_o(z_count[5:0])
   );
 
   assign z_count[LevelWidth-1] = 1'b0;
@@ -476,8 +476,7 @@ module eu_cfo_feed #(
   else $error("eu_cfo_feed: read beats over the reserved room");
 
   a_ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(ar_hold_q && !rd_req_o.ar_valid))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ar_hold_q && !rd_req_o.ar_valid))
   else $error("eu_cfo_feed: AR dropped before its handshake");
 
 endmodule

@@ -1,53 +1,53 @@
 // Null-bin energy, demodulated spectrum, pilot array and noise of the CFO stage.
 module eu_cfo_spectrum #(
-  parameter eu_pkg::eu_cfg_t Cfg = eu_pkg::EuCfgDefault
+    parameter eu_pkg::eu_cfg_t Cfg = eu_pkg::EuCfgDefault
 ) (
-  input  logic                                            clk_i,
-  input  logic                                            rst_ni,
-  input  eu_pkg::eu_mode_t                                mode_i,
-  input  logic                                            drain_i,
-  input  logic                                            flush_i,
-  input  logic                                            eval_valid_i,
-  output logic                                            eval_ready_o,
-  input  eu_cfo_pkg::eval_t                               eval_i,
-  input  eu_cfo_pkg::chan_stat_t [eu_pkg::NumCh-1:0]      best_stat_i,
-  input  logic [7:0]                                      cfo_index_i,
-  input  logic                                            out_valid_i,
-  input  eu_pkg::cplx18_t                                 out_data_i,
-  input  logic                                            out_last_i,
-  input  logic signed [6:0]                               out_exp_i,
-  output logic                                            out_ready_o,
-  output eu_pkg::eu_map_req_t                             map_req_o,
-  input  eu_pkg::eu_map_rsp_t                             map_rsp_i,
-  input  logic                                            room_i,
-  output logic                                            y_valid_o,
-  output eu_pkg::cplx16_t                                 y_o,
-  output logic [2:0]                                      y_ch_o,
-  output logic                                            pilot_valid_o,
-  output eu_pkg::cplx16_t                                 pilot_o,
-  output logic [eu_cfo_pkg::IndexWidth-1:0]              pilot_index_o,
-  output logic                                            pilot_last_o,  // last of a run
-  output logic [2:0]                                      pilot_ch_o,
-  output logic                                            info_valid_o,
-  input  logic                                            info_ready_i,
-  output logic [2:0]                                      info_ch_o,
-  output eu_pkg::eu_info_cfo_t                            info_o,
-  output logic                                            chan_done_o,
-  output logic [2:0]                                      chan_done_ch_o,
-  output eu_cfo_pkg::chan_stat_t                          chan_stat_o,
-  output logic                                            point_done_o,
-  output eu_cfo_pkg::eval_t                               point_eval_o,
-  output eu_pkg::eu_float_t                               point_energy_o,
-  output logic                                            quiet_o
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  eu_pkg::eu_mode_t                                    mode_i,
+    input  logic                                                drain_i,
+    input  logic                                                flush_i,
+    input  logic                                                eval_valid_i,
+    output logic                                                eval_ready_o,
+    input  eu_cfo_pkg::eval_t                                   eval_i,
+    input  eu_cfo_pkg::chan_stat_t [         eu_pkg::NumCh-1:0] best_stat_i,
+    input  logic                   [                       7:0] cfo_index_i,
+    input  logic                                                out_valid_i,
+    input  eu_pkg::cplx18_t                                     out_data_i,
+    input  logic                                                out_last_i,
+    input  logic signed            [                       6:0] out_exp_i,
+    output logic                                                out_ready_o,
+    output eu_pkg::eu_map_req_t                                 map_req_o,
+    input  eu_pkg::eu_map_rsp_t                                 map_rsp_i,
+    input  logic                                                room_i,
+    output logic                                                y_valid_o,
+    output eu_pkg::cplx16_t                                     y_o,
+    output logic                   [                       2:0] y_ch_o,
+    output logic                                                pilot_valid_o,
+    output eu_pkg::cplx16_t                                     pilot_o,
+    output logic                   [eu_cfo_pkg::IndexWidth-1:0] pilot_index_o,
+    output logic                                                pilot_last_o,    // last of a run
+    output logic                   [                       2:0] pilot_ch_o,
+    output logic                                                info_valid_o,
+    input  logic                                                info_ready_i,
+    output logic                   [                       2:0] info_ch_o,
+    output eu_pkg::eu_info_cfo_t                                info_o,
+    output logic                                                chan_done_o,
+    output logic                   [                       2:0] chan_done_ch_o,
+    output eu_cfo_pkg::chan_stat_t                              chan_stat_o,
+    output logic                                                point_done_o,
+    output eu_cfo_pkg::eval_t                                   point_eval_o,
+    output eu_pkg::eu_float_t                                   point_energy_o,
+    output logic                                                quiet_o
 );
 
   import eu_pkg::*;
   import eu_cfo_pkg::*;
 
-  localparam int unsigned LowWidth    = 36;
-  localparam int unsigned HighWidth   = PowerWidth - LowWidth;
-  localparam int unsigned QuoWidth    = PowerWidth + 13;
-  localparam logic [16:0] InvSqrt2    = 17'd46341;   // 1/sqrt(2) in 0.16
+  localparam int unsigned LowWidth = 36;
+  localparam int unsigned HighWidth = PowerWidth - LowWidth;
+  localparam int unsigned QuoWidth = PowerWidth + 13;
+  localparam logic [16:0] InvSqrt2 = 17'd46341;  // 1/sqrt(2) in 0.16
 
   typedef logic [IndexWidth-1:0] index_t;
 
@@ -85,7 +85,8 @@ module eu_cfo_spectrum #(
     return value[15:0];
   endfunction
 
-  function automatic logic signed [15:0] scale_y(logic signed [17:0] value, logic signed [4:0] shift);
+  function automatic logic signed [15:0] scale_y(logic signed [17:0] value,
+                                                 logic signed [4:0] shift);
     logic signed [35:0] wide;
     wide = 36'(value);
     if (shift < 0) begin
@@ -106,17 +107,17 @@ module eu_cfo_spectrum #(
   // The comb is signed, so in bin order it comes as two runs: pilots from the
   // first one at or above DC up to P - 1, then pilots 0 up to that one from
   // bin k0 + N. Either run can be empty.
-  index_t              pilot_step;
-  index_t              pilot_count;
-  logic [IndexWidth:0] k0_wide;
-  logic [IndexWidth:0] split_wide;
-  index_t              comb_split_q;   // first pilot at or above DC, clipped to P
-  index_t              comb_first_q;   // its bin
-  index_t              comb_wrap_q;    // bin of pilot 0 when k0 < 0
+  index_t                pilot_step;
+  index_t                pilot_count;
+  logic   [IndexWidth:0] k0_wide;
+  logic   [IndexWidth:0] split_wide;
+  index_t                comb_split_q;  // first pilot at or above DC, clipped to P
+  index_t                comb_first_q;  // its bin
+  index_t                comb_wrap_q;  // bin of pilot 0 when k0 < 0
 
-  assign pilot_step  = index_t'(1) << mode_i.pilot_dp_log2;
+  assign pilot_step = index_t'(1) << mode_i.pilot_dp_log2;
   assign pilot_count = index_t'(mode_i.pilot_count);
-  assign k0_wide     = (IndexWidth + 1)'(mode_i.pilot_k0);
+  assign k0_wide = (IndexWidth + 1)'(mode_i.pilot_k0);
   assign split_wide  = k0_wide[IndexWidth]
                      ? (-k0_wide + (IndexWidth + 1)'(pilot_step) - 1'b1) >> mode_i.pilot_dp_log2
                      : '0;
@@ -131,32 +132,32 @@ module eu_cfo_spectrum #(
       comb_split_q <= (split_wide > (IndexWidth + 1)'(pilot_count)) ? pilot_count
                                                                    : index_t'(split_wide);
       comb_first_q <= index_t'(mode_i.pilot_k0) + (comb_split_q << mode_i.pilot_dp_log2);
-      comb_wrap_q  <= index_t'(mode_i.pilot_k0) + (index_t'(1) << mode_i.n_log2);
+      comb_wrap_q <= index_t'(mode_i.pilot_k0) + (index_t'(1) << mode_i.n_log2);
     end
   end
 
   // EVALUATIONS IN RESULT ORDER
-  logic  eval_full;
-  logic  eval_empty;
-  eval_t eval_head;
-  logic  fsm_busy;
+  logic   eval_full;
+  logic   eval_empty;
+  eval_t  eval_head;
+  logic   fsm_busy;
   index_t bin_q;
-  logic  out_fire;
+  logic   out_fire;
 
   eu_fifo #(
-    .Width($bits(eval_t)),
-    .Depth(8)
+      .Width($bits(eval_t)),
+      .Depth(8)
   ) u_eval_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (eval_valid_i && !eval_full),
-    .data_i (eval_i),
-    .full_o (eval_full),
-    .pop_i  (out_fire && out_last_i && !eval_empty),
-    .data_o (eval_head),
-    .empty_o(eval_empty),
-    .count_o()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (eval_valid_i && !eval_full),
+      .data_i (eval_i),
+      .full_o (eval_full),
+      .pop_i  (out_fire && out_last_i && !eval_empty),
+      .data_o (eval_head),
+      .empty_o(eval_empty),
+      .count_o()
   );
 
   assign eval_ready_o = !eval_full;
@@ -205,9 +206,9 @@ module eu_cfo_spectrum #(
   end
 
   always_ff @(posedge clk_i) begin
-    s1_data_q <= out_data_i;
-    s1_bin_q  <= bin_q;
-    s1_last_q <= out_last_i;
+    s1_data_q  <= out_data_i;
+    s1_bin_q   <= bin_q;
+    s1_last_q  <= out_last_i;
     s1_exp_q   <= out_exp_i;
     s1_shift_q <= y_shift(best_stat_i[eval_head.ch].max_mag);
     s1_eval_q  <= eval_head;
@@ -272,24 +273,24 @@ module eu_cfo_spectrum #(
   assign shift = s1_shift_q;
 
   // STAGE 2: SQUARES AND SCALED BIN
-  logic                s2_valid_q;
-  logic                s2_null_q;
-  logic                s2_comb_q;
-  logic                s2_pilot_last_q;
-  index_t              s2_pilot_index_q;
-  logic                s2_mismatch_q;
-  logic [1:0]          s2_symbol_q;
-  logic [35:0]         s2_square_re_q;
-  logic [35:0]         s2_square_im_q;
-  logic [MaxWidth-1:0] s2_mag_q;
-  cplx16_t             s2_y_q;
-  index_t              s2_bin_q;
-  logic                s2_last_q;
-  logic signed [6:0]   s2_exp_q;
-  logic signed [4:0]   s2_shift_q;
-  eval_t               s2_eval_q;
-  logic [MaxWidth-1:0] abs_re;
-  logic [MaxWidth-1:0] abs_im;
+  logic                       s2_valid_q;
+  logic                       s2_null_q;
+  logic                       s2_comb_q;
+  logic                       s2_pilot_last_q;
+  index_t                     s2_pilot_index_q;
+  logic                       s2_mismatch_q;
+  logic        [         1:0] s2_symbol_q;
+  logic        [        35:0] s2_square_re_q;
+  logic        [        35:0] s2_square_im_q;
+  logic        [MaxWidth-1:0] s2_mag_q;
+  cplx16_t                    s2_y_q;
+  index_t                     s2_bin_q;
+  logic                       s2_last_q;
+  logic signed [         6:0] s2_exp_q;
+  logic signed [         4:0] s2_shift_q;
+  eval_t                      s2_eval_q;
+  logic        [MaxWidth-1:0] abs_re;
+  logic        [MaxWidth-1:0] abs_im;
 
   assign abs_re = s1_data_q.re[17] ? MaxWidth'(-s1_data_q.re) : MaxWidth'(s1_data_q.re);
   assign abs_im = s1_data_q.im[17] ? MaxWidth'(-s1_data_q.im) : MaxWidth'(s1_data_q.im);
@@ -303,22 +304,22 @@ module eu_cfo_spectrum #(
   end
 
   always_ff @(posedge clk_i) begin
-    s2_null_q       <= is_null;
-    s2_comb_q       <= on_comb;
-    s2_pilot_last_q <= run_last;
+    s2_null_q        <= is_null;
+    s2_comb_q        <= on_comb;
+    s2_pilot_last_q  <= run_last;
     s2_pilot_index_q <= comb_index;
-    s2_mismatch_q   <= is_pilot != on_comb;
-    s2_symbol_q     <= map_rsp_i.entry.symbol;
-    s2_square_re_q  <= 36'($signed(36'(s1_data_q.re)) * $signed(36'(s1_data_q.re)));
-    s2_square_im_q  <= 36'($signed(36'(s1_data_q.im)) * $signed(36'(s1_data_q.im)));
-    s2_mag_q        <= (abs_re > abs_im) ? abs_re : abs_im;
-    s2_y_q.re       <= scale_y(s1_data_q.re, shift);
-    s2_y_q.im       <= scale_y(s1_data_q.im, shift);
-    s2_bin_q        <= s1_bin_q;
-    s2_last_q       <= s1_last_q;
-    s2_exp_q        <= s1_exp_q;
-    s2_shift_q      <= shift;
-    s2_eval_q       <= s1_eval_q;
+    s2_mismatch_q    <= is_pilot != on_comb;
+    s2_symbol_q      <= map_rsp_i.entry.symbol;
+    s2_square_re_q   <= 36'($signed(36'(s1_data_q.re)) * $signed(36'(s1_data_q.re)));
+    s2_square_im_q   <= 36'($signed(36'(s1_data_q.im)) * $signed(36'(s1_data_q.im)));
+    s2_mag_q         <= (abs_re > abs_im) ? abs_re : abs_im;
+    s2_y_q.re        <= scale_y(s1_data_q.re, shift);
+    s2_y_q.im        <= scale_y(s1_data_q.im, shift);
+    s2_bin_q         <= s1_bin_q;
+    s2_last_q        <= s1_last_q;
+    s2_exp_q         <= s1_exp_q;
+    s2_shift_q       <= shift;
+    s2_eval_q        <= s1_eval_q;
   end
 
   assign y_valid_o = s2_valid_q && s2_eval_q.demod && !drain_i;
@@ -327,23 +328,23 @@ module eu_cfo_spectrum #(
 
   // STAGE 3: POWER AND PILOT DEROTATION
   // Y conj(s) sqrt(2) is exact here, and the 1/sqrt(2) follows in stage 4.
-  logic                     s3_valid_q;
-  logic                     s3_null_q;
-  logic                     s3_first_q;
-  logic                     s3_last_q;
-  logic                     s3_comb_q;
-  logic                     s3_pilot_last_q;
-  index_t                   s3_pilot_index_q;
-  logic                     s3_mismatch_q;
-  logic [LowWidth-1:0]      s3_power_q;
-  logic [MaxWidth-1:0]      s3_mag_q;
-  logic signed [16:0]       s3_u_q;
-  logic signed [16:0]       s3_w_q;
-  logic signed [6:0]        s3_exp_q;
-  logic signed [4:0]        s3_shift_q;
-  eval_t                    s3_eval_q;
-  logic signed [16:0]       y_re;
-  logic signed [16:0]       y_im;
+  logic                       s3_valid_q;
+  logic                       s3_null_q;
+  logic                       s3_first_q;
+  logic                       s3_last_q;
+  logic                       s3_comb_q;
+  logic                       s3_pilot_last_q;
+  index_t                     s3_pilot_index_q;
+  logic                       s3_mismatch_q;
+  logic        [LowWidth-1:0] s3_power_q;
+  logic        [MaxWidth-1:0] s3_mag_q;
+  logic signed [        16:0] s3_u_q;
+  logic signed [        16:0] s3_w_q;
+  logic signed [         6:0] s3_exp_q;
+  logic signed [         4:0] s3_shift_q;
+  eval_t                      s3_eval_q;
+  logic signed [        16:0] y_re;
+  logic signed [        16:0] y_im;
 
   assign y_re = 17'(s2_y_q.re);
   assign y_im = 17'(s2_y_q.im);
@@ -357,31 +358,31 @@ module eu_cfo_spectrum #(
   end
 
   always_ff @(posedge clk_i) begin
-    s3_null_q       <= s2_null_q;
-    s3_first_q      <= (s2_bin_q == '0);
-    s3_last_q       <= s2_last_q;
-    s3_comb_q       <= s2_comb_q;
-    s3_pilot_last_q <= s2_pilot_last_q;
+    s3_null_q        <= s2_null_q;
+    s3_first_q       <= (s2_bin_q == '0);
+    s3_last_q        <= s2_last_q;
+    s3_comb_q        <= s2_comb_q;
+    s3_pilot_last_q  <= s2_pilot_last_q;
     s3_pilot_index_q <= s2_pilot_index_q;
-    s3_mismatch_q   <= s2_mismatch_q;
-    s3_power_q      <= s2_square_re_q + s2_square_im_q;
-    s3_mag_q        <= s2_mag_q;
-    s3_u_q <= (s2_symbol_q[0] ? y_re : -y_re) + (s2_symbol_q[1] ? y_im : -y_im);
-    s3_w_q <= (s2_symbol_q[0] ? y_im : -y_im) - (s2_symbol_q[1] ? y_re : -y_re);
-    s3_exp_q        <= s2_exp_q;
-    s3_shift_q      <= s2_shift_q;
-    s3_eval_q       <= s2_eval_q;
+    s3_mismatch_q    <= s2_mismatch_q;
+    s3_power_q       <= s2_square_re_q + s2_square_im_q;
+    s3_mag_q         <= s2_mag_q;
+    s3_u_q           <= (s2_symbol_q[0] ? y_re : -y_re) + (s2_symbol_q[1] ? y_im : -y_im);
+    s3_w_q           <= (s2_symbol_q[0] ? y_im : -y_im) - (s2_symbol_q[1] ? y_re : -y_re);
+    s3_exp_q         <= s2_exp_q;
+    s3_shift_q       <= s2_shift_q;
+    s3_eval_q        <= s2_eval_q;
   end
 
   // Null power sum, split at bit 36 with the carry added a cycle later.
-  logic [LowWidth-1:0]    acc_low_q;
-  logic                   acc_carry_q;
-  logic [HighWidth-1:0]   acc_high_q;
-  logic [LowWidth:0]      acc_sum;
-  logic [CountWidth-1:0]  null_count_q;
-  logic [MaxWidth-1:0]    max_q;
-  logic                   mismatch_q;
-  logic [LowWidth-1:0]    power_term;
+  logic [  LowWidth-1:0] acc_low_q;
+  logic                  acc_carry_q;
+  logic [ HighWidth-1:0] acc_high_q;
+  logic [    LowWidth:0] acc_sum;
+  logic [CountWidth-1:0] null_count_q;
+  logic [  MaxWidth-1:0] max_q;
+  logic                  mismatch_q;
+  logic [  LowWidth-1:0] power_term;
 
   assign power_term = s3_null_q ? s3_power_q : '0;
   assign acc_sum    = (LowWidth + 1)'(s3_first_q ? '0 : acc_low_q) + (LowWidth + 1)'(power_term);
@@ -415,8 +416,8 @@ module eu_cfo_spectrum #(
   index_t             s4_pilot_index_q;
   logic signed [34:0] s4_u_q;
   logic signed [34:0] s4_w_q;
-  logic signed [6:0]  s4_exp_q;
-  logic signed [4:0]  s4_shift_q;
+  logic signed [ 6:0] s4_exp_q;
+  logic signed [ 4:0] s4_shift_q;
   eval_t              s4_eval_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -428,15 +429,15 @@ module eu_cfo_spectrum #(
   end
 
   always_ff @(posedge clk_i) begin
-    s4_last_q       <= s3_last_q;
-    s4_pilot_q      <= s3_comb_q;
-    s4_pilot_last_q <= s3_pilot_last_q;
+    s4_last_q        <= s3_last_q;
+    s4_pilot_q       <= s3_comb_q;
+    s4_pilot_last_q  <= s3_pilot_last_q;
     s4_pilot_index_q <= s3_pilot_index_q;
-    s4_u_q          <= s3_u_q * $signed({1'b0, InvSqrt2});
-    s4_w_q          <= s3_w_q * $signed({1'b0, InvSqrt2});
-    s4_exp_q        <= s3_exp_q;
-    s4_shift_q      <= s3_shift_q;
-    s4_eval_q       <= s3_eval_q;
+    s4_u_q           <= s3_u_q * $signed({1'b0, InvSqrt2});
+    s4_w_q           <= s3_w_q * $signed({1'b0, InvSqrt2});
+    s4_exp_q         <= s3_exp_q;
+    s4_shift_q       <= s3_shift_q;
+    s4_eval_q        <= s3_eval_q;
   end
 
   assign pilot_valid_o = s4_valid_q && s4_pilot_q && s4_eval_q.demod && !drain_i;
@@ -460,30 +461,30 @@ module eu_cfo_spectrum #(
     FsmInfo
   } fsm_e;
 
-  fsm_e                   fsm_q;
-  logic [PowerWidth-1:0]  hold_power_q;
-  logic [CountWidth-1:0]  hold_count_q;
-  logic signed [6:0]      hold_exp_q;
-  logic signed [4:0]      hold_shift_q;
-  logic                   hold_mismatch_q;
-  eval_t                  hold_eval_q;
-  logic [5:0]             lead_q;
-  logic [5:0]             quo_lead_q;
-  logic [QuoWidth-1:0]    quo_q;
-  eu_float_t              channel_energy_q;
-  eu_float_t              energy_q;
-  eu_float_t              noise_q;
-  logic                   point_first_q;
-  logic                   point_done_q;
-  logic                   add_valid;
-  logic                   add_done;
-  eu_float_t              add_result;
-  logic                   div_start;
-  logic                   div_busy;
-  logic                   div_done;
-  logic [QuoWidth-1:0]    div_quo;
-  logic                   transform_end;
-  logic signed [9:0]      power_exp;
+  fsm_e                         fsm_q;
+  logic        [PowerWidth-1:0] hold_power_q;
+  logic        [CountWidth-1:0] hold_count_q;
+  logic signed [           6:0] hold_exp_q;
+  logic signed [           4:0] hold_shift_q;
+  logic                         hold_mismatch_q;
+  eval_t                        hold_eval_q;
+  logic        [           5:0] lead_q;
+  logic        [           5:0] quo_lead_q;
+  logic        [  QuoWidth-1:0] quo_q;
+  eu_float_t                    channel_energy_q;
+  eu_float_t                    energy_q;
+  eu_float_t                    noise_q;
+  logic                         point_first_q;
+  logic                         point_done_q;
+  logic                         add_valid;
+  logic                         add_done;
+  eu_float_t                    add_result;
+  logic                         div_start;
+  logic                         div_busy;
+  logic                         div_done;
+  logic        [  QuoWidth-1:0] div_quo;
+  logic                         transform_end;
+  logic signed [           9:0] power_exp;
 
   assign transform_end = s4_valid_q && s4_last_q;
   assign fsm_busy      = (fsm_q != FsmIdle);
@@ -599,55 +600,55 @@ module eu_cfo_spectrum #(
   assign add_valid = (fsm_q == FsmAdd) && !point_first_q;
 
   eu_fp_add u_energy_add (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (add_valid),
-    .a_i     (energy_q),
-    .b_i     (channel_energy_q),
-    .sub_i   (1'b0),
-    .tag_i   (1'b0),
-    .valid_o (add_done),
-    .result_o(add_result),
-    .tag_o   ()
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (add_valid),
+      .a_i     (energy_q),
+      .b_i     (channel_energy_q),
+      .sub_i   (1'b0),
+      .tag_i   (1'b0),
+      .valid_o (add_done),
+      .result_o(add_result),
+      .tag_o   ()
   );
 
   // The numerator is normalized first, so the quotient keeps at least 49 bits.
   assign div_start = (fsm_q == FsmDivide) && (hold_count_q != '0);
 
   eu_div #(
-    .NumWidth(QuoWidth),
-    .DenWidth(CountWidth),
-    .QuoWidth(QuoWidth)
+      .NumWidth(QuoWidth),
+      .DenWidth(CountWidth),
+      .QuoWidth(QuoWidth)
   ) u_noise_div (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .start_i   (div_start),
-    .num_i     ({hold_power_q, 13'd0}),
-    .den_i     (hold_count_q),
-    .busy_o    (div_busy),
-    .done_o    (div_done),
-    .quo_o     (div_quo),
-    .rem_o     (),
-    .div_zero_o()
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (div_start),
+      .num_i     ({hold_power_q, 13'd0}),
+      .den_i     (hold_count_q),
+      .busy_o    (div_busy),
+      .done_o    (div_done),
+      .quo_o     (div_quo),
+      .rem_o     (),
+      .div_zero_o()
   );
 
   // OUTPUTS
-  assign chan_done_o    = transform_end && !fsm_busy && !drain_i;
+  assign chan_done_o = transform_end && !fsm_busy && !drain_i;
   assign chan_done_ch_o = s4_eval_q.ch;
-  assign chan_stat_o    = '{max_mag: max_q, exp: s4_exp_q};
+  assign chan_stat_o = '{max_mag: max_q, exp: s4_exp_q};
 
-  assign point_done_o   = point_done_q && !drain_i;
-  assign point_eval_o   = hold_eval_q;
+  assign point_done_o = point_done_q && !drain_i;
+  assign point_eval_o = hold_eval_q;
   assign point_energy_o = energy_q;
 
-  assign info_valid_o      = (fsm_q == FsmInfo) && !drain_i;
-  assign info_ch_o         = hold_eval_q.ch;
-  assign info_o.reserved   = '0;
+  assign info_valid_o = (fsm_q == FsmInfo) && !drain_i;
+  assign info_ch_o = hold_eval_q.ch;
+  assign info_o.reserved = '0;
   assign info_o.cfo_offset = offset16(hold_eval_q.offset);
-  assign info_o.noise      = noise_q;
-  assign info_o.flags      = {15'd0, hold_mismatch_q};
-  assign info_o.cfo_index  = cfo_index_i;
-  assign info_o.y_exp      = 8'(hold_exp_q) + 8'(hold_shift_q);
+  assign info_o.noise = noise_q;
+  assign info_o.flags = {15'd0, hold_mismatch_q};
+  assign info_o.cfo_index = cfo_index_i;
+  assign info_o.y_exp = 8'(hold_exp_q) + 8'(hold_shift_q);
 
   assign quiet_o = !fsm_busy && !div_busy && !s1_valid_q && !s2_valid_q && !s3_valid_q
                    && !s4_valid_q;

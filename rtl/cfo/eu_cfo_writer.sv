@@ -1,46 +1,46 @@
 // Scratch writer of the CFO stage: spectrum, pilot array and info words.
 module eu_cfo_writer #(
-  parameter eu_pkg::eu_cfg_t Cfg = eu_pkg::EuCfgDefault,
-  parameter type mem_req_t = eu_pkg::eu_mem_req_t,
-  parameter type mem_rsp_t = eu_pkg::eu_mem_rsp_t
+    parameter eu_pkg::eu_cfg_t Cfg = eu_pkg::EuCfgDefault,
+    parameter type mem_req_t = eu_pkg::eu_mem_req_t,
+    parameter type mem_rsp_t = eu_pkg::eu_mem_rsp_t
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  eu_pkg::eu_mode_t     mode_i,
-  input  eu_pkg::addr_t        scratch_base_i,
-  input  logic                 slot_i,
-  input  eu_pkg::addr_t [eu_pkg::NumCh-1:0] y_base_i,
-  input  eu_pkg::addr_t [eu_pkg::NumCh-1:0] pilot_base_i,
-  input  logic                 drain_i,
-  input  logic                 flush_i,
-  input  logic                 y_valid_i,
-  input  eu_pkg::cplx16_t      y_i,
-  input  logic [2:0]           y_ch_i,
-  input  logic                 pilot_valid_i,
-  input  eu_pkg::cplx16_t      pilot_i,
-  input  logic [eu_cfo_pkg::IndexWidth-1:0] pilot_index_i,
-  input  logic                 pilot_last_i,   // last of a run
-  input  logic [2:0]           pilot_ch_i,
-  input  logic                 info_valid_i,
-  output logic                 info_ready_o,
-  input  logic [2:0]           info_ch_i,
-  input  eu_pkg::eu_info_cfo_t info_i,
-  output logic                 room_o,
-  output mem_req_t             wr_req_o,
-  input  mem_rsp_t             wr_rsp_i,
-  output logic                 wr_error_o,
-  output logic                 quiet_o,
-  output logic                 idle_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  eu_pkg::eu_mode_t                                  mode_i,
+    input  eu_pkg::addr_t                                     scratch_base_i,
+    input  logic                                              slot_i,
+    input  eu_pkg::addr_t        [         eu_pkg::NumCh-1:0] y_base_i,
+    input  eu_pkg::addr_t        [         eu_pkg::NumCh-1:0] pilot_base_i,
+    input  logic                                              drain_i,
+    input  logic                                              flush_i,
+    input  logic                                              y_valid_i,
+    input  eu_pkg::cplx16_t                                   y_i,
+    input  logic                 [                       2:0] y_ch_i,
+    input  logic                                              pilot_valid_i,
+    input  eu_pkg::cplx16_t                                   pilot_i,
+    input  logic                 [eu_cfo_pkg::IndexWidth-1:0] pilot_index_i,
+    input  logic                                              pilot_last_i,    // last of a run
+    input  logic                 [                       2:0] pilot_ch_i,
+    input  logic                                              info_valid_i,
+    output logic                                              info_ready_o,
+    input  logic                 [                       2:0] info_ch_i,
+    input  eu_pkg::eu_info_cfo_t                              info_i,
+    output logic                                              room_o,
+    output mem_req_t                                          wr_req_o,
+    input  mem_rsp_t                                          wr_rsp_i,
+    output logic                                              wr_error_o,
+    output logic                                              quiet_o,
+    output logic                                              idle_o
 );
 
   import eu_pkg::*;
   import eu_cfo_pkg::IndexWidth;
 
-  localparam int unsigned YDepth     = 32;
+  localparam int unsigned YDepth = 32;
   localparam int unsigned PilotDepth = 24;
-  localparam int unsigned DescDepth  = 4;
+  localparam int unsigned DescDepth = 4;
   localparam int unsigned PDescDepth = 8;
-  localparam int unsigned MaxWrites  = 4;
+  localparam int unsigned MaxWrites = 4;
 
   typedef logic [IndexWidth-1:0] index_t;
 
@@ -63,25 +63,25 @@ module eu_cfo_writer #(
   assign points = index_t'(1) << mode_i.n_log2;
 
   // SPECTRUM PACKER
-  data_t      y_word_q;
-  logic [1:0] y_lane_q;
-  logic [3:0] y_beat_q;
-  index_t     y_index_q;
-  index_t     y_burst_start_q;
-  addr_t      y_base_q;
-  addr_t      y_base;
-  logic       y_beat_push;
-  logic       y_burst_push;
-  data_t      y_word;
-  logic [5:0] y_count;
-  logic       y_empty;
-  logic       y_pop;
-  data_t      y_head;
-  logic       y_desc_full;
-  logic       y_desc_empty;
-  logic       y_desc_pop;
-  burst_t     y_desc_head;
-  burst_t     y_burst;
+  data_t        y_word_q;
+  logic   [1:0] y_lane_q;
+  logic   [3:0] y_beat_q;
+  index_t       y_index_q;
+  index_t       y_burst_start_q;
+  addr_t        y_base_q;
+  addr_t        y_base;
+  logic         y_beat_push;
+  logic         y_burst_push;
+  data_t        y_word;
+  logic   [5:0] y_count;
+  logic         y_empty;
+  logic         y_pop;
+  data_t        y_head;
+  logic         y_desc_full;
+  logic         y_desc_empty;
+  logic         y_desc_pop;
+  burst_t       y_desc_head;
+  burst_t       y_burst;
 
   assign y_base       = (y_index_q == '0) ? y_base_i[y_ch_i] : y_base_q;
   // Scratch words hold I in the low half, the reverse of cplx16_t.
@@ -122,35 +122,35 @@ module eu_cfo_writer #(
   end
 
   eu_fifo #(
-    .Width(DataWidth),
-    .Depth(YDepth)
+      .Width(DataWidth),
+      .Depth(YDepth)
   ) u_y_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (y_beat_push),
-    .data_i (y_word),
-    .full_o (),
-    .pop_i  (y_pop),
-    .data_o (y_head),
-    .empty_o(y_empty),
-    .count_o(y_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (y_beat_push),
+      .data_i (y_word),
+      .full_o (),
+      .pop_i  (y_pop),
+      .data_o (y_head),
+      .empty_o(y_empty),
+      .count_o(y_count)
   );
 
   eu_fifo #(
-    .Width($bits(burst_t)),
-    .Depth(DescDepth)
+      .Width($bits(burst_t)),
+      .Depth(DescDepth)
   ) u_y_desc_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (y_burst_push),
-    .data_i (y_burst),
-    .full_o (y_desc_full),
-    .pop_i  (y_desc_pop),
-    .data_o (y_desc_head),
-    .empty_o(y_desc_empty),
-    .count_o()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (y_burst_push),
+      .data_i (y_burst),
+      .full_o (y_desc_full),
+      .pop_i  (y_desc_pop),
+      .data_o (y_desc_head),
+      .empty_o(y_desc_empty),
+      .count_o()
   );
 
   // PILOT PACKER
@@ -158,25 +158,25 @@ module eu_cfo_writer #(
   // runs that each start at their own entry. A run ends its beat and burst, so
   // the edge beats of a run carry only its own lanes in the strobe, and bursts
   // also end at every 256-byte chunk of the array.
-  data_t      p_word_q;
-  strb_t      p_strb_q;
-  logic       p_open_q;
-  logic [3:0] p_burst_beats_q;
-  addr_t      p_burst_addr_q;
-  logic [1:0] p_lane;
-  addr_t      p_beat_addr;
-  logic       p_beat_push;
-  logic       p_burst_push;
-  beat_t      p_beat;
-  logic [4:0] p_count;
-  logic       p_empty;
-  logic       p_pop;
-  beat_t      p_head;
-  logic [3:0] p_desc_count;
-  logic       p_desc_empty;
-  logic       p_desc_pop;
-  burst_t     p_desc_head;
-  burst_t     p_burst;
+  data_t        p_word_q;
+  strb_t        p_strb_q;
+  logic         p_open_q;
+  logic   [3:0] p_burst_beats_q;
+  addr_t        p_burst_addr_q;
+  logic   [1:0] p_lane;
+  addr_t        p_beat_addr;
+  logic         p_beat_push;
+  logic         p_burst_push;
+  beat_t        p_beat;
+  logic   [4:0] p_count;
+  logic         p_empty;
+  logic         p_pop;
+  beat_t        p_head;
+  logic   [3:0] p_desc_count;
+  logic         p_desc_empty;
+  logic         p_desc_pop;
+  burst_t       p_desc_head;
+  burst_t       p_burst;
 
   assign p_lane       = pilot_index_i[1:0];
   assign p_beat_addr  = pilot_base_i[pilot_ch_i] + addr_t'({pilot_index_i[IndexWidth-1:2], 4'd0});
@@ -217,35 +217,35 @@ module eu_cfo_writer #(
   end
 
   eu_fifo #(
-    .Width($bits(beat_t)),
-    .Depth(PilotDepth)
+      .Width($bits(beat_t)),
+      .Depth(PilotDepth)
   ) u_p_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (p_beat_push),
-    .data_i (p_beat),
-    .full_o (),
-    .pop_i  (p_pop),
-    .data_o (p_head),
-    .empty_o(p_empty),
-    .count_o(p_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (p_beat_push),
+      .data_i (p_beat),
+      .full_o (),
+      .pop_i  (p_pop),
+      .data_o (p_head),
+      .empty_o(p_empty),
+      .count_o(p_count)
   );
 
   eu_fifo #(
-    .Width($bits(burst_t)),
-    .Depth(PDescDepth)
+      .Width($bits(burst_t)),
+      .Depth(PDescDepth)
   ) u_p_desc_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (p_burst_push),
-    .data_i (p_burst),
-    .full_o (),
-    .pop_i  (p_desc_pop),
-    .data_o (p_desc_head),
-    .empty_o(p_desc_empty),
-    .count_o(p_desc_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (p_burst_push),
+      .data_i (p_burst),
+      .full_o (),
+      .pop_i  (p_desc_pop),
+      .data_o (p_desc_head),
+      .empty_o(p_desc_empty),
+      .count_o(p_desc_count)
   );
 
   // Up to two pilots are still on their way when room falls, and near a run
@@ -265,19 +265,19 @@ module eu_cfo_writer #(
   assign info_ready_o    = !info_full;
 
   eu_fifo #(
-    .Width($bits(info_t)),
-    .Depth(2)
+      .Width($bits(info_t)),
+      .Depth(2)
   ) u_info_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (info_valid_i && !info_full),
-    .data_i (info_entry),
-    .full_o (info_full),
-    .pop_i  (info_pop),
-    .data_o (info_head),
-    .empty_o(info_empty),
-    .count_o()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (info_valid_i && !info_full),
+      .data_i (info_entry),
+      .full_o (info_full),
+      .pop_i  (info_pop),
+      .data_o (info_head),
+      .empty_o(info_empty),
+      .count_o()
   );
 
   // BURST ENGINE
@@ -424,7 +424,8 @@ module eu_cfo_writer #(
   else $error("eu_cfo_writer: pilot FIFO overflow");
 
   a_b_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wr_rsp_i.b_valid && outstanding_q == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(wr_rsp_i.b_valid && outstanding_q == '0))
   else $error("eu_cfo_writer: B response with no write outstanding");
 
 endmodule

@@ -3,33 +3,34 @@ module eu_comb_demap
   import eu_pkg::*;
   import eu_comb_pkg::*;
 (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  modulation_e modulation_i,
-  input  logic        valid_i,
-  input  ufix_t       u_re_i,
-  input  ufix_t       u_im_i,
-  input  eu_float_t   scale_i,
-  output logic        valid_o,
-  output llr_group_t  group_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  modulation_e modulation_i,
+    input  logic        valid_i,
+    input  ufix_t       u_re_i,
+    input  ufix_t       u_im_i,
+    input  eu_float_t   scale_i,
+    output logic        valid_o,
+    output llr_group_t  group_o
 );
 
   // Levels l = 2i - 7 for i = 0 to 7, in constellation units.
-  localparam int unsigned NumLevels   = 8;
-  localparam int unsigned AxisBits    = 3;
+  localparam int unsigned NumLevels = 8;
+  localparam int unsigned AxisBits = 3;
   localparam int unsigned MetricWidth = UWidth + 5;
-  localparam int unsigned DiffWidth   = MetricWidth + 1;
-  localparam int unsigned ProdWidth   = DiffWidth + 16;
+  localparam int unsigned DiffWidth = MetricWidth + 1;
+  localparam int unsigned ProdWidth = DiffWidth + 16;
 
   typedef logic signed [MetricWidth-1:0] metric_t;
-  typedef logic signed [DiffWidth-1:0]   diff_t;
-  typedef logic signed [ProdWidth-1:0]   prod_t;
+  typedef logic signed [DiffWidth-1:0] diff_t;
+  typedef logic signed [ProdWidth-1:0] prod_t;
 
   localparam metric_t Unused = metric_t'({1'b0, {(MetricWidth - 1) {1'b1}}});
 
   // GRAY LABELS
   // Bits b0 b1 b2 of an axis, b0 in bit 2 of the label.
-  function automatic logic [AxisBits-1:0] level_label(input modulation_e modulation, input int unsigned index);
+  function automatic logic [AxisBits-1:0] level_label(input modulation_e modulation,
+                                                      input int unsigned index);
     logic [AxisBits-1:0] labels64[NumLevels];
     logic [AxisBits-1:0] labels16[NumLevels];
     labels64 = '{3'b000, 3'b001, 3'b011, 3'b010, 3'b110, 3'b111, 3'b101, 3'b100};
@@ -75,10 +76,10 @@ module eu_comb_demap
     return metric_t'(level * level) * metric_t'(1 << UFrac) - product;
   endfunction
 
-  logic      valid_q[5];
+  logic      valid_q    [        5];
   metric_t   metric_re_q[NumLevels];
   metric_t   metric_im_q[NumLevels];
-  eu_float_t scale_q[4];
+  eu_float_t scale_q    [        4];
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NumLevels; i++) begin
@@ -90,10 +91,11 @@ module eu_comb_demap
 
   // NEAREST LEVEL PER BIT VALUE
   // Levels outside the set read as Unused, and the minimum is taken as a tree of depth 3.
-  function automatic metric_t set_min(input metric_t metrics[NumLevels], input modulation_e modulation,
-                                      input int unsigned position, input logic value);
-    metric_t             level[NumLevels];
-    logic [AxisBits-1:0] label;
+  function automatic metric_t set_min(input metric_t metrics[NumLevels],
+                                      input modulation_e modulation, input int unsigned position,
+                                      input logic value);
+    metric_t                level [NumLevels];
+    logic    [AxisBits-1:0] label;
     for (int i = 0; i < NumLevels; i++) begin
       label    = level_label(modulation, i);
       level[i] = (label[AxisBits-1-position] == value) ? metrics[i] : Unused;
@@ -106,10 +108,10 @@ module eu_comb_demap
     return level[0];
   endfunction
 
-  function automatic diff_t bit_metric(input metric_t metrics[NumLevels], input modulation_e modulation,
-                                       input int unsigned position);
-    return diff_t'(set_min(metrics, modulation, position, 1'b1))
-           - diff_t'(set_min(metrics, modulation, position, 1'b0));
+  function automatic diff_t bit_metric(input metric_t metrics[NumLevels],
+                                       input modulation_e modulation, input int unsigned position);
+    return diff_t'(set_min(metrics, modulation, position, 1'b1)) -
+        diff_t'(set_min(metrics, modulation, position, 1'b0));
   endfunction
 
   diff_t diff_q[LlrPerBin];
@@ -156,7 +158,8 @@ module eu_comb_demap
     return round_t'(product) + (round_t'(1) <<< (shift - 1));
   endfunction
 
-  function automatic llr_t saturate(input round_t value, input logic zero, input logic [7:0] exponent);
+  function automatic llr_t saturate(input round_t value, input logic zero,
+                                    input logic [7:0] exponent);
     int signed shift;
     round_t    shifted;
     shift = llr_shift(exponent);
@@ -168,8 +171,8 @@ module eu_comb_demap
     return llr_t'(shifted);
   endfunction
 
-  round_t             rounded_q[LlrPerBin];
-  logic [LlrPerBin-1:0] zero_q;
+  round_t                 rounded_q[LlrPerBin];
+  logic   [LlrPerBin-1:0] zero_q;
 
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < LlrPerBin; j++) begin
@@ -205,6 +208,6 @@ module eu_comb_demap
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_q[0] && metric_re_q[3] == Unused))
-    else $error("%m: level -1 must be in every constellation");
+  else $error("%m: level -1 must be in every constellation");
 
 endmodule

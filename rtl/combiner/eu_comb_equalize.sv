@@ -3,20 +3,20 @@ module eu_comb_equalize
   import eu_pkg::*;
   import eu_comb_pkg::*;
 (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  input  logic       valid_i,
-  input  bin_sums_t  sums_i,
-  input  bexp_t      ratio_exp_i,
-  input  bexp_t      den_exp_i,
-  input  eu_float_t  gain_i,
-  input  eu_float_t  inv_scale_i,
-  output logic       valid_o,
-  output eu_float_t  x_re_o,
-  output eu_float_t  x_im_o,
-  output ufix_t      u_re_o,       // x / scale, UFrac fraction bits
-  output ufix_t      u_im_o,
-  output eu_float_t  scale_o       // g den scale^2
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      valid_i,
+    input  bin_sums_t sums_i,
+    input  bexp_t     ratio_exp_i,
+    input  bexp_t     den_exp_i,
+    input  eu_float_t gain_i,
+    input  eu_float_t inv_scale_i,
+    output logic      valid_o,
+    output eu_float_t x_re_o,
+    output eu_float_t x_im_o,
+    output ufix_t     u_re_o,       // x / scale, UFrac fraction bits
+    output ufix_t     u_im_o,
+    output eu_float_t scale_o       // g den scale^2
 );
 
   typedef struct packed {
@@ -26,25 +26,25 @@ module eu_comb_equalize
   } carry_t;
 
   // RECIPROCAL OF THE POWER SUM
-  logic       recip_valid;
-  logic [19:0] recip_mant;
-  logic [5:0] recip_shift;
-  bin_sums_t  recip_sums;
+  logic             recip_valid;
+  logic      [19:0] recip_mant;
+  logic      [ 5:0] recip_shift;
+  bin_sums_t        recip_sums;
 
   eu_recip #(
-    .Width     (AccWidth),
-    .MantWidth (20),
-    .tag_t     (bin_sums_t)
+      .Width    (AccWidth),
+      .MantWidth(20),
+      .tag_t    (bin_sums_t)
   ) u_recip (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (valid_i),
-    .x_i     (sums_i.den),
-    .tag_i   (sums_i),
-    .valid_o (recip_valid),
-    .mant_o  (recip_mant),
-    .shift_o (recip_shift),
-    .tag_o   (recip_sums)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_i),
+      .x_i    (sums_i.den),
+      .tag_i  (sums_i),
+      .valid_o(recip_valid),
+      .mant_o (recip_mant),
+      .shift_o(recip_shift),
+      .tag_o  (recip_sums)
   );
 
   // TO FLOATING POINT
@@ -72,12 +72,12 @@ module eu_comb_equalize
     return FloatInWidth'(mag);
   endfunction
 
-  logic                    lz_valid_q;
+  logic lz_valid_q;
   logic [FloatInWidth-1:0] re_mag_q, im_mag_q, den_mag_q;
-  logic                    re_sign_q, im_sign_q;
-  lz_t                     re_lz_q, im_lz_q, den_lz_q;
-  logic [19:0]             mant_q;
-  logic [5:0]              shift_q;
+  logic re_sign_q, im_sign_q;
+  lz_t re_lz_q, im_lz_q, den_lz_q;
+  logic [19:0] mant_q;
+  logic [ 5:0] shift_q;
 
   always_ff @(posedge clk_i) begin
     re_mag_q  <= magnitude(recip_sums.num_re);
@@ -92,7 +92,7 @@ module eu_comb_equalize
     shift_q   <= recip_shift;
   end
 
-  logic      conv_valid_q;
+  logic conv_valid_q;
   eu_float_t num_re_f_q, num_im_f_q, recip_f_q, den_f_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,76 +114,76 @@ module eu_comb_equalize
   end
 
   // EQUALIZE AND SCALE
-  logic      x_valid;
+  logic x_valid;
   eu_float_t x_re, x_im, scale;
 
   eu_fp_mul u_mul_x_re (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (conv_valid_q),
-    .a_i      (num_re_f_q),
-    .b_i      (recip_f_q),
-    .tag_i    (1'b0),
-    .valid_o  (x_valid),
-    .result_o (x_re),
-    .tag_o    ()
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (conv_valid_q),
+      .a_i     (num_re_f_q),
+      .b_i     (recip_f_q),
+      .tag_i   (1'b0),
+      .valid_o (x_valid),
+      .result_o(x_re),
+      .tag_o   ()
   );
 
   eu_fp_mul u_mul_x_im (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (conv_valid_q),
-    .a_i      (num_im_f_q),
-    .b_i      (recip_f_q),
-    .tag_i    (1'b0),
-    .valid_o  (),
-    .result_o (x_im),
-    .tag_o    ()
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (conv_valid_q),
+      .a_i     (num_im_f_q),
+      .b_i     (recip_f_q),
+      .tag_i   (1'b0),
+      .valid_o (),
+      .result_o(x_im),
+      .tag_o   ()
   );
 
   eu_fp_mul u_mul_scale (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (conv_valid_q),
-    .a_i      (den_f_q),
-    .b_i      (gain_i),
-    .tag_i    (1'b0),
-    .valid_o  (),
-    .result_o (scale),
-    .tag_o    ()
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (conv_valid_q),
+      .a_i     (den_f_q),
+      .b_i     (gain_i),
+      .tag_i   (1'b0),
+      .valid_o (),
+      .result_o(scale),
+      .tag_o   ()
   );
 
   // CONSTELLATION UNITS
-  logic      u_valid;
+  logic u_valid;
   eu_float_t u_re_f, u_im_f;
-  carry_t    carry_in, carry_out;
+  carry_t carry_in, carry_out;
 
   assign carry_in = '{x_re: x_re, x_im: x_im, scale: scale};
 
   eu_fp_mul #(
-    .tag_t (carry_t)
+      .tag_t(carry_t)
   ) u_mul_u_re (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (x_valid),
-    .a_i      (x_re),
-    .b_i      (inv_scale_i),
-    .tag_i    (carry_in),
-    .valid_o  (u_valid),
-    .result_o (u_re_f),
-    .tag_o    (carry_out)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (x_valid),
+      .a_i     (x_re),
+      .b_i     (inv_scale_i),
+      .tag_i   (carry_in),
+      .valid_o (u_valid),
+      .result_o(u_re_f),
+      .tag_o   (carry_out)
   );
 
   eu_fp_mul u_mul_u_im (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (x_valid),
-    .a_i      (x_im),
-    .b_i      (inv_scale_i),
-    .tag_i    (1'b0),
-    .valid_o  (),
-    .result_o (u_im_f),
-    .tag_o    ()
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (x_valid),
+      .a_i     (x_im),
+      .b_i     (inv_scale_i),
+      .tag_i   (1'b0),
+      .valid_o (),
+      .result_o(u_im_f),
+      .tag_o   ()
   );
 
   // TO FIXED POINT
@@ -205,6 +205,6 @@ module eu_comb_equalize
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_o && scale_o.sign))
-    else $error("%m: negative LLR scale");
+  else $error("%m: negative LLR scale");
 
 endmodule

@@ -3,30 +3,30 @@ module eu_comb_mac
   import eu_pkg::*;
   import eu_comb_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic                          valid_i,
-  input  logic                          first_i,         // first channel of the bin
-  input  logic                          last_i,          // last channel of the bin
-  input  logic signed [SampleWidth-1:0] y_re_i,
-  input  logic signed [SampleWidth-1:0] y_im_i,
-  input  logic signed [SampleWidth-1:0] h_re_i,
-  input  logic signed [SampleWidth-1:0] h_im_i,
-  input  weight_t                       num_weight_i,
-  input  weight_t                       den_weight_i,
-  output logic                          valid_o,
-  output bin_sums_t                     sums_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          valid_i,
+    input  logic                          first_i,       // first channel of the bin
+    input  logic                          last_i,        // last channel of the bin
+    input  logic signed [SampleWidth-1:0] y_re_i,
+    input  logic signed [SampleWidth-1:0] y_im_i,
+    input  logic signed [SampleWidth-1:0] h_re_i,
+    input  logic signed [SampleWidth-1:0] h_im_i,
+    input  weight_t                       num_weight_i,
+    input  weight_t                       den_weight_i,
+    output logic                          valid_o,
+    output bin_sums_t                     sums_o
 );
 
   localparam int unsigned ProdWidth = 2 * SampleWidth;
-  localparam int unsigned DotWidth  = ProdWidth + 1;
+  localparam int unsigned DotWidth = ProdWidth + 1;
   localparam int unsigned HalfWidth = WeightWidth / 2;
   localparam int unsigned PartWidth = DotWidth + HalfWidth + 1;
   localparam int unsigned FullWidth = DotWidth + WeightWidth + 1;
-  localparam int unsigned Stages    = 5;
+  localparam int unsigned Stages = 5;
 
   typedef logic signed [ProdWidth-1:0] prod_t;
-  typedef logic signed [DotWidth-1:0]  dot_t;
+  typedef logic signed [DotWidth-1:0] dot_t;
   typedef logic signed [PartWidth-1:0] part_t;
   typedef logic signed [FullWidth-1:0] full_t;
 
@@ -35,7 +35,7 @@ module eu_comb_mac
   logic [Stages-1:0] last_q;
 
   // PRODUCTS
-  prod_t   hr_yr_q, hi_yi_q, hr_yi_q, hi_yr_q, hr_hr_q, hi_hi_q;
+  prod_t hr_yr_q, hi_yi_q, hr_yi_q, hi_yr_q, hr_hr_q, hi_hi_q;
   weight_t num_w1_q, den_w1_q;
 
   always_ff @(posedge clk_i) begin
@@ -50,7 +50,7 @@ module eu_comb_mac
   end
 
   // CONJUGATE PRODUCT AND POWER
-  dot_t    dot_re_q, dot_im_q, power_q;
+  dot_t dot_re_q, dot_im_q, power_q;
   weight_t num_w2_q, den_w2_q;
 
   always_ff @(posedge clk_i) begin
@@ -66,7 +66,7 @@ module eu_comb_mac
     return part_t'(value) * part_t'({1'b0, half});
   endfunction
 
-  part_t      re_lo_q, re_hi_q, im_lo_q, im_hi_q, pw_lo_q, pw_hi_q;
+  part_t re_lo_q, re_hi_q, im_lo_q, im_hi_q, pw_lo_q, pw_hi_q;
   logic [5:0] num_shift3_q, den_shift3_q;
 
   always_ff @(posedge clk_i) begin
@@ -84,7 +84,7 @@ module eu_comb_mac
     return full_t'(low) + (full_t'(high) <<< HalfWidth);
   endfunction
 
-  full_t      re_full_q, im_full_q, pw_full_q;
+  full_t re_full_q, im_full_q, pw_full_q;
   logic [5:0] num_shift4_q, den_shift4_q;
 
   always_ff @(posedge clk_i) begin
@@ -145,9 +145,11 @@ module eu_comb_mac
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_q[Stages-1] && !first_q[Stages-1]
-                   && $past(valid_q[Stages-1] && last_q[Stages-1])))
-    else $error("%m: a bin continued after its last channel");
+                   && $past(
+      valid_q[Stages-1] && last_q[Stages-1]
+  )))
+  else $error("%m: a bin continued after its last channel");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_o && sums_o.den[AccWidth-1]))
-    else $error("%m: power sum out of range");
+  else $error("%m: power sum out of range");
 
 endmodule

@@ -3,19 +3,19 @@ module eu_comb_pack
   import eu_pkg::*;
   import eu_comb_pkg::*;
 (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  logic         flush_i,
-  input  logic         valid_i,
-  input  llr_group_t   group_i,
-  output logic         ready_o,
-  output eu_llr_beat_t llr_o,
-  input  logic         llr_ready_i,
-  output logic         idle_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         flush_i,
+    input  logic         valid_i,
+    input  llr_group_t   group_i,
+    output logic         ready_o,
+    output eu_llr_beat_t llr_o,
+    input  logic         llr_ready_i,
+    output logic         idle_o
 );
 
   localparam int unsigned WordBytes = 16;
-  localparam int unsigned AccBytes  = WordBytes + 8;
+  localparam int unsigned AccBytes = WordBytes + 8;
 
   typedef struct packed {
     logic [127:0] data;
@@ -23,21 +23,21 @@ module eu_comb_pack
     logic         last;
   } word_t;
 
-  logic [8*AccBytes-1:0] acc_q;
-  logic [4:0]            acc_count_q;
-  logic [127:0]          held_q;
-  logic [4:0]            held_count_q;
-  logic                  held_valid_q;
-  logic                  closing_q;
+  logic  [8*AccBytes-1:0] acc_q;
+  logic  [           4:0] acc_count_q;
+  logic  [         127:0] held_q;
+  logic  [           4:0] held_count_q;
+  logic                   held_valid_q;
+  logic                   closing_q;
 
-  logic                  out_full;
-  logic                  out_empty;
-  logic                  push;
-  word_t                 push_word;
-  word_t                 out_word;
-  logic                  take;
-  logic [8*AccBytes-1:0] merged;
-  logic [5:0]            total;
+  logic                   out_full;
+  logic                   out_empty;
+  logic                   push;
+  word_t                  push_word;
+  word_t                  out_word;
+  logic                   take;
+  logic  [8*AccBytes-1:0] merged;
+  logic  [           5:0] total;
 
   assign ready_o = !out_full && !closing_q;
   assign take    = valid_i && ready_o;
@@ -114,19 +114,19 @@ module eu_comb_pack
 
   // OUTPUT QUEUE
   eu_fifo #(
-    .Width ($bits(word_t)),
-    .Depth (2)
+      .Width($bits(word_t)),
+      .Depth(2)
   ) u_out_fifo (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .flush_i (flush_i),
-    .push_i  (push && !flush_i),
-    .data_i  (push_word),
-    .full_o  (out_full),
-    .pop_i   (llr_ready_i && !out_empty),
-    .data_o  (out_word),
-    .empty_o (out_empty),
-    .count_o ()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (push && !flush_i),
+      .data_i (push_word),
+      .full_o (out_full),
+      .pop_i  (llr_ready_i && !out_empty),
+      .data_o (out_word),
+      .empty_o(out_empty),
+      .count_o()
   );
 
   assign llr_o.valid = !out_empty;
@@ -137,11 +137,14 @@ module eu_comb_pack
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(push && out_full && !flush_i))
-    else $error("%m: word pushed into a full queue");
+  else $error("%m: word pushed into a full queue");
   assert property (@(posedge clk_i) disable iff (!rst_ni) acc_count_q < 5'(WordBytes))
-    else $error("%m: packer holds a whole word");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !($past(llr_o.valid && !llr_ready_i && !flush_i) && !$past(flush_i) && !llr_o.valid))
-    else $error("%m: LLR word withdrawn");
+  else $error("%m: packer holds a whole word");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !($past(
+      llr_o.valid && !llr_ready_i && !flush_i
+  ) && !$past(
+      flush_i
+  ) && !llr_o.valid))
+  else $error("%m: LLR word withdrawn");
 
 endmodule

@@ -4,25 +4,25 @@ package eu_comb_pkg;
   import eu_pkg::*;
 
   // WIDTHS
-  localparam int unsigned ExpWidth    = 12;   // block exponents
-  localparam int unsigned WeightWidth = 20;   // per-channel weight mantissa
-  localparam int unsigned WeightShift = 12;   // fraction bits dropped from every weighted term
-  localparam int unsigned AccWidth    = 43;   // weighted sums over the channels of a bin
-  localparam int unsigned UWidth      = 24;   // equalized symbol in constellation units
-  localparam int unsigned UFrac       = 14;
-  localparam int unsigned LlrPerBin   = 6;
+  localparam int unsigned ExpWidth = 12;  // block exponents
+  localparam int unsigned WeightWidth = 20;  // per-channel weight mantissa
+  localparam int unsigned WeightShift = 12;  // fraction bits dropped from every weighted term
+  localparam int unsigned AccWidth = 43;  // weighted sums over the channels of a bin
+  localparam int unsigned UWidth = 24;  // equalized symbol in constellation units
+  localparam int unsigned UFrac = 14;
+  localparam int unsigned LlrPerBin = 6;
   localparam int unsigned FloatInWidth = 56;  // widest integer turned into a float
 
-  typedef logic signed [ExpWidth-1:0]    bexp_t;
+  typedef logic signed [ExpWidth-1:0] bexp_t;
   // Channel weight mant * 2^-shift relative to the block exponent.
   typedef struct packed {
     logic [WeightWidth-1:0] mant;
     logic [5:0]             shift;
   } weight_t;
-  typedef logic signed [AccWidth-1:0]    acc_t;
-  typedef logic [AccWidth-1:0]           den_t;
-  typedef logic signed [UWidth-1:0]      ufix_t;
-  typedef logic signed [7:0]             llr_t;
+  typedef logic signed [AccWidth-1:0] acc_t;
+  typedef logic [AccWidth-1:0] den_t;
+  typedef logic signed [UWidth-1:0] ufix_t;
+  typedef logic signed [7:0] llr_t;
 
   typedef struct packed {
     acc_t num_re;
@@ -46,10 +46,10 @@ package eu_comb_pkg;
   typedef logic [LzWidth-1:0] lz_t;
 
   function automatic lz_t leading_zeros(input logic [FloatInWidth-1:0] mag);
-    logic [LzGroups-1:0] group_set;
-    int unsigned         group;
-    logic [LzGroup-1:0]  bits;
-    int unsigned         inner;
+    logic        [LzGroups-1:0] group_set;
+    int unsigned                group;
+    logic        [ LzGroup-1:0] bits;
+    int unsigned                inner;
     for (int g = 0; g < LzGroups; g++) group_set[g] = |mag[g*LzGroup+:LzGroup];
     group = 0;
     for (int g = 0; g < LzGroups; g++) begin
@@ -68,14 +68,15 @@ package eu_comb_pkg;
   // and the largest finite value on overflow.
   function automatic eu_float_t normalize(input logic [FloatInWidth-1:0] mag, input lz_t lz,
                                           input logic sign, input logic signed [ExpWidth:0] scale);
-    eu_float_t                  result;
-    logic [FloatInWidth-1:0]    norm;
-    logic signed [ExpWidth+1:0] exponent;
-    norm     = mag << lz;
-    exponent = (ExpWidth + 2)'(127 + FloatInWidth - 1) - (ExpWidth + 2)'(lz) + (ExpWidth + 2)'(scale);
+    eu_float_t                      result;
+    logic        [FloatInWidth-1:0] norm;
+    logic signed [    ExpWidth+1:0] exponent;
+    norm = mag << lz;
+    exponent = (ExpWidth + 2)'(127 + FloatInWidth - 1) - (ExpWidth + 2)'(lz)
+        + (ExpWidth + 2)'(scale);
     result.sign = sign;
     result.frac = norm[FloatInWidth-2-:23];
-    result.exp  = exponent[7:0];
+    result.exp = exponent[7:0];
     if (mag == '0 || exponent < 1) begin
       result = '0;
     end else if (exponent > 254) begin
@@ -88,10 +89,10 @@ package eu_comb_pkg;
   // FLOAT TO FIXED
   // Rounds to UFrac fraction bits and saturates to the UWidth range.
   function automatic ufix_t float_to_fixed(input eu_float_t value);
-    logic [23:0]           mant;
-    int signed             shift;
-    logic [UWidth:0]       mag;
-    ufix_t                 result;
+    logic      [    23:0] mant;
+    int signed            shift;
+    logic      [UWidth:0] mag;
+    ufix_t                result;
 
     mant  = {1'b1, value.frac};
     shift = 127 + 23 - UFrac - int'(value.exp);

@@ -3,37 +3,37 @@ module eu_comb_stats
   import eu_pkg::*;
   import eu_comb_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  logic                         clear_i,
-  input  logic                         flush_i,
-  input  logic                         sums_valid_i,
-  input  den_t                         den_i,
-  input  logic                         fold_i,
-  input  logic                         norm_i,
-  input  logic                         load_i,
-  input  logic                         enable_i,
-  input  logic [15:0]                  blk_i,
-  input  ch_mask_t                     chan_mask_i,
-  input  logic [7:0]                   cfo_index_i,     // of the lowest active channel
-  input  logic signed [15:0]           cfo_offset_i,    // refined, of the same channel
-  input  ch_mask_t                     mismatch_i,
-  input  logic [NumCh-1:0][5:0]        paths_i,
-  input  logic [NumCh-1:0][15:0]       noise_log_i,
-  input  bexp_t                        den_exp_i,
-  output logic                         stats_valid_o,
-  output eu_blk_stats_t                stats_o,
-  input  logic                         stats_ready_i
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            clear_i,
+    input  logic                            flush_i,
+    input  logic                            sums_valid_i,
+    input  den_t                            den_i,
+    input  logic                            fold_i,
+    input  logic                            norm_i,
+    input  logic                            load_i,
+    input  logic                            enable_i,
+    input  logic          [     15:0]       blk_i,
+    input  ch_mask_t                        chan_mask_i,
+    input  logic          [      7:0]       cfo_index_i,    // of the lowest active channel
+    input  logic signed   [     15:0]       cfo_offset_i,   // refined, of the same channel
+    input  ch_mask_t                        mismatch_i,
+    input  logic          [NumCh-1:0][ 5:0] paths_i,
+    input  logic          [NumCh-1:0][15:0] noise_log_i,
+    input  bexp_t                           den_exp_i,
+    output logic                            stats_valid_o,
+    output eu_blk_stats_t                   stats_o,
+    input  logic                            stats_ready_i
 );
 
   // POWER SUM
   // The sum is split at bit 24 with a registered carry to keep each adder short.
-  localparam int unsigned SumLow   = 24;
+  localparam int unsigned SumLow = 24;
   localparam int unsigned SumWidth = FloatInWidth;
 
-  logic [SumLow:0]            sum_low_q;
+  logic [           SumLow:0] sum_low_q;
   logic [SumWidth-SumLow-1:0] sum_high_q;
-  logic [SumWidth-1:0]        sum_total_q;
+  logic [       SumWidth-1:0] sum_total_q;
   lz_t                        sum_lz_q;
 
   always_ff @(posedge clk_i) begin
@@ -41,7 +41,7 @@ module eu_comb_stats
       sum_low_q  <= '0;
       sum_high_q <= '0;
     end else if (sums_valid_i) begin
-      sum_low_q  <= (SumLow + 1)'(sum_low_q[SumLow-1:0]) + (SumLow + 1)'(den_i[SumLow-1:0]);
+      sum_low_q <= (SumLow + 1)'(sum_low_q[SumLow-1:0]) + (SumLow + 1)'(den_i[SumLow-1:0]);
       sum_high_q <= sum_high_q + (SumWidth - SumLow)'(den_i[AccWidth-1:SumLow])
                     + (SumWidth - SumLow)'(sum_low_q[SumLow]);
     end
@@ -81,7 +81,8 @@ module eu_comb_stats
   end
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_i && stats_valid_o && !stats_ready_i))
-    else $error("%m: statistics record overwritten before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(load_i && stats_valid_o && !stats_ready_i))
+  else $error("%m: statistics record overwritten before it was taken");
 
 endmodule

@@ -3,26 +3,26 @@ module eu_comb_weights
   import eu_pkg::*;
   import eu_comb_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic                          start_i,
-  input  ch_mask_t                      chan_mask_i,
-  input  logic signed [NumCh-1:0][7:0]  y_exp_i,
-  input  logic signed [NumCh-1:0][7:0]  h_exp_i,
-  input  eu_float_t [NumCh-1:0]         noise_i,
-  input  modulation_e                   modulation_i,
-  input  logic [15:0]                   llr_gain_i,      // unsigned 8.8
-  output logic                          done_o,
-  output weight_t [NumCh-1:0]           num_weight_o,
-  output weight_t [NumCh-1:0]           den_weight_o,
-  output bexp_t                         ratio_exp_o,     // x = NUM / DEN * 2^ratio_exp
-  output bexp_t                         den_exp_o,       // den = DEN * 2^den_exp
-  output eu_float_t                     gain_o,          // g * scale^2
-  output eu_float_t                     inv_scale_o,
-  output logic [NumCh-1:0][15:0]        noise_log_o      // log2 of the noise, signed 8.8
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          start_i,
+    input  ch_mask_t                      chan_mask_i,
+    input  logic signed [NumCh-1:0][ 7:0] y_exp_i,
+    input  logic signed [NumCh-1:0][ 7:0] h_exp_i,
+    input  eu_float_t   [NumCh-1:0]       noise_i,
+    input  modulation_e                   modulation_i,
+    input  logic        [     15:0]       llr_gain_i,    // unsigned 8.8
+    output logic                          done_o,
+    output weight_t     [NumCh-1:0]       num_weight_o,
+    output weight_t     [NumCh-1:0]       den_weight_o,
+    output bexp_t                         ratio_exp_o,   // x = NUM / DEN * 2^ratio_exp
+    output bexp_t                         den_exp_o,     // den = DEN * 2^den_exp
+    output eu_float_t                     gain_o,        // g * scale^2
+    output eu_float_t                     inv_scale_o,
+    output logic        [NumCh-1:0][15:0] noise_log_o    // log2 of the noise, signed 8.8
 );
 
-  localparam int unsigned ChWidth   = $clog2(NumCh);
+  localparam int unsigned ChWidth = $clog2(NumCh);
   localparam int unsigned LogPoints = 64;
 
   typedef enum logic [2:0] {
@@ -33,22 +33,22 @@ module eu_comb_weights
     StScale
   } state_e;
 
-  state_e                  state_q;
-  logic [ChWidth:0]        feed_q;
-  logic [ChWidth:0]        got_q;
-  logic [19:0]             mant_q        [NumCh];
-  bexp_t                   num_exp_q     [NumCh];
-  bexp_t                   den_exp_c_q   [NumCh];
-  bexp_t                   num_max_q;
-  bexp_t                   den_max_q;
-  logic [40:0]             gain_prod_q;
-  lz_t                     gain_lz_q;
+  state_e               state_q;
+  logic   [  ChWidth:0] feed_q;
+  logic   [  ChWidth:0] got_q;
+  logic   [       19:0] mant_q      [NumCh];
+  bexp_t                num_exp_q   [NumCh];
+  bexp_t                den_exp_c_q [NumCh];
+  bexp_t                num_max_q;
+  bexp_t                den_max_q;
+  logic   [       40:0] gain_prod_q;
+  lz_t                  gain_lz_q;
 
-  logic                    recip_valid;
-  logic [19:0]             recip_mant;
-  logic [5:0]              recip_shift;
-  logic [ChWidth-1:0]      recip_tag;
-  logic [ChWidth-1:0]      feed_ch;
+  logic                 recip_valid;
+  logic   [       19:0] recip_mant;
+  logic   [        5:0] recip_shift;
+  logic   [ChWidth-1:0] recip_tag;
+  logic   [ChWidth-1:0] feed_ch;
 
   assign feed_ch = feed_q[ChWidth-1:0];
 
@@ -92,19 +92,19 @@ module eu_comb_weights
 
   // NOISE RECIPROCALS
   eu_recip #(
-    .Width     (24),
-    .MantWidth (20),
-    .tag_t     (logic [ChWidth-1:0])
+      .Width    (24),
+      .MantWidth(20),
+      .tag_t    (logic [ChWidth-1:0])
   ) u_recip (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (state_q == StFeed),
-    .x_i     ({1'b1, noise_i[feed_ch].frac}),
-    .tag_i   (feed_ch),
-    .valid_o (recip_valid),
-    .mant_o  (recip_mant),
-    .shift_o (recip_shift),
-    .tag_o   (recip_tag)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(state_q == StFeed),
+      .x_i    ({1'b1, noise_i[feed_ch].frac}),
+      .tag_i  (feed_ch),
+      .valid_o(recip_valid),
+      .mant_o (recip_mant),
+      .shift_o(recip_shift),
+      .tag_o  (recip_tag)
   );
 
   // 1 / sigma^2 = mant * 2^(150 - shift - e) for the noise exponent e.
@@ -112,9 +112,18 @@ module eu_comb_weights
     if (recip_valid) begin
       mant_q[recip_tag] <= recip_mant;
       num_exp_q[recip_tag] <= bexp_t'(150) - bexp_t'(recip_shift) - bexp_t'(noise_i[recip_tag].exp)
-                              + bexp_t'($signed(y_exp_i[recip_tag])) + bexp_t'($signed(h_exp_i[recip_tag]));
-      den_exp_c_q[recip_tag] <= bexp_t'(150) - bexp_t'(recip_shift) - bexp_t'(noise_i[recip_tag].exp)
-                                + bexp_t'($signed(h_exp_i[recip_tag])) + bexp_t'($signed(h_exp_i[recip_tag]));
+                              + bexp_t'($signed(
+          y_exp_i[recip_tag]
+      )) + bexp_t'($signed(
+          h_exp_i[recip_tag]
+      ));
+      den_exp_c_q[recip_tag] <= bexp_t'(150) - bexp_t'(recip_shift)
+                                - bexp_t'(noise_i[recip_tag].exp)
+                                + bexp_t'($signed(
+          h_exp_i[recip_tag]
+      )) + bexp_t'($signed(
+          h_exp_i[recip_tag]
+      ));
     end
   end
 
@@ -140,7 +149,8 @@ module eu_comb_weights
   end
 
   // WEIGHTS
-  function automatic weight_t channel_weight(input logic [19:0] mant, input bexp_t top, input bexp_t own);
+  function automatic weight_t channel_weight(input logic [19:0] mant, input bexp_t top,
+                                             input bexp_t own);
     weight_t result;
     bexp_t   distance;
     distance     = top - own;
@@ -153,7 +163,9 @@ module eu_comb_weights
     if (state_q == StScale) begin
       for (int c = 0; c < NumCh; c++) begin
         num_weight_o[c] <= chan_mask_i[c] ? channel_weight(mant_q[c], num_max_q, num_exp_q[c]) : '0;
-        den_weight_o[c] <= chan_mask_i[c] ? channel_weight(mant_q[c], den_max_q, den_exp_c_q[c]) : '0;
+        den_weight_o[c] <= chan_mask_i[c] ? channel_weight(
+            mant_q[c], den_max_q, den_exp_c_q[c]
+        ) : '0;
       end
       ratio_exp_o <= num_max_q - den_max_q;
       den_exp_o   <= den_max_q + bexp_t'(WeightShift);
@@ -201,14 +213,15 @@ module eu_comb_weights
     assign log_table[i] = log_point(i);
   end
 
-  logic [5:0]  log_index;
+  logic [5:0] log_index;
   logic [16:0] log_step;
-  logic [8:0]  log_frac;
+  logic [8:0] log_frac;
   logic signed [15:0] log_value;
 
   assign log_index = noise_i[feed_ch].frac[22:17];
-  assign log_step  = 17'(log_table[7'(log_index)+7'd1] - log_table[7'(log_index)]) * 17'(noise_i[feed_ch].frac[16:9]);
-  assign log_frac  = log_table[7'(log_index)] + 9'(log_step >> 8);
+  assign log_step  = 17'(log_table[7'(log_index)+7'd1] - log_table[7'(log_index)])
+                     * 17'(noise_i[feed_ch].frac[16:9]);
+  assign log_frac = log_table[7'(log_index)] + 9'(log_step >> 8);
 
   always_comb begin
     log_value = 16'((32'(noise_i[feed_ch].exp) - 32'd127) << 8) + 16'(log_frac);
@@ -223,9 +236,9 @@ module eu_comb_weights
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && state_q != StIdle))
-    else $error("%m: start while busy");
+  else $error("%m: start while busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(recip_valid && state_q != StFeed && state_q != StCollect))
-    else $error("%m: reciprocal result outside the collect window");
+  else $error("%m: reciprocal result outside the collect window");
 
 endmodule

@@ -3,41 +3,41 @@ module eu_combiner
   import eu_pkg::*;
   import eu_comb_pkg::*;
 #(
-  parameter eu_cfg_t     Cfg       = EuCfgDefault,
-  parameter type         mem_req_t = eu_mem_req_t,
-  parameter type         mem_rsp_t = eu_mem_rsp_t,
-  parameter int unsigned LlrDepth  = 64,      // bins of LLRs between demapper and packer
-  parameter int unsigned SnapDepth = 64       // equalized symbols waiting for the DMA
+    parameter eu_cfg_t     Cfg       = EuCfgDefault,
+    parameter type         mem_req_t = eu_mem_req_t,
+    parameter type         mem_rsp_t = eu_mem_rsp_t,
+    parameter int unsigned LlrDepth  = 64,            // bins of LLRs between demapper and packer
+    parameter int unsigned SnapDepth = 64             // equalized symbols waiting for the DMA
 ) (
-  input  logic          clk_i,
-  input  logic          rst_ni,
-  input  eu_job_t       job_i,
-  input  logic          abort_i,
-  input  logic          cmd_valid_i,
-  output logic          cmd_ready_o,
-  input  eu_blk_cmd_t   cmd_i,
-  output logic          done_valid_o,
-  output eu_blk_done_t  done_o,
-  output eu_map_req_t   map_req_o,
-  input  eu_map_rsp_t   map_rsp_i,
-  output eu_llr_beat_t  llr_o,
-  input  logic          llr_ready_i,
-  output logic          stats_valid_o,
-  output eu_blk_stats_t stats_o,
-  input  logic          stats_ready_i,
-  output logic          snap_valid_o,
-  output logic [63:0]   snap_data_o,
-  input  logic          snap_ready_i,
-  output mem_req_t      rd_req_o,
-  input  mem_rsp_t      rd_rsp_i
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  eu_job_t              job_i,
+    input  logic                 abort_i,
+    input  logic                 cmd_valid_i,
+    output logic                 cmd_ready_o,
+    input  eu_blk_cmd_t          cmd_i,
+    output logic                 done_valid_o,
+    output eu_blk_done_t         done_o,
+    output eu_map_req_t          map_req_o,
+    input  eu_map_rsp_t          map_rsp_i,
+    output eu_llr_beat_t         llr_o,
+    input  logic                 llr_ready_i,
+    output logic                 stats_valid_o,
+    output eu_blk_stats_t        stats_o,
+    input  logic                 stats_ready_i,
+    output logic                 snap_valid_o,
+    output logic          [63:0] snap_data_o,
+    input  logic                 snap_ready_i,
+    output mem_req_t             rd_req_o,
+    input  mem_rsp_t             rd_rsp_i
 );
 
-  localparam int unsigned NumSlots    = 16;      // Y and H burst pairs held on chip
-  localparam int unsigned ChWidth     = $clog2(NumCh);
-  localparam int unsigned BinWidth    = Cfg.FftMaxLog2 + 1;
-  localparam int unsigned MapDepth    = 4;
+  localparam int unsigned NumSlots = 16;  // Y and H burst pairs held on chip
+  localparam int unsigned ChWidth = $clog2(NumCh);
+  localparam int unsigned BinWidth = Cfg.FftMaxLog2 + 1;
+  localparam int unsigned MapDepth = 4;
   localparam int unsigned FlightWidth = $clog2(LlrDepth + 1);
-  localparam int unsigned ChunkLog2   = 6;       // 64 bins in a 16-beat burst
+  localparam int unsigned ChunkLog2 = 6;  // 64 bins in a 16-beat burst
 
   typedef enum logic [3:0] {
     StIdle,
@@ -53,16 +53,16 @@ module eu_combiner
     StDone
   } state_e;
 
-  state_e                state_q;
-  eu_blk_cmd_t           cmd_q;
-  logic                  accept;
-  logic                  flush;
-  logic                  abort_idle;
+  state_e                       state_q;
+  eu_blk_cmd_t                  cmd_q;
+  logic                         accept;
+  logic                         flush;
+  logic                         abort_idle;
 
   // CHANNEL LIST
-  logic [NumCh-1:0][2:0] chan_list_q;
-  logic [3:0]            chan_count_q;
-  logic [3:0]            chan_steps_q;     // channel steps per data bin, at least one
+  logic        [NumCh-1:0][2:0] chan_list_q;
+  logic        [      3:0]      chan_count_q;
+  logic        [      3:0]      chan_steps_q;  // channel steps per data bin, at least one
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -81,11 +81,11 @@ module eu_combiner
   end
 
   // BLOCK ADDRESSES
-  addr_t       info_addr_q;
-  addr_t       y_base_q;
-  addr_t       h_base_q;
-  logic [15:0] pair_count_q;
-  logic [BinWidth-1:0] bin_count;
+  addr_t                info_addr_q;
+  addr_t                y_base_q;
+  addr_t                h_base_q;
+  logic  [        15:0] pair_count_q;
+  logic  [BinWidth-1:0] bin_count;
 
   assign bin_count = BinWidth'(1) << job_i.mode.n_log2;
 
@@ -100,7 +100,7 @@ module eu_combiner
   logic [31:0] h_offset;
 
   assign slot_offset = cmd_q.slot ? array_stride_q << 3 : '0;
-  assign y_offset    = ScratchInfoBytes + (rs_stride_q << 4) + slot_offset;
+  assign y_offset = ScratchInfoBytes + (rs_stride_q << 4) + slot_offset;
   assign h_offset    = ScratchInfoBytes + ((rs_stride_q + array_stride_q + pilot_stride_q) << 4)
                        + slot_offset;
 
@@ -132,13 +132,13 @@ module eu_combiner
   logic outputs_clear;
   logic stats_valid_q;
 
-  assign accept      = cmd_valid_i && cmd_ready_o;
+  assign accept = cmd_valid_i && cmd_ready_o;
   assign cmd_ready_o = (state_q == StIdle);
-  assign drained     = fetch_idle && in_flight_q == '0 && !weights_busy_q;
+  assign drained = fetch_idle && in_flight_q == '0 && !weights_busy_q;
   assign outputs_clear = llr_fifo_empty && snap_fifo_empty && !stats_valid_q && marker_sent_q
                          && (!cmd_q.last || pack_idle);
-  assign abort_idle  = abort_i && state_q == StIdle && !cmd_valid_i;
-  assign flush       = abort_idle || (state_q == StAbort && drained);
+  assign abort_idle = abort_i && state_q == StIdle && !cmd_valid_i;
+  assign flush = abort_idle || (state_q == StAbort && drained);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,99 +223,99 @@ module eu_combiner
   end
 
   // SCRATCH READS
-  logic [15:0]                  pairs_done;
-  logic [15:0]                  pair_base_q;
-  logic signed [NumCh-1:0][7:0] y_exp;
-  logic signed [NumCh-1:0][7:0] h_exp;
-  logic signed [NumCh-1:0][7:0] cfo_index;
+  logic        [     15:0]       pairs_done;
+  logic        [     15:0]       pair_base_q;
+  logic signed [NumCh-1:0][ 7:0] y_exp;
+  logic signed [NumCh-1:0][ 7:0] h_exp;
+  logic signed [NumCh-1:0][ 7:0] cfo_index;
   logic signed [NumCh-1:0][15:0] cfo_offset;
-  ch_mask_t                     mismatch;
-  eu_float_t [NumCh-1:0]        noise;
-  logic [NumCh-1:0][5:0]        paths;
-  logic                         buf_re;
-  logic [7:0]                   buf_addr;
-  data_t                        y_data;
-  data_t                        h_data;
-  logic                         fetch_run;
+  ch_mask_t                      mismatch;
+  eu_float_t   [NumCh-1:0]       noise;
+  logic        [NumCh-1:0][ 5:0] paths;
+  logic                          buf_re;
+  logic        [      7:0]       buf_addr;
+  data_t                         y_data;
+  data_t                         h_data;
+  logic                          fetch_run;
 
   assign fetch_run = (state_q == StInfo || state_q == StWeights || state_q == StRun);
 
   eu_comb_fetch #(
-    .Cfg       (Cfg),
-    .mem_req_t (mem_req_t),
-    .mem_rsp_t (mem_rsp_t),
-    .NumSlots  (NumSlots)
+      .Cfg      (Cfg),
+      .mem_req_t(mem_req_t),
+      .mem_rsp_t(mem_rsp_t),
+      .NumSlots (NumSlots)
   ) u_fetch (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .clear_i      (accept),
-    .info_start_i (info_start_q),
-    .info_addr_i  (info_addr_q),
-    .run_i        (fetch_run),
-    .stop_i       (abort_i || state_q == StAbort),
-    .y_base_i     (y_base_q),
-    .h_base_i     (h_base_q),
-    .chan_shift_i (5'(job_i.mode.n_log2) + 5'd2),
-    .chan_list_i  (chan_list_q),
-    .chan_count_i (chan_count_q),
-    .pair_count_i (pair_count_q),
-    .pair_limit_i (pair_base_q + 16'(NumSlots)),
-    .pairs_done_o (pairs_done),
-    .info_done_o  (info_done),
-    .idle_o       (fetch_idle),
-    .error_o      (axi_error),
-    .y_exp_o      (y_exp),
-    .cfo_index_o  (cfo_index),
-    .cfo_offset_o (cfo_offset),
-    .mismatch_o   (mismatch),
-    .noise_o      (noise),
-    .h_exp_o      (h_exp),
-    .paths_o      (paths),
-    .buf_re_i     (buf_re),
-    .buf_addr_i   (buf_addr),
-    .y_data_o     (y_data),
-    .h_data_o     (h_data),
-    .rd_req_o     (rd_req_o),
-    .rd_rsp_i     (rd_rsp_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (accept),
+      .info_start_i(info_start_q),
+      .info_addr_i (info_addr_q),
+      .run_i       (fetch_run),
+      .stop_i      (abort_i || state_q == StAbort),
+      .y_base_i    (y_base_q),
+      .h_base_i    (h_base_q),
+      .chan_shift_i(5'(job_i.mode.n_log2) + 5'd2),
+      .chan_list_i (chan_list_q),
+      .chan_count_i(chan_count_q),
+      .pair_count_i(pair_count_q),
+      .pair_limit_i(pair_base_q + 16'(NumSlots)),
+      .pairs_done_o(pairs_done),
+      .info_done_o (info_done),
+      .idle_o      (fetch_idle),
+      .error_o     (axi_error),
+      .y_exp_o     (y_exp),
+      .cfo_index_o (cfo_index),
+      .cfo_offset_o(cfo_offset),
+      .mismatch_o  (mismatch),
+      .noise_o     (noise),
+      .h_exp_o     (h_exp),
+      .paths_o     (paths),
+      .buf_re_i    (buf_re),
+      .buf_addr_i  (buf_addr),
+      .y_data_o    (y_data),
+      .h_data_o    (h_data),
+      .rd_req_o    (rd_req_o),
+      .rd_rsp_i    (rd_rsp_i)
   );
 
   // BLOCK WEIGHTS
-  weight_t [NumCh-1:0]    num_weight;
-  weight_t [NumCh-1:0]    den_weight;
-  bexp_t                  ratio_exp;
-  bexp_t                  den_exp;
-  eu_float_t              gain;
-  eu_float_t              inv_scale;
-  logic [NumCh-1:0][15:0] noise_log;
+  weight_t   [NumCh-1:0]       num_weight;
+  weight_t   [NumCh-1:0]       den_weight;
+  bexp_t                       ratio_exp;
+  bexp_t                       den_exp;
+  eu_float_t                   gain;
+  eu_float_t                   inv_scale;
+  logic      [NumCh-1:0][15:0] noise_log;
 
   eu_comb_weights u_weights (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .start_i      (state_q == StInfo && info_done && !abort_i),
-    .chan_mask_i  (cmd_q.chan_mask),
-    .y_exp_i      (y_exp),
-    .h_exp_i      (h_exp),
-    .noise_i      (noise),
-    .modulation_i (job_i.mode.modulation),
-    .llr_gain_i   (job_i.mode.llr_gain),
-    .done_o       (weights_done),
-    .num_weight_o (num_weight),
-    .den_weight_o (den_weight),
-    .ratio_exp_o  (ratio_exp),
-    .den_exp_o    (den_exp),
-    .gain_o       (gain),
-    .inv_scale_o  (inv_scale),
-    .noise_log_o  (noise_log)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (state_q == StInfo && info_done && !abort_i),
+      .chan_mask_i (cmd_q.chan_mask),
+      .y_exp_i     (y_exp),
+      .h_exp_i     (h_exp),
+      .noise_i     (noise),
+      .modulation_i(job_i.mode.modulation),
+      .llr_gain_i  (job_i.mode.llr_gain),
+      .done_o      (weights_done),
+      .num_weight_o(num_weight),
+      .den_weight_o(den_weight),
+      .ratio_exp_o (ratio_exp),
+      .den_exp_o   (den_exp),
+      .gain_o      (gain),
+      .inv_scale_o (inv_scale),
+      .noise_log_o (noise_log)
   );
 
   // MAP PREFETCH
-  logic [BinWidth-1:0] map_index_q;
-  logic                map_pending_q;
-  logic                map_request;
-  logic                map_empty;
-  logic                map_pop;
-  map_entry_t          map_head;
-  logic [2:0]          map_count;
+  logic       [BinWidth-1:0] map_index_q;
+  logic                      map_pending_q;
+  logic                      map_request;
+  logic                      map_empty;
+  logic                      map_pop;
+  map_entry_t                map_head;
+  logic       [         2:0] map_count;
 
   assign map_request = fetch_run && !abort_i && map_index_q < bin_count
                        && (32'(map_count) + 32'(map_pending_q) < MapDepth);
@@ -342,47 +342,48 @@ module eu_combiner
   end
 
   eu_fifo #(
-    .Width ($bits(map_entry_t)),
-    .Depth (MapDepth)
+      .Width($bits(map_entry_t)),
+      .Depth(MapDepth)
   ) u_map_fifo (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .flush_i (accept || flush),
-    .push_i  (map_pending_q && map_rsp_i.valid),
-    .data_i  (map_rsp_i.entry),
-    .full_o  (),
-    .pop_i   (map_pop),
-    .data_o  (map_head),
-    .empty_o (map_empty),
-    .count_o (map_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(accept || flush),
+      .push_i (map_pending_q && map_rsp_i.valid),
+      .data_i (map_rsp_i.entry),
+      .full_o (),
+      .pop_i  (map_pop),
+      .data_o (map_head),
+      .empty_o(map_empty),
+      .count_o(map_count)
   );
 
   // BIN SEQUENCE
   // Every active channel of a data bin takes one cycle, any other bin one cycle in all.
-  logic [BinWidth-1:0]    bin_q;
-  logic [3:0]             step_q;
-  logic                   step_ok;
-  logic                   chunk_ok;
-  logic                   credit_ok;
-  logic                   is_data;
-  logic                   issue;
-  logic                   bin_end;
-  logic                   llr_push;
-  logic [$clog2(LlrDepth+1)-1:0]  llr_count;
+  logic [           BinWidth-1:0] bin_q;
+  logic [                    3:0] step_q;
+  logic                           step_ok;
+  logic                           chunk_ok;
+  logic                           credit_ok;
+  logic                           is_data;
+  logic                           issue;
+  logic                           bin_end;
+  logic                           llr_push;
+  logic [ $clog2(LlrDepth+1)-1:0] llr_count;
   logic [$clog2(SnapDepth+1)-1:0] snap_count;
-  logic                   snap_enable;
+  logic                           snap_enable;
 
   assign snap_enable = job_i.mode.snap_enable;
-  assign chunk_ok  = 17'(pairs_done) >= 17'(pair_base_q) + 17'(chan_count_q);
+  assign chunk_ok = 17'(pairs_done) >= 17'(pair_base_q) + 17'(chan_count_q);
   assign credit_ok = (32'(llr_count) + 32'(in_flight_q) < LlrDepth)
                      && (!snap_enable || 32'(snap_count) + 32'(in_flight_q) < SnapDepth);
   // A bin already started runs to its last channel after an abort, so its sums leave the pipeline.
-  assign step_ok   = ((state_q == StRun && !abort_i) || step_q != '0) && !consume_done_q && !map_empty
+  assign step_ok   = ((state_q == StRun && !abort_i) || step_q != '0) && !consume_done_q
+                     && !map_empty
                      && chunk_ok;
-  assign is_data   = map_head.kind == MapData;
-  assign issue     = step_ok && is_data && (step_q != '0 || credit_ok);
-  assign bin_end   = (step_ok && !is_data) || (issue && step_q == chan_steps_q - 1'b1);
-  assign map_pop   = bin_end;
+  assign is_data = map_head.kind == MapData;
+  assign issue = step_ok && is_data && (step_q != '0 || credit_ok);
+  assign bin_end = (step_ok && !is_data) || (issue && step_q == chan_steps_q - 1'b1);
+  assign map_pop = bin_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -419,12 +420,12 @@ module eu_combiner
   assign buf_addr = {pair_base_q[3:0] + step_q, bin_q[ChunkLog2-1:2]};
 
   // BUFFER READ AND LANE SELECT
-  logic                   read_valid_q;
-  logic [1:0]             read_lane_q;
-  logic [2:0]             read_chan_q;
-  logic                   read_first_q;
-  logic                   read_last_q;
-  logic                   read_blank_q;
+  logic       read_valid_q;
+  logic [1:0] read_lane_q;
+  logic [2:0] read_chan_q;
+  logic       read_first_q;
+  logic       read_last_q;
+  logic       read_blank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -442,13 +443,13 @@ module eu_combiner
     read_blank_q <= (chan_count_q == '0);
   end
 
-  logic                          mac_valid_q;
-  logic                          mac_first_q;
-  logic                          mac_last_q;
+  logic mac_valid_q;
+  logic mac_first_q;
+  logic mac_last_q;
   logic signed [SampleWidth-1:0] y_re_q, y_im_q, h_re_q, h_im_q;
-  weight_t                       num_weight_q, den_weight_q;
-  logic [31:0]                   y_word;
-  logic [31:0]                   h_word;
+  weight_t num_weight_q, den_weight_q;
+  logic [31:0] y_word;
+  logic [31:0] h_word;
 
   assign y_word = y_data[32*read_lane_q+:32];
   assign h_word = h_data[32*read_lane_q+:32];
@@ -478,42 +479,42 @@ module eu_combiner
   bin_sums_t sums;
 
   eu_comb_mac u_mac (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .valid_i      (mac_valid_q),
-    .first_i      (mac_first_q),
-    .last_i       (mac_last_q),
-    .y_re_i       (y_re_q),
-    .y_im_i       (y_im_q),
-    .h_re_i       (h_re_q),
-    .h_im_i       (h_im_q),
-    .num_weight_i (num_weight_q),
-    .den_weight_i (den_weight_q),
-    .valid_o      (sums_valid),
-    .sums_o       (sums)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (mac_valid_q),
+      .first_i     (mac_first_q),
+      .last_i      (mac_last_q),
+      .y_re_i      (y_re_q),
+      .y_im_i      (y_im_q),
+      .h_re_i      (h_re_q),
+      .h_im_i      (h_im_q),
+      .num_weight_i(num_weight_q),
+      .den_weight_i(den_weight_q),
+      .valid_o     (sums_valid),
+      .sums_o      (sums)
   );
 
   // EQUALIZE
-  logic      eq_valid;
+  logic eq_valid;
   eu_float_t x_re, x_im;
-  ufix_t     u_re, u_im;
+  ufix_t u_re, u_im;
   eu_float_t llr_scale;
 
   eu_comb_equalize u_equalize (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .valid_i     (sums_valid),
-    .sums_i      (sums),
-    .ratio_exp_i (ratio_exp),
-    .den_exp_i   (den_exp),
-    .gain_i      (gain),
-    .inv_scale_i (inv_scale),
-    .valid_o     (eq_valid),
-    .x_re_o      (x_re),
-    .x_im_o      (x_im),
-    .u_re_o      (u_re),
-    .u_im_o      (u_im),
-    .scale_o     (llr_scale)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (sums_valid),
+      .sums_i     (sums),
+      .ratio_exp_i(ratio_exp),
+      .den_exp_i  (den_exp),
+      .gain_i     (gain),
+      .inv_scale_i(inv_scale),
+      .valid_o    (eq_valid),
+      .x_re_o     (x_re),
+      .x_im_o     (x_im),
+      .u_re_o     (u_re),
+      .u_im_o     (u_im),
+      .scale_o    (llr_scale)
   );
 
   // DEMAP
@@ -521,15 +522,15 @@ module eu_combiner
   llr_group_t demap_group;
 
   eu_comb_demap u_demap (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .modulation_i (job_i.mode.modulation),
-    .valid_i      (eq_valid),
-    .u_re_i       (u_re),
-    .u_im_i       (u_im),
-    .scale_i      (llr_scale),
-    .valid_o      (demap_valid),
-    .group_o      (demap_group)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .modulation_i(job_i.mode.modulation),
+      .valid_i     (eq_valid),
+      .u_re_i      (u_re),
+      .u_im_i      (u_im),
+      .scale_i     (llr_scale),
+      .valid_o     (demap_valid),
+      .group_o     (demap_group)
   );
 
   // LLR QUEUE AND PACKER
@@ -553,105 +554,114 @@ module eu_combiner
   end
 
   eu_fifo #(
-    .Width ($bits(llr_group_t)),
-    .Depth (LlrDepth)
+      .Width($bits(llr_group_t)),
+      .Depth(LlrDepth)
   ) u_llr_fifo (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .flush_i (flush),
-    .push_i  (llr_push || marker_push),
-    .data_i  (llr_fifo_in),
-    .full_o  (llr_fifo_full),
-    .pop_i   (pack_ready && !llr_fifo_empty),
-    .data_o  (llr_fifo_out),
-    .empty_o (llr_fifo_empty),
-    .count_o (llr_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush),
+      .push_i (llr_push || marker_push),
+      .data_i (llr_fifo_in),
+      .full_o (llr_fifo_full),
+      .pop_i  (pack_ready && !llr_fifo_empty),
+      .data_o (llr_fifo_out),
+      .empty_o(llr_fifo_empty),
+      .count_o(llr_count)
   );
 
   eu_comb_pack u_pack (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (flush),
-    .valid_i     (!llr_fifo_empty),
-    .group_i     (llr_fifo_out),
-    .ready_o     (pack_ready),
-    .llr_o       (llr_o),
-    .llr_ready_i (llr_ready_i),
-    .idle_o      (pack_idle)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .valid_i    (!llr_fifo_empty),
+      .group_i    (llr_fifo_out),
+      .ready_o    (pack_ready),
+      .llr_o      (llr_o),
+      .llr_ready_i(llr_ready_i),
+      .idle_o     (pack_idle)
   );
 
   // SNAPSHOT
   eu_fifo #(
-    .Width (64),
-    .Depth (SnapDepth)
+      .Width(64),
+      .Depth(SnapDepth)
   ) u_snap_fifo (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .flush_i (flush),
-    .push_i  (eq_valid && snap_enable),
-    .data_i  ({x_im, x_re}),
-    .full_o  (),
-    .pop_i   (snap_ready_i && !snap_fifo_empty),
-    .data_o  (snap_data_o),
-    .empty_o (snap_fifo_empty),
-    .count_o (snap_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush),
+      .push_i (eq_valid && snap_enable),
+      .data_i ({x_im, x_re}),
+      .full_o (),
+      .pop_i  (snap_ready_i && !snap_fifo_empty),
+      .data_o (snap_data_o),
+      .empty_o(snap_fifo_empty),
+      .count_o(snap_count)
   );
 
   assign snap_valid_o = !snap_fifo_empty;
 
   // STATISTICS
   eu_comb_stats u_stats (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .clear_i       (accept),
-    .flush_i       (flush),
-    .sums_valid_i  (sums_valid),
-    .den_i         (sums.den),
-    .fold_i        (state_q == StFold),
-    .norm_i        (state_q == StNorm),
-    .load_i        (state_q == StStats),
-    .enable_i      (job_i.mode.stats_enable),
-    .blk_i         (cmd_q.blk),
-    .chan_mask_i   (cmd_q.chan_mask),
-    .cfo_index_i   (cfo_index[chan_list_q[0]]),
-    .cfo_offset_i  (cfo_offset[chan_list_q[0]]),
-    .mismatch_i    (mismatch),
-    .paths_i       (paths),
-    .noise_log_i   (noise_log),
-    .den_exp_i     (den_exp),
-    .stats_valid_o (stats_valid_q),
-    .stats_o       (stats_o),
-    .stats_ready_i (stats_ready_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (accept),
+      .flush_i      (flush),
+      .sums_valid_i (sums_valid),
+      .den_i        (sums.den),
+      .fold_i       (state_q == StFold),
+      .norm_i       (state_q == StNorm),
+      .load_i       (state_q == StStats),
+      .enable_i     (job_i.mode.stats_enable),
+      .blk_i        (cmd_q.blk),
+      .chan_mask_i  (cmd_q.chan_mask),
+      .cfo_index_i  (cfo_index[chan_list_q[0]]),
+      .cfo_offset_i (cfo_offset[chan_list_q[0]]),
+      .mismatch_i   (mismatch),
+      .paths_i      (paths),
+      .noise_log_i  (noise_log),
+      .den_exp_i    (den_exp),
+      .stats_valid_o(stats_valid_q),
+      .stats_o      (stats_o),
+      .stats_ready_i(stats_ready_i)
   );
 
   assign stats_valid_o = stats_valid_q;
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(llr_push && llr_fifo_full))
-    else $error("%m: LLR queue overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(eq_valid && snap_enable && 32'(snap_count) == SnapDepth))
-    else $error("%m: snapshot queue overflow");
+  else $error("%m: LLR queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(eq_valid && snap_enable && 32'(snap_count) == SnapDepth))
+  else $error("%m: snapshot queue overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(llr_push && marker_push))
-    else $error("%m: end marker beside a bin");
+  else $error("%m: end marker beside a bin");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(in_flight_q == '0 && llr_push))
-    else $error("%m: LLRs with no bin in flight");
+  else $error("%m: LLRs with no bin in flight");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(issue && !is_data))
-    else $error("%m: channel step on a bin that carries no data");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(map_pending_q && !map_rsp_i.valid))
-    else $error("%m: map response missing");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !($past(stats_valid_o && !stats_ready_i) && !$past(flush) && !stats_valid_o))
-    else $error("%m: statistics withdrawn");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_valid_o && !$past(state_q == StDone)))
-    else $error("%m: done outside its state");
+  else $error("%m: channel step on a bin that carries no data");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(map_pending_q && !map_rsp_i.valid))
+  else $error("%m: map response missing");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !($past(
+      stats_valid_o && !stats_ready_i
+  ) && !$past(
+      flush
+  ) && !stats_valid_o))
+  else $error("%m: statistics withdrawn");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_valid_o && !$past(
+      state_q == StDone
+  )))
+  else $error("%m: done outside its state");
 `ifndef SYNTHESIS
   always_comb begin
     if (rst_ni && (state_q == StWeights || state_q == StRun)) begin
-      assert (y_base_q == job_i.scratch_base + addr_t'(eu_off_y(job_i.mode, cmd_q.slot, 3'd0))
-              && h_base_q == job_i.scratch_base + addr_t'(eu_off_h(job_i.mode, cmd_q.slot, 3'd0))
-              && array_stride_q == eu_y_stride(job_i.mode))
-        else $error("%m: block addresses differ from the scratch layout");
+      assert (y_base_q == job_i.scratch_base + addr_t'(eu_off_y(
+          job_i.mode, cmd_q.slot, 3'd0
+      )) && h_base_q == job_i.scratch_base + addr_t'(eu_off_h(
+          job_i.mode, cmd_q.slot, 3'd0
+      )) && array_stride_q == eu_y_stride(
+          job_i.mode
+      ))
+      else $error("%m: block addresses differ from the scratch layout");
     end
   end
 `endif

@@ -3,35 +3,35 @@ module eu_det_align
   import eu_pkg::*;
   import eu_det_pkg::*;
 #(
-  parameter eu_cfg_t Cfg = EuCfgDefault
+    parameter eu_cfg_t Cfg = EuCfgDefault
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic                       start_i,
-  // preamble profile, copied at start
-  input  det_profile_t               pre_profile_i,
-  input  logic [ProfileLen-1:0]      pre_valid_i,
-  input  logic signed [ExpWidth-1:0] pre_top_i,
-  input  logic [5:0]                 pre_offset_i,      // preamble peak from its first crossing
-  // postamble tracker, held while it is claimed
-  input  frame_idx_t                 post_first_i,
-  input  det_profile_t               post_profile_i,
-  input  logic [ProfileLen-1:0]      post_valid_i,
-  input  logic signed [ExpWidth-1:0] post_top_i,
-  input  det_profile_t               post_norm_i,
-  input  det_peak_t                  post_peak_i,
-  input  det_snap_t                  post_snap_i,
-  output logic [CorrRamLog2-1:0]     corr_addr_o,
-  input  logic [2*CorrWidth-1:0]     corr_data_i,
-  // result
-  output logic                       busy_o,
-  output logic                       done_o,
-  output det_peak_t                  peak_o,
-  output det_snap_t                  snap_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           start_i,
+    // preamble profile, copied at start
+    input  det_profile_t                   pre_profile_i,
+    input  logic         [ ProfileLen-1:0] pre_valid_i,
+    input  logic signed  [   ExpWidth-1:0] pre_top_i,
+    input  logic         [            5:0] pre_offset_i,    // preamble peak from its first crossing
+    // postamble tracker, held while it is claimed
+    input  frame_idx_t                     post_first_i,
+    input  det_profile_t                   post_profile_i,
+    input  logic         [ ProfileLen-1:0] post_valid_i,
+    input  logic signed  [   ExpWidth-1:0] post_top_i,
+    input  det_profile_t                   post_norm_i,
+    input  det_peak_t                      post_peak_i,
+    input  det_snap_t                      post_snap_i,
+    output logic         [CorrRamLog2-1:0] corr_addr_o,
+    input  logic         [2*CorrWidth-1:0] corr_data_i,
+    // result
+    output logic                           busy_o,
+    output logic                           done_o,
+    output det_peak_t                      peak_o,
+    output det_snap_t                      snap_o
 );
 
   localparam int unsigned AccWidth = 38;
-  localparam int signed   Reach    = LagReach;
+  localparam int signed Reach = LagReach;
 
   typedef enum logic [2:0] {
     AlIdle,
@@ -42,14 +42,14 @@ module eu_det_align
     AlDone
   } align_state_e;
 
-  align_state_e               state_q;
-  det_profile_t               pre_q;
-  logic [ProfileLen-1:0]      pre_valid_q;
-  logic signed [ExpWidth-1:0] pre_top_q;
-  logic [5:0]                 pre_offset_q;
-  logic signed [6:0]          lag_q;
-  logic [5:0]                 index_q;
-  logic                       scan_last;
+  align_state_e                  state_q;
+  det_profile_t                  pre_q;
+  logic         [ProfileLen-1:0] pre_valid_q;
+  logic signed  [  ExpWidth-1:0] pre_top_q;
+  logic         [           5:0] pre_offset_q;
+  logic signed  [           6:0] lag_q;
+  logic         [           5:0] index_q;
+  logic                          scan_last;
 
   assign scan_last = (lag_q == 7'(Reach)) && (index_q == 6'(ProfileLen - 1));
 
@@ -65,25 +65,25 @@ module eu_det_align
   endfunction
 
   // LAG SCAN
-  logic signed [7:0] partner;
-  logic              pair_on;
-  logic              term_valid_q;
-  logic              term_first_q;
-  logic              term_last_q;
-  logic [15:0]       pre_term_q;
-  logic [15:0]       post_term_q;
-  logic              prod_valid_q;
-  logic              prod_first_q;
-  logic              prod_last_q;
-  logic [31:0]       prod_q;
-  logic [AccWidth-1:0] acc_q;
-  logic              acc_done_q;
-  logic signed [6:0] acc_lag_q;
-  logic signed [6:0] prod_lag_q;
-  logic signed [6:0] term_lag_q;
-  logic [AccWidth-1:0] best_score_q;
-  logic signed [6:0] best_lag_q;
-  logic              best_set_q;
+  logic signed [         7:0] partner;
+  logic                       pair_on;
+  logic                       term_valid_q;
+  logic                       term_first_q;
+  logic                       term_last_q;
+  logic        [        15:0] pre_term_q;
+  logic        [        15:0] post_term_q;
+  logic                       prod_valid_q;
+  logic                       prod_first_q;
+  logic                       prod_last_q;
+  logic        [        31:0] prod_q;
+  logic        [AccWidth-1:0] acc_q;
+  logic                       acc_done_q;
+  logic signed [         6:0] acc_lag_q;
+  logic signed [         6:0] prod_lag_q;
+  logic signed [         6:0] term_lag_q;
+  logic        [AccWidth-1:0] best_score_q;
+  logic signed [         6:0] best_lag_q;
+  logic                       best_set_q;
 
   assign partner = 8'(index_q) + 8'(lag_q);
   assign pair_on = partner >= 0 && partner < 8'sd64 && pre_valid_q[index_q]
@@ -135,35 +135,36 @@ module eu_det_align
   // before the first crossing are always in the store, because the postamble is
   // correlated from eight positions before its window opens.
   logic signed [7:0] same_index;
-  logic [2:0]        refine_step_q;
+  logic        [2:0] refine_step_q;
   logic signed [7:0] candidate;
   logic              candidate_on;
   logic              chosen_set_q;
-  logic [5:0]        chosen_q;
+  logic        [5:0] chosen_q;
 
-  assign same_index   = 8'(pre_offset_q) + 8'(best_lag_q);
-  assign candidate    = same_index - 8'sd2 + 8'(refine_step_q);
-  assign candidate_on = candidate >= 8'sd0 && candidate <= $signed(8'(ProfileLen - 5))
-                        && post_valid_i[candidate[5:0]];
+  assign same_index = 8'(pre_offset_q) + 8'(best_lag_q);
+  assign candidate = same_index - 8'sd2 + 8'(refine_step_q);
+  assign candidate_on = candidate >= 8'sd0 && candidate <= $signed(
+      8'(ProfileLen - 5)
+  ) && post_valid_i[candidate[5:0]];
 
   always_ff @(posedge clk_i) begin
     if (state_q == AlDrain) begin
       chosen_set_q <= 1'b0;
-    end else if (state_q == AlRefine && candidate_on
-                 && (!chosen_set_q
-                     || float_gt(post_profile_i[candidate[5:0]], post_profile_i[chosen_q]))) begin
+    end else if (state_q == AlRefine && candidate_on && (!chosen_set_q || float_gt(
+            post_profile_i[candidate[5:0]], post_profile_i[chosen_q]
+        ))) begin
       chosen_set_q <= 1'b1;
       chosen_q     <= candidate[5:0];
     end
   end
 
   // SNAPSHOT LOAD
-  frame_idx_t        chosen_pos;
-  logic              moved;
-  logic [3:0]        load_step_q;
-  logic              load_valid_q;
-  logic [3:0]        load_index_q;
-  det_snap_t         snap_q;
+  frame_idx_t       chosen_pos;
+  logic             moved;
+  logic       [3:0] load_step_q;
+  logic             load_valid_q;
+  logic       [3:0] load_index_q;
+  det_snap_t        snap_q;
 
   assign chosen_pos  = post_first_i + FrameIdxWidth'(chosen_q);
   assign moved       = chosen_set_q && (chosen_pos != post_peak_i.pos);
@@ -265,10 +266,10 @@ module eu_det_align
   assign done_o = (state_q == AlDone);
 
   // ASSERTIONS
-  `ifndef SYNTHESIS
-  start_when_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start_i |-> state_q == AlIdle)
-    else $error("profile alignment started while busy");
-  `endif
+`ifndef SYNTHESIS
+  start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == AlIdle)
+  else $error("profile alignment started while busy");
+`endif
 
 endmodule

@@ -3,58 +3,58 @@ module eu_det_corr
   import eu_pkg::*;
   import eu_det_pkg::*;
 #(
-  parameter eu_cfg_t Cfg = EuCfgDefault
+    parameter eu_cfg_t Cfg = EuCfgDefault
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  logic                    flush_i,         // drops every pass in flight
-  // history write
-  input  logic                    hist_we_i,
-  input  logic [HistLog2-1:0]     hist_addr_i,
-  input  cplx16_t                 hist_data_i,
-  // reference tables
-  input  eu_tbl_wr_t              tbl_wr_i,
-  // pass request
-  input  logic                    start_i,
-  output logic                    ready_o,
-  input  logic                    start_bank_i,
-  input  logic [LenWidth-1:0]     start_len_i,     // 0 sends the tag alone
-  input  logic [HistLog2-1:0]     start_newest_i,  // history address of the newest sample
-  input  det_tag_t                start_tag_i,
-  // result
-  output logic                    res_valid_o,
-  output cplx_corr_t              res_o,
-  output det_tag_t                res_tag_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      flush_i,         // drops every pass in flight
+    // history write
+    input  logic                      hist_we_i,
+    input  logic       [HistLog2-1:0] hist_addr_i,
+    input  cplx16_t                   hist_data_i,
+    // reference tables
+    input  eu_tbl_wr_t                tbl_wr_i,
+    // pass request
+    input  logic                      start_i,
+    output logic                      ready_o,
+    input  logic                      start_bank_i,
+    input  logic       [LenWidth-1:0] start_len_i,     // 0 sends the tag alone
+    input  logic       [HistLog2-1:0] start_newest_i,  // history address of the newest sample
+    input  det_tag_t                  start_tag_i,
+    // result
+    output logic                      res_valid_o,
+    output cplx_corr_t                res_o,
+    output det_tag_t                  res_tag_o
 );
 
   localparam int unsigned GroupWidth = RowLog2 + 1;
-  localparam int unsigned ProdWidth  = SampleWidth + 8;
-  localparam int unsigned SumWidth   = ProdWidth + 1;
-  localparam int unsigned AccWidth   = SumWidth + RowLog2;
+  localparam int unsigned ProdWidth = SampleWidth + 8;
+  localparam int unsigned SumWidth = ProdWidth + 1;
+  localparam int unsigned AccWidth = SumWidth + RowLog2;
 
-  typedef logic signed [7:0]           ref_t;
+  typedef logic signed [7:0] ref_t;
   typedef logic signed [ProdWidth-1:0] prod_t;
-  typedef logic signed [SumWidth-1:0]  sum_t;
-  typedef logic signed [AccWidth-1:0]  acc_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [AccWidth-1:0] acc_t;
 
   if (Cfg.RefMaxLog2 != HistLog2) begin : g_size_check
     $error("eu_det_corr is built for references of 2^%0d samples", HistLog2);
   end
 
   // PASS STATE
-  logic                    busy_q;
-  logic [GroupWidth-1:0]   group_q;
-  logic [GroupWidth-1:0]   last_group_q;
-  logic [LenWidth-1:0]     len_q;
-  logic [HistLog2-1:0]     oldest_q;
-  logic                    post_q;
-  logic                    bank_q;
-  logic                    energy_q;
-  logic                    token_q;
-  det_tag_t                tag_q;
-  logic                    issue_last;
+  logic                      busy_q;
+  logic     [GroupWidth-1:0] group_q;
+  logic     [GroupWidth-1:0] last_group_q;
+  logic     [  LenWidth-1:0] len_q;
+  logic     [  HistLog2-1:0] oldest_q;
+  logic                      post_q;
+  logic                      bank_q;
+  logic                      energy_q;
+  logic                      token_q;
+  det_tag_t                  tag_q;
+  logic                      issue_last;
 
-  logic [LenWidth-1:0]     start_groups;
+  logic     [  LenWidth-1:0] start_groups;
 
   assign issue_last   = busy_q && (group_q == last_group_q);
   assign ready_o      = !busy_q || issue_last;
@@ -93,10 +93,10 @@ module eu_det_corr
   end
 
   // ISSUE
-  logic [RowLog2-1:0]            group_row;
-  logic [Lanes-1:0]              lane_on;
-  logic [Lanes-1:0][RowLog2-1:0] hist_row;
-  logic                          issue_read;
+  logic [RowLog2-1:0]              group_row;
+  logic [  Lanes-1:0]              lane_on;
+  logic [  Lanes-1:0][RowLog2-1:0] hist_row;
+  logic                            issue_read;
 
   assign group_row  = oldest_q[HistLog2-1:3] + group_q[RowLog2-1:0];
   assign issue_read = busy_q && !token_q;
@@ -115,16 +115,16 @@ module eu_det_corr
 
   for (genvar bank = 0; bank < Lanes; bank++) begin : g_hist
     eu_ram_1r1w #(
-      .Depth (1 << RowLog2),
-      .Width (32)
+        .Depth(1 << RowLog2),
+        .Width(32)
     ) u_hist (
-      .clk_i   (clk_i),
-      .we_i    (hist_we_i && (hist_addr_i[2:0] == 3'(bank))),
-      .waddr_i (hist_addr_i[HistLog2-1:3]),
-      .wdata_i (hist_data_i),
-      .re_i    (issue_read && !energy_q),
-      .raddr_i (hist_row[bank]),
-      .rdata_o (hist_rdata[bank])
+        .clk_i  (clk_i),
+        .we_i   (hist_we_i && (hist_addr_i[2:0] == 3'(bank))),
+        .waddr_i(hist_addr_i[HistLog2-1:3]),
+        .wdata_i(hist_data_i),
+        .re_i   (issue_read && !energy_q),
+        .raddr_i(hist_row[bank]),
+        .rdata_o(hist_rdata[bank])
     );
   end
 
@@ -143,18 +143,18 @@ module eu_det_corr
 
         assign write = tbl_hit && (tbl_wr_i.table_id == (which == 0 ? TblPreamble : TblPostamble))
                        && (tbl_wr_i.bank == 1'(bank)) && (tbl_wr_i.addr[2:0] == 3'(lane));
-        assign read  = issue_read && (post_q == 1'(which)) && (bank_q == 1'(bank));
+        assign read = issue_read && (post_q == 1'(which)) && (bank_q == 1'(bank));
 
         eu_ram_sp #(
-          .Depth (1 << RowLog2),
-          .Width (16)
+            .Depth(1 << RowLog2),
+            .Width(16)
         ) u_ref (
-          .clk_i   (clk_i),
-          .ce_i    (write || read),
-          .we_i    (write),
-          .addr_i  (write ? tbl_wr_i.addr[HistLog2-1:3] : group_q[RowLog2-1:0]),
-          .wdata_i (tbl_wr_i.data[15:0]),
-          .rdata_o (ref_rdata[which][bank][lane])
+            .clk_i  (clk_i),
+            .ce_i   (write || read),
+            .we_i   (write),
+            .addr_i (write ? tbl_wr_i.addr[HistLog2-1:3] : group_q[RowLog2-1:0]),
+            .wdata_i(tbl_wr_i.data[15:0]),
+            .rdata_o(ref_rdata[which][bank][lane])
         );
       end
     end
@@ -163,19 +163,19 @@ module eu_det_corr
   // PIPELINE FLAGS
   // Stage 1 has the RAM data, 2 the lane operands, 3 the products,
   // 4 the complex sums and 5 the lane accumulators.
-  logic [5:1]             valid_q;
-  logic [4:1]             first_q;
-  logic [5:1]             last_q;
-  logic [Lanes-1:0]       lane_on_q1;
-  logic [2:0]             rotate_q1;
-  logic                   post_q1;
-  logic                   bank_q1;
-  logic                   energy_q1;
-  det_tag_t               tag_q1;
-  det_tag_t               tag_q2;
-  det_tag_t               tag_q3;
-  det_tag_t               tag_q4;
-  det_tag_t               tag_q5;
+  logic     [      5:1] valid_q;
+  logic     [      4:1] first_q;
+  logic     [      5:1] last_q;
+  logic     [Lanes-1:0] lane_on_q1;
+  logic     [      2:0] rotate_q1;
+  logic                 post_q1;
+  logic                 bank_q1;
+  logic                 energy_q1;
+  det_tag_t             tag_q1;
+  det_tag_t             tag_q2;
+  det_tag_t             tag_q3;
+  det_tag_t             tag_q4;
+  det_tag_t             tag_q5;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,10 +223,10 @@ module eu_det_corr
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      logic [15:0] ref_word;
-      cplx16_t     sample;
+      logic    [15:0] ref_word;
+      cplx16_t        sample;
       ref_word = ref_rdata[post_q1][bank_q1][lane];
-      sample   = hist_rdata[3'(int'(rotate_q1) + lane)];
+      sample   = hist_rdata[3'(int'(rotate_q1)+lane)];
       if (energy_q1) begin
         sample.re = SampleWidth'($signed(ref_word[7:0]));
         sample.im = SampleWidth'($signed(ref_word[15:8]));
@@ -283,13 +283,13 @@ module eu_det_corr
   end
 
   // LANE ADDER TREE
-  logic [2:0]        tree_valid_q;
-  corr_t [3:0]       tree_re_q1;
-  corr_t [3:0]       tree_im_q1;
-  corr_t [1:0]       tree_re_q2;
-  corr_t [1:0]       tree_im_q2;
-  det_tag_t          tree_tag_q1;
-  det_tag_t          tree_tag_q2;
+  logic     [2:0] tree_valid_q;
+  corr_t    [3:0] tree_re_q1;
+  corr_t    [3:0] tree_im_q1;
+  corr_t    [1:0] tree_re_q2;
+  corr_t    [1:0] tree_im_q2;
+  det_tag_t       tree_tag_q1;
+  det_tag_t       tree_tag_q2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,15 +304,15 @@ module eu_det_corr
   always_ff @(posedge clk_i) begin
     if (valid_q[5] && last_q[5]) begin
       for (int pair = 0; pair < 4; pair++) begin
-        tree_re_q1[pair] <= CorrWidth'(acc_re_q5[2 * pair]) + CorrWidth'(acc_re_q5[2 * pair + 1]);
-        tree_im_q1[pair] <= CorrWidth'(acc_im_q5[2 * pair]) + CorrWidth'(acc_im_q5[2 * pair + 1]);
+        tree_re_q1[pair] <= CorrWidth'(acc_re_q5[2*pair]) + CorrWidth'(acc_re_q5[2*pair+1]);
+        tree_im_q1[pair] <= CorrWidth'(acc_im_q5[2*pair]) + CorrWidth'(acc_im_q5[2*pair+1]);
       end
       tree_tag_q1 <= tag_q5;
     end
     if (tree_valid_q[0]) begin
       for (int pair = 0; pair < 2; pair++) begin
-        tree_re_q2[pair] <= tree_re_q1[2 * pair] + tree_re_q1[2 * pair + 1];
-        tree_im_q2[pair] <= tree_im_q1[2 * pair] + tree_im_q1[2 * pair + 1];
+        tree_re_q2[pair] <= tree_re_q1[2*pair] + tree_re_q1[2*pair+1];
+        tree_im_q2[pair] <= tree_im_q1[2*pair] + tree_im_q1[2*pair+1];
       end
       tree_tag_q2 <= tree_tag_q1;
     end
@@ -326,10 +326,11 @@ module eu_det_corr
   assign res_valid_o = tree_valid_q[2];
 
   // ASSERTIONS
-  `ifndef SYNTHESIS
-  start_len_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
+`ifndef SYNTHESIS
+  start_len_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i && ready_o |-> start_len_i <= LenWidth'(1 << HistLog2))
-    else $error("correlation pass longer than the history");
-  `endif
+  else $error("correlation pass longer than the history");
+`endif
 
 endmodule

@@ -1,12 +1,14 @@
 // Fractional-delay taps of the fine timing, written by gen_fd_rom.py.
 module eu_det_fd_rom (
-  input  logic [3:0]         phase_i,
-  input  logic [2:0]         tap_i,
-  output logic signed [15:0] coef_o
+    input  logic        [ 3:0] phase_i,
+    input  logic        [ 2:0] tap_i,
+    output logic signed [15:0] coef_o
 );
 
   always_comb begin
-    unique case ({phase_i, tap_i})
+    unique case ({
+      phase_i, tap_i
+    })
       7'd0: coef_o = 16'sd0;
       7'd1: coef_o = 16'sd0;
       7'd2: coef_o = 16'sd0;

@@ -3,32 +3,32 @@ module eu_det_fine
   import eu_pkg::*;
   import eu_det_pkg::*;
 #(
-  parameter eu_cfg_t Cfg = EuCfgDefault
+    parameter eu_cfg_t Cfg = EuCfgDefault
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  input  logic                start_i,
-  input  det_float_t          power_i,     // held until done_o
-  input  det_float_t          norm_i,
-  input  det_snap_t           snap_i,
-  output logic                busy_o,
-  output logic                done_o,
-  output logic signed [10:0]  offset_o,    // 1/256 sample from the integer peak
-  output logic [15:0]         metric_o     // unsigned 0.16
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               start_i,
+    input  det_float_t         power_i,   // held until done_o
+    input  det_float_t         norm_i,
+    input  det_snap_t          snap_i,
+    output logic               busy_o,
+    output logic               done_o,
+    output logic signed [10:0] offset_o,  // 1/256 sample from the integer peak
+    output logic        [15:0] metric_o   // unsigned 0.16
 );
 
-  localparam int unsigned OpWidth    = 18;
-  localparam int unsigned CoefWidth  = 16;
-  localparam int unsigned ProdWidth  = OpWidth + CoefWidth;
-  localparam int unsigned AccWidth   = ProdWidth + 3;
-  localparam int unsigned FineWidth  = 19;
+  localparam int unsigned OpWidth = 18;
+  localparam int unsigned CoefWidth = 16;
+  localparam int unsigned ProdWidth = OpWidth + CoefWidth;
+  localparam int unsigned AccWidth = ProdWidth + 3;
+  localparam int unsigned FineWidth = 19;
   localparam int unsigned PowerWidth = 2 * FineWidth + 1;
-  localparam int signed   GridHalf   = 16;
+  localparam int signed GridHalf = 16;
 
-  typedef logic signed [OpWidth-1:0]   op_t;
-  typedef logic signed [AccWidth-1:0]  acc_t;
+  typedef logic signed [OpWidth-1:0] op_t;
+  typedef logic signed [AccWidth-1:0] acc_t;
   typedef logic signed [FineWidth-1:0] fine_t;
-  typedef logic [PowerWidth-1:0]       power_t;
+  typedef logic [PowerWidth-1:0] power_t;
 
   typedef enum logic [2:0] {
     FnIdle,
@@ -40,9 +40,9 @@ module eu_det_fine
   } fine_state_e;
 
   fine_state_e       state_q;
-  logic [5:0]        shift_q;
-  logic signed [5:0] point_q;        // fine offset in 1/16 sample, -16 to 16
-  logic [2:0]        tap_q;
+  logic        [5:0] shift_q;
+  logic signed [5:0] point_q;  // fine offset in 1/16 sample, -16 to 16
+  logic        [2:0] tap_q;
   logic              issue;
   logic              point_last;
 
@@ -81,24 +81,24 @@ module eu_det_fine
   end
 
   // TAP ISSUE
-  logic signed [5:0] sample_rel;
-  logic [3:0]        phase;
+  logic signed [ 5:0] sample_rel;
+  logic        [ 3:0] phase;
   logic signed [15:0] coef;
 
   assign phase      = point_q[3:0];
   assign sample_rel = (point_q >>> 4) - 6'sd3 + $signed({3'b000, tap_q});
 
   eu_det_fd_rom u_rom (
-    .phase_i (phase),
-    .tap_i   (tap_q),
-    .coef_o  (coef)
+      .phase_i(phase),
+      .tap_i  (tap_q),
+      .coef_o (coef)
   );
 
-  logic              op_valid_q;
-  logic              op_first_q;
-  logic              op_last_q;
-  op_t               op_re_q;
-  op_t               op_im_q;
+  logic               op_valid_q;
+  logic               op_first_q;
+  logic               op_last_q;
+  op_t                op_re_q;
+  op_t                op_im_q;
   logic signed [15:0] coef_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,8 +114,8 @@ module eu_det_fine
     op_last_q  <= (tap_q == 3'd7);
     coef_q     <= coef;
     if (sample_rel >= -6'sd4 && sample_rel <= 6'sd4) begin
-      op_re_q <= OpWidth'(snap_re[4'(sample_rel + 6'sd4)] >>> shift_q);
-      op_im_q <= OpWidth'(snap_im[4'(sample_rel + 6'sd4)] >>> shift_q);
+      op_re_q <= OpWidth'(snap_re[4'(sample_rel+6'sd4)] >>> shift_q);
+      op_im_q <= OpWidth'(snap_im[4'(sample_rel+6'sd4)] >>> shift_q);
     end else begin
       op_re_q <= '0;
       op_im_q <= '0;
@@ -123,14 +123,14 @@ module eu_det_fine
   end
 
   // MULTIPLY AND ACCUMULATE
-  logic                           prod_valid_q;
-  logic                           prod_first_q;
-  logic                           prod_last_q;
-  logic signed [ProdWidth-1:0]    prod_re_q;
-  logic signed [ProdWidth-1:0]    prod_im_q;
-  logic                           acc_done_q;
-  acc_t                           acc_re_q;
-  acc_t                           acc_im_q;
+  logic                        prod_valid_q;
+  logic                        prod_first_q;
+  logic                        prod_last_q;
+  logic signed [ProdWidth-1:0] prod_re_q;
+  logic signed [ProdWidth-1:0] prod_im_q;
+  logic                        acc_done_q;
+  acc_t                        acc_re_q;
+  acc_t                        acc_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,13 +154,13 @@ module eu_det_fine
   end
 
   // FINE POWER
-  logic        fine_valid_q;
-  fine_t       fine_re_q;
-  logic [2*FineWidth-1:0] square_re_q;
-  logic [2*FineWidth-1:0] square_im_q;
-  logic        square_valid_q;
-  power_t      power_q;
-  logic        power_valid_q;
+  logic                     fine_valid_q;
+  fine_t                    fine_re_q;
+  logic   [2*FineWidth-1:0] square_re_q;
+  logic   [2*FineWidth-1:0] square_im_q;
+  logic                     square_valid_q;
+  power_t                   power_q;
+  logic                     power_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,24 +215,24 @@ module eu_det_fine
   end
 
   // PARABOLA AND METRIC DIVIDERS
-  logic                   div_start;
-  logic                   edge_point;
-  logic [PowerWidth+4:0]  vertex_num;
-  logic [PowerWidth+1:0]  vertex_den;
-  logic                   vertex_done;
-  logic                   vertex_busy;
-  logic [5:0]             vertex_quo;
-  logic                   metric_done;
-  logic                   metric_busy;
-  logic [16:0]            metric_quo;
-  logic                   vertex_ready_q;
-  logic                   metric_ready_q;
-  logic [5:0]             vertex_quo_q;
-  logic [16:0]            metric_quo_q;
-  logic                   right_larger;
+  logic                  div_start;
+  logic                  edge_point;
+  logic [PowerWidth+4:0] vertex_num;
+  logic [PowerWidth+1:0] vertex_den;
+  logic                  vertex_done;
+  logic                  vertex_busy;
+  logic [           5:0] vertex_quo;
+  logic                  metric_done;
+  logic                  metric_busy;
+  logic [          16:0] metric_quo;
+  logic                  vertex_ready_q;
+  logic                  metric_ready_q;
+  logic [           5:0] vertex_quo_q;
+  logic [          16:0] metric_quo_q;
+  logic                  right_larger;
 
-  assign div_start    = (state_q == FnDrain) && (arrive_q == 6'(GridHalf + 1));
-  assign edge_point   = (best_point_q == -6'(GridHalf)) || (best_point_q == 6'(GridHalf));
+  assign div_start = (state_q == FnDrain) && (arrive_q == 6'(GridHalf + 1));
+  assign edge_point = (best_point_q == -6'(GridHalf)) || (best_point_q == 6'(GridHalf));
   assign right_larger = right_q > left_q;
   assign vertex_num   = right_larger ? (PowerWidth + 5)'(right_q - left_q) << 4
                                      : (PowerWidth + 5)'(left_q - right_q) << 4;
@@ -240,37 +240,37 @@ module eu_det_fine
                         - (PowerWidth + 2)'(right_q);
 
   eu_div #(
-    .NumWidth (PowerWidth + 5),
-    .DenWidth (PowerWidth + 2),
-    .QuoWidth (6)
+      .NumWidth(PowerWidth + 5),
+      .DenWidth(PowerWidth + 2),
+      .QuoWidth(6)
   ) u_vertex_div (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .start_i    (div_start && !edge_point),
-    .num_i      (vertex_num),
-    .den_i      (vertex_den),
-    .busy_o     (vertex_busy),
-    .done_o     (vertex_done),
-    .quo_o      (vertex_quo),
-    .rem_o      (),
-    .div_zero_o ()
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (div_start && !edge_point),
+      .num_i     (vertex_num),
+      .den_i     (vertex_den),
+      .busy_o    (vertex_busy),
+      .done_o    (vertex_done),
+      .quo_o     (vertex_quo),
+      .rem_o     (),
+      .div_zero_o()
   );
 
   eu_div #(
-    .NumWidth (32),
-    .DenWidth (16),
-    .QuoWidth (17)
+      .NumWidth(32),
+      .DenWidth(16),
+      .QuoWidth(17)
   ) u_metric_div (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .start_i    (div_start),
-    .num_i      ({power_i.man, 16'h0000}),
-    .den_i      (norm_i.man),
-    .busy_o     (metric_busy),
-    .done_o     (metric_done),
-    .quo_o      (metric_quo),
-    .rem_o      (),
-    .div_zero_o ()
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (div_start),
+      .num_i     ({power_i.man, 16'h0000}),
+      .den_i     (norm_i.man),
+      .busy_o    (metric_busy),
+      .done_o    (metric_done),
+      .quo_o     (metric_quo),
+      .rem_o     (),
+      .div_zero_o()
   );
 
   // STATE
@@ -341,7 +341,7 @@ module eu_det_fine
 
   assign vertex_step = right_larger ? (11'(vertex_quo_q) + 11'sd1) >>> 1
                                     : -((11'(vertex_quo_q) + 11'sd1) >>> 1);
-  assign metric_exp  = power_i.exp - norm_i.exp;
+  assign metric_exp = power_i.exp - norm_i.exp;
 
   always_comb begin
     logic [47:0] scaled;
@@ -366,16 +366,17 @@ module eu_det_fine
   assign done_o   = (state_q == FnDone);
 
   // ASSERTIONS
-  `ifndef SYNTHESIS
-  start_when_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start_i |-> state_q == FnIdle)
-    else $error("fine timing started while busy");
-  dividers_idle_at_start : assert property (@(posedge clk_i) disable iff (!rst_ni)
+`ifndef SYNTHESIS
+  start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == FnIdle)
+  else $error("fine timing started while busy");
+  dividers_idle_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       div_start |-> !vertex_busy && !metric_busy)
-    else $error("fine timing divider still busy");
-  vertex_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      vertex_done |-> vertex_quo <= 6'd16)
-    else $error("parabola vertex outside half a fine step");
-  `endif
+  else $error("fine timing divider still busy");
+  vertex_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vertex_done |-> vertex_quo <= 6'd16)
+  else $error("parabola vertex outside half a fine step");
+`endif
 
 endmodule

@@ -3,30 +3,30 @@ module eu_det_front
   import eu_pkg::*;
   import eu_det_pkg::*;
 #(
-  parameter eu_cfg_t     Cfg        = EuCfgDefault,
-  parameter int unsigned InputDepth = 16
+    parameter eu_cfg_t     Cfg        = EuCfgDefault,
+    parameter int unsigned InputDepth = 16
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  logic                   enable_i,
-  input  eu_mode_t               mode_i,
-  input  logic                   bb_valid_i,
-  input  eu_bb_frame_t           bb_frame_i,
-  // prepared sample
-  output logic                   ready_valid_o,
-  input  logic                   ready_take_i,
-  output frame_idx_t             ready_index_o,
-  output cplx16_t                ready_sample_o,
-  output logic [HistLog2-1:0]    ready_addr_o,     // history address of the sample
-  output logic [HistLog2:0]      ready_fill_o,     // samples taken since enable, saturating
-  output energy_t                ready_ex_pre_o,
-  output energy_t                ready_ex_post_o,
-  output frame_idx_t             ready_pos_pre_o,  // reference start positions
-  output frame_idx_t             ready_pos_post_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        enable_i,
+    input  eu_mode_t                    mode_i,
+    input  logic                        bb_valid_i,
+    input  eu_bb_frame_t                bb_frame_i,
+    // prepared sample
+    output logic                        ready_valid_o,
+    input  logic                        ready_take_i,
+    output frame_idx_t                  ready_index_o,
+    output cplx16_t                     ready_sample_o,
+    output logic         [HistLog2-1:0] ready_addr_o,     // history address of the sample
+    output logic         [  HistLog2:0] ready_fill_o,     // samples taken since enable, saturating
+    output energy_t                     ready_ex_pre_o,
+    output energy_t                     ready_ex_post_o,
+    output frame_idx_t                  ready_pos_pre_o,  // reference start positions
+    output frame_idx_t                  ready_pos_post_o
 );
 
   localparam int unsigned FillWidth = HistLog2 + 1;
-  localparam int unsigned SplitLow  = 22;
+  localparam int unsigned SplitLow = 22;
 
   typedef struct packed {
     frame_idx_t index;
@@ -38,15 +38,15 @@ module eu_det_front
   localparam int unsigned PairWidth = SampleWidth + 1;
   localparam int unsigned TotalWidth = SampleWidth + 3;
 
-  logic                             frame_valid_q;
-  eu_bb_frame_t                     frame_q;
-  logic                             pair_valid_q;
-  frame_idx_t                       pair_index_q;
-  logic signed [PairWidth-1:0]      pair_re_q[4];
-  logic signed [PairWidth-1:0]      pair_im_q[4];
-  logic                             sum_valid_q;
-  input_word_t                      sum_q;
-  logic [1:0]                       sum_shift;
+  logic                         frame_valid_q;
+  eu_bb_frame_t                 frame_q;
+  logic                         pair_valid_q;
+  frame_idx_t                   pair_index_q;
+  logic signed  [PairWidth-1:0] pair_re_q     [4];
+  logic signed  [PairWidth-1:0] pair_im_q     [4];
+  logic                         sum_valid_q;
+  input_word_t                  sum_q;
+  logic         [          1:0] sum_shift;
 
   always_comb begin
     int count;
@@ -100,52 +100,52 @@ module eu_det_front
   input_word_t in_word;
 
   eu_fifo #(
-    .Width ($bits(input_word_t)),
-    .Depth (InputDepth)
+      .Width($bits(input_word_t)),
+      .Depth(InputDepth)
   ) u_input_fifo (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .flush_i (!enable_i),
-    .push_i  (sum_valid_q && !in_full),
-    .data_i  (sum_q),
-    .full_o  (in_full),
-    .pop_i   (in_pop),
-    .data_o  (in_word),
-    .empty_o (in_empty),
-    .count_o ()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(!enable_i),
+      .push_i (sum_valid_q && !in_full),
+      .data_i (sum_q),
+      .full_o (in_full),
+      .pop_i  (in_pop),
+      .data_o (in_word),
+      .empty_o(in_empty),
+      .count_o()
   );
 
   // SAMPLE PREPARATION
   // Cumulative energy C(n) wraps at 2^44, and the window energy is
   // C(n) - C(n - L) in the same modulus. The 44-bit sums are split in two.
-  logic                  prep_busy_q;
-  logic [2:0]            prep_step_q;
-  input_word_t           prep_word_q;
-  logic [HistLog2-1:0]   write_addr_q;
-  logic [FillWidth-1:0]  fill_q;
-  energy_t               cumulative_q;
-  logic [31:0]           square_re_q;
-  logic [31:0]           square_im_q;
-  logic [32:0]           energy_q;
-  energy_t               past_pre_q;
-  energy_t               past_post_q;
-  logic                  carry_q;
-  logic                  borrow_pre_q;
-  logic                  borrow_post_q;
-  energy_t               window_pre_q;
-  energy_t               window_post_q;
-  logic                  ready_valid_q;
-  input_word_t           ready_word_q;
-  logic [HistLog2-1:0]   ready_addr_q;
-  logic [FillWidth-1:0]  ready_fill_q;
-  energy_t               ready_ex_pre_q;
-  energy_t               ready_ex_post_q;
-  frame_idx_t            ready_pos_pre;     // reference start positions of the ready sample
-  frame_idx_t            ready_pos_post;
-  logic                  cum_ce;
-  logic                  cum_we;
-  logic [HistLog2-1:0]   cum_addr;
-  energy_t               cum_rdata;
+  logic                        prep_busy_q;
+  logic        [          2:0] prep_step_q;
+  input_word_t                 prep_word_q;
+  logic        [ HistLog2-1:0] write_addr_q;
+  logic        [FillWidth-1:0] fill_q;
+  energy_t                     cumulative_q;
+  logic        [         31:0] square_re_q;
+  logic        [         31:0] square_im_q;
+  logic        [         32:0] energy_q;
+  energy_t                     past_pre_q;
+  energy_t                     past_post_q;
+  logic                        carry_q;
+  logic                        borrow_pre_q;
+  logic                        borrow_post_q;
+  energy_t                     window_pre_q;
+  energy_t                     window_post_q;
+  logic                        ready_valid_q;
+  input_word_t                 ready_word_q;
+  logic        [ HistLog2-1:0] ready_addr_q;
+  logic        [FillWidth-1:0] ready_fill_q;
+  energy_t                     ready_ex_pre_q;
+  energy_t                     ready_ex_post_q;
+  frame_idx_t                  ready_pos_pre;  // reference start positions of the ready sample
+  frame_idx_t                  ready_pos_post;
+  logic                        cum_ce;
+  logic                        cum_we;
+  logic        [ HistLog2-1:0] cum_addr;
+  energy_t                     cum_rdata;
 
   assign in_pop = enable_i && !prep_busy_q && !ready_valid_q && !in_empty;
 
@@ -173,15 +173,15 @@ module eu_det_front
   end
 
   eu_ram_sp #(
-    .Depth (1 << HistLog2),
-    .Width (EnergyWidth)
+      .Depth(1 << HistLog2),
+      .Width(EnergyWidth)
   ) u_cumulative (
-    .clk_i   (clk_i),
-    .ce_i    (cum_ce),
-    .we_i    (cum_we),
-    .addr_i  (cum_addr),
-    .wdata_i (cumulative_q),
-    .rdata_o (cum_rdata)
+      .clk_i  (clk_i),
+      .ce_i   (cum_ce),
+      .we_i   (cum_we),
+      .addr_i (cum_addr),
+      .wdata_i(cumulative_q),
+      .rdata_o(cum_rdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,7 +212,8 @@ module eu_det_front
         end
         if (prep_step_q == 3'd3) begin
           cumulative_q[EnergyWidth-1:SplitLow] <= cumulative_q[EnergyWidth-1:SplitLow]
-              + (EnergyWidth - SplitLow)'(energy_q[32:SplitLow]) + (EnergyWidth - SplitLow)'(carry_q);
+              + (EnergyWidth - SplitLow)'(energy_q[32:SplitLow])
+              + (EnergyWidth - SplitLow)'(carry_q);
         end
         if (prep_step_q == 3'd6) begin
           prep_busy_q   <= 1'b0;
@@ -235,10 +236,11 @@ module eu_det_front
     energy_q    <= 33'(square_re_q) + 33'(square_im_q);
     if (prep_busy_q) begin
       unique case (prep_step_q)
-        3'd1: past_pre_q <= cum_rdata;
+        3'd1:    past_pre_q <= cum_rdata;
         3'd2: begin
           past_post_q <= cum_rdata;
-          carry_q     <= (23'(cumulative_q[SplitLow-1:0]) + 23'(energy_q[SplitLow-1:0])) >> SplitLow != 0;
+          carry_q     <= (23'(cumulative_q[SplitLow-1:0]) + 23'(energy_q[SplitLow-1:0]))
+                         >> SplitLow != 0;
         end
         3'd4: begin
           {borrow_pre_q, window_pre_q[SplitLow-1:0]} <=
@@ -277,10 +279,10 @@ module eu_det_front
   assign ready_pos_post_o = ready_pos_post;
 
   // ASSERTIONS
-  `ifndef SYNTHESIS
-  no_input_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sum_valid_q |-> !in_full)
-    else $error("detector input FIFO overflow, frames arrive faster than the correlator runs");
-  `endif
+`ifndef SYNTHESIS
+  no_input_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sum_valid_q |-> !in_full)
+  else $error("detector input FIFO overflow, frames arrive faster than the correlator runs");
+`endif
 
 endmodule

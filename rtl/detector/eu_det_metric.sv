@@ -3,25 +3,25 @@ module eu_det_metric
   import eu_pkg::*;
   import eu_det_pkg::*;
 #(
-  parameter eu_cfg_t Cfg = EuCfgDefault
+    parameter eu_cfg_t Cfg = EuCfgDefault
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  flush_i,
-  input  logic [15:0]           theta_i,     // unsigned 0.16
-  input  logic [1:0][ErefWidth-1:0] eref_i,  // reference energy, preamble and postamble
-  input  logic                  valid_i,
-  input  cplx_corr_t            corr_i,
-  input  det_tag_t              tag_i,
-  output logic                  valid_o,
-  output cplx_corr_t            corr_o,
-  output det_tag_t              tag_o,
-  output logic                  cross_o,     // |c|^2 >= theta E_x E_ref
-  output det_float_t            power_o,     // |c|^2
-  output det_float_t            norm_o       // E_x E_ref
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             flush_i,
+    input  logic       [15:0]                theta_i,  // unsigned 0.16
+    input  logic       [ 1:0][ErefWidth-1:0] eref_i,   // reference energy, preamble and postamble
+    input  logic                             valid_i,
+    input  cplx_corr_t                       corr_i,
+    input  det_tag_t                         tag_i,
+    output logic                             valid_o,
+    output cplx_corr_t                       corr_o,
+    output det_tag_t                         tag_o,
+    output logic                             cross_o,  // |c|^2 >= theta E_x E_ref
+    output det_float_t                       power_o,  // |c|^2
+    output det_float_t                       norm_o    // E_x E_ref
 );
 
-  localparam int unsigned Stages   = 6;
+  localparam int unsigned Stages = 6;
   localparam int unsigned MagWidth = CorrWidth;
 
   typedef struct packed {
@@ -29,8 +29,8 @@ module eu_det_metric
     det_tag_t   tag;
   } carry_t;
 
-  logic [Stages-1:0] valid_q;
-  carry_t            carry_q[Stages];
+  logic   [Stages-1:0] valid_q;
+  carry_t              carry_q [Stages];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -50,11 +50,11 @@ module eu_det_metric
   end
 
   // STAGE 1 MAGNITUDES
-  logic [MagWidth-1:0] mag_re_q;
-  logic [MagWidth-1:0] mag_im_q;
-  det_float_t          ex_q1;
-  det_float_t          eref_q1;
-  logic                ex_zero_q1;
+  logic       [MagWidth-1:0] mag_re_q;
+  logic       [MagWidth-1:0] mag_im_q;
+  det_float_t                ex_q1;
+  det_float_t                eref_q1;
+  logic                      ex_zero_q1;
 
   always_ff @(posedge clk_i) begin
     mag_re_q   <= corr_i.re[CorrWidth-1] ? MagWidth'(-corr_i.re) : MagWidth'(corr_i.re);
@@ -68,12 +68,12 @@ module eu_det_metric
   // Both parts are shifted by the same amount so the larger fits 17 bits. The
   // leading one of the two parts ORed together is that of the larger part, so
   // no magnitude compare is needed.
-  logic [16:0]         part_re_q;
-  logic [16:0]         part_im_q;
-  logic [6:0]          power_shift_q;
-  det_float_t          ex_q2;
-  det_float_t          eref_q2;
-  logic                ex_zero_q2;
+  logic       [16:0] part_re_q;
+  logic       [16:0] part_im_q;
+  logic       [ 6:0] power_shift_q;
+  det_float_t        ex_q2;
+  det_float_t        eref_q2;
+  logic              ex_zero_q2;
 
   always_ff @(posedge clk_i) begin
     logic [MagWidth-1:0] either;
@@ -86,7 +86,7 @@ module eu_det_metric
         bits = i + 1;
       end
     end
-    shift         = (bits > 17) ? bits - 17 : 0;
+    shift = (bits > 17) ? bits - 17 : 0;
     part_re_q     <= 17'(mag_re_q >> shift);
     part_im_q     <= 17'(mag_im_q >> shift);
     power_shift_q <= 7'(2 * shift);
@@ -96,12 +96,12 @@ module eu_det_metric
   end
 
   // STAGE 3 SQUARES AND NORMALIZER PRODUCT
-  logic [33:0]         square_re_q;
-  logic [33:0]         square_im_q;
-  logic [31:0]         norm_product_q;
+  logic        [        33:0] square_re_q;
+  logic        [        33:0] square_im_q;
+  logic        [        31:0] norm_product_q;
   logic signed [ExpWidth-1:0] norm_exp_q;
-  logic                norm_zero_q;
-  logic [6:0]          power_shift_q3;
+  logic                       norm_zero_q;
+  logic        [         6:0] power_shift_q3;
 
   always_ff @(posedge clk_i) begin
     square_re_q    <= part_re_q * part_re_q;
@@ -113,10 +113,10 @@ module eu_det_metric
   end
 
   // STAGE 4 POWER AND NORMALIZER
-  logic [34:0]         power_sum_q;
-  logic [6:0]          power_shift_q4;
-  det_float_t          norm_q4;
-  det_float_t          theta_float;
+  logic       [34:0] power_sum_q;
+  logic       [ 6:0] power_shift_q4;
+  det_float_t        norm_q4;
+  det_float_t        theta_float;
 
   assign theta_float = to_float(48'(theta_i));
 
@@ -127,16 +127,16 @@ module eu_det_metric
   end
 
   // STAGE 5 THRESHOLD PRODUCT
-  det_float_t          power_q5;
-  det_float_t          norm_q5;
-  logic [31:0]         limit_product_q;
+  det_float_t                 power_q5;
+  det_float_t                 norm_q5;
+  logic        [        31:0] limit_product_q;
   logic signed [ExpWidth-1:0] limit_exp_q;
-  logic                limit_zero_q;
+  logic                       limit_zero_q;
 
   always_ff @(posedge clk_i) begin
     det_float_t power;
-    power           = to_float(48'(power_sum_q));
-    power.exp       = power.exp + ExpWidth'(power_shift_q4);
+    power     = to_float(48'(power_sum_q));
+    power.exp = power.exp + ExpWidth'(power_shift_q4);
     power_q5        <= power;
     norm_q5         <= norm_q4;
     limit_product_q <= norm_q4.man * theta_float.man;
@@ -146,10 +146,11 @@ module eu_det_metric
 
   // STAGE 6 COMPARE
   always_ff @(posedge clk_i) begin
-    cross_o <= !norm_q5.zero
-               && float_ge(power_q5, product_float(limit_product_q, limit_exp_q, limit_zero_q));
+    cross_o <= !norm_q5.zero && float_ge(
+        power_q5, product_float(limit_product_q, limit_exp_q, limit_zero_q)
+    );
     power_o <= power_q5;
-    norm_o  <= norm_q5;
+    norm_o <= norm_q5;
   end
 
   assign valid_o = valid_q[Stages-1];

@@ -4,21 +4,21 @@ package eu_det_pkg;
   import eu_pkg::*;
 
   // WIDTHS
-  localparam int unsigned Lanes       = 8;
-  localparam int unsigned HistLog2    = 12;   // 4,096 history entries
-  localparam int unsigned RowLog2     = HistLog2 - 3;
-  localparam int unsigned LenWidth    = 13;   // reference length, 64 to 4,096
-  localparam int unsigned CorrWidth   = 37;   // 4,096 terms of 16x8 complex products
-  localparam int unsigned EnergyWidth = 44;   // wrapping cumulative energy
-  localparam int unsigned ErefWidth   = 32;
-  localparam int unsigned SnapLen     = 9;    // correlation kept at peak -4 to +4
-  localparam int unsigned ExpWidth    = 10;
-  localparam int unsigned ProfileLen  = 64;   // |c|^2 kept from the first crossing on
-  localparam int unsigned LagReach    = 32;   // profile alignment lags -32 to +32
-  localparam int unsigned CorrRamLog2 = 7;    // circular store of postamble correlations
+  localparam int unsigned Lanes = 8;
+  localparam int unsigned HistLog2 = 12;  // 4,096 history entries
+  localparam int unsigned RowLog2 = HistLog2 - 3;
+  localparam int unsigned LenWidth = 13;  // reference length, 64 to 4,096
+  localparam int unsigned CorrWidth = 37;  // 4,096 terms of 16x8 complex products
+  localparam int unsigned EnergyWidth = 44;  // wrapping cumulative energy
+  localparam int unsigned ErefWidth = 32;
+  localparam int unsigned SnapLen = 9;  // correlation kept at peak -4 to +4
+  localparam int unsigned ExpWidth = 10;
+  localparam int unsigned ProfileLen = 64;  // |c|^2 kept from the first crossing on
+  localparam int unsigned LagReach = 32;  // profile alignment lags -32 to +32
+  localparam int unsigned CorrRamLog2 = 7;  // circular store of postamble correlations
 
   typedef logic signed [CorrWidth-1:0] corr_t;
-  typedef logic [EnergyWidth-1:0]      energy_t;
+  typedef logic [EnergyWidth-1:0] energy_t;
 
   typedef struct packed {
     corr_t re;
@@ -34,20 +34,20 @@ package eu_det_pkg;
 
   // Tag carried by each correlation pass
   typedef struct packed {
-    frame_idx_t index;      // frame index of the newest sample
-    logic       post;       // 0 preamble, 1 postamble
-    logic       energy;     // reference energy pass
-    logic       token;      // no correlation, sample marker only
-    logic       last;       // last pass of the sample
-    energy_t    ex;         // window energy over the reference length
+    frame_idx_t index;   // frame index of the newest sample
+    logic       post;    // 0 preamble, 1 postamble
+    logic       energy;  // reference energy pass
+    logic       token;   // no correlation, sample marker only
+    logic       last;    // last pass of the sample
+    energy_t    ex;      // window energy over the reference length
   } det_tag_t;
 
   // Peak held by a hold tracker
   typedef struct packed {
-    frame_idx_t                 pos;    // reference start position of the peak
-    det_float_t                 power;  // |c|^2
-    det_float_t                 norm;   // E_x * E_ref
-    logic                       slot;   // packet slot of the first crossing
+    frame_idx_t pos;    // reference start position of the peak
+    det_float_t power;  // |c|^2
+    det_float_t norm;   // E_x * E_ref
+    logic       slot;   // packet slot of the first crossing
   } det_peak_t;
 
   // Correlation at peak -4 to +4, index 0 first, imaginary part in the low half
@@ -60,7 +60,7 @@ package eu_det_pkg;
     SrcNone  = 2'd0,
     SrcPre   = 2'd1,
     SrcPost  = 2'd2,
-    SrcAlign = 2'd3    // postamble peak moved to the preamble's path
+    SrcAlign = 2'd3   // postamble peak moved to the preamble's path
   } det_src_e;
 
   // Event waiting for fine timing
@@ -68,7 +68,7 @@ package eu_det_pkg;
     det_kind_e  kind;
     logic       slot;
     det_src_e   src;
-    frame_idx_t pos;        // integer time of a timeout
+    frame_idx_t pos;   // integer time of a timeout
   } det_decision_t;
 
   // HELPERS
@@ -96,9 +96,8 @@ package eu_det_pkg;
   endfunction
 
   // Normalizes a product of two mantissas, which lies in [2^30, 2^32).
-  function automatic det_float_t product_float(input logic [31:0] product,
-                                               input logic signed [ExpWidth-1:0] exp_sum,
-                                               input logic zero);
+  function automatic det_float_t product_float(
+      input logic [31:0] product, input logic signed [ExpWidth-1:0] exp_sum, input logic zero);
     det_float_t result;
     result.zero = zero;
     if (product[31]) begin

@@ -3,38 +3,38 @@ module eu_det_track
   import eu_pkg::*;
   import eu_det_pkg::*;
 #(
-  parameter eu_cfg_t Cfg      = EuCfgDefault,
-  parameter bit      KeepCorr = 1'b0     // keeps E_x E_ref and the correlation of the profile
+    parameter eu_cfg_t Cfg = EuCfgDefault,
+    parameter bit KeepCorr = 1'b0  // keeps E_x E_ref and the correlation of the profile
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  logic        clear_i,
-  input  logic [11:0] hold_i,
-  // results of this reference
-  input  logic        valid_i,
-  input  logic        accept_i,
-  input  logic        cross_i,
-  input  logic        slot_i,
-  input  frame_idx_t  pos_i,
-  input  cplx_corr_t  corr_i,
-  input  det_float_t  power_i,
-  input  det_float_t  norm_i,
-  // hand-over
-  input  logic        claim_i,
-  input  logic        release_i,
-  output logic        busy_o,      // hold window or snapshot still running
-  output logic        done_o,      // peak ready, not yet claimed
-  output logic        claimed_o,
-  output det_peak_t   peak_o,
-  output det_snap_t   snap_o,
-  // hold window profile
-  output frame_idx_t                 first_o,          // position of the first crossing
-  output det_profile_t               profile_o,        // |c|^2
-  output logic [ProfileLen-1:0]      profile_valid_o,
-  output logic signed [ExpWidth-1:0] profile_top_o,    // largest exponent in the profile
-  output det_profile_t               norm_profile_o,   // E_x E_ref, with KeepCorr
-  input  logic [CorrRamLog2-1:0]     corr_addr_i,      // correlation store read, with KeepCorr
-  output logic [2*CorrWidth-1:0]     corr_data_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input logic [11:0] hold_i,
+    // results of this reference
+    input logic valid_i,
+    input logic accept_i,
+    input logic cross_i,
+    input logic slot_i,
+    input frame_idx_t pos_i,
+    input cplx_corr_t corr_i,
+    input det_float_t power_i,
+    input det_float_t norm_i,
+    // hand-over
+    input logic claim_i,
+    input logic release_i,
+    output logic busy_o,  // hold window or snapshot still running
+    output logic done_o,  // peak ready, not yet claimed
+    output logic claimed_o,
+    output det_peak_t peak_o,
+    output det_snap_t snap_o,
+    // hold window profile
+    output frame_idx_t first_o,  // position of the first crossing
+    output det_profile_t profile_o,  // |c|^2
+    output logic [ProfileLen-1:0] profile_valid_o,
+    output logic signed [ExpWidth-1:0] profile_top_o,  // largest exponent in the profile
+    output det_profile_t norm_profile_o,  // E_x E_ref, with KeepCorr
+    input logic [CorrRamLog2-1:0] corr_addr_i,  // correlation store read, with KeepCorr
+    output logic [2*CorrWidth-1:0] corr_data_o
 );
 
   typedef enum logic [2:0] {
@@ -45,16 +45,16 @@ module eu_det_track
     TrClaimed
   } track_state_e;
 
-  track_state_e              state_q;
-  logic                      push;
-  logic [2:0]                countdown_q;     // pushes still needed after the best sample
-  logic                      snap_take_q;
-  logic [SnapLen-1:0][2*CorrWidth-1:0] window_q;   // index 0 is the newest
-  logic [SnapLen-1:0]        window_valid_q;
-  frame_idx_t                last_pos_q;
-  frame_idx_t                hold_end_q;
-  det_peak_t                 peak_q;
-  det_snap_t                 snap_q;
+  track_state_e state_q;
+  logic push;
+  logic [2:0] countdown_q;  // pushes still needed after the best sample
+  logic snap_take_q;
+  logic [SnapLen-1:0][2*CorrWidth-1:0] window_q;  // index 0 is the newest
+  logic [SnapLen-1:0] window_valid_q;
+  frame_idx_t last_pos_q;
+  frame_idx_t hold_end_q;
+  det_peak_t peak_q;
+  det_snap_t snap_q;
 
   assign push = valid_i && accept_i;
 
@@ -89,8 +89,8 @@ module eu_det_track
   frame_idx_t                 pos_q;
   det_float_t                 power_q;
   det_float_t                 norm_q;
-  logic [31:0]                new_product_q;
-  logic [31:0]                best_product_q;
+  logic        [        31:0] new_product_q;
+  logic        [        31:0] best_product_q;
   logic signed [ExpWidth-1:0] new_exp_q;
   logic signed [ExpWidth-1:0] best_exp_q;
   logic                       greater;
@@ -123,24 +123,23 @@ module eu_det_track
   always_comb begin
     logic new_zero;
     logic best_zero;
-    new_zero  = power_q.zero || norm_q.zero;
+    new_zero = power_q.zero || norm_q.zero;
     best_zero = peak_q.power.zero || peak_q.norm.zero;
-    greater   = !new_zero
-                && (best_zero || float_gt(product_float(new_product_q, new_exp_q, 1'b0),
-                                          product_float(best_product_q, best_exp_q, 1'b0)));
+    greater = !new_zero && (best_zero || float_gt(product_float(new_product_q, new_exp_q, 1'b0),
+                                                  product_float(best_product_q, best_exp_q, 1'b0)));
   end
 
   // HOLD PROFILE
   // Every sample from the first crossing until the peak is final is kept, up to
   // ProfileLen positions.
-  frame_idx_t                 first_q;
-  frame_idx_t                 offset;
-  logic                       profile_write;
-  det_profile_t               profile_q;
-  logic [ProfileLen-1:0]      profile_valid_q;
-  logic signed [ExpWidth-1:0] profile_top_q;
+  frame_idx_t                    first_q;
+  frame_idx_t                    offset;
+  logic                          profile_write;
+  det_profile_t                  profile_q;
+  logic         [ProfileLen-1:0] profile_valid_q;
+  logic signed  [  ExpWidth-1:0] profile_top_q;
 
-  assign offset        = pos_q - first_q;
+  assign offset = pos_q - first_q;
   assign profile_write = step_c_q && (state_q == TrHold || state_q == TrCapture)
                          && offset < FrameIdxWidth'(ProfileLen);
 
@@ -188,20 +187,23 @@ module eu_det_track
 
     // The store is circular until a crossing, then keeps the positions of the
     // profile and the four before it until the tracker is free again.
-    assign corr_write = push && (state_q == TrIdle
-                                 || index_diff(pos_i, first_q) < $signed(48'(ProfileLen + 4)));
+    assign corr_write = push && (state_q == TrIdle || index_diff(
+        pos_i, first_q
+    ) < $signed(
+        48'(ProfileLen + 4)
+    ));
 
     eu_ram_1r1w #(
-      .Depth (1 << CorrRamLog2),
-      .Width (2 * CorrWidth)
+        .Depth(1 << CorrRamLog2),
+        .Width(2 * CorrWidth)
     ) u_corr_store (
-      .clk_i   (clk_i),
-      .we_i    (corr_write),
-      .waddr_i (pos_i[CorrRamLog2-1:0]),
-      .wdata_i ({corr_i.re, corr_i.im}),
-      .re_i    (1'b1),
-      .raddr_i (corr_addr_i),
-      .rdata_o (corr_data_o)
+        .clk_i  (clk_i),
+        .we_i   (corr_write),
+        .waddr_i(pos_i[CorrRamLog2-1:0]),
+        .wdata_i({corr_i.re, corr_i.im}),
+        .re_i   (1'b1),
+        .raddr_i(corr_addr_i),
+        .rdata_o(corr_data_o)
     );
 
     assign norm_profile_o = norm_profile_q;
@@ -294,13 +296,13 @@ module eu_det_track
   assign snap_o    = snap_q;
 
   // ASSERTIONS
-  `ifndef SYNTHESIS
-  results_spaced : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push |=> !push ##1 !push)
-    else $error("tracker results closer than three cycles");
-  claim_only_done : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      claim_i |-> state_q == TrDone)
-    else $error("tracker claimed without a peak");
-  `endif
+`ifndef SYNTHESIS
+  results_spaced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |=> !push ##1 !push)
+  else $error("tracker results closer than three cycles");
+  claim_only_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_i |-> state_q == TrDone)
+  else $error("tracker claimed without a peak");
+`endif
 
 endmodule

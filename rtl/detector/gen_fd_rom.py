@@ -2,6 +2,7 @@
 """Write eu_det_fd_rom.sv, the fractional-delay taps of the detector's fine timing."""
 import math
 import pathlib
+import subprocess
 
 PHASES = 16       # 1/16-sample steps
 TAPS = 8          # samples k - 3 to k + 4 around position k + phase/16
@@ -31,6 +32,12 @@ def table():
     return [[round(v * (1 << FRAC_BITS)) for v in taps(phase)] for phase in range(PHASES)]
 
 
+def verible_format(text):
+    """Return text in verible-verilog-format's layout, as make lint requires of every RTL file."""
+    return subprocess.run(["verible-verilog-format", "-"], input=text, capture_output=True,
+                          text=True, check=True).stdout
+
+
 def main():
     lines = [
         "// Fractional-delay taps of the fine timing, written by gen_fd_rom.py.",
@@ -55,7 +62,7 @@ def main():
         "",
     ]
     out = pathlib.Path(__file__).resolve().parent / "eu_det_fd_rom.sv"
-    out.write_text("\n".join(lines))
+    out.write_text(verible_format("\n".join(lines)))
 
 
 if __name__ == "__main__":

@@ -2,58 +2,58 @@
 module eu_dma
   import eu_pkg::*;
 #(
-  parameter eu_cfg_t Cfg       = EuCfgDefault,
-  parameter type     mem_req_t = eu_mem_req_t,
-  parameter type     mem_rsp_t = eu_mem_rsp_t
+    parameter eu_cfg_t Cfg       = EuCfgDefault,
+    parameter type     mem_req_t = eu_mem_req_t,
+    parameter type     mem_rsp_t = eu_mem_rsp_t
 ) (
-  input  logic          clk_i,
-  input  logic          rst_ni,
-  input  logic [63:0]   cycle_i,
-  // descriptor ring
-  input  addr_t         desc_base_i,
-  input  logic [15:0]   desc_count_i,   // 0 stands for 65,536
-  input  logic [15:0]   desc_tail_i,
-  output logic [15:0]   desc_head_o,
-  input  logic          desc_clear_i,
-  output logic          desc_valid_o,
-  output eu_desc_t      desc_o,
-  input  logic          desc_take_i,
-  output logic          desc_error_o,
-  // job outputs
-  input  eu_job_t       job_i,
-  input  logic          job_active_i,
-  input  eu_llr_beat_t  llr_i,
-  output logic          llr_ready_o,
-  input  eu_cir_entry_t cir_i,
-  output logic          cir_ready_o,
-  input  logic          stats_valid_i,
-  input  eu_blk_stats_t stats_i,
-  output logic          stats_ready_o,
-  input  logic          snap_valid_i,
-  input  logic [63:0]   snap_data_i,
-  output logic          snap_ready_o,
-  // completion
-  input  logic          cpl_valid_i,
-  output logic          cpl_ready_o,
-  input  eu_cpl_t       cpl_i,
-  output logic          cpl_done_o,
-  // memory ports
-  output mem_req_t      rd_req_o,
-  input  mem_rsp_t      rd_rsp_i,
-  output mem_req_t      wr_req_o,
-  input  mem_rsp_t      wr_rsp_i
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic          [63:0] cycle_i,
+    // descriptor ring
+    input  addr_t                desc_base_i,
+    input  logic          [15:0] desc_count_i,   // 0 stands for 65,536
+    input  logic          [15:0] desc_tail_i,
+    output logic          [15:0] desc_head_o,
+    input  logic                 desc_clear_i,
+    output logic                 desc_valid_o,
+    output eu_desc_t             desc_o,
+    input  logic                 desc_take_i,
+    output logic                 desc_error_o,
+    // job outputs
+    input  eu_job_t              job_i,
+    input  logic                 job_active_i,
+    input  eu_llr_beat_t         llr_i,
+    output logic                 llr_ready_o,
+    input  eu_cir_entry_t        cir_i,
+    output logic                 cir_ready_o,
+    input  logic                 stats_valid_i,
+    input  eu_blk_stats_t        stats_i,
+    output logic                 stats_ready_o,
+    input  logic                 snap_valid_i,
+    input  logic          [63:0] snap_data_i,
+    output logic                 snap_ready_o,
+    // completion
+    input  logic                 cpl_valid_i,
+    output logic                 cpl_ready_o,
+    input  eu_cpl_t              cpl_i,
+    output logic                 cpl_done_o,
+    // memory ports
+    output mem_req_t             rd_req_o,
+    input  mem_rsp_t             rd_rsp_i,
+    output mem_req_t             wr_req_o,
+    input  mem_rsp_t             wr_rsp_i
 );
 
-  localparam int unsigned NumSources  = 5;
-  localparam int unsigned RespDepth   = 2 * Cfg.MemOutstanding;
+  localparam int unsigned NumSources = 5;
+  localparam int unsigned RespDepth = 2 * Cfg.MemOutstanding;
   localparam int unsigned FlightWidth = $clog2(RespDepth + 1);
 
   // Write sources, the four output streams first.
-  localparam int unsigned SrcLlr     = 0;
-  localparam int unsigned SrcCir     = 1;
-  localparam int unsigned SrcStats   = 2;
-  localparam int unsigned SrcSnap    = 3;
-  localparam int unsigned SrcCpl     = 4;
+  localparam int unsigned SrcLlr = 0;
+  localparam int unsigned SrcCir = 1;
+  localparam int unsigned SrcStats = 2;
+  localparam int unsigned SrcSnap = 3;
+  localparam int unsigned SrcCpl = 4;
   localparam int unsigned NumStreams = 4;
 
   typedef enum logic [1:0] {
@@ -63,60 +63,60 @@ module eu_dma
     CplWait
   } cpl_state_e;
 
-  localparam logic [31:0] CirBytes   = 32'd16;
+  localparam logic [31:0] CirBytes = 32'd16;
   localparam logic [31:0] StatsBytes = 32'd64;
-  localparam logic [31:0] SnapBytes  = 32'd8;
+  localparam logic [31:0] SnapBytes = 32'd8;
 
   // RING INDEX
   logic [15:0] index_mask;
   logic [15:0] head_q;
-  logic        wb_error_q;    // the write-back itself failed
+  logic        wb_error_q;  // the write-back itself failed
   logic        fetch_error;
 
   assign index_mask = desc_count_i - 16'd1;
 
   eu_dma_fetch #(
-    .mem_req_t (mem_req_t),
-    .mem_rsp_t (mem_rsp_t)
+      .mem_req_t(mem_req_t),
+      .mem_rsp_t(mem_rsp_t)
   ) u_fetch (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .desc_base_i  (desc_base_i),
-    .index_mask_i (index_mask),
-    .desc_tail_i  (desc_tail_i),
-    .desc_clear_i (desc_clear_i),
-    .stop_i       (wb_error_q),
-    .desc_valid_o (desc_valid_o),
-    .desc_o       (desc_o),
-    .desc_take_i  (desc_take_i),
-    .desc_error_o (fetch_error),
-    .rd_req_o     (rd_req_o),
-    .rd_rsp_i     (rd_rsp_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .desc_base_i (desc_base_i),
+      .index_mask_i(index_mask),
+      .desc_tail_i (desc_tail_i),
+      .desc_clear_i(desc_clear_i),
+      .stop_i      (wb_error_q),
+      .desc_valid_o(desc_valid_o),
+      .desc_o      (desc_o),
+      .desc_take_i (desc_take_i),
+      .desc_error_o(fetch_error),
+      .rd_req_o    (rd_req_o),
+      .rd_rsp_i    (rd_rsp_i)
   );
 
   assign desc_error_o = fetch_error || wb_error_q;
   assign desc_head_o  = head_q;
 
   // ACTIVE DESCRIPTOR
-  cpl_state_e  cpl_state_q;
-  logic        loaded_q;
-  logic        open_streams;
-  logic        draining;
-  logic        start;
-  logic [31:0] llr_size_q;
-  logic [31:0] cir_room_q;
-  logic [31:0] cir_size_q;
-  logic [31:0] stats_room_q;
-  logic [31:0] stats_size_q;
-  logic [31:0] snap_room_q;
-  logic [31:0] snap_size_q;
-  logic        cir_en_q;
-  logic        stats_en_q;
-  logic        snap_en_q;
-  logic        cir_overflow_q;
-  logic        stats_overflow_q;
-  logic        snap_overflow_q;
-  logic        out_error_q;
+  cpl_state_e        cpl_state_q;
+  logic              loaded_q;
+  logic              open_streams;
+  logic              draining;
+  logic              start;
+  logic       [31:0] llr_size_q;
+  logic       [31:0] cir_room_q;
+  logic       [31:0] cir_size_q;
+  logic       [31:0] stats_room_q;
+  logic       [31:0] stats_size_q;
+  logic       [31:0] snap_room_q;
+  logic       [31:0] snap_size_q;
+  logic              cir_en_q;
+  logic              stats_en_q;
+  logic              snap_en_q;
+  logic              cir_overflow_q;
+  logic              stats_overflow_q;
+  logic              snap_overflow_q;
+  logic              out_error_q;
 
   assign start        = desc_take_i;
   assign open_streams = loaded_q && (cpl_state_q == CplIdle);
@@ -135,19 +135,19 @@ module eu_dma
   end
 
   // STREAM BUFFERS
-  logic [NumSources-1:0]      src_valid;
-  addr_t [NumSources-1:0]     src_addr;
-  logic [NumSources-1:0][3:0] src_len;
-  logic [NumSources-1:0]      src_take;
-  logic [NumSources-1:0]      src_pop;
-  data_t [NumSources-1:0]     src_data;
-  strb_t [NumSources-1:0]     src_strb;
-  logic [NumStreams-1:0]           buf_push;
-  data_t [NumStreams-1:0]          buf_data;
-  strb_t [NumStreams-1:0]          buf_strb;
-  logic [NumStreams-1:0]           buf_full;
-  logic [NumStreams-1:0]           buf_idle;
-  addr_t [NumStreams-1:0]          buf_base;
+  logic  [NumSources-1:0]      src_valid;
+  addr_t [NumSources-1:0]      src_addr;
+  logic  [NumSources-1:0][3:0] src_len;
+  logic  [NumSources-1:0]      src_take;
+  logic  [NumSources-1:0]      src_pop;
+  data_t [NumSources-1:0]      src_data;
+  strb_t [NumSources-1:0]      src_strb;
+  logic  [NumStreams-1:0]      buf_push;
+  data_t [NumStreams-1:0]      buf_data;
+  strb_t [NumStreams-1:0]      buf_strb;
+  logic  [NumStreams-1:0]      buf_full;
+  logic  [NumStreams-1:0]      buf_idle;
+  addr_t [NumStreams-1:0]      buf_base;
 
   assign buf_base[SrcLlr]   = desc_o.llr_addr;
   assign buf_base[SrcCir]   = desc_o.cir_addr;
@@ -156,23 +156,23 @@ module eu_dma
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_buf
     eu_dma_wbuf u_wbuf (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (start),
-      .base_i        (buf_base[s]),
-      .flush_i       (draining),
-      .push_i        (buf_push[s]),
-      .data_i        (buf_data[s]),
-      .strb_i        (buf_strb[s]),
-      .full_o        (buf_full[s]),
-      .idle_o        (buf_idle[s]),
-      .burst_valid_o (src_valid[s]),
-      .burst_addr_o  (src_addr[s]),
-      .burst_len_o   (src_len[s]),
-      .burst_take_i  (src_take[s]),
-      .pop_i         (src_pop[s]),
-      .data_o        (src_data[s]),
-      .strb_o        (src_strb[s])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .start_i      (start),
+        .base_i       (buf_base[s]),
+        .flush_i      (draining),
+        .push_i       (buf_push[s]),
+        .data_i       (buf_data[s]),
+        .strb_i       (buf_strb[s]),
+        .full_o       (buf_full[s]),
+        .idle_o       (buf_idle[s]),
+        .burst_valid_o(src_valid[s]),
+        .burst_addr_o (src_addr[s]),
+        .burst_len_o  (src_len[s]),
+        .burst_take_i (src_take[s]),
+        .pop_i        (src_pop[s]),
+        .data_o       (src_data[s]),
+        .strb_o       (src_strb[s])
     );
   end
 
@@ -183,22 +183,22 @@ module eu_dma
   logic        llr_overflow;
 
   eu_dma_llr u_llr (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .start_i     (start),
-    .size_i      (start ? desc_o.llr_size : llr_size_q),
-    .enable_i    (open_streams),
-    .flush_i     (draining),
-    .llr_i       (llr_i),
-    .llr_ready_o (llr_ready_o),
-    .push_o      (buf_push[SrcLlr]),
-    .data_o      (buf_data[SrcLlr]),
-    .strb_o      (buf_strb[SrcLlr]),
-    .full_i      (buf_full[SrcLlr]),
-    .idle_o      (llr_idle),
-    .offered_o   (llr_offered),
-    .kept_o      (llr_kept),
-    .overflow_o  (llr_overflow)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start),
+      .size_i     (start ? desc_o.llr_size : llr_size_q),
+      .enable_i   (open_streams),
+      .flush_i    (draining),
+      .llr_i      (llr_i),
+      .llr_ready_o(llr_ready_o),
+      .push_o     (buf_push[SrcLlr]),
+      .data_o     (buf_data[SrcLlr]),
+      .strb_o     (buf_strb[SrcLlr]),
+      .full_i     (buf_full[SrcLlr]),
+      .idle_o     (llr_idle),
+      .offered_o  (llr_offered),
+      .kept_o     (llr_kept),
+      .overflow_o (llr_overflow)
   );
 
   // CIR STREAM
@@ -212,31 +212,31 @@ module eu_dma
   assign buf_push[SrcCir] = cir_accept && cir_en_q && cir_fits;
   assign buf_strb[SrcCir] = '1;
   always_comb begin
-    buf_data[SrcCir]         = '0;
-    buf_data[SrcCir][31:0]   = cir_i.gain_re;
-    buf_data[SrcCir][63:32]  = cir_i.gain_im;
-    buf_data[SrcCir][79:64]  = 16'(cir_i.delay);
-    buf_data[SrcCir][87:80]  = 8'(cir_i.ch);
-    buf_data[SrcCir][88]     = cir_i.last;
+    buf_data[SrcCir]        = '0;
+    buf_data[SrcCir][31:0]  = cir_i.gain_re;
+    buf_data[SrcCir][63:32] = cir_i.gain_im;
+    buf_data[SrcCir][79:64] = 16'(cir_i.delay);
+    buf_data[SrcCir][87:80] = 8'(cir_i.ch);
+    buf_data[SrcCir][88]    = cir_i.last;
   end
 
   // STATISTICS STREAM
-  logic                stats_accept;
-  logic                stats_busy_q;
-  logic [1:0]          stats_beat_q;
-  data_t [3:0]         stats_words_q;
-  data_t [3:0]         stats_words;
+  logic        stats_accept;
+  logic        stats_busy_q;
+  logic  [1:0] stats_beat_q;
+  data_t [3:0] stats_words_q;
+  data_t [3:0] stats_words;
 
   assign stats_ready_o = open_streams && !stats_busy_q;
   assign stats_accept  = stats_valid_i && stats_ready_o;
 
   always_comb begin
-    stats_words                = '0;
-    stats_words[0][15:0]       = stats_i.blk;
-    stats_words[0][23:16]      = stats_i.cfo_index;
-    stats_words[0][24]         = stats_i.map_mismatch;
-    stats_words[0][47:32]      = stats_i.cfo_offset;
-    stats_words[0][95:64]      = stats_i.post_snr;
+    stats_words           = '0;
+    stats_words[0][15:0]  = stats_i.blk;
+    stats_words[0][23:16] = stats_i.cfo_index;
+    stats_words[0][24]    = stats_i.map_mismatch;
+    stats_words[0][47:32] = stats_i.cfo_offset;
+    stats_words[0][95:64] = stats_i.post_snr;
     for (int c = 0; c < NumCh; c++) begin
       stats_words[1][8*c+:8]   = 8'(stats_i.paths[c]);
       stats_words[2][16*c+:16] = stats_i.noise[c];
@@ -335,43 +335,43 @@ module eu_dma
   end
 
   // WRITE ENGINE
-  logic                    b_valid;
-  logic [2:0]              b_source;
-  logic                    b_error;
-  logic [FlightWidth-1:0]  in_flight;
+  logic                   b_valid;
+  logic [            2:0] b_source;
+  logic                   b_error;
+  logic [FlightWidth-1:0] in_flight;
 
   eu_dma_wr #(
-    .mem_req_t  (mem_req_t),
-    .mem_rsp_t  (mem_rsp_t),
-    .NumSources (NumSources),
-    .RespDepth  (RespDepth)
+      .mem_req_t (mem_req_t),
+      .mem_rsp_t (mem_rsp_t),
+      .NumSources(NumSources),
+      .RespDepth (RespDepth)
   ) u_wr (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .src_valid_i (src_valid),
-    .src_addr_i  (src_addr),
-    .src_len_i   (src_len),
-    .src_take_o  (src_take),
-    .src_pop_o   (src_pop),
-    .src_data_i  (src_data),
-    .src_strb_i  (src_strb),
-    .b_valid_o   (b_valid),
-    .b_source_o  (b_source),
-    .b_error_o   (b_error),
-    .in_flight_o (in_flight),
-    .wr_req_o    (wr_req_o),
-    .wr_rsp_i    (wr_rsp_i)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .src_valid_i(src_valid),
+      .src_addr_i (src_addr),
+      .src_len_i  (src_len),
+      .src_take_o (src_take),
+      .src_pop_o  (src_pop),
+      .src_data_i (src_data),
+      .src_strb_i (src_strb),
+      .b_valid_o  (b_valid),
+      .b_source_o (b_source),
+      .b_error_o  (b_error),
+      .in_flight_o(in_flight),
+      .wr_req_o   (wr_req_o),
+      .wr_rsp_i   (wr_rsp_i)
   );
 
   // COMPLETION
-  eu_cpl_t     cpl_q;
-  data_t [3:0] cpl_words_q;
-  data_t [3:0] cpl_words;
-  logic [1:0]  cpl_beat_q;
-  logic        streams_idle;
-  logic        outputs_idle;
-  logic        cpl_b;
-  status_e     final_status;
+  eu_cpl_t       cpl_q;
+  data_t   [3:0] cpl_words_q;
+  data_t   [3:0] cpl_words;
+  logic    [1:0] cpl_beat_q;
+  logic          streams_idle;
+  logic          outputs_idle;
+  logic          cpl_b;
+  status_e       final_status;
 
   assign streams_idle = llr_idle && !stats_busy_q && !snap_half_q && (buf_idle == '1);
   assign outputs_idle = streams_idle && (in_flight == '0);
@@ -380,20 +380,19 @@ module eu_dma
   assign final_status = (cpl_q.status == StatusOk && out_error_q) ? StatusAxiError : cpl_q.status;
 
   always_comb begin
-    cpl_words              = '0;
-    cpl_words[0][3:0]      = final_status;
-    cpl_words[0][4]        = llr_overflow;
-    cpl_words[0][5]        = cir_overflow_q;
-    cpl_words[0][6]        = stats_overflow_q;
-    cpl_words[0][7]        = snap_overflow_q;
-    cpl_words[0][15:8]     = cpl_q.chan_mask;
-    cpl_words[0][31:16]    = cpl_q.blocks;
-    cpl_words[0][63:32]    = snap_size_q - snap_room_q;
-    cpl_words[0][127:64]   = 64'(cpl_q.ratio);
-    cpl_words[1]           = {64'(cpl_q.t_post), 64'(cpl_q.t_pre)};
-    cpl_words[2]           = {stats_size_q - stats_room_q, cir_size_q - cir_room_q, llr_kept,
-                              llr_offered};
-    cpl_words[3]           = {cycle_i, cpl_q.post_cycle};
+    cpl_words = '0;
+    cpl_words[0][3:0] = final_status;
+    cpl_words[0][4] = llr_overflow;
+    cpl_words[0][5] = cir_overflow_q;
+    cpl_words[0][6] = stats_overflow_q;
+    cpl_words[0][7] = snap_overflow_q;
+    cpl_words[0][15:8] = cpl_q.chan_mask;
+    cpl_words[0][31:16] = cpl_q.blocks;
+    cpl_words[0][63:32] = snap_size_q - snap_room_q;
+    cpl_words[0][127:64] = 64'(cpl_q.ratio);
+    cpl_words[1] = {64'(cpl_q.t_post), 64'(cpl_q.t_pre)};
+    cpl_words[2] = {stats_size_q - stats_room_q, cir_size_q - cir_room_q, llr_kept, llr_offered};
+    cpl_words[3] = {cycle_i, cpl_q.post_cycle};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -426,8 +425,8 @@ module eu_dma
 
         CplDrain: begin
           if (outputs_idle) begin
-            cpl_words_q            <= cpl_words;
-            cpl_state_q            <= CplIssue;
+            cpl_words_q <= cpl_words;
+            cpl_state_q <= CplIssue;
           end
         end
 
@@ -467,35 +466,56 @@ module eu_dma
   assign src_strb[SrcCpl]  = '1;
 
   // ASSERTIONS
-  desc_take_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !desc_take_i || !loaded_q)
-    else $error("eu_dma descriptor taken before the previous job completed");
-  cpl_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$past(cpl_valid_i && !cpl_ready_o) || (cpl_valid_i && cpl_i == $past(cpl_i)))
-    else $error("eu_dma completion withdrawn before it was taken");
-  cir_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$past(cir_i.valid && !cir_ready_o) || (cir_i.valid && cir_i == $past(cir_i)))
-    else $error("eu_dma CIR entry withdrawn before it was taken");
-  stats_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$past(stats_valid_i && !stats_ready_o) || (stats_valid_i && stats_i == $past(stats_i)))
-    else $error("eu_dma statistics withdrawn before they were taken");
-  snap_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$past(snap_valid_i && !snap_ready_o) || (snap_valid_i && snap_data_i == $past(snap_data_i)))
-    else $error("eu_dma snapshot word withdrawn before it was taken");
-  writeback_after_outputs : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_take_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !desc_take_i || !loaded_q)
+  else $error("eu_dma descriptor taken before the previous job completed");
+  cpl_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      cpl_valid_i && !cpl_ready_o
+  ) || (cpl_valid_i && cpl_i == $past(
+      cpl_i
+  )))
+  else $error("eu_dma completion withdrawn before it was taken");
+  cir_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      cir_i.valid && !cir_ready_o
+  ) || (cir_i.valid && cir_i == $past(
+      cir_i
+  )))
+  else $error("eu_dma CIR entry withdrawn before it was taken");
+  stats_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      stats_valid_i && !stats_ready_o
+  ) || (stats_valid_i && stats_i == $past(
+      stats_i
+  )))
+  else $error("eu_dma statistics withdrawn before they were taken");
+  snap_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      snap_valid_i && !snap_ready_o
+  ) || (snap_valid_i && snap_data_i == $past(
+      snap_data_i
+  )))
+  else $error("eu_dma snapshot word withdrawn before it was taken");
+  writeback_after_outputs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !src_take[SrcCpl] || (in_flight == '0 && outputs_idle))
-    else $error("eu_dma write-back issued with output writes outstanding");
-  done_after_writeback : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("eu_dma write-back issued with output writes outstanding");
+  done_after_writeback :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !cpl_b || (cpl_state_q == CplWait && in_flight == FlightWidth'(1) && streams_idle))
-    else $error("eu_dma write-back response out of order");
-  done_quiet : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("eu_dma write-back response out of order");
+  done_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !cpl_done_o || (in_flight == '0 && buf_idle == '1))
-    else $error("eu_dma cpl_done_o with output writes outstanding");
-  ring_size : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("eu_dma cpl_done_o with output writes outstanding");
+  ring_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !rd_req_o.ar_valid || ((desc_count_i & index_mask) == '0 && desc_count_i != 16'd1))
-    else $error("eu_dma descriptor count is not a power of two from 2 to 65,536");
-  base_aligned : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("eu_dma descriptor count is not a power of two from 2 to 65,536");
+  base_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !rd_req_o.ar_valid || (desc_base_i[6:0] == '0))
-    else $error("eu_dma descriptor ring base not aligned to 128 bytes");
+  else $error("eu_dma descriptor ring base not aligned to 128 bytes");
 
 endmodule

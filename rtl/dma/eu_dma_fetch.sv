@@ -2,41 +2,41 @@
 module eu_dma_fetch
   import eu_pkg::*;
 #(
-  parameter type mem_req_t = eu_mem_req_t,
-  parameter type mem_rsp_t = eu_mem_rsp_t
+    parameter type mem_req_t = eu_mem_req_t,
+    parameter type mem_rsp_t = eu_mem_rsp_t
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  addr_t       desc_base_i,
-  input  logic [15:0] index_mask_i,   // ring size minus one
-  input  logic [15:0] desc_tail_i,
-  input  logic        desc_clear_i,
-  input  logic        stop_i,         // write-back error, fetch nothing more
-  output logic        desc_valid_o,
-  output eu_desc_t    desc_o,
-  input  logic        desc_take_i,
-  output logic        desc_error_o,
-  output mem_req_t    rd_req_o,
-  input  mem_rsp_t    rd_rsp_i
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  addr_t           desc_base_i,
+    input  logic     [15:0] index_mask_i,  // ring size minus one
+    input  logic     [15:0] desc_tail_i,
+    input  logic            desc_clear_i,
+    input  logic            stop_i,        // write-back error, fetch nothing more
+    output logic            desc_valid_o,
+    output eu_desc_t        desc_o,
+    input  logic            desc_take_i,
+    output logic            desc_error_o,
+    output mem_req_t        rd_req_o,
+    input  mem_rsp_t        rd_rsp_i
 );
 
   localparam int unsigned DescBeats = 4;
   localparam int unsigned DescWidth = $bits(eu_desc_t);
 
-  logic [15:0]   fetch_index_q;
-  logic          ar_valid_q;
-  logic          in_flight_q;
-  logic [1:0]    beat_q;
-  logic          beat_error_q;
-  data_t [DescBeats-2:0] beats_q;
-  logic          error_q;
-  logic          r_fire;
-  logic          r_done;
-  eu_desc_t      fetched;
-  logic          held_full;
-  logic          held_empty;
-  logic [1:0]    held_count;
-  logic          start_fetch;
+  logic     [         15:0] fetch_index_q;
+  logic                     ar_valid_q;
+  logic                     in_flight_q;
+  logic     [          1:0] beat_q;
+  logic                     beat_error_q;
+  data_t    [DescBeats-2:0] beats_q;
+  logic                     error_q;
+  logic                     r_fire;
+  logic                     r_done;
+  eu_desc_t                 fetched;
+  logic                     held_full;
+  logic                     held_empty;
+  logic     [          1:0] held_count;
+  logic                     start_fetch;
 
   // REQUEST
   // At most two descriptors are held, counting the one in flight.
@@ -106,19 +106,19 @@ module eu_dma_fetch
   end
 
   eu_fifo #(
-    .Width (DescWidth),
-    .Depth (2)
+      .Width(DescWidth),
+      .Depth(2)
   ) u_held (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .flush_i (1'b0),
-    .push_i  (r_done && !beat_error_q && rd_rsp_i.r_resp == AxiRespOkay),
-    .data_i  (fetched),
-    .full_o  (held_full),
-    .pop_i   (desc_take_i),
-    .data_o  (desc_o),
-    .empty_o (held_empty),
-    .count_o (held_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (r_done && !beat_error_q && rd_rsp_i.r_resp == AxiRespOkay),
+      .data_i (fetched),
+      .full_o (held_full),
+      .pop_i  (desc_take_i),
+      .data_o (desc_o),
+      .empty_o(held_empty),
+      .count_o(held_count)
   );
 
   assign desc_valid_o = !held_empty;
@@ -134,23 +134,29 @@ module eu_dma_fetch
   end
 
   // ASSERTIONS
-  r_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !rd_rsp_i.r_valid || in_flight_q)
-    else $error("eu_dma_fetch R beat with no fetch in flight");
-  last_on_fourth : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  r_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_rsp_i.r_valid || in_flight_q)
+  else $error("eu_dma_fetch R beat with no fetch in flight");
+  last_on_fourth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !r_fire || (rd_rsp_i.r_last == (beat_q == 2'(DescBeats - 1))))
-    else $error("eu_dma_fetch r_last on the wrong beat");
-  take_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !desc_take_i || desc_valid_o)
-    else $error("eu_dma_fetch descriptor taken with none presented");
-  held_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !r_done || !held_full)
-    else $error("eu_dma_fetch more than two descriptors held");
-  two_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("eu_dma_fetch r_last on the wrong beat");
+  take_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !desc_take_i || desc_valid_o)
+  else $error("eu_dma_fetch descriptor taken with none presented");
+  held_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !r_done || !held_full)
+  else $error("eu_dma_fetch more than two descriptors held");
+  two_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(held_count) + 32'(in_flight_q || ar_valid_q) <= 32'd2)
-    else $error("eu_dma_fetch more than two descriptors held");
-  desc_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$past(desc_valid_o && !desc_take_i) || (desc_valid_o && desc_o == $past(desc_o)))
-    else $error("eu_dma_fetch presented descriptor changed before it was taken");
+  else $error("eu_dma_fetch more than two descriptors held");
+  desc_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      desc_valid_o && !desc_take_i
+  ) || (desc_valid_o && desc_o == $past(
+      desc_o
+  )))
+  else $error("eu_dma_fetch presented descriptor changed before it was taken");
 
 endmodule

@@ -2,35 +2,35 @@
 module eu_dma_llr
   import eu_pkg::*;
 (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  logic         start_i,      // new job
-  input  logic [31:0]  size_i,       // bytes
-  input  logic         enable_i,     // a job is loaded and not completing
-  input  logic         flush_i,      // write out a partial word
-  input  eu_llr_beat_t llr_i,
-  output logic         llr_ready_o,
-  output logic         push_o,
-  output data_t        data_o,
-  output strb_t        strb_o,
-  input  logic         full_i,
-  output logic         idle_o,
-  output logic [31:0]  offered_o,    // LLRs seen, dropped ones included
-  output logic [31:0]  kept_o,       // LLRs written
-  output logic         overflow_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                start_i,      // new job
+    input  logic         [31:0] size_i,       // bytes
+    input  logic                enable_i,     // a job is loaded and not completing
+    input  logic                flush_i,      // write out a partial word
+    input  eu_llr_beat_t        llr_i,
+    output logic                llr_ready_o,
+    output logic                push_o,
+    output data_t               data_o,
+    output strb_t               strb_o,
+    input  logic                full_i,
+    output logic                idle_o,
+    output logic         [31:0] offered_o,    // LLRs seen, dropped ones included
+    output logic         [31:0] kept_o,       // LLRs written
+    output logic                overflow_o
 );
 
-  logic [127:0]        hold_q;
-  logic [4:0]          hold_count_q;
-  logic [31:0]         room_q;
-  logic [31:0]         offered_q;
-  logic                overflow_q;
-  logic                accept;
-  logic [4:0]          fit;
-  logic [127:0]        masked;
-  logic [255:0]        merged;
-  logic [5:0]          total;
-  logic                flush_now;
+  logic [127:0] hold_q;
+  logic [  4:0] hold_count_q;
+  logic [ 31:0] room_q;
+  logic [ 31:0] offered_q;
+  logic         overflow_q;
+  logic         accept;
+  logic [  4:0] fit;
+  logic [127:0] masked;
+  logic [255:0] merged;
+  logic [  5:0] total;
+  logic         flush_now;
 
   assign llr_ready_o = enable_i && !full_i;
   assign accept      = llr_i.valid && llr_ready_o;
@@ -101,14 +101,19 @@ module eu_dma_llr
   assign overflow_o = overflow_q;
 
   // ASSERTIONS
-  llr_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$past(llr_i.valid && !llr_ready_o) || (llr_i.valid && llr_i == $past(llr_i)))
-    else $error("eu_dma_llr LLR beat withdrawn before it was taken");
-  llr_count_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  llr_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      llr_i.valid && !llr_ready_o
+  ) || (llr_i.valid && llr_i == $past(
+      llr_i
+  )))
+  else $error("eu_dma_llr LLR beat withdrawn before it was taken");
+  llr_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !llr_i.valid || (llr_i.count >= 5'd1 && llr_i.count <= 5'd16))
-    else $error("eu_dma_llr LLR beat count out of range");
-  hold_partial : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_count_q < 5'd16)
-    else $error("eu_dma_llr packer holds a full word");
+  else $error("eu_dma_llr LLR beat count out of range");
+  hold_partial :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_count_q < 5'd16)
+  else $error("eu_dma_llr packer holds a full word");
 
 endmodule

@@ -1,27 +1,27 @@
 // Shared memory-based FFT engine with two client ports and three buffers.
 module eu_fft #(
-  parameter eu_pkg::eu_cfg_t Cfg = eu_pkg::EuCfgDefault,
-  parameter type fft_req_t = eu_pkg::eu_fft_req_t,
-  parameter type fft_rsp_t = eu_pkg::eu_fft_rsp_t
+    parameter eu_pkg::eu_cfg_t Cfg = eu_pkg::EuCfgDefault,
+    parameter type fft_req_t = eu_pkg::eu_fft_req_t,
+    parameter type fft_rsp_t = eu_pkg::eu_fft_rsp_t
 ) (
-  input  logic     clk_i,
-  input  logic     rst_ni,
-  input  fft_req_t a_req_i,
-  output fft_rsp_t a_rsp_o,
-  input  fft_req_t b_req_i,
-  output fft_rsp_t b_rsp_o
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  fft_req_t a_req_i,
+    output fft_rsp_t a_rsp_o,
+    input  fft_req_t b_req_i,
+    output fft_rsp_t b_rsp_o
 );
 
   import eu_pkg::cplx18_t;
 
-  localparam int unsigned AddrWidth  = Cfg.FftMaxLog2;
-  localparam int unsigned RowWidth   = AddrWidth - 2;
-  localparam int unsigned BankDepth  = 1 << RowWidth;
+  localparam int unsigned AddrWidth = Cfg.FftMaxLog2;
+  localparam int unsigned RowWidth = AddrWidth - 2;
+  localparam int unsigned BankDepth = 1 << RowWidth;
   localparam int unsigned CountWidth = AddrWidth + 1;
   localparam int unsigned NumBuffers = 3;
-  localparam int unsigned Lanes      = 4;
-  localparam int unsigned WordWidth  = 2 * eu_pkg::FftDataWidth;
-  localparam int unsigned OutDepth   = 4;
+  localparam int unsigned Lanes = 4;
+  localparam int unsigned WordWidth = 2 * eu_pkg::FftDataWidth;
+  localparam int unsigned OutDepth = 4;
 
   typedef logic [1:0] buf_t;
   typedef logic [CountWidth-1:0] count_t;
@@ -62,50 +62,50 @@ module eu_fft #(
   endfunction
 
   // STAGE STATE
-  logic        load_active_q;
-  logic        load_client_q;      // 0 for client A
-  logic        load_inverse_q;
-  logic [3:0]  load_log2n_q;
-  buf_t        load_buf_q;
-  count_t      load_count_q;
-  logic [18:0] load_max_q;
+  logic                        load_active_q;
+  logic                        load_client_q;  // 0 for client A
+  logic                        load_inverse_q;
+  logic        [          3:0] load_log2n_q;
+  buf_t                        load_buf_q;
+  count_t                      load_count_q;
+  logic        [         18:0] load_max_q;
 
-  logic        lw_valid_q;
-  buf_t        lw_buf_q;
-  logic [AddrWidth-1:0] lw_addr_q;
-  cplx18_t     lw_data_q;
-  logic        lm_valid_q;         // magnitude of the last loaded point
-  logic [18:0] lm_value_q;
+  logic                        lw_valid_q;
+  buf_t                        lw_buf_q;
+  logic        [AddrWidth-1:0] lw_addr_q;
+  cplx18_t                     lw_data_q;
+  logic                        lm_valid_q;  // magnitude of the last loaded point
+  logic        [         18:0] lm_value_q;
 
-  logic        comp_active_q;
-  logic        comp_done_q;
-  logic        comp_client_q;
-  logic [3:0]  comp_log2n_q;
-  buf_t        comp_src_q;
-  buf_t        comp_scratch_q;
-  buf_t        comp_result_q;
-  logic signed [6:0] comp_exp_q;
+  logic                        comp_active_q;
+  logic                        comp_done_q;
+  logic                        comp_client_q;
+  logic        [          3:0] comp_log2n_q;
+  buf_t                        comp_src_q;
+  buf_t                        comp_scratch_q;
+  buf_t                        comp_result_q;
+  logic signed [          6:0] comp_exp_q;
 
-  logic        unl_active_q;
-  logic        unl_client_q;
-  logic [3:0]  unl_log2n_q;
-  buf_t        unl_buf_q;
-  logic signed [6:0] unl_exp_q;
-  count_t      unl_issued_q;
-  logic        unl_inflight_q;
-  buf_t        unl_rd_buf_q;
-  logic [1:0]  unl_rd_bank_q;
-  logic        unl_rd_last_q;
+  logic                        unl_active_q;
+  logic                        unl_client_q;
+  logic        [          3:0] unl_log2n_q;
+  buf_t                        unl_buf_q;
+  logic signed [          6:0] unl_exp_q;
+  count_t                      unl_issued_q;
+  logic                        unl_inflight_q;
+  buf_t                        unl_rd_buf_q;
+  logic        [          1:0] unl_rd_bank_q;
+  logic                        unl_rd_last_q;
 
   // ARBITRATION
   // run_q holds every command off until the first clock edge after reset.
-  logic       run_q;
-  logic [1:0] cmd_request;
-  logic [1:0] cmd_grant;
-  logic       load_free;
-  logic       cmd_accept;
-  logic [3:0] cmd_log2n;
-  logic       cmd_inverse;
+  logic                        run_q;
+  logic        [          1:0] cmd_request;
+  logic        [          1:0] cmd_grant;
+  logic                        load_free;
+  logic                        cmd_accept;
+  logic        [          3:0] cmd_log2n;
+  logic                        cmd_inverse;
 
   assign cmd_request = {b_req_i.cmd_valid, a_req_i.cmd_valid};
   assign load_free   = run_q && !load_active_q;
@@ -114,13 +114,13 @@ module eu_fft #(
   assign cmd_inverse = cmd_grant[1] ? b_req_i.cmd_inverse : a_req_i.cmd_inverse;
 
   eu_rr_arb #(
-    .N(2)
+      .N(2)
   ) u_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (cmd_request),
-    .gnt_o    (cmd_grant),
-    .advance_i(load_free)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (cmd_request),
+      .gnt_o    (cmd_grant),
+      .advance_i(load_free)
   );
 
   // Load into a buffer that compute does not hold, preferring one that is not unloading.
@@ -133,7 +133,7 @@ module eu_fft #(
     for (int b = NumBuffers - 1; b >= 0; b--) begin
       held_by_compute[b] = comp_active_q
                            && (buf_t'(b) == comp_src_q || buf_t'(b) == comp_scratch_q);
-      held_by_unload[b]  = unl_active_q && buf_t'(b) == unl_buf_q;
+      held_by_unload[b] = unl_active_q && buf_t'(b) == unl_buf_q;
     end
     for (int b = NumBuffers - 1; b >= 0; b--) begin
       if (!held_by_compute[b]) begin
@@ -149,22 +149,21 @@ module eu_fft #(
 
   // LOAD
   // A load that shares its buffer with an unload stays behind the unload's read pointer.
-  count_t   load_size;
-  logic     load_open;
-  logic     load_accept;
-  logic     in_valid;
-  cplx18_t  in_data;
-  logic     loaded;
+  count_t  load_size;
+  logic    load_open;
+  logic    load_accept;
+  logic    in_valid;
+  cplx18_t in_data;
+  logic    loaded;
 
-  assign load_size   = count_t'(1) << load_log2n_q;
-  assign in_valid    = load_client_q ? b_req_i.in_valid : a_req_i.in_valid;
-  assign in_data     = load_client_q ? b_req_i.in_data : a_req_i.in_data;
+  assign load_size = count_t'(1) << load_log2n_q;
+  assign in_valid = load_client_q ? b_req_i.in_valid : a_req_i.in_valid;
+  assign in_data = load_client_q ? b_req_i.in_data : a_req_i.in_data;
   assign load_open   = load_active_q && (load_count_q != load_size)
                        && !(unl_active_q && unl_buf_q == load_buf_q
                             && load_count_q >= unl_issued_q);
   assign load_accept = load_open && in_valid;
-  assign loaded      = load_active_q && (load_count_q == load_size) && !lw_valid_q
-                       && !lm_valid_q;
+  assign loaded = load_active_q && (load_count_q == load_size) && !lw_valid_q && !lm_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,117 +201,121 @@ module eu_fft #(
 
   assign start_compute = loaded && !comp_active_q;
 
-  logic                           agu_valid;
-  logic                           agu_rd_scratch;
-  logic [Lanes-1:0][RowWidth-1:0] agu_rd_row;
-  logic [Lanes-1:0][1:0]          agu_rd_bank;
-  logic                           agu_wr_scratch;
-  logic [Lanes-1:0][RowWidth-1:0] agu_wr_row;
-  logic [Lanes-1:0][1:0]          agu_wr_lane;
-  logic signed [4:0]              agu_shift;
-  logic                           agu_radix2;
-  logic                           agu_inverse;
-  logic [Lanes-2:0][12:0]         agu_tw_exp;
-  logic                           agu_max_clear;
-  logic                           agu_done;
-  logic                           agu_result_scratch;
-  logic signed [6:0]              agu_exp;
-  logic [18:0]                    pass_max;
-  logic                           pipe_busy;
+  logic                                  agu_valid;
+  logic                                  agu_rd_scratch;
+  logic        [Lanes-1:0][RowWidth-1:0] agu_rd_row;
+  logic        [Lanes-1:0][         1:0] agu_rd_bank;
+  logic                                  agu_wr_scratch;
+  logic        [Lanes-1:0][RowWidth-1:0] agu_wr_row;
+  logic        [Lanes-1:0][         1:0] agu_wr_lane;
+  logic signed [      4:0]               agu_shift;
+  logic                                  agu_radix2;
+  logic                                  agu_inverse;
+  logic        [Lanes-2:0][        12:0] agu_tw_exp;
+  logic                                  agu_max_clear;
+  logic                                  agu_done;
+  logic                                  agu_result_scratch;
+  logic signed [      6:0]               agu_exp;
+  logic        [     18:0]               pass_max;
+  logic                                  pipe_busy;
 
   eu_fft_agu #(
-    .AddrWidth(AddrWidth)
+      .AddrWidth(AddrWidth)
   ) u_agu (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .start_i         (start_compute),
-    .log2n_i         (load_log2n_q),
-    .inverse_i       (load_inverse_q),
-    .load_max_i      (load_max_q),
-    .pass_max_i      (pass_max),
-    .pipe_busy_i     (pipe_busy),
-    .max_clear_o     (agu_max_clear),
-    .done_o          (agu_done),
-    .result_scratch_o(agu_result_scratch),
-    .exp_o           (agu_exp),
-    .valid_o         (agu_valid),
-    .rd_scratch_o    (agu_rd_scratch),
-    .rd_row_o        (agu_rd_row),
-    .rd_bank_o       (agu_rd_bank),
-    .wr_scratch_o    (agu_wr_scratch),
-    .wr_row_o        (agu_wr_row),
-    .wr_lane_o       (agu_wr_lane),
-    .shift_o         (agu_shift),
-    .radix2_o        (agu_radix2),
-    .inverse_o       (agu_inverse),
-    .tw_exp_o        (agu_tw_exp)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start_compute),
+      .log2n_i         (load_log2n_q),
+      .inverse_i       (load_inverse_q),
+      .load_max_i      (load_max_q),
+      .pass_max_i      (pass_max),
+      .pipe_busy_i     (pipe_busy),
+      .max_clear_o     (agu_max_clear),
+      .done_o          (agu_done),
+      .result_scratch_o(agu_result_scratch),
+      .exp_o           (agu_exp),
+      .valid_o         (agu_valid),
+      .rd_scratch_o    (agu_rd_scratch),
+      .rd_row_o        (agu_rd_row),
+      .rd_bank_o       (agu_rd_bank),
+      .wr_scratch_o    (agu_wr_scratch),
+      .wr_row_o        (agu_wr_row),
+      .wr_lane_o       (agu_wr_lane),
+      .shift_o         (agu_shift),
+      .radix2_o        (agu_radix2),
+      .inverse_o       (agu_inverse),
+      .tw_exp_o        (agu_tw_exp)
   );
 
   cplx18_t [Lanes-1:0]               compute_rdata;
   logic                              bfly_wr_valid;
   logic                              bfly_wr_scratch;
-  logic [Lanes-1:0][RowWidth-1:0]    bfly_wr_row;
+  logic    [Lanes-1:0][RowWidth-1:0] bfly_wr_row;
   cplx18_t [Lanes-1:0]               bfly_wr_data;
 
   eu_fft_bfly #(
-    .RowWidth(RowWidth)
+      .RowWidth(RowWidth)
   ) u_bfly (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .valid_i     (agu_valid),
-    .rd_bank_i   (agu_rd_bank),
-    .wr_row_i    (agu_wr_row),
-    .wr_lane_i   (agu_wr_lane),
-    .wr_scratch_i(agu_wr_scratch),
-    .shift_i     (agu_shift),
-    .radix2_i    (agu_radix2),
-    .inverse_i   (agu_inverse),
-    .tw_exp_i    (agu_tw_exp),
-    .bank_rdata_i(compute_rdata),
-    .wr_valid_o  (bfly_wr_valid),
-    .wr_scratch_o(bfly_wr_scratch),
-    .wr_row_o    (bfly_wr_row),
-    .wr_data_o   (bfly_wr_data),
-    .max_clear_i (agu_max_clear),
-    .max_o       (pass_max),
-    .busy_o      (pipe_busy)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (agu_valid),
+      .rd_bank_i   (agu_rd_bank),
+      .wr_row_i    (agu_wr_row),
+      .wr_lane_i   (agu_wr_lane),
+      .wr_scratch_i(agu_wr_scratch),
+      .shift_i     (agu_shift),
+      .radix2_i    (agu_radix2),
+      .inverse_i   (agu_inverse),
+      .tw_exp_i    (agu_tw_exp),
+      .bank_rdata_i(compute_rdata),
+      .wr_valid_o  (bfly_wr_valid),
+      .wr_scratch_o(bfly_wr_scratch),
+      .wr_row_o    (bfly_wr_row),
+      .wr_data_o   (bfly_wr_data),
+      .max_clear_i (agu_max_clear),
+      .max_o       (pass_max),
+      .busy_o      (pipe_busy)
   );
 
   // UNLOAD
-  count_t                   unl_size;
-  logic [AddrWidth-1:0]     unl_addr;
-  logic                     unl_issue;
-  logic                     unl_start;
-  logic                     out_push;
-  logic                     out_pop;
-  logic                     out_full;
-  logic                     out_empty;
-  logic [$clog2(OutDepth+1)-1:0] out_count;
-  logic [WordWidth:0]       out_wdata;
-  logic [WordWidth:0]       out_rdata;
-  cplx18_t                  out_word;
-  logic                     out_last;
-  logic                     out_ready;
+  count_t                           unl_size;
+  logic    [         AddrWidth-1:0] unl_addr;
+  logic                             unl_issue;
+  logic                             unl_start;
+  logic                             out_push;
+  logic                             out_pop;
+  logic                             out_full;
+  logic                             out_empty;
+  logic    [$clog2(OutDepth+1)-1:0] out_count;
+  logic    [           WordWidth:0] out_wdata;
+  logic    [           WordWidth:0] out_rdata;
+  cplx18_t                          out_word;
+  logic                             out_last;
+  logic                             out_ready;
 
-  assign unl_size  = count_t'(1) << unl_log2n_q;
-  assign unl_addr  = unl_issued_q[AddrWidth-1:0];
+  assign unl_size = count_t'(1) << unl_log2n_q;
+  assign unl_addr = unl_issued_q[AddrWidth-1:0];
   // The unload read yields its bank to a load write already in flight.
   assign unl_issue = unl_active_q && (unl_issued_q != unl_size)
                      && (32'(out_count) + 32'(unl_inflight_q) < OutDepth)
                      && !(lw_valid_q && lw_buf_q == unl_buf_q
-                          && bank_of(lw_addr_q) == bank_of(unl_addr));
+                          && bank_of(
+      lw_addr_q
+  ) == bank_of(
+      unl_addr
+  ));
   assign unl_start = comp_done_q && !unl_active_q;
 
   // BUFFER MEMORIES
   logic [NumBuffers-1:0][Lanes-1:0]                ram_ce;
   logic [NumBuffers-1:0][Lanes-1:0]                ram_we;
-  logic [NumBuffers-1:0][Lanes-1:0][RowWidth-1:0]  ram_addr;
+  logic [NumBuffers-1:0][Lanes-1:0][ RowWidth-1:0] ram_addr;
   logic [NumBuffers-1:0][Lanes-1:0][WordWidth-1:0] ram_wdata;
   logic [NumBuffers-1:0][Lanes-1:0][WordWidth-1:0] ram_rdata;
-  logic [NumBuffers-1:0][Lanes-1:0][3:0]           ram_users;  // compute rd, wr, load, unload
-  buf_t compute_rd_buf;
-  buf_t compute_wr_buf;
-  buf_t compute_rd_buf_q;
+  logic [NumBuffers-1:0][Lanes-1:0][          3:0] ram_users;  // compute rd, wr, load, unload
+  buf_t                                            compute_rd_buf;
+  buf_t                                            compute_wr_buf;
+  buf_t                                            compute_rd_buf_q;
 
   assign compute_rd_buf = agu_rd_scratch ? comp_scratch_q : comp_src_q;
   assign compute_wr_buf = bfly_wr_scratch ? comp_scratch_q : comp_src_q;
@@ -348,15 +351,15 @@ module eu_fft #(
   for (genvar b = 0; b < NumBuffers; b++) begin : g_buffer
     for (genvar j = 0; j < Lanes; j++) begin : g_bank
       eu_ram_sp #(
-        .Depth(BankDepth),
-        .Width(WordWidth)
+          .Depth(BankDepth),
+          .Width(WordWidth)
       ) u_ram (
-        .clk_i  (clk_i),
-        .ce_i   (ram_ce[b][j]),
-        .we_i   (ram_we[b][j]),
-        .addr_i (ram_addr[b][j]),
-        .wdata_i(ram_wdata[b][j]),
-        .rdata_o(ram_rdata[b][j])
+          .clk_i  (clk_i),
+          .ce_i   (ram_ce[b][j]),
+          .we_i   (ram_we[b][j]),
+          .addr_i (ram_addr[b][j]),
+          .wdata_i(ram_wdata[b][j]),
+          .rdata_o(ram_rdata[b][j])
       );
     end
   end
@@ -382,19 +385,19 @@ module eu_fft #(
   assign out_pop   = unl_active_q && !out_empty && out_ready;
 
   eu_fifo #(
-    .Width(WordWidth + 1),
-    .Depth(OutDepth)
+      .Width(WordWidth + 1),
+      .Depth(OutDepth)
   ) u_out_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .flush_i(1'b0),
-    .push_i (out_push),
-    .data_i (out_wdata),
-    .full_o (out_full),
-    .pop_i  (out_pop),
-    .data_o (out_rdata),
-    .empty_o(out_empty),
-    .count_o(out_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (out_push),
+      .data_i (out_wdata),
+      .full_o (out_full),
+      .pop_i  (out_pop),
+      .data_o (out_rdata),
+      .empty_o(out_empty),
+      .count_o(out_count)
   );
 
   // STAGE CONTROL
@@ -495,53 +498,62 @@ module eu_fft #(
 
     a_rsp_o.cmd_ready = load_free && cmd_grant[0];
     b_rsp_o.cmd_ready = load_free && cmd_grant[1];
-    a_rsp_o.in_ready  = load_open && !load_client_q;
-    b_rsp_o.in_ready  = load_open && load_client_q;
+    a_rsp_o.in_ready = load_open && !load_client_q;
+    b_rsp_o.in_ready = load_open && load_client_q;
 
     a_rsp_o.out_valid = unl_active_q && !out_empty && !unl_client_q;
     b_rsp_o.out_valid = unl_active_q && !out_empty && unl_client_q;
-    a_rsp_o.out_data  = out_word;
-    b_rsp_o.out_data  = out_word;
-    a_rsp_o.out_last  = out_last;
-    b_rsp_o.out_last  = out_last;
-    a_rsp_o.out_exp   = unl_exp_q;
-    b_rsp_o.out_exp   = unl_exp_q;
+    a_rsp_o.out_data = out_word;
+    b_rsp_o.out_data = out_word;
+    a_rsp_o.out_last = out_last;
+    b_rsp_o.out_last = out_last;
+    a_rsp_o.out_exp = unl_exp_q;
+    b_rsp_o.out_exp = unl_exp_q;
   end
 
   // ASSERTIONS
   for (genvar b = 0; b < NumBuffers; b++) begin : g_port_check
     for (genvar j = 0; j < Lanes; j++) begin : g_bank_check
-      one_user_per_bank : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      one_user_per_bank :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
           (ram_users[b][j] & (ram_users[b][j] - 4'd1)) == 4'd0)
-        else $error("eu_fft two users on buffer %0d bank %0d", b, j);
+      else $error("eu_fft two users on buffer %0d bank %0d", b, j);
     end
   end
 
-  compute_buffers_differ : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  compute_buffers_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !comp_active_q || comp_src_q != comp_scratch_q)
-    else $error("eu_fft compute reads and writes one buffer");
-  compute_not_unloading : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("eu_fft compute reads and writes one buffer");
+  compute_not_unloading :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !((agu_valid || bfly_wr_valid) && unl_active_q && unl_issued_q != unl_size)
       || (unl_buf_q != comp_src_q && unl_buf_q != comp_scratch_q))
-    else $error("eu_fft compute touches a buffer with results still to read");
-  load_not_in_compute : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("eu_fft compute touches a buffer with results still to read");
+  load_not_in_compute :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(lw_valid_q && comp_active_q)
       || (lw_buf_q != comp_src_q && lw_buf_q != comp_scratch_q))
-    else $error("eu_fft load writes a buffer that compute holds");
-  no_push_when_full : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(out_push && out_full && !out_pop))
-    else $error("eu_fft output queue overflow");
-  out_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$past(a_rsp_o.out_valid && !a_req_i.out_ready) || a_rsp_o.out_valid)
-    else $error("eu_fft withdrew out_valid on client A");
-  out_held_b : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$past(b_rsp_o.out_valid && !b_req_i.out_ready) || b_rsp_o.out_valid)
-    else $error("eu_fft withdrew out_valid on client B");
-  log2n_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("eu_fft load writes a buffer that compute holds");
+  no_push_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(out_push && out_full && !out_pop))
+  else $error("eu_fft output queue overflow");
+  out_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      a_rsp_o.out_valid && !a_req_i.out_ready
+  ) || a_rsp_o.out_valid)
+  else $error("eu_fft withdrew out_valid on client A");
+  out_held_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      b_rsp_o.out_valid && !b_req_i.out_ready
+  ) || b_rsp_o.out_valid)
+  else $error("eu_fft withdrew out_valid on client B");
+  log2n_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !cmd_accept || (32'(cmd_log2n) >= Cfg.FftMinLog2 && 32'(cmd_log2n) <= Cfg.FftMaxLog2))
-    else $error("eu_fft command size outside the supported range");
-  one_grant : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(a_rsp_o.cmd_ready && b_rsp_o.cmd_ready))
-    else $error("eu_fft granted both clients");
+  else $error("eu_fft command size outside the supported range");
+  one_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(a_rsp_o.cmd_ready && b_rsp_o.cmd_ready))
+  else $error("eu_fft granted both clients");
 
 endmodule

@@ -1,35 +1,35 @@
 // Pass sequencer and butterfly address generator of the FFT engine.
 module eu_fft_agu #(
-  parameter int unsigned AddrWidth = 13,
-  localparam int unsigned RowWidth = AddrWidth - 2,
-  localparam int unsigned Lanes    = 4
+    parameter int unsigned AddrWidth = 13,
+    localparam int unsigned RowWidth = AddrWidth - 2,
+    localparam int unsigned Lanes    = 4
 ) (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                           start_i,
-  input  logic [3:0]                     log2n_i,
-  input  logic                           inverse_i,
-  input  logic [18:0]                    load_max_i,      // magnitude estimate of the input
-  input  logic [18:0]                    pass_max_i,      // magnitude estimate of the last pass
-  input  logic                           pipe_busy_i,
-  output logic                           max_clear_o,
-  output logic                           done_o,
-  output logic                           result_scratch_o, // result sits in the scratch buffer
-  output logic signed [6:0]              exp_o,
+    input  logic               start_i,
+    input  logic        [ 3:0] log2n_i,
+    input  logic               inverse_i,
+    input  logic        [18:0] load_max_i,        // magnitude estimate of the input
+    input  logic        [18:0] pass_max_i,        // magnitude estimate of the last pass
+    input  logic               pipe_busy_i,
+    output logic               max_clear_o,
+    output logic               done_o,
+    output logic               result_scratch_o,  // result sits in the scratch buffer
+    output logic signed [ 6:0] exp_o,
 
-  // butterfly issue
-  output logic                           valid_o,
-  output logic                           rd_scratch_o,
-  output logic [Lanes-1:0][RowWidth-1:0] rd_row_o,         // per bank
-  output logic [Lanes-1:0][1:0]          rd_bank_o,        // per operand lane
-  output logic                           wr_scratch_o,
-  output logic [Lanes-1:0][RowWidth-1:0] wr_row_o,         // per result lane
-  output logic [Lanes-1:0][1:0]          wr_lane_o,        // per bank
-  output logic signed [4:0]              shift_o,          // negative on the first pass only
-  output logic                           radix2_o,
-  output logic                           inverse_o,
-  output logic [Lanes-2:0][12:0]         tw_exp_o
+    // butterfly issue
+    output logic                                  valid_o,
+    output logic                                  rd_scratch_o,
+    output logic        [Lanes-1:0][RowWidth-1:0] rd_row_o,      // per bank
+    output logic        [Lanes-1:0][         1:0] rd_bank_o,     // per operand lane
+    output logic                                  wr_scratch_o,
+    output logic        [Lanes-1:0][RowWidth-1:0] wr_row_o,      // per result lane
+    output logic        [Lanes-1:0][         1:0] wr_lane_o,     // per bank
+    output logic signed [      4:0]               shift_o,       // negative on the first pass only
+    output logic                                  radix2_o,
+    output logic                                  inverse_o,
+    output logic        [Lanes-2:0][        12:0] tw_exp_o
 );
 
   typedef enum logic [1:0] {
@@ -41,20 +41,20 @@ module eu_fft_agu #(
 
   localparam int unsigned RevWidth = 14;
 
-  agu_state_e            state_q;
-  logic [3:0]            log2n_q;
-  logic                  inverse_q;
-  logic [18:0]           load_max_q;
-  logic [2:0]            pass_q;
-  logic [2:0]            last_pass_q;
-  logic [3:0]            digit_q;        // low bit of the radix-4 digit
-  logic [RowWidth-1:0]   low_mask_q;
-  logic                  radix2_q;
-  logic                  last_q;
-  logic [RowWidth-1:0]   count_q;
-  logic [RowWidth-1:0]   count_last_q;
-  logic signed [4:0]     pass_shift_q;
-  logic signed [6:0]     exp_q;
+  agu_state_e                 state_q;
+  logic        [         3:0] log2n_q;
+  logic                       inverse_q;
+  logic        [        18:0] load_max_q;
+  logic        [         2:0] pass_q;
+  logic        [         2:0] last_pass_q;
+  logic        [         3:0] digit_q;  // low bit of the radix-4 digit
+  logic        [RowWidth-1:0] low_mask_q;
+  logic                       radix2_q;
+  logic                       last_q;
+  logic        [RowWidth-1:0] count_q;
+  logic        [RowWidth-1:0] count_last_q;
+  logic signed [         4:0] pass_shift_q;
+  logic signed [         6:0] exp_q;
 
   // PASS PARAMETERS
   function automatic logic [3:0] digit_of(logic [3:0] log2n, logic [2:0] pass);
@@ -84,8 +84,8 @@ module eu_fft_agu #(
   // Natural index of the result at a DIF position, radix-2 pass last when log2 N is odd.
   function automatic logic [AddrWidth-1:0] natural_of(logic [AddrWidth-1:0] position,
                                                       logic [3:0] log2n);
-    logic [RevWidth-1:0] source;
-    logic [RevWidth-1:0] reversed;
+    logic [ RevWidth-1:0] source;
+    logic [ RevWidth-1:0] reversed;
     logic [AddrWidth-1:0] index;
     source = log2n[0] ? RevWidth'(position >> 1) : RevWidth'(position);
     for (int digit = 0; digit < RevWidth / 2; digit++) begin
@@ -114,10 +114,10 @@ module eu_fft_agu #(
   endfunction
 
   // ADDRESSES
-  logic [Lanes-1:0][AddrWidth-1:0] rd_addr;
-  logic [Lanes-1:0][AddrWidth-1:0] wr_addr;
-  logic [RowWidth-1:0]             span_index;
-  logic [12:0]                     tw_step;
+  logic [   Lanes-1:0][AddrWidth-1:0] rd_addr;
+  logic [   Lanes-1:0][AddrWidth-1:0] wr_addr;
+  logic [RowWidth-1:0]                span_index;
+  logic [        12:0]                tw_step;
 
   always_comb begin
     logic [AddrWidth-1:0] base;
@@ -220,15 +220,15 @@ module eu_fft_agu #(
     end
   end
 
-  assign max_clear_o      = first_issue;
-  assign done_o           = (state_q == AguFinish) && !valid_o && !pipe_busy_i;
+  assign max_clear_o = first_issue;
+  assign done_o = (state_q == AguFinish) && !valid_o && !pipe_busy_i;
   assign result_scratch_o = !last_pass_q[0];
-  assign exp_o            = exp_q;
+  assign exp_o = exp_q;
 
   // ISSUE REGISTERS
-  assign shift_now = first_issue ? shift_for(pass_q == '0 ? load_max_q : pass_max_i, radix2_q,
-                                             pass_q == '0)
-                                 : pass_shift_q;
+  assign shift_now = first_issue ? shift_for(
+      pass_q == '0 ? load_max_q : pass_max_i, radix2_q, pass_q == '0
+  ) : pass_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,24 +258,62 @@ module eu_fft_agu #(
   end
 
   // ASSERTIONS
-  read_banks_distinct : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !issue || (bank_of(rd_addr[0]) != bank_of(rd_addr[1])
-                  && bank_of(rd_addr[0]) != bank_of(rd_addr[2])
-                  && bank_of(rd_addr[0]) != bank_of(rd_addr[3])
-                  && bank_of(rd_addr[1]) != bank_of(rd_addr[2])
-                  && bank_of(rd_addr[1]) != bank_of(rd_addr[3])
-                  && bank_of(rd_addr[2]) != bank_of(rd_addr[3])))
-    else $error("eu_fft_agu two operands in one bank");
-  write_banks_distinct : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !issue || (bank_of(wr_addr[0]) != bank_of(wr_addr[1])
-                  && bank_of(wr_addr[0]) != bank_of(wr_addr[2])
-                  && bank_of(wr_addr[0]) != bank_of(wr_addr[3])
-                  && bank_of(wr_addr[1]) != bank_of(wr_addr[2])
-                  && bank_of(wr_addr[1]) != bank_of(wr_addr[3])
-                  && bank_of(wr_addr[2]) != bank_of(wr_addr[3])))
-    else $error("eu_fft_agu two results in one bank");
-  start_when_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !start_i || state_q == AguIdle)
-    else $error("eu_fft_agu started while busy");
+  read_banks_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !issue || (bank_of(
+      rd_addr[0]
+  ) != bank_of(
+      rd_addr[1]
+  ) && bank_of(
+      rd_addr[0]
+  ) != bank_of(
+      rd_addr[2]
+  ) && bank_of(
+      rd_addr[0]
+  ) != bank_of(
+      rd_addr[3]
+  ) && bank_of(
+      rd_addr[1]
+  ) != bank_of(
+      rd_addr[2]
+  ) && bank_of(
+      rd_addr[1]
+  ) != bank_of(
+      rd_addr[3]
+  ) && bank_of(
+      rd_addr[2]
+  ) != bank_of(
+      rd_addr[3]
+  )))
+  else $error("eu_fft_agu two operands in one bank");
+  write_banks_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !issue || (bank_of(
+      wr_addr[0]
+  ) != bank_of(
+      wr_addr[1]
+  ) && bank_of(
+      wr_addr[0]
+  ) != bank_of(
+      wr_addr[2]
+  ) && bank_of(
+      wr_addr[0]
+  ) != bank_of(
+      wr_addr[3]
+  ) && bank_of(
+      wr_addr[1]
+  ) != bank_of(
+      wr_addr[2]
+  ) && bank_of(
+      wr_addr[1]
+  ) != bank_of(
+      wr_addr[3]
+  ) && bank_of(
+      wr_addr[2]
+  ) != bank_of(
+      wr_addr[3]
+  )))
+  else $error("eu_fft_agu two results in one bank");
+  start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !start_i || state_q == AguIdle)
+  else $error("eu_fft_agu started while busy");
 
 endmodule

@@ -1,43 +1,43 @@
 // Radix-4 and twin radix-2 butterfly with twiddle multiply and block scaling.
 module eu_fft_bfly #(
-  parameter int unsigned RowWidth = 11,
-  localparam int unsigned Lanes   = 4
+    parameter int unsigned RowWidth = 11,
+    localparam int unsigned Lanes = 4
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // issue, in step with the RAM read address
-  input  logic                              valid_i,
-  input  logic [Lanes-1:0][1:0]             rd_bank_i,      // bank of each operand
-  input  logic [Lanes-1:0][RowWidth-1:0]    wr_row_i,       // row of each result
-  input  logic [Lanes-1:0][1:0]             wr_lane_i,      // result lane for each bank
-  input  logic                              wr_scratch_i,
-  input  logic signed [4:0]                 shift_i,        // -14 to 3
-  input  logic                              radix2_i,
-  input  logic                              inverse_i,
-  input  logic [Lanes-2:0][12:0]            tw_exp_i,
+    // issue, in step with the RAM read address
+    input logic                                  valid_i,
+    input logic        [Lanes-1:0][         1:0] rd_bank_i,     // bank of each operand
+    input logic        [Lanes-1:0][RowWidth-1:0] wr_row_i,      // row of each result
+    input logic        [Lanes-1:0][         1:0] wr_lane_i,     // result lane for each bank
+    input logic                                  wr_scratch_i,
+    input logic signed [      4:0]               shift_i,       // -14 to 3
+    input logic                                  radix2_i,
+    input logic                                  inverse_i,
+    input logic        [Lanes-2:0][        12:0] tw_exp_i,
 
-  // read data of the source buffer, one cycle after issue
-  input  eu_pkg::cplx18_t [Lanes-1:0]       bank_rdata_i,
+    // read data of the source buffer, one cycle after issue
+    input eu_pkg::cplx18_t [Lanes-1:0] bank_rdata_i,
 
-  // write, in bank order
-  output logic                              wr_valid_o,
-  output logic                              wr_scratch_o,
-  output logic [Lanes-1:0][RowWidth-1:0]    wr_row_o,
-  output eu_pkg::cplx18_t [Lanes-1:0]       wr_data_o,
+    // write, in bank order
+    output logic                                      wr_valid_o,
+    output logic                                      wr_scratch_o,
+    output logic            [Lanes-1:0][RowWidth-1:0] wr_row_o,
+    output eu_pkg::cplx18_t [Lanes-1:0]               wr_data_o,
 
-  input  logic                              max_clear_i,
-  output logic [18:0]                       max_o,          // largest |x| estimate written
-  output logic                              busy_o
+    input  logic        max_clear_i,
+    output logic [18:0] max_o,        // largest |x| estimate written
+    output logic        busy_o
 );
 
   import eu_pkg::cplx18_t;
 
-  localparam int unsigned SumWidth  = 19;
+  localparam int unsigned SumWidth = 19;
   localparam int unsigned BflyWidth = 20;
   localparam int unsigned ProdWidth = 40;
-  localparam int unsigned TwFrac    = 16;
-  localparam int signed   DataMax   = (1 << 17) - 1;
+  localparam int unsigned TwFrac = 16;
+  localparam int signed DataMax = (1 << 17) - 1;
 
   typedef struct packed {
     logic                           scratch;
@@ -106,25 +106,25 @@ module eu_fft_bfly #(
                   || wr_valid_o || valid_e1 || valid_e2;
 
   // CONTROL PIPELINE
-  ctrl_t                 ctrl_r;
-  ctrl_t                 ctrl_x;
-  ctrl_t                 ctrl_b1;
-  ctrl_t                 ctrl_b2;
-  ctrl_t                 ctrl_m1;
-  ctrl_t                 ctrl_m2;
-  logic [Lanes-1:0][1:0] rd_bank_r;
-  logic [2:0]            radix2_pipe;    // R, X and B1
-  logic [2:0]            inverse_pipe;
+  ctrl_t                  ctrl_r;
+  ctrl_t                  ctrl_x;
+  ctrl_t                  ctrl_b1;
+  ctrl_t                  ctrl_b2;
+  ctrl_t                  ctrl_m1;
+  ctrl_t                  ctrl_m2;
+  logic  [Lanes-1:0][1:0] rd_bank_r;
+  logic  [      2:0]      radix2_pipe;  // R, X and B1
+  logic  [      2:0]      inverse_pipe;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      ctrl_r.scratch <= wr_scratch_i;
-      ctrl_r.shift   <= shift_i;
+      ctrl_r.scratch  <= wr_scratch_i;
+      ctrl_r.shift    <= shift_i;
       radix2_pipe[0]  <= radix2_i;
       inverse_pipe[0] <= inverse_i;
-      ctrl_r.row     <= wr_row_i;
-      ctrl_r.lane    <= wr_lane_i;
-      rd_bank_r      <= rd_bank_i;
+      ctrl_r.row      <= wr_row_i;
+      ctrl_r.lane     <= wr_lane_i;
+      rd_bank_r       <= rd_bank_i;
     end
     if (valid_r) begin
       ctrl_x          <= ctrl_r;
@@ -211,14 +211,14 @@ module eu_fft_bfly #(
   cplx18_t [Lanes-2:0] twiddle_q;
 
   eu_fft_twiddle #(
-    .Lanes(Lanes - 1)
+      .Lanes(Lanes - 1)
   ) u_twiddle (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (valid_i),
-    .exp_i    (tw_exp_i),
-    .inverse_i(inverse_i),
-    .twiddle_o(twiddle)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (valid_i),
+      .exp_i    (tw_exp_i),
+      .inverse_i(inverse_i),
+      .twiddle_o(twiddle)
   );
 
   always_ff @(posedge clk_i) begin
@@ -247,7 +247,7 @@ module eu_fft_bfly #(
   end
 
   // PRODUCT SUMS WITH ROUNDING
-  acc_t [Lanes-1:0]            acc;
+  acc_t        [    Lanes-1:0] acc;
   logic signed [ProdWidth-1:0] half;
 
   assign half = ProdWidth'(1) <<< (TwFrac - 1 + int'(ctrl_m1.shift));
@@ -307,8 +307,8 @@ module eu_fft_bfly #(
   endfunction
 
   logic [Lanes-1:0][18:0] bank_magnitude;
-  logic [18:0]            group_best;
-  logic [18:0]            group_max;
+  logic [     18:0]       group_best;
+  logic [     18:0]       group_max;
 
   always_comb begin
     group_best = bank_magnitude[0];
@@ -341,13 +341,14 @@ module eu_fft_bfly #(
   end
 
   // ASSERTIONS
-  lane_map_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  lane_map_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       !valid_i || (wr_lane_i[0] != wr_lane_i[1] && wr_lane_i[0] != wr_lane_i[2]
                    && wr_lane_i[0] != wr_lane_i[3] && wr_lane_i[1] != wr_lane_i[2]
                    && wr_lane_i[1] != wr_lane_i[3] && wr_lane_i[2] != wr_lane_i[3]))
-    else $error("eu_fft_bfly two banks take the same result lane");
-  clear_when_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !max_clear_i || !busy_o)
-    else $error("eu_fft_bfly maximum cleared with results in flight");
+  else $error("eu_fft_bfly two banks take the same result lane");
+  clear_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !max_clear_i || !busy_o)
+  else $error("eu_fft_bfly maximum cleared with results in flight");
 
 endmodule

@@ -1,25 +1,25 @@
 // Twiddle factors for three butterfly outputs from one octant table.
 module eu_fft_twiddle #(
-  parameter int unsigned Lanes = 3
+    parameter int unsigned Lanes = 3
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  logic                   valid_i,
-  input  logic [Lanes-1:0][12:0] exp_i,      // angle in 2^-13 turns
-  input  logic                   inverse_i,
-  output eu_pkg::cplx18_t [Lanes-1:0] twiddle_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              valid_i,
+    input  logic            [Lanes-1:0][12:0] exp_i,      // angle in 2^-13 turns
+    input  logic                              inverse_i,
+    output eu_pkg::cplx18_t [Lanes-1:0]       twiddle_o
 );
 
   localparam int unsigned OctantLog2 = 10;
   localparam int unsigned TableWidth = 17;
 
-  logic                   valid_q;
-  logic                   valid_qq;
-  logic [Lanes-1:0][2:0]  octant_q;
-  logic [Lanes-1:0][2:0]  octant_qq;
-  logic [Lanes-1:0][10:0] index_q;
-  logic                   inverse_q;
-  logic                   inverse_qq;
+  logic                             valid_q;
+  logic                             valid_qq;
+  logic [Lanes-1:0][           2:0] octant_q;
+  logic [Lanes-1:0][           2:0] octant_qq;
+  logic [Lanes-1:0][          10:0] index_q;
+  logic                             inverse_q;
+  logic                             inverse_qq;
   logic [Lanes-1:0][TableWidth-1:0] cos_table;
   logic [Lanes-1:0][TableWidth-1:0] sin_table;
 
@@ -55,11 +55,11 @@ module eu_fft_twiddle #(
   // TABLE
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_rom
     eu_fft_twiddle_rom u_rom (
-      .clk_i (clk_i),
-      .en_i  (valid_q),
-      .addr_i(index_q[lane]),
-      .cos_o (cos_table[lane]),
-      .sin_o (sin_table[lane])
+        .clk_i (clk_i),
+        .en_i  (valid_q),
+        .addr_i(index_q[lane]),
+        .cos_o (cos_table[lane]),
+        .sin_o (sin_table[lane])
     );
   end
 
@@ -75,14 +75,38 @@ module eu_fft_twiddle #(
       cos_pos = 18'(cos_table[lane]);
       sin_pos = 18'(sin_table[lane]);
       unique case (octant_qq[lane])
-        3'd0: begin cos_full[lane] = cos_pos;  sin_full[lane] = sin_pos;  end
-        3'd1: begin cos_full[lane] = sin_pos;  sin_full[lane] = cos_pos;  end
-        3'd2: begin cos_full[lane] = -sin_pos; sin_full[lane] = cos_pos;  end
-        3'd3: begin cos_full[lane] = -cos_pos; sin_full[lane] = sin_pos;  end
-        3'd4: begin cos_full[lane] = -cos_pos; sin_full[lane] = -sin_pos; end
-        3'd5: begin cos_full[lane] = -sin_pos; sin_full[lane] = -cos_pos; end
-        3'd6: begin cos_full[lane] = sin_pos;  sin_full[lane] = -cos_pos; end
-        default: begin cos_full[lane] = cos_pos; sin_full[lane] = -sin_pos; end
+        3'd0: begin
+          cos_full[lane] = cos_pos;
+          sin_full[lane] = sin_pos;
+        end
+        3'd1: begin
+          cos_full[lane] = sin_pos;
+          sin_full[lane] = cos_pos;
+        end
+        3'd2: begin
+          cos_full[lane] = -sin_pos;
+          sin_full[lane] = cos_pos;
+        end
+        3'd3: begin
+          cos_full[lane] = -cos_pos;
+          sin_full[lane] = sin_pos;
+        end
+        3'd4: begin
+          cos_full[lane] = -cos_pos;
+          sin_full[lane] = -sin_pos;
+        end
+        3'd5: begin
+          cos_full[lane] = -sin_pos;
+          sin_full[lane] = -cos_pos;
+        end
+        3'd6: begin
+          cos_full[lane] = sin_pos;
+          sin_full[lane] = -cos_pos;
+        end
+        default: begin
+          cos_full[lane] = cos_pos;
+          sin_full[lane] = -sin_pos;
+        end
       endcase
     end
   end

@@ -1,10 +1,17 @@
 #!/usr/bin/env python3
 import math
 import pathlib
+import subprocess
 
 OCTANT_STEPS = 1024      # 8,192 steps per turn
 SCALE = 1 << 16          # 1.0 in the twiddle format
 WIDTH = 17
+
+
+def verible_format(text):
+    """Return text in verible-verilog-format's layout, as make lint requires of every RTL file."""
+    return subprocess.run(["verible-verilog-format", "-"], input=text, capture_output=True,
+                          text=True, check=True).stdout
 
 
 def main():
@@ -44,7 +51,7 @@ def main():
         "",
     ]
     out = pathlib.Path(__file__).resolve().parent / "eu_fft_twiddle_rom.sv"
-    out.write_text("\n".join(lines))
+    out.write_text(verible_format("\n".join(lines)))
 
 
 if __name__ == "__main__":

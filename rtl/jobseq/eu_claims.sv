@@ -2,15 +2,15 @@
 module eu_claims
   import eu_pkg::*;
 #(
-  parameter int unsigned NumClaims = 6
+    parameter int unsigned NumClaims = 6
 ) (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  logic                         added_i,   // a claim is written at this edge
-  input  logic       [NumClaims-1:0]   valid_i,
-  input  frame_idx_t [NumClaims-1:0]   start_i,
-  output logic                         protect_valid_o,
-  output frame_idx_t                   protect_ptr_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       added_i,          // a claim is written at this edge
+    input  logic       [NumClaims-1:0] valid_i,
+    input  frame_idx_t [NumClaims-1:0] start_i,
+    output logic                       protect_valid_o,
+    output frame_idx_t                 protect_ptr_o
 );
 
   localparam int unsigned NumPairs = (NumClaims + 1) / 2;
@@ -86,9 +86,13 @@ module eu_claims
   end
 
   // ASSERTIONS
-  `ifndef SYNTHESIS
-  never_backwards: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    protect_valid_o && $past(protect_valid_o) |-> protect_ptr_o >= $past(protect_ptr_o));
-  `endif
+`ifndef SYNTHESIS
+  never_backwards :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) protect_valid_o && $past(
+      protect_valid_o
+  ) |-> protect_ptr_o >= $past(
+      protect_ptr_o
+  ));
+`endif
 
 endmodule

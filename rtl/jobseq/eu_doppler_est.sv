@@ -2,34 +2,34 @@
 module eu_doppler_est
   import eu_pkg::*;
 #(
-  parameter eu_cfg_t Cfg = EuCfgDefault
+    parameter eu_cfg_t Cfg = EuCfgDefault
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-  input  logic               start_i,
-  input  time_t              t_pre_i,
-  input  time_t              t_post_i,
-  input  eu_mode_t           mode_i,
-  input  logic [7:0]         margin_i,       // resampler filter margin, frames
-  output logic               busy_o,
-  output logic               done_o,
-  output logic               valid_o,        // interval gave a usable scale
-  output logic [35:0]        ratio_o,
-  output logic [35:0]        rs_step_o,
-  output logic signed [31:0] cd_step_in_o,
-  output logic signed [31:0] cd_step_out_o,
-  output time_t              t_pre_o,        // sweep-corrected
-  output time_t              t_post_o,
-  output logic [79:0]        rs_start_o,
-  output logic [63:0]        blk_step_o,     // input advance per block, 2^-32 frames
-  output frame_idx_t         claim_end_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               start_i,
+    input  time_t              t_pre_i,
+    input  time_t              t_post_i,
+    input  eu_mode_t           mode_i,
+    input  logic        [ 7:0] margin_i,       // resampler filter margin, frames
+    output logic               busy_o,
+    output logic               done_o,
+    output logic               valid_o,        // interval gave a usable scale
+    output logic        [35:0] ratio_o,
+    output logic        [35:0] rs_step_o,
+    output logic signed [31:0] cd_step_in_o,
+    output logic signed [31:0] cd_step_out_o,
+    output time_t              t_pre_o,        // sweep-corrected
+    output time_t              t_post_o,
+    output logic        [79:0] rs_start_o,
+    output logic        [63:0] blk_step_o,     // input advance per block, 2^-32 frames
+    output frame_idx_t         claim_end_o
 );
 
-  localparam int unsigned MulWidth  = 40;
+  localparam int unsigned MulWidth = 40;
   localparam int unsigned ProdWidth = 2 * MulWidth;
   localparam int unsigned WideWidth = 80;
   localparam int unsigned HalfWidth = WideWidth / 2;
-  localparam logic [35:0] RatioOne  = 36'h1_0000_0000;
+  localparam logic [35:0] RatioOne = 36'h1_0000_0000;
 
   typedef enum logic [4:0] {
     StIdle,
@@ -53,34 +53,34 @@ module eu_doppler_est
     StClaimEnd
   } state_e;
 
-  state_e state;
+  state_e                      state;
 
   // CAPTURED INPUTS
-  time_t              t_pre;
-  time_t              t_post;
-  logic [23:0]        l_nom;
-  logic [1:0]         osr_log2;
-  logic [31:0]        nco_word;
-  logic [6:0]         cic_ratio;
-  logic signed [31:0] sweep_delay;
-  logic [13:0]        block_len;       // N + Lg, output samples
-  logic [15:0]        nblk;
-  logic signed [26:0] first_offset;    // d0 - OSR Lpc, fb samples
-  logic [7:0]         margin;
+  time_t                       t_pre;
+  time_t                       t_post;
+  logic        [         23:0] l_nom;
+  logic        [          1:0] osr_log2;
+  logic        [         31:0] nco_word;
+  logic        [          6:0] cic_ratio;
+  logic signed [         31:0] sweep_delay;
+  logic        [         13:0] block_len;  // N + Lg, output samples
+  logic        [         15:0] nblk;
+  logic signed [         26:0] first_offset;  // d0 - OSR Lpc, fb samples
+  logic        [          7:0] margin;
 
   // INTERMEDIATE RESULTS
-  logic [56:0]        interval;        // t_post - t_pre, sign in the top bit
-  logic               a_negative;
-  logic [35:0]        a_magnitude;
-  logic               turn_negative;   // sign of 1/(1+a) - 1
-  logic [35:0]        turn_magnitude;
-  logic [35:0]        sweep_shift;     // |sweep_delay a|, 1/256 samples
-  logic               sweep_negative;
-  logic [WideWidth-1:0] add_a;
-  logic [WideWidth-1:0] add_b;
-  logic               add_carry_in;
-  logic               add_carry;
-  logic [HalfWidth-1:0] add_low;
+  logic        [         56:0] interval;  // t_post - t_pre, sign in the top bit
+  logic                        a_negative;
+  logic        [         35:0] a_magnitude;
+  logic                        turn_negative;  // sign of 1/(1+a) - 1
+  logic        [         35:0] turn_magnitude;
+  logic        [         35:0] sweep_shift;  // |sweep_delay a|, 1/256 samples
+  logic                        sweep_negative;
+  logic        [WideWidth-1:0] add_a;
+  logic        [WideWidth-1:0] add_b;
+  logic                        add_carry_in;
+  logic                        add_carry;
+  logic        [HalfWidth-1:0] add_low;
 
   // DIVIDER
   localparam int unsigned NumWidth = 64;
@@ -88,7 +88,7 @@ module eu_doppler_est
   localparam int unsigned QuoWidth = 36;
 
   logic                div_start;
-  logic                div_inverse;    // second division, 256 L_nom / M
+  logic                div_inverse;  // second division, 256 L_nom / M
   logic [NumWidth-1:0] div_num;
   logic [DenWidth-1:0] div_den;
   logic                div_busy;
@@ -98,20 +98,20 @@ module eu_doppler_est
   logic                div_zero;
 
   eu_div #(
-    .NumWidth (NumWidth),
-    .DenWidth (DenWidth),
-    .QuoWidth (QuoWidth)
+      .NumWidth(NumWidth),
+      .DenWidth(DenWidth),
+      .QuoWidth(QuoWidth)
   ) u_div (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .start_i    (div_start),
-    .num_i      (div_num),
-    .den_i      (div_den),
-    .busy_o     (div_busy),
-    .done_o     (div_done),
-    .quo_o      (div_quo),
-    .rem_o      (div_rem),
-    .div_zero_o (div_zero)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (div_start),
+      .num_i     (div_num),
+      .den_i     (div_den),
+      .busy_o    (div_busy),
+      .done_o    (div_done),
+      .quo_o     (div_quo),
+      .rem_o     (div_rem),
+      .div_zero_o(div_zero)
   );
 
   // Half the divisor in the empty low bits makes each quotient round to nearest.
@@ -121,31 +121,31 @@ module eu_doppler_est
 
   // MULTIPLIER
   logic                 mul_start;
-  logic [MulWidth-1:0]  mul_a;
-  logic [MulWidth-1:0]  mul_b;
+  logic [ MulWidth-1:0] mul_a;
+  logic [ MulWidth-1:0] mul_b;
   logic                 mul_busy;
   logic                 mul_done;
   logic [ProdWidth-1:0] mul_prod;
 
   eu_mul_serial #(
-    .AWidth     (MulWidth),
-    .BWidth     (MulWidth),
-    .DigitWidth (8)
+      .AWidth    (MulWidth),
+      .BWidth    (MulWidth),
+      .DigitWidth(8)
   ) u_mul (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .start_i (mul_start),
-    .a_i     (mul_a),
-    .b_i     (mul_b),
-    .busy_o  (mul_busy),
-    .done_o  (mul_done),
-    .prod_o  (mul_prod)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(mul_start),
+      .a_i    (mul_a),
+      .b_i    (mul_b),
+      .busy_o (mul_busy),
+      .done_o (mul_done),
+      .prod_o (mul_prod)
   );
 
   // ROUNDED CARRIER STEPS
   logic [ProdWidth-1:0] carrier_out_prod;
-  logic [31:0]          carrier_in_mag;
-  logic [31:0]          carrier_out_mag;
+  logic [         31:0] carrier_in_mag;
+  logic [         31:0] carrier_out_mag;
 
   assign carrier_out_prod = mul_prod << osr_log2;
   assign carrier_in_mag   = mul_prod[63:32] + 32'(mul_prod[31]);
@@ -347,12 +347,14 @@ module eu_doppler_est
         end
 
         StStartHigh: begin
-          rs_start_o <= {add_a[WideWidth-1:HalfWidth] + add_b[WideWidth-1:HalfWidth]
-                         + HalfWidth'(add_carry), add_low};
-          mul_a      <= MulWidth'(rs_step_o);
-          mul_b      <= MulWidth'(block_len);
-          mul_start  <= 1'b1;
-          state      <= StBlock;
+          rs_start_o <= {
+            add_a[WideWidth-1:HalfWidth] + add_b[WideWidth-1:HalfWidth] + HalfWidth'(add_carry),
+            add_low
+          };
+          mul_a <= MulWidth'(rs_step_o);
+          mul_b <= MulWidth'(block_len);
+          mul_start <= 1'b1;
+          state <= StBlock;
         end
 
         StBlock: begin
@@ -390,8 +392,10 @@ module eu_doppler_est
         end
 
         StLastHigh: begin
-          add_a <= {add_a[WideWidth-1:HalfWidth] + add_b[WideWidth-1:HalfWidth]
-                    + HalfWidth'(add_carry), add_low};
+          add_a <= {
+            add_a[WideWidth-1:HalfWidth] + add_b[WideWidth-1:HalfWidth] + HalfWidth'(add_carry),
+            add_low
+          };
           state <= StClaimEnd;
         end
 
@@ -410,10 +414,12 @@ module eu_doppler_est
   assign busy_o = (state != StIdle);
 
   // ASSERTIONS
-  `ifndef SYNTHESIS
-  start_when_idle: assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state == StIdle);
-  ratio_below_two: assert property (@(posedge clk_i) disable iff (!rst_ni)
+`ifndef SYNTHESIS
+  start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state == StIdle);
+  ratio_below_two :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     div_done && state == StDivide |-> div_quo < 36'h2_0000_0000);
-  `endif
+`endif
 
 endmodule

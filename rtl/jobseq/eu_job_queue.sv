@@ -2,34 +2,34 @@
 module eu_job_queue
   import eu_pkg::*;
 #(
-  parameter eu_cfg_t Cfg = EuCfgDefault
+    parameter eu_cfg_t Cfg = EuCfgDefault
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic                              push_i,
-  input  eu_job_t                           job_i,
-  input  logic [63:0]                       blk_step_i,
-  input  logic                              pop_i,
-  input  logic                              running_i,       // the head job has started
-  input  logic                              ring_drop_i,
-  input  frame_idx_t                        ring_drop_index_i,
-  input  logic                              ring_error_i,
-  input  frame_idx_t                        commit_ptr_i,
-  input  logic                              advance_i,
-  input  frame_idx_t                        advance_claim_i,
-  output logic                              full_o,
-  output logic                              head_valid_o,
-  output eu_job_t                           head_o,
-  output status_e                           head_status_o,
-  output logic                              head_claim_valid_o,
-  output frame_idx_t                        head_claim_o,
-  output logic [63:0]                       head_blk_step_o,
-  output logic       [Cfg.JobQueueDepth-1:0] claim_valid_o,
-  output frame_idx_t [Cfg.JobQueueDepth-1:0] claim_start_o,
-  output bank_use_t                         bank_use_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               push_i,
+    input  eu_job_t                            job_i,
+    input  logic       [                 63:0] blk_step_i,
+    input  logic                               pop_i,
+    input  logic                               running_i,           // the head job has started
+    input  logic                               ring_drop_i,
+    input  frame_idx_t                         ring_drop_index_i,
+    input  logic                               ring_error_i,
+    input  frame_idx_t                         commit_ptr_i,
+    input  logic                               advance_i,
+    input  frame_idx_t                         advance_claim_i,
+    output logic                               full_o,
+    output logic                               head_valid_o,
+    output eu_job_t                            head_o,
+    output status_e                            head_status_o,
+    output logic                               head_claim_valid_o,
+    output frame_idx_t                         head_claim_o,
+    output logic       [                 63:0] head_blk_step_o,
+    output logic       [Cfg.JobQueueDepth-1:0] claim_valid_o,
+    output frame_idx_t [Cfg.JobQueueDepth-1:0] claim_start_o,
+    output bank_use_t                          bank_use_o
 );
 
-  localparam int unsigned Depth    = Cfg.JobQueueDepth;
+  localparam int unsigned Depth = Cfg.JobQueueDepth;
   localparam int unsigned PtrWidth = $clog2(Depth);
   localparam int unsigned CntWidth = $clog2(Depth + 1);
 
@@ -37,15 +37,15 @@ module eu_job_queue
 
   // The records are written once at the tail and read at the head. The
   // running job stays at the head until its completion is acknowledged.
-  eu_job_t    [Depth-1:0] entry;
-  logic       [Depth-1:0] entry_valid;
-  status_e    [Depth-1:0] entry_status;
-  logic       [Depth-1:0] entry_claim_valid;
-  frame_idx_t [Depth-1:0] entry_claim;
-  logic [Depth-1:0][63:0] entry_blk_step;
-  ptr_t                   head;
-  ptr_t                   tail;
-  logic [CntWidth-1:0]    count;
+  eu_job_t    [   Depth-1:0]       entry;
+  logic       [   Depth-1:0]       entry_valid;
+  status_e    [   Depth-1:0]       entry_status;
+  logic       [   Depth-1:0]       entry_claim_valid;
+  frame_idx_t [   Depth-1:0]       entry_claim;
+  logic       [   Depth-1:0][63:0] entry_blk_step;
+  ptr_t                            head;
+  ptr_t                            tail;
+  logic       [CntWidth-1:0]       count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,7 +62,8 @@ module eu_job_queue
       // Queued jobs hit by a drop or a ring error will not be processed, so
       // their claims go at once.
       for (int q = 0; q < Depth; q++) begin
-        if (entry_valid[q] && entry_status[q] == StatusOk && !(ptr_t'(q) == head && running_i)) begin
+        if (entry_valid[q] && entry_status[q] == StatusOk
+            && !(ptr_t'(q) == head && running_i)) begin
           if ((ring_drop_i && ring_drop_index_i >= entry_claim[q]
                && ring_drop_index_i < entry[q].claim_end)
               || (ring_error_i && entry[q].claim_end > commit_ptr_i)) begin
@@ -122,15 +123,19 @@ module eu_job_queue
   end
 
   // ASSERTIONS
-  `ifndef SYNTHESIS
-  no_overflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
+`ifndef SYNTHESIS
+  no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_i |-> count < CntWidth'(Depth) || pop_i);
-  no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     pop_i |-> count != '0 && entry_valid[head]);
-  count_matches: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    count == CntWidth'($countones(entry_valid)));
-  tail_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_i && !full_o |-> !entry_valid[tail]);
-  `endif
+  count_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count == CntWidth'($countones(
+      entry_valid
+  )));
+  tail_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && !full_o |-> !entry_valid[tail]);
+`endif
 
 endmodule

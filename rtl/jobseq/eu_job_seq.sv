@@ -2,60 +2,60 @@
 module eu_job_seq
   import eu_pkg::*;
 #(
-  parameter eu_cfg_t     Cfg         = EuCfgDefault,
-  parameter int unsigned FilterGuard = 4   // frames kept beyond half the resampler taps
+    parameter eu_cfg_t Cfg = EuCfgDefault,
+    parameter int unsigned FilterGuard = 4  // frames kept beyond half the resampler taps
 ) (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  eu_mode_t     mode_i,
-  input  logic [63:0]  cycle_i,
-  input  eu_det_evt_t  det_evt_i,
-  input  eu_health_t   health_i,
-  input  logic         ring_drop_i,
-  input  frame_idx_t   ring_drop_index_i,
-  input  logic         ring_error_i,
-  input  frame_idx_t   commit_ptr_i,
-  output logic         protect_valid_o,
-  output frame_idx_t   protect_ptr_o,
-  output logic         claims_held_o,
-  output bank_use_t    bank_use_o,
-  input  logic         desc_valid_i,
-  input  eu_desc_t     desc_i,
-  output logic         desc_take_o,
-  input  logic         host_abort_i,
-  output eu_job_t      job_o,
-  output logic         job_active_o,
-  output logic         job_abort_o,
-  output logic         rs_cmd_valid_o,
-  input  logic         rs_cmd_ready_i,
-  output eu_blk_cmd_t  rs_cmd_o,
-  input  logic         rs_done_valid_i,
-  input  eu_blk_done_t rs_done_i,
-  output logic         cfo_cmd_valid_o,
-  input  logic         cfo_cmd_ready_i,
-  output eu_blk_cmd_t  cfo_cmd_o,
-  input  logic         cfo_done_valid_i,
-  input  eu_blk_done_t cfo_done_i,
-  output logic         omp_cmd_valid_o,
-  input  logic         omp_cmd_ready_i,
-  output eu_blk_cmd_t  omp_cmd_o,
-  input  logic         omp_done_valid_i,
-  input  eu_blk_done_t omp_done_i,
-  output logic         comb_cmd_valid_o,
-  input  logic         comb_cmd_ready_i,
-  output eu_blk_cmd_t  comb_cmd_o,
-  input  logic         comb_done_valid_i,
-  input  eu_blk_done_t comb_done_i,
-  output logic         cpl_valid_o,
-  input  logic         cpl_ready_i,
-  output eu_cpl_t      cpl_o,
-  input  logic         cpl_done_i,
-  input  logic         desc_error_i,
-  output irq_vec_t     irq_events_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  eu_mode_t            mode_i,
+    input  logic         [63:0] cycle_i,
+    input  eu_det_evt_t         det_evt_i,
+    input  eu_health_t          health_i,
+    input  logic                ring_drop_i,
+    input  frame_idx_t          ring_drop_index_i,
+    input  logic                ring_error_i,
+    input  frame_idx_t          commit_ptr_i,
+    output logic                protect_valid_o,
+    output frame_idx_t          protect_ptr_o,
+    output logic                claims_held_o,
+    output bank_use_t           bank_use_o,
+    input  logic                desc_valid_i,
+    input  eu_desc_t            desc_i,
+    output logic                desc_take_o,
+    input  logic                host_abort_i,
+    output eu_job_t             job_o,
+    output logic                job_active_o,
+    output logic                job_abort_o,
+    output logic                rs_cmd_valid_o,
+    input  logic                rs_cmd_ready_i,
+    output eu_blk_cmd_t         rs_cmd_o,
+    input  logic                rs_done_valid_i,
+    input  eu_blk_done_t        rs_done_i,
+    output logic                cfo_cmd_valid_o,
+    input  logic                cfo_cmd_ready_i,
+    output eu_blk_cmd_t         cfo_cmd_o,
+    input  logic                cfo_done_valid_i,
+    input  eu_blk_done_t        cfo_done_i,
+    output logic                omp_cmd_valid_o,
+    input  logic                omp_cmd_ready_i,
+    output eu_blk_cmd_t         omp_cmd_o,
+    input  logic                omp_done_valid_i,
+    input  eu_blk_done_t        omp_done_i,
+    output logic                comb_cmd_valid_o,
+    input  logic                comb_cmd_ready_i,
+    output eu_blk_cmd_t         comb_cmd_o,
+    input  logic                comb_done_valid_i,
+    input  eu_blk_done_t        comb_done_i,
+    output logic                cpl_valid_o,
+    input  logic                cpl_ready_i,
+    output eu_cpl_t             cpl_o,
+    input  logic                cpl_done_i,
+    input  logic                desc_error_i,
+    output irq_vec_t            irq_events_o
 );
 
-  localparam int unsigned NumSlots  = 2;   // one per detector packet slot
-  localparam int unsigned Depth     = Cfg.JobQueueDepth;
+  localparam int unsigned NumSlots = 2;  // one per detector packet slot
+  localparam int unsigned Depth = Cfg.JobQueueDepth;
   localparam int unsigned NumClaims = NumSlots + Depth;
 
   // Frames read on either side of an output by the resampler filter.
@@ -70,26 +70,26 @@ module eu_job_seq
     return filter_margin(mode) + FrameIdxWidth'(sweep_magnitude >> 14);
   endfunction
 
-  irq_vec_t irq_next;
+  irq_vec_t                        irq_next;
 
   // OPEN PACKETS
-  logic        [NumSlots-1:0] slot_open;
-  logic        [NumSlots-1:0] slot_closing;
-  logic        [NumSlots-1:0] slot_timeout;
-  logic        [NumSlots-1:0] slot_gap;
-  logic        [NumSlots-1:0] slot_overrun;
-  logic        [NumSlots-1:0] slot_claim_ready;
-  ch_mask_t    [NumSlots-1:0] slot_flagged;
-  time_t       [NumSlots-1:0] slot_t_pre;
-  time_t       [NumSlots-1:0] slot_t_post;
-  logic [NumSlots-1:0][63:0]  slot_post_cycle;
-  frame_idx_t  [NumSlots-1:0] slot_claim;
-  eu_mode_t    [NumSlots-1:0] slot_mode;
+  logic       [NumSlots-1:0]       slot_open;
+  logic       [NumSlots-1:0]       slot_closing;
+  logic       [NumSlots-1:0]       slot_timeout;
+  logic       [NumSlots-1:0]       slot_gap;
+  logic       [NumSlots-1:0]       slot_overrun;
+  logic       [NumSlots-1:0]       slot_claim_ready;
+  ch_mask_t   [NumSlots-1:0]       slot_flagged;
+  time_t      [NumSlots-1:0]       slot_t_pre;
+  time_t      [NumSlots-1:0]       slot_t_post;
+  logic       [NumSlots-1:0][63:0] slot_post_cycle;
+  frame_idx_t [NumSlots-1:0]       slot_claim;
+  eu_mode_t   [NumSlots-1:0]       slot_mode;
 
-  logic        slot_release;
-  logic        close_sel;
-  logic        evt_rejected;
-  logic        preamble_taken;
+  logic                            slot_release;
+  logic                            close_sel;
+  logic                            evt_rejected;
+  logic                            preamble_taken;
 
   assign evt_rejected   = det_evt_i.valid && det_evt_i.kind == DetPreamble
                           && (slot_open[det_evt_i.pkt] || slot_closing[det_evt_i.pkt])
@@ -98,16 +98,16 @@ module eu_job_seq
 
   // The claim of a new packet is set three cycles after its preamble: margin
   // from the snapshot, saturating subtract, then the clamp to the pointer.
-  logic [2:0]   open_stage;
-  logic         open_pkt;
-  frame_idx_t   open_margin_q;
-  frame_idx_t   open_base;
-  frame_idx_t   clamped_base;
-  logic [FrameIdxWidth:0] open_difference;
+  logic       [            2:0] open_stage;
+  logic                         open_pkt;
+  frame_idx_t                   open_margin_q;
+  frame_idx_t                   open_base;
+  frame_idx_t                   clamped_base;
+  logic       [FrameIdxWidth:0] open_difference;
 
   assign open_difference = {1'b0, slot_t_pre[open_pkt][TimeWidth-1:TimeFracWidth]}
                            - {1'b0, open_margin_q};
-  assign clamped_base    = (protect_valid_o && open_base < protect_ptr_o) ? protect_ptr_o : open_base;
+  assign clamped_base = (protect_valid_o && open_base < protect_ptr_o) ? protect_ptr_o : open_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,7 +116,7 @@ module eu_job_seq
       open_margin_q <= '0;
       open_base     <= '0;
     end else begin
-      open_stage    <= {open_stage[1:0], preamble_taken};
+      open_stage <= {open_stage[1:0], preamble_taken};
       if (preamble_taken) begin
         open_pkt <= det_evt_i.pkt;
       end
@@ -148,7 +148,8 @@ module eu_job_seq
             slot_gap[s] <= 1'b1;
           end
           if (ring_error_i
-              || (ring_drop_i && (!slot_claim_ready[s] || ring_drop_index_i >= slot_claim[s]))) begin
+              || (ring_drop_i
+                  && (!slot_claim_ready[s] || ring_drop_index_i >= slot_claim[s]))) begin
             slot_overrun[s] <= 1'b1;
           end
         end
@@ -179,8 +180,7 @@ module eu_job_seq
               slot_overrun[det_evt_i.pkt]     <= 1'b0;
             end
           end
-          DetPostamble,
-          DetTimeout: begin
+          DetPostamble, DetTimeout: begin
             if (slot_open[det_evt_i.pkt] && !slot_closing[det_evt_i.pkt]) begin
               slot_closing[det_evt_i.pkt]    <= 1'b1;
               slot_timeout[det_evt_i.pkt]    <= (det_evt_i.kind == DetTimeout);
@@ -201,44 +201,44 @@ module eu_job_seq
     ClosePush
   } close_state_e;
 
-  close_state_e close_state;
+  close_state_e        close_state;
 
-  logic               est_start;
-  logic               est_busy;
-  logic               est_done;
-  logic               est_valid;
-  logic [35:0]        est_ratio;
-  logic [35:0]        est_rs_step;
-  logic signed [31:0] est_cd_step_in;
-  logic signed [31:0] est_cd_step_out;
-  time_t              est_t_pre;
-  time_t              est_t_post;
-  logic [79:0]        est_rs_start;
-  logic [63:0]        est_blk_step;
-  frame_idx_t         est_claim_end;
+  logic                est_start;
+  logic                est_busy;
+  logic                est_done;
+  logic                est_valid;
+  logic         [35:0] est_ratio;
+  logic         [35:0] est_rs_step;
+  logic signed  [31:0] est_cd_step_in;
+  logic signed  [31:0] est_cd_step_out;
+  time_t               est_t_pre;
+  time_t               est_t_post;
+  logic         [79:0] est_rs_start;
+  logic         [63:0] est_blk_step;
+  frame_idx_t          est_claim_end;
 
   eu_doppler_est #(
-    .Cfg (Cfg)
+      .Cfg(Cfg)
   ) u_doppler_est (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .start_i       (est_start),
-    .t_pre_i       (slot_t_pre[close_sel]),
-    .t_post_i      (slot_t_post[close_sel]),
-    .mode_i        (slot_mode[close_sel]),
-    .margin_i      (8'(filter_margin(slot_mode[close_sel]))),
-    .busy_o        (est_busy),
-    .done_o        (est_done),
-    .valid_o       (est_valid),
-    .ratio_o       (est_ratio),
-    .rs_step_o     (est_rs_step),
-    .cd_step_in_o  (est_cd_step_in),
-    .cd_step_out_o (est_cd_step_out),
-    .t_pre_o       (est_t_pre),
-    .t_post_o      (est_t_post),
-    .rs_start_o    (est_rs_start),
-    .blk_step_o    (est_blk_step),
-    .claim_end_o   (est_claim_end)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (est_start),
+      .t_pre_i      (slot_t_pre[close_sel]),
+      .t_post_i     (slot_t_post[close_sel]),
+      .mode_i       (slot_mode[close_sel]),
+      .margin_i     (8'(filter_margin(slot_mode[close_sel]))),
+      .busy_o       (est_busy),
+      .done_o       (est_done),
+      .valid_o      (est_valid),
+      .ratio_o      (est_ratio),
+      .rs_step_o    (est_rs_step),
+      .cd_step_in_o (est_cd_step_in),
+      .cd_step_out_o(est_cd_step_out),
+      .t_pre_o      (est_t_pre),
+      .t_post_o     (est_t_post),
+      .rs_start_o   (est_rs_start),
+      .blk_step_o   (est_blk_step),
+      .claim_end_o  (est_claim_end)
   );
 
   // CLOSING
@@ -279,17 +279,17 @@ module eu_job_seq
 
   always_comb begin
     frame_idx_t post_frame;
-    post_frame = slot_t_post[close_sel][TimeWidth-1:TimeFracWidth];
+    post_frame          = slot_t_post[close_sel][TimeWidth-1:TimeFracWidth];
 
-    new_job              = '0;
-    new_job.tag          = next_tag;
-    new_job.t_pre        = slot_t_pre[close_sel];
-    new_job.t_post       = slot_t_post[close_sel];
-    new_job.chan_mask    = slot_mode[close_sel].hydro_mask & ~slot_flagged[close_sel];
-    new_job.claim_start  = slot_claim[close_sel];
-    new_job.claim_end    = post_frame + filter_margin(slot_mode[close_sel]) + 1'b1;
-    new_job.post_cycle   = slot_post_cycle[close_sel];
-    new_job.mode         = slot_mode[close_sel];
+    new_job             = '0;
+    new_job.tag         = next_tag;
+    new_job.t_pre       = slot_t_pre[close_sel];
+    new_job.t_post      = slot_t_post[close_sel];
+    new_job.chan_mask   = slot_mode[close_sel].hydro_mask & ~slot_flagged[close_sel];
+    new_job.claim_start = slot_claim[close_sel];
+    new_job.claim_end   = post_frame + filter_margin(slot_mode[close_sel]) + 1'b1;
+    new_job.post_cycle  = slot_post_cycle[close_sel];
+    new_job.mode        = slot_mode[close_sel];
 
     // status in order of precedence
     if (!estimate_used) begin
@@ -325,49 +325,49 @@ module eu_job_seq
     JobWait
   } job_state_e;
 
-  job_state_e job_state;
+  job_state_e             job_state;
 
-  logic        pop;
-  logic        job_start;
-  logic        advance_apply;
-  frame_idx_t  advance_claim;
-  logic        head_ready;
-  logic        head_valid;
-  eu_job_t     head_job;
-  status_e     head_status;
-  logic        head_claim_valid;
-  frame_idx_t  head_claim;
-  logic [63:0] head_step;
-  bank_use_t   queue_banks;
+  logic                   pop;
+  logic                   job_start;
+  logic                   advance_apply;
+  frame_idx_t             advance_claim;
+  logic                   head_ready;
+  logic                   head_valid;
+  eu_job_t                head_job;
+  status_e                head_status;
+  logic                   head_claim_valid;
+  frame_idx_t             head_claim;
+  logic       [     63:0] head_step;
+  bank_use_t              queue_banks;
   logic       [Depth-1:0] queue_claim_valid;
   frame_idx_t [Depth-1:0] queue_claim_start;
 
   eu_job_queue #(
-    .Cfg (Cfg)
+      .Cfg(Cfg)
   ) u_job_queue (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .push_i             (push),
-    .job_i              (new_job),
-    .blk_step_i         (est_blk_step),
-    .pop_i              (pop),
-    .running_i          (job_state != JobIdle),
-    .ring_drop_i        (ring_drop_i),
-    .ring_drop_index_i  (ring_drop_index_i),
-    .ring_error_i       (ring_error_i),
-    .commit_ptr_i       (commit_ptr_i),
-    .advance_i          (advance_apply),
-    .advance_claim_i    (advance_claim),
-    .full_o             (queue_full),
-    .head_valid_o       (head_valid),
-    .head_o             (head_job),
-    .head_status_o      (head_status),
-    .head_claim_valid_o (head_claim_valid),
-    .head_claim_o       (head_claim),
-    .head_blk_step_o    (head_step),
-    .claim_valid_o      (queue_claim_valid),
-    .claim_start_o      (queue_claim_start),
-    .bank_use_o         (queue_banks)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .push_i            (push),
+      .job_i             (new_job),
+      .blk_step_i        (est_blk_step),
+      .pop_i             (pop),
+      .running_i         (job_state != JobIdle),
+      .ring_drop_i       (ring_drop_i),
+      .ring_drop_index_i (ring_drop_index_i),
+      .ring_error_i      (ring_error_i),
+      .commit_ptr_i      (commit_ptr_i),
+      .advance_i         (advance_apply),
+      .advance_claim_i   (advance_claim),
+      .full_o            (queue_full),
+      .head_valid_o      (head_valid),
+      .head_o            (head_job),
+      .head_status_o     (head_status),
+      .head_claim_valid_o(head_claim_valid),
+      .head_claim_o      (head_claim),
+      .head_blk_step_o   (head_step),
+      .claim_valid_o     (queue_claim_valid),
+      .claim_start_o     (queue_claim_start),
+      .bank_use_o        (queue_banks)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -379,22 +379,22 @@ module eu_job_seq
   end
 
   // JOB CONTROL
-  status_e     run_status;
-  addr_t       run_scratch_base;
-  logic [31:0] run_scratch_size;
-  logic        no_desc_raised;
-  logic [31:0] watchdog_count;
-  logic        watchdog_expired;
-  logic        cpl_sent;
+  status_e        run_status;
+  addr_t          run_scratch_base;
+  logic    [31:0] run_scratch_size;
+  logic           no_desc_raised;
+  logic    [31:0] watchdog_count;
+  logic           watchdog_expired;
+  logic           cpl_sent;
 
-  logic        sched_clear;
-  logic        sched_enable;
-  logic        stop_request;
-  logic [15:0] sched_blocks_done;
-  logic        sched_finished;
-  logic        sched_drained;
-  logic        sched_axi_error;
-  logic        sched_rs_advance;
+  logic           sched_clear;
+  logic           sched_enable;
+  logic           stop_request;
+  logic    [15:0] sched_blocks_done;
+  logic           sched_finished;
+  logic           sched_drained;
+  logic           sched_axi_error;
+  logic           sched_rs_advance;
 
   always_comb begin
     job_o              = head_job;
@@ -403,10 +403,9 @@ module eu_job_seq
     job_o.scratch_size = run_scratch_size;
   end
 
-  assign head_ready = head_valid
-                      && (head_status != StatusOk || commit_ptr_i > head_job.claim_end);
-  assign job_start  = (job_state == JobIdle) && head_ready && desc_valid_i && !desc_error_i;
-  assign pop        = (job_state == JobWait) && cpl_done_i;
+  assign head_ready = head_valid && (head_status != StatusOk || commit_ptr_i > head_job.claim_end);
+  assign job_start = (job_state == JobIdle) && head_ready && desc_valid_i && !desc_error_i;
+  assign pop = (job_state == JobWait) && cpl_done_i;
 
   // The descriptor is taken in the cycle its fields are copied.
   assign desc_take_o = job_start;
@@ -499,7 +498,7 @@ module eu_job_seq
 
   // The scheduler is cleared as a job leaves, so the completion of a job
   // that never ran reports no blocks.
-  assign sched_clear = pop;
+  assign sched_clear  = pop;
 
   assign job_active_o = (job_state != JobIdle);
   assign job_abort_o  = (job_state == JobDrain);
@@ -507,40 +506,40 @@ module eu_job_seq
 
   // BLOCK SCHEDULER
   eu_blk_sched #(
-    .Cfg (Cfg)
+      .Cfg(Cfg)
   ) u_blk_sched (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .clear_i           (sched_clear),
-    .enable_i          (sched_enable),
-    .tag_i             (job_o.tag),
-    .nblk_i            (job_o.mode.nblk),
-    .chan_mask_i       (job_o.chan_mask),
-    .rs_cmd_valid_o    (rs_cmd_valid_o),
-    .rs_cmd_ready_i    (rs_cmd_ready_i),
-    .rs_cmd_o          (rs_cmd_o),
-    .rs_done_valid_i   (rs_done_valid_i),
-    .rs_done_i         (rs_done_i),
-    .cfo_cmd_valid_o   (cfo_cmd_valid_o),
-    .cfo_cmd_ready_i   (cfo_cmd_ready_i),
-    .cfo_cmd_o         (cfo_cmd_o),
-    .cfo_done_valid_i  (cfo_done_valid_i),
-    .cfo_done_i        (cfo_done_i),
-    .omp_cmd_valid_o   (omp_cmd_valid_o),
-    .omp_cmd_ready_i   (omp_cmd_ready_i),
-    .omp_cmd_o         (omp_cmd_o),
-    .omp_done_valid_i  (omp_done_valid_i),
-    .omp_done_i        (omp_done_i),
-    .comb_cmd_valid_o  (comb_cmd_valid_o),
-    .comb_cmd_ready_i  (comb_cmd_ready_i),
-    .comb_cmd_o        (comb_cmd_o),
-    .comb_done_valid_i (comb_done_valid_i),
-    .comb_done_i       (comb_done_i),
-    .blocks_done_o     (sched_blocks_done),
-    .finished_o        (sched_finished),
-    .drained_o         (sched_drained),
-    .axi_error_o       (sched_axi_error),
-    .rs_advance_o      (sched_rs_advance)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (sched_clear),
+      .enable_i         (sched_enable),
+      .tag_i            (job_o.tag),
+      .nblk_i           (job_o.mode.nblk),
+      .chan_mask_i      (job_o.chan_mask),
+      .rs_cmd_valid_o   (rs_cmd_valid_o),
+      .rs_cmd_ready_i   (rs_cmd_ready_i),
+      .rs_cmd_o         (rs_cmd_o),
+      .rs_done_valid_i  (rs_done_valid_i),
+      .rs_done_i        (rs_done_i),
+      .cfo_cmd_valid_o  (cfo_cmd_valid_o),
+      .cfo_cmd_ready_i  (cfo_cmd_ready_i),
+      .cfo_cmd_o        (cfo_cmd_o),
+      .cfo_done_valid_i (cfo_done_valid_i),
+      .cfo_done_i       (cfo_done_i),
+      .omp_cmd_valid_o  (omp_cmd_valid_o),
+      .omp_cmd_ready_i  (omp_cmd_ready_i),
+      .omp_cmd_o        (omp_cmd_o),
+      .omp_done_valid_i (omp_done_valid_i),
+      .omp_done_i       (omp_done_i),
+      .comb_cmd_valid_o (comb_cmd_valid_o),
+      .comb_cmd_ready_i (comb_cmd_ready_i),
+      .comb_cmd_o       (comb_cmd_o),
+      .comb_done_valid_i(comb_done_valid_i),
+      .comb_done_i      (comb_done_i),
+      .blocks_done_o    (sched_blocks_done),
+      .finished_o       (sched_finished),
+      .drained_o        (sched_drained),
+      .axi_error_o      (sched_axi_error),
+      .rs_advance_o     (sched_rs_advance)
   );
 
   // CLAIM ADVANCE
@@ -553,18 +552,18 @@ module eu_job_seq
     AdvanceApply
   } advance_state_e;
 
-  advance_state_e advance_state;
-  logic [79:0]    window_pos;       // input position of the next block, 48.32
-  logic [39:0]    window_low;
-  logic           window_carry;
-  logic [7:0]     advance_pending;  // resampler dones not applied yet
-  frame_idx_t     run_margin;
-  logic [79:0]    head_blk_step;
-  logic           advance_take;
-  logic [FrameIdxWidth:0] window_difference;
+  advance_state_e                   advance_state;
+  logic           [           79:0] window_pos;  // input position of the next block, 48.32
+  logic           [           39:0] window_low;
+  logic                             window_carry;
+  logic           [            7:0] advance_pending;  // resampler dones not applied yet
+  frame_idx_t                       run_margin;
+  logic           [           79:0] head_blk_step;
+  logic                             advance_take;
+  logic           [FrameIdxWidth:0] window_difference;
 
-  assign head_blk_step     = 80'(head_step);
-  assign advance_take      = (advance_state == AdvanceIdle) && (advance_pending != '0);
+  assign head_blk_step = 80'(head_step);
+  assign advance_take = (advance_state == AdvanceIdle) && (advance_pending != '0);
   assign window_difference = {1'b0, window_pos[79:32]} - {1'b0, run_margin};
   assign advance_apply     = (advance_state == AdvanceApply) && head_claim_valid
                              && (advance_claim > head_claim);
@@ -593,11 +592,12 @@ module eu_job_seq
           end
         end
         AdvanceLow: begin
-          window_pos    <= {window_pos[79:40] + head_blk_step[79:40] + 40'(window_carry), window_low};
+          window_pos <= {window_pos[79:40] + head_blk_step[79:40] + 40'(window_carry), window_low};
           advance_state <= AdvanceHigh;
         end
         AdvanceHigh: begin
-          advance_claim <= window_difference[FrameIdxWidth] ? '0 : window_difference[FrameIdxWidth-1:0];
+          advance_claim <= window_difference[FrameIdxWidth] ? '0
+                           : window_difference[FrameIdxWidth-1:0];
           advance_state <= AdvanceApply;
         end
         AdvanceApply: advance_state <= AdvanceIdle;
@@ -622,15 +622,15 @@ module eu_job_seq
   end
 
   eu_claims #(
-    .NumClaims (NumClaims)
+      .NumClaims(NumClaims)
   ) u_claims (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .added_i         (open_stage[2]),
-    .valid_i         (claim_valid),
-    .start_i         (claim_start),
-    .protect_valid_o (protect_valid_o),
-    .protect_ptr_o   (protect_ptr_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .added_i        (open_stage[2]),
+      .valid_i        (claim_valid),
+      .start_i        (claim_start),
+      .protect_valid_o(protect_valid_o),
+      .protect_ptr_o  (protect_ptr_o)
   );
 
   assign claims_held_o = protect_valid_o;
@@ -664,15 +664,15 @@ module eu_job_seq
   logic     gap_seen;
 
   always_comb begin
-    irq_next                = '0;
-    irq_next[IrqJobDone]    = pop;
-    irq_next[IrqJobError]   = pop && run_status != StatusOk;
-    irq_next[IrqNoPost]     = pop && run_status == StatusNoPostamble;
+    irq_next = '0;
+    irq_next[IrqJobDone] = pop;
+    irq_next[IrqJobError] = pop && run_status != StatusOk;
+    irq_next[IrqNoPost] = pop && run_status == StatusNoPostamble;
     irq_next[IrqNoDesc]     = (job_state == JobIdle) && head_ready && !desc_valid_i
                               && !desc_error_i && !no_desc_raised;
-    irq_next[IrqOverrun]    = ring_drop_i;
+    irq_next[IrqOverrun] = ring_drop_i;
     irq_next[IrqCaptureGap] = health_i.gap && !gap_seen;
-    irq_next[IrqHealth]     = |((health_i.dead | health_i.clip) & ~health_flags_seen);
+    irq_next[IrqHealth] = |((health_i.dead | health_i.clip) & ~health_flags_seen);
     irq_next[IrqQueueFull]  = (slot_release && queue_full) || evt_rejected
                               || (det_evt_i.valid && det_evt_i.kind == DetDrop);
   end
@@ -690,22 +690,28 @@ module eu_job_seq
   end
 
   // ASSERTIONS
-  `ifndef SYNTHESIS
-  cpl_after_last_block: assert property (@(posedge clk_i) disable iff (!rst_ni)
+`ifndef SYNTHESIS
+  cpl_after_last_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_valid_o && run_status == StatusOk |-> sched_finished && sched_drained);
-  cpl_after_drain: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_valid_o |-> sched_drained);
-  cpl_once_per_job: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_valid_o |-> !cpl_sent);
-  cpl_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o));
-  no_commands_when_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  cpl_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> sched_drained);
+  cpl_once_per_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> !cpl_sent);
+  cpl_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(
+      cpl_o
+  ));
+  no_commands_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_state == JobIdle |-> !(rs_cmd_valid_o || cfo_cmd_valid_o || omp_cmd_valid_o
                                || comb_cmd_valid_o));
-  start_after_commit: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  start_after_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_start && head_status == StatusOk |-> commit_ptr_i > head_job.claim_end);
-  estimator_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    est_start |-> !est_busy);
-  `endif
+  estimator_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) est_start |-> !est_busy);
+`endif
 
 endmodule

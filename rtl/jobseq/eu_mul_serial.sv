@@ -1,34 +1,34 @@
 // Unsigned digit-serial multiplier with a registered partial product.
 module eu_mul_serial #(
-  parameter int unsigned AWidth     = 40,
-  parameter int unsigned BWidth     = 40,
-  parameter int unsigned DigitWidth = 8
+    parameter int unsigned AWidth     = 40,
+    parameter int unsigned BWidth     = 40,
+    parameter int unsigned DigitWidth = 8
 ) (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     start_i,
-  input  logic [AWidth-1:0]        a_i,
-  input  logic [BWidth-1:0]        b_i,
-  output logic                     busy_o,
-  output logic                     done_o,
-  output logic [AWidth+BWidth-1:0] prod_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     start_i,
+    input  logic [       AWidth-1:0] a_i,
+    input  logic [       BWidth-1:0] b_i,
+    output logic                     busy_o,
+    output logic                     done_o,
+    output logic [AWidth+BWidth-1:0] prod_o
 );
 
-  localparam int unsigned Steps      = (BWidth + DigitWidth - 1) / DigitWidth;
-  localparam int unsigned BPadWidth  = Steps * DigitWidth;
-  localparam int unsigned PartWidth  = AWidth + DigitWidth;
-  localparam int unsigned StepWidth  = $clog2(Steps + 1);
-  localparam int unsigned LowWidth   = BPadWidth - DigitWidth;
-  localparam int unsigned ProdWidth  = PartWidth + LowWidth;
+  localparam int unsigned Steps = (BWidth + DigitWidth - 1) / DigitWidth;
+  localparam int unsigned BPadWidth = Steps * DigitWidth;
+  localparam int unsigned PartWidth = AWidth + DigitWidth;
+  localparam int unsigned StepWidth = $clog2(Steps + 1);
+  localparam int unsigned LowWidth = BPadWidth - DigitWidth;
+  localparam int unsigned ProdWidth = PartWidth + LowWidth;
 
-  logic [AWidth-1:0]    multiplicand;
+  logic [   AWidth-1:0] multiplicand;
   logic [BPadWidth-1:0] multiplier;
-  logic [StepWidth-1:0] digits_left;    // digits still to multiply
+  logic [StepWidth-1:0] digits_left;  // digits still to multiply
   logic                 part_valid;
-  logic [PartWidth-1:0] part;           // A times one digit
-  logic [StepWidth-1:0] parts_left;     // partial products still to add
+  logic [PartWidth-1:0] part;  // A times one digit
+  logic [StepWidth-1:0] parts_left;  // partial products still to add
   logic [PartWidth-1:0] acc_high;
-  logic [LowWidth-1:0]  acc_low;    // digits already final
+  logic [ LowWidth-1:0] acc_low;  // digits already final
 
   // DIGIT PRODUCTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -82,8 +82,9 @@ module eu_mul_serial #(
   assign busy_o  = (digits_left != '0) || (parts_left != '0);
 
   // ASSERTIONS
-  `ifndef SYNTHESIS
-  start_when_idle: assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
-  `endif
+`ifndef SYNTHESIS
+  start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
+`endif
 
 endmodule

@@ -228,7 +228,8 @@ module eu_omp #(
   assign mac_atoms  = (state_q == StCorr) ? count_t'(1) :
                       (state_q == StGram) ? chosen_q :
                       (chosen_q == '0) ? count_t'(1) : chosen_q;
-  assign mac_groups = synth_pass ? 10'((16'd1 << mode.n_log2) >> 3) - 1'b1 : 10'(pilot_words) - 1'b1;
+  assign mac_groups = synth_pass ? 10'((16'd1 << mode.n_log2) >> 3) - 1'b1
+                                  : 10'(pilot_words) - 1'b1;
   assign mac_count = synth_pass ? 14'(1) << mode.n_log2 : 14'(pilots);
   assign mac_start  = !pass_started_q && !mac_busy &&
                       (state_q inside {StGram, StCorr, StResid, StSynth});

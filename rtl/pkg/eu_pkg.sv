@@ -29,56 +29,56 @@ package eu_pkg;
   } eu_cfg_t;
 
   localparam eu_cfg_t EuCfgDefault = '{
-    NumChannels:    8,
-    NumTdmLines:    4,
-    AdcWidth:       24,
-    BbWidth:        16,
-    FftMaxLog2:     13,
-    FftMinLog2:     5,
-    RefMaxLog2:     12,
-    MaxPaths:       32,
-    MaxPilotsLog2:  11,
-    MaxCfoCand:     32,
-    MaxCfoRefine:   12,
-    RsPhases:       65,
-    RsTaps:         64,
-    DdcFirTaps:     32,
-    CicMaxRatio:    64,
-    JobQueueDepth:  4,
-    OpenPackets:    2,
-    RingMaxLog2:    20,
-    RingMinLog2:    7,
-    AxiAddrWidth:   40,
-    AxiDataWidth:   128,
-    AxiIdWidth:     4,
-    MemOutstanding: 4
+      NumChannels: 8,
+      NumTdmLines: 4,
+      AdcWidth: 24,
+      BbWidth: 16,
+      FftMaxLog2: 13,
+      FftMinLog2: 5,
+      RefMaxLog2: 12,
+      MaxPaths: 32,
+      MaxPilotsLog2: 11,
+      MaxCfoCand: 32,
+      MaxCfoRefine: 12,
+      RsPhases: 65,
+      RsTaps: 64,
+      DdcFirTaps: 32,
+      CicMaxRatio: 64,
+      JobQueueDepth: 4,
+      OpenPackets: 2,
+      RingMaxLog2: 20,
+      RingMinLog2: 7,
+      AxiAddrWidth: 40,
+      AxiDataWidth: 128,
+      AxiIdWidth: 4,
+      MemOutstanding: 4
   };
 
   // FIXED WIDTHS OF THE PORT STRUCTS
-  localparam int unsigned NumCh      = 8;
-  localparam int unsigned AddrWidth  = 40;
-  localparam int unsigned DataWidth  = 128;
-  localparam int unsigned StrbWidth  = DataWidth / 8;
-  localparam int unsigned IdWidth    = 4;
-  localparam int unsigned MaxBurst   = 16;      // beats
-  localparam int unsigned FrameBytes = 32;      // 8 channels of 16-bit I and Q
+  localparam int unsigned NumCh = 8;
+  localparam int unsigned AddrWidth = 40;
+  localparam int unsigned DataWidth = 128;
+  localparam int unsigned StrbWidth = DataWidth / 8;
+  localparam int unsigned IdWidth = 4;
+  localparam int unsigned MaxBurst = 16;  // beats
+  localparam int unsigned FrameBytes = 32;  // 8 channels of 16-bit I and Q
   localparam int unsigned FrameIdxWidth = 48;
   localparam int unsigned TimeFracWidth = 8;
-  localparam int unsigned TimeWidth  = FrameIdxWidth + TimeFracWidth;
+  localparam int unsigned TimeWidth = FrameIdxWidth + TimeFracWidth;
   localparam int unsigned PhaseFracWidth = 32;
   localparam int unsigned SampleWidth = 16;
-  localparam int unsigned AdcWidth   = 24;
+  localparam int unsigned AdcWidth = 24;
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
   localparam int unsigned FftDataWidth = 18;
 
-  typedef logic [AddrWidth-1:0]     addr_t;
-  typedef logic [DataWidth-1:0]     data_t;
-  typedef logic [StrbWidth-1:0]     strb_t;
-  typedef logic [IdWidth-1:0]       id_t;
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [DataWidth-1:0] data_t;
+  typedef logic [StrbWidth-1:0] strb_t;
+  typedef logic [IdWidth-1:0] id_t;
   typedef logic [FrameIdxWidth-1:0] frame_idx_t;
-  typedef logic [TimeWidth-1:0]     time_t;   // frame index plus 8 fractional bits
-  typedef logic [NumCh-1:0]         ch_mask_t;
+  typedef logic [TimeWidth-1:0] time_t;  // frame index plus 8 fractional bits
+  typedef logic [NumCh-1:0] ch_mask_t;
 
   // AXI4 MANAGER PORT
   typedef enum logic [1:0] {
@@ -89,15 +89,15 @@ package eu_pkg;
   } axi_resp_e;
 
   typedef struct packed {
-    id_t         id;
-    addr_t       addr;
-    logic [7:0]  len;
-    logic [2:0]  size;
-    logic [1:0]  burst;
-    logic        lock;
-    logic [3:0]  cache;
-    logic [2:0]  prot;
-    logic [3:0]  qos;
+    id_t        id;
+    addr_t      addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic       lock;
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [3:0] qos;
   } eu_axi_ax_t;
 
   typedef struct packed {
@@ -107,15 +107,15 @@ package eu_pkg;
   } eu_axi_w_t;
 
   typedef struct packed {
-    id_t         id;
-    logic [1:0]  resp;
+    id_t        id;
+    logic [1:0] resp;
   } eu_axi_b_t;
 
   typedef struct packed {
-    id_t         id;
-    data_t       data;
-    logic [1:0]  resp;
-    logic        last;
+    id_t        id;
+    data_t      data;
+    logic [1:0] resp;
+    logic       last;
   } eu_axi_r_t;
 
   typedef struct packed {
@@ -165,7 +165,7 @@ package eu_pkg;
   typedef struct packed {
     logic       aw_valid;
     addr_t      aw_addr;
-    logic [3:0] aw_len;     // beats minus one
+    logic [3:0] aw_len;    // beats minus one
     logic       w_valid;
     data_t      w_data;
     strb_t      w_strb;
@@ -173,7 +173,7 @@ package eu_pkg;
     logic       b_ready;
     logic       ar_valid;
     addr_t      ar_addr;
-    logic [3:0] ar_len;     // beats minus one
+    logic [3:0] ar_len;    // beats minus one
     logic       r_ready;
   } eu_mem_req_t;
 
@@ -191,16 +191,16 @@ package eu_pkg;
 
   // Memory ports in AXI ID order; the ring writer is served first on AW.
   typedef enum logic [IdWidth-1:0] {
-    MemRingWr   = 4'd0,
-    MemRsRd     = 4'd1,
-    MemRsWr     = 4'd2,
-    MemCfoRd    = 4'd3,
-    MemCfoWr    = 4'd4,
-    MemOmpRd    = 4'd5,
-    MemOmpWr    = 4'd6,
-    MemCombRd   = 4'd7,
-    MemDmaRd    = 4'd8,
-    MemDmaWr    = 4'd9
+    MemRingWr = 4'd0,
+    MemRsRd   = 4'd1,
+    MemRsWr   = 4'd2,
+    MemCfoRd  = 4'd3,
+    MemCfoWr  = 4'd4,
+    MemOmpRd  = 4'd5,
+    MemOmpWr  = 4'd6,
+    MemCombRd = 4'd7,
+    MemDmaRd  = 4'd8,
+    MemDmaWr  = 4'd9
   } mem_port_e;
   localparam int unsigned NumMemPorts = 10;
 
@@ -211,14 +211,12 @@ package eu_pkg;
   } cplx16_t;
 
   typedef struct packed {
-    frame_idx_t        index;
+    frame_idx_t                  index;
     cplx16_t [NumCh-1:0] sample;
   } eu_bb_frame_t;
 
   // Raw ADC frame from the deserializer, slot order line 0 slot 0 first.
-  typedef struct packed {
-    logic signed [NumCh-1:0][AdcWidth-1:0] sample;
-  } eu_adc_frame_t;
+  typedef struct packed {logic signed [NumCh-1:0][AdcWidth-1:0] sample;} eu_adc_frame_t;
 
   // CHANNEL HEALTH AND CAPTURE EVENTS
   typedef struct packed {
@@ -273,7 +271,7 @@ package eu_pkg;
     logic        valid;
     table_e      table_id;
     logic        bank;
-    logic [13:0] addr;    // word index inside the bank
+    logic [13:0] addr;      // word index inside the bank
     logic [31:0] data;
   } eu_tbl_wr_t;
 
@@ -285,18 +283,18 @@ package eu_pkg;
   } map_kind_e;
 
   typedef struct packed {
-    logic [1:0] symbol;   // pilot QPSK bits, I = 2 b0 - 1 and Q = 2 b1 - 1
+    logic [1:0] symbol;  // pilot QPSK bits, I = 2 b0 - 1 and Q = 2 b1 - 1
     map_kind_e  kind;
   } map_entry_t;
 
   typedef struct packed {
     logic        valid;
     logic        bank;
-    logic [12:0] index;   // subcarrier
+    logic [12:0] index;  // subcarrier
   } eu_map_req_t;
 
   typedef struct packed {
-    logic       valid;    // one cycle after the request, in order
+    logic       valid;  // one cycle after the request, in order
     map_entry_t entry;
   } eu_map_rsp_t;
 
@@ -314,58 +312,58 @@ package eu_pkg;
   // Every field that a COMMIT applies at a packet boundary.
   typedef struct packed {
     // capture chain
-    logic [31:0]  nco_word;        // fc/fs in 2^-32
-    logic [6:0]   cic_ratio;       // R, 1 is bypass
-    logic [4:0]   cic_shift;       // gain correction, right shift
-    logic         fir_bank;
-    logic [23:0]  clip_level;      // |x| at or above counts as clipped
-    logic [15:0]  clip_limit;      // clipped samples per window that flag a channel
-    logic [31:0]  dead_floor;      // window energy (x >> 8)^2 summed below which a channel is dead
-    logic [4:0]   health_log2;     // window of 2^n frames
+    logic [31:0] nco_word;  // fc/fs in 2^-32
+    logic [6:0] cic_ratio;  // R, 1 is bypass
+    logic [4:0] cic_shift;  // gain correction, right shift
+    logic fir_bank;
+    logic [23:0] clip_level;  // |x| at or above counts as clipped
+    logic [15:0] clip_limit;  // clipped samples per window that flag a channel
+    logic [31:0] dead_floor;  // window energy (x >> 8)^2 summed below which a channel is dead
+    logic [4:0] health_log2;  // window of 2^n frames
     // detector
-    ch_mask_t     det_mask;        // channels in the detection sum
-    logic [12:0]  pre_len;         // 64 to 4096
-    logic [12:0]  post_len;
-    logic         pre_bank;
-    logic         post_bank;
-    logic [15:0]  det_theta;       // threshold, unsigned 0.16
-    logic [11:0]  det_hold;        // hold window in fb samples
-    logic [23:0]  l_nom;           // preamble start to postamble start, fb samples
-    logic [15:0]  post_margin;     // m, fb samples
+    ch_mask_t det_mask;  // channels in the detection sum
+    logic [12:0] pre_len;  // 64 to 4096
+    logic [12:0] post_len;
+    logic pre_bank;
+    logic post_bank;
+    logic [15:0] det_theta;  // threshold, unsigned 0.16
+    logic [11:0] det_hold;  // hold window in fb samples
+    logic [23:0] l_nom;  // preamble start to postamble start, fb samples
+    logic [15:0] post_margin;  // m, fb samples
     // block format
-    logic [1:0]   osr_log2;        // 1 or 2
-    logic [3:0]   n_log2;          // 7 to 13
-    logic         cp_mode;         // 0 ZP, 1 CP
-    logic [12:0]  lg;              // guard, samples at rate B
-    logic [12:0]  lpc;             // window advance, samples at rate B
-    logic [23:0]  d0;              // preamble start to first block, fb samples
-    logic [15:0]  nblk;
-    logic         map_bank;
+    logic [1:0] osr_log2;  // 1 or 2
+    logic [3:0] n_log2;  // 7 to 13
+    logic cp_mode;  // 0 ZP, 1 CP
+    logic [12:0] lg;  // guard, samples at rate B
+    logic [12:0] lpc;  // window advance, samples at rate B
+    logic [23:0] d0;  // preamble start to first block, fb samples
+    logic [15:0] nblk;
+    logic map_bank;
     logic signed [12:0] pilot_k0;  // first pilot, signed subcarrier
-    logic [3:0]   pilot_dp_log2;   // 1 to 12
-    logic [11:0]  pilot_count;     // P
+    logic [3:0] pilot_dp_log2;  // 1 to 12
+    logic [11:0] pilot_count;  // P
     // estimation
-    logic [5:0]   s_max;
-    logic [1:0]   omp_o_log2;      // O = 1, 2 or 4
-    logic [15:0]  omp_eta;         // stop factor, unsigned 8.8
-    logic signed [15:0] cfo_start; // first candidate, 1/256 subcarrier
-    logic [15:0]  cfo_step;        // candidate spacing, 1/256 subcarrier
-    logic [5:0]   cfo_count;       // 1 to 32
-    logic [3:0]   cfo_refine;      // 0 to 12
-    logic [6:0]   rs_taps;         // taps per phase, 1 to 64
-    logic         rs_bank;
-    logic signed [31:0] sweep_delay; // peak shift per unit scale, fb samples, signed 24.8
+    logic [5:0] s_max;
+    logic [1:0] omp_o_log2;  // O = 1, 2 or 4
+    logic [15:0] omp_eta;  // stop factor, unsigned 8.8
+    logic signed [15:0] cfo_start;  // first candidate, 1/256 subcarrier
+    logic [15:0] cfo_step;  // candidate spacing, 1/256 subcarrier
+    logic [5:0] cfo_count;  // 1 to 32
+    logic [3:0] cfo_refine;  // 0 to 12
+    logic [6:0] rs_taps;  // taps per phase, 1 to 64
+    logic rs_bank;
+    logic signed [31:0] sweep_delay;  // peak shift per unit scale, fb samples, signed 24.8
     // output
-    modulation_e  modulation;
-    logic [15:0]  llr_gain;        // unsigned 8.8
-    ch_mask_t     hydro_mask;
-    logic [31:0]  job_watchdog;    // cycles, 0 is off
-    logic         cir_enable;
-    logic         stats_enable;
-    logic         snap_enable;
+    modulation_e modulation;
+    logic [15:0] llr_gain;  // unsigned 8.8
+    ch_mask_t hydro_mask;
+    logic [31:0] job_watchdog;  // cycles, 0 is off
+    logic cir_enable;
+    logic stats_enable;
+    logic snap_enable;
     // ring
-    addr_t        ring_base;
-    logic [4:0]   ring_log2;       // 7 to 20
+    addr_t ring_base;
+    logic [4:0] ring_log2;  // 7 to 20
   } eu_mode_t;
 
   // JOB RECORD AND BLOCK COMMAND
@@ -373,22 +371,22 @@ package eu_pkg;
   typedef logic [JobTagWidth-1:0] job_tag_t;
 
   typedef struct packed {
-    job_tag_t       tag;
-    status_e        status;
-    time_t          t_pre;           // fb samples, 8 fractional bits
-    time_t          t_post;
-    logic [35:0]    ratio;           // 1 + a, unsigned 4.32
-    logic [35:0]    rs_step;         // OSR (1 + a), unsigned 4.32
-    logic [79:0]    rs_start;        // first input position, unsigned 48.32
-    logic signed [31:0] cd_step_in;  // carrier turn -a/(1+a) fc/fb, cycles per fb sample, signed 0.32
-    logic signed [31:0] cd_step_out; // carrier turn -a fc/B, cycles per output sample, signed 0.32
-    ch_mask_t       chan_mask;       // hydrophone mask minus flagged channels
-    frame_idx_t     claim_start;     // first ring frame the job reads
-    frame_idx_t     claim_end;       // one past the last ring frame
-    logic [63:0]    post_cycle;      // cycle counter at the postamble event
-    addr_t          scratch_base;
-    logic [31:0]    scratch_size;
-    eu_mode_t       mode;
+    job_tag_t tag;
+    status_e status;
+    time_t t_pre;  // fb samples, 8 fractional bits
+    time_t t_post;
+    logic [35:0] ratio;  // 1 + a, unsigned 4.32
+    logic [35:0] rs_step;  // OSR (1 + a), unsigned 4.32
+    logic [79:0] rs_start;  // first input position, unsigned 48.32
+    logic signed [31:0] cd_step_in;  // carrier turn -a/(1+a) fc/fb per fb sample, signed 0.32
+    logic signed [31:0] cd_step_out;  // carrier turn -a fc/B, cycles per output sample, signed 0.32
+    ch_mask_t chan_mask;  // hydrophone mask minus flagged channels
+    frame_idx_t claim_start;  // first ring frame the job reads
+    frame_idx_t claim_end;  // one past the last ring frame
+    logic [63:0] post_cycle;  // cycle counter at the postamble event
+    addr_t scratch_base;
+    logic [31:0] scratch_size;
+    eu_mode_t mode;
   } eu_job_t;
 
   typedef struct packed {
@@ -409,13 +407,13 @@ package eu_pkg;
 
   // Per-block statistics written by the DMA when enabled.
   typedef struct packed {
-    logic [15:0]                 blk;
-    logic [7:0]                  cfo_index;       // chosen grid candidate
-    logic signed [15:0]          cfo_offset;      // 1/256 subcarrier
-    logic                        map_mismatch;
-    logic [NumCh-1:0][5:0]       paths;           // OMP atoms per channel
-    logic [NumCh-1:0][15:0]      noise;           // noise variance per channel, 8.8 log2 scale
-    logic [31:0]                 post_snr;        // sum of den over data subcarriers, float
+    logic [15:0]            blk;
+    logic [7:0]             cfo_index;     // chosen grid candidate
+    logic signed [15:0]     cfo_offset;    // 1/256 subcarrier
+    logic                   map_mismatch;
+    logic [NumCh-1:0][5:0]  paths;         // OMP atoms per channel
+    logic [NumCh-1:0][15:0] noise;         // noise variance per channel, 8.8 log2 scale
+    logic [31:0]            post_snr;      // sum of den over data subcarriers, float
   } eu_blk_stats_t;
 
   // FFT CLIENT PORT
@@ -426,10 +424,10 @@ package eu_pkg;
 
   typedef struct packed {
     logic       cmd_valid;
-    logic [3:0] cmd_log2n;      // 5 to 13
+    logic [3:0] cmd_log2n;    // 5 to 13
     logic       cmd_inverse;
     logic       in_valid;
-    cplx18_t    in_data;        // natural order, N points after cmd
+    cplx18_t    in_data;      // natural order, N points after cmd
     logic       out_ready;
   } eu_fft_req_t;
 
@@ -437,26 +435,26 @@ package eu_pkg;
     logic              cmd_ready;
     logic              in_ready;
     logic              out_valid;
-    cplx18_t           out_data;     // natural order
+    cplx18_t           out_data;   // natural order
     logic              out_last;
-    logic signed [6:0] out_exp;      // result = out_data * 2^out_exp
+    logic signed [6:0] out_exp;    // result = out_data * 2^out_exp
   } eu_fft_rsp_t;
 
   // LLR AND CIR STREAMS TO THE DMA
   typedef struct packed {
-    logic              valid;
-    logic [127:0]      data;     // sixteen LLRs, first bit in the low byte
-    logic [4:0]        count;    // LLRs in this word, 1 to 16
-    logic              last;     // last word of the job
+    logic         valid;
+    logic [127:0] data;   // sixteen LLRs, first bit in the low byte
+    logic [4:0]   count;  // LLRs in this word, 1 to 16
+    logic         last;   // last word of the job
   } eu_llr_beat_t;
 
   typedef struct packed {
-    logic              valid;
-    logic [2:0]        ch;
-    logic [13:0]       delay;    // atom index, 1/O samples
-    logic [31:0]       gain_re;  // floating point
-    logic [31:0]       gain_im;
-    logic              last;
+    logic        valid;
+    logic [2:0]  ch;
+    logic [13:0] delay;    // atom index, 1/O samples
+    logic [31:0] gain_re;  // floating point
+    logic [31:0] gain_im;
+    logic        last;
   } eu_cir_entry_t;
 
   // SCRATCH LAYOUT
@@ -478,29 +476,33 @@ package eu_pkg;
   endfunction
 
   // Offsets from the scratch base: info, resampled, Y, pilots, H.
-  localparam logic [31:0] ScratchInfoBytes = 32'd512;   // two slots of 256 bytes
-  function automatic logic [31:0] eu_off_rs(input eu_mode_t m, input logic slot, input logic [2:0] ch);
+  localparam logic [31:0] ScratchInfoBytes = 32'd512;  // two slots of 256 bytes
+  function automatic logic [31:0] eu_off_rs(input eu_mode_t m, input logic slot,
+                                            input logic [2:0] ch);
     return ScratchInfoBytes + eu_rs_stride(m) * (32'(slot) * NumCh + 32'(ch));
   endfunction
 
-  function automatic logic [31:0] eu_off_y(input eu_mode_t m, input logic slot, input logic [2:0] ch);
-    return ScratchInfoBytes + eu_rs_stride(m) * 2 * NumCh
-           + eu_y_stride(m) * (32'(slot) * NumCh + 32'(ch));
+  function automatic logic [31:0] eu_off_y(input eu_mode_t m, input logic slot,
+                                           input logic [2:0] ch);
+    return ScratchInfoBytes + eu_rs_stride(m) * 2 * NumCh +
+        eu_y_stride(m) * (32'(slot) * NumCh + 32'(ch));
   endfunction
 
-  function automatic logic [31:0] eu_off_pilot(input eu_mode_t m, input logic slot, input logic [2:0] ch);
-    return ScratchInfoBytes + (eu_rs_stride(m) + eu_y_stride(m)) * 2 * NumCh
-           + eu_pilot_stride(m) * (32'(slot) * NumCh + 32'(ch));
+  function automatic logic [31:0] eu_off_pilot(input eu_mode_t m, input logic slot,
+                                               input logic [2:0] ch);
+    return ScratchInfoBytes + (eu_rs_stride(m) + eu_y_stride(m)) * 2 * NumCh +
+        eu_pilot_stride(m) * (32'(slot) * NumCh + 32'(ch));
   endfunction
 
-  function automatic logic [31:0] eu_off_h(input eu_mode_t m, input logic slot, input logic [2:0] ch);
-    return ScratchInfoBytes + (eu_rs_stride(m) + eu_y_stride(m) + eu_pilot_stride(m)) * 2 * NumCh
-           + eu_y_stride(m) * (32'(slot) * NumCh + 32'(ch));
+  function automatic logic [31:0] eu_off_h(input eu_mode_t m, input logic slot,
+                                           input logic [2:0] ch);
+    return ScratchInfoBytes + (eu_rs_stride(m) + eu_y_stride(m) + eu_pilot_stride(m)) * 2 * NumCh +
+        eu_y_stride(m) * (32'(slot) * NumCh + 32'(ch));
   endfunction
 
   function automatic logic [31:0] eu_scratch_bytes(input eu_mode_t m);
-    return ScratchInfoBytes
-           + (eu_rs_stride(m) + 2 * eu_y_stride(m) + eu_pilot_stride(m)) * 2 * NumCh;
+    return ScratchInfoBytes +
+        (eu_rs_stride(m) + 2 * eu_y_stride(m) + eu_pilot_stride(m)) * 2 * NumCh;
   endfunction
 
   // Info slot: beat c holds eu_cfo's word for channel c, beat 8 + c eu_omp's.
@@ -509,12 +511,12 @@ package eu_pkg;
   endfunction
 
   typedef struct packed {
-    logic [47:0]       reserved;
-    logic signed [15:0] cfo_offset; // refined offset, 1/256 subcarrier
-    logic [31:0]       noise;     // null energy per bin, floating point
-    logic [15:0]       flags;     // bit 0 map mismatch
-    logic signed [7:0] cfo_index;
-    logic signed [7:0] y_exp;     // Y = mantissa * 2^y_exp
+    logic [47:0]        reserved;
+    logic signed [15:0] cfo_offset;  // refined offset, 1/256 subcarrier
+    logic [31:0]        noise;       // null energy per bin, floating point
+    logic [15:0]        flags;       // bit 0 map mismatch
+    logic signed [7:0]  cfo_index;
+    logic signed [7:0]  y_exp;       // Y = mantissa * 2^y_exp
   } eu_info_cfo_t;
 
   typedef struct packed {
@@ -527,25 +529,25 @@ package eu_pkg;
 
   // DETECTOR EVENTS
   typedef enum logic [1:0] {
-    DetPreamble  = 2'd0,   // preamble peak, t is t_pre
-    DetPostamble = 2'd1,   // postamble peak, t is t_post
-    DetTimeout   = 2'd2,   // window closed without a postamble peak
-    DetDrop      = 2'd3    // preamble found with both packet slots open
+    DetPreamble  = 2'd0,  // preamble peak, t is t_pre
+    DetPostamble = 2'd1,  // postamble peak, t is t_post
+    DetTimeout   = 2'd2,  // window closed without a postamble peak
+    DetDrop      = 2'd3   // preamble found with both packet slots open
   } det_kind_e;
 
   typedef struct packed {
     logic        valid;
     det_kind_e   kind;
-    logic        pkt;      // detector packet slot
-    time_t       t;        // peak time, fb samples with 8 fractional bits
-    logic [15:0] metric;   // |c|^2 / (E_x E_ref) at the peak, unsigned 0.16
+    logic        pkt;     // detector packet slot
+    time_t       t;       // peak time, fb samples with 8 fractional bits
+    logic [15:0] metric;  // |c|^2 / (E_x E_ref) at the peak, unsigned 0.16
   } eu_det_evt_t;
 
   // DESCRIPTORS AND COMPLETION
   typedef struct packed {
-    logic [15:0] index;        // position in the descriptor ring
+    logic [15:0] index;         // position in the descriptor ring
     addr_t       llr_addr;
-    logic [31:0] llr_size;     // bytes
+    logic [31:0] llr_size;      // bytes
     addr_t       cir_addr;
     logic [31:0] cir_size;
     addr_t       stats_addr;
@@ -559,11 +561,11 @@ package eu_pkg;
   typedef struct packed {
     job_tag_t    tag;
     status_e     status;
-    logic [35:0] ratio;        // 1 + a, unsigned 4.32
+    logic [35:0] ratio;       // 1 + a, unsigned 4.32
     time_t       t_pre;
     time_t       t_post;
-    logic [15:0] blocks;       // blocks processed
-    logic [63:0] post_cycle;   // cycle counter at the postamble event
+    logic [15:0] blocks;      // blocks processed
+    logic [63:0] post_cycle;  // cycle counter at the postamble event
     ch_mask_t    chan_mask;
   } eu_cpl_t;
 

@@ -2,77 +2,77 @@
 module eu_regs
   import eu_pkg::*;
 #(
-  parameter eu_cfg_t Cfg = EuCfgDefault,
-  parameter type apb_req_t = eu_apb_req_t,
-  parameter type apb_rsp_t = eu_apb_rsp_t
+    parameter eu_cfg_t Cfg = EuCfgDefault,
+    parameter type apb_req_t = eu_apb_req_t,
+    parameter type apb_rsp_t = eu_apb_rsp_t
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  apb_req_t    apb_req_i,
-  output apb_rsp_t    apb_rsp_o,
-  output eu_mode_t    mode_o,
-  output logic        capture_en_o,
-  output logic        det_en_o,
-  input  logic        boundary_i,
-  input  logic        claims_held_i,
-  input  bank_use_t   bank_use_i,
-  output eu_tbl_wr_t  tbl_wr_o,
-  input  eu_map_req_t map_req_a_i,
-  output eu_map_rsp_t map_rsp_a_o,
-  input  eu_map_req_t map_req_b_i,
-  output eu_map_rsp_t map_rsp_b_o,
-  output addr_t       desc_base_o,
-  output logic [15:0] desc_count_o,
-  output logic [15:0] desc_tail_o,
-  input  logic [15:0] desc_head_i,
-  output logic        desc_clear_o,
-  output logic        abort_o,
-  input  eu_health_t  health_i,
-  input  logic [31:0] capture_gaps_i,
-  input  frame_idx_t  commit_ptr_i,
-  input  logic        job_active_i,
-  input  eu_job_t     job_i,
-  input  irq_vec_t    irq_events_i,
-  output logic        irq_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  apb_req_t           apb_req_i,
+    output apb_rsp_t           apb_rsp_o,
+    output eu_mode_t           mode_o,
+    output logic               capture_en_o,
+    output logic               det_en_o,
+    input  logic               boundary_i,
+    input  logic               claims_held_i,
+    input  bank_use_t          bank_use_i,
+    output eu_tbl_wr_t         tbl_wr_o,
+    input  eu_map_req_t        map_req_a_i,
+    output eu_map_rsp_t        map_rsp_a_o,
+    input  eu_map_req_t        map_req_b_i,
+    output eu_map_rsp_t        map_rsp_b_o,
+    output addr_t              desc_base_o,
+    output logic        [15:0] desc_count_o,
+    output logic        [15:0] desc_tail_o,
+    input  logic        [15:0] desc_head_i,
+    output logic               desc_clear_o,
+    output logic               abort_o,
+    input  eu_health_t         health_i,
+    input  logic        [31:0] capture_gaps_i,
+    input  frame_idx_t         commit_ptr_i,
+    input  logic               job_active_i,
+    input  eu_job_t            job_i,
+    input  irq_vec_t           irq_events_i,
+    output logic               irq_o
 );
 
   // ADDRESS MAP
-  localparam logic [11:0] RegId           = 12'h000;
-  localparam logic [11:0] RegVersion      = 12'h004;
-  localparam logic [11:0] RegCtrl         = 12'h008;
-  localparam logic [11:0] RegStatus       = 12'h00C;
-  localparam logic [11:0] RegCommit       = 12'h010;
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegVersion = 12'h004;
+  localparam logic [11:0] RegCtrl = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h00C;
+  localparam logic [11:0] RegCommit = 12'h010;
   localparam logic [11:0] RegCommitStatus = 12'h014;
-  localparam logic [11:0] RegIrqStatus    = 12'h018;
-  localparam logic [11:0] RegIrqEnable    = 12'h01C;
-  localparam logic [11:0] RegIrqPending   = 12'h020;
-  localparam logic [11:0] RegHealth       = 12'h024;
-  localparam logic [11:0] RegCaptureGaps  = 12'h028;
-  localparam logic [11:0] RegCommitPtrLo  = 12'h02C;
-  localparam logic [11:0] RegCommitPtrHi  = 12'h030;
-  localparam logic [11:0] RegJobStatus    = 12'h034;
-  localparam logic [11:0] RegJobRatioLo   = 12'h038;
-  localparam logic [11:0] RegJobRatioHi   = 12'h03C;
-  localparam logic [11:0] RegDescBaseLo   = 12'h040;
-  localparam logic [11:0] RegDescBaseHi   = 12'h044;
-  localparam logic [11:0] RegDescCount    = 12'h048;
-  localparam logic [11:0] RegDescHead     = 12'h04C;
-  localparam logic [11:0] RegDescTail     = 12'h050;
-  localparam logic [11:0] RegTblSel       = 12'h060;
-  localparam logic [11:0] RegTblData      = 12'h064;
+  localparam logic [11:0] RegIrqStatus = 12'h018;
+  localparam logic [11:0] RegIrqEnable = 12'h01C;
+  localparam logic [11:0] RegIrqPending = 12'h020;
+  localparam logic [11:0] RegHealth = 12'h024;
+  localparam logic [11:0] RegCaptureGaps = 12'h028;
+  localparam logic [11:0] RegCommitPtrLo = 12'h02C;
+  localparam logic [11:0] RegCommitPtrHi = 12'h030;
+  localparam logic [11:0] RegJobStatus = 12'h034;
+  localparam logic [11:0] RegJobRatioLo = 12'h038;
+  localparam logic [11:0] RegJobRatioHi = 12'h03C;
+  localparam logic [11:0] RegDescBaseLo = 12'h040;
+  localparam logic [11:0] RegDescBaseHi = 12'h044;
+  localparam logic [11:0] RegDescCount = 12'h048;
+  localparam logic [11:0] RegDescHead = 12'h04C;
+  localparam logic [11:0] RegDescTail = 12'h050;
+  localparam logic [11:0] RegTblSel = 12'h060;
+  localparam logic [11:0] RegTblData = 12'h064;
 
   // The shadow set starts at 0x100 and its active copy at 0x300, one word per register.
-  localparam logic [3:0]  PageShadow   = 4'h1;
-  localparam logic [3:0]  PageActive   = 4'h3;
+  localparam logic [3:0] PageShadow = 4'h1;
+  localparam logic [3:0] PageActive = 4'h3;
   localparam int unsigned NumModeWords = 26;
   localparam int unsigned ModePilotCountWord = 16;
 
-  localparam logic [31:0] IdValue      = 32'h4555_5258;
+  localparam logic [31:0] IdValue = 32'h4555_5258;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
 
   // COMMIT_STATUS results
-  localparam logic [2:0] CommitNone    = 3'd0;
-  localparam logic [2:0] CommitBusy    = 3'd1;
+  localparam logic [2:0] CommitNone = 3'd0;
+  localparam logic [2:0] CommitBusy = 3'd1;
   localparam logic [2:0] CommitPending = 3'd2;
   localparam logic [2:0] CommitApplied = 3'd3;
   localparam logic [2:0] CommitRefused = 3'd4;
@@ -80,53 +80,53 @@ module eu_regs
   localparam int unsigned TblIndexWidth = 14;
 
   localparam eu_mode_t ModeReset = '{
-    nco_word:      32'h4000_0000,
-    cic_ratio:     7'd1,
-    cic_shift:     5'd0,
-    fir_bank:      1'b0,
-    clip_level:    24'h7F_0000,
-    clip_limit:    16'd16,
-    dead_floor:    32'd256,
-    health_log2:   5'd12,
-    det_mask:      8'hFF,
-    pre_len:       13'd1024,
-    post_len:      13'd1024,
-    pre_bank:      1'b0,
-    post_bank:     1'b0,
-    det_theta:     16'h2000,
-    det_hold:      12'd64,
-    l_nom:         24'd12288,
-    post_margin:   16'd256,
-    osr_log2:      2'd1,
-    n_log2:        4'd10,
-    cp_mode:       1'b0,
-    lg:            13'd128,
-    lpc:           13'd32,
-    d0:            24'd2048,
-    nblk:          16'd4,
-    map_bank:      1'b0,
-    pilot_k0:      -13'sd256,
-    pilot_dp_log2: 4'd2,
-    pilot_count:   12'd128,
-    s_max:         6'd16,
-    omp_o_log2:    2'd1,
-    omp_eta:       16'h0100,
-    cfo_start:     -16'sd512,
-    cfo_step:      16'd128,
-    cfo_count:     6'd9,
-    cfo_refine:    4'd8,
-    rs_taps:       7'd32,
-    rs_bank:       1'b0,
-    sweep_delay:   32'sd0,
-    modulation:    ModQpsk,
-    llr_gain:      16'h0100,
-    hydro_mask:    8'hFF,
-    job_watchdog:  32'd0,
-    cir_enable:    1'b0,
-    stats_enable:  1'b0,
-    snap_enable:   1'b0,
-    ring_base:     '0,
-    ring_log2:     5'd16
+      nco_word: 32'h4000_0000,
+      cic_ratio: 7'd1,
+      cic_shift: 5'd0,
+      fir_bank: 1'b0,
+      clip_level: 24'h7F_0000,
+      clip_limit: 16'd16,
+      dead_floor: 32'd256,
+      health_log2: 5'd12,
+      det_mask: 8'hFF,
+      pre_len: 13'd1024,
+      post_len: 13'd1024,
+      pre_bank: 1'b0,
+      post_bank: 1'b0,
+      det_theta: 16'h2000,
+      det_hold: 12'd64,
+      l_nom: 24'd12288,
+      post_margin: 16'd256,
+      osr_log2: 2'd1,
+      n_log2: 4'd10,
+      cp_mode: 1'b0,
+      lg: 13'd128,
+      lpc: 13'd32,
+      d0: 24'd2048,
+      nblk: 16'd4,
+      map_bank: 1'b0,
+      pilot_k0: -13'sd256,
+      pilot_dp_log2: 4'd2,
+      pilot_count: 12'd128,
+      s_max: 6'd16,
+      omp_o_log2: 2'd1,
+      omp_eta: 16'h0100,
+      cfo_start: -16'sd512,
+      cfo_step: 16'd128,
+      cfo_count: 6'd9,
+      cfo_refine: 4'd8,
+      rs_taps: 7'd32,
+      rs_bank: 1'b0,
+      sweep_delay: 32'sd0,
+      modulation: ModQpsk,
+      llr_gain: 16'h0100,
+      hydro_mask: 8'hFF,
+      job_watchdog: 32'd0,
+      cir_enable: 1'b0,
+      stats_enable: 1'b0,
+      snap_enable: 1'b0,
+      ring_base: '0,
+      ring_log2: 5'd16
   };
 
   // MODE WORD PACKING
@@ -134,16 +134,16 @@ module eu_regs
     logic [31:0] word;
     word = '0;
     case (index)
-      6'd0: word = mode.nco_word;
+      6'd0:    word = mode.nco_word;
       6'd1: begin
         word[6:0]   = mode.cic_ratio;
         word[12:8]  = mode.cic_shift;
         word[16]    = mode.fir_bank;
         word[28:24] = mode.health_log2;
       end
-      6'd2: word[23:0] = mode.clip_level;
-      6'd3: word[15:0] = mode.clip_limit;
-      6'd4: word = mode.dead_floor;
+      6'd2:    word[23:0] = mode.clip_level;
+      6'd3:    word[15:0] = mode.clip_limit;
+      6'd4:    word = mode.dead_floor;
       6'd5: begin
         word[7:0]   = mode.det_mask;
         word[8]     = mode.pre_bank;
@@ -154,10 +154,10 @@ module eu_regs
         word[12:0]  = mode.pre_len;
         word[28:16] = mode.post_len;
       end
-      6'd7: word[15:0] = mode.det_theta;
-      6'd8: word[23:0] = mode.l_nom;
-      6'd9: word[15:0] = mode.post_margin;
-      6'd10: word = $unsigned(mode.sweep_delay);
+      6'd7:    word[15:0] = mode.det_theta;
+      6'd8:    word[23:0] = mode.l_nom;
+      6'd9:    word[15:0] = mode.post_margin;
+      6'd10:   word = $unsigned(mode.sweep_delay);
       6'd11: begin
         word[1:0] = mode.osr_log2;
         word[7:4] = mode.n_log2;
@@ -168,13 +168,13 @@ module eu_regs
         word[12:0]  = mode.lg;
         word[28:16] = mode.lpc;
       end
-      6'd13: word[23:0] = mode.d0;
-      6'd14: word[15:0] = mode.nblk;
+      6'd13:   word[23:0] = mode.d0;
+      6'd14:   word[15:0] = mode.nblk;
       6'd15: begin
         word[12:0]  = mode.pilot_k0;
         word[19:16] = mode.pilot_dp_log2;
       end
-      6'd16: word[11:0] = mode.pilot_count;
+      6'd16:   word[11:0] = mode.pilot_count;
       6'd17: begin
         word[5:0]   = mode.s_max;
         word[9:8]   = mode.omp_o_log2;
@@ -200,10 +200,10 @@ module eu_regs
         word[15:8]  = mode.hydro_mask;
         word[31:16] = mode.llr_gain;
       end
-      6'd22: word = mode.job_watchdog;
-      6'd23: word = mode.ring_base[31:0];
-      6'd24: word[7:0] = mode.ring_base[39:32];
-      6'd25: word[4:0] = mode.ring_log2;
+      6'd22:   word = mode.job_watchdog;
+      6'd23:   word = mode.ring_base[31:0];
+      6'd24:   word[7:0] = mode.ring_base[39:32];
+      6'd25:   word[4:0] = mode.ring_log2;
       default: word = '0;
     endcase
     return word;
@@ -214,16 +214,16 @@ module eu_regs
     eu_mode_t next;
     next = mode;
     case (index)
-      6'd0: next.nco_word = word;
+      6'd0:    next.nco_word = word;
       6'd1: begin
         next.cic_ratio   = word[6:0];
         next.cic_shift   = word[12:8];
         next.fir_bank    = word[16];
         next.health_log2 = word[28:24];
       end
-      6'd2: next.clip_level = word[23:0];
-      6'd3: next.clip_limit = word[15:0];
-      6'd4: next.dead_floor = word;
+      6'd2:    next.clip_level = word[23:0];
+      6'd3:    next.clip_limit = word[15:0];
+      6'd4:    next.dead_floor = word;
       6'd5: begin
         next.det_mask  = word[7:0];
         next.pre_bank  = word[8];
@@ -234,10 +234,10 @@ module eu_regs
         next.pre_len  = word[12:0];
         next.post_len = word[28:16];
       end
-      6'd7: next.det_theta = word[15:0];
-      6'd8: next.l_nom = word[23:0];
-      6'd9: next.post_margin = word[15:0];
-      6'd10: next.sweep_delay = $signed(word);
+      6'd7:    next.det_theta = word[15:0];
+      6'd8:    next.l_nom = word[23:0];
+      6'd9:    next.post_margin = word[15:0];
+      6'd10:   next.sweep_delay = $signed(word);
       6'd11: begin
         next.osr_log2 = word[1:0];
         next.n_log2   = word[7:4];
@@ -248,13 +248,13 @@ module eu_regs
         next.lg  = word[12:0];
         next.lpc = word[28:16];
       end
-      6'd13: next.d0 = word[23:0];
-      6'd14: next.nblk = word[15:0];
+      6'd13:   next.d0 = word[23:0];
+      6'd14:   next.nblk = word[15:0];
       6'd15: begin
         next.pilot_k0      = word[12:0];
         next.pilot_dp_log2 = word[19:16];
       end
-      6'd16: next.pilot_count = word[11:0];
+      6'd16:   next.pilot_count = word[11:0];
       6'd17: begin
         next.s_max      = word[5:0];
         next.omp_o_log2 = word[9:8];
@@ -280,10 +280,10 @@ module eu_regs
         next.hydro_mask   = word[15:8];
         next.llr_gain     = word[31:16];
       end
-      6'd22: next.job_watchdog = word;
-      6'd23: next.ring_base[31:0] = word;
-      6'd24: next.ring_base[39:32] = word[7:0];
-      6'd25: next.ring_log2 = word[4:0];
+      6'd22:   next.job_watchdog = word;
+      6'd23:   next.ring_base[31:0] = word;
+      6'd24:   next.ring_base[39:32] = word[7:0];
+      6'd25:   next.ring_log2 = word[4:0];
       default: next = mode;
     endcase
     return next;
@@ -302,51 +302,51 @@ module eu_regs
   endfunction
 
   // STATE
-  logic        out_of_reset_q;
-  logic        write_wait_q;
+  logic out_of_reset_q;
+  logic write_wait_q;
 
-  logic        capture_en_q;
-  logic        det_en_q;
-  logic        abort_q;
-  logic        desc_clear_q;
-  logic        desc_error_q;
+  logic capture_en_q;
+  logic det_en_q;
+  logic abort_q;
+  logic desc_clear_q;
+  logic desc_error_q;
 
-  eu_mode_t    shadow_q;
-  logic        pilot_count_top_q;  // bit 12 of PILOT_COUNT, kept for the range check
-  eu_mode_t    pending_q;
-  logic        pending_valid_q;
-  eu_mode_t    active_q;
-  logic [2:0]  commit_result_q;
-  rule_e       commit_rule_q;
+  eu_mode_t shadow_q;
+  logic pilot_count_top_q;  // bit 12 of PILOT_COUNT, kept for the range check
+  eu_mode_t pending_q;
+  logic pending_valid_q;
+  eu_mode_t active_q;
+  logic [2:0] commit_result_q;
+  rule_e commit_rule_q;
 
-  irq_vec_t    irq_status_q;
-  irq_vec_t    irq_enable_q;
-  logic        irq_q;
+  irq_vec_t irq_status_q;
+  irq_vec_t irq_enable_q;
+  logic irq_q;
 
-  addr_t       desc_base_q;
+  addr_t desc_base_q;
   logic [15:0] desc_count_q;
   logic [15:0] desc_tail_q;
 
-  logic [2:0]  tbl_table_q;
-  logic        tbl_bank_q;
+  logic [2:0] tbl_table_q;
+  logic tbl_bank_q;
   logic [TblIndexWidth-1:0] tbl_index_q;
-  eu_tbl_wr_t  tbl_wr_q;
+  eu_tbl_wr_t tbl_wr_q;
 
-  logic        commit_start;
-  logic        check_busy;
-  logic        check_done;
-  rule_e       check_rule;
+  logic commit_start;
+  logic check_busy;
+  logic check_done;
+  rule_e check_rule;
 
   // APB HANDSHAKE
   // Reads complete in their first access cycle and writes in their second, so
   // the shadow set cannot change while the checker reads it.
-  logic        access;
-  logic        read_en;
-  logic        write_en;
+  logic access;
+  logic read_en;
+  logic write_en;
   logic [11:0] address;
-  logic [3:0]  page;
-  logic [5:0]  mode_index;
-  logic        mode_index_ok;
+  logic [3:0] page;
+  logic [5:0] mode_index;
+  logic mode_index_ok;
   logic [31:0] byte_mask;
   logic [31:0] wdata;
 
@@ -360,7 +360,7 @@ module eu_regs
     mode_index_ok = 32'(mode_index) < NumModeWords;
     wdata         = apb_req_i.pwdata;
     for (int i = 0; i < 4; i++) begin
-      byte_mask[8*i +: 8] = {8{apb_req_i.pstrb[i]}};
+      byte_mask[8*i+:8] = {8{apb_req_i.pstrb[i]}};
     end
   end
 
@@ -377,25 +377,31 @@ module eu_regs
   // TABLE WRITE CHECK
   logic [NumTables-1:0] active_banks;
   logic [NumTables-1:0] pending_banks;
-  logic   tbl_table_ok;
-  logic   tbl_index_ok;
-  logic   tbl_bank_busy;
-  logic   tbl_accept;
+  logic tbl_table_ok;
+  logic tbl_index_ok;
+  logic tbl_bank_busy;
+  logic tbl_accept;
   table_e tbl_table;
 
   always_comb begin
-    active_banks  = {active_q.rs_bank, active_q.fir_bank, active_q.map_bank,
-                     active_q.post_bank, active_q.pre_bank};
-    pending_banks = {pending_q.rs_bank, pending_q.fir_bank, pending_q.map_bank,
-                     pending_q.post_bank, pending_q.pre_bank};
-    tbl_table     = table_e'(tbl_table_q);
-    tbl_table_ok  = 32'(tbl_table_q) < NumTables;
-    tbl_index_ok  = 32'(tbl_index_q) < table_words(tbl_table);
+    active_banks = {
+      active_q.rs_bank, active_q.fir_bank, active_q.map_bank, active_q.post_bank, active_q.pre_bank
+    };
+    pending_banks = {
+      pending_q.rs_bank,
+      pending_q.fir_bank,
+      pending_q.map_bank,
+      pending_q.post_bank,
+      pending_q.pre_bank
+    };
+    tbl_table = table_e'(tbl_table_q);
+    tbl_table_ok = 32'(tbl_table_q) < NumTables;
+    tbl_index_ok = 32'(tbl_index_q) < table_words(tbl_table);
     tbl_bank_busy = tbl_table_ok
                   && ((active_banks[tbl_table] == tbl_bank_q)
                       || (pending_valid_q && (pending_banks[tbl_table] == tbl_bank_q))
                       || bank_use_i[tbl_table][tbl_bank_q]);
-    tbl_accept    = tbl_table_ok && tbl_index_ok && !tbl_bank_busy && (apb_req_i.pstrb == 4'hF);
+    tbl_accept = tbl_table_ok && tbl_index_ok && !tbl_bank_busy && (apb_req_i.pstrb == 4'hF);
   end
 
   // READ MUX AND ERRORS
@@ -424,8 +430,8 @@ module eu_regs
       rdata = mode_read(active_q, mode_index);
     end else begin
       case (address)
-        RegId: rdata = IdValue;
-        RegVersion: rdata = VersionValue;
+        RegId:          rdata = IdValue;
+        RegVersion:     rdata = VersionValue;
         RegCtrl: begin
           writable = 1'b1;
           rdata[0] = capture_en_q;
@@ -439,7 +445,7 @@ module eu_regs
           rdata[4] = claims_held_i;
           rdata[5] = boundary_i;
         end
-        RegCommit: writable = 1'b1;
+        RegCommit:      writable = 1'b1;
         RegCommitStatus: begin
           rdata[2:0]  = commit_result_q;
           rdata[12:8] = commit_rule_q;
@@ -452,7 +458,7 @@ module eu_regs
           writable = 1'b1;
           rdata    = 32'(irq_enable_q);
         end
-        RegIrqPending: rdata = 32'(irq_status_q & irq_enable_q);
+        RegIrqPending:  rdata = 32'(irq_status_q & irq_enable_q);
         RegHealth: begin
           rdata[7:0]  = health_i.dead;
           rdata[15:8] = health_i.clip;
@@ -467,8 +473,8 @@ module eu_regs
           rdata[7:4]  = job_i.status;
           rdata[15:8] = job_i.chan_mask;
         end
-        RegJobRatioLo: rdata = job_i.ratio[31:0];
-        RegJobRatioHi: rdata[3:0] = job_i.ratio[35:32];
+        RegJobRatioLo:  rdata = job_i.ratio[31:0];
+        RegJobRatioHi:  rdata[3:0] = job_i.ratio[35:32];
         RegDescBaseLo: begin
           writable = 1'b1;
           rdata    = desc_base_q[31:0];
@@ -481,7 +487,7 @@ module eu_regs
           writable = 1'b1;
           rdata    = 32'(desc_count_q);
         end
-        RegDescHead: rdata = 32'(desc_head_i);
+        RegDescHead:    rdata = 32'(desc_head_i);
         RegDescTail: begin
           writable = 1'b1;
           rdata    = 32'(desc_tail_q);
@@ -496,7 +502,7 @@ module eu_regs
           writable      = 1'b1;
           write_refused = !tbl_accept;
         end
-        default: known = 1'b0;
+        default:        known = 1'b0;
       endcase
     end
   end
@@ -522,18 +528,18 @@ module eu_regs
   assign commit_start = write_ok && (address == RegCommit) && wdata[0] && apb_req_i.pstrb[0];
 
   eu_regs_check #(
-    .Cfg (Cfg)
+      .Cfg(Cfg)
   ) u_check (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .start_i       (commit_start),
-    .mode_i        (shadow_q),
-    .pilot_count_i ({pilot_count_top_q, shadow_q.pilot_count}),
-    .active_i      (active_q),
-    .ring_busy_i   (capture_en_q || claims_held_i),
-    .busy_o        (check_busy),
-    .done_o        (check_done),
-    .rule_o        (check_rule)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (commit_start),
+      .mode_i       (shadow_q),
+      .pilot_count_i({pilot_count_top_q, shadow_q.pilot_count}),
+      .active_i     (active_q),
+      .ring_busy_i  (capture_en_q || claims_held_i),
+      .busy_o       (check_busy),
+      .done_o       (check_done),
+      .rule_o       (check_rule)
   );
 
   // COMMIT AND APPLY
@@ -547,13 +553,13 @@ module eu_regs
   logic apply;
 
   always_comb begin
-    accept             = check_done && (check_rule == RuleNone);
-    refuse             = check_done && (check_rule != RuleNone);
-    apply_due          = pending_valid_q && (boundary_i || !det_en_q);
+    accept = check_done && (check_rule == RuleNone);
+    refuse = check_done && (check_rule != RuleNone);
+    apply_due = pending_valid_q && (boundary_i || !det_en_q);
     pending_ring_moves = (pending_q.ring_base != active_q.ring_base)
                        || (pending_q.ring_log2 != active_q.ring_log2);
-    drop               = apply_due && pending_ring_moves && (capture_en_q || claims_held_i);
-    apply              = apply_due && !drop;
+    drop = apply_due && pending_ring_moves && (capture_en_q || claims_held_i);
+    apply = apply_due && !drop;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -596,7 +602,9 @@ module eu_regs
       shadow_q          <= ModeReset;
       pilot_count_top_q <= 1'b0;
     end else if (write_ok && (page == PageShadow)) begin
-      shadow_q <= mode_write(shadow_q, mode_index, (shadow_word & ~byte_mask) | (wdata & byte_mask));
+      shadow_q <= mode_write(
+          shadow_q, mode_index, (shadow_word & ~byte_mask) | (wdata & byte_mask)
+      );
       if (32'(mode_index) == ModePilotCountWord && apb_req_i.pstrb[1]) begin
         pilot_count_top_q <= wdata[12];
       end
@@ -627,8 +635,8 @@ module eu_regs
       tbl_wr_q     <= '0;
       irq_enable_q <= '0;
     end else begin
-      abort_q      <= ctrl_write && wdata[8] && apb_req_i.pstrb[1];
-      desc_clear_q <= ctrl_write && wdata[9] && apb_req_i.pstrb[1];
+      abort_q        <= ctrl_write && wdata[8] && apb_req_i.pstrb[1];
+      desc_clear_q   <= ctrl_write && wdata[9] && apb_req_i.pstrb[1];
       tbl_wr_q.valid <= 1'b0;
 
       if (ctrl_write) begin
@@ -656,7 +664,7 @@ module eu_regs
             tbl_wr_q.data     <= wdata;
             tbl_index_q       <= tbl_index_q + 1'b1;
           end
-          default: ;
+          default:       ;
         endcase
       end
     end
@@ -694,15 +702,15 @@ module eu_regs
 
   // SUBCARRIER MAP
   eu_regs_map #(
-    .Cfg (Cfg)
+      .Cfg(Cfg)
   ) u_map (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .tbl_wr_i    (tbl_wr_q),
-    .map_req_a_i (map_req_a_i),
-    .map_rsp_a_o (map_rsp_a_o),
-    .map_req_b_i (map_req_b_i),
-    .map_rsp_b_o (map_rsp_b_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .tbl_wr_i   (tbl_wr_q),
+      .map_req_a_i(map_req_a_i),
+      .map_rsp_a_o(map_rsp_a_o),
+      .map_req_b_i(map_req_b_i),
+      .map_rsp_b_o(map_rsp_b_o)
   );
 
   // OUTPUTS
@@ -727,38 +735,40 @@ module eu_regs
   assign psel    = apb_req_i.psel;
   assign penable = apb_req_i.penable;
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   psel && penable |-> $past(psel))
-    else $error("PENABLE without a setup phase");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel && penable |-> $past(psel))
+  else $error("PENABLE without a setup phase");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    out_of_reset_q && psel && !penable |=> psel && penable)
-    else $error("setup phase not followed by an access phase");
+  else $error("setup phase not followed by an access phase");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    psel && penable && !apb_rsp_o.pready |=>
-                   psel && penable && $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite)
-                   && $stable(apb_req_i.pwdata) && $stable(apb_req_i.pstrb))
-    else $error("APB request changed during its access phase");
+                   psel && penable && $stable(
+      apb_req_i.paddr
+  ) && $stable(
+      apb_req_i.pwrite
+  ) && $stable(
+      apb_req_i.pwdata
+  ) && $stable(
+      apb_req_i.pstrb
+  ))
+  else $error("APB request changed during its access phase");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    access && !apb_rsp_o.pready |=> apb_rsp_o.pready)
-    else $error("APB access longer than two cycles");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   apb_rsp_o.pslverr |-> apb_rsp_o.pready);
+  else $error("APB access longer than two cycles");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_rsp_o.pslverr |-> apb_rsp_o.pready);
   assert property (@(posedge clk_i) !out_of_reset_q |-> !apb_rsp_o.pready)
-    else $error("APB transfer accepted in reset");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit_result_q <= CommitRefused);
+  else $error("APB transfer accepted in reset");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_result_q <= CommitRefused);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pending_valid_q |-> commit_result_q != CommitNone);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   abort_q |=> !abort_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $onehot0({accept, refuse}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_q |=> !abort_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({accept, refuse}));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tbl_wr_q.valid |-> 32'(tbl_wr_q.table_id) < NumTables
                    && active_banks[tbl_wr_q.table_id] != tbl_wr_q.bank)
-    else $error("table write into a bank of the active set");
+  else $error("table write into a bank of the active set");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    write_ok && (page == PageShadow) |-> !check_busy || check_done)
-    else $error("shadow set written while the checker reads it");
+  else $error("shadow set written while the checker reads it");
 
 endmodule

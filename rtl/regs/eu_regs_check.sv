@@ -2,18 +2,18 @@
 module eu_regs_check
   import eu_pkg::*;
 #(
-  parameter eu_cfg_t Cfg = EuCfgDefault
+    parameter eu_cfg_t Cfg = EuCfgDefault
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  logic        start_i,
-  input  eu_mode_t    mode_i,
-  input  logic [12:0] pilot_count_i,  // one bit wider than mode_i.pilot_count
-  input  eu_mode_t    active_i,
-  input  logic        ring_busy_i,
-  output logic        busy_o,
-  output logic        done_o,
-  output rule_e       rule_o
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            start_i,
+    input  eu_mode_t        mode_i,
+    input  logic     [12:0] pilot_count_i,  // one bit wider than mode_i.pilot_count
+    input  eu_mode_t        active_i,
+    input  logic            ring_busy_i,
+    output logic            busy_o,
+    output logic            done_o,
+    output rule_e           rule_o
 );
 
   // The shadow set is stable from the COMMIT write until done_o, because every
@@ -31,46 +31,45 @@ module eu_regs_check
 
   typedef logic [NumRules-1:0] rule_vec_t;
 
-  logic       stage1_valid_q;
-  logic       stage2_valid_q;
-  logic       stage3_valid_q;
-  rule_vec_t  broken1_q;
-  rule_vec_t  broken3_q;
-  logic       ring_changed1_q;
-  logic       ring_changed2_q;
-  logic       ring_changed3_q;
+  logic               stage1_valid_q;
+  logic               stage2_valid_q;
+  logic               stage3_valid_q;
+  rule_vec_t          broken1_q;
+  rule_vec_t          broken3_q;
+  logic               ring_changed1_q;
+  logic               ring_changed2_q;
+  logic               ring_changed3_q;
 
   // STAGE 1: DIRECT RANGE CHECKS
-  rule_vec_t   broken1;
-  logic [31:0] subcarriers;
-  logic [31:0] pilot_span;
+  rule_vec_t          broken1;
+  logic        [31:0] subcarriers;
+  logic        [31:0] pilot_span;
   logic signed [31:0] comb_first;
   logic signed [31:0] comb_last;
   logic signed [31:0] half_band;
-  logic [31:0] guard_span;
-  logic [31:0] sparsity_four;
-  logic [44:0] ring_mask;
-  logic        ring_changed;
+  logic        [31:0] guard_span;
+  logic        [31:0] sparsity_four;
+  logic        [44:0] ring_mask;
+  logic               ring_changed;
 
-  logic [38:0] nco_ratio_q;   // nco * R
-  logic [16:0] block_len_q;   // N + Lg
-  logic [24:0] packet_len_q;  // L_nom + post_len
+  logic        [38:0] nco_ratio_q;  // nco * R
+  logic        [16:0] block_len_q;  // N + Lg
+  logic        [24:0] packet_len_q;  // L_nom + post_len
 
   always_comb begin
-    subcarriers   = 32'd1 << mode_i.n_log2;
-    pilot_span    = 32'(pilot_count_i) << mode_i.pilot_dp_log2;
-    comb_first    = 32'(mode_i.pilot_k0);
-    comb_last     = comb_first + $signed((32'(pilot_count_i) - 32'd1) << mode_i.pilot_dp_log2);
-    half_band     = $signed(subcarriers >> 1);
-    guard_span    = 32'(mode_i.lg) << mode_i.pilot_dp_log2;
+    subcarriers = 32'd1 << mode_i.n_log2;
+    pilot_span = 32'(pilot_count_i) << mode_i.pilot_dp_log2;
+    comb_first = 32'(mode_i.pilot_k0);
+    comb_last = comb_first + $signed((32'(pilot_count_i) - 32'd1) << mode_i.pilot_dp_log2);
+    half_band = $signed(subcarriers >> 1);
+    guard_span = 32'(mode_i.lg) << mode_i.pilot_dp_log2;
     sparsity_four = 32'(mode_i.s_max) << 2;
-    ring_mask     = (45'd32 << mode_i.ring_log2) - 45'd1;
+    ring_mask = (45'd32 << mode_i.ring_log2) - 45'd1;
     ring_changed  = (mode_i.ring_base != active_i.ring_base)
                   || (mode_i.ring_log2 != active_i.ring_log2);
 
     broken1 = '0;
-    broken1[RuleDecimation] = (mode_i.cic_ratio == '0)
-                            || (32'(mode_i.cic_ratio) > Cfg.CicMaxRatio);
+    broken1[RuleDecimation] = (mode_i.cic_ratio == '0) || (32'(mode_i.cic_ratio) > Cfg.CicMaxRatio);
     broken1[RuleOsr] = (mode_i.osr_log2 != 2'd1) && (mode_i.osr_log2 != 2'd2);
     broken1[RuleSubcarriers] = (32'(mode_i.n_log2) < Cfg.FftMinLog2 + 2)
                              || (32'(mode_i.n_log2) > Cfg.FftMaxLog2);
@@ -99,8 +98,7 @@ module eu_regs_check
                          || (32'(mode_i.cfo_count) > Cfg.MaxCfoCand)
                          || (mode_i.cfo_step > 16'd128)
                          || (32'(mode_i.cfo_refine) > Cfg.MaxCfoRefine);
-    broken1[RuleResampler] = (mode_i.rs_taps == '0)
-                           || (32'(mode_i.rs_taps) > Cfg.RsTaps);
+    broken1[RuleResampler] = (mode_i.rs_taps == '0) || (32'(mode_i.rs_taps) > Cfg.RsTaps);
     broken1[RuleDetector] = (mode_i.det_mask == '0)
                           || (mode_i.det_theta == '0)
                           || (mode_i.det_hold == '0);
@@ -132,12 +130,12 @@ module eu_regs_check
   // 0.99 fc - B/2 > 0 becomes 99 D nco > 50 2^32, and
   // 1.01 fc + B/2 < 0.45 fs becomes 101 D nco + 50 2^32 < 45 D 2^32.
   logic [WideWidth-1:0] carrier_scaled;
-  logic [WideWidth-1:0] carrier_low_q;   // 99 D nco
+  logic [WideWidth-1:0] carrier_low_q;  // 99 D nco
   logic [WideWidth-1:0] carrier_high_q;  // 101 D nco
-  logic [15:0]          carrier_limit_q; // 45 D
-  logic [32:0]          blocks_len_q;    // Nblk (N + Lg)
-  logic [31:0]          packet_span_q;   // (L_nom + post_len) R
-  logic [9:0]           decimation_total;
+  logic [         15:0] carrier_limit_q;  // 45 D
+  logic [         32:0] blocks_len_q;  // Nblk (N + Lg)
+  logic [         31:0] packet_span_q;  // (L_nom + post_len) R
+  logic [          9:0] decimation_total;
 
   always_comb begin
     carrier_scaled   = WideWidth'(nco_ratio_q) << (32'(mode_i.osr_log2) + 1);
@@ -162,14 +160,14 @@ module eu_regs_check
         carrier_high_q  <= (carrier_scaled << 6) + (carrier_scaled << 5)
                          + (carrier_scaled << 2) + carrier_scaled;
         carrier_limit_q <= 16'(decimation_total) * 16'd45;
-        blocks_len_q    <= 33'(mode_i.nblk) * 33'(block_len_q);
-        packet_span_q   <= 32'(packet_len_q) * 32'(mode_i.cic_ratio);
+        blocks_len_q <= 33'(mode_i.nblk) * 33'(block_len_q);
+        packet_span_q <= 32'(packet_len_q) * 32'(mode_i.cic_ratio);
       end
     end
   end
 
   // STAGE 3: COMPARES
-  rule_vec_t   broken3;
+  rule_vec_t broken3;
   logic [39:0] data_end;
 
   always_comb begin
@@ -223,9 +221,11 @@ module eu_regs_check
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    start_i |-> !(stage1_valid_q || stage2_valid_q))
-    else $error("COMMIT started while the checker was busy");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({stage1_valid_q, stage2_valid_q, stage3_valid_q}))
-    else $error("checker stages overlap");
+  else $error("COMMIT started while the checker was busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {stage1_valid_q, stage2_valid_q, stage3_valid_q}
+  ))
+  else $error("checker stages overlap");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RuleNone]);
 
 endmodule

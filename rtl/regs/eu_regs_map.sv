@@ -2,15 +2,15 @@
 module eu_regs_map
   import eu_pkg::*;
 #(
-  parameter eu_cfg_t Cfg = EuCfgDefault
+    parameter eu_cfg_t Cfg = EuCfgDefault
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  eu_tbl_wr_t  tbl_wr_i,
-  input  eu_map_req_t map_req_a_i,
-  output eu_map_rsp_t map_rsp_a_o,
-  input  eu_map_req_t map_req_b_i,
-  output eu_map_rsp_t map_rsp_b_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  eu_tbl_wr_t  tbl_wr_i,
+    input  eu_map_req_t map_req_a_i,
+    output eu_map_rsp_t map_rsp_a_o,
+    input  eu_map_req_t map_req_b_i,
+    output eu_map_rsp_t map_rsp_b_o
 );
 
   localparam int unsigned EntriesPerWord = 8;
@@ -23,11 +23,11 @@ module eu_regs_map
 
   typedef logic [WordAddrWidth-1:0] word_addr_t;
 
-  eu_map_req_t [NumPorts-1:0] request;
-  logic [NumPorts-1:0]        rsp_valid_q;
-  logic [NumPorts-1:0]        rsp_bank_q;
-  logic [NumPorts-1:0][SelectWidth-1:0] rsp_select_q;
-  logic [NumPorts-1:0][NumBanks-1:0][31:0] rdata;
+  eu_map_req_t [NumPorts-1:0]                        request;
+  logic        [NumPorts-1:0]                        rsp_valid_q;
+  logic        [NumPorts-1:0]                        rsp_bank_q;
+  logic        [NumPorts-1:0][SelectWidth-1:0]       rsp_select_q;
+  logic        [NumPorts-1:0][   NumBanks-1:0][31:0] rdata;
 
   assign request[0] = map_req_a_i;
   assign request[1] = map_req_b_i;
@@ -43,21 +43,21 @@ module eu_regs_map
 
       always_comb begin
         write = tbl_wr_i.valid && (tbl_wr_i.table_id == TblMap) && (tbl_wr_i.bank == bank[0]);
-        read  = request[port].valid && (request[port].bank == bank[0]);
+        read = request[port].valid && (request[port].bank == bank[0]);
         addr  = write ? word_addr_t'(tbl_wr_i.addr)
                       : request[port].index[SelectWidth +: WordAddrWidth];
       end
 
       eu_ram_sp #(
-        .Depth (MapWords),
-        .Width (32)
+          .Depth(MapWords),
+          .Width(32)
       ) u_ram (
-        .clk_i   (clk_i),
-        .ce_i    (write || read),
-        .we_i    (write),
-        .addr_i  (addr),
-        .wdata_i (tbl_wr_i.data),
-        .rdata_o (rdata[port][bank])
+          .clk_i  (clk_i),
+          .ce_i   (write || read),
+          .we_i   (write),
+          .addr_i (addr),
+          .wdata_i(tbl_wr_i.data),
+          .rdata_o(rdata[port][bank])
       );
     end
   end
@@ -84,7 +84,8 @@ module eu_regs_map
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       response[port].valid = rsp_valid_q[port];
-      response[port].entry = map_entry_t'(rdata[port][rsp_bank_q[port]][rsp_select_q[port] * EntryWidth +: EntryWidth]);
+      response[port].entry = map_entry_t'(
+          rdata[port][rsp_bank_q[port]][rsp_select_q[port]*EntryWidth+:EntryWidth]);
     end
   end
 
@@ -96,7 +97,7 @@ module eu_regs_map
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !(request[port].valid && tbl_wr_i.valid && (tbl_wr_i.table_id == TblMap)
                        && (tbl_wr_i.bank == request[port].bank)))
-      else $error("map read on port %0d meets a write to its bank", port);
+    else $error("map read on port %0d meets a write to its bank", port);
   end
 
 endmodule

@@ -24,8 +24,8 @@ module eu_resampler
 );
 
   // SIZES
-  localparam int unsigned RelWidth = 20;   // frames from the first one a block reads
-  localparam int unsigned WinLog2 = 7;     // window of 128 frames
+  localparam int unsigned RelWidth = 20;  // frames from the first one a block reads
+  localparam int unsigned WinLog2 = 7;  // window of 128 frames
   localparam int unsigned WinDepth = 2 << WinLog2;
   localparam int unsigned WinAddrWidth = WinLog2 + 1;
   localparam int unsigned PosWidth = FrameIdxWidth + PhaseFracWidth;
@@ -41,33 +41,33 @@ module eu_resampler
   } state_e;
 
   // BLOCK CONTROL
-  state_e                     state_q;
-  logic        [         2:0] setup_q;
-  eu_blk_cmd_t                cmd_q;
-  logic                       abort_q;
-  logic        [PosWidth-1:0] pos_first_q;
-  logic        [PosWidth-1:0] pos_next_q;       // first position of the next block
-  logic        [        14:0] count_q;          // outputs per channel
-  logic        [         6:0] taps_q;
-  logic        [        13:0] mul_count_q;
-  logic        [        49:0] span_product;
+  state_e                      state_q;
+  logic        [          2:0] setup_q;
+  eu_blk_cmd_t                 cmd_q;
+  logic                        abort_q;
+  logic        [ PosWidth-1:0] pos_first_q;
+  logic        [ PosWidth-1:0] pos_next_q;  // first position of the next block
+  logic        [         14:0] count_q;  // outputs per channel
+  logic        [          6:0] taps_q;
+  logic        [         13:0] mul_count_q;
+  logic        [         49:0] span_product;
   logic        [SpanWidth-1:0] span_q;
-  logic        [        50:0] block_step_q;
-  logic                       pos_carry_q;
-  logic        [        39:0] pos_low_q;
-  frame_idx_t                 first_frame_q;
-  logic        [RelWidth-1:0] last_rel_q;
-  logic        [        31:0] phase_base_q;
-  logic        [        31:0] stride_q;
-  addr_t                      array_base_q;
-  logic        [         5:0] half_span;        // taps below the output position
-  logic                       start;
-  logic                       stop;
-  logic                       fetch_idle;
-  logic                       fetch_error;
-  logic                       core_busy;
-  logic                       store_idle;
-  logic                       store_error;
+  logic        [         50:0] block_step_q;
+  logic                        pos_carry_q;
+  logic        [         39:0] pos_low_q;
+  frame_idx_t                  first_frame_q;
+  logic        [ RelWidth-1:0] last_rel_q;
+  logic        [         31:0] phase_base_q;
+  logic        [         31:0] stride_q;
+  addr_t                       array_base_q;
+  logic        [          5:0] half_span;  // taps below the output position
+  logic                        start;
+  logic                        stop;
+  logic                        fetch_idle;
+  logic                        fetch_error;
+  logic                        core_busy;
+  logic                        store_idle;
+  logic                        store_error;
 
   assign cmd_ready_o = state_q == StIdle && !abort_i && rst_ni;
   assign start       = state_q == StSetup && setup_q == 3'd5 && !stop;
@@ -114,14 +114,14 @@ module eu_resampler
         StIdle: begin
           abort_q <= 1'b0;
           if (cmd_valid_i && cmd_ready_o) begin
-            cmd_q       <= cmd_i;
+            cmd_q <= cmd_i;
             pos_first_q <= cmd_i.first ? job_i.rs_start : pos_next_q;
-            count_q     <= 15'((32'd1 << job_i.mode.n_log2) + 32'(job_i.mode.lg));
+            count_q <= 15'((32'd1 << job_i.mode.n_log2) + 32'(job_i.mode.lg));
             taps_q      <= (job_i.mode.rs_taps == '0) ? 7'd1
                          : (job_i.mode.rs_taps > 7'(Cfg.RsTaps)) ? 7'(Cfg.RsTaps)
                          : job_i.mode.rs_taps;
-            setup_q     <= '0;
-            state_q     <= StSetup;
+            setup_q <= '0;
+            state_q <= StSetup;
           end
         end
 
@@ -134,8 +134,7 @@ module eu_resampler
           case (setup_q)
             3'd0: begin
               mul_count_q   <= 14'(count_q - 15'd1);
-              first_frame_q <= pos_first_q[PosWidth-1:PhaseFracWidth]
-                             - frame_idx_t'(half_span);
+              first_frame_q <= pos_first_q[PosWidth-1:PhaseFracWidth] - frame_idx_t'(half_span);
               stride_q      <= eu_align256(32'(count_q) << 2);
             end
             3'd1: begin
@@ -144,7 +143,7 @@ module eu_resampler
                             + (cmd_q.slot ? addr_t'(stride_q) << 3 : '0);
             end
             3'd3: begin
-              span_q       <= SpanWidth'(pos_first_q[PhaseFracWidth-1:0]) + SpanWidth'(span_product);
+              span_q <= SpanWidth'(pos_first_q[PhaseFracWidth-1:0]) + SpanWidth'(span_product);
               block_step_q <= 51'(span_product) + 51'(job_i.rs_step);
             end
             3'd4: begin
@@ -153,8 +152,11 @@ module eu_resampler
               {pos_carry_q, pos_low_q} <= 41'(pos_first_q[39:0]) + 41'(block_step_q[39:0]);
             end
             3'd5: begin
-              pos_next_q <= {pos_first_q[PosWidth-1:40] + (PosWidth - 40)'(block_step_q[50:40])
-                             + (PosWidth - 40)'(pos_carry_q), pos_low_q};
+              pos_next_q <= {
+                pos_first_q[PosWidth-1:40] + (PosWidth - 40)'(block_step_q[50:40])
+                             + (PosWidth - 40)'(pos_carry_q),
+                pos_low_q
+              };
               if (!stop) begin
                 state_q <= StRun;
               end
@@ -195,14 +197,14 @@ module eu_resampler
   end
 
   // RING FETCH
-  logic                    win_we;
-  logic [WinAddrWidth-1:0] win_waddr;
-  data_t                   win_wdata;
-  logic                    win_re;
-  logic [WinAddrWidth-1:0] win_raddr;
-  data_t                   win_rdata;
-  logic [    RelWidth:0]   frames_written;
-  logic [  RelWidth-1:0]   low_needed;
+  logic                     win_we;
+  logic  [WinAddrWidth-1:0] win_waddr;
+  data_t                    win_wdata;
+  logic                     win_re;
+  logic  [WinAddrWidth-1:0] win_raddr;
+  data_t                    win_rdata;
+  logic  [      RelWidth:0] frames_written;
+  logic  [    RelWidth-1:0] low_needed;
 
   eu_rs_fetch #(
       .Cfg      (Cfg),
@@ -248,12 +250,12 @@ module eu_resampler
   );
 
   // FILTER
-  logic                     room;
-  logic                     take;
-  logic                     res_valid;
-  logic                     res_half;
-  logic                     res_final;
-  cplx16_t [Lanes-1:0]      res_data;
+  logic                room;
+  logic                take;
+  logic                res_valid;
+  logic                res_half;
+  logic                res_final;
+  cplx16_t [Lanes-1:0] res_data;
 
   eu_rs_core #(
       .Cfg     (Cfg),
@@ -314,15 +316,17 @@ module eu_resampler
       !done_valid_o || (fetch_idle && store_idle && !core_busy))
   else $error("%m: block done with traffic outstanding");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(cmd_valid_i && cmd_ready_o && abort_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_valid_i && cmd_ready_o && abort_i))
   else $error("%m: command taken during an abort");
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StRun |-> array_base_q == job_i.scratch_base
-                           + addr_t'(eu_off_rs(job_i.mode, cmd_q.slot, 3'd0))
-                        && stride_q == eu_rs_stride(job_i.mode))
+                           + addr_t'(eu_off_rs(
+      job_i.mode, cmd_q.slot, 3'd0
+  )) && stride_q == eu_rs_stride(
+      job_i.mode
+  ))
   else $error("%m: scratch layout differs from the package");
 `endif
 

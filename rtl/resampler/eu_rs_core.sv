@@ -2,40 +2,40 @@
 module eu_rs_core
   import eu_pkg::*;
 #(
-    parameter eu_cfg_t      Cfg          = EuCfgDefault,
-    parameter int unsigned  RelWidth     = 20,
-    parameter int unsigned  WinLog2      = 7,
+    parameter  eu_cfg_t     Cfg          = EuCfgDefault,
+    parameter  int unsigned RelWidth     = 20,
+    parameter  int unsigned WinLog2      = 7,
     localparam int unsigned WinAddrWidth = WinLog2 + 1,
     localparam int unsigned Lanes        = 4
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  eu_tbl_wr_t                            tbl_wr_i,
-    input  logic                                  start_i,
-    input  logic                                  stop_i,
-    input  logic               [            31:0] frac_first_i,
-    input  logic               [            35:0] step_i,
-    input  logic               [            14:0] count_i,         // outputs in the block
-    input  logic               [             6:0] taps_i,
-    input  logic                                  bank_i,
-    input  logic               [      RelWidth:0] frames_written_i,
-    output logic               [    RelWidth-1:0] low_needed_o,
-    input  logic                                  room_i,          // store can take one more output
-    output logic                                  take_o,
-    output logic                                  win_re_o,
-    output logic               [WinAddrWidth-1:0] win_raddr_o,
-    input  data_t                                 win_rdata_i,
-    output logic                                  res_valid_o,
-    output logic                                  res_half_o,
-    output logic                                  res_final_o,     // last output of the block
-    output cplx16_t            [       Lanes-1:0] res_data_o,
-    output logic                                  busy_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  eu_tbl_wr_t                    tbl_wr_i,
+    input  logic                          start_i,
+    input  logic                          stop_i,
+    input  logic       [            31:0] frac_first_i,
+    input  logic       [            35:0] step_i,
+    input  logic       [            14:0] count_i,           // outputs in the block
+    input  logic       [             6:0] taps_i,
+    input  logic                          bank_i,
+    input  logic       [      RelWidth:0] frames_written_i,
+    output logic       [    RelWidth-1:0] low_needed_o,
+    input  logic                          room_i,            // store can take one more output
+    output logic                          take_o,
+    output logic                          win_re_o,
+    output logic       [WinAddrWidth-1:0] win_raddr_o,
+    input  data_t                         win_rdata_i,
+    output logic                          res_valid_o,
+    output logic                          res_half_o,
+    output logic                          res_final_o,       // last output of the block
+    output cplx16_t    [       Lanes-1:0] res_data_o,
+    output logic                          busy_o
 );
 
   // SIZES AND FORMATS
   localparam int unsigned ProtoDepth = Cfg.RsPhases * Cfg.RsTaps;
   localparam int unsigned ProtoAddrWidth = $clog2(ProtoDepth);
-  localparam int unsigned CoefWidth = 18;             // Q1.17
+  localparam int unsigned CoefWidth = 18;  // Q1.17
   localparam int unsigned CoefFrac = 17;
   localparam int unsigned WeightWidth = 18;
   localparam int unsigned ProdWidth = CoefWidth + SampleWidth;
@@ -48,9 +48,9 @@ module eu_rs_core
   typedef struct packed {
     logic                   valid;
     logic                   half;
-    logic                   first;     // tap 0 of this half
-    logic                   last;      // last tap of this half
-    logic                   final_out; // last output of the block
+    logic                   first;      // tap 0 of this half
+    logic                   last;       // last tap of this half
+    logic                   final_out;  // last output of the block
     logic [WeightWidth-1:0] weight;
   } tag_t;
 
@@ -59,7 +59,7 @@ module eu_rs_core
   logic                      read_en;
   logic [ProtoAddrWidth-1:0] read_addr;
   logic [               1:0] bank_write;
-  logic [     CoefWidth-1:0] bank_rdata    [2];
+  logic [     CoefWidth-1:0] bank_rdata  [2];
   logic                      bank_q;
   logic                      table_write;
 
@@ -85,31 +85,31 @@ module eu_rs_core
   // OUTPUT POSITIONS
   // Position n is frac_first + n step relative to the block's first frame. The lowest
   // frame an output reads is its integer part, the highest that plus taps - 1.
-  logic [        15:0] left_q;        // outputs not started
-  logic [RelWidth-1:0] pos_int_q;
-  logic [        31:0] pos_frac_q;
-  logic [        32:0] frac_sum_q;
-  logic                issuing_q;
-  logic [         6:0] cycle_q;
-  logic [         5:0] tap_q;
-  logic [ WinLog2-1:0] frame_q;       // window slot of the current tap
-  logic [RelWidth-1:0] cur_int_q;
-  logic [         5:0] cur_phase_q;
+  logic [           15:0] left_q;  // outputs not started
+  logic [   RelWidth-1:0] pos_int_q;
+  logic [           31:0] pos_frac_q;
+  logic [           32:0] frac_sum_q;
+  logic                   issuing_q;
+  logic [            6:0] cycle_q;
+  logic [            5:0] tap_q;
+  logic [    WinLog2-1:0] frame_q;  // window slot of the current tap
+  logic [   RelWidth-1:0] cur_int_q;
+  logic [            5:0] cur_phase_q;
   logic [WeightWidth-1:0] cur_weight_q;
-  logic                cur_final_q;
-  logic [         6:0] last_cycle;
-  logic                at_last;
-  logic                frames_ready;
-  logic                start_output;
-  logic [  RelWidth:0] need;
+  logic                   cur_final_q;
+  logic [            6:0] last_cycle;
+  logic                   at_last;
+  logic                   frames_ready;
+  logic                   start_output;
+  logic [     RelWidth:0] need;
 
-  assign last_cycle   = 7'((8'(taps_i) << 1) - 8'd1);
-  assign at_last      = issuing_q && cycle_q == last_cycle;
-  assign need         = (RelWidth + 1)'(pos_int_q) + (RelWidth + 1)'(taps_i);
+  assign last_cycle = 7'((8'(taps_i) << 1) - 8'd1);
+  assign at_last = issuing_q && cycle_q == last_cycle;
+  assign need = (RelWidth + 1)'(pos_int_q) + (RelWidth + 1)'(taps_i);
   assign frames_ready = frames_written_i >= need;
   assign start_output = left_q != '0 && !stop_i && room_i && frames_ready
                         && (!issuing_q || (at_last && taps_i > 7'd1));
-  assign take_o       = start_output;
+  assign take_o = start_output;
   assign low_needed_o = cur_int_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,13 +203,13 @@ module eu_rs_core
 
   // COEFFICIENT INTERPOLATION
   // c = h0 + (h1 - h0) w, with h0 from the even cycle and h1 from the odd one.
-  coef_t                              coef_rdata;
-  coef_t                              h0_q;
-  coef_t                              base_q;
-  coef_t                              base_d_q;
-  logic signed [           CoefWidth:0] diff_q;
+  coef_t                                   coef_rdata;
+  coef_t                                   h0_q;
+  coef_t                                   base_q;
+  coef_t                                   base_d_q;
+  logic signed [              CoefWidth:0] diff_q;
   logic signed [CoefWidth+WeightWidth+1:0] slope_q;
-  coef_t                              coef_q;
+  coef_t                                   coef_q;
 
   assign coef_rdata = bank_rdata[bank_q];
 
@@ -222,8 +222,9 @@ module eu_rs_core
       base_q <= h0_q;
     end
     if (tag_q[1].valid && tag_q[1].half) begin
-      slope_q  <= (CoefWidth + WeightWidth + 2)'(diff_q)
-                * $signed({1'b0, (CoefWidth + WeightWidth + 1)'(tag_q[1].weight)});
+      slope_q <= (CoefWidth + WeightWidth + 2)'(diff_q) * $signed(
+          {1'b0, (CoefWidth + WeightWidth + 1)'(tag_q[1].weight)}
+      );
       base_d_q <= base_q;
     end
     if (tag_q[2].valid && tag_q[2].half) begin
@@ -245,10 +246,10 @@ module eu_rs_core
 
   // MAC LANES
   // Lane l takes channel l on even cycles and channel l + 4 on odd ones.
-  logic signed [ProdWidth-1:0] prod_re_q   [Lanes];
-  logic signed [ProdWidth-1:0] prod_im_q   [Lanes];
-  acc_t                        final_re_q  [Lanes];
-  acc_t                        final_im_q  [Lanes];
+  logic signed [ProdWidth-1:0] prod_re_q     [Lanes];
+  logic signed [ProdWidth-1:0] prod_im_q     [Lanes];
+  acc_t                        final_re_q    [Lanes];
+  acc_t                        final_im_q    [Lanes];
   logic                        final_valid_q;
   logic                        final_half_q;
   logic                        final_out_q;
@@ -259,17 +260,15 @@ module eu_rs_core
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_mac
     logic signed [SampleWidth-1:0] sample_re;
     logic signed [SampleWidth-1:0] sample_im;
-    acc_t                          acc_re_q [2];
-    acc_t                          acc_im_q [2];
+    acc_t                          acc_re_q  [2];
+    acc_t                          acc_im_q  [2];
     acc_t                          sum_re;
     acc_t                          sum_im;
 
     assign sample_re = window_q[DataStages-1][32*lane+:16];
     assign sample_im = window_q[DataStages-1][32*lane+16+:16];
-    assign sum_re    = (mac_tag.first ? acc_t'(0) : acc_re_q[mac_tag.half])
-                       + acc_t'(prod_re_q[lane]);
-    assign sum_im    = (mac_tag.first ? acc_t'(0) : acc_im_q[mac_tag.half])
-                       + acc_t'(prod_im_q[lane]);
+    assign sum_re = (mac_tag.first ? acc_t'(0) : acc_re_q[mac_tag.half]) + acc_t'(prod_re_q[lane]);
+    assign sum_im = (mac_tag.first ? acc_t'(0) : acc_im_q[mac_tag.half]) + acc_t'(prod_im_q[lane]);
 
     always_ff @(posedge clk_i) begin
       prod_re_q[lane] <= ProdWidth'(coef_q) * ProdWidth'(sample_re);
@@ -346,16 +345,14 @@ module eu_rs_core
       !issuing_q || frames_written_i > (RelWidth + 1)'(cur_int_q) + (RelWidth + 1)'(tap_q))
   else $error("%m: tap read from a frame not yet in the window");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !issuing_q || 7'(tap_q) < taps_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !issuing_q || 7'(tap_q) < taps_i)
   else $error("%m: tap index past the prototype length");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(table_write && tbl_wr_i.bank == bank_q && issuing_q))
   else $error("%m: prototype bank written while it is read");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(start_i && busy_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && busy_o))
   else $error("%m: block started while the previous one runs");
 
 endmodule

@@ -2,33 +2,33 @@
 module eu_rs_fetch
   import eu_pkg::*;
 #(
-    parameter eu_cfg_t     Cfg        = EuCfgDefault,
-    parameter type         mem_req_t  = eu_mem_req_t,
-    parameter type         mem_rsp_t  = eu_mem_rsp_t,
-    parameter int unsigned RelWidth   = 20,
-    parameter int unsigned WinLog2    = 7,
+    parameter  eu_cfg_t     Cfg          = EuCfgDefault,
+    parameter  type         mem_req_t    = eu_mem_req_t,
+    parameter  type         mem_rsp_t    = eu_mem_rsp_t,
+    parameter  int unsigned RelWidth     = 20,
+    parameter  int unsigned WinLog2      = 7,
     localparam int unsigned WinAddrWidth = WinLog2 + 1
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           start_i,
-    input  logic                           stop_i,
-    input  addr_t                          ring_base_i,
-    input  logic        [             4:0] ring_log2_i,
-    input  frame_idx_t                     first_frame_i,
-    input  logic        [    RelWidth-1:0] last_rel_i,      // last frame to read, from first_frame_i
-    input  logic        [            31:0] phase_base_i,    // first_frame_i - i0, low bits
-    input  logic signed [            31:0] cd_step_i,
-    input  frame_idx_t                     commit_ptr_i,
-    input  logic        [    RelWidth-1:0] low_needed_i,    // oldest frame the filter still reads
-    output mem_req_t                       rd_req_o,
-    input  mem_rsp_t                       rd_rsp_i,
-    output logic                           win_we_o,
-    output logic        [WinAddrWidth-1:0] win_waddr_o,
-    output data_t                          win_wdata_o,
-    output logic        [      RelWidth:0] frames_written_o,
-    output logic                           idle_o,
-    output logic                           error_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,
+    input logic stop_i,
+    input addr_t ring_base_i,
+    input logic [4:0] ring_log2_i,
+    input frame_idx_t first_frame_i,
+    input logic [RelWidth-1:0] last_rel_i,  // last frame to read, from first_frame_i
+    input logic [31:0] phase_base_i,  // first_frame_i - i0, low bits
+    input logic signed [31:0] cd_step_i,
+    input frame_idx_t commit_ptr_i,
+    input logic [RelWidth-1:0] low_needed_i,  // oldest frame the filter still reads
+    output mem_req_t rd_req_o,
+    input mem_rsp_t rd_rsp_i,
+    output logic win_we_o,
+    output logic [WinAddrWidth-1:0] win_waddr_o,
+    output data_t win_wdata_o,
+    output logic [RelWidth:0] frames_written_o,
+    output logic idle_o,
+    output logic error_o
 );
 
   // SIZES
@@ -67,9 +67,9 @@ module eu_rs_fetch
   logic         [                19:0] slot;
   rel_t                                window_limit;
 
-  assign ar_fire = ar_valid_q && rd_rsp_i.ar_ready;
-  assign r_fire  = rd_rsp_i.r_valid;
-  assign r_done  = r_fire && rd_rsp_i.r_last;
+  assign ar_fire      = ar_valid_q && rd_rsp_i.ar_ready;
+  assign r_fire       = rd_rsp_i.r_valid;
+  assign r_done       = r_fire && rd_rsp_i.r_last;
 
   assign remaining    = rel_t'(last_rel_i) + rel_t'(1) - cursor_rel_q;
   assign to_boundary  = 4'(FramesPerBurst) - {1'b0, cursor_abs_q[2:0]};
@@ -104,14 +104,14 @@ module eu_rs_fetch
           if (stop_i || cursor_rel_q > rel_t'(last_rel_i)) begin
             state_q <= FetchIdle;
           end else begin
-            plan_frames_q  <= (remaining < rel_t'(to_boundary)) ? 4'(remaining) : to_boundary;
+            plan_frames_q <= (remaining < rel_t'(to_boundary)) ? 4'(remaining) : to_boundary;
             plan_end_rel_q <= cursor_rel_q
                 + ((remaining < rel_t'(to_boundary)) ? remaining : rel_t'(to_boundary));
             plan_end_abs_q <= cursor_abs_q
                 + ((remaining < rel_t'(to_boundary)) ? frame_idx_t'(remaining)
                                                       : frame_idx_t'(to_boundary));
-            ar_addr_q      <= ring_base_i + (addr_t'(slot) << 5);
-            state_q        <= FetchWait;
+            ar_addr_q <= ring_base_i + (addr_t'(slot) << 5);
+            state_q <= FetchWait;
           end
         end
 
@@ -208,11 +208,11 @@ module eu_rs_fetch
   // ROTATION PHASE
   // The phase is -cd_step (i - i0) modulo one cycle, taken from the frame index so
   // that every block and channel sees the same ramp.
-  logic [     63:0] phase_product;
-  logic [     31:0] rotate_phase_q;
-  logic [MulDelay-1:0] beat_valid_q;
-  tag_t             beat_tag_q   [MulDelay];
-  data_t            beat_data_q  [MulDelay];
+  logic  [        63:0] phase_product;
+  logic  [        31:0] rotate_phase_q;
+  logic  [MulDelay-1:0] beat_valid_q;
+  tag_t                 beat_tag_q     [MulDelay];
+  data_t                beat_data_q    [MulDelay];
 
   eu_umul #(
       .AWidth    (32),
@@ -247,8 +247,8 @@ module eu_rs_fetch
   end
 
   // CORDIC LANES
-  logic [Lanes-1:0] lane_valid;
-  tag_t             lane_tag   [Lanes];
+  logic    [Lanes-1:0] lane_valid;
+  tag_t                lane_tag   [Lanes];
   cplx16_t [Lanes-1:0] rotated;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
@@ -302,8 +302,7 @@ module eu_rs_fetch
       !ar_valid_q || plan_end_abs_q <= commit_ptr_i)
   else $error("%m: ring read beyond the committed pointer");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !r_fire || outstanding_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !r_fire || outstanding_q != '0)
   else $error("%m: read beat with no burst outstanding");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -320,7 +319,11 @@ module eu_rs_fetch
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_valid_q && !rd_rsp_i.ar_ready |=> ar_valid_q && $stable(ar_addr_q) && $stable(ar_len_q))
+      ar_valid_q && !rd_rsp_i.ar_ready |=> ar_valid_q && $stable(
+      ar_addr_q
+  ) && $stable(
+      ar_len_q
+  ))
   else $error("%m: AR changed while stalled");
 `endif
 

@@ -2,28 +2,28 @@
 module eu_rs_store
   import eu_pkg::*;
 #(
-    parameter eu_cfg_t      Cfg       = EuCfgDefault,
-    parameter type          mem_req_t = eu_mem_req_t,
-    parameter type          mem_rsp_t = eu_mem_rsp_t,
+    parameter  eu_cfg_t     Cfg       = EuCfgDefault,
+    parameter  type         mem_req_t = eu_mem_req_t,
+    parameter  type         mem_rsp_t = eu_mem_rsp_t,
     localparam int unsigned Lanes     = 4
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       start_i,
-    input  logic                       stop_i,
-    input  addr_t                      array_base_i,   // channel 0 of the slot
-    input  logic    [            31:0] stride_i,       // bytes between channels
-    input  ch_mask_t                   chan_mask_i,
-    output logic                       room_o,
-    input  logic                       take_i,
-    input  logic                       res_valid_i,
-    input  logic                       res_half_i,
-    input  logic                       res_final_i,
-    input  cplx16_t [       Lanes-1:0] res_data_i,
-    output mem_req_t                   wr_req_o,
-    input  mem_rsp_t                   wr_rsp_i,
-    output logic                       idle_o,
-    output logic                       error_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 start_i,
+    input  logic                 stop_i,
+    input  addr_t                array_base_i,  // channel 0 of the slot
+    input  logic     [     31:0] stride_i,      // bytes between channels
+    input  ch_mask_t             chan_mask_i,
+    output logic                 room_o,
+    input  logic                 take_i,
+    input  logic                 res_valid_i,
+    input  logic                 res_half_i,
+    input  logic                 res_final_i,
+    input  cplx16_t  [Lanes-1:0] res_data_i,
+    output mem_req_t             wr_req_o,
+    input  mem_rsp_t             wr_rsp_i,
+    output logic                 idle_o,
+    output logic                 error_o
 );
 
   // SIZES
@@ -41,7 +41,7 @@ module eu_rs_store
     logic [7:0] group;
     logic [4:0] beats;
     logic [6:0] outputs;
-    logic [2:0] tail;      // samples in the last beat, 1 to 4
+    logic [2:0] tail;     // samples in the last beat, 1 to 4
   } group_t;
 
   typedef struct packed {
@@ -57,14 +57,14 @@ module eu_rs_store
   // drains, so its copy waits in the staging register for the drain to end.
   typedef struct packed {
     logic [3:0] beat;
-    logic       close;     // last quad of its group
+    logic       close;  // last quad of its group
     group_t     group;
   } quad_info_t;
 
-  data_t      [NumCh-1:0]        stage_q;
-  data_t      [NumCh-1:0]        drain_q;
+  data_t      [       NumCh-1:0] stage_q;
+  data_t      [       NumCh-1:0] drain_q;
   logic       [             1:0] quad_q;
-  logic       [            13:0] stored_q;       // outputs already staged in this block
+  logic       [            13:0] stored_q;  // outputs already staged in this block
   logic                          draining_q;
   logic       [             2:0] drain_chan_q;
   quad_info_t                    drain_info_q;
@@ -155,9 +155,9 @@ module eu_rs_store
   assign group_push = draining_q && drain_chan_q == 3'd7 && drain_info_q.close && !stop_i;
 
   // BURST BUFFER
-  logic                    buf_re;
-  logic [BufAddrWidth-1:0] buf_raddr;
-  data_t                   buf_rdata;
+  logic                     buf_re;
+  logic  [BufAddrWidth-1:0] buf_raddr;
+  data_t                    buf_rdata;
 
   eu_ram_1r1w #(
       .Depth(BufDepth),
@@ -218,38 +218,38 @@ module eu_rs_store
     WrFeed
   } wr_state_e;
 
-  wr_state_e                       wr_state_q;
-  logic      [                3:0] chan_q;
-  addr_t                           chan_base_q;
-  logic      [                4:0] issued_q;      // beats read from the buffer
-  logic      [                4:0] pushed_q;      // beats in the word FIFO
-  logic                            read_pending_q;
-  logic                            read_last_q;
-  logic      [                2:0] read_tail_q;
-  logic                            aw_valid_q;
-  logic                            aw_sent_q;
-  addr_t                           aw_addr_q;
-  logic      [OutstandingWidth-1:0] b_owed_q;
-  logic                            aw_fire;
-  logic                            b_fire;
+  wr_state_e                           wr_state_q;
+  logic      [                    3:0] chan_q;
+  addr_t                               chan_base_q;
+  logic      [                    4:0] issued_q;  // beats read from the buffer
+  logic      [                    4:0] pushed_q;  // beats in the word FIFO
+  logic                                read_pending_q;
+  logic                                read_last_q;
+  logic      [                    2:0] read_tail_q;
+  logic                                aw_valid_q;
+  logic                                aw_sent_q;
+  addr_t                               aw_addr_q;
+  logic      [   OutstandingWidth-1:0] b_owed_q;
+  logic                                aw_fire;
+  logic                                b_fire;
   logic      [$clog2(WordDepth+1)-1:0] word_count;
-  logic                            word_full;
-  logic                            word_empty;
-  logic                            word_pop;
-  word_t                           word_in;
-  word_t                           word_head;
-  logic      [                4:0] aw_threshold;
-  logic                            burst_done;
+  logic                                word_full;
+  logic                                word_empty;
+  logic                                word_pop;
+  word_t                               word_in;
+  word_t                               word_head;
+  logic      [                    4:0] aw_threshold;
+  logic                                burst_done;
 
-  assign aw_fire      = aw_valid_q && wr_rsp_i.aw_ready;
-  assign b_fire       = wr_rsp_i.b_valid;
+  assign aw_fire = aw_valid_q && wr_rsp_i.aw_ready;
+  assign b_fire = wr_rsp_i.b_valid;
   assign aw_threshold = (group_head.beats < 5'd2) ? group_head.beats : 5'd2;
   assign buf_re       = wr_state_q == WrFeed && issued_q < group_head.beats
                         && 32'(word_count) + 32'(read_pending_q) < WordDepth;
-  assign buf_raddr    = {group_head.set, chan_q[2:0], issued_q[3:0]};
+  assign buf_raddr = {group_head.set, chan_q[2:0], issued_q[3:0]};
   assign burst_done   = wr_state_q == WrFeed && pushed_q == group_head.beats
                         && (aw_sent_q || aw_fire);
-  assign group_pop    = wr_state_q == WrChannel && chan_q == 4'd8;
+  assign group_pop = wr_state_q == WrChannel && chan_q == 4'd8;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -382,33 +382,29 @@ module eu_rs_store
                   && b_owed_q == '0 && !aw_valid_q;
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(quad_full && defer_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(quad_full && defer_q))
   else $error("%m: quad closed while an earlier one waits to drain");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(res_valid_i && defer_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(res_valid_i && defer_q))
   else $error("%m: output arrived behind a waiting last quad");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(group_push && group_full))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(group_push && group_full))
   else $error("%m: closed group with no place in the queue");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(read_pending_q && word_full))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_pending_q && word_full))
   else $error("%m: word FIFO overflow");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(take_i && credit_q == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_i && credit_q == '0))
   else $error("%m: output started with no buffer credit");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !b_fire || b_owed_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !b_fire || b_owed_q != '0)
   else $error("%m: write response with no burst outstanding");
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aw_valid_q && !wr_rsp_i.aw_ready |=> aw_valid_q && $stable(aw_addr_q))
+      aw_valid_q && !wr_rsp_i.aw_ready |=> aw_valid_q && $stable(
+      aw_addr_q
+  ))
   else $error("%m: AW changed while stalled");
 `endif
 

@@ -103,7 +103,7 @@ module eu_ring_wr
   logic  [SlotBits+BeatBits-1:0] ram_raddr;
   data_t                         ram_rdata;
 
-  assign ram_we    = take || second_q;
+  assign ram_we = take || second_q;
   assign ram_waddr = take ? {(allocate ? alloc_ptr_q[SlotBits-1:0] : fill_slot), position, 1'b0}
                           : {fill_slot, second_addr_q};
   assign ram_wdata = take ? pack_beat(bb_frame_i.sample, 1'b0) : second_beat_q;
@@ -405,7 +405,7 @@ module eu_ring_wr
   end
 
   // COMMIT AND DROP REPORTS
-  assign head_pop    = (head_ptr_q != check_ptr_q) && done_q[head_slot];
+  assign head_pop = (head_ptr_q != check_ptr_q) && done_q[head_slot];
   assign head_report = head_pop && lost_q[head_slot];
   assign commit_next = (head_ptr_q != alloc_ptr_q) ? {burst_q[head_slot], 3'd0}
                                                    : {next_burst_q, 3'd0};

@@ -1,13 +1,11 @@
 // Missing postamble, then a packet with one dead and one clipping hydrophone.
 module tb;
-  eu_tb_env #(
-    .WatchdogCycles(12_000_000)
-  ) env ();
+  eu_tb_env #(.WatchdogCycles(12_000_000)) env ();
 
-  int unsigned seed;
-  logic [15:0] jobs;
-  bit          reached;
-  int          fd;
+  int unsigned        seed;
+  logic        [15:0] jobs;
+  bit                 reached;
+  int                 fd;
 
   initial begin
     seed = 1;

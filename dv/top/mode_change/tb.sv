@@ -1,24 +1,22 @@
 // Mode change committed during one packet and applied before the next.
 module tb;
-  eu_tb_env #(
-    .WatchdogCycles(12_000_000)
-  ) env ();
+  eu_tb_env #(.WatchdogCycles(12_000_000)) env ();
 
   /* verilator lint_off UNUSEDPARAM */
   `include "eu_reg_map.svh"
   /* verilator lint_on UNUSEDPARAM */
 
-  int unsigned     seed;
-  logic [15:0]     jobs;
-  longint unsigned change_frame;
-  bit              reached;
-  bit              ok;
-  int              fd;
-  logic [31:0]     value;
+  int unsigned            seed;
+  logic            [15:0] jobs;
+  longint unsigned        change_frame;
+  bit                     reached;
+  bit                     ok;
+  int                     fd;
+  logic            [31:0] value;
 
   initial begin
     seed = 1;
-    ok = 1'b1;
+    ok   = 1'b1;
     void'($value$plusargs("seed=%d", seed));
     fd = $fopen("jobs.txt", "r");
     if (fd == 0 || $fscanf(fd, "%d", jobs) != 1) $fatal(1, "tb: jobs.txt missing");

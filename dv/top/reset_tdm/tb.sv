@@ -1,31 +1,30 @@
 // TDM reset alone in mid-packet: the open packet reports a capture gap and the next one decodes.
 module tb;
-  eu_tb_env #(
-    .WatchdogCycles(12_000_000)
-  ) env ();
+  eu_tb_env #(.WatchdogCycles(12_000_000)) env ();
 
   /* verilator lint_off UNUSEDPARAM */
   `include "eu_reg_map.svh"
   /* verilator lint_on UNUSEDPARAM */
 
-  int unsigned     seed;
-  logic [15:0]     jobs;
-  longint unsigned reset_frame;
-  int unsigned     reset_bits;
-  longint unsigned ring_writes;
-  bit              reached;
-  bit              ok;
-  int              fd;
-  logic [31:0]     value;
-  logic [31:0]     pointer;
-  longint unsigned frames;
+  int unsigned            seed;
+  logic            [15:0] jobs;
+  longint unsigned        reset_frame;
+  int unsigned            reset_bits;
+  longint unsigned        ring_writes;
+  bit                     reached;
+  bit                     ok;
+  int                     fd;
+  logic            [31:0] value;
+  logic            [31:0] pointer;
+  longint unsigned        frames;
 
   initial begin
     seed = 1;
-    ok = 1'b1;
+    ok   = 1'b1;
     void'($value$plusargs("seed=%d", seed));
     fd = $fopen("reset.txt", "r");
-    if (fd == 0 || $fscanf(fd, "%d %d", reset_frame, reset_bits) != 2) $fatal(1, "tb: reset.txt missing");
+    if (fd == 0 || $fscanf(fd, "%d %d", reset_frame, reset_bits) != 2)
+      $fatal(1, "tb: reset.txt missing");
     $fclose(fd);
     fd = $fopen("jobs.txt", "r");
     if (fd == 0 || $fscanf(fd, "%d", jobs) != 1) $fatal(1, "tb: jobs.txt missing");

@@ -1,8 +1,6 @@
 // Register smoke test through the top level.
 module tb;
-  eu_tb_env #(
-    .WatchdogCycles(2_000_000)
-  ) env ();
+  eu_tb_env #(.WatchdogCycles(2_000_000)) env ();
 
   int unsigned seed;
 
@@ -14,7 +12,8 @@ module tb;
     repeat (50) @(posedge env.clk);
 
     if (env.error_count() != 0 || env.proto.open_transactions() != 0) begin
-      $display("errors %0d, open AXI transactions %0d", env.error_count(), env.proto.open_transactions());
+      $display("errors %0d, open AXI transactions %0d", env.error_count(),
+               env.proto.open_transactions());
       $display("TEST FAILED");
     end else begin
       $display("%0d APB accesses", env.host.accesses);

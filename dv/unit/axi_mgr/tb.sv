@@ -19,25 +19,25 @@ endpackage
 module axi_mgr_client
   import eu_pkg::*;
 #(
-  parameter int unsigned Port       = 0,
-  parameter int unsigned WritePct   = 30,
-  parameter int unsigned ReadPct    = 30,
-  parameter int unsigned MaxPending = 6     // bursts the client tries to keep in flight
+    parameter int unsigned Port       = 0,
+    parameter int unsigned WritePct   = 30,
+    parameter int unsigned ReadPct    = 30,
+    parameter int unsigned MaxPending = 6    // bursts the client tries to keep in flight
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  logic        run_i,
-  input  logic        check_i,      // compare the region with the memory
-  input  logic        hot_i,        // keep issuing back to back
-  output eu_mem_req_t req_o,
-  input  eu_mem_rsp_t rsp_i,
-  output axi_mgr_tb_pkg::client_stats_t stats_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          run_i,
+    input  logic                          check_i,  // compare the region with the memory
+    input  logic                          hot_i,    // keep issuing back to back
+    output eu_mem_req_t                   req_o,
+    input  eu_mem_rsp_t                   rsp_i,
+    output axi_mgr_tb_pkg::client_stats_t stats_o
 );
 
-  localparam addr_t RegionBase  = 40'h00_8000_0000 + addr_t'(Port) * 40'h4000;
-  localparam int    RegionWords = 1024;
-  localparam addr_t ErrorLow    = RegionBase + 40'h3c00;
-  localparam addr_t ErrorHigh   = RegionBase + 40'h3fff;
+  localparam addr_t RegionBase = 40'h00_8000_0000 + addr_t'(Port) * 40'h4000;
+  localparam int RegionWords = 1024;
+  localparam addr_t ErrorLow = RegionBase + 40'h3c00;
+  localparam addr_t ErrorHigh = RegionBase + 40'h3fff;
   localparam logic [1:0] ErrorResp = (Port % 2 == 0) ? AxiRespSlvErr : AxiRespDecErr;
 
   typedef struct {
@@ -49,34 +49,34 @@ module axi_mgr_client
   } burst_t;
 
   // SHADOW OF THE REGION
-  data_t  shadow[int];
-  int     wr_busy[int];
-  int     rd_busy[int];
+  data_t  shadow                                   [int];
+  int     wr_busy                                  [int];
+  int     rd_busy                                  [int];
 
   // IN FLIGHT
   burst_t aw_burst;
   burst_t ar_burst;
-  burst_t b_expect[$];
-  burst_t r_expect[$];
-  data_t  w_data[$];
-  strb_t  w_strb[$];
-  logic   w_lastq[$];
+  burst_t b_expect                                 [$];
+  burst_t r_expect                                 [$];
+  data_t  w_data                                   [$];
+  strb_t  w_strb                                   [$];
+  logic   w_lastq                                  [$];
   int     r_beat;
-  bit     hot;        // issuing back to back for a while
+  bit     hot;  // issuing back to back for a while
 
   // RESULTS
-  int region_bad;
-  int region_words;
-  int wr_out;
-  int rd_out;
-  int wr_out_max;
-  int rd_out_max;
-  int w_beats_sent;
-  int r_beats_seen;
-  int bursts_done;
-  int errors_seen;
-  int errors;
-  int first_cycle_issued;
+  int     region_bad;
+  int     region_words;
+  int     wr_out;
+  int     rd_out;
+  int     wr_out_max;
+  int     rd_out_max;
+  int     w_beats_sent;
+  int     r_beats_seen;
+  int     bursts_done;
+  int     errors_seen;
+  int     errors;
+  int     first_cycle_issued;
 
   function automatic bit chance(input int percent);
     return ($urandom % 100) < percent;
@@ -218,7 +218,7 @@ module axi_mgr_client
             errors++;
           end
           if (burst.resp != AxiRespOkay) errors_seen++;
-          for (int i = 0; i <= burst.len; i++) wr_busy[word_of(burst.addr) + i]--;
+          for (int i = 0; i <= burst.len; i++) wr_busy[word_of(burst.addr)+i]--;
           wr_out--;
           bursts_done++;
         end
@@ -241,7 +241,7 @@ module axi_mgr_client
           if (r_beat == r_expect[0].len) begin
             burst = r_expect.pop_front();
             if (burst.resp != AxiRespOkay) errors_seen++;
-            for (int i = 0; i <= burst.len; i++) rd_busy[word_of(burst.addr) + i]--;
+            for (int i = 0; i <= burst.len; i++) rd_busy[word_of(burst.addr)+i]--;
             r_beat = 0;
             rd_out--;
             bursts_done++;
@@ -257,8 +257,11 @@ module axi_mgr_client
         req_o.aw_valid <= 1'b0;
         if (run_i && wr_out < MaxPending && chance(hot ? 90 : WritePct)) begin
           pick_burst(burst);
-          if (!overlaps(burst, 1'b0)
-              && !(req_o.ar_valid && overlaps_offered(burst, ar_burst))) begin
+          if (!overlaps(
+                  burst, 1'b0
+              ) && !(req_o.ar_valid && overlaps_offered(
+                  burst, ar_burst
+              ))) begin
             for (int i = 0; i <= burst.len; i++) begin
               burst.data[i] = {$urandom, $urandom, $urandom, $urandom};
               burst.strb[i] = chance(70) ? '1 : strb_t'($urandom);
@@ -318,13 +321,13 @@ module axi_mgr_client
     end
     aw_burst = burst;
     req_o.aw_valid = 1'b1;
-    req_o.aw_addr  = burst.addr;
-    req_o.aw_len   = 4'(burst.len);
+    req_o.aw_addr = burst.addr;
+    req_o.aw_len = 4'(burst.len);
     burst.addr = RegionBase + 40'h800;
     ar_burst = burst;
     req_o.ar_valid = 1'b1;
-    req_o.ar_addr  = burst.addr;
-    req_o.ar_len   = 4'(burst.len);
+    req_o.ar_addr = burst.addr;
+    req_o.ar_len = 4'(burst.len);
     first_cycle_issued++;
   endtask
 
@@ -334,8 +337,14 @@ module axi_mgr_client
     foreach (shadow[word]) begin
       got = tb.u_mem.read_word(RegionBase + addr_t'(word) * 16);
       if (got != shadow[word]) begin
-        if (bad < 4) $display("ERROR: port %0d: word %h is %h, expected %h", Port,
-                            RegionBase + addr_t'(word) * 16, got, shadow[word]);
+        if (bad < 4)
+          $display(
+              "ERROR: port %0d: word %h is %h, expected %h",
+              Port,
+              RegionBase + addr_t'(word) * 16,
+              got,
+              shadow[word]
+          );
         bad++;
       end
     end
@@ -348,7 +357,7 @@ module tb;
   import eu_pkg::*;
   import axi_mgr_tb_pkg::*;
 
-  localparam int unsigned TrafficCycles  = 20000;
+  localparam int unsigned TrafficCycles = 20000;
   localparam int unsigned WatchdogCycles = 100000;
   localparam int unsigned ThroughputCycles = 2000;
 
@@ -357,14 +366,14 @@ module tb;
   logic run;
   logic check;
   logic hot;
-  int   seed;
-  int   cycles;
-  int   failures;
+  int seed;
+  int cycles;
+  int failures;
 
   eu_mem_req_t [NumMemPorts-1:0] mem_req;
   eu_mem_rsp_t [NumMemPorts-1:0] mem_rsp;
-  eu_axi_req_t   axi_req;
-  eu_axi_rsp_t   axi_rsp;
+  eu_axi_req_t axi_req;
+  eu_axi_rsp_t axi_rsp;
   client_stats_t stats[NumMemPorts];
 
   // CLOCK AND WATCHDOG
@@ -378,42 +387,42 @@ module tb;
 
   // DESIGN AND MEMORY
   eu_axi_mgr u_dut (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .mem_req_i (mem_req),
-    .mem_rsp_o (mem_rsp),
-    .axi_req_o (axi_req),
-    .axi_rsp_i (axi_rsp)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .mem_req_i(mem_req),
+      .mem_rsp_o(mem_rsp),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp)
   );
 
   // Long latencies let every port reach its limit of bursts in flight.
   eu_tb_axi_mem #(
-    .MinLatency   (30),
-    .MaxLatency   (200),
-    .ReadyPercent (75),
-    .ValidPercent (75)
+      .MinLatency  (30),
+      .MaxLatency  (200),
+      .ReadyPercent(75),
+      .ValidPercent(75)
   ) u_mem (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .axi_req_i (axi_req),
-    .axi_rsp_o (axi_rsp)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
   );
 
   // CLIENTS
   for (genvar p = 0; p < NumMemPorts; p++) begin : g_client
     axi_mgr_client #(
-      .Port     (p),
-      .WritePct ((p == 0) ? 4 : 1),
-      .ReadPct  (1)
+        .Port    (p),
+        .WritePct((p == 0) ? 4 : 1),
+        .ReadPct (1)
     ) u_client (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .run_i   (run),
-      .check_i (check),
-      .hot_i   (hot),
-      .req_o   (mem_req[p]),
-      .rsp_i   (mem_rsp[p]),
-      .stats_o (stats[p])
+        .clk_i  (clk),
+        .rst_ni (rst_n),
+        .run_i  (run),
+        .check_i(check),
+        .hot_i  (hot),
+        .req_o  (mem_req[p]),
+        .rsp_i  (mem_rsp[p]),
+        .stats_o(stats[p])
     );
   end
 
@@ -489,9 +498,9 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     failures = 0;
-    run   = 1'b0;
+    run = 1'b0;
     check = 1'b0;
-    hot   = 1'b0;
+    hot = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -515,8 +524,8 @@ module tb;
     rst_n = 1'b1;
     w_beats_base = sum_w_beats();
     r_beats_base = sum_r_beats();
-    mem_w_base   = u_mem.wr_beats;
-    mem_r_base   = u_mem.rd_beats;
+    mem_w_base = u_mem.wr_beats;
+    mem_r_base = u_mem.rd_beats;
     @(posedge clk);
     if (!(mem_req[3].aw_valid && mem_req[3].ar_valid)) fail("first-cycle access not presented");
     run <= 1'b1;
@@ -541,11 +550,17 @@ module tb;
 
     // beat accounting after the reset
     if (sum_w_beats() - w_beats_base != u_mem.wr_beats - mem_w_base)
-      fail($sformatf("W beats: clients sent %0d, memory took %0d", sum_w_beats() - w_beats_base,
-                     u_mem.wr_beats - mem_w_base));
+      fail($sformatf(
+           "W beats: clients sent %0d, memory took %0d",
+           sum_w_beats() - w_beats_base,
+           u_mem.wr_beats - mem_w_base
+           ));
     if (sum_r_beats() - r_beats_base != u_mem.rd_beats - mem_r_base)
-      fail($sformatf("R beats: memory sent %0d, clients took %0d", u_mem.rd_beats - mem_r_base,
-                     sum_r_beats() - r_beats_base));
+      fail($sformatf(
+           "R beats: memory sent %0d, clients took %0d",
+           u_mem.rd_beats - mem_r_base,
+           sum_r_beats() - r_beats_base
+           ));
 
     // memory image
     check = 1'b1;
@@ -553,16 +568,21 @@ module tb;
 
     // per-port results
     foreach (stats[p]) begin
-      $display("port %0d: %0d bursts, %0d error responses, max in flight %0d writes %0d reads",
-               p, stats[p].bursts, stats[p].error_resps, stats[p].wr_max, stats[p].rd_max);
+      $display("port %0d: %0d bursts, %0d error responses, max in flight %0d writes %0d reads", p,
+               stats[p].bursts, stats[p].error_resps, stats[p].wr_max, stats[p].rd_max);
       failures += stats[p].errors;
       if (stats[p].wr_max != outstanding_limit() || stats[p].rd_max != outstanding_limit())
-        fail($sformatf("port %0d: in-flight maximum %0d/%0d, expected exactly %0d", p,
-                       stats[p].wr_max, stats[p].rd_max, outstanding_limit()));
+        fail($sformatf(
+             "port %0d: in-flight maximum %0d/%0d, expected exactly %0d",
+             p,
+             stats[p].wr_max,
+             stats[p].rd_max,
+             outstanding_limit()
+             ));
       if (stats[p].error_resps == 0) fail($sformatf("port %0d saw no error response", p));
       if (stats[p].region_words != 1024) fail($sformatf("port %0d: region not compared", p));
-      if (stats[p].region_bad != 0) fail($sformatf("port %0d: %0d words wrong in memory", p,
-                                                   stats[p].region_bad));
+      if (stats[p].region_bad != 0)
+        fail($sformatf("port %0d: %0d words wrong in memory", p, stats[p].region_bad));
     end
 
     $display("ring writer won %0d contended grants, %0d priority violations", ring_wins,

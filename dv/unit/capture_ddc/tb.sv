@@ -5,32 +5,32 @@ module tb;
   import eu_pkg::*;
 
   localparam int unsigned CorePeriod = 3000;
-  localparam int unsigned MaxFrames  = 4096;
-  localparam int unsigned Watchdog   = 4_000_000;
+  localparam int unsigned MaxFrames = 4096;
+  localparam int unsigned Watchdog = 4_000_000;
 
-  logic                 clk;
-  logic                 rst_n;
-  logic                 bclk;
-  logic                 tdm_rst_n;
-  logic                 fsync;
-  logic [3:0]           tdm_data;
-  logic                 enable;
-  eu_mode_t             mode;
-  eu_tbl_wr_t           tbl_wr;
-  logic                 bb_valid;
-  eu_bb_frame_t         bb_frame;
-  eu_health_t           health;
-  logic [31:0]          gap_count;
+  logic                   clk;
+  logic                   rst_n;
+  logic                   bclk;
+  logic                   tdm_rst_n;
+  logic                   fsync;
+  logic            [ 3:0] tdm_data;
+  logic                   enable;
+  eu_mode_t               mode;
+  eu_tbl_wr_t             tbl_wr;
+  logic                   bb_valid;
+  eu_bb_frame_t           bb_frame;
+  eu_health_t             health;
+  logic            [31:0] gap_count;
 
-  int unsigned          bclk_half;
-  int unsigned          errors;
-  longint unsigned      cycle;
-  int                   out_fd;
-  int unsigned          out_count;
-  logic                 driving;
+  int unsigned            bclk_half;
+  int unsigned            errors;
+  longint unsigned        cycle;
+  int                     out_fd;
+  int unsigned            out_count;
+  logic                   driving;
 
-  logic [31:0]          slot_word[MaxFrames*8];
-  logic [17:0]          taps[32];
+  logic            [31:0] slot_word [MaxFrames*8];
+  logic            [17:0] taps      [         32];
 
   // CLOCKS
   initial begin
@@ -54,19 +54,19 @@ module tb;
 
   // DUT
   eu_capture u_dut (
-    .tdm_bclk_i  (bclk),
-    .tdm_rst_ni  (tdm_rst_n),
-    .tdm_fsync_i (fsync),
-    .tdm_data_i  (tdm_data),
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .enable_i    (enable),
-    .mode_i      (mode),
-    .tbl_wr_i    (tbl_wr),
-    .bb_valid_o  (bb_valid),
-    .bb_frame_o  (bb_frame),
-    .health_o    (health),
-    .gap_count_o (gap_count)
+      .tdm_bclk_i (bclk),
+      .tdm_rst_ni (tdm_rst_n),
+      .tdm_fsync_i(fsync),
+      .tdm_data_i (tdm_data),
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .enable_i   (enable),
+      .mode_i     (mode),
+      .tbl_wr_i   (tbl_wr),
+      .bb_valid_o (bb_valid),
+      .bb_frame_o (bb_frame),
+      .health_o   (health),
+      .gap_count_o(gap_count)
   );
 
   // OUTPUT DUMP
@@ -94,7 +94,7 @@ module tb;
   int          accepted;
   int          change_at;
   logic [31:0] change_word;
-  logic [6:0]  change_ratio;
+  logic [ 6:0] change_ratio;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -122,7 +122,7 @@ module tb;
       backlog      <= 1'b0;
     end else if (u_dut.u_ddc.accept) begin
       if (backlog && since_accept > 0) begin
-        busy_sum   += since_accept + 1;
+        busy_sum += since_accept + 1;
         busy_count++;
         if (since_accept + 1 > busy_max) busy_max = since_accept + 1;
       end
@@ -141,7 +141,7 @@ module tb;
         @(negedge bclk);
         fsync = (b == 0);
         for (int line = 0; line < 4; line++) begin
-          tdm_data[line] = slot_word[f*8 + 2*line + b/32][31 - (b % 32)];
+          tdm_data[line] = slot_word[f*8+2*line+b/32][31-(b%32)];
         end
       end
     end
@@ -182,37 +182,48 @@ module tb;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    errors    = 0;
-    driving   = 1'b0;
-    cycle     = 0;
-    busy_max  = 0;
-    busy_sum  = 0;
+    errors     = 0;
+    driving    = 1'b0;
+    cycle      = 0;
+    busy_max   = 0;
+    busy_sum   = 0;
     busy_count = 0;
-    rst_n     = 1'b0;
-    tdm_rst_n = 1'b0;
-    enable    = 1'b0;
-    fsync     = 1'b0;
-    tdm_data  = '0;
-    tbl_wr    = '0;
-    mode      = '0;
+    rst_n      = 1'b0;
+    tdm_rst_n  = 1'b0;
+    enable     = 1'b0;
+    fsync      = 1'b0;
+    tdm_data   = '0;
+    tbl_wr     = '0;
+    mode       = '0;
 
-    fd = $fopen("cases.txt", "r");
+    fd         = $fopen("cases.txt", "r");
     if (fd == 0) $fatal(1, "cases.txt missing");
     void'($fscanf(fd, "%d", case_count));
     for (int number = 0; number < case_count; number++) begin
-      void'($fscanf(fd, "%d %d %h %d %d %d %h %d %d", ratio, shift, word, frames, half,
-                    change_at, new_word, new_ratio, expected));
+      void'($fscanf(
+          fd,
+          "%d %d %h %d %d %d %h %d %d",
+          ratio,
+          shift,
+          word,
+          frames,
+          half,
+          change_at,
+          new_word,
+          new_ratio,
+          expected
+      ));
       change_word  = new_word;
       change_ratio = 7'(new_ratio);
       $readmemh($sformatf("taps_%0d.hex", number), taps);
       $readmemh($sformatf("adc_%0d.hex", number), slot_word, 0, frames * 8 - 1);
-      out_fd    = $fopen($sformatf("out_%0d.txt", number), "w");
-      out_count = 0;
+      out_fd           = $fopen($sformatf("out_%0d.txt", number), "w");
+      out_count        = 0;
 
       // reset both domains, then configure
-      rst_n     = 1'b0;
-      tdm_rst_n = 1'b0;
-      bclk_half = half;
+      rst_n            = 1'b0;
+      tdm_rst_n        = 1'b0;
+      bclk_half        = half;
       mode.nco_word    = word;
       mode.cic_ratio   = 7'(ratio);
       mode.cic_shift   = 5'(shift);
@@ -254,11 +265,12 @@ module tb;
       $display("case %0d: R=%0d bit period %0.2f core clocks, %0d frames in, %0d out, %0d gaps",
                number, ratio, real'(2 * half) / CorePeriod, frames, out_count, gaps_while);
       if (busy_count > 0) begin
-        $display("case %0d: DDC under backlog took at most %0d core cycles per frame, mean %0.1f over %0d frames",
-                 number, busy_max, real'(busy_sum) / busy_count, busy_count);
+        $display(
+            "case %0d: DDC under backlog took at most %0d core cycles per frame, mean %0.1f over %0d frames",
+            number, busy_max, real'(busy_sum) / busy_count, busy_count);
       end
-      busy_max   = 0;
-      busy_sum   = 0;
+      busy_max = 0;
+      busy_sum = 0;
       busy_count = 0;
       enable = 1'b0;
     end

@@ -5,30 +5,30 @@ module tb;
   import eu_pkg::*;
 
   localparam int unsigned CorePeriod = 3000;
-  localparam int unsigned Watchdog   = 1_000_000;
-  localparam int unsigned DeadChan   = 2;
-  localparam int unsigned ClipChan   = 5;
+  localparam int unsigned Watchdog = 1_000_000;
+  localparam int unsigned DeadChan = 2;
+  localparam int unsigned ClipChan = 5;
 
-  logic          clk;
-  logic          rst_n;
-  logic          bclk;
-  logic          tdm_rst_n;
-  logic          fsync;
-  logic [3:0]    tdm_data;
-  logic          enable;
-  eu_mode_t      mode;
-  eu_tbl_wr_t    tbl_wr;
-  logic          bb_valid;
-  eu_bb_frame_t  bb_frame;
-  eu_health_t    health;
-  logic [31:0]   gap_count;
+  logic                   clk;
+  logic                   rst_n;
+  logic                   bclk;
+  logic                   tdm_rst_n;
+  logic                   fsync;
+  logic            [ 3:0] tdm_data;
+  logic                   enable;
+  eu_mode_t               mode;
+  eu_tbl_wr_t             tbl_wr;
+  logic                   bb_valid;
+  eu_bb_frame_t           bb_frame;
+  eu_health_t             health;
+  logic            [31:0] gap_count;
 
-  int unsigned     bclk_half;
-  int unsigned     errors;
-  longint unsigned cycle;
-  int unsigned     frame_errs;
-  int unsigned     gap_pulses;
-  logic            dead_active;
+  int unsigned            bclk_half;
+  int unsigned            errors;
+  longint unsigned        cycle;
+  int unsigned            frame_errs;
+  int unsigned            gap_pulses;
+  logic                   dead_active;
 
   // CLOCKS AND WATCHDOG
   initial begin
@@ -50,19 +50,19 @@ module tb;
 
   // DUT
   eu_capture u_dut (
-    .tdm_bclk_i  (bclk),
-    .tdm_rst_ni  (tdm_rst_n),
-    .tdm_fsync_i (fsync),
-    .tdm_data_i  (tdm_data),
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .enable_i    (enable),
-    .mode_i      (mode),
-    .tbl_wr_i    (tbl_wr),
-    .bb_valid_o  (bb_valid),
-    .bb_frame_o  (bb_frame),
-    .health_o    (health),
-    .gap_count_o (gap_count)
+      .tdm_bclk_i (bclk),
+      .tdm_rst_ni (tdm_rst_n),
+      .tdm_fsync_i(fsync),
+      .tdm_data_i (tdm_data),
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .enable_i   (enable),
+      .mode_i     (mode),
+      .tbl_wr_i   (tbl_wr),
+      .bb_valid_o (bb_valid),
+      .bb_frame_o (bb_frame),
+      .health_o   (health),
+      .gap_count_o(gap_count)
   );
 
   // EXPECTED FRAMES
@@ -72,7 +72,7 @@ module tb;
     bit               required;
   } sent_t;
 
-  sent_t       sent[$];
+  sent_t       sent          [$];
   int unsigned received;
   int unsigned lost_required;
 
@@ -84,7 +84,8 @@ module tb;
         void'(sent.pop_front());
       end
       if (sent.size() == 0 || sent[0].samples != got) begin
-        $display("ERROR: frame %0d arrived out of order or corrupted at cycle %0d", received, cycle);
+        $display("ERROR: frame %0d arrived out of order or corrupted at cycle %0d", received,
+                 cycle);
         errors++;
       end else begin
         void'(sent.pop_front());
@@ -126,15 +127,17 @@ module tb;
 
   // Drives the first bits of a frame; a complete frame is queued as expected.
   task automatic send_frame(input int unsigned bits, input bit required);
-    logic [7:0][23:0] samples;
-    logic [7:0]       junk;
+    logic [ 7:0][23:0] samples;
+    logic [ 7:0]       junk;
+    logic [31:0]       slot;
     samples = make_frame();
     for (int unsigned b = 0; b < bits; b++) begin
       @(negedge bclk);
       fsync = (b == 0);
       for (int line = 0; line < 4; line++) begin
         junk = 8'($urandom);
-        tdm_data[line] = {samples[2*line + b/32], junk}[31 - (b % 32)];
+        slot = {samples[2*line+b/32], junk};
+        tdm_data[line] = slot[31-(b%32)];
       end
     end
     if (bits == 64) begin
@@ -190,23 +193,23 @@ module tb;
   // SEQUENCE
   initial begin
     int unsigned seed;
-    frame_idx_t held_index;
+    frame_idx_t  held_index;
 
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    errors      = 0;
-    cycle       = 0;
-    frame_errs  = 0;
-    gap_pulses  = 0;
-    received    = 0;
-    dead_active = 1'b1;
-    rst_n       = 1'b0;
-    tdm_rst_n   = 1'b0;
-    enable      = 1'b1;
-    fsync       = 1'b0;
-    tdm_data    = '0;
-    tbl_wr      = '0;
+    errors           = 0;
+    cycle            = 0;
+    frame_errs       = 0;
+    gap_pulses       = 0;
+    received         = 0;
+    dead_active      = 1'b1;
+    rst_n            = 1'b0;
+    tdm_rst_n        = 1'b0;
+    enable           = 1'b1;
+    fsync            = 1'b0;
+    tdm_data         = '0;
+    tbl_wr           = '0;
     mode             = '0;
     mode.cic_ratio   = 7'd1;
     mode.clip_level  = 24'h7f0000;
@@ -223,8 +226,8 @@ module tb;
     send_frames(80);
     wait_drain();
     expect_counts("steady", 0, 0);
-    expect_health("health, channel 2 silent and 5 at full scale",
-                  ch_mask_t'(1 << DeadChan), ch_mask_t'(1 << ClipChan));
+    expect_health("health, channel 2 silent and 5 at full scale", ch_mask_t'(1 << DeadChan),
+                  ch_mask_t'(1 << ClipChan));
 
     // early sync: 20 bits of a frame, then a new frame
     send_frames(4);
@@ -306,8 +309,8 @@ module tb;
     send_frames(10);
     wait_drain();
     if (gap_count == 0 || gap_pulses != gap_count || frame_errs != 0) begin
-      $display("ERROR: overflow gave %0d gaps, %0d pulses, %0d framing errors",
-               gap_count, gap_pulses, frame_errs);
+      $display("ERROR: overflow gave %0d gaps, %0d pulses, %0d framing errors", gap_count,
+               gap_pulses, frame_errs);
       errors++;
     end else begin
       $display("overflow: %0d gaps, no framing errors", gap_count);

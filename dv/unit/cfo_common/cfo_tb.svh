@@ -2,20 +2,20 @@
 module tb;
   import eu_pkg::*;
 
-  localparam int unsigned Half      = 5;
+  localparam int unsigned Half = 5;
   localparam int unsigned MaxBlocks = 8;
   localparam int unsigned MaxWindow = 2 * 8192;
   localparam int unsigned MaxPilots = 4096;
-  localparam logic [31:0] PilotFill = 32'ha5a5_5a5a;   // never a stored pilot at these levels
+  localparam logic [31:0] PilotFill = 32'ha5a5_5a5a;  // never a stored pilot at these levels
 
   // CASE
   int unsigned n_log2;
   int unsigned lg;
   int unsigned cp_mode;
-  int          pilot_k0;
+  int pilot_k0;
   int unsigned dp_log2;
   int unsigned pilots;
-  int          cfo_start;
+  int cfo_start;
   int unsigned cfo_step;
   int unsigned cfo_count;
   int unsigned cfo_refine;
@@ -23,79 +23,79 @@ module tb;
   longint unsigned scratch_base;
   int unsigned num_blocks;
   int unsigned block_slot[MaxBlocks];
-  int unsigned block_abort[MaxBlocks];   // cycles after the command, 0 for none
-  logic [3:0]  map_table[8192];
+  int unsigned block_abort[MaxBlocks];  // cycles after the command, 0 for none
+  logic [3:0] map_table[8192];
   logic [31:0] window[NumCh][MaxWindow];
 
   int unsigned seed;
   int unsigned watchdog;
-  bit          error_test;   // slot 0 answers with SLVERR on its info words and first window burst
-  int          errors;
-  longint      cycle;
+  bit error_test;  // slot 0 answers with SLVERR on its info words and first window burst
+  int errors;
+  longint cycle;
 
   // DUT AND MODELS
-  logic          clk;
-  logic          rst_n;
-  eu_job_t       job;
-  logic          abort;
-  logic          cmd_valid;
-  logic          cmd_ready;
-  eu_blk_cmd_t   cmd;
-  logic          done_valid;
-  eu_blk_done_t  done;
-  eu_map_req_t   map_req;
-  eu_map_rsp_t   map_rsp;
-  eu_fft_req_t   fft_req_a;
-  eu_fft_rsp_t   fft_rsp_a;
-  eu_fft_req_t   fft_req_b;
-  eu_fft_rsp_t   fft_rsp_b;
+  logic clk;
+  logic rst_n;
+  eu_job_t job;
+  logic abort;
+  logic cmd_valid;
+  logic cmd_ready;
+  eu_blk_cmd_t cmd;
+  logic done_valid;
+  eu_blk_done_t done;
+  eu_map_req_t map_req;
+  eu_map_rsp_t map_rsp;
+  eu_fft_req_t fft_req_a;
+  eu_fft_rsp_t fft_rsp_a;
+  eu_fft_req_t fft_req_b;
+  eu_fft_rsp_t fft_rsp_b;
   eu_mem_req_t [1:0] mem_req;
   eu_mem_rsp_t [1:0] mem_rsp;
 
   eu_cfo #(
-    .Cfg      (EuCfgDefault),
-    .mem_req_t(eu_mem_req_t),
-    .mem_rsp_t(eu_mem_rsp_t)
+      .Cfg      (EuCfgDefault),
+      .mem_req_t(eu_mem_req_t),
+      .mem_rsp_t(eu_mem_rsp_t)
   ) dut (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .job_i       (job),
-    .abort_i     (abort),
-    .cmd_valid_i (cmd_valid),
-    .cmd_ready_o (cmd_ready),
-    .cmd_i       (cmd),
-    .done_valid_o(done_valid),
-    .done_o      (done),
-    .map_req_o   (map_req),
-    .map_rsp_i   (map_rsp),
-    .fft_req_o   (fft_req_a),
-    .fft_rsp_i   (fft_rsp_a),
-    .rd_req_o    (mem_req[0]),
-    .rd_rsp_i    (mem_rsp[0]),
-    .wr_req_o    (mem_req[1]),
-    .wr_rsp_i    (mem_rsp[1])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .job_i       (job),
+      .abort_i     (abort),
+      .cmd_valid_i (cmd_valid),
+      .cmd_ready_o (cmd_ready),
+      .cmd_i       (cmd),
+      .done_valid_o(done_valid),
+      .done_o      (done),
+      .map_req_o   (map_req),
+      .map_rsp_i   (map_rsp),
+      .fft_req_o   (fft_req_a),
+      .fft_rsp_i   (fft_rsp_a),
+      .rd_req_o    (mem_req[0]),
+      .rd_rsp_i    (mem_rsp[0]),
+      .wr_req_o    (mem_req[1]),
+      .wr_rsp_i    (mem_rsp[1])
   );
 
   eu_fft #(
-    .Cfg      (EuCfgDefault),
-    .fft_req_t(eu_fft_req_t),
-    .fft_rsp_t(eu_fft_rsp_t)
+      .Cfg      (EuCfgDefault),
+      .fft_req_t(eu_fft_req_t),
+      .fft_rsp_t(eu_fft_rsp_t)
   ) u_fft (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
-    .a_req_i(fft_req_a),
-    .a_rsp_o(fft_rsp_a),
-    .b_req_i(fft_req_b),
-    .b_rsp_o(fft_rsp_b)
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .a_req_i(fft_req_a),
+      .a_rsp_o(fft_rsp_a),
+      .b_req_i(fft_req_b),
+      .b_rsp_o(fft_rsp_b)
   );
 
   eu_tb_mem_port #(
-    .NumPorts(2)
+      .NumPorts(2)
   ) u_mem (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .mem_req_i(mem_req),
-    .mem_rsp_o(mem_rsp)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .mem_req_i(mem_req),
+      .mem_rsp_o(mem_rsp)
   );
 
   assign fft_req_b = '0;
@@ -133,9 +133,23 @@ module tb;
     int unsigned value;
     fd = $fopen("case.txt", "r");
     if (fd == 0) $fatal(1, "case.txt missing");
-    count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %h %h %d",
-                    n_log2, lg, cp_mode, pilot_k0, dp_log2, pilots, cfo_start, cfo_step,
-                    cfo_count, cfo_refine, chan_mask, scratch_base, num_blocks);
+    count = $fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %h %h %d",
+        n_log2,
+        lg,
+        cp_mode,
+        pilot_k0,
+        dp_log2,
+        pilots,
+        cfo_start,
+        cfo_step,
+        cfo_count,
+        cfo_refine,
+        chan_mask,
+        scratch_base,
+        num_blocks
+    );
     if (count != 13) $fatal(1, "case.txt header unreadable");
     for (int b = 0; b < num_blocks; b++) begin
       count = $fscanf(fd, "%d %d", block_slot[b], block_abort[b]);
@@ -155,7 +169,7 @@ module tb;
   endtask
 
   task automatic set_job();
-    job = '0;
+    job                    = '0;
     job.scratch_base       = addr_t'(scratch_base);
     job.mode.n_log2        = 4'(n_log2);
     job.mode.lg            = 13'(lg);
@@ -225,12 +239,12 @@ module tb;
     fill = {4{PilotFill}};
     for (int ch = 0; ch < NumCh; ch++) begin
       for (int k = 0; k < (1 << n_log2); k += 4) begin
-        u_mem.write_word(job.scratch_base + addr_t'(eu_off_y(job.mode, slot, 3'(ch)))
-                         + addr_t'(4 * k), '0);
+        u_mem.write_word(job.scratch_base + addr_t'(eu_off_y(job.mode, slot, 3'(ch)
+                         )) + addr_t'(4 * k), '0);
       end
       for (int p = 0; p < pilots; p += 4) begin
-        u_mem.write_word(job.scratch_base + addr_t'(eu_off_pilot(job.mode, slot, 3'(ch)))
-                         + addr_t'(4 * p), fill);
+        u_mem.write_word(job.scratch_base + addr_t'(eu_off_pilot(job.mode, slot, 3'(ch)
+                         )) + addr_t'(4 * p), fill);
       end
     end
   endtask
@@ -243,10 +257,10 @@ module tb;
     logic [3:0] len;
   } aw_entry_t;
 
-  aw_entry_t   aw_queue[$];
+  aw_entry_t   aw_queue            [    $];
   int unsigned w_beat;
   logic        monitor_slot;
-  int unsigned pilot_writes[NumCh][MaxPilots];
+  int unsigned pilot_writes        [NumCh] [MaxPilots];
   int          pilot_strobe_errors;
 
   task automatic clear_pilot_writes(logic slot);
@@ -274,7 +288,7 @@ module tb;
           base = job.scratch_base + addr_t'(eu_off_pilot(job.mode, monitor_slot, 3'(ch)));
           if (lane_addr >= base && lane_addr < base + addr_t'(16 * ((pilots + 3) / 4))) begin
             if (mem_req[1].w_strb[4*lane+:4] == 4'hf) begin
-              pilot_writes[ch][(lane_addr - base) / 4]++;
+              pilot_writes[ch][(lane_addr-base)/4]++;
             end else if (mem_req[1].w_strb[4*lane+:4] != 4'h0) begin
               pilot_strobe_errors++;
             end
@@ -400,8 +414,8 @@ module tb;
 
       if (last_done.tag != job_tag_t'(b + 1) || last_done.blk != 16'(b)
           || last_done.slot != block_slot[b][0]) begin
-        $error("block %0d: done carries tag %0d blk %0d slot %0d", b, last_done.tag,
-               last_done.blk, last_done.slot);
+        $error("block %0d: done carries tag %0d blk %0d slot %0d", b, last_done.tag, last_done.blk,
+               last_done.slot);
         errors++;
       end
       if (last_done.axi_error != (error_test && block_slot[b] == 0)) begin

@@ -9,74 +9,70 @@ module tb;
   always #1 clk = ~clk;
 
   // DUT
-  eu_job_t                 job;
-  logic                    abort;
-  logic                    cmd_valid;
-  logic                    cmd_ready;
-  eu_blk_cmd_t             cmd;
-  logic                    done_valid;
-  eu_blk_done_t            done;
-  eu_map_req_t             map_req;
-  eu_map_rsp_t             map_rsp;
-  eu_llr_beat_t            llr;
-  logic                    llr_ready;
-  logic                    stats_valid;
-  eu_blk_stats_t           stats;
-  logic                    stats_ready;
-  logic                    snap_valid;
-  logic [63:0]             snap_data;
-  logic                    snap_ready;
-  eu_mem_req_t [0:0]       mem_req;
-  eu_mem_rsp_t [0:0]       mem_rsp;
+  eu_job_t              job;
+  logic                 abort;
+  logic                 cmd_valid;
+  logic                 cmd_ready;
+  eu_blk_cmd_t          cmd;
+  logic                 done_valid;
+  eu_blk_done_t         done;
+  eu_map_req_t          map_req;
+  eu_map_rsp_t          map_rsp;
+  eu_llr_beat_t         llr;
+  logic                 llr_ready;
+  logic                 stats_valid;
+  eu_blk_stats_t        stats;
+  logic                 stats_ready;
+  logic                 snap_valid;
+  logic          [63:0] snap_data;
+  logic                 snap_ready;
+  eu_mem_req_t   [ 0:0] mem_req;
+  eu_mem_rsp_t   [ 0:0] mem_rsp;
 
   eu_combiner u_dut (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .job_i         (job),
-    .abort_i       (abort),
-    .cmd_valid_i   (cmd_valid),
-    .cmd_ready_o   (cmd_ready),
-    .cmd_i         (cmd),
-    .done_valid_o  (done_valid),
-    .done_o        (done),
-    .map_req_o     (map_req),
-    .map_rsp_i     (map_rsp),
-    .llr_o         (llr),
-    .llr_ready_i   (llr_ready),
-    .stats_valid_o (stats_valid),
-    .stats_o       (stats),
-    .stats_ready_i (stats_ready),
-    .snap_valid_o  (snap_valid),
-    .snap_data_o   (snap_data),
-    .snap_ready_i  (snap_ready),
-    .rd_req_o      (mem_req[0]),
-    .rd_rsp_i      (mem_rsp[0])
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .job_i        (job),
+      .abort_i      (abort),
+      .cmd_valid_i  (cmd_valid),
+      .cmd_ready_o  (cmd_ready),
+      .cmd_i        (cmd),
+      .done_valid_o (done_valid),
+      .done_o       (done),
+      .map_req_o    (map_req),
+      .map_rsp_i    (map_rsp),
+      .llr_o        (llr),
+      .llr_ready_i  (llr_ready),
+      .stats_valid_o(stats_valid),
+      .stats_o      (stats),
+      .stats_ready_i(stats_ready),
+      .snap_valid_o (snap_valid),
+      .snap_data_o  (snap_data),
+      .snap_ready_i (snap_ready),
+      .rd_req_o     (mem_req[0]),
+      .rd_rsp_i     (mem_rsp[0])
   );
 
   eu_tb_mem_port #(
-    .NumPorts (1)
+      .NumPorts(1)
   ) u_mem (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .mem_req_i (mem_req),
-    .mem_rsp_o (mem_rsp)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .mem_req_i(mem_req),
+      .mem_rsp_o(mem_rsp)
   );
 
-  eu_tb_watchdog #(
-    .DefaultLimit (3_000_000)
-  ) u_watchdog (
-    .clk_i (clk)
-  );
+  eu_tb_watchdog #(.DefaultLimit(3_000_000)) u_watchdog (.clk_i(clk));
 
   // SETTINGS
-  int unsigned seed = 1;
-  int unsigned llr_pct = 70;
-  int unsigned stats_pct = 50;
-  int unsigned snap_pct = 70;
-  int unsigned min_reads = 1;
-  int          errors = 0;
-  int          job_index = -1;
-  logic        aborting = 1'b0;
+  int unsigned     seed = 1;
+  int unsigned     llr_pct = 70;
+  int unsigned     stats_pct = 50;
+  int unsigned     snap_pct = 70;
+  int unsigned     min_reads = 1;
+  int              errors = 0;
+  int              job_index = -1;
+  logic            aborting = 1'b0;
   longint unsigned cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -115,8 +111,8 @@ module tb;
       end
     end
     if (rst_n && stats_valid && stats_ready) begin
-      $fwrite(stats_fd, "%0d %x %x %x %x", job_index, stats.blk, stats.cfo_index,
-              stats.cfo_offset, stats.map_mismatch);
+      $fwrite(stats_fd, "%0d %x %x %x %x", job_index, stats.blk, stats.cfo_index, stats.cfo_offset,
+              stats.map_mismatch);
       for (int c = 0; c < NumCh; c++) $fwrite(stats_fd, " %x", stats.paths[c]);
       for (int c = 0; c < NumCh; c++) $fwrite(stats_fd, " %x", stats.noise[c]);
       $fwrite(stats_fd, " %x\n", stats.post_snr);
@@ -156,7 +152,9 @@ module tb;
     word_rec_t rec;
     fd = $fopen("mem.txt", "r");
     if (fd == 0) $fatal(1, "no mem.txt");
-    while ($fscanf(fd, "%d %h %h", id, addr, data) == 3) begin
+    while ($fscanf(
+        fd, "%d %h %h", id, addr, data
+    ) == 3) begin
       rec.addr = addr;
       rec.data = data;
       block_words[id].push_back(rec);
@@ -174,13 +172,13 @@ module tb;
                            input logic error_expected);
     longint unsigned start;
     int              waited;
-    cmd_valid      <= 1'b1;
-    cmd.tag        <= job.tag;
-    cmd.blk        <= 16'(blk);
-    cmd.slot       <= slot;
-    cmd.first      <= first;
-    cmd.last       <= last;
-    cmd.chan_mask  <= mask;
+    cmd_valid     <= 1'b1;
+    cmd.tag       <= job.tag;
+    cmd.blk       <= 16'(blk);
+    cmd.slot      <= slot;
+    cmd.first     <= first;
+    cmd.last      <= last;
+    cmd.chan_mask <= mask;
     @(posedge clk);
     while (!cmd_ready) @(posedge clk);
     start = cycle;
@@ -233,10 +231,10 @@ module tb;
     void'($urandom(seed));
     $readmemh("map.txt", map_mem);
     load_memory();
-    llr_fd   = $fopen("llr_out.txt", "w");
-    stats_fd = $fopen("stats_out.txt", "w");
-    snap_fd  = $fopen("snap_out.txt", "w");
-    done_fd  = $fopen("done_out.txt", "w");
+    llr_fd    = $fopen("llr_out.txt", "w");
+    stats_fd  = $fopen("stats_out.txt", "w");
+    snap_fd   = $fopen("snap_out.txt", "w");
+    done_fd   = $fopen("done_out.txt", "w");
 
     job       = '0;
     abort     = 1'b0;
@@ -248,24 +246,42 @@ module tb;
 
     fd = $fopen("jobs.txt", "r");
     if (fd == 0) $fatal(1, "no jobs.txt");
-    while ($fscanf(fd, "%s", kind) == 1 && kind != "end") begin
-      void'($fscanf(fd, "%d %d %d %d %d %d %d %d %d %h %d %d %d %d %d", n_log2, lg, pilots,
-                    modulation, gain, stats_en, snap_en, map_bank, cfo_start, scratch, cfo_step,
-                    nblk, abort_block, abort_delay, error_block));
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1 && kind != "end") begin
+      void'($fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %h %d %d %d %d %d",
+          n_log2,
+          lg,
+          pilots,
+          modulation,
+          gain,
+          stats_en,
+          snap_en,
+          map_bank,
+          cfo_start,
+          scratch,
+          cfo_step,
+          nblk,
+          abort_block,
+          abort_delay,
+          error_block
+      ));
       job_index++;
-      job                      = '0;
-      job.tag                  = job_tag_t'(job_index);
-      job.scratch_base         = scratch;
-      job.mode.n_log2          = 4'(n_log2);
-      job.mode.lg              = 13'(lg);
-      job.mode.pilot_count     = 12'(pilots);
-      job.mode.modulation      = modulation_e'(modulation);
-      job.mode.llr_gain        = 16'(gain);
-      job.mode.stats_enable    = stats_en[0];
-      job.mode.snap_enable     = snap_en[0];
-      job.mode.map_bank        = map_bank[0];
-      job.mode.cfo_start       = 16'(cfo_start);
-      job.mode.cfo_step        = 16'(cfo_step);
+      job                   = '0;
+      job.tag               = job_tag_t'(job_index);
+      job.scratch_base      = scratch;
+      job.mode.n_log2       = 4'(n_log2);
+      job.mode.lg           = 13'(lg);
+      job.mode.pilot_count  = 12'(pilots);
+      job.mode.modulation   = modulation_e'(modulation);
+      job.mode.llr_gain     = 16'(gain);
+      job.mode.stats_enable = stats_en[0];
+      job.mode.snap_enable  = snap_en[0];
+      job.mode.map_bank     = map_bank[0];
+      job.mode.cfo_start    = 16'(cfo_start);
+      job.mode.cfo_step     = 16'(cfo_step);
       for (int b = 0; b < nblk; b++) begin
         void'($fscanf(fd, "%s %d %d %h %d", kind, blk, slot, mask, id));
         if (abort_block >= 0 && b > abort_block) continue;

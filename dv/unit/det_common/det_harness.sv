@@ -2,7 +2,7 @@
 module det_harness
   import eu_pkg::*;
 #(
-  parameter longint unsigned MaxCycles = 64'd40_000_000
+    parameter longint unsigned MaxCycles = 64'd40_000_000
 ) ();
 
   logic         clk;
@@ -16,15 +16,15 @@ module det_harness
   logic         boundary;
 
   eu_detector u_dut (
-    .clk_i      (clk),
-    .rst_ni     (rst_n),
-    .enable_i   (enable),
-    .mode_i     (mode),
-    .tbl_wr_i   (tbl_wr),
-    .bb_valid_i (bb_valid),
-    .bb_frame_i (bb_frame),
-    .evt_o      (evt),
-    .boundary_o (boundary)
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .enable_i  (enable),
+      .mode_i    (mode),
+      .tbl_wr_i  (tbl_wr),
+      .bb_valid_i(bb_valid),
+      .bb_frame_i(bb_frame),
+      .evt_o     (evt),
+      .boundary_o(boundary)
   );
 
   initial clk = 1'b0;
@@ -44,10 +44,10 @@ module det_harness
     int     margin;
   } case_mode_t;
 
-  case_mode_t modes[$];
-  longint     off_at[$];
-  int         off_cycles[$];
-  int         off_kind[$];    // 0 disable, 1 core reset
+  case_mode_t modes       [$];
+  longint     off_at      [$];
+  int         off_cycles  [$];
+  int         off_kind    [$];  // 0 disable, 1 core reset
   int         mode_next;
   longint     cycle;
   longint     frames_sent;
@@ -124,16 +124,16 @@ module det_harness
   end
 
   initial begin
-    int     fd;
-    int     count;
-    int     seed;
-    int     code;
-    int     table_id;
-    int     bank;
-    int     addr;
-    int     data;
-    int     gap;
-    int     values[16];
+    int         fd;
+    int         count;
+    int         seed;
+    int         code;
+    int         table_id;
+    int         bank;
+    int         addr;
+    int         data;
+    int         gap;
+    int         values   [16];
     case_mode_t m;
 
     errors      = 0;
@@ -144,22 +144,34 @@ module det_harness
       seed = 1;
     end
     void'($urandom(seed));
-    rst_n    = 1'b0;
-    enable   = 1'b0;
-    mode     = '0;
-    tbl_wr   = '0;
-    bb_valid = 1'b0;
-    bb_frame = '0;
+    rst_n       = 1'b0;
+    enable      = 1'b0;
+    mode        = '0;
+    tbl_wr      = '0;
+    bb_valid    = 1'b0;
+    bb_frame    = '0;
 
     events_file = $fopen("events.txt", "w");
     takes_file  = $test$plusargs("takes") ? $fopen("takes.txt", "w") : 0;
 
-    fd = $fopen("cfg.txt", "r");
+    fd          = $fopen("cfg.txt", "r");
     if (fd == 0) $fatal(1, "cfg.txt missing");
     code = $fscanf(fd, "%d", count);
     for (int i = 0; i < count; i++) begin
-      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", m.apply_at, m.mask, m.pre_len,
-                     m.post_len, m.pre_bank, m.post_bank, m.theta, m.hold, m.l_nom, m.margin);
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d",
+          m.apply_at,
+          m.mask,
+          m.pre_len,
+          m.post_len,
+          m.pre_bank,
+          m.post_bank,
+          m.theta,
+          m.hold,
+          m.l_nom,
+          m.margin
+      );
       if (code != 10) $fatal(1, "cfg.txt line %0d unreadable", i);
       modes.push_back(m);
     end
@@ -172,7 +184,9 @@ module det_harness
       longint at;
       int     span;
       int     kind;
-      while ($fscanf(fd, "%d %d %d", at, span, kind) == 3) begin
+      while ($fscanf(
+          fd, "%d %d %d", at, span, kind
+      ) == 3) begin
         off_at.push_back(at);
         off_cycles.push_back(span);
         off_kind.push_back(kind);
@@ -238,8 +252,8 @@ module det_harness
       bb_valid       = 1'b1;
       bb_frame.index = 48'(1000 + n);
       for (int ch = 0; ch < 8; ch++) begin
-        bb_frame.sample[ch].re = 16'(values[2 * ch]);
-        bb_frame.sample[ch].im = 16'(values[2 * ch + 1]);
+        bb_frame.sample[ch].re = 16'(values[2*ch]);
+        bb_frame.sample[ch].im = 16'(values[2*ch+1]);
       end
       @(negedge clk);
       bb_valid = 1'b0;

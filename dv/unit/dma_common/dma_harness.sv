@@ -2,16 +2,16 @@
 module dma_harness
   import eu_pkg::*;
 #(
-  parameter bit          FetchError = 1'b0,   // fail one descriptor fetch, then clear it
-  parameter int unsigned NumJobs    = 10,
-  parameter int unsigned RingCount  = 4,
-  parameter int          ResetJob   = -1      // core reset in the middle of this job
+    parameter bit          FetchError = 1'b0,  // fail one descriptor fetch, then clear it
+    parameter int unsigned NumJobs    = 10,
+    parameter int unsigned RingCount  = 4,
+    parameter int          ResetJob   = -1     // core reset in the middle of this job
 ) ();
 
-  localparam addr_t RingBase       = 40'h00_0010_0000;
-  localparam addr_t OutBase        = 40'h00_0100_0000;
-  localparam int    WatchdogCycles = 400000;
-  localparam int    Slack          = 48;     // bytes past each buffer that must stay untouched
+  localparam addr_t RingBase = 40'h00_0010_0000;
+  localparam addr_t OutBase = 40'h00_0100_0000;
+  localparam int WatchdogCycles = 400000;
+  localparam int Slack = 48;  // bytes past each buffer that must stay untouched
 
   typedef struct {
     addr_t       llr_addr;
@@ -47,65 +47,65 @@ module dma_harness
   end
 
   // DESIGN AND MEMORY
-  logic [15:0]   desc_tail;
-  logic [15:0]   desc_head;
-  logic          desc_clear;
-  logic          desc_valid;
-  eu_desc_t      desc;
-  logic          desc_take;
-  logic          desc_error;
-  eu_job_t       job;
-  logic          job_active;
-  eu_llr_beat_t  llr;
-  logic          llr_ready;
-  eu_cir_entry_t cir;
-  logic          cir_ready;
-  logic          stats_valid;
-  eu_blk_stats_t stats;
-  logic          stats_ready;
-  logic          snap_valid;
-  logic [63:0]   snap_data;
-  logic          snap_ready;
-  logic          cpl_valid;
-  logic          cpl_ready;
-  eu_cpl_t       cpl;
-  logic          cpl_done;
-  eu_mem_req_t [1:0] mem_req;
-  eu_mem_rsp_t [1:0] mem_rsp;
+  logic          [15:0] desc_tail;
+  logic          [15:0] desc_head;
+  logic                 desc_clear;
+  logic                 desc_valid;
+  eu_desc_t             desc;
+  logic                 desc_take;
+  logic                 desc_error;
+  eu_job_t              job;
+  logic                 job_active;
+  eu_llr_beat_t         llr;
+  logic                 llr_ready;
+  eu_cir_entry_t        cir;
+  logic                 cir_ready;
+  logic                 stats_valid;
+  eu_blk_stats_t        stats;
+  logic                 stats_ready;
+  logic                 snap_valid;
+  logic          [63:0] snap_data;
+  logic                 snap_ready;
+  logic                 cpl_valid;
+  logic                 cpl_ready;
+  eu_cpl_t              cpl;
+  logic                 cpl_done;
+  eu_mem_req_t   [ 1:0] mem_req;
+  eu_mem_rsp_t   [ 1:0] mem_rsp;
 
   eu_dma u_dut (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .cycle_i       (cycle),
-    .desc_base_i   (RingBase),
-    .desc_count_i  (16'(RingCount)),
-    .desc_tail_i   (desc_tail),
-    .desc_head_o   (desc_head),
-    .desc_clear_i  (desc_clear),
-    .desc_valid_o  (desc_valid),
-    .desc_o        (desc),
-    .desc_take_i   (desc_take),
-    .desc_error_o  (desc_error),
-    .job_i         (job),
-    .job_active_i  (job_active),
-    .llr_i         (llr),
-    .llr_ready_o   (llr_ready),
-    .cir_i         (cir),
-    .cir_ready_o   (cir_ready),
-    .stats_valid_i (stats_valid),
-    .stats_i       (stats),
-    .stats_ready_o (stats_ready),
-    .snap_valid_i  (snap_valid),
-    .snap_data_i   (snap_data),
-    .snap_ready_o  (snap_ready),
-    .cpl_valid_i   (cpl_valid),
-    .cpl_ready_o   (cpl_ready),
-    .cpl_i         (cpl),
-    .cpl_done_o    (cpl_done),
-    .rd_req_o      (mem_req[0]),
-    .rd_rsp_i      (mem_rsp[0]),
-    .wr_req_o      (mem_req[1]),
-    .wr_rsp_i      (mem_rsp[1])
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cycle_i      (cycle),
+      .desc_base_i  (RingBase),
+      .desc_count_i (16'(RingCount)),
+      .desc_tail_i  (desc_tail),
+      .desc_head_o  (desc_head),
+      .desc_clear_i (desc_clear),
+      .desc_valid_o (desc_valid),
+      .desc_o       (desc),
+      .desc_take_i  (desc_take),
+      .desc_error_o (desc_error),
+      .job_i        (job),
+      .job_active_i (job_active),
+      .llr_i        (llr),
+      .llr_ready_o  (llr_ready),
+      .cir_i        (cir),
+      .cir_ready_o  (cir_ready),
+      .stats_valid_i(stats_valid),
+      .stats_i      (stats),
+      .stats_ready_o(stats_ready),
+      .snap_valid_i (snap_valid),
+      .snap_data_i  (snap_data),
+      .snap_ready_o (snap_ready),
+      .cpl_valid_i  (cpl_valid),
+      .cpl_ready_o  (cpl_ready),
+      .cpl_i        (cpl),
+      .cpl_done_o   (cpl_done),
+      .rd_req_o     (mem_req[0]),
+      .rd_rsp_i     (mem_rsp[0]),
+      .wr_req_o     (mem_req[1]),
+      .wr_rsp_i     (mem_rsp[1])
   );
 
 `ifdef EU_DMA_THROUGH_MGR
@@ -124,37 +124,37 @@ module dma_harness
   end
 
   eu_axi_mgr u_mgr (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .mem_req_i (mgr_req),
-    .mem_rsp_o (mgr_rsp),
-    .axi_req_o (axi_req),
-    .axi_rsp_i (axi_rsp)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .mem_req_i(mgr_req),
+      .mem_rsp_o(mgr_rsp),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp)
   );
 
   eu_tb_axi_mem #(
-    .MinLatency   (2),
-    .MaxLatency   (90),
-    .ReadyPercent (70),
-    .ValidPercent (60)
+      .MinLatency  (2),
+      .MaxLatency  (90),
+      .ReadyPercent(70),
+      .ValidPercent(60)
   ) u_mem (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .axi_req_i (axi_req),
-    .axi_rsp_o (axi_rsp)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
   );
 `else
   eu_tb_mem_port #(
-    .NumPorts     (2),
-    .MinLatency   (2),
-    .MaxLatency   (90),
-    .ReadyPercent (70),
-    .ValidPercent (60)
+      .NumPorts    (2),
+      .MinLatency  (2),
+      .MaxLatency  (90),
+      .ReadyPercent(70),
+      .ValidPercent(60)
   ) u_mem (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .mem_req_i (mem_req),
-    .mem_rsp_o (mem_rsp)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .mem_req_i(mem_req),
+      .mem_rsp_o(mem_rsp)
   );
 `endif
 
@@ -187,25 +187,25 @@ module dma_harness
   endtask
 
   // JOBS
-  host_desc_t  jobs[NumJobs];
-  logic [1:0]  job_resp_err[NumJobs];   // output error range placed in the LLR buffer
+  host_desc_t jobs[NumJobs];
+  logic [1:0] job_resp_err[NumJobs];  // output error range placed in the LLR buffer
   byte unsigned llr_bytes[NumJobs][$];
-  int          llr_beat_counts[NumJobs][$];
+  int llr_beat_counts[NumJobs][$];
   logic [63:0] snap_words[NumJobs][$];
   eu_blk_stats_t stats_records[NumJobs][$];
   eu_cir_entry_t cir_records[NumJobs][$];
-  logic [2:0]  job_enables[NumJobs];
-  eu_cpl_t     job_cpl[NumJobs];
-  addr_t       err_chunk[NumJobs];
+  logic [2:0] job_enables[NumJobs];
+  eu_cpl_t job_cpl[NumJobs];
+  addr_t err_chunk[NumJobs];
 
   task automatic make_job(input int k);
-    host_desc_t d;
-    int         total;
-    int         count;
-    int         entries;
-    bit         aborted;
-    addr_t      region;
-    data_t      word;
+    host_desc_t    d;
+    int            total;
+    int            count;
+    int            entries;
+    bit            aborted;
+    addr_t         region;
+    data_t         word;
     eu_cir_entry_t entry;
     eu_blk_stats_t record;
 
@@ -217,10 +217,10 @@ module dma_harness
     d.scratch_addr = 40'h20_0000_0000 + addr_t'(k) * 40'h100000;
     d.scratch_size = $urandom;
 
-    aborted = (k != 3) && (($urandom % 5) == 0);
+    aborted        = (k != 3) && (($urandom % 5) == 0);
 
     // LLRs, mostly whole words, with a short word now and then
-    total = (k == 3) ? 1000 + ($urandom % 2000) : 200 + ($urandom % 3000);
+    total          = (k == 3) ? 1000 + ($urandom % 2000) : 200 + ($urandom % 3000);
     llr_bytes[k].delete();
     llr_beat_counts[k].delete();
     while (total > 0) begin
@@ -241,8 +241,7 @@ module dma_harness
     end
     if (k == 1 || (k != 3 && ($urandom % 4) == 0))
       d.llr_size = 32'(llr_bytes[k].size() / 2 + ($urandom % 40));
-    else
-      d.llr_size = 32'(llr_bytes[k].size() + ($urandom % 64));
+    else d.llr_size = 32'(llr_bytes[k].size() + ($urandom % 64));
 
     // CIR entries
     entries = $urandom % 40;
@@ -263,7 +262,7 @@ module dma_harness
     stats_records[k].delete();
     for (int i = 0; i < entries; i++) begin
       record = eu_blk_stats_t'($bits(eu_blk_stats_t)'({$urandom, $urandom, $urandom, $urandom,
-                                                     $urandom, $urandom, $urandom, $urandom}));
+                                                       $urandom, $urandom, $urandom, $urandom}));
       stats_records[k].push_back(record);
     end
     d.stats_size = (($urandom % 4) == 0) ? 32'($urandom % 400)
@@ -278,15 +277,15 @@ module dma_harness
     jobs[k] = d;
     job_enables[k] = (($urandom % 5) == 0) ? 3'($urandom) : 3'b111;
 
-    job_cpl[k]            = '0;
-    job_cpl[k].tag        = job_tag_t'(k);
-    job_cpl[k].status     = aborted ? StatusAborted : StatusOk;
-    job_cpl[k].ratio      = {4'd1, $urandom};
-    job_cpl[k].t_pre      = {$urandom, $urandom};
-    job_cpl[k].t_post     = {$urandom, $urandom};
-    job_cpl[k].blocks     = 16'($urandom);
+    job_cpl[k] = '0;
+    job_cpl[k].tag = job_tag_t'(k);
+    job_cpl[k].status = aborted ? StatusAborted : StatusOk;
+    job_cpl[k].ratio = {4'd1, $urandom};
+    job_cpl[k].t_pre = {$urandom, $urandom};
+    job_cpl[k].t_post = {$urandom, $urandom};
+    job_cpl[k].blocks = 16'($urandom);
     job_cpl[k].post_cycle = {$urandom, $urandom};
-    job_cpl[k].chan_mask  = 8'($urandom);
+    job_cpl[k].chan_mask = 8'($urandom);
 
     // One job sees SLVERR on one 256-byte chunk of its LLR buffer.
     err_chunk[k] = '0;
@@ -338,7 +337,7 @@ module dma_harness
   int          done_count;
   int          llr_offered_cycles;
   int          llr_taken;
-  bit          resp_kind[$];   // 1 for a write-back
+  bit          resp_kind          [$];  // 1 for a write-back
 
   function automatic bit in_ring(input addr_t addr);
     return addr >= RingBase && addr < RingBase + addr_t'(RingCount) * 128;
@@ -418,8 +417,8 @@ module dma_harness
       while (($urandom % 4) == 0) @(negedge clk);
       n = llr_beat_counts[k][b];
       llr.valid = 1'b1;
-      llr.data  = '0;
-      for (int i = 0; i < n; i++) llr.data[8*i+:8] = llr_bytes[k][pos + i];
+      llr.data = '0;
+      for (int i = 0; i < n; i++) llr.data[8*i+:8] = llr_bytes[k][pos+i];
       llr.count = 5'(n);
       llr.last  = (b == llr_beat_counts[k].size() - 1) && job_cpl[k].status != StatusAborted;
       pos += n;
@@ -471,8 +470,15 @@ module dma_harness
     for (int i = 0; i < want.size(); i++) begin
       got = u_mem.read_byte(addr + addr_t'(i));
       if (got != want[i]) begin
-        if (bad < 4) $display("ERROR: %s byte %0d at %h is %h, expected %h", what, i,
-                              addr + addr_t'(i), got, want[i]);
+        if (bad < 4)
+          $display(
+              "ERROR: %s byte %0d at %h is %h, expected %h",
+              what,
+              i,
+              addr + addr_t'(i),
+              got,
+              want[i]
+          );
         bad++;
       end
     end
@@ -480,20 +486,20 @@ module dma_harness
   endtask
 
   task automatic check_job(input int k);
-    host_desc_t  d;
-    byte unsigned want[$];
-    int          kept;
-    int          records;
-    logic [7:0]  flags;
-    logic [3:0]  status;
-    logic [63:0] value;
-    logic [63:0] done_cycle;
-    addr_t       a;
-    bit          out_error;
-    int          llr_total;
-    int          cir_kept;
-    int          stats_kept;
-    int          snap_kept;
+    host_desc_t          d;
+    byte unsigned        want       [$];
+    int                  kept;
+    int                  records;
+    logic         [ 7:0] flags;
+    logic         [ 3:0] status;
+    logic         [63:0] value;
+    logic         [63:0] done_cycle;
+    addr_t               a;
+    bit                  out_error;
+    int                  llr_total;
+    int                  cir_kept;
+    int                  stats_kept;
+    int                  snap_kept;
 
     d = jobs[k];
     flags = '0;
@@ -508,8 +514,7 @@ module dma_harness
       a = d.llr_addr + addr_t'(i);
       if (i < kept && !(err_chunk[k] != '0 && a >= err_chunk[k] && a <= err_chunk[k] + 40'hff))
         want.push_back(llr_bytes[k][i]);
-      else
-        want.push_back(pattern(a));
+      else want.push_back(pattern(a));
       if (i < kept && err_chunk[k] != '0 && a >= err_chunk[k] && a <= err_chunk[k] + 40'hff)
         out_error = 1'b1;
     end
@@ -521,7 +526,7 @@ module dma_harness
     // CIR entries, whole records only
     cir_kept = 0;
     if (job_enables[k][0]) begin
-      records = int'(d.cir_size) / 16;
+      records  = int'(d.cir_size) / 16;
       cir_kept = (cir_records[k].size() < records) ? cir_records[k].size() : records;
       if (cir_records[k].size() > records) flags[5] = 1'b1;
     end
@@ -551,7 +556,7 @@ module dma_harness
     // snapshot words
     snap_kept = 0;
     if (job_enables[k][2]) begin
-      records = int'(d.snap_size) / 8;
+      records   = int'(d.snap_size) / 8;
       snap_kept = (snap_words[k].size() < records) ? snap_words[k].size() : records;
       if (snap_words[k].size() > records) flags[7] = 1'b1;
     end
@@ -584,8 +589,13 @@ module dma_harness
     if (read_le(a + 48, 8) != job_cpl[k].post_cycle) fail($sformatf("job %0d post cycle", k));
     done_cycle = read_le(a + 56, 8);
     if (done_cycle > wb_aw_cycle || done_cycle < last_out_b_cycle)
-      fail($sformatf("job %0d completion cycle %0d outside [%0d, %0d]", k, done_cycle,
-                     last_out_b_cycle, wb_aw_cycle));
+      fail($sformatf(
+           "job %0d completion cycle %0d outside [%0d, %0d]",
+           k,
+           done_cycle,
+           last_out_b_cycle,
+           wb_aw_cycle
+           ));
     if (read_le(desc_addr(ring_index[k]) + 40'h3c, 4) != 64'hdead_beef)
       fail($sformatf("job %0d host half of the descriptor overwritten", k));
   endtask
@@ -608,8 +618,8 @@ module dma_harness
     rec[47:32] = s.cfo_offset;
     rec[95:64] = s.post_snr;
     for (int c = 0; c < NumCh; c++) begin
-      rec[128 + 8*c+:8]  = 8'(s.paths[c]);
-      rec[256 + 16*c+:16] = s.noise[c];
+      rec[128+8*c+:8]   = 8'(s.paths[c]);
+      rec[256+16*c+:16] = s.noise[c];
     end
     return rec[8*i+:8];
   endfunction
@@ -697,12 +707,12 @@ module dma_harness
           || desc.scratch_size != jobs[k].scratch_size)
         fail($sformatf("job %0d descriptor fields differ from the ring", k));
       @(negedge clk);
-      desc_take  = 1'b1;
-      job        = '0;
+      desc_take             = 1'b1;
+      job                   = '0;
       job.mode.cir_enable   = job_enables[k][0];
       job.mode.stats_enable = job_enables[k][1];
       job.mode.snap_enable  = job_enables[k][2];
-      job_active = 1'b1;
+      job_active            = 1'b1;
       @(negedge clk);
       desc_take = 1'b0;
 
@@ -759,25 +769,26 @@ module dma_harness
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    failures   = 0;
-    posted     = 0;
-    rst_n      = 1'b0;
-    desc_tail  = '0;
-    desc_clear = 1'b0;
-    desc_take  = 1'b0;
-    job        = '0;
-    job_active = 1'b0;
-    llr        = '0;
-    cir        = '0;
-    stats      = '0;
+    failures    = 0;
+    posted      = 0;
+    rst_n       = 1'b0;
+    desc_tail   = '0;
+    desc_clear  = 1'b0;
+    desc_take   = 1'b0;
+    job         = '0;
+    job_active  = 1'b0;
+    llr         = '0;
+    cir         = '0;
+    stats       = '0;
     stats_valid = 1'b0;
-    snap_data  = '0;
-    snap_valid = 1'b0;
-    cpl        = '0;
-    cpl_valid  = 1'b0;
+    snap_data   = '0;
+    snap_valid  = 1'b0;
+    cpl         = '0;
+    cpl_valid   = 1'b0;
     for (int k = 0; k < NumJobs; k++) make_job(k);
-    if (FetchError) u_mem.add_error_range(desc_addr(2 % RingCount) + 40'h20,
-                                          desc_addr(2 % RingCount) + 40'h2f, AxiRespSlvErr);
+    if (FetchError)
+      u_mem.add_error_range(desc_addr(2 % RingCount) + 40'h20, desc_addr(2 % RingCount) + 40'h2f,
+                            AxiRespSlvErr);
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;

@@ -4,37 +4,37 @@ module tb;
 
   localparam int NumStages = 4;
 
-  logic        clk;
-  logic        rst_n;
-  logic        enable;
-  longint      cycle;
-  longint      max_cycles;
-  int          errors;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         enable;
+  longint                       cycle;
+  longint                       max_cycles;
+  int                           errors;
 
-  eu_mode_t    mode;
-  eu_tbl_wr_t  tbl_wr;
-  logic        bb_valid;
-  eu_bb_frame_t bb_frame;
-  eu_det_evt_t det_evt;
-  logic        boundary;
+  eu_mode_t                     mode;
+  eu_tbl_wr_t                   tbl_wr;
+  logic                         bb_valid;
+  eu_bb_frame_t                 bb_frame;
+  eu_det_evt_t                  det_evt;
+  logic                         boundary;
 
-  frame_idx_t  commit_ptr;
-  logic        protect_valid;
-  frame_idx_t  protect_ptr;
-  logic        claims_held;
-  bank_use_t   bank_use;
-  logic        desc_valid;
-  eu_desc_t    desc;
-  logic        desc_take;
-  eu_job_t     job;
-  logic        job_active;
-  logic        job_abort;
-  logic        cpl_valid;
-  logic        cpl_ready;
-  eu_cpl_t     cpl;
-  logic        cpl_done;
-  irq_vec_t    irq_events;
-  logic        abort_seen;
+  frame_idx_t                   commit_ptr;
+  logic                         protect_valid;
+  frame_idx_t                   protect_ptr;
+  logic                         claims_held;
+  bank_use_t                    bank_use;
+  logic                         desc_valid;
+  eu_desc_t                     desc;
+  logic                         desc_take;
+  eu_job_t                      job;
+  logic                         job_active;
+  logic                         job_abort;
+  logic                         cpl_valid;
+  logic                         cpl_ready;
+  eu_cpl_t                      cpl;
+  logic                         cpl_done;
+  irq_vec_t                     irq_events;
+  logic                         abort_seen;
 
   logic         [NumStages-1:0] cmd_valid;
   logic         [NumStages-1:0] cmd_ready;
@@ -44,65 +44,65 @@ module tb;
 
   // DEVICES UNDER TEST
   eu_detector u_detector (
-    .clk_i      (clk),
-    .rst_ni     (rst_n),
-    .enable_i   (enable),
-    .mode_i     (mode),
-    .tbl_wr_i   (tbl_wr),
-    .bb_valid_i (bb_valid),
-    .bb_frame_i (bb_frame),
-    .evt_o      (det_evt),
-    .boundary_o (boundary)
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .enable_i  (enable),
+      .mode_i    (mode),
+      .tbl_wr_i  (tbl_wr),
+      .bb_valid_i(bb_valid),
+      .bb_frame_i(bb_frame),
+      .evt_o     (det_evt),
+      .boundary_o(boundary)
   );
 
   eu_job_seq u_job_seq (
-    .clk_i             (clk),
-    .rst_ni            (rst_n),
-    .mode_i            (mode),
-    .cycle_i           (64'(cycle)),
-    .det_evt_i         (det_evt),
-    .health_i          ('0),
-    .ring_drop_i       (1'b0),
-    .ring_drop_index_i ('0),
-    .ring_error_i      (1'b0),
-    .commit_ptr_i      (commit_ptr),
-    .protect_valid_o   (protect_valid),
-    .protect_ptr_o     (protect_ptr),
-    .claims_held_o     (claims_held),
-    .bank_use_o        (bank_use),
-    .desc_valid_i      (desc_valid),
-    .desc_i            (desc),
-    .desc_take_o       (desc_take),
-    .host_abort_i      (1'b0),
-    .job_o             (job),
-    .job_active_o      (job_active),
-    .job_abort_o       (job_abort),
-    .rs_cmd_valid_o    (cmd_valid[0]),
-    .rs_cmd_ready_i    (cmd_ready[0]),
-    .rs_cmd_o          (cmd[0]),
-    .rs_done_valid_i   (done_valid[0]),
-    .rs_done_i         (done[0]),
-    .cfo_cmd_valid_o   (cmd_valid[1]),
-    .cfo_cmd_ready_i   (cmd_ready[1]),
-    .cfo_cmd_o         (cmd[1]),
-    .cfo_done_valid_i  (done_valid[1]),
-    .cfo_done_i        (done[1]),
-    .omp_cmd_valid_o   (cmd_valid[2]),
-    .omp_cmd_ready_i   (cmd_ready[2]),
-    .omp_cmd_o         (cmd[2]),
-    .omp_done_valid_i  (done_valid[2]),
-    .omp_done_i        (done[2]),
-    .comb_cmd_valid_o  (cmd_valid[3]),
-    .comb_cmd_ready_i  (cmd_ready[3]),
-    .comb_cmd_o        (cmd[3]),
-    .comb_done_valid_i (done_valid[3]),
-    .comb_done_i       (done[3]),
-    .cpl_valid_o       (cpl_valid),
-    .cpl_ready_i       (cpl_ready),
-    .cpl_o             (cpl),
-    .cpl_done_i        (cpl_done),
-    .desc_error_i      (1'b0),
-    .irq_events_o      (irq_events)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .mode_i           (mode),
+      .cycle_i          (64'(cycle)),
+      .det_evt_i        (det_evt),
+      .health_i         ('0),
+      .ring_drop_i      (1'b0),
+      .ring_drop_index_i('0),
+      .ring_error_i     (1'b0),
+      .commit_ptr_i     (commit_ptr),
+      .protect_valid_o  (protect_valid),
+      .protect_ptr_o    (protect_ptr),
+      .claims_held_o    (claims_held),
+      .bank_use_o       (bank_use),
+      .desc_valid_i     (desc_valid),
+      .desc_i           (desc),
+      .desc_take_o      (desc_take),
+      .host_abort_i     (1'b0),
+      .job_o            (job),
+      .job_active_o     (job_active),
+      .job_abort_o      (job_abort),
+      .rs_cmd_valid_o   (cmd_valid[0]),
+      .rs_cmd_ready_i   (cmd_ready[0]),
+      .rs_cmd_o         (cmd[0]),
+      .rs_done_valid_i  (done_valid[0]),
+      .rs_done_i        (done[0]),
+      .cfo_cmd_valid_o  (cmd_valid[1]),
+      .cfo_cmd_ready_i  (cmd_ready[1]),
+      .cfo_cmd_o        (cmd[1]),
+      .cfo_done_valid_i (done_valid[1]),
+      .cfo_done_i       (done[1]),
+      .omp_cmd_valid_o  (cmd_valid[2]),
+      .omp_cmd_ready_i  (cmd_ready[2]),
+      .omp_cmd_o        (cmd[2]),
+      .omp_done_valid_i (done_valid[2]),
+      .omp_done_i       (done[2]),
+      .comb_cmd_valid_o (cmd_valid[3]),
+      .comb_cmd_ready_i (cmd_ready[3]),
+      .comb_cmd_o       (cmd[3]),
+      .comb_done_valid_i(done_valid[3]),
+      .comb_done_i      (done[3]),
+      .cpl_valid_o      (cpl_valid),
+      .cpl_ready_i      (cpl_ready),
+      .cpl_o            (cpl),
+      .cpl_done_i       (cpl_done),
+      .desc_error_i     (1'b0),
+      .irq_events_o     (irq_events)
   );
 
   // CLOCK AND WATCHDOG
@@ -119,9 +119,9 @@ module tb;
 
   // STAGE RESPONDERS
   // Each stage takes one block at a time and reports it done a few cycles later.
-  logic [NumStages-1:0] busy;
-  int                   busy_left [NumStages];
-  eu_blk_cmd_t          held      [NumStages];
+  logic        [NumStages-1:0] busy;
+  int                          busy_left[NumStages];
+  eu_blk_cmd_t                 held     [NumStages];
 
   assign cmd_ready = ~busy & {NumStages{rst_n}};
 
@@ -139,12 +139,12 @@ module tb;
           busy_left[s] <= 2 + int'($urandom_range(6));
         end else if (busy[s]) begin
           if (busy_left[s] == 0) begin
-            busy[s]            <= 1'b0;
-            done_valid[s]      <= 1'b1;
-            done[s].tag        <= held[s].tag;
-            done[s].blk        <= held[s].blk;
-            done[s].slot       <= held[s].slot;
-            done[s].axi_error  <= 1'b0;
+            busy[s]           <= 1'b0;
+            done_valid[s]     <= 1'b1;
+            done[s].tag       <= held[s].tag;
+            done[s].blk       <= held[s].blk;
+            done[s].slot      <= held[s].slot;
+            done[s].axi_error <= 1'b0;
           end else begin
             busy_left[s] <= busy_left[s] - 1;
           end
@@ -195,21 +195,21 @@ module tb;
 
   // STIMULUS
   initial begin
-    int     fd;
-    int     frames_fd;
-    int     code;
-    int     seed;
-    int     trials;
-    int     frames;
-    int     count;
-    int     pace;
-    int     table_id;
-    int     bank;
-    int     addr;
-    int     data;
-    int     values[30];
-    logic [31:0] words[NumCh];
-    longint idle;
+    int            fd;
+    int            frames_fd;
+    int            code;
+    int            seed;
+    int            trials;
+    int            frames;
+    int            count;
+    int            pace;
+    int            table_id;
+    int            bank;
+    int            addr;
+    int            data;
+    int            values    [   30];
+    logic   [31:0] words     [NumCh];
+    longint        idle;
 
     errors     = 0;
     cycle      = 0;
@@ -217,65 +217,65 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
-    rst_n      = 1'b0;
-    enable     = 1'b0;
-    mode       = '0;
-    tbl_wr     = '0;
-    bb_valid   = 1'b0;
-    bb_frame   = '0;
-    commit_ptr = '0;
+    rst_n        = 1'b0;
+    enable       = 1'b0;
+    mode         = '0;
+    tbl_wr       = '0;
+    bb_valid     = 1'b0;
+    bb_frame     = '0;
+    commit_ptr   = '0;
 
     results_file = $fopen("results.txt", "w");
     events_file  = $fopen("events.txt", "w");
 
     // mode
-    fd = $fopen("cfg.txt", "r");
+    fd           = $fopen("cfg.txt", "r");
     if (fd == 0) $fatal(1, "cfg.txt missing");
     for (int i = 0; i < 30; i++) begin
       code = $fscanf(fd, "%d", values[i]);
       if (code != 1) $fatal(1, "cfg.txt field %0d unreadable", i);
     end
     $fclose(fd);
-    trials                = values[0];
-    frames                = values[1];
-    mode.nco_word         = values[2];
-    mode.cic_ratio        = 7'(values[3]);
-    mode.cic_shift        = 5'(values[4]);
-    mode.pre_len          = 13'(values[5]);
-    mode.post_len         = 13'(values[6]);
-    mode.det_theta        = 16'(values[7]);
-    mode.det_hold         = 12'(values[8]);
-    mode.l_nom            = 24'(values[9]);
-    mode.post_margin      = 16'(values[10]);
-    mode.osr_log2         = 2'(values[11]);
-    mode.n_log2           = 4'(values[12]);
-    mode.cp_mode          = values[13][0];
-    mode.lg               = 13'(values[14]);
-    mode.lpc              = 13'(values[15]);
-    mode.d0               = 24'(values[16]);
-    mode.nblk             = 16'(values[17]);
-    mode.rs_taps          = 7'(values[18]);
-    mode.sweep_delay      = values[19];
-    mode.pilot_k0         = 13'(values[20]);
-    mode.pilot_dp_log2    = 4'(values[21]);
-    mode.pilot_count      = 12'(values[22]);
-    mode.s_max            = 6'(values[23]);
-    mode.omp_o_log2       = 2'(values[24]);
-    mode.omp_eta          = 16'(values[25]);
-    mode.cfo_start        = 16'(values[26]);
-    mode.cfo_step         = 16'(values[27]);
-    mode.cfo_count        = 6'(values[28]);
-    mode.cfo_refine       = 4'(values[29]);
-    mode.det_mask         = '1;
-    mode.hydro_mask       = '1;
-    mode.modulation       = ModQpsk;
-    mode.llr_gain         = 16'h0100;
-    mode.ring_log2        = 5'd20;
-    mode.health_log2      = 5'd10;
-    mode.clip_level       = 24'h7F_FF00;
-    mode.clip_limit       = 16'hFFFF;
-    pace = (int'(mode.pre_len) + 7) / 8 + (int'(mode.post_len) + 7) / 8 + 8;
-    max_cycles = longint'(frames) * pace + 2_000_000;
+    trials             = values[0];
+    frames             = values[1];
+    mode.nco_word      = values[2];
+    mode.cic_ratio     = 7'(values[3]);
+    mode.cic_shift     = 5'(values[4]);
+    mode.pre_len       = 13'(values[5]);
+    mode.post_len      = 13'(values[6]);
+    mode.det_theta     = 16'(values[7]);
+    mode.det_hold      = 12'(values[8]);
+    mode.l_nom         = 24'(values[9]);
+    mode.post_margin   = 16'(values[10]);
+    mode.osr_log2      = 2'(values[11]);
+    mode.n_log2        = 4'(values[12]);
+    mode.cp_mode       = values[13][0];
+    mode.lg            = 13'(values[14]);
+    mode.lpc           = 13'(values[15]);
+    mode.d0            = 24'(values[16]);
+    mode.nblk          = 16'(values[17]);
+    mode.rs_taps       = 7'(values[18]);
+    mode.sweep_delay   = values[19];
+    mode.pilot_k0      = 13'(values[20]);
+    mode.pilot_dp_log2 = 4'(values[21]);
+    mode.pilot_count   = 12'(values[22]);
+    mode.s_max         = 6'(values[23]);
+    mode.omp_o_log2    = 2'(values[24]);
+    mode.omp_eta       = 16'(values[25]);
+    mode.cfo_start     = 16'(values[26]);
+    mode.cfo_step      = 16'(values[27]);
+    mode.cfo_count     = 6'(values[28]);
+    mode.cfo_refine    = 4'(values[29]);
+    mode.det_mask      = '1;
+    mode.hydro_mask    = '1;
+    mode.modulation    = ModQpsk;
+    mode.llr_gain      = 16'h0100;
+    mode.ring_log2     = 5'd20;
+    mode.health_log2   = 5'd10;
+    mode.clip_level    = 24'h7F_FF00;
+    mode.clip_limit    = 16'hFFFF;
+    pace               = (int'(mode.pre_len) + 7) / 8 + (int'(mode.post_len) + 7) / 8 + 8;
+    max_cycles         = longint'(frames) * pace + 2_000_000;
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -365,7 +365,9 @@ module tb;
 
   for (genvar s = 0; s < NumStages; s++) begin : g_stage_check
     assert property (@(posedge clk) disable iff (!rst_n)
-                     cmd_valid[s] && !cmd_ready[s] |=> cmd_valid[s] && $stable(cmd[s]))
+                     cmd_valid[s] && !cmd_ready[s] |=> cmd_valid[s] && $stable(
+        cmd[s]
+    ))
     else $error("stage %0d command changed before it was taken", s);
   end
 

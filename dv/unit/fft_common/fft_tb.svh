@@ -2,38 +2,38 @@
 module tb;
   import eu_pkg::*;
 
-  localparam int unsigned MaxJobs  = 256;
+  localparam int unsigned MaxJobs = 256;
   localparam int unsigned NumPorts = 2;
-  localparam int unsigned Half     = 5;   // half clock period
+  localparam int unsigned Half = 5;  // half clock period
 
   // PLUSARGS
   int unsigned seed;
-  int unsigned in_stall;        // percent of cycles without in_valid
-  int unsigned out_stall;       // percent of cycles without out_ready
-  int unsigned cmd_gap;         // idle cycles before a command, at most
-  int unsigned reset_at;        // cycle of a mid-run reset, 0 for none
-  int unsigned reset_jitter;    // random extra cycles before that reset
+  int unsigned in_stall;  // percent of cycles without in_valid
+  int unsigned out_stall;  // percent of cycles without out_ready
+  int unsigned cmd_gap;  // idle cycles before a command, at most
+  int unsigned reset_at;  // cycle of a mid-run reset, 0 for none
+  int unsigned reset_jitter;  // random extra cycles before that reset
   int unsigned watchdog;
   bit          check_period;
-  int unsigned min_contested;   // grants that both clients competed for
+  int unsigned min_contested;  // grants that both clients competed for
 
   // DUT
   logic        clk;
   logic        rst_n;
-  eu_fft_req_t req[NumPorts];
-  eu_fft_rsp_t rsp[NumPorts];
+  eu_fft_req_t req                                                     [NumPorts];
+  eu_fft_rsp_t rsp                                                     [NumPorts];
 
   eu_fft #(
-    .Cfg      (EuCfgDefault),
-    .fft_req_t(eu_fft_req_t),
-    .fft_rsp_t(eu_fft_rsp_t)
+      .Cfg      (EuCfgDefault),
+      .fft_req_t(eu_fft_req_t),
+      .fft_rsp_t(eu_fft_rsp_t)
   ) dut (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
-    .a_req_i(req[0]),
-    .a_rsp_o(rsp[0]),
-    .b_req_i(req[1]),
-    .b_rsp_o(rsp[1])
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .a_req_i(req[0]),
+      .a_rsp_o(rsp[0]),
+      .b_req_i(req[1]),
+      .b_rsp_o(rsp[1])
   );
 
   initial begin
@@ -42,20 +42,20 @@ module tb;
   end
 
   // JOBS
-  int num_jobs;
-  int job_client[MaxJobs];
-  int job_log2n[MaxJobs];
-  int job_inverse[MaxJobs];
-  int job_phase[MaxJobs];       // 0 runs before the reset, 1 after it
-  int job_offset[MaxJobs];
-  int job_done[MaxJobs];
+  int     num_jobs;
+  int     job_client    [MaxJobs];
+  int     job_log2n     [MaxJobs];
+  int     job_inverse   [MaxJobs];
+  int     job_phase     [MaxJobs];  // 0 runs before the reset, 1 after it
+  int     job_offset    [MaxJobs];
+  int     job_done      [MaxJobs];
   longint job_last_cycle[MaxJobs];
-  int sample_re[];
-  int sample_im[];
-  int errors;
+  int     sample_re     [     ];
+  int     sample_im     [     ];
+  int     errors;
   longint cycle;
-  int out_file;
-  bit halted[2];                // a phase cut short by the reset
+  int     out_file;
+  bit     halted        [      2];  // a phase cut short by the reset
 
   task automatic read_jobs();
     int fd;
@@ -67,9 +67,17 @@ module tb;
     end
     num_jobs = 0;
     total = 0;
-    while (!$feof(fd) && num_jobs < MaxJobs) begin
-      count = $fscanf(fd, "%d %d %d %d\n", job_client[num_jobs], job_log2n[num_jobs],
-                      job_inverse[num_jobs], job_phase[num_jobs]);
+    while (!$feof(
+        fd
+    ) && num_jobs < MaxJobs) begin
+      count = $fscanf(
+          fd,
+          "%d %d %d %d\n",
+          job_client[num_jobs],
+          job_log2n[num_jobs],
+          job_inverse[num_jobs],
+          job_phase[num_jobs]
+      );
       if (count != 4) begin
         break;
       end
@@ -128,8 +136,8 @@ module tb;
         if (!req[port].in_valid) begin
           req[port].in_valid = !chance(in_stall);
         end
-        req[port].in_data.re = 18'(sample_re[job_offset[j] + sent]);
-        req[port].in_data.im = 18'(sample_im[job_offset[j] + sent]);
+        req[port].in_data.re = 18'(sample_re[job_offset[j]+sent]);
+        req[port].in_data.im = 18'(sample_im[job_offset[j]+sent]);
         #(Half - 1);
         if (halted[phase]) begin
           return;
@@ -171,8 +179,7 @@ module tb;
             errors++;
           end
           if (rsp[port].out_last != (got == points - 1)) begin
-            $error("job %0d: out_last %0b at point %0d of %0d", j, rsp[port].out_last,
-                   got, points);
+            $error("job %0d: out_last %0b at point %0d of %0d", j, rsp[port].out_last, got, points);
             errors++;
           end
           if (phase == 1) begin
@@ -205,7 +212,7 @@ module tb;
   // When both clients ask, the one granted less recently must win. Reset clears the history.
   initial begin
     last_grant = -1;
-    contested = 0;
+    contested  = 0;
     forever begin
       @(negedge clk);
       #(Half - 1);
@@ -223,14 +230,14 @@ module tb;
             $error("cmd_ready on port %0d without a request", port);
             errors++;
           end
-          if (rsp[port].out_valid && rsp[1 - port].out_valid) begin
+          if (rsp[port].out_valid && rsp[1-port].out_valid) begin
             $error("both ports show out_valid");
             errors++;
           end
         end
         for (int port = 0; port < NumPorts; port++) begin
           if (req[port].cmd_valid && rsp[port].cmd_ready) begin
-            if (req[1 - port].cmd_valid) begin
+            if (req[1-port].cmd_valid) begin
               contested++;
               if (last_grant == port) begin
                 $error("port %0d granted twice in a row while port %0d waited", port, 1 - port);
@@ -276,7 +283,7 @@ module tb;
       $display("reset at cycle %0d", reset_at);
     end
     errors = 0;
-    cycle = 0;
+    cycle  = 0;
     idle_ports();
     read_jobs();
     halted[0] = 1'b0;
@@ -331,13 +338,12 @@ module tb;
           longint period;
           int limit;
           period = job_last_cycle[j] - job_last_cycle[j-1];
-          limit = (7 << job_log2n[j]) / 4 + 100;
-          $display("N %0d: %0d cycles per transform, limit %0d", 1 << job_log2n[j], period,
-                   limit);
+          limit  = (7 << job_log2n[j]) / 4 + 100;
+          $display("N %0d: %0d cycles per transform, limit %0d", 1 << job_log2n[j], period, limit);
           $fwrite(fd, "%0d %0d %0d\n", 1 << job_log2n[j], period, limit);
           if (period > longint'(limit)) begin
-            $error("N %0d took %0d cycles per transform, limit %0d", 1 << job_log2n[j],
-                   period, limit);
+            $error("N %0d took %0d cycles per transform, limit %0d", 1 << job_log2n[j], period,
+                   limit);
             errors++;
           end
         end

@@ -4,30 +4,26 @@ module tb;
 
   localparam int unsigned LenWidth = 2;
 
-  logic                                     clk = 1'b0;
-  logic                                     rst_n = 1'b0;
-  logic        [NumMemPorts-1:0]            aw_want;
-  logic        [NumMemPorts-1:0]            ar_want;
+  logic                                        clk = 1'b0;
+  logic                                        rst_n = 1'b0;
+  logic        [NumMemPorts-1:0]               aw_want;
+  logic        [NumMemPorts-1:0]               ar_want;
   logic        [NumMemPorts-1:0][LenWidth-1:0] len;
-  logic                                     pick;
-  eu_mem_req_t [NumMemPorts-1:0]            mem_req;
-  eu_mem_rsp_t [NumMemPorts-1:0]            mem_rsp;
-  eu_axi_req_t                              axi_req;
-  eu_axi_rsp_t                              axi_rsp;
-  int                                       seed = 1;
-  int                                       followed = 0;
-  int                                       full_ports = 0;
-  int                                       ring_waits = 0;
-  int                                       write_pct = 30;
-  int                                       read_pct = 30;
+  logic                                        pick;
+  eu_mem_req_t [NumMemPorts-1:0]               mem_req;
+  eu_mem_rsp_t [NumMemPorts-1:0]               mem_rsp;
+  eu_axi_req_t                                 axi_req;
+  eu_axi_rsp_t                                 axi_rsp;
+  int                                          seed = 1;
+  int                                          followed = 0;
+  int                                          full_ports = 0;
+  int                                          ring_waits = 0;
+  int                                          write_pct = 30;
+  int                                          read_pct = 30;
 
   always #5 clk = !clk;
 
-  eu_tb_watchdog #(
-      .DefaultLimit(200_000)
-  ) u_watchdog (
-      .clk_i(clk)
-  );
+  eu_tb_watchdog #(.DefaultLimit(200_000)) u_watchdog (.clk_i(clk));
 
   eu_axi_mgr_fv_clients #(
       .LenWidth(LenWidth)
@@ -94,8 +90,9 @@ module tb;
   // EXERCISE COUNTS
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_props.follow_q && u_props.follow_ahead_q == '0 && u_props.any_last) followed <= followed + 1;
-      if (u_props.wr_open_q[$urandom_range(NumMemPorts - 1)] == 3'(EuCfgDefault.MemOutstanding)) begin
+      if (u_props.follow_q && u_props.follow_ahead_q == '0 && u_props.any_last)
+        followed <= followed + 1;
+      if (u_props.wr_open_q[$urandom_range(NumMemPorts-1)] == 3'(EuCfgDefault.MemOutstanding)) begin
         full_ports <= full_ports + 1;
       end
       if (u_props.ring_blocked[1] && mem_req[1].aw_valid) ring_waits <= ring_waits + 1;

@@ -8,15 +8,15 @@ module tb;
   logic                         rst_n = 1'b0;
   logic                         clear = 1'b0;
   logic                         enable = 1'b0;
-  logic [15:0]                  nblk = 16'd1;
-  logic [NumStages-1:0]         cmd_valid;
-  logic [NumStages-1:0]         cmd_ready;
-  eu_blk_cmd_t [NumStages-1:0]  cmd;
+  logic         [         15:0] nblk = 16'd1;
+  logic         [NumStages-1:0] cmd_valid;
+  logic         [NumStages-1:0] cmd_ready;
+  eu_blk_cmd_t  [NumStages-1:0] cmd;
   eu_blk_done_t [NumStages-1:0] done;
-  logic [NumStages-1:0]         done_valid;
-  logic [NumStages-1:0]         busy;
-  int                           wait_left[NumStages];
-  logic [15:0]                  blocks_done;
+  logic         [NumStages-1:0] done_valid;
+  logic         [NumStages-1:0] busy;
+  int                           wait_left     [NumStages];
+  logic         [         15:0] blocks_done;
   logic                         finished;
   logic                         drained;
   logic                         axi_error;
@@ -26,11 +26,7 @@ module tb;
 
   always #5 clk = !clk;
 
-  eu_tb_watchdog #(
-      .DefaultLimit(400_000)
-  ) u_watchdog (
-      .clk_i(clk)
-  );
+  eu_tb_watchdog #(.DefaultLimit(400_000)) u_watchdog (.clk_i(clk));
 
   eu_blk_sched dut (
       .clk_i            (clk),
@@ -111,10 +107,10 @@ module tb;
       if (!rst_n || clear) begin
         busy[s] <= 1'b0;
       end else if (cmd_valid[s] && cmd_ready[s]) begin
-        busy[s]         <= 1'b1;
-        done[s].blk     <= cmd[s].blk;
-        done[s].slot    <= cmd[s].slot;
-        wait_left[s]    <= $urandom_range(($urandom_range(3) == 0) ? 40 : 6);
+        busy[s]      <= 1'b1;
+        done[s].blk  <= cmd[s].blk;
+        done[s].slot <= cmd[s].slot;
+        wait_left[s] <= $urandom_range(($urandom_range(3) == 0) ? 40 : 6);
       end else if (done_valid[s]) begin
         busy[s] <= 1'b0;
       end else if (wait_left[s] > 0) begin

@@ -8,7 +8,7 @@ module fifo_lane #(
     output int   passes_o  // followed words that came out
 );
 
-  localparam int unsigned Width      = 8;
+  localparam int unsigned Width = 8;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned NumTracked = 4;
 
@@ -21,7 +21,7 @@ module fifo_lane #(
   logic                  empty;
   logic [CountWidth-1:0] count;
   logic [NumTracked-1:0] tracked_free;
-  logic [     Width-1:0] tracked[NumTracked];
+  logic [     Width-1:0] tracked      [NumTracked];
 
   eu_fifo #(
       .Width (Width),
@@ -121,11 +121,7 @@ module tb;
 
   always #5 clk = !clk;
 
-  eu_tb_watchdog #(
-      .DefaultLimit(200_000)
-  ) u_watchdog (
-      .clk_i(clk)
-  );
+  eu_tb_watchdog #(.DefaultLimit(200_000)) u_watchdog (.clk_i(clk));
 
   fifo_lane #(
       .Depth (5),

@@ -15,11 +15,7 @@ module tb;
 
   always #5 clk = !clk;
 
-  eu_tb_watchdog #(
-      .DefaultLimit(100_000)
-  ) u_watchdog (
-      .clk_i(clk)
-  );
+  eu_tb_watchdog #(.DefaultLimit(100_000)) u_watchdog (.clk_i(clk));
 
   eu_rr_arb #(
       .N(N)
@@ -54,7 +50,7 @@ module tb;
       if (hold[i]) begin
         req[i] = 1'b1;
       end else begin
-        req[i] = ($urandom_range(99) < 30 + 12 * i);
+        req[i]  = ($urandom_range(99) < 30 + 12 * i);
         hold[i] = req[i] && ($urandom_range(3) == 0);
       end
     end

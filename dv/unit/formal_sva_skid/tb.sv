@@ -1,34 +1,30 @@
 // The eu_skid proof properties in simulation, with a random source and sink.
 module tb;
 
-  localparam int unsigned Width      = 8;
+  localparam int unsigned Width = 8;
   localparam int unsigned NumTracked = 4;
 
   typedef logic [Width-1:0] word_t;
 
-  logic                  clk = 1'b0;
-  logic                  rst_n = 1'b0;
-  logic                  valid_in;
-  logic                  ready;
-  word_t                 data_in;
-  logic                  valid_out;
-  logic                  ready_out;
-  word_t                 data_out;
-  logic [NumTracked-1:0] tracked_free;
-  word_t                 tracked[NumTracked];
-  int                    seed = 1;
-  int                    passes = 0;
-  int                    source_pct = 60;
-  int                    sink_pct = 60;
-  logic                  taken = 1'b1;
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b0;
+  logic                   valid_in;
+  logic                   ready;
+  word_t                  data_in;
+  logic                   valid_out;
+  logic                   ready_out;
+  word_t                  data_out;
+  logic  [NumTracked-1:0] tracked_free;
+  word_t                  tracked         [NumTracked];
+  int                     seed = 1;
+  int                     passes = 0;
+  int                     source_pct = 60;
+  int                     sink_pct = 60;
+  logic                   taken = 1'b1;
 
   always #5 clk = !clk;
 
-  eu_tb_watchdog #(
-      .DefaultLimit(100_000)
-  ) u_watchdog (
-      .clk_i(clk)
-  );
+  eu_tb_watchdog #(.DefaultLimit(100_000)) u_watchdog (.clk_i(clk));
 
   eu_skid #(
       .data_t(word_t)

@@ -1,19 +1,24 @@
 // Behavioral FFT client port in real arithmetic, for unit tests without the engine.
 module omp_fft_model #(
-  parameter int unsigned ReadyPercent = 85,
-  parameter int unsigned ValidPercent = 85,
-  parameter int unsigned Latency      = 40
+    parameter int unsigned ReadyPercent = 85,
+    parameter int unsigned ValidPercent = 85,
+    parameter int unsigned Latency      = 40
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  input  eu_pkg::eu_fft_req_t req_i,
-  output eu_pkg::eu_fft_rsp_t rsp_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  eu_pkg::eu_fft_req_t req_i,
+    output eu_pkg::eu_fft_rsp_t rsp_o
 );
   import eu_pkg::*;
 
   localparam real Pi = 3.14159265358979323846;
 
-  typedef enum int {Idle, Load, Wait, Unload} model_state_e;
+  typedef enum int {
+    Idle,
+    Load,
+    Wait,
+    Unload
+  } model_state_e;
 
   model_state_e state;
   int    points;
@@ -46,18 +51,22 @@ module omp_fft_model #(
 
   // Radix-2 transform in place, bit-reversed input order.
   task automatic transform();
-    int log2n;
+    int  log2n;
     real sign;
     log2n = $clog2(points);
-    sign = inverse ? 1.0 : -1.0;
+    sign  = inverse ? 1.0 : -1.0;
     for (int i = 0; i < points; i++) begin
       int j;
       j = 0;
       for (int b = 0; b < log2n; b++) if (i & (1 << b)) j |= 1 << (log2n - 1 - b);
       if (j > i) begin
         real t;
-        t = data_re[i]; data_re[i] = data_re[j]; data_re[j] = t;
-        t = data_im[i]; data_im[i] = data_im[j]; data_im[j] = t;
+        t = data_re[i];
+        data_re[i] = data_re[j];
+        data_re[j] = t;
+        t = data_im[i];
+        data_im[i] = data_im[j];
+        data_im[j] = t;
       end
     end
     for (int size = 2; size <= points; size *= 2) begin
@@ -66,16 +75,16 @@ module omp_fft_model #(
           real wr, wi, ar, ai, br, bi, tr, ti;
           wr = $cos(2.0 * Pi * k / size);
           wi = sign * $sin(2.0 * Pi * k / size);
-          ar = data_re[start + k];
-          ai = data_im[start + k];
-          br = data_re[start + k + size / 2];
-          bi = data_im[start + k + size / 2];
+          ar = data_re[start+k];
+          ai = data_im[start+k];
+          br = data_re[start+k+size/2];
+          bi = data_im[start+k+size/2];
           tr = br * wr - bi * wi;
           ti = br * wi + bi * wr;
-          data_re[start + k] = ar + tr;
-          data_im[start + k] = ai + ti;
-          data_re[start + k + size / 2] = ar - tr;
-          data_im[start + k + size / 2] = ai - ti;
+          data_re[start+k] = ar + tr;
+          data_im[start+k] = ai + ti;
+          data_re[start+k+size/2] = ar - tr;
+          data_im[start+k+size/2] = ai - ti;
         end
       end
     end
@@ -94,7 +103,7 @@ module omp_fft_model #(
     end
     out_exp = -20;
     while (peak * (2.0 ** (-out_exp)) > 131071.0) out_exp++;
-    scale = 2.0 ** (-out_exp);
+    scale  = 2.0 ** (-out_exp);
     out_re = new[points];
     out_im = new[points];
     for (int i = 0; i < points; i++) begin
@@ -132,7 +141,7 @@ module omp_fft_model #(
             data_re = new[points];
             data_im = new[points];
             count   = 0;
-            state  <= Load;
+            state <= Load;
           end
         end
         Load: begin

@@ -2,37 +2,37 @@
 module tb;
   import eu_pkg::*;
 
-  localparam int unsigned Half       = 5;
-  localparam addr_t       ScratchBase = 40'h00_1000_0000;
+  localparam int unsigned Half = 5;
+  localparam addr_t ScratchBase = 40'h00_1000_0000;
 
   // PLUSARGS AND CASE
-  int unsigned seed;
-  int unsigned cir_stall;
-  int unsigned abort_block;     // block index to abort, -1 for none
-  int unsigned abort_delay;
-  int unsigned abort_span;      // random abort delay below this, 0 keeps abort_delay
-  int unsigned error_block;     // block whose pilot reads return SLVERR, -1 for none
-  int unsigned reset_block;     // block cut by a core reset, -1 for none
-  int unsigned reset_delay;
+  int unsigned     seed;
+  int unsigned     cir_stall;
+  int unsigned     abort_block;  // block index to abort, -1 for none
+  int unsigned     abort_delay;
+  int unsigned     abort_span;  // random abort delay below this, 0 keeps abort_delay
+  int unsigned     error_block;  // block whose pilot reads return SLVERR, -1 for none
+  int unsigned     reset_block;  // block cut by a core reset, -1 for none
+  int unsigned     reset_delay;
   longint unsigned watchdog;
   int n_log2, dp_log2, o_log2, k0, pilots, lg, s_max, eta, chan_mask, blocks, cir_enable;
 
   // DUT AND MODELS
-  logic          clk;
-  logic          rst_n;
-  eu_job_t       job;
-  logic          abort;
-  logic          cmd_valid;
-  logic          cmd_ready;
-  eu_blk_cmd_t   cmd;
-  logic          done_valid;
-  eu_blk_done_t  done;
-  eu_fft_req_t   fft_req;
-  eu_fft_rsp_t   fft_rsp;
-  eu_cir_entry_t cir;
-  logic          cir_ready;
-  eu_mem_req_t [1:0] mem_req;
-  eu_mem_rsp_t [1:0] mem_rsp;
+  logic                clk;
+  logic                rst_n;
+  eu_job_t             job;
+  logic                abort;
+  logic                cmd_valid;
+  logic                cmd_ready;
+  eu_blk_cmd_t         cmd;
+  logic                done_valid;
+  eu_blk_done_t        done;
+  eu_fft_req_t         fft_req;
+  eu_fft_rsp_t         fft_rsp;
+  eu_cir_entry_t       cir;
+  logic                cir_ready;
+  eu_mem_req_t   [1:0] mem_req;
+  eu_mem_rsp_t   [1:0] mem_rsp;
 
   initial begin
     clk = 1'b0;
@@ -40,66 +40,62 @@ module tb;
   end
 
   eu_omp #(
-    .Cfg      (EuCfgDefault),
-    .mem_req_t(eu_mem_req_t),
-    .mem_rsp_t(eu_mem_rsp_t)
+      .Cfg      (EuCfgDefault),
+      .mem_req_t(eu_mem_req_t),
+      .mem_rsp_t(eu_mem_rsp_t)
   ) dut (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .job_i       (job),
-    .abort_i     (abort),
-    .cmd_valid_i (cmd_valid),
-    .cmd_ready_o (cmd_ready),
-    .cmd_i       (cmd),
-    .done_valid_o(done_valid),
-    .done_o      (done),
-    .fft_req_o   (fft_req),
-    .fft_rsp_i   (fft_rsp),
-    .cir_o       (cir),
-    .cir_ready_i (cir_ready),
-    .rd_req_o    (mem_req[0]),
-    .rd_rsp_i    (mem_rsp[0]),
-    .wr_req_o    (mem_req[1]),
-    .wr_rsp_i    (mem_rsp[1])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .job_i       (job),
+      .abort_i     (abort),
+      .cmd_valid_i (cmd_valid),
+      .cmd_ready_o (cmd_ready),
+      .cmd_i       (cmd),
+      .done_valid_o(done_valid),
+      .done_o      (done),
+      .fft_req_o   (fft_req),
+      .fft_rsp_i   (fft_rsp),
+      .cir_o       (cir),
+      .cir_ready_i (cir_ready),
+      .rd_req_o    (mem_req[0]),
+      .rd_rsp_i    (mem_rsp[0]),
+      .wr_req_o    (mem_req[1]),
+      .wr_rsp_i    (mem_rsp[1])
   );
 
   eu_tb_mem_port #(
-    .NumPorts(2)
+      .NumPorts(2)
   ) u_mem (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .mem_req_i(mem_req),
-    .mem_rsp_o(mem_rsp)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .mem_req_i(mem_req),
+      .mem_rsp_o(mem_rsp)
   );
 
 `ifdef OMP_EU_FFT
   eu_fft_rsp_t fft_rsp_a;
   eu_fft #(
-    .Cfg      (EuCfgDefault),
-    .fft_req_t(eu_fft_req_t),
-    .fft_rsp_t(eu_fft_rsp_t)
+      .Cfg      (EuCfgDefault),
+      .fft_req_t(eu_fft_req_t),
+      .fft_rsp_t(eu_fft_rsp_t)
   ) u_fft (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
-    .a_req_i('0),
-    .a_rsp_o(fft_rsp_a),
-    .b_req_i(fft_req),
-    .b_rsp_o(fft_rsp)
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .a_req_i('0),
+      .a_rsp_o(fft_rsp_a),
+      .b_req_i(fft_req),
+      .b_rsp_o(fft_rsp)
   );
 `else
   omp_fft_model u_fft (
-    .clk_i (clk),
-    .rst_ni(rst_n),
-    .req_i (fft_req),
-    .rsp_o (fft_rsp)
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (fft_req),
+      .rsp_o (fft_rsp)
   );
 `endif
 
-  eu_tb_watchdog #(
-    .DefaultLimit(20_000_000)
-  ) u_watchdog (
-    .clk_i(clk)
-  );
+  eu_tb_watchdog #(.DefaultLimit(20_000_000)) u_watchdog (.clk_i(clk));
 
   // CYCLES AND RANDOM READY
   longint cycle;
@@ -140,10 +136,24 @@ module tb;
     int fd;
     fd = $fopen("cfg.txt", "r");
     if (fd == 0) $fatal(1, "cfg.txt missing");
-    if ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", n_log2, dp_log2, o_log2, k0, pilots, lg,
-                s_max, eta, chan_mask, blocks, cir_enable) != 11) $fatal(1, "cfg.txt malformed");
+    if ($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %d %d %d",
+            n_log2,
+            dp_log2,
+            o_log2,
+            k0,
+            pilots,
+            lg,
+            s_max,
+            eta,
+            chan_mask,
+            blocks,
+            cir_enable
+        ) != 11)
+      $fatal(1, "cfg.txt malformed");
     $fclose(fd);
-    mode = '0;
+    mode               = '0;
     mode.n_log2        = 4'(n_log2);
     mode.pilot_dp_log2 = 4'(dp_log2);
     mode.omp_o_log2    = 2'(o_log2);
@@ -154,10 +164,10 @@ module tb;
     mode.omp_eta       = 16'(eta);
     mode.cir_enable    = cir_enable[0];
     mode.hydro_mask    = ch_mask_t'(chan_mask);
-    job = '0;
-    job.mode         = mode;
-    job.scratch_base = ScratchBase;
-    job.chan_mask    = ch_mask_t'(chan_mask);
+    job                = '0;
+    job.mode           = mode;
+    job.scratch_base   = ScratchBase;
+    job.chan_mask      = ch_mask_t'(chan_mask);
   endtask
 
   // Pilot array and info beat of every active channel, garbage around them.
@@ -167,7 +177,7 @@ module tb;
     logic slot;
     slot = blk[0];
     name = $sformatf("blk_%0d.txt", blk);
-    fd = $fopen(name, "r");
+    fd   = $fopen(name, "r");
     if (fd == 0) $fatal(1, "%s missing", name);
     for (int c = 0; c < NumCh; c++) begin
       int y_exp;
@@ -177,7 +187,7 @@ module tb;
       if (!chan_mask[c]) continue;
       if ($fscanf(fd, "%d %h", y_exp, noise) != 2) $fatal(1, "%s malformed", name);
       word = {$urandom(), $urandom(), $urandom(), $urandom()};
-      word[31:0]  = {16'h0, 8'(0), 8'(y_exp)};
+      word[31:0] = {16'h0, 8'(0), 8'(y_exp)};
       word[63:32] = noise;
       u_mem.write_word(ScratchBase + addr_t'(eu_off_info(slot)) + addr_t'(16 * c), word);
       base = ScratchBase + addr_t'(eu_off_pilot(mode, slot, 3'(c)));
@@ -207,8 +217,8 @@ module tb;
       eu_info_omp_t info;
       addr_t base;
       if (!chan_mask[c]) continue;
-      info = eu_info_omp_t'(u_mem.read_word(ScratchBase + addr_t'(eu_off_info(slot)) +
-                                            addr_t'(16 * (8 + c))));
+      info = eu_info_omp_t
+          '(u_mem.read_word(ScratchBase + addr_t'(eu_off_info(slot)) + addr_t'(16 * (8 + c))));
       $fdisplay(out_file, "B %0d %0d %0d %0d", blk, c, int'(info.h_exp), int'(info.paths));
       base = ScratchBase + addr_t'(eu_off_h(mode, slot, 3'(c)));
       for (int k = 0; k < (1 << n_log2); k++) begin
@@ -285,17 +295,17 @@ module tb;
       while (!cmd_ready) @(posedge clk);
       start = cycle;
       cmd_valid <= 1'b0;
-      aborted = 1'b0;
+      aborted   = 1'b0;
       reset_hit = 1'b0;
       fork
         begin
           if (b == int'(reset_block)) begin
             repeat (reset_delay) @(posedge clk);
             if (!done_valid) begin
-              rst_n     <= 1'b0;
+              rst_n <= 1'b0;
               reset_hit = 1'b1;
               repeat (3) @(posedge clk);
-              rst_n     <= 1'b1;
+              rst_n <= 1'b1;
             end
           end
         end
@@ -303,10 +313,10 @@ module tb;
           if (b == int'(abort_block)) begin
             repeat (abort_delay) @(posedge clk);
             if (!done_valid) begin
-              abort   <= 1'b1;
+              abort <= 1'b1;
               aborted = 1'b1;
               @(posedge clk);
-              abort   <= 1'b0;
+              abort <= 1'b0;
             end
           end
         end
@@ -356,8 +366,8 @@ module tb;
   end
 
   // The estimator must never stall the engine's result stream.
-  a_out_ready: assert property (@(posedge clk) disable iff (!rst_n)
-    fft_rsp.out_valid |-> fft_req.out_ready)
+  a_out_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_rsp.out_valid |-> fft_req.out_ready)
   else $error("out_ready low under out_valid");
 
 endmodule

@@ -3,12 +3,16 @@ module tb;
 
   `include "regs_env.svh"
 
-  localparam int TableWords [NumTables] = '{
-    EuTblPreambleWords, EuTblPostambleWords, EuTblMapWords, EuTblDdcFirWords, EuTblRsProtoWords
+  localparam int TableWords[NumTables] = '{
+      EuTblPreambleWords,
+      EuTblPostambleWords,
+      EuTblMapWords,
+      EuTblDdcFirWords,
+      EuTblRsProtoWords
   };
 
   // TABLE WRITE MONITOR
-  eu_tbl_wr_t seen [$];
+  eu_tbl_wr_t seen[$];
 
   always @(posedge clk) begin
     if (rst_n && tbl_wr.valid) begin
@@ -16,12 +20,12 @@ module tb;
     end
   end
 
-  tb_mode_t active_model;
-  tb_mode_t pending_model;
-  bit       pending = 1'b0;
-  int       result;
-  int       rule;
-  logic [31:0] data;
+  tb_mode_t        active_model;
+  tb_mode_t        pending_model;
+  bit              pending = 1'b0;
+  int              result;
+  int              rule;
+  logic     [31:0] data;
 
   function automatic int bank_of(input tb_mode_t m, input int table_id);
     case (table_id)
@@ -55,9 +59,19 @@ module tb;
     logic err;
     logic [31:0] word;
     int next_index;
-    write_ok(EuRegTblSel, put(put(put(0, EuTblSelTableLsb, EuTblSelTableWidth, table_id),
-                                  EuTblSelBankLsb, EuTblSelBankWidth, bank),
-                              EuTblSelIndexLsb, EuTblSelIndexWidth, index));
+    write_ok(EuRegTblSel, put(
+             put(
+                 put(
+                     0, EuTblSelTableLsb, EuTblSelTableWidth, table_id
+                 ),
+                 EuTblSelBankLsb,
+                 EuTblSelBankWidth,
+                 bank
+             ),
+             EuTblSelIndexLsb,
+             EuTblSelIndexWidth,
+             index
+             ));
     next_index = index;
     for (int i = 0; i < count; i++) begin
       word = $urandom;
@@ -79,8 +93,8 @@ module tb;
       end
     end
     read_ok(EuRegTblSel, data);
-    expect_eq({what, " index after writes"}, (data >> EuTblSelIndexLsb) & ((1 << EuTblSelIndexWidth) - 1),
-              next_index);
+    expect_eq({what, " index after writes"},
+              (data >> EuTblSelIndexLsb) & ((1 << EuTblSelIndexWidth) - 1), next_index);
   endtask
 
   task automatic commit_mode(input tb_mode_t m, input bit apply_now);
@@ -160,8 +174,14 @@ module tb;
     begin
       logic err;
       bank = 1 - bank_of(active_model, TblMap);
-      write_ok(EuRegTblSel, put(put(0, EuTblSelTableLsb, EuTblSelTableWidth, TblMap),
-                                EuTblSelBankLsb, EuTblSelBankWidth, bank));
+      write_ok(EuRegTblSel, put(
+               put(
+                   0, EuTblSelTableLsb, EuTblSelTableWidth, TblMap
+               ),
+               EuTblSelBankLsb,
+               EuTblSelBankWidth,
+               bank
+               ));
       apb_write(EuRegTblData, 32'h1234_5678, err, 4'b0011);
       expect_eq("partial strobe on TBL_DATA", err, 1);
     end
@@ -174,8 +194,8 @@ module tb;
       for (int t = 0; t < NumTables; t++) begin
         bank_use[t] = 2'($urandom_range(0, 3)) & 2'($urandom_range(0, 3));
       end
-      write_table($sformatf("random trial %0d", trial), table_id, bank, index,
-                  1, bank_busy(table_id, bank));
+      write_table($sformatf("random trial %0d", trial), table_id, bank, index, 1, bank_busy(
+                  table_id, bank));
       if ($urandom_range(0, 15) == 0) begin
         m = active_model;
         for (int t = 0; t < NumTables; t++) set_bank(m, t, $urandom_range(0, 1));

@@ -3,13 +3,13 @@ module tb;
 
   `include "regs_env.svh"
 
-  tb_mode_t first;
-  tb_mode_t second;
-  tb_mode_t third;
-  tb_mode_t broken;
-  int       result;
-  int       rule;
-  logic [31:0] data;
+  tb_mode_t        first;
+  tb_mode_t        second;
+  tb_mode_t        third;
+  tb_mode_t        broken;
+  int              result;
+  int              rule;
+  logic     [31:0] data;
 
   task automatic expect_status(input string what, input int want_result, input int want_rule);
     read_commit_status(result, rule);
@@ -29,8 +29,15 @@ module tb;
   task automatic back_to_back(input logic [11:0] addresses[3], input logic [31:0] values[3]);
     for (int i = 0; i < 3; i++) begin
       @(negedge clk);
-      apb_req = '{psel: 1'b1, penable: 1'b0, pwrite: 1'b1, paddr: addresses[i], pwdata: values[i],
-                  pstrb: 4'hF, pprot: 3'b000};
+      apb_req = '{
+          psel: 1'b1,
+          penable: 1'b0,
+          pwrite: 1'b1,
+          paddr: addresses[i],
+          pwdata: values[i],
+          pstrb: 4'hF,
+          pprot: 3'b000
+      };
       @(negedge clk);
       apb_req.penable = 1'b1;
       #4;
@@ -158,8 +165,7 @@ module tb;
     // cycle between them. The first checker run must see the shadow before the write.
     set_ctrl(1'b0, 1'b1);
     write_mode(second);
-    back_to_back('{EuRegCommit, EuRegLNom, EuRegCommit},
-                 '{32'h1, 32'(second.d0), 32'h1});
+    back_to_back('{EuRegCommit, EuRegLNom, EuRegCommit}, '{32'h1, 32'(second.d0), 32'h1});
     repeat (6) @(posedge clk);
     expect_status("second commit of the burst", EuCommitRefused, RulePacket);
     read_ok(EuRegStatus, data);

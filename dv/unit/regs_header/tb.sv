@@ -3,15 +3,15 @@ module tb;
 
   `include "regs_env.svh"
 
-  localparam logic [1:0] AccessRw  = 2'd0;
-  localparam logic [1:0] AccessRo  = 2'd1;
+  localparam logic [1:0] AccessRw = 2'd0;
+  localparam logic [1:0] AccessRo = 2'd1;
   localparam logic [1:0] AccessW1c = 2'd2;
-  localparam logic [1:0] AccessWo  = 2'd3;
+  localparam logic [1:0] AccessWo = 2'd3;
 
   logic [31:0] data;
   logic [31:0] value;
   logic        err;
-  bit          mapped [logic [11:0]];
+  bit          mapped[logic [11:0]];
   int          file;
 
   initial begin
@@ -41,7 +41,8 @@ module tb;
           expect_eq({EuRegName[i], " write error"}, err, 0);
           expect_eq({EuRegName[i], " write cycles"}, last_access_cycles, 2);
           apb_read(EuRegOffset[i], data, err);
-          expect_eq({EuRegName[i], " read back"}, data, value & EuRegWriteMask[i] & EuRegReadMask[i]);
+          expect_eq({EuRegName[i], " read back"}, data,
+                    value & EuRegWriteMask[i] & EuRegReadMask[i]);
           // Byte strobes: only byte 2 changes.
           apb_write(EuRegOffset[i], ~value, err, 4'b0100);
           apb_read(EuRegOffset[i], data, err);

@@ -21,7 +21,8 @@ module tb;
     end else begin
       if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready && !apb_rsp.pslverr) begin
         if (apb_req.paddr == EuRegIrqStatus && apb_req.pstrb[0]) clear[7:0] = apb_req.pwdata[7:0];
-        if (apb_req.paddr == EuRegIrqStatus && apb_req.pstrb[1]) clear[NumIrq-1:8] = apb_req.pwdata[NumIrq-1:8];
+        if (apb_req.paddr == EuRegIrqStatus && apb_req.pstrb[1])
+          clear[NumIrq-1:8] = apb_req.pwdata[NumIrq-1:8];
         if (apb_req.paddr == EuRegIrqEnable) model_enable <= apb_req.pwdata[NumIrq-1:0];
       end
       model_status <= (model_status & ~clear) | irq_events;
@@ -102,7 +103,7 @@ module tb;
     // EVENT AND CLEAR IN THE SAME CYCLE
     for (int b = 0; b < NumIrq; b++) begin
       pulse_events(irq_vec_t'(1) << b);
-      collide_bit = b;
+      collide_bit   = b;
       collide_armed = 1'b1;
       write_ok(EuRegIrqStatus, 32'(1) << b);
       expect_eq("collision was staged", collide_armed, 0);
@@ -113,7 +114,9 @@ module tb;
 
     // RANDOM TRAFFIC AGAINST THE MODEL
     for (int trial = 0; trial < 400; trial++) begin
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: pulse_events(irq_vec_t'($urandom) & irq_vec_t'($urandom));
         1: write_ok(EuRegIrqStatus, $urandom);
         2: write_ok(EuRegIrqEnable, $urandom);

@@ -9,62 +9,62 @@ logic clk = 1'b0;
 logic rst_n = 1'b1;  // falls after time 0 so the asynchronous reset sees an edge
 always #5 clk = ~clk;
 
-eu_apb_req_t apb_req = '0;
-eu_apb_rsp_t apb_rsp;
-eu_mode_t    mode;
-logic        capture_en;
-logic        det_en;
-logic        boundary = 1'b0;
-logic        claims_held = 1'b0;
-bank_use_t   bank_use = '0;
-eu_tbl_wr_t  tbl_wr;
-eu_map_req_t map_req_a = '0;
-eu_map_rsp_t map_rsp_a;
-eu_map_req_t map_req_b = '0;
-eu_map_rsp_t map_rsp_b;
-addr_t       desc_base;
-logic [15:0] desc_count;
-logic [15:0] desc_tail;
-logic [15:0] desc_head = '0;
-logic        desc_clear;
-logic        abort;
-eu_health_t  health = '0;
-logic [31:0] capture_gaps = '0;
-frame_idx_t  commit_ptr = '0;
-logic        job_active = 1'b0;
-eu_job_t     job = '0;
-irq_vec_t    irq_events = '0;
-logic        irq;
+eu_apb_req_t        apb_req = '0;
+eu_apb_rsp_t        apb_rsp;
+eu_mode_t           mode;
+logic               capture_en;
+logic               det_en;
+logic               boundary = 1'b0;
+logic               claims_held = 1'b0;
+bank_use_t          bank_use = '0;
+eu_tbl_wr_t         tbl_wr;
+eu_map_req_t        map_req_a = '0;
+eu_map_rsp_t        map_rsp_a;
+eu_map_req_t        map_req_b = '0;
+eu_map_rsp_t        map_rsp_b;
+addr_t              desc_base;
+logic        [15:0] desc_count;
+logic        [15:0] desc_tail;
+logic        [15:0] desc_head = '0;
+logic               desc_clear;
+logic               abort;
+eu_health_t         health = '0;
+logic        [31:0] capture_gaps = '0;
+frame_idx_t         commit_ptr = '0;
+logic               job_active = 1'b0;
+eu_job_t            job = '0;
+irq_vec_t           irq_events = '0;
+logic               irq;
 
 eu_regs u_dut (
-  .clk_i          (clk),
-  .rst_ni         (rst_n),
-  .apb_req_i      (apb_req),
-  .apb_rsp_o      (apb_rsp),
-  .mode_o         (mode),
-  .capture_en_o   (capture_en),
-  .det_en_o       (det_en),
-  .boundary_i     (boundary),
-  .claims_held_i  (claims_held),
-  .bank_use_i     (bank_use),
-  .tbl_wr_o       (tbl_wr),
-  .map_req_a_i    (map_req_a),
-  .map_rsp_a_o    (map_rsp_a),
-  .map_req_b_i    (map_req_b),
-  .map_rsp_b_o    (map_rsp_b),
-  .desc_base_o    (desc_base),
-  .desc_count_o   (desc_count),
-  .desc_tail_o    (desc_tail),
-  .desc_head_i    (desc_head),
-  .desc_clear_o   (desc_clear),
-  .abort_o        (abort),
-  .health_i       (health),
-  .capture_gaps_i (capture_gaps),
-  .commit_ptr_i   (commit_ptr),
-  .job_active_i   (job_active),
-  .job_i          (job),
-  .irq_events_i   (irq_events),
-  .irq_o          (irq)
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .apb_req_i     (apb_req),
+    .apb_rsp_o     (apb_rsp),
+    .mode_o        (mode),
+    .capture_en_o  (capture_en),
+    .det_en_o      (det_en),
+    .boundary_i    (boundary),
+    .claims_held_i (claims_held),
+    .bank_use_i    (bank_use),
+    .tbl_wr_o      (tbl_wr),
+    .map_req_a_i   (map_req_a),
+    .map_rsp_a_o   (map_rsp_a),
+    .map_req_b_i   (map_req_b),
+    .map_rsp_b_o   (map_rsp_b),
+    .desc_base_o   (desc_base),
+    .desc_count_o  (desc_count),
+    .desc_tail_o   (desc_tail),
+    .desc_head_i   (desc_head),
+    .desc_clear_o  (desc_clear),
+    .abort_o       (abort),
+    .health_i      (health),
+    .capture_gaps_i(capture_gaps),
+    .commit_ptr_i  (commit_ptr),
+    .job_active_i  (job_active),
+    .job_i         (job),
+    .irq_events_i  (irq_events),
+    .irq_o         (irq)
 );
 
 // CHECK BOOKKEEPING
@@ -305,9 +305,12 @@ function automatic void mode_words(input tb_mode_t m, output reg_word_t words[$]
   w = put(w, EuCicFirBankLsb, EuCicFirBankWidth, m.fir_bank);
   w = put(w, EuCicHealthLog2Lsb, EuCicHealthLog2Width, m.health_log2);
   words.push_back('{EuRegCic, w});
-  words.push_back('{EuRegClipLevel, put(0, EuClipLevelLevelLsb, EuClipLevelLevelWidth, m.clip_level)});
-  words.push_back('{EuRegClipLimit, put(0, EuClipLimitLimitLsb, EuClipLimitLimitWidth, m.clip_limit)});
-  words.push_back('{EuRegDeadFloor, put(0, EuDeadFloorFloorLsb, EuDeadFloorFloorWidth, m.dead_floor)});
+  words.push_back('{EuRegClipLevel, put(0, EuClipLevelLevelLsb, EuClipLevelLevelWidth, m.clip_level)
+                  });
+  words.push_back('{EuRegClipLimit, put(0, EuClipLimitLimitLsb, EuClipLimitLimitWidth, m.clip_limit)
+                  });
+  words.push_back('{EuRegDeadFloor, put(0, EuDeadFloorFloorLsb, EuDeadFloorFloorWidth, m.dead_floor)
+                  });
   w = put(0, EuDetCtrlMaskLsb, EuDetCtrlMaskWidth, m.det_mask);
   w = put(w, EuDetCtrlPreBankLsb, EuDetCtrlPreBankWidth, m.pre_bank);
   w = put(w, EuDetCtrlPostBankLsb, EuDetCtrlPostBankWidth, m.post_bank);
@@ -318,8 +321,10 @@ function automatic void mode_words(input tb_mode_t m, output reg_word_t words[$]
   words.push_back('{EuRegRefLen, w});
   words.push_back('{EuRegDetTheta, put(0, EuDetThetaThetaLsb, EuDetThetaThetaWidth, m.det_theta)});
   words.push_back('{EuRegLNom, put(0, EuLNomLengthLsb, EuLNomLengthWidth, m.l_nom)});
-  words.push_back('{EuRegPostMargin, put(0, EuPostMarginMarginLsb, EuPostMarginMarginWidth, m.post_margin)});
-  words.push_back('{EuRegSweepDelay, put(0, EuSweepDelayDelayLsb, EuSweepDelayDelayWidth, m.sweep_delay)});
+  words.push_back('{EuRegPostMargin,
+                  put(0, EuPostMarginMarginLsb, EuPostMarginMarginWidth, m.post_margin)});
+  words.push_back('{EuRegSweepDelay,
+                  put(0, EuSweepDelayDelayLsb, EuSweepDelayDelayWidth, m.sweep_delay)});
   w = put(0, EuBlockFmtOsrLog2Lsb, EuBlockFmtOsrLog2Width, m.osr_log2);
   w = put(w, EuBlockFmtNLog2Lsb, EuBlockFmtNLog2Width, m.n_log2);
   w = put(w, EuBlockFmtCpModeLsb, EuBlockFmtCpModeWidth, m.cp_mode);
@@ -333,7 +338,8 @@ function automatic void mode_words(input tb_mode_t m, output reg_word_t words[$]
   w = put(0, EuPilotK0Lsb, EuPilotK0Width, m.pilot_k0);
   w = put(w, EuPilotDpLog2Lsb, EuPilotDpLog2Width, m.pilot_dp_log2);
   words.push_back('{EuRegPilot, w});
-  words.push_back('{EuRegPilotCount, put(0, EuPilotCountCountLsb, EuPilotCountCountWidth, m.pilot_count)});
+  words.push_back('{EuRegPilotCount,
+                  put(0, EuPilotCountCountLsb, EuPilotCountCountWidth, m.pilot_count)});
   w = put(0, EuOmpSMaxLsb, EuOmpSMaxWidth, m.s_max);
   w = put(w, EuOmpOLog2Lsb, EuOmpOLog2Width, m.omp_o_log2);
   w = put(w, EuOmpEtaLsb, EuOmpEtaWidth, m.omp_eta);
@@ -354,9 +360,12 @@ function automatic void mode_words(input tb_mode_t m, output reg_word_t words[$]
   w = put(w, EuOutputHydroMaskLsb, EuOutputHydroMaskWidth, m.hydro_mask);
   w = put(w, EuOutputLlrGainLsb, EuOutputLlrGainWidth, m.llr_gain);
   words.push_back('{EuRegOutput, w});
-  words.push_back('{EuRegJobWatchdog, put(0, EuJobWatchdogCyclesLsb, EuJobWatchdogCyclesWidth, m.job_watchdog)});
-  words.push_back('{EuRegRingBaseLo, put(0, EuRingBaseLoAddrLsb, EuRingBaseLoAddrWidth, m.ring_base)});
-  words.push_back('{EuRegRingBaseHi, put(0, EuRingBaseHiAddrLsb, EuRingBaseHiAddrWidth, m.ring_base >> 32)});
+  words.push_back('{EuRegJobWatchdog,
+                  put(0, EuJobWatchdogCyclesLsb, EuJobWatchdogCyclesWidth, m.job_watchdog)});
+  words.push_back('{EuRegRingBaseLo, put(0, EuRingBaseLoAddrLsb, EuRingBaseLoAddrWidth, m.ring_base)
+                  });
+  words.push_back('{EuRegRingBaseHi,
+                  put(0, EuRingBaseHiAddrLsb, EuRingBaseHiAddrWidth, m.ring_base >> 32)});
   words.push_back('{EuRegRingSize, put(0, EuRingSizeLog2Lsb, EuRingSizeLog2Width, m.ring_log2)});
 endfunction
 
@@ -392,7 +401,8 @@ endtask
 // RANGE RULE MODEL
 // Written from the rate and range rules, with real arithmetic for the carrier.
 // Returns the lowest-numbered broken rule, or 0.
-function automatic int expected_rule(input tb_mode_t m, input tb_mode_t active, input bit ring_busy);
+function automatic int expected_rule(input tb_mode_t m, input tb_mode_t active,
+                                     input bit ring_busy);
   bit broken[int];
   int n, dp, osr, o, p;
   real fc, b;
@@ -429,7 +439,8 @@ function automatic int expected_rule(input tb_mode_t m, input tb_mode_t active, 
   if (m.nblk == 0 || data_end > m.l_nom || span > 768000) broken[10] = 1;
   ring_bytes = 64'd32 << m.ring_log2;
   if (m.ring_log2 < 7 || m.ring_log2 > 20 || (m.ring_base % ring_bytes) != 0) broken[11] = 1;
-  if (ring_busy && (m.ring_base != active.ring_base || m.ring_log2 != active.ring_log2)) broken[12] = 1;
+  if (ring_busy && (m.ring_base != active.ring_base || m.ring_log2 != active.ring_log2))
+    broken[12] = 1;
   if (m.cfo_count < 1 || m.cfo_count > 32 || m.cfo_step > 128 || m.cfo_refine > 12) broken[13] = 1;
   if (m.rs_taps < 1 || m.rs_taps > 64) broken[14] = 1;
   if (m.det_mask == 0 || m.det_theta == 0 || m.det_hold == 0) broken[15] = 1;

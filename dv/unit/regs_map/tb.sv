@@ -5,17 +5,23 @@ module tb;
 
   localparam int Subcarriers = EuTblMapWords * 8;
 
-  logic [3:0] expected_map [2][Subcarriers];
+  logic [3:0] expected_map[2][Subcarriers];
 
   // Fills one bank with random entries through TBL_SEL and TBL_DATA.
   task automatic load_bank(input int bank);
     logic [31:0] word;
-    write_ok(EuRegTblSel, put(put(0, EuTblSelTableLsb, EuTblSelTableWidth, TblMap),
-                              EuTblSelBankLsb, EuTblSelBankWidth, bank));
+    write_ok(EuRegTblSel, put(
+             put(
+                 0, EuTblSelTableLsb, EuTblSelTableWidth, TblMap
+             ),
+             EuTblSelBankLsb,
+             EuTblSelBankWidth,
+             bank
+             ));
     for (int w = 0; w < EuTblMapWords; w++) begin
       word = $urandom;
       for (int k = 0; k < 8; k++) begin
-        expected_map[bank][8 * w + k] = word[4 * k +: 4];
+        expected_map[bank][8*w+k] = word[4*k+:4];
       end
       write_ok(EuRegTblData, word);
     end
@@ -55,11 +61,12 @@ module tb;
     for (int i = 0; i < cycles; i++) begin
       @(negedge clk);
       map_req_a.valid = (mode_select == 0) ? 1'b1 : 1'($urandom_range(0, 1));
-      map_req_a.bank  = 1'($urandom_range(0, 1));
+      map_req_a.bank = 1'($urandom_range(0, 1));
       map_req_a.index = 13'($urandom_range(0, Subcarriers - 1));
       map_req_b.valid = (mode_select == 0) ? 1'b1 : 1'($urandom_range(0, 1));
-      map_req_b.bank  = (mode_select == 2) ? map_req_a.bank : 1'($urandom_range(0, 1));
-      map_req_b.index = (mode_select == 2) ? map_req_a.index : 13'($urandom_range(0, Subcarriers - 1));
+      map_req_b.bank = (mode_select == 2) ? map_req_a.bank : 1'($urandom_range(0, 1));
+      map_req_b.index = (mode_select == 2) ? map_req_a.index :
+          13'($urandom_range(0, Subcarriers - 1));
     end
     @(negedge clk);
     map_req_a = '0;

@@ -32,11 +32,19 @@ module tb;
     int result;
     int rule;
     forever begin
-      case ($urandom_range(0, 5))
+      case ($urandom_range(
+          0, 5
+      ))
         0: apb_write(EuRegNcoWord + 12'(4 * $urandom_range(0, 25)), $urandom, err);
         1: begin
-          apb_write(EuRegTblSel, put(put(0, EuTblSelTableLsb, EuTblSelTableWidth, TblMap),
-                                     EuTblSelBankLsb, EuTblSelBankWidth, 1), err);
+          apb_write(EuRegTblSel, put(
+                    put(
+                        0, EuTblSelTableLsb, EuTblSelTableWidth, TblMap
+                    ),
+                    EuTblSelBankLsb,
+                    EuTblSelBankWidth,
+                    1
+                    ), err);
           repeat ($urandom_range(1, 6)) apb_write(EuRegTblData, $urandom, err);
         end
         2: begin
@@ -48,10 +56,10 @@ module tb;
         3: begin
           @(negedge clk);
           irq_events = irq_vec_t'($urandom);
-          map_req_a = '{valid: 1'b1, bank: 1'b0, index: 13'($urandom)};
+          map_req_a  = '{valid: 1'b1, bank: 1'b0, index: 13'($urandom)};
           @(negedge clk);
           irq_events = '0;
-          map_req_a = '0;
+          map_req_a  = '0;
         end
         4: apb_write(EuRegIrqEnable, $urandom, err);
         default: apb_read(12'(4 * $urandom_range(0, 40)), data, err);
@@ -125,12 +133,21 @@ module tb;
     end
 
     // Write caught in its wait cycle: nothing reaches the tables.
-    write_ok(EuRegTblSel, put(put(0, EuTblSelTableLsb, EuTblSelTableWidth, TblMap),
-                              EuTblSelBankLsb, EuTblSelBankWidth, 1));
+    write_ok(
+        EuRegTblSel, put(
+        put(0, EuTblSelTableLsb, EuTblSelTableWidth, TblMap), EuTblSelBankLsb, EuTblSelBankWidth, 1
+        ));
     pulses_before = tbl_pulses;
     @(negedge clk);
-    apb_req = '{psel: 1'b1, penable: 1'b0, pwrite: 1'b1, paddr: EuRegTblData, pwdata: 32'h1111_2222,
-                pstrb: 4'hF, pprot: 3'b000};
+    apb_req = '{
+        psel: 1'b1,
+        penable: 1'b0,
+        pwrite: 1'b1,
+        paddr: EuRegTblData,
+        pwdata: 32'h1111_2222,
+        pstrb: 4'hF,
+        pprot: 3'b000
+    };
     @(negedge clk);
     apb_req.penable = 1'b1;
     #2;

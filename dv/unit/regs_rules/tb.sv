@@ -6,7 +6,7 @@ module tb;
   tb_mode_t active_model;
   int       result;
   int       rule;
-  int       refusals[int];
+  int       refusals     [int];
 
   // Commits m and checks the outcome against the expected rule and against the model.
   task automatic try_mode(input string what, input tb_mode_t m, input int want_rule);
@@ -28,17 +28,19 @@ module tb;
   endtask
 
   task automatic random_field(inout tb_mode_t m);
-    case ($urandom_range(0, 24))
-      0: m.cic_ratio = $urandom_range(0, 70);
-      1: m.osr_log2 = $urandom_range(0, 3);
-      2: m.nco_word = {$urandom_range(0, 1), 31'($urandom)};
-      3: m.n_log2 = $urandom_range(6, 14);
-      4: m.lg = $urandom_range(0, 600);
-      5: m.lpc = $urandom_range(0, 200);
-      6: m.pilot_count = $urandom_range(0, 8191);
-      7: m.pilot_count = $urandom_range(28, 300);
-      8: m.pilot_dp_log2 = $urandom_range(0, 13);
-      9: m.pilot_k0 = int'($urandom_range(0, 1300)) - 650;
+    case ($urandom_range(
+        0, 24
+    ))
+      0:  m.cic_ratio = $urandom_range(0, 70);
+      1:  m.osr_log2 = $urandom_range(0, 3);
+      2:  m.nco_word = {$urandom_range(0, 1), 31'($urandom)};
+      3:  m.n_log2 = $urandom_range(6, 14);
+      4:  m.lg = $urandom_range(0, 600);
+      5:  m.lpc = $urandom_range(0, 200);
+      6:  m.pilot_count = $urandom_range(0, 8191);
+      7:  m.pilot_count = $urandom_range(28, 300);
+      8:  m.pilot_dp_log2 = $urandom_range(0, 13);
+      9:  m.pilot_k0 = int'($urandom_range(0, 1300)) - 650;
       10: m.s_max = $urandom_range(0, 40);
       11: m.omp_o_log2 = $urandom_range(0, 3);
       12: m.pre_len = $urandom_range(60, 4100);
@@ -55,7 +57,7 @@ module tb;
       23: m.det_mask = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 255);
       default: begin
         m.det_theta = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 65535);
-        m.det_hold = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 4095);
+        m.det_hold  = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 4095);
       end
     endcase
   endtask
@@ -71,90 +73,209 @@ module tb;
     base = legal_mode();
 
     // DECIMATION AND OSR
-    m = base; m.cic_ratio = 0;  try_mode("R = 0", m, RuleDecimation);
-    m = base; m.cic_ratio = 65; try_mode("R = 65", m, RuleDecimation);
-    m = base; m.osr_log2 = 0;   try_mode("OSR 1", m, RuleOsr);
-    m = base; m.osr_log2 = 3;   try_mode("OSR 8", m, RuleOsr);
+    m = base;
+    m.cic_ratio = 0;
+    try_mode("R = 0", m, RuleDecimation);
+    m = base;
+    m.cic_ratio = 65;
+    try_mode("R = 65", m, RuleDecimation);
+    m = base;
+    m.osr_log2 = 0;
+    try_mode("OSR 1", m, RuleOsr);
+    m = base;
+    m.osr_log2 = 3;
+    try_mode("OSR 8", m, RuleOsr);
 
     // CARRIER, R 1 AND OSR 2 SO B/fs = 1/4
-    m = base; m.nco_word = 542293850;  try_mode("carrier low edge", m, RuleCarrier);
-    m = base; m.nco_word = 542293851;  try_mode("carrier low edge + 1", m, RuleNone);
-    m = base; m.nco_word = 1382043932; try_mode("carrier high edge", m, RuleCarrier);
-    m = base; m.nco_word = 1382043931; try_mode("carrier high edge - 1", m, RuleNone);
-    m = base; m.nco_word = 0;          try_mode("carrier at DC", m, RuleCarrier);
+    m = base;
+    m.nco_word = 542293850;
+    try_mode("carrier low edge", m, RuleCarrier);
+    m = base;
+    m.nco_word = 542293851;
+    try_mode("carrier low edge + 1", m, RuleNone);
+    m = base;
+    m.nco_word = 1382043932;
+    try_mode("carrier high edge", m, RuleCarrier);
+    m = base;
+    m.nco_word = 1382043931;
+    try_mode("carrier high edge - 1", m, RuleNone);
+    m = base;
+    m.nco_word = 0;
+    try_mode("carrier at DC", m, RuleCarrier);
 
     // SUBCARRIERS AND GUARD
-    m = base; m.n_log2 = 6;  try_mode("N = 64", m, RuleSubcarriers);
-    m = base; m.n_log2 = 14; try_mode("N = 16,384", m, RuleSubcarriers);
-    m = base; m.lpc = m.lg;  try_mode("Lpc = Lg", m, RuleGuard);
+    m = base;
+    m.n_log2 = 6;
+    try_mode("N = 64", m, RuleSubcarriers);
+    m = base;
+    m.n_log2 = 14;
+    try_mode("N = 16,384", m, RuleSubcarriers);
+    m = base;
+    m.lpc = m.lg;
+    try_mode("Lpc = Lg", m, RuleGuard);
 
     // PILOTS, N 1,024 AND Dp 4
-    m = base; m.pilot_count = 4096; try_mode("P = 4,096", m, RulePilots);
-    m = base; m.pilot_count = 31;   try_mode("P = 31", m, RulePilots);
-    m = base; m.pilot_count = 32; m.s_max = 8; try_mode("P = 32", m, RuleNone);
-    m = base; m.pilot_count = 257; m.pilot_k0 = -512; try_mode("P > N/Dp", m, RulePilots);
-    m = base; m.pilot_count = 256; m.pilot_k0 = -512; try_mode("P = N/Dp", m, RuleNone);
-    m = base; m.pilot_k0 = -513; try_mode("comb start below -N/2", m, RulePilots);
-    m = base; m.pilot_k0 = 512 - 127 * 4; try_mode("comb end at N/2", m, RulePilots);
-    m = base; m.pilot_k0 = 511 - 127 * 4; try_mode("comb end at N/2 - 1", m, RuleNone);
-    m = base; m.pilot_dp_log2 = 0;  try_mode("Dp = 1", m, RulePilots);
-    m = base; m.pilot_dp_log2 = 13; try_mode("Dp = 8,192", m, RulePilots);
-    m = base; m.n_log2 = 13; m.pilot_dp_log2 = 1; m.pilot_count = 2049; m.pilot_k0 = 0;
-    m.lg = 1000; m.nblk = 1; m.l_nom = 40000;
+    m = base;
+    m.pilot_count = 4096;
+    try_mode("P = 4,096", m, RulePilots);
+    m = base;
+    m.pilot_count = 31;
+    try_mode("P = 31", m, RulePilots);
+    m = base;
+    m.pilot_count = 32;
+    m.s_max = 8;
+    try_mode("P = 32", m, RuleNone);
+    m = base;
+    m.pilot_count = 257;
+    m.pilot_k0 = -512;
+    try_mode("P > N/Dp", m, RulePilots);
+    m = base;
+    m.pilot_count = 256;
+    m.pilot_k0 = -512;
+    try_mode("P = N/Dp", m, RuleNone);
+    m = base;
+    m.pilot_k0 = -513;
+    try_mode("comb start below -N/2", m, RulePilots);
+    m = base;
+    m.pilot_k0 = 512 - 127 * 4;
+    try_mode("comb end at N/2", m, RulePilots);
+    m = base;
+    m.pilot_k0 = 511 - 127 * 4;
+    try_mode("comb end at N/2 - 1", m, RuleNone);
+    m = base;
+    m.pilot_dp_log2 = 0;
+    try_mode("Dp = 1", m, RulePilots);
+    m = base;
+    m.pilot_dp_log2 = 13;
+    try_mode("Dp = 8,192", m, RulePilots);
+    m = base;
+    m.n_log2 = 13;
+    m.pilot_dp_log2 = 1;
+    m.pilot_count = 2049;
+    m.pilot_k0 = 0;
+    m.lg = 1000;
+    m.nblk = 1;
+    m.l_nom = 40000;
     try_mode("P = 2,049 at N 8,192", m, RulePilots);
-    m.pilot_count = 2048; try_mode("P = 2,048 at N 8,192", m, RuleNone);
+    m.pilot_count = 2048;
+    try_mode("P = 2,048 at N 8,192", m, RuleNone);
 
     // SPARSITY
-    m = base; m.s_max = 0;  try_mode("S = 0", m, RuleSparsity);
-    m = base; m.s_max = 33; m.pilot_count = 200; m.pilot_k0 = -400; try_mode("S = 33", m, RuleSparsity);
-    m = base; m.s_max = 32; try_mode("S = P/4 = 32", m, RuleNone);
-    m = base; m.pilot_count = 64; m.s_max = 17; try_mode("S > P/4", m, RuleSparsity);
+    m = base;
+    m.s_max = 0;
+    try_mode("S = 0", m, RuleSparsity);
+    m = base;
+    m.s_max = 33;
+    m.pilot_count = 200;
+    m.pilot_k0 = -400;
+    try_mode("S = 33", m, RuleSparsity);
+    m = base;
+    m.s_max = 32;
+    try_mode("S = P/4 = 32", m, RuleNone);
+    m = base;
+    m.pilot_count = 64;
+    m.s_max = 17;
+    try_mode("S > P/4", m, RuleSparsity);
 
     // DICTIONARY
-    m = base; m.lg = 256; try_mode("Lg = N/Dp", m, RuleDictionary);
-    m = base; m.lg = 255; try_mode("Lg = N/Dp - 1", m, RuleNone);
-    m = base; m.pilot_dp_log2 = 1; m.omp_o_log2 = 2; try_mode("O = 4 > Dp = 2", m, RuleDictionary);
-    m = base; m.pilot_dp_log2 = 1; m.omp_o_log2 = 1; try_mode("O = Dp = 2", m, RuleNone);
-    m = base; m.omp_o_log2 = 3; m.pilot_dp_log2 = 4; m.pilot_count = 32; m.s_max = 8;
+    m = base;
+    m.lg = 256;
+    try_mode("Lg = N/Dp", m, RuleDictionary);
+    m = base;
+    m.lg = 255;
+    try_mode("Lg = N/Dp - 1", m, RuleNone);
+    m = base;
+    m.pilot_dp_log2 = 1;
+    m.omp_o_log2 = 2;
+    try_mode("O = 4 > Dp = 2", m, RuleDictionary);
+    m = base;
+    m.pilot_dp_log2 = 1;
+    m.omp_o_log2 = 1;
+    try_mode("O = Dp = 2", m, RuleNone);
+    m = base;
+    m.omp_o_log2 = 3;
+    m.pilot_dp_log2 = 4;
+    m.pilot_count = 32;
+    m.s_max = 8;
     try_mode("O = 8", m, RuleDictionary);
 
     // REFERENCES
-    m = base; m.pre_len = 63;    try_mode("preamble 63", m, RuleReference);
-    m = base; m.pre_len = 4097;  try_mode("preamble 4,097", m, RuleReference);
-    m = base; m.post_len = 63;   try_mode("postamble 63", m, RuleReference);
-    m = base; m.post_len = 4097; try_mode("postamble 4,097", m, RuleReference);
-    m = base; m.pre_len = 64; m.post_len = 4096; try_mode("references 64 and 4,096", m, RuleNone);
+    m = base;
+    m.pre_len = 63;
+    try_mode("preamble 63", m, RuleReference);
+    m = base;
+    m.pre_len = 4097;
+    try_mode("preamble 4,097", m, RuleReference);
+    m = base;
+    m.post_len = 63;
+    try_mode("postamble 63", m, RuleReference);
+    m = base;
+    m.post_len = 4097;
+    try_mode("postamble 4,097", m, RuleReference);
+    m = base;
+    m.pre_len = 64;
+    m.post_len = 4096;
+    try_mode("references 64 and 4,096", m, RuleNone);
 
     // PACKET
-    m = base; m.nblk = 0;         try_mode("Nblk = 0", m, RulePacket);
-    m = base; m.l_nom = 11263;    try_mode("blocks past L_nom", m, RulePacket);
-    m = base; m.l_nom = 11264;    try_mode("blocks end at L_nom", m, RuleNone);
-    m = base; m.l_nom = 766977;   try_mode("packet over 4 s", m, RulePacket);
-    m = base; m.l_nom = 766976;   try_mode("packet of 4 s", m, RuleNone);
+    m = base;
+    m.nblk = 0;
+    try_mode("Nblk = 0", m, RulePacket);
+    m = base;
+    m.l_nom = 11263;
+    try_mode("blocks past L_nom", m, RulePacket);
+    m = base;
+    m.l_nom = 11264;
+    try_mode("blocks end at L_nom", m, RuleNone);
+    m = base;
+    m.l_nom = 766977;
+    try_mode("packet over 4 s", m, RulePacket);
+    m = base;
+    m.l_nom = 766976;
+    try_mode("packet of 4 s", m, RuleNone);
 
     // RING
-    m = base; m.ring_log2 = 6;  try_mode("ring 2^6", m, RuleRing);
-    m = base; m.ring_log2 = 21; try_mode("ring 2^21", m, RuleRing);
-    m = base; m.ring_base = 64'h10_0000; try_mode("ring base misaligned", m, RuleRing);
-    m = base; m.ring_base = 64'h20_0000; try_mode("ring base aligned", m, RuleNone);
+    m = base;
+    m.ring_log2 = 6;
+    try_mode("ring 2^6", m, RuleRing);
+    m = base;
+    m.ring_log2 = 21;
+    try_mode("ring 2^21", m, RuleRing);
+    m = base;
+    m.ring_base = 64'h10_0000;
+    try_mode("ring base misaligned", m, RuleRing);
+    m = base;
+    m.ring_base = 64'h20_0000;
+    try_mode("ring base aligned", m, RuleNone);
     base = m;
 
     // RING CHANGE WHILE BUSY
     set_ctrl(1'b1, 1'b0);
-    m = base; m.ring_base = 64'h40_0000; try_mode("ring moved with capture on", m, RuleRingBusy);
-    m = base; m.ring_log2 = 15; try_mode("ring resized with capture on", m, RuleRingBusy);
-    m = base; m.lg = 200;       try_mode("ring kept with capture on", m, RuleNone);
+    m = base;
+    m.ring_base = 64'h40_0000;
+    try_mode("ring moved with capture on", m, RuleRingBusy);
+    m = base;
+    m.ring_log2 = 15;
+    try_mode("ring resized with capture on", m, RuleRingBusy);
+    m = base;
+    m.lg = 200;
+    try_mode("ring kept with capture on", m, RuleNone);
     base = m;
     set_ctrl(1'b0, 1'b0);
     claims_held = 1'b1;
-    m = base; m.ring_base = 64'h40_0000; try_mode("ring moved with a claim held", m, RuleRingBusy);
+    m = base;
+    m.ring_base = 64'h40_0000;
+    try_mode("ring moved with a claim held", m, RuleRingBusy);
     claims_held = 1'b0;
-    m = base; m.ring_base = 64'h40_0000; try_mode("ring moved when idle", m, RuleNone);
+    m = base;
+    m.ring_base = 64'h40_0000;
+    try_mode("ring moved when idle", m, RuleNone);
     base = m;
 
     // Accepted while idle, then a claim appears before the boundary: dropped at apply.
     set_ctrl(1'b0, 1'b1);
-    m = base; m.ring_base = 64'h80_0000;
+    m = base;
+    m.ring_base = 64'h80_0000;
     write_mode(m);
     commit(result, rule);
     expect_eq("ring move accepted while idle", result, EuCommitPending);
@@ -171,23 +292,52 @@ module tb;
     set_ctrl(1'b0, 1'b0);
 
     // CFO GRID, RESAMPLER, DETECTOR
-    m = base; m.cfo_count = 0;   try_mode("CFO count 0", m, RuleCfoGrid);
-    m = base; m.cfo_count = 33;  try_mode("CFO count 33", m, RuleCfoGrid);
-    m = base; m.cfo_step = 129;  try_mode("CFO step 129", m, RuleCfoGrid);
-    m = base; m.cfo_refine = 13; try_mode("CFO refine 13", m, RuleCfoGrid);
-    m = base; m.cfo_count = 32; m.cfo_step = 128; m.cfo_refine = 12; try_mode("CFO limits", m, RuleNone);
-    m = base; m.rs_taps = 0;     try_mode("taps 0", m, RuleResampler);
-    m = base; m.rs_taps = 65;    try_mode("taps 65", m, RuleResampler);
-    m = base; m.rs_taps = 64;    try_mode("taps 64", m, RuleNone);
-    m = base; m.det_mask = 0;    try_mode("no detection channel", m, RuleDetector);
-    m = base; m.det_theta = 0;   try_mode("zero threshold", m, RuleDetector);
-    m = base; m.det_hold = 0;    try_mode("zero hold", m, RuleDetector);
+    m = base;
+    m.cfo_count = 0;
+    try_mode("CFO count 0", m, RuleCfoGrid);
+    m = base;
+    m.cfo_count = 33;
+    try_mode("CFO count 33", m, RuleCfoGrid);
+    m = base;
+    m.cfo_step = 129;
+    try_mode("CFO step 129", m, RuleCfoGrid);
+    m = base;
+    m.cfo_refine = 13;
+    try_mode("CFO refine 13", m, RuleCfoGrid);
+    m = base;
+    m.cfo_count = 32;
+    m.cfo_step = 128;
+    m.cfo_refine = 12;
+    try_mode("CFO limits", m, RuleNone);
+    m = base;
+    m.rs_taps = 0;
+    try_mode("taps 0", m, RuleResampler);
+    m = base;
+    m.rs_taps = 65;
+    try_mode("taps 65", m, RuleResampler);
+    m = base;
+    m.rs_taps = 64;
+    try_mode("taps 64", m, RuleNone);
+    m = base;
+    m.det_mask = 0;
+    try_mode("no detection channel", m, RuleDetector);
+    m = base;
+    m.det_theta = 0;
+    try_mode("zero threshold", m, RuleDetector);
+    m = base;
+    m.det_hold = 0;
+    try_mode("zero hold", m, RuleDetector);
 
     // LOWEST RULE WINS
-    m = base; m.rs_taps = 0; m.lpc = m.lg; m.osr_log2 = 0; try_mode("three rules", m, RuleOsr);
+    m = base;
+    m.rs_taps = 0;
+    m.lpc = m.lg;
+    m.osr_log2 = 0;
+    try_mode("three rules", m, RuleOsr);
 
     for (int rule_code = 1; rule_code < 16; rule_code++) begin
-      expect_eq($sformatf("rule %0d refused at least once", rule_code), refusals.exists(rule_code), 1);
+      expect_eq($sformatf("rule %0d refused at least once", rule_code), refusals.exists(rule_code),
+                1);
     end
 
     // RANDOM SWEEP AGAINST THE MODEL
@@ -201,7 +351,7 @@ module tb;
         set_ctrl(1'b0, 1'b0);
       end
       claims_held = ($urandom_range(0, 7) == 0);
-      model_rule = expected_rule(m, active_model, capture_en || claims_held);
+      model_rule  = expected_rule(m, active_model, capture_en || claims_held);
       try_mode($sformatf("random trial %0d", trial), m, model_rule);
       claims_held = 1'b0;
     end

@@ -5,36 +5,36 @@ module tb;
   import eu_pkg::*;
 
   localparam int unsigned CorePeriod = 3000;
-  localparam int unsigned RingLog2   = 7;
+  localparam int unsigned RingLog2 = 7;
   localparam int unsigned RingFrames = 1 << RingLog2;
-  localparam int unsigned MaxFrames  = 4096;
-  localparam int unsigned Watchdog   = 2_000_000;
-  localparam addr_t       RingBase   = 40'h00_4000_0000;
+  localparam int unsigned MaxFrames = 4096;
+  localparam int unsigned Watchdog = 2_000_000;
+  localparam addr_t RingBase = 40'h00_4000_0000;
 
-  logic          clk;
-  logic          rst_n;
-  eu_mode_t      mode;
-  logic          bb_valid;
-  eu_bb_frame_t  bb_frame;
-  eu_mem_req_t   mem_req;
-  eu_mem_rsp_t   mem_rsp;
-  frame_idx_t    commit_ptr;
-  logic          protect_valid;
-  frame_idx_t    protect_ptr;
-  logic          drop;
-  frame_idx_t    drop_index;
-  logic          ring_error;
+  logic                    clk;
+  logic                    rst_n;
+  eu_mode_t                mode;
+  logic                    bb_valid;
+  eu_bb_frame_t            bb_frame;
+  eu_mem_req_t             mem_req;
+  eu_mem_rsp_t             mem_rsp;
+  frame_idx_t              commit_ptr;
+  logic                    protect_valid;
+  frame_idx_t              protect_ptr;
+  logic                    drop;
+  frame_idx_t              drop_index;
+  logic                    ring_error;
 
-  int unsigned     errors;
-  longint unsigned cycle;
-  int unsigned     next_frame;
-  logic [255:0]    frame_data[MaxFrames];
-  logic            frame_written[MaxFrames];   // every beat arrived with a good B
-  logic            frame_dropped[MaxFrames];   // reported on drop_o
-  int unsigned     drops;
-  int              slot_latest[RingFrames];    // newest frame whose beat reached each slot
-  int unsigned     b_errors_seen;
-  int unsigned     error_pulses;
+  int unsigned             errors;
+  longint unsigned         cycle;
+  int unsigned             next_frame;
+  logic            [255:0] frame_data    [ MaxFrames];
+  logic                    frame_written [ MaxFrames];  // every beat arrived with a good B
+  logic                    frame_dropped [ MaxFrames];  // reported on drop_o
+  int unsigned             drops;
+  int                      slot_latest   [RingFrames];  // newest frame whose beat reached each slot
+  int unsigned             b_errors_seen;
+  int unsigned             error_pulses;
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -49,19 +49,19 @@ module tb;
 
   // DUT AND MEMORY
   eu_ring_wr u_dut (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .mode_i          (mode),
-    .bb_valid_i      (bb_valid),
-    .bb_frame_i      (bb_frame),
-    .mem_req_o       (mem_req),
-    .mem_rsp_i       (mem_rsp),
-    .commit_ptr_o    (commit_ptr),
-    .protect_valid_i (protect_valid),
-    .protect_ptr_i   (protect_ptr),
-    .drop_o          (drop),
-    .drop_index_o    (drop_index),
-    .error_o         (ring_error)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .mode_i         (mode),
+      .bb_valid_i     (bb_valid),
+      .bb_frame_i     (bb_frame),
+      .mem_req_o      (mem_req),
+      .mem_rsp_i      (mem_rsp),
+      .commit_ptr_o   (commit_ptr),
+      .protect_valid_i(protect_valid),
+      .protect_ptr_i  (protect_ptr),
+      .drop_o         (drop),
+      .drop_index_o   (drop_index),
+      .error_o        (ring_error)
   );
 
   eu_mem_req_t [0:0] port_req;
@@ -71,14 +71,14 @@ module tb;
   assign mem_rsp     = port_rsp[0];
 
   eu_tb_mem_port #(
-    .NumPorts   (1),
-    .MinLatency (2),
-    .MaxLatency (40)
+      .NumPorts  (1),
+      .MinLatency(2),
+      .MaxLatency(40)
   ) u_mem (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .mem_req_i (port_req),
-    .mem_rsp_o (port_rsp)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .mem_req_i(port_req),
+      .mem_rsp_o(port_rsp)
   );
 
   // EXPECTED BEATS
@@ -87,8 +87,8 @@ module tb;
     data_t value;
     for (int word = 0; word < 4; word++) begin
       logic [31:0] sample;
-      sample = frame_data[frame][32*(4*beat+word)+:32];    // {re, im} as packed in cplx16_t
-      value[32*word+:16]    = sample[31:16];
+      sample = frame_data[frame][32*(4*beat+word)+:32];  // {re, im} as packed in cplx16_t
+      value[32*word+:16] = sample[31:16];
       value[32*word+16+:16] = sample[15:0];
     end
     return value;
@@ -103,7 +103,7 @@ module tb;
   } burst_rec_t;
 
   burst_rec_t aw_queue[$];
-  burst_rec_t b_queue[$];
+  burst_rec_t b_queue [$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -126,10 +126,12 @@ module tb;
           errors++;
         end
         if (mem_req.w_strb == '1) begin
-          automatic int unsigned frame = (aw_queue[0].beat % 2 == 0) ? mem_req.w_data[31:0]
+          automatic
+          int unsigned
+          frame = (aw_queue[0].beat % 2 == 0) ? mem_req.w_data[31:0]
                                          : aw_queue[0].frames[aw_queue[0].beat / 2];
           if (aw_queue[0].beat % 2 == 0) begin
-            aw_queue[0].frames[aw_queue[0].beat / 2] = frame;
+            aw_queue[0].frames[aw_queue[0].beat/2] = frame;
           end
           if (int'(frame) > slot_latest[slot]) slot_latest[slot] = frame;
           if (frame >= next_frame || frame % RingFrames != slot) begin
@@ -165,7 +167,7 @@ module tb;
           $display("ERROR: drop index %0d not a burst start", drop_index);
           errors++;
         end
-        for (int i = 0; i < 8; i++) frame_dropped[int'(drop_index) + i] = 1'b1;
+        for (int i = 0; i < 8; i++) frame_dropped[int'(drop_index)+i] = 1'b1;
       end
       if (ring_error) error_pulses++;
     end
@@ -188,10 +190,13 @@ module tb;
         if (!frame_written[f] && !frame_dropped[f]) begin
           $display("ERROR: frame %0d committed before its B response", f);
           errors++;
-        end else if (frame_written[f] && !frame_dropped[f] && slot_latest[f % RingFrames] == f) begin
+        end else if (frame_written[f] && !frame_dropped[f] && slot_latest[f%RingFrames] == f) begin
           for (int beat = 0; beat < 2; beat++) begin
-            if (u_mem.read_word(RingBase + addr_t'(32 * (f % RingFrames) + 16 * beat))
-                != expected_beat(f, beat)) begin
+            if (u_mem.read_word(
+                    RingBase + addr_t'(32 * (f % RingFrames) + 16 * beat)
+                ) != expected_beat(
+                    f, beat
+                )) begin
               $display("ERROR: frame %0d beat %0d wrong in memory at commit", f, beat);
               errors++;
             end
@@ -209,10 +214,10 @@ module tb;
       logic [255:0] data;
       for (int w = 0; w < 8; w++) data[32*w+:32] = $urandom;
       data[31:16] = 16'(next_frame);
-      data[15:0]  = 16'(next_frame >> 16);
+      data[15:0] = 16'(next_frame >> 16);
       frame_data[next_frame] = data;
-      bb_valid       <= 1'b1;
-      bb_frame.index <= frame_idx_t'(next_frame);
+      bb_valid        <= 1'b1;
+      bb_frame.index  <= frame_idx_t'(next_frame);
       bb_frame.sample <= data;
       next_frame++;
       @(posedge clk);
@@ -247,12 +252,12 @@ module tb;
     foreach (frame_written[i]) frame_written[i] = 1'b0;
     foreach (frame_dropped[i]) frame_dropped[i] = 1'b0;
     foreach (slot_latest[i]) slot_latest[i] = -1;
-    rst_n         = 1'b0;
-    bb_valid      = 1'b0;
-    bb_frame      = '0;
-    protect_valid = 1'b0;
-    protect_ptr   = '0;
-    mode          = '0;
+    rst_n          = 1'b0;
+    bb_valid       = 1'b0;
+    bb_frame       = '0;
+    protect_valid  = 1'b0;
+    protect_ptr    = '0;
+    mode           = '0;
     mode.ring_base = RingBase;
     mode.ring_log2 = 5'(RingLog2);
     repeat (5) @(posedge clk);
@@ -296,8 +301,11 @@ module tb;
         errors++;
       end
       for (int beat = 0; beat < 2; beat++) begin
-        if (u_mem.read_word(RingBase + addr_t'(32 * (f % RingFrames) + 16 * beat))
-            != expected_beat(f, beat)) begin
+        if (u_mem.read_word(
+                RingBase + addr_t'(32 * (f % RingFrames) + 16 * beat)
+            ) != expected_beat(
+                f, beat
+            )) begin
           $display("ERROR: claimed frame %0d overwritten", f);
           errors++;
         end
@@ -309,14 +317,14 @@ module tb;
         errors++;
       end
     end
-    $display("claim held at %0d: %0d burst drops, committed %0d of %0d frames",
-             held, drops, commit_ptr, next_frame);
+    $display("claim held at %0d: %0d burst drops, committed %0d of %0d frames", held, drops,
+             commit_ptr, next_frame);
 
     // the claim moves up and is then released
     protect_ptr = frame_idx_t'(next_frame - 20);
     send_frames(100, 16, 40);
     protect_valid = 1'b0;
-    drops_before = drops;
+    drops_before  = drops;
     send_frames(100, 16, 40);
     wait_commit(next_frame);
     if (drops != drops_before) begin
@@ -334,8 +342,8 @@ module tb;
       $display("ERROR: %0d B errors seen, %0d error pulses", b_errors_seen, error_pulses);
       errors++;
     end
-    $display("B errors: %0d responses, %0d error pulses, %0d burst drops in all",
-             b_errors_seen, error_pulses, drops);
+    $display("B errors: %0d responses, %0d error pulses, %0d burst drops in all", b_errors_seen,
+             error_pulses, drops);
     if (commit_ptr != next_frame) begin
       $display("ERROR: committed pointer %0d, %0d frames sent", commit_ptr, next_frame);
       errors++;

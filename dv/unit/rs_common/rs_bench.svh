@@ -3,64 +3,64 @@ module tb;
   import eu_pkg::*;
 
   localparam int unsigned CorePeriod = 3000;
-  localparam int unsigned MaxFrames  = 1 << 17;
+  localparam int unsigned MaxFrames = 1 << 17;
   localparam int unsigned ProtoWords = 65 * 64;
-  localparam logic [31:0] Sentinel   = 32'h5a5a_a5a5;
-  localparam int unsigned AbortLimit = 2000;     // cycles from abort to done
+  localparam logic [31:0] Sentinel = 32'h5a5a_a5a5;
+  localparam int unsigned AbortLimit = 2000;  // cycles from abort to done
 
   // CASE SETTINGS
-  int unsigned     n_log2;
-  int unsigned     lg;
-  int unsigned     taps;
-  int unsigned     osr_log2;
-  int unsigned     ring_log2;
-  int unsigned     nblk;
-  int unsigned     chan_mask;
-  int unsigned     rs_bank;
-  addr_t           ring_base;
-  addr_t           scratch_base;
-  logic [79:0]     rs_start;
-  logic [35:0]     rs_step;
-  logic [31:0]     cd_step;
-  logic [55:0]     t_pre;
-  longint unsigned ring_first;
-  int unsigned     ring_count;
-  longint unsigned commit_start;
-  int unsigned     commit_period;
-  int              abort_blk;
-  int unsigned     abort_delay;
-  int unsigned     lat_min;
-  int unsigned     lat_max;
-  int unsigned     ready_pct;
-  int unsigned     valid_pct;
-  longint unsigned cycle_budget;    // per block, 0 is no limit
-  longint unsigned first_frame[$];
-  longint unsigned last_frame[$];
+  int unsigned             n_log2;
+  int unsigned             lg;
+  int unsigned             taps;
+  int unsigned             osr_log2;
+  int unsigned             ring_log2;
+  int unsigned             nblk;
+  int unsigned             chan_mask;
+  int unsigned             rs_bank;
+  addr_t                   ring_base;
+  addr_t                   scratch_base;
+  logic            [ 79:0] rs_start;
+  logic            [ 35:0] rs_step;
+  logic            [ 31:0] cd_step;
+  logic            [ 55:0] t_pre;
+  longint unsigned         ring_first;
+  int unsigned             ring_count;
+  longint unsigned         commit_start;
+  int unsigned             commit_period;
+  int                      abort_blk;
+  int unsigned             abort_delay;
+  int unsigned             lat_min;
+  int unsigned             lat_max;
+  int unsigned             ready_pct;
+  int unsigned             valid_pct;
+  longint unsigned         cycle_budget;  // per block, 0 is no limit
+  longint unsigned         first_frame                               [         $];
+  longint unsigned         last_frame                                [         $];
 
-  logic [255:0] ring_data[MaxFrames];
-  logic [17:0]  proto[ProtoWords];
+  logic            [255:0] ring_data                                 [ MaxFrames];
+  logic            [ 17:0] proto                                     [ProtoWords];
 
   // CLOCK AND DUT
-  logic          clk;
-  logic          rst_n;
-  eu_job_t       job;
-  logic          abort;
-  eu_tbl_wr_t    tbl_wr;
-  frame_idx_t    commit_ptr;
-  logic          cmd_valid;
-  logic          cmd_ready;
-  eu_blk_cmd_t   cmd;
-  logic          done_valid;
-  eu_blk_done_t  done;
-  eu_mem_req_t [1:0] port_req;
-  eu_mem_rsp_t [1:0] port_rsp;
+  logic                    clk;
+  logic                    rst_n;
+  eu_job_t                 job;
+  logic                    abort;
+  eu_tbl_wr_t              tbl_wr;
+  frame_idx_t              commit_ptr;
+  logic                    cmd_valid;
+  logic                    cmd_ready;
+  eu_blk_cmd_t             cmd;
+  logic                    done_valid;
+  eu_blk_done_t            done;
+  eu_mem_req_t     [  1:0] port_req;
+  eu_mem_rsp_t     [  1:0] port_rsp;
 
-  int unsigned     errors;
-  longint unsigned cycle;
-  longint unsigned abort_cycle;
-  bit              block_done;
-  bit              axi_errors;
-  int unsigned     reset_at;
+  int unsigned             errors;
+  longint unsigned         cycle;
+  longint unsigned         abort_cycle;
+  bit                      block_done;
+  bit                      axi_errors;
+  int unsigned             reset_at;
 
   initial begin
     clk = 1'b0;
@@ -69,37 +69,33 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  eu_tb_watchdog #(
-    .DefaultLimit(3_000_000)
-  ) u_watchdog (
-    .clk_i (clk)
-  );
+  eu_tb_watchdog #(.DefaultLimit(3_000_000)) u_watchdog (.clk_i(clk));
 
   eu_resampler u_dut (
-    .clk_i        (clk),
-    .rst_ni       (rst_n),
-    .job_i        (job),
-    .abort_i      (abort),
-    .tbl_wr_i     (tbl_wr),
-    .commit_ptr_i (commit_ptr),
-    .cmd_valid_i  (cmd_valid),
-    .cmd_ready_o  (cmd_ready),
-    .cmd_i        (cmd),
-    .done_valid_o (done_valid),
-    .done_o       (done),
-    .rd_req_o     (port_req[0]),
-    .rd_rsp_i     (port_rsp[0]),
-    .wr_req_o     (port_req[1]),
-    .wr_rsp_i     (port_rsp[1])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .job_i       (job),
+      .abort_i     (abort),
+      .tbl_wr_i    (tbl_wr),
+      .commit_ptr_i(commit_ptr),
+      .cmd_valid_i (cmd_valid),
+      .cmd_ready_o (cmd_ready),
+      .cmd_i       (cmd),
+      .done_valid_o(done_valid),
+      .done_o      (done),
+      .rd_req_o    (port_req[0]),
+      .rd_rsp_i    (port_rsp[0]),
+      .wr_req_o    (port_req[1]),
+      .wr_rsp_i    (port_rsp[1])
   );
 
   eu_tb_mem_port #(
-    .NumPorts (2)
+      .NumPorts(2)
   ) u_mem (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .mem_req_i (port_req),
-    .mem_rsp_o (port_rsp)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .mem_req_i(port_req),
+      .mem_rsp_o(port_rsp)
   );
 
   // CASE FILES
@@ -110,12 +106,31 @@ module tb;
     longint unsigned last;
     fd = $fopen("cfg.txt", "r");
     if (fd == 0) $fatal(1, "cfg.txt missing");
-    count = $fscanf(fd, "%d %d %d %d %d %d %h %d", n_log2, lg, taps, osr_log2, ring_log2, nblk,
-                    chan_mask, rs_bank);
-    count += $fscanf(fd, "%h %h %h %h %h %h", ring_base, scratch_base, rs_start, rs_step, cd_step,
-                     t_pre);
-    count += $fscanf(fd, "%d %d %d %d %d %d", ring_first, ring_count, commit_start, commit_period,
-                     abort_blk, abort_delay);
+    count = $fscanf(
+        fd,
+        "%d %d %d %d %d %d %h %d",
+        n_log2,
+        lg,
+        taps,
+        osr_log2,
+        ring_log2,
+        nblk,
+        chan_mask,
+        rs_bank
+    );
+    count += $fscanf(
+        fd, "%h %h %h %h %h %h", ring_base, scratch_base, rs_start, rs_step, cd_step, t_pre
+    );
+    count += $fscanf(
+        fd,
+        "%d %d %d %d %d %d",
+        ring_first,
+        ring_count,
+        commit_start,
+        commit_period,
+        abort_blk,
+        abort_delay
+    );
     count += $fscanf(fd, "%d %d %d %d %d", lat_min, lat_max, ready_pct, valid_pct, cycle_budget);
     if (count != 25) $fatal(1, "cfg.txt has %0d of 25 fields", count);
     for (int b = 0; b < int'(nblk); b++) begin
@@ -178,8 +193,8 @@ module tb;
         errors++;
       end
       if (read_cursor + frames > commit_ptr) begin
-        $display("ERROR: read up to frame %0d with committed pointer %0d", read_cursor + frames - 1,
-                 commit_ptr);
+        $display("ERROR: read up to frame %0d with committed pointer %0d",
+                 read_cursor + frames - 1, commit_ptr);
         errors++;
       end
       if (read_cursor + frames > last_frame[cur_blk] + 1) begin
@@ -187,14 +202,14 @@ module tb;
         errors++;
       end
       read_cursor += frames;
-      reads_seen  += frames;
+      reads_seen += frames;
     end
   end
 
   // WRITE MONITOR
-  logic [31:0] stride;
-  addr_t       aw_queue[$];
-  int unsigned wbeat;
+  logic        [31:0] stride;
+  addr_t              aw_queue[$];
+  int unsigned        wbeat;
 
   function automatic addr_t array_base(input int unsigned slot, input int unsigned ch);
     return scratch_base + addr_t'(eu_off_rs(job.mode, 1'(slot), 3'(ch)));
@@ -207,7 +222,8 @@ module tb;
         automatic addr_t base = array_base(cur_blk % 2, ch);
         if (port_req[1].aw_addr >= base
             && port_req[1].aw_addr + ((addr_t'(port_req[1].aw_len) + 1) << 4) <= base + stride
-            && chan_mask[ch]) ok = 1;
+            && chan_mask[ch])
+          ok = 1;
       end
       if (!ok) begin
         $display("ERROR: scratch write at %h outside the active arrays of slot %0d",
@@ -286,17 +302,17 @@ module tb;
     @(negedge clk);
     // The command meets the first cycle after a reset.
     if (release_reset) rst_n = 1'b1;
-    cmd_valid      = 1'b1;
-    cmd.tag        = job.tag;
-    cmd.blk        = 16'(blk);
-    cmd.slot       = 1'(blk % 2);
-    cmd.first      = first;
-    cmd.last       = blk == nblk - 1;
-    cmd.chan_mask  = ch_mask_t'(chan_mask);
+    cmd_valid     = 1'b1;
+    cmd.tag       = job.tag;
+    cmd.blk       = 16'(blk);
+    cmd.slot      = 1'(blk % 2);
+    cmd.first     = first;
+    cmd.last      = blk == nblk - 1;
+    cmd.chan_mask = ch_mask_t'(chan_mask);
     do @(posedge clk); while (!cmd_ready);
     start_cycle = cycle;
     @(negedge clk);
-    cmd_valid = 1'b0;
+    cmd_valid  = 1'b0;
     block_done = 1'b0;
     if (expect_abort) begin
       fork
@@ -379,8 +395,8 @@ module tb;
         errors++;
       end
     end
-    $display("reset %0d cycles into block %0d with %0d reads and %0d writes outstanding",
-             reset_at, blk, u_mem.rd_outstanding[0], u_mem.wr_outstanding[1]);
+    $display("reset %0d cycles into block %0d with %0d reads and %0d writes outstanding", reset_at,
+             blk, u_mem.rd_outstanding[0], u_mem.wr_outstanding[1]);
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
   endtask
@@ -389,35 +405,35 @@ module tb;
     errors     = 0;
     axi_errors = $test$plusargs("rs_axi_errors");
     if (!$value$plusargs("rs_reset_at=%d", reset_at)) reset_at = 0;
-    cycle      = 0;
-    rst_n      = 1'b0;
-    abort      = 1'b0;
-    tbl_wr     = '0;
-    cmd_valid  = 1'b0;
-    cmd        = '0;
-    job        = '0;
+    cycle       = 0;
+    rst_n       = 1'b0;
+    abort       = 1'b0;
+    tbl_wr      = '0;
+    cmd_valid   = 1'b0;
+    cmd         = '0;
+    job         = '0;
     commit_init = '0;
-    reads_seen = 0;
+    reads_seen  = 0;
     read_case();
     u_mem.set_timing(lat_min, lat_max, ready_pct, valid_pct);
 
-    job.tag               = 2'd1;
-    job.t_pre             = t_pre;
-    job.rs_step           = rs_step;
-    job.rs_start          = rs_start;
-    job.cd_step_in        = cd_step;
-    job.chan_mask         = ch_mask_t'(chan_mask);
-    job.scratch_base      = scratch_base;
-    job.mode.n_log2       = 4'(n_log2);
-    job.mode.lg           = 13'(lg);
-    job.mode.osr_log2     = 2'(osr_log2);
-    job.mode.rs_taps      = 7'(taps);
-    job.mode.rs_bank      = 1'(rs_bank);
-    job.mode.ring_base    = ring_base;
-    job.mode.ring_log2    = 5'(ring_log2);
-    stride                = eu_rs_stride(job.mode);
+    job.tag            = 2'd1;
+    job.t_pre          = t_pre;
+    job.rs_step        = rs_step;
+    job.rs_start       = rs_start;
+    job.cd_step_in     = cd_step;
+    job.chan_mask      = ch_mask_t'(chan_mask);
+    job.scratch_base   = scratch_base;
+    job.mode.n_log2    = 4'(n_log2);
+    job.mode.lg        = 13'(lg);
+    job.mode.osr_log2  = 2'(osr_log2);
+    job.mode.rs_taps   = 7'(taps);
+    job.mode.rs_bank   = 1'(rs_bank);
+    job.mode.ring_base = ring_base;
+    job.mode.ring_log2 = 5'(ring_log2);
+    stride             = eu_rs_stride(job.mode);
 
-    ring_end = ring_first + ring_count;
+    ring_end           = ring_first + ring_count;
     if (commit_period == 0) begin
       for (longint unsigned f = ring_first; f < ring_end; f++) store_frame(f);
       commit_init = frame_idx_t'(ring_end);

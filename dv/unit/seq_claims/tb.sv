@@ -11,7 +11,8 @@ module tb;
   longint osr;
 
   // Input frame of the first sample of block b, exactly as the model computes it.
-  function automatic longint window_frame(input longint unsigned frame, input real ratio, input int b);
+  function automatic longint window_frame(input longint unsigned frame, input real ratio,
+                                          input int b);
     real position;
     position = real'(frame) + (real'(mode.d0) - real'(osr * mode.lpc)) * ratio
                + real'(b) * real'(block_len) * real'(osr) * ratio;
@@ -57,8 +58,8 @@ module tb;
       @(posedge clk);
       candidate = window_frame(frame, ratio, b + 1) - margin;
       if (candidate > expected_claim) expected_claim = candidate;
-      expect_protect((other >= 0 && other < expected_claim) ? other : expected_claim,
-                     $sformatf("after block %0d", b));
+      expect_protect((other >= 0 && other < expected_claim) ? other : expected_claim, $sformatf(
+                     "after block %0d", b));
     end
   endtask
 
@@ -68,13 +69,13 @@ module tb;
     longint end_b;
 
     start_test();
-    max_cycles = 600_000;
-    mode.nblk = 16'd6;
+    max_cycles   = 600_000;
+    mode.nblk    = 16'd6;
     mode.rs_taps = 7'(2 * $urandom_range(30, 4));
-    margin    = (longint'(mode.rs_taps) + 1) / 2 + 4;
-    block_len = (longint'(1) << mode.n_log2) + longint'(mode.lg);
-    osr       = longint'(1) << mode.osr_log2;
-    ratio_b   = 1.005;
+    margin       = (longint'(mode.rs_taps) + 1) / 2 + 4;
+    block_len    = (longint'(1) << mode.n_log2) + longint'(mode.lg);
+    osr          = longint'(1) << mode.osr_log2;
+    ratio_b      = 1.005;
     set_stub_delays(60, 120);
 
     // TWO OPEN PACKETS, OLDEST PROTECTED
@@ -87,7 +88,8 @@ module tb;
     send_event(DetPostamble, 1'b0, TimeWidth'({frame_a + 64'(mode.l_nom), 8'h00}));
     wait_cycles(300);
     // M is 256 L_nom times 1.005 exactly
-    send_event(DetPostamble, 1'b1, TimeWidth'(64'({frame_b, 8'h00}) + 64'(mode.l_nom) * 64'd257_280 / 64'd1000));
+    send_event(DetPostamble, 1'b1,
+               TimeWidth'(64'({frame_b, 8'h00}) + 64'(mode.l_nom) * 64'd257_280 / 64'd1000));
     wait_cycles(300);
     expect_protect(longint'(frame_a) - margin, "both queued");
 
@@ -98,7 +100,8 @@ module tb;
     commit_ptr = FrameIdxWidth'(end_a + 1);
     wait_cycles(5);
     if (!job_active) fail("job did not start once the commit covered it");
-    else if (longint'(job.claim_end) != end_a) fail($sformatf("claim end %0d, expected %0d", job.claim_end, end_a));
+    else if (longint'(job.claim_end) != end_a)
+      fail($sformatf("claim end %0d, expected %0d", job.claim_end, end_a));
 
     // CLAIM FOLLOWS THE RESAMPLER
     follow_blocks(frame_a, 1.0, longint'(frame_b) - margin);

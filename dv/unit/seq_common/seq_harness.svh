@@ -1,10 +1,10 @@
 // CLOCK, RESET AND WATCHDOG
-logic        clk = 1'b0;
-logic        rst_n = 1'b0;
-logic [63:0] cycle = '0;
-int unsigned seed = 1;
-int unsigned errors = 0;
-longint unsigned max_cycles = 2_000_000;
+logic                   clk = 1'b0;
+logic                   rst_n = 1'b0;
+logic            [63:0] cycle = '0;
+int unsigned            seed = 1;
+int unsigned            errors = 0;
+longint unsigned        max_cycles = 2_000_000;
 
 always #1 clk = !clk;
 
@@ -31,30 +31,30 @@ function automatic void finish_test();
 endfunction
 
 // DUT PORTS
-eu_mode_t     mode;
-eu_det_evt_t  det_evt = '0;
-eu_health_t   health = '0;
-logic         ring_drop = 1'b0;
-frame_idx_t   ring_drop_index = '0;
-logic         ring_error = 1'b0;
-frame_idx_t   commit_ptr = 48'h7fff_ffff_ffff;
-logic         protect_valid;
-frame_idx_t   protect_ptr;
-logic         claims_held;
-bank_use_t    bank_use;
-logic         desc_valid;
-eu_desc_t     desc;
-logic         desc_take;
-logic         host_abort = 1'b0;
-eu_job_t      job;
-logic         job_active;
-logic         job_abort;
-logic         cpl_valid;
-logic         cpl_ready;
-eu_cpl_t      cpl;
-logic         cpl_done;
-logic         desc_error = 1'b0;
-irq_vec_t     irq;
+eu_mode_t           mode;
+eu_det_evt_t        det_evt = '0;
+eu_health_t         health = '0;
+logic               ring_drop = 1'b0;
+frame_idx_t         ring_drop_index = '0;
+logic               ring_error = 1'b0;
+frame_idx_t         commit_ptr = 48'h7fff_ffff_ffff;
+logic               protect_valid;
+frame_idx_t         protect_ptr;
+logic               claims_held;
+bank_use_t          bank_use;
+logic               desc_valid;
+eu_desc_t           desc;
+logic               desc_take;
+logic               host_abort = 1'b0;
+eu_job_t            job;
+logic               job_active;
+logic               job_abort;
+logic               cpl_valid;
+logic               cpl_ready;
+eu_cpl_t            cpl;
+logic               cpl_done;
+logic               desc_error = 1'b0;
+irq_vec_t           irq;
 
 logic         [3:0] cmd_valid;
 logic         [3:0] cmd_ready;
@@ -64,94 +64,118 @@ eu_blk_done_t [3:0] done;
 logic         [3:0] stage_busy;
 
 eu_job_seq u_dut (
-  .clk_i             (clk),
-  .rst_ni            (rst_n),
-  .mode_i            (mode),
-  .cycle_i           (cycle),
-  .det_evt_i         (det_evt),
-  .health_i          (health),
-  .ring_drop_i       (ring_drop),
-  .ring_drop_index_i (ring_drop_index),
-  .ring_error_i      (ring_error),
-  .commit_ptr_i      (commit_ptr),
-  .protect_valid_o   (protect_valid),
-  .protect_ptr_o     (protect_ptr),
-  .claims_held_o     (claims_held),
-  .bank_use_o        (bank_use),
-  .desc_valid_i      (desc_valid),
-  .desc_i            (desc),
-  .desc_take_o       (desc_take),
-  .host_abort_i      (host_abort),
-  .job_o             (job),
-  .job_active_o      (job_active),
-  .job_abort_o       (job_abort),
-  .rs_cmd_valid_o    (cmd_valid[0]),
-  .rs_cmd_ready_i    (cmd_ready[0]),
-  .rs_cmd_o          (cmd[0]),
-  .rs_done_valid_i   (done_valid[0]),
-  .rs_done_i         (done[0]),
-  .cfo_cmd_valid_o   (cmd_valid[1]),
-  .cfo_cmd_ready_i   (cmd_ready[1]),
-  .cfo_cmd_o         (cmd[1]),
-  .cfo_done_valid_i  (done_valid[1]),
-  .cfo_done_i        (done[1]),
-  .omp_cmd_valid_o   (cmd_valid[2]),
-  .omp_cmd_ready_i   (cmd_ready[2]),
-  .omp_cmd_o         (cmd[2]),
-  .omp_done_valid_i  (done_valid[2]),
-  .omp_done_i        (done[2]),
-  .comb_cmd_valid_o  (cmd_valid[3]),
-  .comb_cmd_ready_i  (cmd_ready[3]),
-  .comb_cmd_o        (cmd[3]),
-  .comb_done_valid_i (done_valid[3]),
-  .comb_done_i       (done[3]),
-  .cpl_valid_o       (cpl_valid),
-  .cpl_ready_i       (cpl_ready),
-  .cpl_o             (cpl),
-  .cpl_done_i        (cpl_done),
-  .desc_error_i      (desc_error),
-  .irq_events_o      (irq)
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .mode_i           (mode),
+    .cycle_i          (cycle),
+    .det_evt_i        (det_evt),
+    .health_i         (health),
+    .ring_drop_i      (ring_drop),
+    .ring_drop_index_i(ring_drop_index),
+    .ring_error_i     (ring_error),
+    .commit_ptr_i     (commit_ptr),
+    .protect_valid_o  (protect_valid),
+    .protect_ptr_o    (protect_ptr),
+    .claims_held_o    (claims_held),
+    .bank_use_o       (bank_use),
+    .desc_valid_i     (desc_valid),
+    .desc_i           (desc),
+    .desc_take_o      (desc_take),
+    .host_abort_i     (host_abort),
+    .job_o            (job),
+    .job_active_o     (job_active),
+    .job_abort_o      (job_abort),
+    .rs_cmd_valid_o   (cmd_valid[0]),
+    .rs_cmd_ready_i   (cmd_ready[0]),
+    .rs_cmd_o         (cmd[0]),
+    .rs_done_valid_i  (done_valid[0]),
+    .rs_done_i        (done[0]),
+    .cfo_cmd_valid_o  (cmd_valid[1]),
+    .cfo_cmd_ready_i  (cmd_ready[1]),
+    .cfo_cmd_o        (cmd[1]),
+    .cfo_done_valid_i (done_valid[1]),
+    .cfo_done_i       (done[1]),
+    .omp_cmd_valid_o  (cmd_valid[2]),
+    .omp_cmd_ready_i  (cmd_ready[2]),
+    .omp_cmd_o        (cmd[2]),
+    .omp_done_valid_i (done_valid[2]),
+    .omp_done_i       (done[2]),
+    .comb_cmd_valid_o (cmd_valid[3]),
+    .comb_cmd_ready_i (cmd_ready[3]),
+    .comb_cmd_o       (cmd[3]),
+    .comb_done_valid_i(done_valid[3]),
+    .comb_done_i      (done[3]),
+    .cpl_valid_o      (cpl_valid),
+    .cpl_ready_i      (cpl_ready),
+    .cpl_o            (cpl),
+    .cpl_done_i       (cpl_done),
+    .desc_error_i     (desc_error),
+    .irq_events_o     (irq)
 );
 
 // STAGE STUBS
 seq_stage_stub u_rs (
-  .clk_i (clk), .rst_ni (rst_n), .abort_i (job_abort),
-  .cmd_valid_i (cmd_valid[0]), .cmd_ready_o (cmd_ready[0]), .cmd_i (cmd[0]),
-  .done_valid_o (done_valid[0]), .done_o (done[0]), .busy_o (stage_busy[0])
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .abort_i(job_abort),
+    .cmd_valid_i(cmd_valid[0]),
+    .cmd_ready_o(cmd_ready[0]),
+    .cmd_i(cmd[0]),
+    .done_valid_o(done_valid[0]),
+    .done_o(done[0]),
+    .busy_o(stage_busy[0])
 );
 seq_stage_stub u_cfo (
-  .clk_i (clk), .rst_ni (rst_n), .abort_i (job_abort),
-  .cmd_valid_i (cmd_valid[1]), .cmd_ready_o (cmd_ready[1]), .cmd_i (cmd[1]),
-  .done_valid_o (done_valid[1]), .done_o (done[1]), .busy_o (stage_busy[1])
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .abort_i(job_abort),
+    .cmd_valid_i(cmd_valid[1]),
+    .cmd_ready_o(cmd_ready[1]),
+    .cmd_i(cmd[1]),
+    .done_valid_o(done_valid[1]),
+    .done_o(done[1]),
+    .busy_o(stage_busy[1])
 );
 seq_stage_stub u_omp (
-  .clk_i (clk), .rst_ni (rst_n), .abort_i (job_abort),
-  .cmd_valid_i (cmd_valid[2]), .cmd_ready_o (cmd_ready[2]), .cmd_i (cmd[2]),
-  .done_valid_o (done_valid[2]), .done_o (done[2]), .busy_o (stage_busy[2])
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .abort_i(job_abort),
+    .cmd_valid_i(cmd_valid[2]),
+    .cmd_ready_o(cmd_ready[2]),
+    .cmd_i(cmd[2]),
+    .done_valid_o(done_valid[2]),
+    .done_o(done[2]),
+    .busy_o(stage_busy[2])
 );
 seq_stage_stub u_comb (
-  .clk_i (clk), .rst_ni (rst_n), .abort_i (job_abort),
-  .cmd_valid_i (cmd_valid[3]), .cmd_ready_o (cmd_ready[3]), .cmd_i (cmd[3]),
-  .done_valid_o (done_valid[3]), .done_o (done[3]), .busy_o (stage_busy[3])
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .abort_i(job_abort),
+    .cmd_valid_i(cmd_valid[3]),
+    .cmd_ready_o(cmd_ready[3]),
+    .cmd_i(cmd[3]),
+    .done_valid_o(done_valid[3]),
+    .done_o(done[3]),
+    .busy_o(stage_busy[3])
 );
 
 // DEFAULT MODE
 function automatic eu_mode_t default_mode();
   eu_mode_t m;
-  m              = '0;
-  m.nco_word     = 32'h1000_0000;
-  m.cic_ratio    = 7'd12;
-  m.l_nom        = 24'd20000;
-  m.osr_log2     = 2'd1;
-  m.n_log2       = 4'd7;
-  m.lg           = 13'd16;
-  m.lpc          = 13'd4;
-  m.d0           = 24'd2000;
-  m.nblk         = 16'd4;
-  m.rs_taps      = 7'd16;
-  m.hydro_mask   = 8'hff;
-  m.pilot_count  = 12'd32;
-  m.s_max        = 6'd8;
+  m             = '0;
+  m.nco_word    = 32'h1000_0000;
+  m.cic_ratio   = 7'd12;
+  m.l_nom       = 24'd20000;
+  m.osr_log2    = 2'd1;
+  m.n_log2      = 4'd7;
+  m.lg          = 13'd16;
+  m.lpc         = 13'd4;
+  m.d0          = 24'd2000;
+  m.nblk        = 16'd4;
+  m.rs_taps     = 7'd16;
+  m.hydro_mask  = 8'hff;
+  m.pilot_count = 12'd32;
+  m.s_max       = 6'd8;
   return m;
 endfunction
 
@@ -178,7 +202,7 @@ end
 // COMPLETION RESPONDER
 int unsigned cpl_ready_percent = 60;
 int unsigned cpl_done_max = 15;
-eu_cpl_t     cpl_log[$];
+eu_cpl_t     cpl_log                [$];
 int unsigned cpl_done_count = 0;
 int          cpl_done_timer = -1;
 logic        cpl_ready_roll = 1'b0;
@@ -208,13 +232,17 @@ always @(posedge clk) begin
     if (rst_n && irq[i]) irq_count[i] <= irq_count[i] + 1;
   end
   if (rst_n && irq[IrqJobDone] && irq_count[IrqJobDone] >= cpl_done_count) begin
-    fail($sformatf("job done interrupt before the completion write-back (%0d irqs, %0d write-backs)", irq_count[IrqJobDone], cpl_done_count));
+    fail($sformatf(
+         "job done interrupt before the completion write-back (%0d irqs, %0d write-backs)",
+         irq_count[IrqJobDone],
+         cpl_done_count
+         ));
   end
 end
 
 // JOB LOG
-eu_job_t     job_log[$];
-logic        job_active_seen = 1'b0;
+eu_job_t job_log                [$];
+logic    job_active_seen = 1'b0;
 
 always @(posedge clk) begin
   job_active_seen <= rst_n && job_active;
@@ -225,16 +253,16 @@ end
 
 // SCHEDULER MODEL
 // Independent bookkeeping of the credit rules, slot use and order per job.
-int          model_issued[4];
-int          model_done[4];
-int          slot_rs[2];
-int          slot_y[2];
-int          slot_pilot[2];
-int          slot_h[2];
-bit          model_stopped = 1'b0;
-logic  [3:0] cmd_valid_seen = '0;
-int unsigned cpl_this_job = 0;
-int unsigned commands_total = 0;
+int                model_issued         [4];
+int                model_done           [4];
+int                slot_rs              [2];
+int                slot_y               [2];
+int                slot_pilot           [2];
+int                slot_h               [2];
+bit                model_stopped = 1'b0;
+logic        [3:0] cmd_valid_seen = '0;
+int unsigned       cpl_this_job = 0;
+int unsigned       commands_total = 0;
 
 task automatic model_clear();
   for (int s = 0; s < 4; s++) begin
@@ -267,14 +295,15 @@ always @(posedge clk) begin
       if (done_valid[s]) begin
         int b;
         b = int'(done[s].blk);
-        if (b != model_done[s]) fail($sformatf("stage %0d done for block %0d, expected %0d", s, b, model_done[s]));
+        if (b != model_done[s])
+          fail($sformatf("stage %0d done for block %0d, expected %0d", s, b, model_done[s]));
         model_done[s]++;
         case (s)
-          1: slot_rs[b % 2] = -1;
-          2: slot_pilot[b % 2] = -1;
+          1: slot_rs[b%2] = -1;
+          2: slot_pilot[b%2] = -1;
           3: begin
-            slot_y[b % 2] = -1;
-            slot_h[b % 2] = -1;
+            slot_y[b%2] = -1;
+            slot_h[b%2] = -1;
           end
           default: ;
         endcase
@@ -291,8 +320,10 @@ always @(posedge clk) begin
         b = int'(cmd[s].blk);
         commands_total++;
         if (!job_active) fail("command with no job");
-        if (job_log.size() == 0 || job_log[$].status != StatusOk) fail("command for a job with a bad status");
-        if (b != model_issued[s]) fail($sformatf("stage %0d got block %0d, expected %0d", s, b, model_issued[s]));
+        if (job_log.size() == 0 || job_log[$].status != StatusOk)
+          fail("command for a job with a bad status");
+        if (b != model_issued[s])
+          fail($sformatf("stage %0d got block %0d, expected %0d", s, b, model_issued[s]));
         if (model_issued[s] != model_done[s]) fail($sformatf("stage %0d got a second block", s));
         if (cmd[s].slot != b[0]) fail("wrong slot");
         if (cmd[s].first != (b == 0)) fail("wrong first flag");
@@ -302,23 +333,25 @@ always @(posedge clk) begin
         if (b >= int'(job.mode.nblk)) fail("block past the end");
         case (s)
           0: begin
-            if (slot_rs[b % 2] >= 0) fail($sformatf("rs slot %0d still holds block %0d", b % 2, slot_rs[b % 2]));
-            slot_rs[b % 2] = b;
+            if (slot_rs[b%2] >= 0)
+              fail($sformatf("rs slot %0d still holds block %0d", b % 2, slot_rs[b%2]));
+            slot_rs[b%2] = b;
           end
           1: begin
             if (model_done[0] <= b) fail("cfo started before rs finished the block");
-            if (slot_y[b % 2] >= 0) fail("Y slot still in use");
-            if (slot_pilot[b % 2] >= 0) fail("pilot slot still in use");
-            slot_y[b % 2] = b;
-            slot_pilot[b % 2] = b;
+            if (slot_y[b%2] >= 0) fail("Y slot still in use");
+            if (slot_pilot[b%2] >= 0) fail("pilot slot still in use");
+            slot_y[b%2] = b;
+            slot_pilot[b%2] = b;
           end
           2: begin
             if (model_done[1] <= b) fail("omp started before cfo finished the block");
-            if (slot_h[b % 2] >= 0) fail("H slot still in use");
-            slot_h[b % 2] = b;
+            if (slot_h[b%2] >= 0) fail("H slot still in use");
+            slot_h[b%2] = b;
           end
           default: begin
-            if (model_done[2] <= b || model_done[1] <= b) fail("combiner started before its inputs");
+            if (model_done[2] <= b || model_done[1] <= b)
+              fail("combiner started before its inputs");
           end
         endcase
         model_issued[s]++;
@@ -331,7 +364,8 @@ always @(posedge clk) begin
       if (cpl_this_job != 0) fail("second completion for one job");
       cpl_this_job++;
       if (stage_busy != '0) fail("completion while a stage is busy");
-      if (cpl.status == StatusOk && model_done[3] != int'(job.mode.nblk)) fail("completion before the last block");
+      if (cpl.status == StatusOk && model_done[3] != int'(job.mode.nblk))
+        fail("completion before the last block");
       if (int'(cpl.blocks) != model_done[3]) fail("completion block count");
       if (cpl.tag != job.tag) fail("completion tag");
     end

@@ -2,15 +2,15 @@
 module seq_stage_stub
   import eu_pkg::*;
 (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  logic         abort_i,
-  input  logic         cmd_valid_i,
-  output logic         cmd_ready_o,
-  input  eu_blk_cmd_t  cmd_i,
-  output logic         done_valid_o,
-  output eu_blk_done_t done_o,
-  output logic         busy_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         abort_i,
+    input  logic         cmd_valid_i,
+    output logic         cmd_ready_o,
+    input  eu_blk_cmd_t  cmd_i,
+    output logic         done_valid_o,
+    output eu_blk_done_t done_o,
+    output logic         busy_o
 );
 
   int unsigned min_delay = 1;
@@ -46,11 +46,11 @@ module seq_stage_stub
       end else if (busy_o) begin
         // an abort shortens the work to a short drain
         if (countdown == 0) begin
-          busy_o           <= 1'b0;
-          done_valid_o     <= 1'b1;
-          done_o.tag       <= current.tag;
-          done_o.blk       <= current.blk;
-          done_o.slot      <= current.slot;
+          busy_o <= 1'b0;
+          done_valid_o <= 1'b1;
+          done_o.tag <= current.tag;
+          done_o.blk <= current.blk;
+          done_o.slot <= current.slot;
           done_o.axi_error <= error_enable && current.tag == error_tag
                               && 32'(current.blk) == error_blk;
         end else if (abort_i && countdown > 3) begin

@@ -5,30 +5,30 @@ module tb;
   `include "seq_harness.svh"
 
   initial begin
-    int          file_in;
-    int          file_out;
-    int          fields;
-    int unsigned cases;
+    int              file_in;
+    int              file_out;
+    int              fields;
+    int unsigned     cases;
     longint unsigned t_pre;
     longint unsigned t_post;
-    int unsigned l_nom;
-    int unsigned osr_log2;
-    int unsigned n_log2;
-    int unsigned lg;
-    int unsigned lpc;
-    int unsigned d0;
-    int unsigned nblk;
-    int unsigned nco;
-    int unsigned cic;
-    int unsigned sweep;
-    int unsigned taps;
-    eu_job_t     started;
-    int          wait_count;
-    int          latency_max;
+    int unsigned     l_nom;
+    int unsigned     osr_log2;
+    int unsigned     n_log2;
+    int unsigned     lg;
+    int unsigned     lpc;
+    int unsigned     d0;
+    int unsigned     nblk;
+    int unsigned     nco;
+    int unsigned     cic;
+    int unsigned     sweep;
+    int unsigned     taps;
+    eu_job_t         started;
+    int              wait_count;
+    int              latency_max;
 
     start_test();
     max_cycles = 400_000;
-    file_in  = $fopen("cases.hex", "r");
+    file_in = $fopen("cases.hex", "r");
     file_out = $fopen("results.txt", "w");
     if (file_in == 0 || file_out == 0) begin
       fail("cannot open the case or result file");
@@ -37,9 +37,26 @@ module tb;
 
     cases = 0;
     latency_max = 0;
-    while (!$feof(file_in)) begin
-      fields = $fscanf(file_in, "%h %h %h %h %h %h %h %h %h %h %h %h %h\n", t_pre, t_post, l_nom,
-                       osr_log2, n_log2, lg, lpc, d0, nblk, nco, cic, sweep, taps);
+    while (!$feof(
+        file_in
+    )) begin
+      fields = $fscanf(
+          file_in,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          t_pre,
+          t_post,
+          l_nom,
+          osr_log2,
+          n_log2,
+          lg,
+          lpc,
+          d0,
+          nblk,
+          nco,
+          cic,
+          sweep,
+          taps
+      );
       if (fields != 13) break;
 
       mode             = default_mode();
@@ -70,7 +87,8 @@ module tb;
       @(posedge clk);
       started = job;
       if (started.mode != mode) fail("mode snapshot differs");
-      if (started.scratch_base != desc.scratch_addr - 40'h10_0000) fail("scratch address not taken from the descriptor");
+      if (started.scratch_base != desc.scratch_addr - 40'h10_0000)
+        fail("scratch address not taken from the descriptor");
 
       // The job is aborted at once, so only the arithmetic is exercised here.
       host_abort <= 1'b1;
@@ -78,11 +96,12 @@ module tb;
       host_abort <= 1'b0;
       cases++;
       wait_completions(cases, 5000);
-      if (cpl_log.size() != cases || cpl_log[$].status != StatusAborted) fail("aborted completion missing");
+      if (cpl_log.size() != cases || cpl_log[$].status != StatusAborted)
+        fail("aborted completion missing");
 
-      $fwrite(file_out, "%h %h %h %h %h %h %h %h %h\n", started.status, started.ratio, started.rs_step,
-              started.cd_step_in, started.cd_step_out, started.t_pre, started.t_post, started.rs_start,
-              started.claim_end);
+      $fwrite(file_out, "%h %h %h %h %h %h %h %h %h\n", started.status, started.ratio,
+              started.rs_step, started.cd_step_in, started.cd_step_out, started.t_pre,
+              started.t_post, started.rs_start, started.claim_end);
       wait_cycles(8);
     end
     $fclose(file_in);

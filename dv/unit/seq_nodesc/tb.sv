@@ -13,7 +13,12 @@ module tb;
 
   task automatic check_nodesc(input string step);
     if (irq_count[IrqNoDesc] != expected_nodesc) begin
-      fail($sformatf("%s: %0d no-descriptor interrupts, expected %0d", step, irq_count[IrqNoDesc], expected_nodesc));
+      fail($sformatf(
+           "%s: %0d no-descriptor interrupts, expected %0d",
+           step,
+           irq_count[IrqNoDesc],
+           expected_nodesc
+           ));
     end
   endtask
 
@@ -56,7 +61,7 @@ module tb;
 
     // QUEUED JOB REACHES THE HEAD WITH NO DESCRIPTOR
     // Only one descriptor is offered, so the second job waits behind a running one.
-    mode.nblk = 16'd12;
+    mode.nblk  = 16'd12;
     desc_avail = 1'b0;
     send_packet(1'b1, frame);
     next_frame();
@@ -82,9 +87,11 @@ module tb;
     // RESULTS
     if (cpl_log.size() != 5) fail($sformatf("%0d completions, expected 5", cpl_log.size()));
     foreach (cpl_log[i]) begin
-      if (cpl_log[i].status != StatusOk) fail($sformatf("job %0d status %s", i, cpl_log[i].status.name()));
+      if (cpl_log[i].status != StatusOk)
+        fail($sformatf("job %0d status %s", i, cpl_log[i].status.name()));
     end
-    if (irq_count[IrqJobDone] != 5) fail($sformatf("%0d job done interrupts, expected 5", irq_count[IrqJobDone]));
+    if (irq_count[IrqJobDone] != 5)
+      fail($sformatf("%0d job done interrupts, expected 5", irq_count[IrqJobDone]));
     finish_test();
   end
 

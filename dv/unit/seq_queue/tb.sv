@@ -4,10 +4,10 @@ module tb;
 
   `include "seq_harness.svh"
 
-  status_e     expected[$];
-  ch_mask_t    expected_mask[$];
+  status_e         expected              [$];
+  ch_mask_t        expected_mask         [$];
   longint unsigned frame = 64'd1_000_000;
-  int unsigned margin;
+  int unsigned     margin;
 
   task automatic next_frame();
     frame += 64'd30_000;
@@ -18,7 +18,7 @@ module tb;
     ring_drop       <= 1'b1;
     ring_drop_index <= FrameIdxWidth'(index);
     @(posedge clk);
-    ring_drop       <= 1'b0;
+    ring_drop <= 1'b0;
   endtask
 
   task automatic check_irq(input irq_bit_e cause, input int unsigned count);
@@ -50,7 +50,9 @@ module tb;
     check_irq(IrqNoDesc, 1);
     if (!protect_valid || !claims_held) fail("no claim held with four jobs queued");
     if (protect_ptr != FrameIdxWidth'(64'd1_000_000 - margin)) begin
-      fail($sformatf("protection pointer %0d, expected the oldest claim %0d", protect_ptr, 1_000_000 - margin));
+      fail($sformatf(
+           "protection pointer %0d, expected the oldest claim %0d", protect_ptr, 1_000_000 - margin
+           ));
     end
     banks = '0;
     banks[TblRsProto] = 2'b11;
@@ -155,7 +157,12 @@ module tb;
     expected_mask.push_back(8'hff);
     next_frame();
     wait_completions(11, 20_000);
-    if (job_log[$].mode.nblk != 16'd3) fail($sformatf("mode snapshot not taken at the preamble (%0d blocks, %0d jobs)", job_log[$].mode.nblk, job_log.size()));
+    if (job_log[$].mode.nblk != 16'd3)
+      fail($sformatf(
+           "mode snapshot not taken at the preamble (%0d blocks, %0d jobs)",
+           job_log[$].mode.nblk,
+           job_log.size()
+           ));
     if (cpl_log[$].blocks != 16'd3) fail("snapshot block count not used");
 
     // QUEUED JOB HIT BY A DROP INSIDE ITS RANGE
@@ -194,7 +201,8 @@ module tb;
     expected.push_back(StatusOk);
     expected_mask.push_back(8'hff);
     wait_completions(13, 20_000);
-    if (job_log[$].t_pre != TimeWidth'({frame, 8'h00})) fail("refused preamble replaced the open one");
+    if (job_log[$].t_pre != TimeWidth'({frame, 8'h00}))
+      fail("refused preamble replaced the open one");
     next_frame();
 
     // RESULTS
@@ -203,12 +211,15 @@ module tb;
     end
     for (int i = 0; i < cpl_log.size() && i < expected.size(); i++) begin
       if (cpl_log[i].status != expected[i]) begin
-        fail($sformatf("job %0d status %s, expected %s", i, cpl_log[i].status.name(), expected[i].name()));
+        fail($sformatf(
+             "job %0d status %s, expected %s", i, cpl_log[i].status.name(), expected[i].name()));
       end
       if (cpl_log[i].chan_mask != expected_mask[i]) begin
-        fail($sformatf("job %0d channel mask %h, expected %h", i, cpl_log[i].chan_mask, expected_mask[i]));
+        fail($sformatf(
+             "job %0d channel mask %h, expected %h", i, cpl_log[i].chan_mask, expected_mask[i]));
       end
-      if (expected[i] != StatusOk && cpl_log[i].blocks != '0) fail("job with a bad status was processed");
+      if (expected[i] != StatusOk && cpl_log[i].blocks != '0)
+        fail("job with a bad status was processed");
     end
     check_irq(IrqJobDone, expected.size());
     check_irq(IrqJobError, 5);

@@ -25,7 +25,7 @@ module tb;
 
     // JOB IN FLIGHT WITH A SECOND ONE QUEUED
     set_stub_delays(5, 30);
-    mode.nblk = 16'd40;
+    mode.nblk   = 16'd40;
     comb_before = u_comb.accepted;
     send_packet(1'b0, frame);
     send_packet(1'b1, frame + 64'd30_000);
@@ -60,10 +60,12 @@ module tb;
     end
 
     // RESULTS
-    if (cpl_log.size() != 1) fail($sformatf("%0d completions, expected only the one after reset", cpl_log.size()));
+    if (cpl_log.size() != 1)
+      fail($sformatf("%0d completions, expected only the one after reset", cpl_log.size()));
     else begin
       if (cpl_log[$].status != StatusOk) fail("job after reset did not finish cleanly");
-      if (cpl_log[$].blocks != 16'd40) fail($sformatf("job after reset finished %0d blocks", cpl_log[$].blocks));
+      if (cpl_log[$].blocks != 16'd40)
+        fail($sformatf("job after reset finished %0d blocks", cpl_log[$].blocks));
     end
     wait_cycles(10);
     if (protect_valid) fail("claim left after the job");

@@ -4,13 +4,13 @@ module tb;
 
   `include "seq_harness.svh"
 
-  status_e     expected[$];
-  int unsigned expected_blocks[$];
-  int unsigned jobs;
+  status_e         expected              [$];
+  int unsigned     expected_blocks       [$];
+  int unsigned     jobs;
   longint unsigned frame = 64'd1_000_000;
 
   // The abort must be held until every stage is idle.
-  logic job_abort_seen = 1'b0;
+  logic            job_abort_seen = 1'b0;
   always @(posedge clk) begin
     job_abort_seen <= job_abort;
     if (rst_n && job_abort_seen && !job_abort && (stage_busy != '0 || cmd_valid != '0)) begin
@@ -107,18 +107,27 @@ module tb;
     end
     for (int i = 0; i < cpl_log.size() && i < expected.size(); i++) begin
       if (cpl_log[i].status != expected[i]) begin
-        fail($sformatf("job %0d status %s, expected %s", i, cpl_log[i].status.name(), expected[i].name()));
+        fail($sformatf(
+             "job %0d status %s, expected %s", i, cpl_log[i].status.name(), expected[i].name()));
       end
       if (expected[i] == StatusOk && int'(cpl_log[i].blocks) != expected_blocks[i]) begin
-        fail($sformatf("job %0d finished %0d blocks, expected %0d", i, cpl_log[i].blocks, expected_blocks[i]));
+        fail($sformatf(
+             "job %0d finished %0d blocks, expected %0d", i, cpl_log[i].blocks, expected_blocks[i]
+             ));
       end
       if (expected[i] != StatusOk && int'(cpl_log[i].blocks) >= int'(job_log[i].mode.nblk)) begin
-        fail($sformatf("stopped job %0d still finished every block (%0d of %0d)", i, cpl_log[i].blocks, job_log[i].mode.nblk));
+        fail($sformatf(
+             "stopped job %0d still finished every block (%0d of %0d)",
+             i,
+             cpl_log[i].blocks,
+             job_log[i].mode.nblk
+             ));
       end
       if (cpl_log[i].tag != job_tag_t'(i)) fail("completion tags out of order");
     end
     if (irq_count[IrqJobDone] != expected.size()) fail("job done interrupt count");
-    if (irq_count[IrqJobError] != 3) fail($sformatf("job error interrupts %0d, expected 3", irq_count[IrqJobError]));
+    if (irq_count[IrqJobError] != 3)
+      fail($sformatf("job error interrupts %0d, expected 3", irq_count[IrqJobError]));
     if (protect_valid) fail("claims still held after the last job");
     if (desc_taken != expected.size()) fail("descriptor count");
     if (irq_count[IrqNoDesc] != 0) fail("no-descriptor interrupt with descriptors offered");
