@@ -384,7 +384,7 @@ Make targets
      - lint, elaboration, tests with coverage, coverage report, proofs and mutants, summed into one line
      - yes
    * - ``make lint``
-     - Verilator -Wall and slang on the whole block
+     - Verilator -Wall and slang on the whole block, ``verible-verilog-lint`` on every RTL file (rules in ``rtl/verible_lint.rules``, each waiver with its reason), and a check that every RTL and testbench file equals the output of ``verible-verilog-format`` with ``scripts/verible_format.flags``
      - yes
    * - ``make elab``
      - Yosys read of the whole block, no latch, loop, undriven or multiply driven net

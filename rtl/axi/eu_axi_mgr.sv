@@ -233,12 +233,24 @@ module eu_axi_mgr
   logic      b_port_ready;
   logic      b_fire;
 
+  // Responses are refused in the reset cycles, where the skid buffers would
+  // otherwise show ready, so no transfer is accepted while the core is in reset.
+  logic      running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
   eu_skid #(
       .data_t(eu_axi_b_t)
   ) u_b_skid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(axi_rsp_i.b_valid),
+      .valid_i(axi_rsp_i.b_valid && running_q),
       .ready_o(b_skid_ready),
       .data_i (axi_rsp_i.b),
       .valid_o(b_out_valid),
@@ -273,7 +285,7 @@ module eu_axi_mgr
   ) u_r_skid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(axi_rsp_i.r_valid),
+      .valid_i(axi_rsp_i.r_valid && running_q),
       .ready_o(r_skid_ready),
       .data_i (axi_rsp_i.r),
       .valid_o(r_out_valid),
@@ -316,10 +328,10 @@ module eu_axi_mgr
     axi_req_o.aw       = aw_out;
     axi_req_o.w_valid  = w_out_valid;
     axi_req_o.w        = w_out;
-    axi_req_o.b_ready  = b_skid_ready;
+    axi_req_o.b_ready  = b_skid_ready && running_q;
     axi_req_o.ar_valid = ar_out_valid;
     axi_req_o.ar       = ar_out;
-    axi_req_o.r_ready  = r_skid_ready;
+    axi_req_o.r_ready  = r_skid_ready && running_q;
   end
 
   // COUNTERS

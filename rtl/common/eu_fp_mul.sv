@@ -114,4 +114,10 @@ module eu_fp_mul #(
   assign valid_o = valid_q[Latency-1];
   assign tag_o   = tag_q[Latency-1];
 
+  // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o)
+  else $error("%m: result lost in the pipeline");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, Latency))
+  else $error("%m: result without an operand");
+
 endmodule

@@ -3,3 +3,8 @@
 // Assertions name the reset in disable iff, which Verilator counts as a
 // synchronous use of an asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/*"
+
+// The pipeline assertions look back the whole latency of the CORDIC and the
+// reciprocal square root, a shift register of about 20 bits in simulation only.
+lint_off -rule TICKCOUNT -file "*rtl/common/eu_cordic.sv"
+lint_off -rule TICKCOUNT -file "*rtl/common/eu_fp_rsqrt.sv"

@@ -432,4 +432,89 @@ module eu_uam_rx
       .axi_rsp_i(axi_rsp_i)
   );
 
+  // ASSERTIONS
+  localparam int unsigned BurstIdxWidth = FrameIdxWidth - 3;
+
+  logic                     apb_write_done;
+  logic                     ring_aw_fire;
+  logic [BurstIdxWidth-1:0] newest_burst_q;
+  logic [BurstIdxWidth-1:0] ring_slot_mask;
+  logic [BurstIdxWidth-1:0] ring_aw_slot;
+  logic [BurstIdxWidth-1:0] ring_aw_burst;
+  logic [  FrameIdxWidth:0] ring_aw_end;
+  logic [  FrameIdxWidth:0] protect_end;
+
+  assign apb_write_done = apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite
+                          && apb_rsp_o.pready;
+
+  // A ring write names only its slot, so its burst index is recovered as the
+  // newest burst seen with that slot; the writer never holds a ring's worth.
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      newest_burst_q <= '0;
+    end else if (bb_valid) begin
+      newest_burst_q <= bb_frame.index[FrameIdxWidth-1:3];
+    end
+  end
+
+  assign ring_aw_fire = mem_req[MemRingWr].aw_valid && mem_rsp[MemRingWr].aw_ready;
+  assign ring_slot_mask = BurstIdxWidth'((64'd1 << mode.ring_log2) >> 3) - 1'b1;
+  assign ring_aw_slot = BurstIdxWidth'(addr_t'(mem_req[MemRingWr].aw_addr - mode.ring_base) >> 8)
+                        & ring_slot_mask;
+  assign ring_aw_burst = newest_burst_q - ((newest_burst_q - ring_aw_slot) & ring_slot_mask);
+  assign ring_aw_end = {1'b0, ring_aw_burst, 3'd0} + (FrameIdxWidth + 1)'(8);
+  assign protect_end = {1'b0, protect_ptr} + (FrameIdxWidth + 1)'(64'd1 << mode.ring_log2);
+
+  // Nothing is accepted or issued at a port while the core is in reset.
+  assert property (@(posedge clk_i) !rst_core_n |-> !apb_rsp_o.pready)
+  else $error("%m: APB transfer completed in reset");
+  assert property (@(posedge clk_i)
+    !rst_core_n |-> !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.ar_valid)
+  else $error("%m: AXI request issued in reset");
+  assert property (@(posedge clk_i) !rst_core_n |-> !axi_req_o.b_ready && !axi_req_o.r_ready)
+  else $error("%m: AXI response accepted in reset");
+
+  // AXI payload held until accepted
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(
+      axi_req_o.aw
+  ))
+  else $error("%m: AW changed before it was accepted");
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(
+      axi_req_o.w
+  ))
+  else $error("%m: W changed before it was accepted");
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
+      axi_req_o.ar
+  ))
+  else $error("%m: AR changed before it was accepted");
+
+  // APB completion only in an access phase
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable)
+  else $error("%m: PREADY outside an access phase");
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    apb_rsp_o.pslverr |-> apb_rsp_o.pready)
+  else $error("%m: PSLVERR without PREADY");
+
+  // No ring write over a claimed frame
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    ring_aw_fire && protect_valid |-> ring_aw_end <= protect_end)
+  else $error("%m: ring burst %0d overwrites a claimed frame", ring_aw_burst);
+
+  // Interrupt follows its cause
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    |(irq_events & u_regs.irq_enable_q) && !apb_write_done |-> ##2 irq_o)
+  else $error("%m: enabled interrupt event did not raise irq_o");
+  assert property (@(posedge clk_i) disable iff (!rst_core_n) $fell(
+      irq_o
+  ) |-> $past(
+      apb_write_done
+  ) || $past(
+      apb_write_done, 2
+  ))
+  else $error("%m: irq_o dropped without a host write");
+
 endmodule
