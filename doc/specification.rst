@@ -224,7 +224,7 @@ Block b's window holds outputs b (N + Lg) to b (N + Lg) + N + Lg - 1, which star
 Residual CFO and demodulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With w[m] the block window of one channel, a candidate offset e (in subcarriers) rotates it to v[m] = w[m] exp(-j 2 pi e m / N). For ZP the FFT input is z[m] = v[m] + v[m + N] for m < Lg and v[m] otherwise. For CP it is z[m] = v[m + Lg]. The null energy of a candidate is the sum of \|Z[k]\|^2 over null bins and active channels. The grid has up to 32 host-set candidates spaced at most 1/2 subcarrier, and the best is refined to 1/256 subcarrier by a Fibonacci search (the integer form of golden-section search) of at most 12 further evaluations.
+With w[m] the block window of one channel, a candidate offset e (in subcarriers) rotates it to v[m] = w[m] exp(-j 2 pi e m / N). For ZP the FFT input is z[m] = v[m] + v[m + N] for m < Lg and v[m] otherwise. For CP it is z[m] = v[m + Lg]. The null energy of a candidate is the sum of \|Z[k]\|^2 over null bins and active channels. The grid has up to 32 host-set candidates spaced at most 1/2 subcarrier, and the best is refined to 1/256 subcarrier by a Fibonacci search (the integer form of golden-section search) that starts from the best candidate and takes at most 12 further evaluations.
 
 The demodulation pass applies the chosen offset, writes Y of every active channel to scratch with a block exponent, writes the pilot array Y[k0 + p Dp] / s_p (s_p the pilot symbol), and writes the mean null-bin energy of each channel as its noise variance. Map entries that disagree with the comb are flagged in the block statistics.
 
@@ -1719,14 +1719,62 @@ The search is stated exactly, because the reference model must follow it. Offset
 
 1. The grid has the candidates e_c = cfo_start + c cfo_step for c = 0 to C - 1 (C = cfo_count, 0 is taken as 1), evaluated in increasing c.
 2. A running best starts at e_0. Every later evaluation, grid or refinement, replaces it only when its energy is strictly smaller, so a tie keeps the earlier point. The best grid point e* gives the reported candidate index.
-3. Refinement is skipped when cfo_refine = 0 or cfo_step = 0. Otherwise it is a Fibonacci search, the integer form of a golden-section search, over [e* - s, e* + s] with s = cfo_step. With F(1) = F(2) = 1, k is the smallest index from 4 with F(k) >= 2 s (k = 14 for s = 128). The bracket starts at low = e* - s with length F(k).
-4. The points x1 = low + F(k - 2) and x2 = low + F(k - 1) are evaluated in that order (x2 only when cfo_refine >= 2).
-5. While fewer than cfo_refine refinement points have been evaluated and k >= 5, one step is taken. If E(x1) <= E(x2), x2 takes x1 and its energy and the new point is x1 = low + F(k - 3). Otherwise low takes x1, x1 takes x2 and its energy, and the new point is x2 = low + F(k - 2) with the new low. Then k decreases by one. A new point above e* + s is not evaluated and counts as larger than every energy. Any other new point is evaluated.
+3. Refinement is skipped when cfo_refine = 0 or cfo_step = 0. Otherwise it is a Fibonacci search,
+   the integer form of a golden-section search, for the least energy in [e* - s, e* + s] with
+   s = cfo_step. With F(1) = F(2) = 1, k is the smallest index from 5 with F(k - 2) >= s (k = 14
+   for s = 128). The bracket is [low, low + F(k)] with low = e* - F(k - 2), so the grid best is its
+   inner point x1 = low + F(k - 2), and its energy is taken from the grid.
+4. The point x2 = low + F(k - 1) = e* + F(k - 3) is evaluated first.
+5. While fewer than cfo_refine refinement points have been evaluated and k >= 6, one step is
+   taken. If E(x1) <= E(x2), x2 takes x1 and its energy and the new point is x1 = low + F(k - 3).
+   Otherwise low takes x1, x1 takes x2 and its energy, and the new point is x2 = low + F(k - 2)
+   with the new low. Then k decreases by one. A new point outside [e* - s, e* + s] is not
+   evaluated and counts as larger than every energy. Any other new point is evaluated.
 6. The chosen offset is the running best.
 
-The last bracket has length 3, so the chosen offset is within 1/256 subcarrier of the bracketed minimum after k - 2 evaluations. At cfo_step = 128 that is the full 12, and a block costs at most 44 evaluations per active channel plus one demodulation transform.
+The search ends with a bracket of length 5 whose two inner points are known. For an energy that
+is unimodal over [e* - s, e* + s], the chosen offset is therefore within 1/256 subcarrier of the
+offset with the least energy on the 1/256 grid. It takes at most k - 4 evaluations, which is 10 at
+cfo_step = 128, so a block costs at most 42 evaluations per active channel plus one demodulation
+transform. At cfo_step = 128, cfo_refine values of 11 and 12 act like 10.
 
-Grid points go to the FFT back to back. Each refinement point waits for the energy of the one before it, which costs one transform latency per point.
+The earlier search opened a new bracket with two fresh points and ran down to a bracket of 3. It
+needed 12 evaluations at cfo_step = 128, so a block took 45 transforms per channel with the
+demodulation pass. At N = 8,192 with eight channels that is 360 transforms, or 5.19 M cycles at
+the engine's 14,409 cycles per transform, before any wait. This is more than the 5.08 M cycles of
+44 transforms at 1.75 N + 100, so no schedule could bring that search inside the budget. We
+therefore made two changes to the search:
+
+- Placing the grid best at x1 saves one evaluation. The search still finds the least energy on
+  the grid for a unimodal energy.
+- Stopping at a bracket of 5 instead of 3 saves another, and costs at most 1/256 subcarrier.
+
+Grid points go to the FFT back to back. A refinement point depends on the energy of the point
+before it, which is known only after the last channel's result has been unloaded. The engine would
+then idle through that unload and the load of the next window, about 2 N + Lg cycles. To avoid
+this wait, eu_cfo guesses the next point and issues its first channel while the last two
+transforms of the current point are still in the engine.
+
+- Every point keeps the sum of its energy over its first C - 2 active channels, where C is the
+  number of active channels. With C <= 2 the partial sum is 0.
+- Once every channel of the point in flight is issued and its partial sum is known, the next
+  step is taken with partial sums in place of energies (the same channels on both sides). If that
+  step adds a point inside [e* - s, e* + s], the point's first channel is issued as a guess.
+- When the energy arrives, the real step is taken. If it adds the guessed point, the remaining
+  channels follow at once. Otherwise the guess is dead and the real point is issued from its
+  first channel.
+- The first refinement point is guessed in the same way from the grid best and the partial sum
+  of the last grid point, while that point is in the engine.
+- At most one guess is outstanding. The demodulation pass is never guessed, because a wrong guess
+  would write Y.
+
+A dead guess is still transformed, because the engine waits for exactly N points. Its channel sum
+is dropped because every first channel restarts the sum of its point, and with one active channel
+its point end is ignored. A guess therefore never changes which points the search evaluates or its
+result. The dead transform runs while the real window loads, so it costs no more time than the
+wait it replaces, but it holds the engine for one transform that eu_omp cannot use. After a right
+guess, the second channel can start loading only once the energy is known, and about 3,100 cycles
+of waiting remain at N = 8,192 with Lg = 1,024.
 
 Demodulation pass
 ^^^^^^^^^^^^^^^^^
@@ -1787,7 +1835,9 @@ When abort_i is seen the unit stops starting bursts, and an AR or AW already rai
 Measured figures
 ^^^^^^^^^^^^^^^^
 
-Cycles are counted from the command handshake to done, with the eu_fft engine on port A and the random-latency memory model (2 to 24 cycles, 70% ready). The budget is 44 evaluations per channel at 1.75 N + 100 cycles each.
+Cycles are counted from the command handshake to done, with the eu_fft engine on port A and the
+random-latency memory model. The budget is 44 transforms per channel at 1.75 N + 100 cycles each,
+the demodulation pass included. Transforms include the dead guesses.
 
 .. list-table::
    :header-rows: 1
@@ -1798,36 +1848,53 @@ Cycles are counted from the command handshake to done, with the eu_fft engine on
      - cycles
      - budget
    * - cfo_zp, seed 1
-     - ZP, N = 256, Lg = 32, 8 channels, 32 candidates, step 128, 12 refinement points
-     - 360
-     - 115,769 (grid 77,176, refinement 35,420)
+     - ZP, N = 256, Lg = 32, 8 channels, 32 candidates, step 128, 10 refinement points
+     - 344
+     - 107,409 (grid 77,176, refinement 27,040)
      - 192,896
    * - cfo_cp, seed 1
-     - CP, N = 256, Lg = 48, 4 channels, 8 candidates, 10 refinement points, memory latency 4 to 80 cycles
-     - 76
-     - 30,992 (grid 10,690, refinement 18,305)
+     - CP, N = 256, Lg = 48, 4 channels, 8 candidates, 9 refinement points, memory latency 4 to 80 cycles
+     - 74
+     - 27,566 (grid 10,690, refinement 14,873)
      - 96,448
    * - cfo_large, seed 1
      - ZP, N = 8,192, Lg = 1,500, 1 channel, 3 candidates, 3 refinement points
-     - 7
-     - 172,734 (grid 61,191, refinement 79,114)
+     - 8
+     - 158,352 (grid 61,191, refinement 64,710)
      - 635,184
    * - budget.py
-     - ZP, N = 8,192, Lg = 1,024, 8 channels, 32 candidates, step 128, 12 refinement points
-     - 360
-     - 5,414,488 (grid 3,706,198, refinement 1,575,477)
+     - ZP, N = 8,192, Lg = 1,024, 8 channels, 32 candidates, step 128, 10 refinement points
+     - 344
+     - 5,022,366 (grid 3,706,198, refinement 1,183,343)
      - 5,081,472
    * - cfo_abort, seed 1, block 1
      - ZP, N = 256, Lg = 96, 4 channels, 8 candidates, 6 refinement points
      - 60
-     - 25,566 (grid 11,904, refinement 11,569)
+     - 24,056 (grid 11,904, refinement 10,046)
      - 96,448
 
-In the grid phase a transform takes 301 cycles at N = 256 and Lg = 32, which is the engine's own rate. With Lg = 96 the reader sets the pace at 372 cycles, one per window sample plus the burst overhead, which still fits 1.75 N + 100 because Lg < N / Dp. A refinement point costs more than its transforms, because it waits for the energy of the point before it. The engine then idles through the unload of the last result and the load of the next window, about 550 cycles at N = 256 and 15,800 cycles at N = 8,192. At N = 256 the block stays at 60% of the budget. At N = 8,192 with eight channels the twelve waits take the block to 107% of 44 back-to-back transforms per channel, which is 19% of the block's air time of 28.4 M cycles instead of the 18% that the budget assumes.
+budget.py in dv/unit/cfo_common runs the N = 8,192 case outside CI
+(``python3 dv/unit/cfo_common/budget.py``, about three minutes). Its options ``--seed``,
+``--cfo`` (subcarriers) and ``--snr`` (dB per channel) run the same mode on other data. The
+block takes 5,022,366 cycles,
+98.8% of the budget, down from 5,414,488 (107%). Every guess was right, so the ten refinement
+points waited about 3,100 cycles each, and the demodulation pass waited about 17,500 cycles. The
+same case with ``--seed 2 --cfo -0.12`` and ``--seed 3 --cfo 0.45`` also took 344 transforms and
+5,022,352 to 5,022,367 cycles. A wrong guess leaves the wait at about 16,000 cycles, so with every
+guess wrong the block would take about 5.15 M cycles, 101% of the budget. That is still below the
+5.20 M cycles of 45 transforms that the architecture's budget table gives the CFO stage with
+its demodulation pass. At 6 dB SNR per channel (``--seed 4 --cfo 0.21 --snr 6``) three guesses
+missed, and the block took 347 transforms and 5,065,623 cycles (99.7%).
 
-budget.py in dv/unit/cfo_common runs the N = 8,192 case outside CI (python3 dv/unit/cfo_common/budget.py, about three minutes). Its model outcomes were offsets 74 and 75, because one comparison fell inside the 2e-4 margin, and the design chose 75.
+Against the NumPy model the Y error is between -78.1 and -83.5 dB rms and at most 6.4e-4 of the
+largest component, the pilot error at most 7.4e-4 of the largest component, and the noise within
+1.9e-3 of the model. These are the worst of 89 channel results over the five CI tests with every
+seed in their seed lists. budget.py reaches 6.9e-4 for Y and 9.1e-4 for the pilots. Every block
+chose one of the model's (candidate index, offset) outcomes.
 
-Against the NumPy model the Y error is between -76.4 and -83.1 dB rms and at most 5.8e-4 of the largest component, the pilot error at most 7.6e-4 of the largest component, and the noise within 1.5e-3 of the model. These are the worst of 77 channel results over the five CI tests below with every seed in their seed lists. The largest errors come from the 8,192-point transform, and budget.py reaches 6.9e-4 for Y and 9.1e-4 for the pilots, so the peak bound of 2^-10 has little margin at that size. Every block chose one of the model's (candidate index, offset) outcomes.
+In the grid phase a transform takes 301 cycles at N = 256 and Lg = 32, which is the engine's own
+rate. With Lg = 96 the reader sets the pace at 372 cycles, one per window sample plus the burst
+overhead. At N = 256 the block takes 56% of the budget.
 
 Tests
 ^^^^^
@@ -1851,6 +1918,8 @@ Before each block the testbench clears Y and fills the pilot arrays with a marke
      - ZP at N = 128 with no guard on channels 0 and 7 and a comb wholly above DC. Slot 0 answers SLVERR on the first window burst of channel 0 and on its info words, and its blocks must finish with axi_error and nothing outstanding. The blocks in slot 1 get the full checks
    * - cfo_abort
      - ZP with a guard of two tail bursts and pilot 15 on DC, aborts in the first cycle, in the grid, in the refinement and late in the demodulation pass, no burst outstanding at done, and each abort followed by a block that must pass the full checks
+   * - cfo_edge
+     - ZP at N = 256 on three channels (partial sums over one channel), a grid from -64 in steps of 64 and a true offset more than a step below it, so the grid best is candidate 0 and refinement points below e* - s are skipped, with the same checks as cfo_zp in both slots
 
 OMP channel estimator
 ~~~~~~~~~~~~~~~~~~~~~

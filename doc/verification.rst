@@ -42,7 +42,7 @@ The model follows the specification in these points, because the RTL comparison 
 - The DDC is the fifth-order CIC (decimation phase R - 1) and the 32-tap FIR with the quantized host taps, in floating point.
 - The detector takes the largest normalized metric in the hold window after the first crossing, interpolates the complex correlation to 1/16 sample with a band-limited kernel and fits a parabola on that grid. Times are reference start positions.
 - The scale is a = M / L_nom - 1, both peak times are corrected by sweep_delay·a, and the resampler places output n at t_pre + (d0 + OSR (n - Lpc))(1 + a), with the 65-phase prototype and linear interpolation between phases.
-- The residual CFO search evaluates the host grid, then a golden-section search of cfo_refine evaluations, rounded to 1/256 subcarrier. Rotation restarts at every block window.
+- The residual CFO search evaluates the host grid, then a Fibonacci search on the 1/256-subcarrier lattice that starts from the grid best and evaluates at most cfo_refine points. Rotation restarts at every block window.
 - OMP runs in double precision with atoms at delays q / O, q = 0 to Lg O, and stops at S_max atoms or when the residual energy falls below eta P sigma^2. Noise variance is the mean null-bin energy per channel.
 - LLRs use the constellation table of the specification, g den (d1 - d0), rounded and saturated to ±127, in increasing bin order within a block.
 
@@ -991,7 +991,7 @@ The largest gaps in the units that pass:
    * - capture
      - 21 entries of the DDC sine table, which the tests' carrier phases never reach, a CIC ratio of 0 and a clip count at its ceiling
    * - cfo
-     - a golden-section step beyond the upper bound (``eu_cfo``), ``cfo_refine`` of 0, saturation of the spectrum terms, a zero hold power
+     - ``cfo_refine`` or ``cfo_step`` of 0, ``cfo_count`` of 0, an empty channel mask, saturation of the spectrum terms, a zero hold power
    * - omp
      - abort in ``StLoad`` and ``StPrep``, and ten ``return`` arms of the MAC helpers
    * - detector

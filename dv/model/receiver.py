@@ -189,32 +189,55 @@ def null_energy(mode, window, offset, nulls):
 
 
 def cfo_search(mode, window, nulls):
-    """Grid over the host candidates, then golden-section refinement to 1/256 subcarrier."""
-    grid = (mode.cfo_start + mode.cfo_step * np.arange(mode.cfo_count)) / 256
-    costs = [null_energy(mode, window, g, nulls) for g in grid]
+    """Grid over the host candidates, then a Fibonacci search to 1/256 subcarrier.
+
+    Offsets are integers in 1/256 subcarrier. The grid best is the first interior point of the
+    bracket, and the search ends at a bracket of 5, so the result is within 1/256 subcarrier of
+    the bracketed minimum."""
+    fib = [0, 1]
+    while len(fib) < 16:
+        fib.append(fib[-1] + fib[-2])
+    step = mode.cfo_step
+    energies = {}
+
+    def energy(e):
+        if e not in energies:
+            energies[e] = null_energy(mode, window, e / 256, nulls)
+        return energies[e]
+
+    grid = [mode.cfo_start + step * c for c in range(max(mode.cfo_count, 1))]
+    costs = [energy(e) for e in grid]
     best = int(np.argmin(costs))
-    low = grid[best] - mode.cfo_step / 256
-    high = grid[best] + mode.cfo_step / 256
-    ratio = (np.sqrt(5) - 1) / 2
-    left = high - ratio * (high - low)
-    right = low + ratio * (high - low)
-    f_left = null_energy(mode, window, left, nulls)
-    f_right = null_energy(mode, window, right, nulls)
-    for _ in range(max(mode.cfo_refine - 2, 0)):
-        if f_left < f_right:
-            high, right, f_right = right, left, f_left
-            left = high - ratio * (high - low)
-            f_left = null_energy(mode, window, left, nulls)
-        else:
-            low, left, f_left = left, right, f_right
-            right = low + ratio * (high - low)
-            f_right = null_energy(mode, window, right, nulls)
-    if mode.cfo_refine == 0:
-        return grid[best], best
-    refined = np.round((left if f_left < f_right else right) * 256) / 256
-    if null_energy(mode, window, refined, nulls) > costs[best]:
-        refined = grid[best]
-    return refined, best
+    chosen, chosen_energy = grid[best], costs[best]
+    if mode.cfo_refine > 0 and step > 0:
+        k = min(j for j in range(5, len(fib)) if fib[j - 2] >= step)
+        centre = chosen
+        low = centre - fib[k - 2]
+        x1, f1 = centre, chosen_energy
+        x2 = centre + fib[k - 3]
+        f2 = energy(x2)
+        points = [x2]
+        while len(points) < mode.cfo_refine and k >= 6:
+            left = f1 <= f2
+            if left:
+                x2, f2 = x1, f1
+                x1 = new = low + fib[k - 3]
+            else:
+                low, x1, f1 = x1, x2, f2
+                x2 = new = low + fib[k - 2]
+            k -= 1
+            value = np.inf
+            if centre - step <= new <= centre + step:
+                value = energy(new)
+                points.append(new)
+            if left:
+                f1 = value
+            else:
+                f2 = value
+        for e in points:
+            if energies[e] < chosen_energy:
+                chosen, chosen_energy = e, energies[e]
+    return chosen / 256, best
 
 
 # OMP CHANNEL ESTIMATION

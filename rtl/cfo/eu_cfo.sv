@@ -53,15 +53,49 @@ module eu_cfo #(
     StGrid,
     StGridWait,
     StRefSetup,
-    StRefPoints,
     StRefIssue,
     StRefWait,
     StRefStep,
+    StSpec,
     StDemod,
     StFinish,
     StDrain,
     StFlush
   } state_e;
+
+  // Bracket after one Fibonacci step and the point it adds.
+  typedef struct packed {
+    offset_t low;
+    offset_t x1;
+    offset_t x2;
+    offset_t point;
+  } step_t;
+
+  function automatic step_t fib_step(logic left, offset_t low, offset_t x1, offset_t x2,
+                                     logic [3:0] fib);
+    step_t next;
+    if (left) begin
+      next.low   = low;
+      next.x1    = low + offset_t'(Fib[fib-3]);
+      next.x2    = x1;
+      next.point = next.x1;
+    end else begin
+      next.low   = x1;
+      next.x1    = x2;
+      next.x2    = x1 + offset_t'(Fib[fib-2]);
+      next.point = next.x2;
+    end
+    return next;
+  endfunction
+
+  function automatic logic [3:0] channel_count(ch_mask_t mask);
+    logic [3:0] count;
+    count = '0;
+    for (int ch = 0; ch < NumCh; ch++) begin
+      count += 4'(mask[ch]);
+    end
+    return count;
+  endfunction
 
   state_e                  state_q;
   eu_blk_cmd_t             cmd_q;
@@ -109,78 +143,132 @@ module eu_cfo #(
   logic    [5:0] cand_q;
   logic    [5:0] cand_count;
   offset_t       step;
+  logic          refine_on;
 
-  assign cand_count   = (mode.cfo_count == '0) ? 6'd1 : mode.cfo_count;
-  assign step         = offset_t'(mode.cfo_step);
+  assign cand_count = (mode.cfo_count == '0) ? 6'd1 : mode.cfo_count;
+  assign step = offset_t'(mode.cfo_step);
+  assign refine_on = (mode.cfo_refine != '0) && (step != '0);
 
-  assign eval_valid   = (state_q == StGrid) || (state_q == StRefIssue) || (state_q == StDemod);
-  assign eval.offset  = issue_offset_q;
-  assign eval.cand    = (state_q == StGrid) ? cand_q : CandRefine;
-  assign eval.ch      = ch_q;
+  assign eval_valid = (state_q == StGrid) || (state_q == StRefIssue) || (state_q == StSpec)
+                      || (state_q == StDemod);
+  assign eval.offset = issue_offset_q;
+  assign eval.cand = (state_q == StGrid) ? cand_q : CandRefine;
+  assign eval.ch = ch_q;
+  assign eval.first_ch = ({1'b0, ch_q} == first_ch);
   assign eval.last_ch = last_ch;
-  assign eval.demod   = (state_q == StDemod);
-  assign eval_fire    = eval_valid && feed_ready && spectrum_ready;
+  assign eval.demod = (state_q == StDemod);
+  assign eval_fire = eval_valid && feed_ready && spectrum_ready;
+
+  // POINT RESULTS
+  // A speculative point that the search did not take is dead. With one channel it still ends
+  // as a point, and that end is dropped.
+  logic             chan_sum;
+  logic             point_end;
+  logic             dead_end;
+  logic             dead_q;
+  logic             chan_done;
+  logic       [2:0] chan_done_ch;
+  chan_stat_t       chan_stat;
+  logic             point_done;
+  eval_t            point_eval;
+  eu_float_t        point_energy;
+  logic             improves;
+
+  assign chan_sum  = point_done && !point_eval.demod && (state_q != StDrain);
+  assign dead_end  = chan_sum && point_eval.last_ch && dead_q;
+  assign point_end = chan_sum && point_eval.last_ch && !dead_q;
+
+  // PARTIAL SUMS
+  // Every point keeps its energy over all but its last two channels. Comparing those sums
+  // predicts the next point while the last two transforms of a point are still in the engine.
+  logic      [3:0] active_count;
+  logic      [3:0] known_q;  // channels in a partial sum, 0 with two channels or fewer
+  logic      [3:0] sums_q;
+  logic      [3:0] sums_next;
+  eu_float_t       partial_q;
+  offset_t         partial_offset_q;
+  logic            partial_valid_q;
+  offset_t         live_offset_q;  // last point issued that the search takes
+  logic            partial_ready;
+  eu_float_t       live_partial;
+
+  assign active_count  = channel_count(cmd_i.chan_mask);
+  assign sums_next     = point_eval.first_ch ? 4'd1 : sums_q + 1'b1;
+  assign partial_ready = (known_q == '0) || (partial_valid_q && partial_offset_q == live_offset_q);
+  assign live_partial  = (known_q == '0) ? '0 : partial_q;
 
   // SEARCH STATE
   logic                   best_valid_q;
   offset_t                best_offset_q;
   eu_float_t              best_energy_q;
+  eu_float_t              best_partial_q;
   logic       [      5:0] grid_best_q;
   chan_stat_t [NumCh-1:0] cur_stat_q;
   chan_stat_t [NumCh-1:0] best_stat_q;
   logic       [      5:0] points_issued_q;
   logic       [      5:0] points_done_q;
+  logic                   refining_q;
   offset_t                low_q;
-  offset_t                high_q;
   offset_t                x1_q;
   offset_t                x2_q;
+  offset_t                lower_q;
+  offset_t                upper_q;
   eu_float_t              f1_q;
   eu_float_t              f2_q;
+  eu_float_t              g1_q;  // partial sums of x1 and x2
+  eu_float_t              g2_q;
   logic       [      3:0] refine_count_q;
   logic                   new_is_x1_q;
-  logic       [      1:0] first_pair_q;
-  logic                   second_pending_q;
   logic       [      3:0] fib_q;
   logic       [      3:0] fib_start;
-
-  logic                   chan_done;
-  logic       [      2:0] chan_done_ch;
-  chan_stat_t             chan_stat;
-  logic                   point_done;
-  eval_t                  point_eval;
-  eu_float_t              point_energy;
-  logic                   improves;
+  logic                   more;
   logic                   left_wins;
-  offset_t                step_low;
-  offset_t                step_x1;
-  offset_t                step_x2;
-  offset_t                step_new;
+  step_t                  actual;
+  logic                   actual_inside;
+  offset_t                start_point;
+  offset_t                launch_point;
+  logic                   launch;
+  logic                   predict_left;
+  offset_t                predicted_point;
+  logic                   predicted_inside;
+  offset_t                grid_guess;
+  logic                   spec_q;
+  logic                   spec_single_q;
+  offset_t                spec_offset_q;
+  logic                   spec_hit;
+  logic                   dead_set;
 
-  assign improves  = !best_valid_q || (point_energy[30:0] < best_energy_q[30:0]);
-  assign left_wins = (f1_q[30:0] <= f2_q[30:0]);
+  assign improves = !best_valid_q || (point_energy[30:0] < best_energy_q[30:0]);
+  assign more = (refine_count_q < mode.cfo_refine) && (fib_q >= 4'd6);
 
-  // Smallest F(k), k >= 4, that spans the bracket of 2 cfo_step.
+  // Smallest k from 5 with F(k - 2) >= cfo_step, so the grid best can be x1 of [low, low + F(k)].
   always_comb begin
     fib_start = 4'(NumFib);
-    for (int k = NumFib; k >= 4; k--) begin
-      if (32'(Fib[k]) >= 32'(mode.cfo_step) * 2) fib_start = 4'(k);
+    for (int k = NumFib; k >= 5; k--) begin
+      if (32'(Fib[k-2]) >= 32'(mode.cfo_step)) fib_start = 4'(k);
     end
   end
 
-  // One Fibonacci step shrinks the bracket [low, low + F(j)] to F(j - 1).
-  always_comb begin
-    if (left_wins) begin
-      step_low = low_q;
-      step_x2  = x1_q;
-      step_x1  = low_q + offset_t'(Fib[fib_q-3]);
-      step_new = step_x1;
-    end else begin
-      step_low = x1_q;
-      step_x1  = x2_q;
-      step_x2  = x1_q + offset_t'(Fib[fib_q-2]);
-      step_new = step_x2;
-    end
-  end
+  assign left_wins = (f1_q[30:0] <= f2_q[30:0]);
+  assign actual = fib_step(left_wins, low_q, x1_q, x2_q, fib_q);
+  assign actual_inside = (actual.point >= lower_q) && (actual.point <= upper_q);
+  assign start_point = best_offset_q + offset_t'(Fib[fib_start-3]);
+  assign launch_point = (state_q == StRefSetup) ? start_point : actual.point;
+
+  assign predict_left = new_is_x1_q ? (live_partial[30:0] <= g2_q[30:0])
+                                    : (g1_q[30:0] <= live_partial[30:0]);
+  assign predicted_point = predict_left ? low_q + offset_t'(Fib[fib_q-3])
+                                        : x1_q + offset_t'(Fib[fib_q-2]);
+  assign predicted_inside = (predicted_point >= lower_q) && (predicted_point <= upper_q);
+  assign grid_guess = (!best_valid_q || live_partial[30:0] < best_partial_q[30:0])
+                      ? live_offset_q : best_offset_q;
+
+  assign launch = (state_q == StRefSetup && refine_on)
+                  || (state_q == StRefStep && more && actual_inside);
+  assign spec_hit = spec_q && (spec_offset_q == launch_point);
+  assign dead_set = spec_q && spec_single_q
+                    && ((state_q == StRefSetup && !spec_hit) || (state_q == StRefStep && !more)
+                        || (state_q == StRefStep && actual_inside && !spec_hit));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,43 +277,70 @@ module eu_cfo #(
       ch_q             <= '0;
       cand_q           <= '0;
       issue_offset_q   <= '0;
+      known_q          <= '0;
+      sums_q           <= '0;
+      partial_q        <= '0;
+      partial_offset_q <= '0;
+      partial_valid_q  <= 1'b0;
+      live_offset_q    <= '0;
       best_valid_q     <= 1'b0;
       best_offset_q    <= '0;
       best_energy_q    <= '0;
+      best_partial_q   <= '0;
       grid_best_q      <= '0;
       points_issued_q  <= '0;
       points_done_q    <= '0;
+      refining_q       <= 1'b0;
       low_q            <= '0;
-      high_q           <= '0;
       x1_q             <= '0;
       x2_q             <= '0;
+      lower_q          <= '0;
+      upper_q          <= '0;
       f1_q             <= '0;
       f2_q             <= '0;
+      g1_q             <= '0;
+      g2_q             <= '0;
       refine_count_q   <= '0;
       new_is_x1_q      <= 1'b0;
-      first_pair_q     <= '0;
-      second_pending_q <= 1'b0;
-      fib_q            <= 4'd4;
+      fib_q            <= 4'd5;
+      spec_q           <= 1'b0;
+      spec_single_q    <= 1'b0;
+      spec_offset_q    <= '0;
+      dead_q           <= 1'b0;
     end else begin
+      // Partial sums
+      if (chan_sum) begin
+        sums_q <= sums_next;
+        if (sums_next == known_q) begin
+          partial_q        <= point_energy;
+          partial_offset_q <= point_eval.offset;
+          partial_valid_q  <= 1'b1;
+        end
+      end
+
       // Point results
-      if (point_done && !point_eval.demod && state_q != StDrain) begin
-        points_done_q <= points_done_q + 1'b1;
+      if (dead_end) begin
+        dead_q <= 1'b0;
+      end
+      if (point_end) begin
+        points_done_q   <= points_done_q + 1'b1;
+        partial_valid_q <= 1'b0;
         if (improves) begin
-          best_valid_q  <= 1'b1;
-          best_offset_q <= point_eval.offset;
-          best_energy_q <= point_energy;
+          best_valid_q   <= 1'b1;
+          best_offset_q  <= point_eval.offset;
+          best_energy_q  <= point_energy;
+          best_partial_q <= live_partial;
           if (point_eval.cand != CandRefine) begin
             grid_best_q <= point_eval.cand;
           end
         end
         if (point_eval.cand == CandRefine) begin
-          if (first_pair_q == 2'd2 || (first_pair_q == 2'd0 && new_is_x1_q)) begin
+          if (new_is_x1_q) begin
             f1_q <= point_energy;
+            g1_q <= live_partial;
           end else begin
             f2_q <= point_energy;
-          end
-          if (first_pair_q != 2'd0) begin
-            first_pair_q <= first_pair_q - 1'b1;
+            g2_q <= live_partial;
           end
         end
       end
@@ -238,13 +353,17 @@ module eu_cfo #(
         StIdle: begin
           if (cmd_valid_i) begin
             cmd_q           <= cmd_i;
+            known_q         <= (active_count > 4'd2) ? active_count - 4'd2 : '0;
+            partial_valid_q <= 1'b0;
             best_valid_q    <= 1'b0;
             points_issued_q <= '0;
             points_done_q   <= '0;
+            refining_q      <= 1'b0;
             cand_q          <= '0;
             issue_offset_q  <= offset_t'(mode.cfo_start);
             refine_count_q  <= '0;
-            first_pair_q    <= '0;
+            spec_q          <= 1'b0;
+            dead_q          <= 1'b0;
             ch_q            <= next_channel(cmd_i.chan_mask, 4'hf) [2:0];
             state_q         <= StSetup;
           end
@@ -259,79 +378,95 @@ module eu_cfo #(
             points_issued_q <= points_issued_q + 1'b1;
             cand_q          <= cand_q + 1'b1;
             issue_offset_q  <= issue_offset_q + step;
+            live_offset_q   <= issue_offset_q;
             if (cand_q == cand_count - 1) begin
               state_q <= StGridWait;
             end
           end
         end
+        // The first refinement point is issued on a guess of the grid best while the last
+        // grid point is still in the engine.
         StGridWait: begin
           if (points_done_q == points_issued_q) begin
-            low_q   <= best_offset_q - step;
-            high_q  <= best_offset_q + step;
-            fib_q   <= fib_start;
             state_q <= StRefSetup;
+          end else if (refine_on && !spec_q && points_done_q + 1'b1 == points_issued_q
+                       && partial_ready) begin
+            issue_offset_q <= grid_guess + offset_t'(Fib[fib_start-3]);
+            spec_offset_q  <= grid_guess + offset_t'(Fib[fib_start-3]);
+            state_q        <= StSpec;
           end
         end
         StRefSetup: begin
-          x1_q <= low_q + offset_t'(Fib[fib_q-2]);
-          x2_q <= low_q + offset_t'(Fib[fib_q-1]);
-          if (mode.cfo_refine == '0 || step == '0) begin
+          refining_q <= 1'b1;
+          if (!refine_on) begin
             issue_offset_q <= best_offset_q;
+            ch_q           <= first_ch[2:0];
             state_q        <= StDemod;
           end else begin
-            issue_offset_q   <= low_q + offset_t'(Fib[fib_q-2]);
-            second_pending_q <= (mode.cfo_refine >= 4'd2);
-            first_pair_q     <= (mode.cfo_refine >= 4'd2) ? 2'd2 : 2'd0;
-            new_is_x1_q      <= 1'b1;
-            state_q          <= StRefPoints;
+            low_q       <= best_offset_q - offset_t'(Fib[fib_start-2]);
+            x1_q        <= best_offset_q;
+            x2_q        <= start_point;
+            lower_q     <= best_offset_q - step;
+            upper_q     <= best_offset_q + step;
+            f1_q        <= best_energy_q;
+            g1_q        <= best_partial_q;
+            fib_q       <= fib_start;
+            new_is_x1_q <= 1'b0;
           end
-        end
-        StRefPoints: begin
-          state_q <= StRefIssue;
         end
         StRefIssue: begin
           if (eval_fire && last_ch) begin
             points_issued_q <= points_issued_q + 1'b1;
             refine_count_q  <= refine_count_q + 1'b1;
-            if (second_pending_q) begin
-              second_pending_q <= 1'b0;
-              issue_offset_q   <= x2_q;
-            end else begin
-              state_q <= StRefWait;
-            end
+            live_offset_q   <= issue_offset_q;
+            state_q         <= StRefWait;
           end
         end
         StRefWait: begin
           if (points_done_q == points_issued_q) begin
             state_q <= StRefStep;
+          end else if (!spec_q && more && partial_ready && predicted_inside) begin
+            issue_offset_q <= predicted_point;
+            spec_offset_q  <= predicted_point;
+            state_q        <= StSpec;
           end
         end
-        // A point above the bracket is not evaluated and loses every comparison.
+        // A point outside [e* - s, e* + s] is not evaluated and loses every comparison.
         StRefStep: begin
-          if (refine_count_q >= mode.cfo_refine || fib_q < 4'd5) begin
+          if (!more) begin
             issue_offset_q <= best_offset_q;
+            ch_q           <= first_ch[2:0];
+            spec_q         <= 1'b0;
             state_q        <= StDemod;
           end else begin
-            low_q          <= step_low;
-            fib_q          <= fib_q - 1'b1;
-            x1_q           <= step_x1;
-            x2_q           <= step_x2;
-            new_is_x1_q    <= left_wins;
-            issue_offset_q <= step_new;
+            low_q       <= actual.low;
+            x1_q        <= actual.x1;
+            x2_q        <= actual.x2;
+            fib_q       <= fib_q - 1'b1;
+            new_is_x1_q <= left_wins;
             if (left_wins) begin
               f2_q <= f1_q;
+              g2_q <= g1_q;
             end else begin
               f1_q <= f2_q;
+              g1_q <= g2_q;
             end
-            if (step_new > high_q) begin
+            if (!actual_inside) begin
               if (left_wins) begin
                 f1_q <= Unreached;
+                g1_q <= Unreached;
               end else begin
                 f2_q <= Unreached;
+                g2_q <= Unreached;
               end
-            end else begin
-              state_q <= StRefIssue;
             end
+          end
+        end
+        StSpec: begin
+          if (eval_fire) begin
+            spec_q        <= 1'b1;
+            spec_single_q <= last_ch;
+            state_q       <= refining_q ? StRefWait : StGridWait;
           end
         end
         StDemod: begin
@@ -351,6 +486,26 @@ module eu_cfo #(
         end
       endcase
 
+      // Launch of an evaluated refinement point
+      if (launch) begin
+        issue_offset_q <= launch_point;
+        spec_q         <= 1'b0;
+        if (spec_hit && spec_single_q) begin
+          points_issued_q <= points_issued_q + 1'b1;
+          refine_count_q  <= refine_count_q + 1'b1;
+          live_offset_q   <= launch_point;
+          state_q         <= StRefWait;
+        end else begin
+          if (!spec_hit) begin
+            ch_q <= first_ch[2:0];
+          end
+          state_q <= StRefIssue;
+        end
+      end
+      if (dead_set) begin
+        dead_q <= 1'b1;
+      end
+
       if (abort_i && state_q != StIdle && state_q != StDrain && state_q != StFlush) begin
         state_q <= StDrain;
       end
@@ -369,7 +524,7 @@ module eu_cfo #(
       if (chan_done) begin
         cur_stat_q[chan_done_ch] <= chan_stat;
       end
-      if (point_done && !point_eval.demod && improves && state_q != StDrain) begin
+      if (point_end && improves) begin
         best_stat_q <= cur_stat_q;
       end
     end
@@ -572,6 +727,19 @@ module eu_cfo #(
   a_transforms_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(xforms_q == 3'd7 && fft_granted))
   else $error("eu_cfo: too many transforms in flight");
+
+  a_one_dead_point :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(dead_set && dead_q))
+  else $error("eu_cfo: a second dead point before the first ended");
+
+  a_one_guess :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(state_q == StSpec && spec_q))
+  else $error("eu_cfo: a second speculative point issued");
+
+  a_refine_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(state_q == StRefWait && refine_count_q > mode.cfo_refine))
+  else $error("eu_cfo: more refinement points than cfo_refine");
 
   a_done_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_valid_o && $past(done_valid_o)))

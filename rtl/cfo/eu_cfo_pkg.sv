@@ -12,9 +12,10 @@ package eu_cfo_pkg;
   // One evaluation is one channel transformed at one candidate offset.
   typedef struct packed {
     offset_t    offset;
-    logic [5:0] cand;     // grid index, 6'h3f for a refinement point
+    logic [5:0] cand;      // grid index, 6'h3f for a refinement point
     logic [2:0] ch;
-    logic       last_ch;  // last active channel of the point
+    logic       first_ch;  // first active channel of the point
+    logic       last_ch;   // last active channel of the point
     logic       demod;
   } eval_t;
 

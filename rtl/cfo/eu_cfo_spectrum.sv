@@ -474,7 +474,6 @@ module eu_cfo_spectrum #(
   eu_float_t                    channel_energy_q;
   eu_float_t                    energy_q;
   eu_float_t                    noise_q;
-  logic                         point_first_q;
   logic                         point_done_q;
   logic                         add_valid;
   logic                         add_done;
@@ -492,14 +491,12 @@ module eu_cfo_spectrum #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fsm_q         <= FsmIdle;
-      point_first_q <= 1'b1;
-      point_done_q  <= 1'b0;
-      energy_q      <= '0;
+      fsm_q        <= FsmIdle;
+      point_done_q <= 1'b0;
+      energy_q     <= '0;
     end else if (flush_i) begin
-      fsm_q         <= FsmIdle;
-      point_first_q <= 1'b1;
-      point_done_q  <= 1'b0;
+      fsm_q        <= FsmIdle;
+      point_done_q <= 1'b0;
     end else begin
       point_done_q <= 1'b0;
       unique case (fsm_q)
@@ -514,22 +511,22 @@ module eu_cfo_spectrum #(
         FsmNormal: begin
           fsm_q <= hold_eval_q.demod ? FsmDivide : FsmAdd;
         end
+        // A first channel restarts the sum, which also drops a speculative channel that the
+        // search did not take.
         FsmAdd: begin
-          if (point_first_q) begin
-            energy_q <= channel_energy_q;
-            fsm_q    <= FsmIdle;
-            point_first_q <= hold_eval_q.last_ch;
-            point_done_q  <= hold_eval_q.last_ch;
+          if (hold_eval_q.first_ch) begin
+            energy_q     <= channel_energy_q;
+            fsm_q        <= FsmIdle;
+            point_done_q <= 1'b1;
           end else begin
             fsm_q <= FsmAddWait;
           end
         end
         FsmAddWait: begin
           if (add_done) begin
-            energy_q      <= add_result;
-            fsm_q         <= FsmIdle;
-            point_first_q <= hold_eval_q.last_ch;
-            point_done_q  <= hold_eval_q.last_ch;
+            energy_q     <= add_result;
+            fsm_q        <= FsmIdle;
+            point_done_q <= 1'b1;
           end
         end
         FsmDivide: begin
@@ -597,7 +594,7 @@ module eu_cfo_spectrum #(
     end
   end
 
-  assign add_valid = (fsm_q == FsmAdd) && !point_first_q;
+  assign add_valid = (fsm_q == FsmAdd) && !hold_eval_q.first_ch;
 
   eu_fp_add u_energy_add (
       .clk_i   (clk_i),

@@ -19,4 +19,12 @@ module eu_rst_sync (
   // of a reset even while the flops still hold random start-up values.
   assign rst_no = chain_q[1] && rst_ni;
 
+  // ASSERTIONS
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no)
+  else $error("%m: reset released while the raw reset is asserted");
+  // A release on a clock edge is a race in simulation, so only the edge
+  // before the rise is required to see the raw reset high.
+  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni))
+  else $error("%m: reset released without a clean clock edge");
+
 endmodule

@@ -214,9 +214,9 @@ module tb;
     data_t word;
     logic  slot;
     slot = block_slot[b][0];
-    $fdisplay(fd, "block %0d cycles %0d offset %0d grid %0d refine %0d", b, cycles,
+    $fdisplay(fd, "block %0d cycles %0d offset %0d grid %0d refine %0d transforms %0d", b, cycles,
               $signed(dut.best_offset_q), grid_end - start,
-              (refine_end > grid_end) ? refine_end - grid_end : 0);
+              (refine_end > grid_end) ? refine_end - grid_end : 0, transforms);
     for (int ch = 0; ch < NumCh; ch++) begin
       if (!chan_mask[ch]) continue;
       word = u_mem.read_word(job.scratch_base + addr_t'(eu_off_info(slot)) + addr_t'(16 * ch));
@@ -328,12 +328,14 @@ module tb;
   longint       done_cycle;
   longint       grid_end;
   longint       refine_end;
+  int           transforms;
   eu_blk_done_t last_done;
 
   always @(posedge clk) begin
     if (rst_n && cmd_valid && cmd_ready) accept_count++;
+    if (rst_n && dut.fft_granted) transforms++;
     // phase boundaries, for the cycle report only
-    if (rst_n && dut.point_done && !dut.point_eval.demod) begin
+    if (rst_n && dut.point_end) begin
       if (dut.point_eval.cand != 6'h3f) grid_end = cycle;
       else refine_end = cycle;
     end
@@ -400,6 +402,7 @@ module tb;
       start      = cycle;
       grid_end   = cycle;
       refine_end = 0;
+      transforms = 0;
       #1 cmd_valid = 1'b0;
 
       finished = done_count;

@@ -165,37 +165,34 @@ def search_outcomes(energy, start, step, count, refine):
             consider(e, energy(e), c)
         evals = 0
         if refine > 0 and step > 0:
-            j = min(k for k in range(4, len(FIB)) if FIB[k] >= 2 * step)
-            low, high = best_e - step, best_e + step
-            x1, x2 = low + FIB[j - 2], low + FIB[j - 1]
-            f1 = energy(x1)
-            consider(x1, f1)
+            # the grid best is the first point of the bracket, so it is never evaluated again
+            j = min(k for k in range(5, len(FIB)) if FIB[k - 2] >= step)
+            centre, f1 = best_e, best_f
+            low = centre - FIB[j - 2]
+            x1, x2 = centre, centre + FIB[j - 3]
+            f2 = energy(x2)
+            consider(x2, f2)
             evals = 1
-            if refine >= 2:
-                f2 = energy(x2)
-                consider(x2, f2)
-                evals = 2
-                while evals < refine and j >= 5:
-                    left = f2 is None or not less(f2, f1, choices, used)
-                    if left:
-                        x2, f2 = x1, f1
-                        x1 = low + FIB[j - 3]
-                        new = x1
-                    else:
-                        low, x1, f1 = x1, x2, f2
-                        x2 = low + FIB[j - 2]
-                        new = x2
-                    j -= 1
-                    if new > high:
-                        f2 = None
-                        continue
+            while evals < refine and j >= 6:
+                left = f2 is None or (f1 is not None and not less(f2, f1, choices, used))
+                if left:
+                    x2, f2 = x1, f1
+                    x1 = low + FIB[j - 3]
+                    new = x1
+                else:
+                    low, x1, f1 = x1, x2, f2
+                    x2 = low + FIB[j - 2]
+                    new = x2
+                j -= 1
+                f = None
+                if centre - step <= new <= centre + step:
                     f = energy(new)
                     consider(new, f)
                     evals += 1
-                    if left:
-                        f1 = f
-                    else:
-                        f2 = f
+                if left:
+                    f1 = f
+                else:
+                    f2 = f
         return grid_best, best_e, evals
 
     outcomes = {}
@@ -264,10 +261,19 @@ def check(builddir, seed):
             continue
         blocks += 1
         b, cycles, offset = int(parts[1]), int(parts[3]), int(parts[5])
+        transforms = int(parts[11])
         print(f"block {b}: {cycles} cycles (grid {parts[7]}, refinement {parts[9]}), "
               f"refined offset {offset} "
               f"(true {float(case['cfo']) * 256:.1f}), model outcomes {sorted(outcomes)}, "
-              f"refinement evaluations {sorted(set(outcomes.values()))}")
+              f"refinement evaluations {sorted(set(outcomes.values()))}, {transforms} transforms")
+        # A guessed point that the search did not take costs one transform, and there is at
+        # most one guess for each refinement point.
+        grid = max(int(case["count"]), 1)
+        evals = [v for (gi, e), v in outcomes.items() if e == offset]
+        if evals:
+            needed = (grid + evals[0] + 1) * len(chans)
+            if not needed <= transforms <= needed + evals[0]:
+                errors += fail(f"block {b}: {transforms} transforms, the search needs {needed}")
         for ch in chans:
             info = int(lines[i].split()[2], 16)
             y_words = np.array([int(x, 16) for x in lines[i + 1].split()[2:]], dtype=np.int64)

@@ -1,0 +1,1 @@
+`include "cfo_tb.svh"

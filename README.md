@@ -72,7 +72,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | resampler image rejection | 60 dB | prototype 69.7 dB (OSR 2) and 69.0 dB (OSR 4), RTL output 68.9 dB or more | `rs_image` |
 | resampler output count and final phase over a job | exact ratio | bit-exact accumulator over 24 blocks | `rs_accum` |
 | OMP cycles per block at N 256, Dp 2, P 128, S 32, 8 channels | 0.31 M (budget share) | 0.575 M (missed) | `omp_cycles` |
-| CFO cycles per block at N 8,192, 8 channels | 44 evaluations at 1.75 N + 100 | 107% of that (missed) | `dv/unit/cfo_common/budget.py` |
+| CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,366 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.08 | `comb_rate` |
 | line and branch coverage per unit, unit tests | 90% each | line 96% or more in every unit; branch 94% or more except the combiner at 89.8% | `make coverage` |
 | formal proofs | | 8 of 8 (7 unbounded, the AXI manager bounded at 15 cycles) | `make formal` |
@@ -85,7 +85,6 @@ Each failing test below stays in the suite and is listed, with its reason, in `d
 
 - `doppler_trials` and `make doppler`: the Doppler target is missed at fc/B = 35. At |a| near 1% the carrier Doppler moves the chirp a sixth of the band off its sweep, and the floating-point version of the specified method misses on the same trials, so this is a method limit rather than an RTL fault. The two-path case of the design review still gives the wrong path at one end in about half of the trials.
 - `omp_cycles`: OMP needs 1.85 times its budget share at N = 256 with S = 32, because each iteration waits for a whole IFFT and a serial QR update. A block then takes about 88% of its air time instead of 58%. Interleaving two channels would fix it, and that changes the architecture.
-- The CFO stage needs 107% of its 44-evaluation budget at N = 8,192, because each golden-section point waits for the previous one.
 - `mode_change`: one block-channel pair sits at the OMP stop threshold, the device stops one atom before the model, and the pair misses the 1 dB check (15 of 16 against the 95% rule).
 - `omp_reset`, seed 3: a near tie between two atoms (0.9984) picks the branch that is 2.6 dB further from the true channel, and six blocks a seed allow no miss.
 - `coverage_combiner`: branch coverage is 89.8%. Some abort states and saturation arms are not reached, and 21 missed arms are return statements that Verilator 5.052 never counts.
