@@ -100,11 +100,11 @@ tests.
    * - Module
      - Role
    * - ``eu_tb_tdm_drv``
-     - ADC model. Plays the stimulus file on four lines, two 32-bit slots per line, samples MSB first in bits 31 to 8, sync during the MSB of slot 0. Idle frames are zero. The bit clock rate is set per test, and a frame sync can be moved to make framing errors.
+     - ADC lines. Plays the stimulus file, or frames pushed at run time through an ``eu_tb_frame_link``, on four lines, two 32-bit slots per line, samples MSB first in bits 31 to 8, sync during the MSB of slot 0. Idle frames are zero. The bit clock rate is set per test, and a frame sync can be moved to make framing errors.
    * - ``eu_tb_apb_host``
      - APB4 host. Read, write, expected-error write, read-and-compare, polling, table loading through TBL_SEL and TBL_DATA, commit with the COMMIT_STATUS result.
-   * - ``eu_tb_axi_mem``
-     - AXI memory with seeded random latency and backpressure, reset with the core.
+   * - ``eu_tb_axi_mem``, ``eu_tb_mem_port``
+     - AXI memory and internal-port memory with seeded random latency and backpressure, reset with the core. They share their storage, settings, random draws and error ranges (``eu_tb_mem_store.svh``).
    * - ``eu_tb_proto_chk``
      - AXI and APB protocol assertions on the top's ports: handshake stability, INCR bursts of at most 16 beats of 16 bytes that never cross 4 KB, W bursts matching AW lengths, R and B only for open IDs, RLAST placement, nothing raised or accepted in reset, APB phases and PSTRB.
    * - ``eu_tb_cpl_chk``
@@ -122,6 +122,53 @@ Top-level tests run the TDM bit clock three times the core period (111 MHz again
 than 13.5 times. The capture needs 17 core cycles per frame and its event crossings need the core
 clock at least twice the bit clock, and the detector needs 2 ceil(L/8) cycles per baseband sample,
 so a frame of 192 core cycles leaves both far from their limits with 128-sample references.
+
+Signal models
+~~~~~~~~~~~~~
+
+The transmitter, the acoustic plant and the ADCs are also SystemVerilog classes in
+``eu_tb_sig_pkg`` and generate the samples at run time. The transmitter builds ZP or CP packets
+from the tables and registers of a configuration file, with random bits from its own seed and
+its own radix-2 IFFT, and interpolates them to fs. The plant reads that envelope for every path
+at its own delay, gain and time dilation with a 16-tap windowed-sinc interpolator, applies
+sum-of-sinusoids fading, puts the result on the carrier and adds noise shaped to a set slope at
+a set in-band SNR per hydrophone. The ADC model rounds and saturates to 24 bits and pushes each
+frame to the driver. The testbench can write the ADC samples (``adc.hex``) and the transmitted
+bits (``tx_bits.txt``, one line of 0 and 1 per packet), so the reference receiver runs on the
+same samples.
+
+The transmitter equals ``transmitter.transmit`` for the same bits, apart from the reference
+model's upsampler gain of OSR, which the ADC level removes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+     - Limit
+     - Measured
+   * - ``tbm_plant``
+     - one path, pulses every 20 ms, energy centroids fitted against transmit time, three cases (a = +0.005, -0.0073, 0)
+     - 1 + a within 1e-7, delay and the 1.4 us array offset within 10 ns, pulse energy g^2 (1 + a) within 1e-3
+     - 1 + a exact to 1e-9, delay within 0.02 ns, offset within 0.22 ns, energy within 6e-6
+   * - ``tbm_noise``
+     - Welch PSD of 2^17 ADC frames, six SNRs from 3 to 18 dB, a dead and an overdriven hydrophone
+     - slope over 1 kHz to 100 kHz within 0.5 dB per decade of -17, in-band level within 0.3 dB of -30 dBFS minus the SNR, no clipping elsewhere
+     - slope -16.56 to -16.70, level within 0.09 dB, dead channel all zero, 92% of the overdriven samples clipped
+   * - ``tbm_fading``
+     - 64 Rayleigh faders at 5 Hz for 100 s each, 64 Rice faders with depth 0.3, then one Rayleigh path at 100 Hz through the plant on eight hydrophones for 0.35 s (gain recovered from 48-frame blocks)
+     - mean power within 0.05 of 1, autocorrelation within 0.05 of J0(2 pi fd tau) at six lags, rms crossing rate within 8% of sqrt(2 pi) fd / e, Rice mean and scattered power within 0.03. Through the plant, power within 0.15 and autocorrelation within 0.12 at four lags
+     - power 0.999, largest autocorrelation error 0.033 (120 ms), crossing rate 4.52 against 4.61 per second, Rice 0.837 and 0.299. Through the plant, power 1.029 and largest autocorrelation error 0.032
+   * - ``tbm_tx``
+     - four modes from configuration files, every block demodulated by a direct DFT, then ``check.py`` against ``transmitter.transmit``
+     - symbols within 1e-4, pilots exactly on the comb of the PILOT registers, ZP guard zero, every drawn bit mapped, difference from the reference model 1e-9 of the rms
+     - symbol error 9.2e-6 worst, guard 8.7e-17, difference 1.7e-15
+   * - ``tbm_link``
+     - two QPSK packets of the e2e mode through three paths (two fading), 15 dB SNR, streamed by the driver at 12 times the real bit rate, lines decoded in the testbench, then the reference receiver in ``check.py``
+     - every frame on the lines equals ``adc.hex``, both packets found, scale within 1e-4 of the plant, at most 1% of the bits wrong
+     - 25,250 frames equal, scale 0.003999 and 0.003987 against 0.004, 0 of 882 bits wrong in each packet, post-EQ SNR 21.1 and 19.3 dB
+
+The two memory models include ``dv/tb/eu_tb_mem_store.svh`` for their storage, plusarg settings, random draws and error ranges. The include path is given from the repository root, where every build runs Verilator. A class would have changed the order of ``$urandom`` draws in the testbenches around the models, so the shared code is textual. The logs of ``axi_mgr``, ``dma_ring`` and ``ring_wr`` are identical before and after the change.
 
 Metrics
 -------

@@ -1,4 +1,4 @@
-// ADC model that plays a file of frames onto the TDM lines.
+// ADC model that plays frames from a file, or from a link filled at run time, onto the TDM lines.
 module eu_tb_tdm_drv #(
     parameter int unsigned NumLines     = 4,
     parameter int unsigned SlotsPerLine = 2,
@@ -16,14 +16,18 @@ module eu_tb_tdm_drv #(
   typedef sample_t [NumSamples-1:0] frame_t;
 
   // STATE
-  frame_t          frames                                                                 [$];
-  realtime         half_period = 20.345ns;  // 24.576 MHz
-  bit              playing = 1'b0;
-  bit              fsync_early = 1'b0;  // sync on the last bit of the previous frame
-  int              fsync_shift = 0;  // bit clocks to move the next frame sync, 0 for none
-  longint unsigned frames_sent = 0;  // frames taken from the file
+  frame_t frames[$];
+  realtime half_period = 20.345ns;  // 24.576 MHz
+  bit playing = 1'b0;
+  bit fsync_early = 1'b0;  // sync on the last bit of the previous frame
+  int fsync_shift = 0;  // bit clocks to move the next frame sync, 0 for none
+  longint unsigned frames_sent = 0;  // frames taken from the file or the link
   longint unsigned frames_total = 0;  // frames put on the lines, idle ones included
-  int unsigned     next_frame = 0;
+  int unsigned next_frame = 0;
+  bit live_mode = 1'b0;  // frames from the link instead of the file
+  // The link is never null, because Verilator 5.052 emits uncompilable code for a method call on
+  // a class handle that it has folded to a constant null.
+  eu_tb_sig_pkg::eu_tb_frame_link live = new();
 
   // CONTROL
   task automatic load(input string path);
@@ -49,6 +53,16 @@ module eu_tb_tdm_drv #(
     frames_sent = 0;
   endtask
 
+  // Takes frames from the link instead of the file from now on.
+  task automatic attach(input eu_tb_sig_pkg::eu_tb_frame_link link);
+    if (NumSamples != eu_tb_sig_pkg::NumHydrophones || SampleBits != eu_tb_sig_pkg::AdcBits) begin
+      $fatal(1, "eu_tb_tdm_drv: run-time frames need 8 samples of 24 bits");
+    end
+    live = link;
+    live_mode = 1'b1;
+    frames_sent = 0;
+  endtask
+
   task automatic set_rate(input realtime bit_period);
     half_period = bit_period / 2;
   endtask
@@ -66,7 +80,13 @@ module eu_tb_tdm_drv #(
   endtask
 
   function automatic bit done();
+    if (live_mode) return live.closed && live.frames.num() == 0;
     return next_frame >= frames.size();
+  endfunction
+
+  function automatic longint frames_left();
+    if (live_mode) return live.planned - longint'(frames_sent);
+    return longint'(frames.size()) - longint'(next_frame);
   endfunction
 
   task automatic wait_done();
@@ -99,7 +119,13 @@ module eu_tb_tdm_drv #(
     data_o  = '0;
     void'($value$plusargs("tdm_fsync_early=%d", fsync_early));
     forever begin
-      if (playing && next_frame < frames.size()) begin
+      // The producer runs in zero time, so a blocking get only waits within this time step.
+      if (playing && live_mode && !done()) begin
+        eu_tb_sig_pkg::adc_frame_t pushed;
+        live.frames.get(pushed);
+        frame = pushed;
+        frames_sent++;
+      end else if (playing && !live_mode && next_frame < frames.size()) begin
         frame = frames[next_frame];
         next_frame++;
         frames_sent++;

@@ -1,4 +1,5 @@
 +incdir+.
+eu_tb_sig_pkg.sv
 eu_tb_tdm_drv.sv
 eu_tb_apb_host.sv
 eu_tb_axi_mem.sv

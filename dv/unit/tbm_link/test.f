@@ -1,0 +1,4 @@
++incdir+../../tb
+../../tb/eu_tb_sig_pkg.sv
+../../tb/eu_tb_tdm_drv.sv
+tb.sv

@@ -1,0 +1,3 @@
++incdir+../../tb
+../../tb/eu_tb_sig_pkg.sv
+tb.sv
