@@ -485,28 +485,14 @@ One finding is still open. With one waveform loaded as both references, a packet
 Doppler scale trials
 --------------------
 
-We measure the Doppler scale estimate on eu_detector and eu_job_seq together, with baseband frames
-injected at the detector's bb port. The target is an estimate within 2e-5 of the plant's scale in
-95% of trials, for packets of 0.5 s at 5 dB SNR per hydrophone. A full packet at the real clock
-ratio is too long for the top level, so the capture chain and the packet half are left out and the
-testbench stands in for them.
-
-Testbench
-~~~~~~~~~
-
-``dv/unit/doppler_trials/tb.sv`` wires the detector's ``evt_o`` to the sequencer's ``det_evt_i`` as
-the top level does. It loads both references into bank 0 through ``tbl_wr_i`` and then feeds one
-frame every ceil(L_pre/8) + ceil(L_post/8) + 8 cycles (136 cycles here), which the correlator can
-follow with both references in a window. The committed pointer is the count of frames sent, a
-descriptor is always offered, and each of the four stages is a responder that takes one block and
-reports it done 2 to 8 cycles later. ``cpl_done_i`` follows each completion after three cycles.
-Every completion is logged with its status, ``ratio``, ``t_pre`` and ``t_post``. The testbench
-fails when the number of completions differs from the number of trials or ``job_abort_o`` is
-raised.
-
-``check.py`` pairs each trial with the completion whose t_pre lies within 1,500 samples of the
-packet start and takes ratio / 2^32 - 1 as the estimate. A trial with no completion, two
-completions or a status other than OK counts as a miss.
+The target is a scale estimate within 2e-5 of the plant's scale in 95% of trials, for packets of
+0.5 s at 5 dB SNR per hydrophone, across the test plan's sweep. The detector alone gives only the
+coarse estimate, so the trials run the floating-point form of the whole specified method: the
+detector's peak rules on the hydrophone sum, the sequencer's sweep-bias correction and the
+refinement pass on every hydrophone. The RTL harness with eu_dop_refine does not exist yet, so
+the figures below are for the reference model. The CI test ``doppler_trials`` still runs the
+detector and the sequencer in RTL on 12 trials and reports the floating-point refinement of the
+same trials beside them.
 
 Mode and references
 ~~~~~~~~~~~~~~~~~~~
@@ -525,7 +511,7 @@ Mode and references
    * - packet
      - 4,000 samples at fb, exactly 0.5 s
    * - preamble and postamble
-     - the same up-chirp of 512 samples sweeping 0.39 fb, from the model's host tables
+     - the same hyperbolic sweep of 512 samples (64 ms) over 3,150 Hz (0.39 fb), 8-bit
    * - gaps
      - 528 samples after the preamble and before the postamble
    * - L_nom, d0
@@ -533,221 +519,246 @@ Mode and references
    * - det_theta, det_hold, post_margin
      - 0.08, 128, 80
    * - sweep_delay
-     - 23,020 samples per unit scale at 140 kHz, 1,875 at 10 kHz, from ``receiver.sweep_delay``
+     - 23,011.56 samples per unit scale at 140 kHz (raw 5,890,958), 1,881.40 at 10 kHz (raw 481,638)
+   * - W_r
+     - 160
 
-Pseudo-noise references cannot be used at fc/B = 35, because a carrier Doppler of 1% turns them by
-90 cycles over 512 samples. A chirp survives it, but its peak moves by sweep_delay·a, which is 230
-samples at 1%. The gaps must be wider than that, or the correlation window of one reference takes
-in block samples while the other does not. With gaps of 208 samples an earlier layout gave errors
-of 1e-5 at +1% even on noise-free trials, and ``make_mode`` now asserts the rule. We suggest that the specification states the rule
-(gap > 0.01·\|sweep_delay\| plus a margin) for the host.
+The references are hyperbolic sweeps. The passband period of the sweep falls linearly with time
+from 1/(fc - Bs/2) to 1/(fc + Bs/2) over the L samples, so a dilation moves the sweep in time and
+changes nothing else. The baseband reference is ::
+
+   r(n) = exp(j2π (-ln(1 - κ f_L t) / κ - fc t)),   t = n / fb,   f_L = fc - Bs/2,   f_H = fc + Bs/2
+   κ = (1/f_L - 1/f_H)·fb / L
+
+quantized to 8 bits with the largest component at 127 (``refine.hfm_reference``). For such a
+sweep the peak shift per unit scale follows from the reference alone, and the host programs ::
+
+   sweep_delay = L·f_H / (f_H - f_L)
+
+A linear chirp gains a quadratic phase error under dilation that grows with its length, which
+the hyperbolic sweep avoids. At 140 kHz the carrier Doppler still moves the received sweep by
+1,400 Hz against its reference in the detector, and only 55% of the band overlaps. The refinement pass removes the carrier Doppler before
+it correlates, so there the whole sweep overlaps.
+
+We kept 512 samples after trying 256 and 1,024 (see "Tries"). A frequency offset f moves a
+sweep's peak by f·L/Bs samples, so the fading of the paths moves the peaks in proportion to L,
+while the noise on each peak falls with the square root of L. At 5 dB per hydrophone with eight
+hydrophones the two are close at 512 samples. Sweeps of 1,024 samples were worse at every point,
+also because the references then take more of the 0.5 s packet and L_nom shrinks to 2,976. Sweeps
+of 256 samples did better in the two-path case (0.83 against 0.585), but they let a noise crossing
+through the threshold of 0.08 (one packet of 1,200 lost) and left three more multipath trials
+just outside 2e-5, so they need a higher threshold that has not been run yet. Every sweep must keep the gap rule of the packet
+format. At 512 samples the peak moves by 230 samples at 1%, inside the 528-sample gaps.
 
 Plant
 ~~~~~
 
-Each trial draws a scale a, common to all paths, uniformly in [-1%, +1%]. In every point a tenth of
-the trials sit at exactly -1%, 0 and +1% each. The paths are these:
+The plant is that of the earlier trials. Each path reads the transmitter's baseband at
+(t - τ)/(1 + a) with a 48-tap Kaiser sinc and turns it by the carrier, fading is a sum of
+sinusoids drawn separately for every path and hydrophone, and noise follows the ambient power law
+inside the DDC passband at 5 dB below the mean packet power on each hydrophone. Samples are scaled
+to 3,000 LSB rms and rounded to 16 bits.
 
-- a direct path of unit amplitude with fading depth 0.1 and a spread of 0.2 to 1 Hz;
-- two or three surface paths, 1 to 8 ms later, of amplitude 0.2 to 0.5, fading depth 0.5 and
-  spread 1 to 3 Hz.
+- Multipath: a direct path with fading depth 0.1 and a spread of 0.2 to 1 Hz, and two or three
+  surface paths 1 to 8 ms later, of amplitude 0.2 to 0.5, depth 0.5 and spread 1 to 3 Hz.
+- Two paths: two paths of equal power 2 ms (16 samples) apart, each fully faded (depth 1, spread 1
+  to 3 Hz), the case of the design review. The scale is drawn uniformly in [-1%, 1%], with a tenth
+  of the trials at each of -1%, 0 and +1%.
 
-Fading is the model's sum of sinusoids, drawn separately for every path and hydrophone. Noise
-follows the model's power law (slope -1.7) around fc, is kept inside the DDC passband (B/2 plus
-1% of fc) and is set on each of the 8 hydrophones to 5 dB below the mean packet power of the
-hydrophones, measured over the signal band. The samples are scaled to 3,000 LSB rms over the
-packet and rounded to 16 bits.
+Method
+~~~~~~
 
-The plant works at fb after an ideal mix with the nominal carrier. Each path reads the model
-transmitter's baseband at (t - τ)/(1 + a) with a 48-tap Kaiser sinc and turns it by
-exp(j2π fc (u - t)), which is the model's passband plant seen after the mixer. The model's own
-passband plant, ADC and DDC take 20 s a trial against 2 s, so they are used only for a cross-check
-of 10 trials (point fc140k_passband).
+For every trial the model forms:
 
-The review case of different paths at the two ends is a separate point: two paths of equal power
-2 ms (16 samples) apart, each fully faded (depth 1, spread 1 to 3 Hz).
+- spec: the coarse estimate by the specified detector rules (hydrophone sum shifted right by 3,
+  first crossing and hold window, postamble window, same-path rule, 8-tap fine timing);
+- ideal: the same integer peaks with an 81-tap Kaiser-sinc interpolator, which separates the fine
+  timing from the signal;
+- refined: the refinement pass of the specification on top of spec, from the sweep-corrected
+  coarse times, with the model's resampler and the mode's prototype;
+- refined ideal: the refinement with the 81-tap interpolator on the summed fine power in place of
+  the 8-tap grid.
 
-Estimators
-~~~~~~~~~~
+The path each end was taken on is the path whose arrival lies nearest the peak, with the true
+sweep bias removed, so a split is counted when the two ends sit on different paths.
 
-Every trial is also estimated in floating point on the same 16-bit samples:
-
-- spec: the specified peak rules (hydrophone sum shifted right by 3, first crossing and hold
-  window, postamble window, same-path alignment of the two \|c\|² profiles) and the specified fine
-  timing (8-tap Blackman sinc over p ± 4 at 1/16 steps and a parabola);
-- ideal: the same integer peaks with an 81-tap Kaiser-sinc interpolator and a search to 1e-6 sample;
-- model: ``receiver.detect`` and ``receiver.doppler_scale`` as they stand, which have no same-path
-  rule.
-
-A design error that the spec estimate shares is a limit of the method. A design error that the
-ideal estimate shares is a limit of the references and the plant. ``--rescore`` recomputes the
-floating-point estimates of the cases already simulated.
+``make doppler`` runs ``dv/model/doppler_trials.py``, 200 trials at each of a = -1%, 0 and +1%
+for both carriers and 200 two-path trials, on three processes. It writes
+``build/doppler/model_summary.txt`` and ``model_trials.json``. ``--design`` runs the earlier
+harness of the detector and the sequencer in RTL instead, and ``--diagnose N`` runs N trials at
+a = ±1% for each plant variant.
 
 Results
 ~~~~~~~
-
-The long run is ``dv/model/doppler_trials.py`` (``make doppler``, about 45 minutes, not in CI). It
-writes ``build/doppler/summary.txt``. The CI test is ``doppler_trials`` with 12 trials at fc =
-140 kHz on seed 1.
 
 .. list-table::
    :header-rows: 1
 
    * - Point
      - Trials
-     - Design
      - Spec
      - Ideal
-     - Model
-     - Design p95 of \|error\|
-   * - fc 140 kHz, multipath
-     - 100
-     - 0.75
-     - 0.76
-     - 0.75
-     - 0.68
-     - 4.9e-5
-   * - fc 10 kHz, multipath
-     - 100
-     - 0.95
-     - 0.95
-     - 0.94
-     - 0.96
-     - 1.9e-5
-   * - both carriers
+     - Refined
+     - Refined ideal
+     - Refined p95 of \|error\|
+     - Refined largest \|error\|
+   * - 140 kHz, a = -1%
      - 200
-     - 0.85
-     - 0.855
-     - 0.845
-     - 0.82
-     - 3.3e-5
-   * - both carriers, a = 0
-     - 20
-     - 1.00
-     - 1.00
-     - 1.00
-     - 0.95
-     - 8.2e-6
-   * - both carriers, a = -1%
-     - 20
-     - 0.65
-     - 0.65
-     - 0.65
-     - 0.60
-     - 8.4e-5
-   * - both carriers, a = +1%
-     - 20
-     - 0.70
-     - 0.70
-     - 0.65
-     - 0.70
-     - 5.1e-5
-   * - fc 140 kHz, passband plant
-     - 10
-     - 0.70
-     - 0.70
-     - 0.60
-     - 0.40
-     - 2.7e-5
-   * - fc 140 kHz, two equal paths
-     - 40
-     - 0.05
-     - 0.05
-     - 0.05
-     - 0.05
-     - 4.7e-3
-   * - CI test doppler_trials, fc 140 kHz
-     - 12
-     - 0.83
-     - 0.83
-     - 0.83
-     - 0.83
-     - 9.7e-5 (largest)
+     - 0.405
+     - 0.385
+     - 1.000
+     - 1.000
+     - 1.1e-05
+     - 1.7e-05
+   * - 140 kHz, a = 0
+     - 200
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.1e-05
+     - 1.8e-05
+   * - 140 kHz, a = +1%
+     - 200
+     - 0.405
+     - 0.365
+     - 1.000
+     - 1.000
+     - 1.2e-05
+     - 1.8e-05
+   * - 10 kHz, a = -1%
+     - 200
+     - 0.990
+     - 0.990
+     - 1.000
+     - 1.000
+     - 1.1e-05
+     - 1.6e-05
+   * - 10 kHz, a = 0
+     - 200
+     - 1.000
+     - 0.995
+     - 1.000
+     - 1.000
+     - 1.1e-05
+     - 1.9e-05
+   * - 10 kHz, a = +1%
+     - 200
+     - 0.990
+     - 0.990
+     - 1.000
+     - 1.000
+     - 1.3e-05
+     - 1.9e-05
+   * - 140 kHz, two paths
+     - 200
+     - 0.110
+     - 0.120
+     - 0.585
+     - 0.570
+     - 7.8e-05
+     - 7.9e-05
+   * - 140 kHz, all three
+     - 600
+     - 0.603
+     - 0.583
+     - 1.000
+     - 1.000
+     - 1.1e-05
+     - 1.8e-05
+   * - 10 kHz, all three
+     - 600
+     - 0.993
+     - 0.992
+     - 1.000
+     - 1.000
+     - 1.2e-05
+     - 1.9e-05
 
-The figures are fractions of trials within 2e-5. The target holds at fc = 10 kHz (0.95) and is
-missed at fc/B = 35 (0.75). The design agrees with the spec estimate within 5.3e-6 on all 250
-trials, two-path ones included, so the RTL carries out the specified method. The ideal
-interpolator misses on the same trials, so the shortfall lies in the signal reaching the detector
-and not in the fine timing.
+The figures are fractions of trials within 2e-5, from ``make doppler`` on seed 7 (32 minutes on
+three processes of the shared machine). The refined estimate meets the target at every point of
+the sweep, in all 1,200 multipath trials, with a 95th percentile of 1.1e-5 to 1.3e-5 and a
+largest error of 1.9e-5. The coarse estimate alone gets 0.405 at 140 kHz and a = ±1%. The ideal
+interpolator does no better than the specified 8-tap grid in either pass, so the fine timing is not
+the limit. The refined preamble time lies within 0.46 sample of the true start at 140 kHz
+(standard deviation 0.15) and within 0.15 sample at 10 kHz.
 
-Causes
-~~~~~~
+``doppler_trials`` (CI, 12 trials at 140 kHz on seed 1, the detector and the sequencer in RTL)
+gives 9 of 12 for the RTL coarse estimate, the same 9 as the floating-point coarse estimate (the
+two agree within 2.8e-6), and 12 of 12 for the floating-point refinement of the same trials. The
+test stays a known issue until eu_dop_refine is in its harness.
 
-At fc = 140 kHz and \|a\| = 1% the carrier Doppler moves the received chirp by 0.175 fb against a
-sweep of 0.39 fb, so only 55% of the band overlaps the reference. The peak widens to about ±3
-samples at half amplitude and its timing noise grows. ``doppler_trials.py --diagnose 20`` takes
-20 floating-point trials at a = ±1% and fc = 140 kHz for each plant below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Plant
-     - Spec within 2e-5 (largest error)
-     - Ideal within 2e-5 (largest error)
-   * - one path, no fading, 80 dB
-     - 1.00 (3.9e-6)
-     - 1.00 (8.6e-8)
-   * - one path, no fading, 5 dB
-     - 0.50 (4.8e-5)
-     - 0.55 (4.8e-5)
-   * - multipath, no fading, 30 dB
-     - 1.00 (6.3e-6)
-     - 1.00 (4.2e-6)
-   * - multipath, fading, 30 dB
-     - 0.95 (2.7e-5)
-     - 0.95 (2.6e-5)
-   * - multipath, fading, 5 dB
-     - 0.40 (7.6e-5)
-     - 0.30 (8.6e-5)
-
-Noise on the narrowed overlap costs the most, and fading adds to it.
-Fading moves the chirp peaks by (instantaneous frequency)/(sweep rate), differently at the two
-ends, which also costs trials at fc = 10 kHz when the surface paths are strong.
-
-In the two-path point the design peaks on different paths at the two ends in 19 of 40 trials,
-which gives an error of one path spacing (16/3,488 = 4.6e-3). The same-path rule picks the right
-path only while the swap between the ends stays under about 3 dB, and full fading of both paths
-often exceeds that. Of the 21 trials on the same path at both ends, 2 are within 2e-5 and the rest
-miss by 2.8e-5 to 7.3e-4, because each path's sidelobes and fading move the other's peak. The model,
-which has no same-path rule, takes different paths in 28 of 40 trials.
-
-Findings for the design and the model
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-- ``receiver.fine_peak`` is off by up to 2.9e-5 at a = ±1% and fc/B = 35 on noise-free
-  single-path trials, where the specified 8-tap method is within 3.9e-6 and the ideal
-  interpolator within 8.6e-8, so none of those 20 model trials is within 2e-5. Its window is indexed by tap rather than by distance from the
-  interpolation point. The model figures above include this bias.
-- The cross-check on the model's passband plant gives 7 of 10 for the design. It is too small to
-  tell from the baseband plant.
-
-Failing cases
+Two-path case
 ~~~~~~~~~~~~~
 
-Every trial outside the target is listed in ``build/doppler/summary.txt`` with its paths. Typical
-cases:
+In 200 trials with two equal, fully faded paths 2 ms apart, 9 packets were not detected, because
+both paths faded at once at the preamble and the hydrophone sum fell under the threshold. Of the
+191 detected packets, the coarse peaks sat on different paths at the two ends in 69 (36%). The
+refined estimate took both ends on one path in all 191, and 117 of them (0.585 of all 200 trials)
+are within 2e-5. The rest miss by up to 7.9e-5 (p95 5.0e-5) because the fading of each path moves
+both sweep peaks (see "Tries", two paths without fading). Aligning power profiles instead of
+amplitudes left 6 of 191 split.
+
+Tries
+~~~~~
+
+Each try below is a run of ``doppler_trials.py`` with the options shown, seed 7.
 
 .. list-table::
    :header-rows: 1
 
-   * - Stimulus
-     - Expected
-     - Seen (design, ideal)
-   * - fc 140 kHz, a = -1%, paths 0, 4.75, 6.24, 7.21 ms (CI trial 6)
-     - -0.010000 ± 2e-5
-     - +9.7e-5, +1.1e-4
-   * - fc 140 kHz, a = +1%, paths 0, 1.76, 2.19 ms (CI trial 11)
-     - +0.010000 ± 2e-5
-     - -6.1e-5, -6.3e-5
-   * - fc 10 kHz, a = -1%, paths 0, 1.14, 3.13, 6.02 ms (fc10k trial 49)
-     - -0.010000 ± 2e-5
-     - -5.5e-5, -5.5e-5
-   * - fc 140 kHz, two equal paths 2 ms apart, a = +0.07% (two-path trial 1)
-     - +0.000722 ± 2e-5
-     - +4.6e-3, +4.6e-3
-   * - fc 140 kHz, two equal paths 2 ms apart, a = -0.93%, same path at both ends (two-path trial 15)
-     - -0.009333 ± 2e-5
-     - -7.3e-4, -7.2e-4
+   * - Try
+     - Options
+     - Result
+   * - 512-sample sweeps, alignment on power profiles
+     - ``--ref-len 512 --points fc140k_two_path --refine-options '{"compress": "power"}'``
+     - two paths: refined 0.575 of 200, 6 of 191 detected trials split at the two ends
+   * - 512-sample sweeps, alignment on amplitude profiles, every point (the final method)
+     - none (``make doppler``)
+     - every multipath point 200 of 200 (refined p95 1.1e-5 to 1.3e-5, largest 1.9e-5); coarse
+       0.405, 1.000 and 0.405 at 140 kHz; two paths: refined 0.585, no split, 69 coarse splits,
+       9 packets not detected
+   * - 1,024-sample sweeps, one block (L_nom 2,976)
+     - ``--ref-len 1024 --nblk 1 --points fc140k_a+1,fc10k_a+1,fc140k_two_path --trials 100 --two-path 100``
+     - 0.99 at 140 kHz +1%, 0.98 at 10 kHz +1% (largest 2.2e-5 and 2.5e-5); two paths 0.28,
+       16 packets not detected
+   * - 256-sample sweeps, same points
+     - ``--ref-len 256 --points fc140k_a+1,fc10k_a+1,fc140k_two_path --trials 100 --two-path 100``
+     - 1.00 at 140 kHz +1% and at 10 kHz +1% (largest 1.7e-5 and 1.5e-5); two paths 0.80,
+       2 packets not detected
+   * - 256-sample sweeps, every point
+     - ``--ref-len 256``
+     - 0.995, 1.000 and 0.990 at 140 kHz, 0.995, 1.000 and 1.000 at 10 kHz (p95 1.1e-5 to 1.4e-5);
+       one 10 kHz packet lost to a noise crossing at 0.095 against the threshold of 0.08, three
+       trials at 2.03e-5 to 2.20e-5; two paths 0.830, no split, 5 packets not detected
+   * - 256-sample sweeps, two paths without fading
+     - ``--ref-len 256 --points fc140k_two_path_steady --two-path 100``
+     - refined 100 of 100 (largest 1.8e-5), coarse 0.69, no split
+
+The first try is the method as first written, with the profiles aligned as powers like the
+detector's same-path rule. Amplitudes removed the six splits at no cost elsewhere. Going from 512
+to 1,024 samples made every point worse. Going to 256 samples helped the two-path case most, but
+the detector threshold of the test plan is then too low for the shorter reference (the noise
+metric of a 256-sample correlation is about twice that of a 512-sample one), so we kept 512. The
+last try shows that the two-path misses come from fading and not from the path choice. A fully
+faded path turns by up to its spread of 1 to 3 Hz, which moves a 512-sample sweep's peak by up to
+0.5 sample at each end.
+
+Weaknesses
+~~~~~~~~~~
+
+- The figures are for the floating-point model. Profiles, alignment scores and the fine grid are
+  floating point there, and the RTL will round them. The trials must be repeated on the RTL harness
+  (detector, ring writer, memory model, eu_job_seq, resampler and eu_dop_refine) once it exists.
+- The plant is at baseband after an ideal mix. The passband cross-check of the earlier trials was
+  not repeated with the refinement.
+- The plant's hydrophones are 0.2 µs apart and share the path gains, so at 10 kHz their carrier
+  phases nearly agree and the coarse estimate already has array gain there.
+- The spans are centred with the coarse scale, so a coarse split moves both spans (see the window
+  rule). W_r = 160 covers splits up to about 38 samples with these references. Wider splits rely
+  on the detector's same-path rule.
+- The trials use only B = 4 kHz at OSR 2, the hardest point for the scale. Other bandwidths of the
+  sweep have not been run with the refinement.
 
 Formal proofs
 -------------

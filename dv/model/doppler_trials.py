@@ -6,6 +6,7 @@ for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
 
 import argparse
 import json
+import multiprocessing
 import shutil
 import subprocess
 import sys
@@ -19,6 +20,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import mode as modes   # noqa: E402
 import plant           # noqa: E402
 import receiver        # noqa: E402
+import refine          # noqa: E402
 import transmitter     # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -26,6 +28,10 @@ TEST_DIR = ROOT / "dv" / "unit" / "doppler_trials"
 TARGET = 2e-5
 PACKET_FB = 4000            # 0.5 s at fb = 8 kS/s
 REF_LEN = 512
+NBLK = 3
+SWEEP_FRACTION = 0.39375     # of fb, as the linear chirps of the model's tables
+W_R = 160                   # refinement window, OSR Lg plus the coarse error
+REFINE_OPTIONS = {}
 LEAD_FB = 400
 TAIL_FB = 700
 BB_RMS = 3000.0             # LSB rms of the injected samples
@@ -33,18 +39,22 @@ SNR_DB = 5.0
 
 
 # MODE
-def make_mode(fc_hz=140e3):
-    """B = 4 kHz at OSR 2 with a packet of exactly 0.5 s and equal chirp references."""
-    n, lg, nblk, osr = 256, 64, 3, 2
+def make_mode(fc_hz=140e3, ref_len=REF_LEN, nblk=NBLK):
+    """B = 4 kHz at OSR 2 with a packet of exactly 0.5 s and equal hyperbolic references."""
+    n, lg, osr = 256, 64, 2
     mode = modes.Mode(fc_hz=fc_hz, cic_ratio=24, osr=osr, n=n, lg=lg, lpc=8, nblk=nblk,
-                      pre_len=REF_LEN, post_len=REF_LEN, det_theta=0.08, det_hold=128,
+                      pre_len=ref_len, post_len=ref_len, det_theta=0.08, det_hold=128,
                       post_margin=80, modulation="qpsk")
-    mode.gap = (PACKET_FB - 2 * REF_LEN - nblk * osr * (n + lg)) // 2
+    mode.gap = (PACKET_FB - 2 * ref_len - nblk * osr * (n + lg)) // 2
     assert mode.packet_fb == PACKET_FB and not mode.rule_violations()
     modes.build_tables(mode)
-    mode.sweep_delay = receiver.sweep_delay(mode)
+    sweep_hz = SWEEP_FRACTION * mode.fb
+    sweep = refine.hfm_reference(ref_len, mode.fc_exact, mode.fb, sweep_hz)
+    mode.tables["pre"] = modes.quantize_reference(sweep)
+    mode.tables["post"] = mode.tables["pre"].copy()
+    mode.sweep_delay = refine.hfm_sweep_delay(ref_len, mode.fc_exact, sweep_hz)
 
-    # At 1% the chirp peaks move by sweep_delay / 100 samples. The gaps must be wider, or the
+    # At 1% the sweep peaks move by sweep_delay / 100 samples. The gaps must be wider, or the
     # correlation window of each reference takes in block samples on one side only.
     assert mode.gap > abs(mode.sweep_delay) * 0.01 + mode.det_hold / 4
     return mode
@@ -73,7 +83,16 @@ def two_path_plant(rng, scale):
     return plant.Plant(paths=paths, snr_db=np.full(8, SNR_DB))
 
 
-PLANTS = {"multipath": multipath_plant, "two_path": two_path_plant}
+def two_path_steady_plant(rng, scale):
+    """The two-path case without fading, which separates path choice from fading."""
+    chosen = two_path_plant(rng, scale)
+    for path in chosen.paths:
+        path.fading_depth = 0.0
+    return chosen
+
+
+PLANTS = {"multipath": multipath_plant, "two_path": two_path_plant,
+          "two_path_steady": two_path_steady_plant}
 
 
 # ONE TRIAL
@@ -235,7 +254,7 @@ def same_path_peak(c_pre, pre_first, pre_peak, c_post, post_first, post_peak, sp
     return post_first + candidates[int(np.argmax(profile_b[candidates]))]
 
 
-def float_estimates(mode, re, im):
+def float_estimates(mode, re, im, w_r=W_R):
     """Scale from the model's detector, and from the specified peak rules with two fine timings."""
     estimates = {"model_t_pre": float("nan"), "model_scale": float("nan"),
                  "spec_scale": float("nan"), "ideal_scale": float("nan")}
@@ -264,7 +283,43 @@ def float_estimates(mode, re, im):
     for name, timing in (("spec", specified_fine_time), ("ideal", ideal_fine_time)):
         interval = timing(c_post, post) - timing(c_pre, pre)
         estimates[f"{name}_scale"] = float(interval / mode.l_nom - 1)
+    if w_r:
+        estimates.update(refined_estimates(mode, re + 1j * im, specified_fine_time(c_pre, pre),
+                                           specified_fine_time(c_post, post), w_r))
     return estimates
+
+
+def ideal_lag(corr, lag, w_r, half=40):
+    """Maximum of |c|^2 summed over channels under a long Kaiser sinc, near an integer lag."""
+    from scipy.optimize import minimize_scalar
+    index = np.arange(max(lag - half, -w_r), min(lag + half, w_r) + 1)
+
+    def negative_power(t):
+        dist = t - index
+        window = np.i0(10 * np.sqrt(np.clip(1 - (dist / (half + 1)) ** 2, 0, 1))) / np.i0(10)
+        return -np.sum(np.abs(corr[:, index + w_r] @ (np.sinc(dist) * window)) ** 2)
+
+    return minimize_scalar(negative_power, bounds=(lag - 1.5, lag + 1.5), method="bounded",
+                           options={"xatol": 1e-6}).x
+
+
+def refined_estimates(mode, bb, t_pre_raw, t_post_raw, w_r):
+    """Second pass from the specified coarse peaks, with the specified and an ideal fine timing."""
+    coarse = (t_post_raw - t_pre_raw) / mode.l_nom - 1
+    t_pre = t_pre_raw - mode.sweep_delay * coarse
+    t_post = t_post_raw - mode.sweep_delay * coarse
+    job = refine.refine_job(mode, bb, t_pre, t_post, coarse, w_r, **REFINE_OPTIONS)
+    found = job.result
+    ideal_pre = ideal_lag(found.corr_pre, found.lag_pre, w_r)
+    ideal_post = ideal_lag(found.corr_post, found.lag_post, w_r)
+    interval = t_post - t_pre + (ideal_post - ideal_pre) * (1 + coarse)
+    return {"spec_t_pre_raw": float(t_pre_raw), "spec_t_post_raw": float(t_post_raw),
+            "coarse_t_pre": float(t_pre), "coarse_t_post": float(t_post),
+            "refined_scale": float(job.scale), "refined_ideal_scale": float(interval / mode.l_nom - 1),
+            "refined_t_pre": float(job.t_pre), "refined_t_post": float(job.t_post),
+            "refined_t_pre_raw": float(job.raw_pre), "refined_t_post_raw": float(job.raw_post),
+            "coarse_scale": float(coarse),
+            "refined_align": found.align}
 
 
 def read_frames(path):
@@ -384,7 +439,7 @@ def score(truth, rows):
         elif len(near) > 1:
             status = f"{len(near)}_completions"
         errors = {f"{name}_error": entry.get(f"{name}_scale", float("nan")) - entry["scale"]
-                  for name in ("model", "spec", "ideal")}
+                  for name in ("model", "spec", "ideal", "refined")}
         table.append({"trial": entry["trial"], "scale": entry["scale"], "status": status,
                       "design_error": design, **errors,
                       "kind": entry["kind"], "fc_hz": entry["fc_hz"],
@@ -426,7 +481,7 @@ def run_point(simulator, build, name, mode, kind, scales, seed, passband=False):
     return table
 
 
-ESTIMATORS = ("design", "spec", "ideal", "model")
+ESTIMATORS = ("design", "spec", "ideal", "model", "refined")
 
 
 def summary(table, label):
@@ -441,62 +496,181 @@ def summary(table, label):
     return f"{label:<26} {len(table):>6} " + " ".join(cells)
 
 
-# CAUSES AT THE LARGEST fc/B
-def diagnose(count, seed):
-    """Floating-point estimates at a = +-1% and fc = 140 kHz with parts of the plant removed."""
+# CAUSES
+def diagnose_plant(paths=None, fading=True, snr_db=SNR_DB):
+    def build(rng, scale):
+        chosen = multipath_plant(rng, scale)
+        chosen.paths = chosen.paths[:paths]
+        for path in chosen.paths:
+            path.fading_depth = path.fading_depth if fading else 0.0
+        chosen.snr_db[:] = snr_db
+        return chosen
+    return build
 
-    def variant(paths=None, fading=True, snr_db=SNR_DB):
-        def build(rng, scale):
-            chosen = multipath_plant(rng, scale)
-            chosen.paths = chosen.paths[:paths]
-            for path in chosen.paths:
-                path.fading_depth = path.fading_depth if fading else 0.0
-            chosen.snr_db[:] = snr_db
-            return chosen
-        return build
 
-    cases = [("one path, no fading, 80 dB", variant(1, False, 80.0)),
-             ("one path, no fading, 5 dB", variant(1, False)),
-             ("multipath, no fading, 30 dB", variant(None, False, 30.0)),
-             ("multipath, fading, 30 dB", variant(None, True, 30.0)),
-             ("multipath, fading, 5 dB", variant())]
-    mode = make_mode(140e3)
-    names = ("spec", "ideal", "model")
-    lines = [f"{'plant at a = +-1%, fc 140 kHz':<30} " + " ".join(f"{name + ' (max)':>16}" for name in names)]
-    for label, build in cases:
-        PLANTS["diagnose"] = build
-        rng = np.random.default_rng(seed)
-        errors = []
-        for trial in range(count):
-            scale = 0.01 if trial % 2 else -0.01
-            re, im, _ = build_trial(mode, "diagnose", scale, rng)
-            found = float_estimates(mode, re, im)
-            errors.append([found[f"{name}_scale"] - scale for name in names])
-        errors = np.abs(np.nan_to_num(np.array(errors), nan=1.0))
-        cells = [f"{fraction_within(errors[:, i]):>6.2f} {errors[:, i].max():>9.1e}" for i in range(len(names))]
+DIAGNOSE_CASES = [("one path, no fading, 80 dB", (1, False, 80.0)),
+                  ("one path, no fading, 5 dB", (1, False, SNR_DB)),
+                  ("one path, fading, 5 dB", (1, True, SNR_DB)),
+                  ("multipath, no fading, 30 dB", (None, False, 30.0)),
+                  ("multipath, fading, 30 dB", (None, True, 30.0)),
+                  ("multipath, fading, 5 dB", (None, True, SNR_DB))]
+DIAGNOSE_NAMES = ("spec", "ideal", "refined", "refined_ideal")
+
+
+def diagnose_trial(task):
+    case, trial, fc_hz, ref_len, nblk, w_r, seed = task
+    PLANTS["diagnose"] = diagnose_plant(*DIAGNOSE_CASES[case][1])
+    mode = make_mode(fc_hz, ref_len, nblk)
+    rng = np.random.default_rng([seed, case, trial])
+    scale = 0.01 if trial % 2 else -0.01
+    re, im, _ = build_trial(mode, "diagnose", scale, rng)
+    found = float_estimates(mode, re, im, w_r)
+    return case, [found.get(f"{name}_scale", float("nan")) - scale for name in DIAGNOSE_NAMES]
+
+
+def diagnose(args):
+    """Floating-point estimates at a = +-1% with parts of the plant removed."""
+    tasks = [(case, trial, args.fc * 1e3, args.ref_len, args.nblk, args.w_r, args.seed)
+             for case in range(len(DIAGNOSE_CASES)) for trial in range(args.diagnose)]
+    errors = [[] for _ in DIAGNOSE_CASES]
+    with multiprocessing.get_context("fork").Pool(args.processes) as pool:
+        for case, row in pool.imap(diagnose_trial, tasks, chunksize=2):
+            errors[case].append(row)
+    title = f"plant at a = +-1%, fc {args.fc:g} kHz, L {args.ref_len}"
+    lines = [f"{title:<30} " + " ".join(f"{name + ' (max)':>22}" for name in DIAGNOSE_NAMES)]
+    for (label, _), rows in zip(DIAGNOSE_CASES, errors):
+        rows = np.abs(np.nan_to_num(np.array(rows), nan=1.0))
+        cells = [f"{fraction_within(rows[:, i]):>12.2f} {rows[:, i].max():>9.1e}"
+                 for i in range(len(DIAGNOSE_NAMES))]
         lines.append(f"{label:<30} " + " ".join(cells))
     return "\n".join(lines)
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Doppler scale trials on the detector and estimator")
-    parser.add_argument("--trials", type=int, default=100, help="multipath trials per carrier")
-    parser.add_argument("--two-path", type=int, default=40, help="two-path trials")
-    parser.add_argument("--passband", type=int, default=10, help="trials through the passband plant")
-    parser.add_argument("--per-run", type=int, default=20, help="trials per simulation")
-    parser.add_argument("--points", default="", help="comma-separated subset of the sweep points")
-    parser.add_argument("--seed", type=int, default=7)
-    parser.add_argument("--build", default=str(ROOT / "build" / "doppler"))
-    parser.add_argument("--rescore", action="store_true",
-                        help="recompute the floating-point estimates of the cases already simulated")
-    parser.add_argument("--diagnose", type=int, default=0,
-                        help="only run this many floating-point trials per plant variant")
-    args = parser.parse_args()
+# FLOATING-POINT SWEEP
+MODEL_POINTS = {
+    "fc140k_a-1": (140e3, "multipath", -0.01),
+    "fc140k_a0": (140e3, "multipath", 0.0),
+    "fc140k_a+1": (140e3, "multipath", 0.01),
+    "fc10k_a-1": (10e3, "multipath", -0.01),
+    "fc10k_a0": (10e3, "multipath", 0.0),
+    "fc10k_a+1": (10e3, "multipath", 0.01),
+    "fc140k_two_path": (140e3, "two_path", None),
+}
+EXTRA_POINTS = {
+    "fc140k_two_path_steady": (140e3, "two_path_steady", None),
+}
+MODEL_ESTIMATORS = ("spec", "ideal", "refined", "refined_ideal")
 
-    if args.diagnose:
-        print(diagnose(args.diagnose, args.seed))
-        return
 
+def path_index(entry, t, mode, scale, end):
+    """Path whose arrival at hydrophone 0 lies nearest t at the preamble or the postamble."""
+    arrivals = [LEAD_FB + delay * 1e-3 * mode.fb + (mode.l_nom * (1 + scale) if end == "post" else 0)
+                for delay, *_ in entry["paths"]]
+    return int(np.argmin(np.abs(np.array(arrivals) - t)))
+
+
+def model_trial(task):
+    name, trial, scale, seed, ref_len, nblk, w_r, options = task
+    REFINE_OPTIONS.clear()
+    REFINE_OPTIONS.update(options)
+    points = {**MODEL_POINTS, **EXTRA_POINTS}
+    fc_hz, kind, _ = points[name]
+    mode = make_mode(fc_hz, ref_len, nblk)
+    rng = np.random.default_rng([seed, list(points).index(name), trial])
+    re, im, chosen = build_trial(mode, kind, scale, rng)
+    entry = {"point": name, "trial": trial, "scale": scale,
+             "paths": [[round(float(p.delay) * 1e3, 3), round(float(abs(p.gain)), 3), p.fading_depth,
+                        round(float(p.fading_hz), 2)] for p in chosen.paths]}
+    found = float_estimates(mode, re, im, w_r)
+    for estimator in MODEL_ESTIMATORS:
+        entry[f"{estimator}_error"] = found.get(f"{estimator}_scale", float("nan")) - scale
+    entry["align"] = found.get("refined_align")
+
+    # path taken at each end, with the true sweep bias taken out of the coarse peaks
+    if "refined_t_pre" in found:
+        bias = mode.sweep_delay * scale
+        entry["coarse_paths"] = [path_index(entry, found["spec_t_pre_raw"] - bias, mode, scale, "pre"),
+                                 path_index(entry, found["spec_t_post_raw"] - bias, mode, scale, "post")]
+        bias = mode.sweep_delay * (scale - found["coarse_scale"])
+        entry["refined_paths"] = [
+            path_index(entry, found["refined_t_pre_raw"] - bias, mode, scale, "pre"),
+            path_index(entry, found["refined_t_post_raw"] - bias, mode, scale, "post")]
+        entry["refined_t_pre_error"] = found["refined_t_pre"] - LEAD_FB
+    return entry
+
+
+def split_paths(rows, key):
+    return sum(1 for row in rows if key in row and row[key][0] != row[key][1])
+
+
+def model_summary(rows, label):
+    cells = []
+    for name in MODEL_ESTIMATORS:
+        errors = np.abs(np.nan_to_num([row[f"{name}_error"] for row in rows], nan=1.0))
+        cells.append(f"{fraction_within(errors):>6.3f} {np.percentile(errors, 95):>8.1e}")
+    return (f"{label:<26} {len(rows):>6} " + " ".join(cells)
+            + f" {split_paths(rows, 'coarse_paths'):>7} {split_paths(rows, 'refined_paths'):>7}")
+
+
+def model_sweep(args):
+    """Every sweep point on the floating-point coarse and refined estimates, in parallel."""
+    build = Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+    selected = args.points.split(",") if args.points else list(MODEL_POINTS)
+    rng = np.random.default_rng(args.seed)
+    options = json.loads(args.refine_options) if args.refine_options else {}
+    tasks = []
+    for name in selected:
+        fixed = {**MODEL_POINTS, **EXTRA_POINTS}[name][2]
+        count = args.two_path if fixed is None else args.trials
+        scales = trial_list(count, rng, repeats=count // 10) if fixed is None else [fixed] * count
+        tasks += [(name, trial, scale, args.seed, args.ref_len, args.nblk, args.w_r, options)
+                  for trial, scale in enumerate(scales)]
+    started = time.time()
+    tables = {name: [] for name in selected}
+    with multiprocessing.get_context("fork").Pool(args.processes) as pool:
+        for done, entry in enumerate(pool.imap_unordered(model_trial, tasks, chunksize=4), 1):
+            tables[entry["point"]].append(entry)
+            if done % 100 == 0:
+                print(f"{done} of {len(tasks)} trials, {time.time() - started:.0f} s", flush=True)
+    for rows in tables.values():
+        rows.sort(key=lambda row: row["trial"])
+
+    mode = make_mode(140e3, args.ref_len, args.nblk)
+    lines = [f"references: hyperbolic sweeps of {args.ref_len} samples over "
+             f"{SWEEP_FRACTION * mode.fb:.0f} Hz, "
+             f"nblk {args.nblk}, L_nom {mode.l_nom}, W_r {args.w_r}, seed {args.seed}, {options or ''} "
+             f"{time.time() - started:.0f} s on {args.processes} processes",
+             "fraction of trials within 2e-5 and p95 of |error|; "
+             "split: trials with the two ends on different paths",
+             f"{'point':<26} {'trials':>6} "
+             + " ".join(f"{name + ' (p95)':>15}" for name in MODEL_ESTIMATORS)
+             + f" {'split coarse':>7} {'refined':>7}"]
+    for name, rows in tables.items():
+        lines.append(model_summary(rows, name))
+    for carrier in ("fc140k", "fc10k"):
+        rows = [row for name in tables if name.startswith(carrier + "_a") for row in tables[name]]
+        if rows:
+            lines.append(model_summary(rows, f"{carrier}, a = -1%, 0, +1%"))
+    lines.append("")
+    lines.append("refined outside the target (point, trial, scale, errors of "
+                 + ", ".join(MODEL_ESTIMATORS) + ", paths taken coarse and refined, "
+                 "paths as delay ms, amplitude, fading depth, spread Hz):")
+    for name, rows in tables.items():
+        for row in rows:
+            if not abs(np.nan_to_num(row["refined_error"], nan=1.0)) <= TARGET:
+                lines.append(f"  {name} {row['trial']} {row['scale']:+.6f} "
+                             + " ".join(f"{row[est + '_error']:+.2e}" for est in MODEL_ESTIMATORS)
+                             + f" {row.get('coarse_paths')} {row.get('refined_paths')} {row['paths']}")
+    text = "\n".join(lines)
+    print(text)
+    (build / "model_summary.txt").write_text(text + "\n")
+    (build / "model_trials.json").write_text(json.dumps(tables, indent=1))
+
+
+# RTL SWEEP
+def design_sweep(args):
+    """The detector and sequencer in simulation, each trial also estimated in floating point."""
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
     simulator = None if args.rescore else build_simulator(build)
@@ -514,7 +688,7 @@ def main():
         fc, kind, count, passband = points[name]
         if count == 0:
             continue
-        mode = make_mode(fc)
+        mode = make_mode(fc, args.ref_len, args.nblk)
         scales = trial_list(count, rng, repeats=count // 10)
         rows = []
         for run, first in enumerate(range(0, count, args.per_run)):
@@ -539,8 +713,8 @@ def main():
         picked = [r for r in main_rows if r["scale"] == scale]
         lines.append(summary(picked, f"multipath, a = {scale:+.0%}"))
     lines.append("")
-    lines.append("trials outside the target (point, trial, scale, status, errors of design, spec, ideal "
-                 "and model, paths as delay ms, amplitude, fading depth, spread Hz):")
+    lines.append("trials outside the target (point, trial, scale, status, errors of "
+                 + ", ".join(ESTIMATORS) + ", paths as delay ms, amplitude, fading depth, spread Hz):")
     for name, rows in tables.items():
         for row in rows:
             if not abs(np.nan_to_num(row["design_error"], nan=1.0)) <= TARGET:
@@ -551,6 +725,40 @@ def main():
     print(text)
     (build / "summary.txt").write_text(text + "\n")
     (build / "trials.json").write_text(json.dumps(tables, indent=1))
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Doppler scale trials on the floating-point receiver and the RTL")
+    parser.add_argument("--trials", type=int, default=200, help="multipath trials per point")
+    parser.add_argument("--two-path", type=int, default=200, help="two-path trials")
+    parser.add_argument("--passband", type=int, default=10,
+                        help="trials through the passband plant (--design)")
+    parser.add_argument("--per-run", type=int, default=20, help="trials per simulation (--design)")
+    parser.add_argument("--points", default="", help="comma-separated subset of the sweep points")
+    parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--processes", type=int, default=3)
+    parser.add_argument("--ref-len", type=int, default=REF_LEN, help="length of both references")
+    parser.add_argument("--nblk", type=int, default=NBLK, help="blocks in the 0.5 s packet")
+    parser.add_argument("--w-r", type=int, default=W_R, help="refinement window, 0 for none")
+    parser.add_argument("--refine-options", default="", help="JSON of refine_profile options to try")
+    parser.add_argument("--fc", type=float, default=140.0, help="carrier in kHz (--diagnose)")
+    parser.add_argument("--build", default=str(ROOT / "build" / "doppler"))
+    parser.add_argument("--design", action="store_true",
+                        help="run the detector and sequencer RTL on the trials instead")
+    parser.add_argument("--rescore", action="store_true",
+                        help="recompute the floating-point estimates of the cases already "
+                        "simulated (--design)")
+    parser.add_argument("--diagnose", type=int, default=0,
+                        help="only run this many floating-point trials per plant variant")
+    args = parser.parse_args()
+
+    if args.diagnose:
+        print(diagnose(args))
+    elif args.design:
+        design_sweep(args)
+    else:
+        model_sweep(args)
 
 
 if __name__ == "__main__":

@@ -125,6 +125,43 @@ def check_peak(mode, rng):
     report("fractional peak", worst < 1 / 32, f"worst error {worst:.4f} sample")
 
 
+# DOPPLER REFINEMENT
+def check_refinement(rng):
+    import doppler_trials
+    import refine
+
+    # Two paths 16 samples apart whose powers swap by 4 dB between the ends, which power profiles
+    # would align one path off.
+    w_r, delay = 40, 5.3
+    mode = doppler_trials.make_mode(140e3)
+    ref = mode.tables["pre"]
+    pad = np.concatenate([np.zeros(w_r), ref, np.zeros(w_r)])
+    spans = []
+    for gains in ((1.0, 0.63), (0.63, 1.0)):
+        rows = np.zeros((8, len(pad)), dtype=complex)
+        for h in range(8):
+            for path, gain in zip((delay, delay + 16), gains):
+                phase = np.exp(2j * np.pi * rng.uniform())
+                rows[h] += gain * phase * receiver.band_limited(pad, np.arange(len(pad)) - path)
+        spans.append(rows)
+    found = refine.refine_profile(spans[0], spans[1], ref, ref, w_r, 0xFF)
+    path = delay + 16 * round((found.t_pre - delay) / 16)
+    ok = found.align == 0 and found.lag_pre == found.lag_post and path in (delay, delay + 16)
+    ok = ok and abs(found.t_pre - path) < 1 / 16 and abs(found.t_post - path) < 1 / 16
+    report("refinement keeps one path through a 4 dB swap", ok,
+           f"align {found.align}, lags {found.lag_pre} and {found.lag_post}, "
+           f"times {found.t_pre:.4f} and {found.t_post:.4f} for {delay} or {delay + 16}")
+
+    # one path without noise at a = +1% and fc/B = 35, where the coarse scale is 1e-5 off
+    doppler_trials.PLANTS["selftest"] = doppler_trials.diagnose_plant(1, False, 80.0)
+    re, im, _ = doppler_trials.build_trial(mode, "selftest", 0.01, rng)
+    found = doppler_trials.float_estimates(mode, re, im)
+    coarse, refined = found["spec_scale"] - 0.01, found["refined_scale"] - 0.01
+    start = found["refined_t_pre"] - doppler_trials.LEAD_FB
+    report("refined scale without noise at a = +1%", abs(refined) < 1e-6 and abs(start) < 0.05,
+           f"error {refined:+.1e} (coarse {coarse:+.1e}), preamble start {start:+.3f} sample")
+
+
 # END TO END AT HIGH SNR
 def check_end_to_end(mode, rng):
     mode.sweep_delay = receiver.sweep_delay(mode)
@@ -177,6 +214,7 @@ def main():
     check_llr(rng)
     check_ddc(mode)
     check_peak(mode, rng)
+    check_refinement(rng)
     check_end_to_end(mode, rng)
     check_top_checker()
     failed = RESULTS.count(False)

@@ -1,0 +1,198 @@
+from dataclasses import dataclass
+
+import numpy as np
+from scipy import signal
+
+import receiver
+
+FINE_STEPS = 16
+FD_TAPS = 8
+FD_FRAC = 14
+SNAPSHOT = 4               # lags kept on each side of a chosen peak
+
+
+# HYPERBOLIC SWEEPS
+def hfm_reference(length, fc_hz, fb_hz, sweep_hz):
+    """Baseband of a passband sweep whose period falls linearly from fc - sweep/2 to fc + sweep/2.
+
+    Dilating such a sweep only moves it in time, so the correlation loses nothing to the scale.
+    """
+    f_low, f_high = fc_hz - sweep_hz / 2, fc_hz + sweep_hz / 2
+    t = np.arange(length) / fb_hz
+    rate = (1 / f_low - 1 / f_high) * fb_hz / length
+    phase = -np.log1p(-rate * f_low * t) / rate - fc_hz * t
+    phase -= phase[length // 2]
+    return np.exp(2j * np.pi * phase)
+
+
+def hfm_sweep_delay(length, fc_hz, sweep_hz):
+    """Peak shift of the sweep in fb samples per unit scale, the host's sweep_delay."""
+    return length * (fc_hz + sweep_hz / 2) / sweep_hz
+
+
+# FINE TIMING
+def fd_table(quantized=True):
+    """8-tap Blackman-windowed sinc per 1/16 phase, unit sum, as signed 2.14 when quantized."""
+    table = np.zeros((FINE_STEPS, FD_TAPS))
+    for phase in range(FINE_STEPS):
+        x = np.arange(FD_TAPS) - 3 - phase / FINE_STEPS
+        window = 0.42 + 0.5 * np.cos(np.pi * x / 4) + 0.08 * np.cos(np.pi * x / 2)
+        table[phase] = np.sinc(x) * window
+        table[phase] /= table[phase].sum()
+    if quantized:
+        table = np.round(table * 2 ** FD_FRAC) / 2 ** FD_FRAC
+    return table
+
+
+FD_TABLE = fd_table()
+
+
+def fine_grid(snapshots):
+    """Sum over channels of |y(f)|^2 at f/16, f = -16 to 16, from c(p - 4) to c(p + 4) per row."""
+    padded = np.zeros((snapshots.shape[0], 2 * SNAPSHOT + 3), dtype=complex)
+    padded[:, :2 * SNAPSHOT + 1] = snapshots
+    power = np.zeros(2 * FINE_STEPS + 1)
+    for f in range(-FINE_STEPS, FINE_STEPS + 1):
+        k, phase = f // FINE_STEPS, f % FINE_STEPS
+        y = padded[:, k + 1:k + 1 + FD_TAPS] @ FD_TABLE[phase]
+        power[f + FINE_STEPS] = np.sum(np.abs(y) ** 2)
+    return power
+
+
+def round_half_away(value):
+    return int(np.sign(value) * np.floor(abs(value) + 0.5))
+
+
+def fine_offset(power):
+    """First largest grid point and the parabola through it, in 1/256 sample."""
+    best = int(np.argmax(power))
+    offset = FINE_STEPS * (best - FINE_STEPS)
+    if 0 < best < 2 * FINE_STEPS:
+        left, mid, right = power[best - 1:best + 2]
+        denominator = 2 * mid - left - right
+        if denominator > 0:
+            offset += round_half_away(8 * (right - left) / denominator)
+    return offset
+
+
+# REFINEMENT
+@dataclass
+class Refinement:
+    profile_pre: np.ndarray    # lags -w_r to w_r
+    profile_post: np.ndarray
+    align: int                 # postamble lag minus preamble lag of the chosen path
+    lag_pre: int
+    lag_post: int
+    fine_pre: int              # 1/256 sample from the lag
+    fine_post: int
+    grid_pre: np.ndarray       # summed fine grid, f = -16 to 16
+    grid_post: np.ndarray
+    corr_pre: np.ndarray       # complex correlation, one row per active channel
+    corr_post: np.ndarray
+
+    @property
+    def t_pre(self):
+        return self.lag_pre + self.fine_pre / 256
+
+    @property
+    def t_post(self):
+        return self.lag_post + self.fine_post / 256
+
+
+def lag_correlation(spans, ref, w_r):
+    """c[h, w_r + l] = sum_j spans[h, w_r + l + j] conj(ref[j]) for l = -w_r to w_r."""
+    kernel = np.conj(ref[::-1])[None, :]
+    full = signal.fftconvolve(spans, kernel, mode="valid", axes=1)
+    assert full.shape[1] == 2 * w_r + 1
+    return full
+
+
+def best_near(profile, centre, reach, low, high):
+    """Largest profile entry within reach of centre and inside [low, high], first on a tie."""
+    lags = [lag for lag in range(centre - reach, centre + reach + 1) if low <= lag <= high]
+    return lags[int(np.argmax([profile[lag] for lag in lags]))]
+
+
+def refine_profile(spans_pre, spans_post, ref_pre, ref_post, w_r, chan_mask, reach=2,
+                   compress="amplitude"):
+    """Same-path peaks and fine offsets of both spans.
+
+    spans_pre and spans_post hold one row per channel of length L + 2 w_r, sample w_r being the
+    coarse reference start. Lags and profiles are indexed from -w_r, so entry i is lag i - w_r.
+    """
+    channels = [h for h in range(spans_pre.shape[0]) if (chan_mask >> h) & 1]
+    c_pre = lag_correlation(np.asarray(spans_pre)[channels], ref_pre, w_r)
+    c_post = lag_correlation(np.asarray(spans_post)[channels], ref_post, w_r)
+    profile_pre = np.sum(np.abs(c_pre) ** 2, axis=0)
+    profile_post = np.sum(np.abs(c_post) ** 2, axis=0)
+    size = 2 * w_r + 1
+
+    # Square roots keep one strong path from outweighing the others, so a path that fades by
+    # more than 3 dB between the ends does not pull the alignment onto its neighbour.
+    shape_pre, shape_post = profile_pre, profile_post
+    if compress == "amplitude":
+        shape_pre, shape_post = np.sqrt(profile_pre), np.sqrt(profile_post)
+    scores = np.zeros(size)
+    for index, shift in enumerate(range(-w_r, w_r + 1)):
+        first, last = max(0, -shift), min(size, size - shift)
+        scores[index] = np.dot(shape_pre[first:last], shape_post[first + shift:last + shift])
+    align = int(np.argmax(scores)) - w_r
+
+    # path strongest over both ends, then each end's own peak next to it
+    low, high = SNAPSHOT, size - 1 - SNAPSHOT
+    lags = np.arange(max(low, low - align), min(high, high - align) + 1)
+    both = profile_pre[lags] + profile_post[lags + align]
+    chosen = int(lags[int(np.argmax(both))])
+    peak_pre = best_near(profile_pre, chosen, reach, low, high)
+    peak_post = best_near(profile_post, chosen + align, reach, low, high)
+
+    grid_pre = fine_grid(c_pre[:, peak_pre - SNAPSHOT:peak_pre + SNAPSHOT + 1])
+    grid_post = fine_grid(c_post[:, peak_post - SNAPSHOT:peak_post + SNAPSHOT + 1])
+    return Refinement(profile_pre, profile_post, align, peak_pre - w_r, peak_post - w_r,
+                      fine_offset(grid_pre), fine_offset(grid_post), grid_pre, grid_post, c_pre, c_post)
+
+
+# SPANS FROM THE RING
+def read_span(mode, bb, start, scale, length):
+    """Resampler output at rate fb from input position start in steps of 1 + a, carrier removed.
+
+    Rows are channels. The carrier Doppler is taken out ahead of the filter, as in the block pass.
+    """
+    positions = start + np.arange(length) * (1 + scale)
+    first = max(int(np.floor(positions[0])) - mode.rs_taps, 0)
+    last = min(int(np.ceil(positions[-1])) + mode.rs_taps, bb.shape[0])
+    origin = int(np.floor(start))
+    step = receiver.carrier_doppler_in(mode, scale)
+    ramp = np.exp(-2j * np.pi * step * (np.arange(first, last) - origin))
+    return receiver.resample(mode, bb[first:last] * ramp[:, None], positions - first).T
+
+
+@dataclass
+class RefinedJob:
+    scale: float
+    t_pre: float               # ring position of the preamble start, sweep bias removed
+    t_post: float
+    rs_start: float            # input position of the first block output
+    result: Refinement
+    raw_pre: float             # before the residual sweep bias is taken out
+    raw_post: float
+
+
+def refine_job(mode, bb, t_pre, t_post, scale, w_r, chan_mask=0xFF, **options):
+    """Second pass from the corrected coarse times and scale, as eu_job_seq would apply it."""
+    step = 1 + scale
+    spans_pre = read_span(mode, bb, t_pre - w_r * step, scale, mode.pre_len + 2 * w_r)
+    spans_post = read_span(mode, bb, t_post - w_r * step, scale, mode.post_len + 2 * w_r)
+    found = refine_profile(spans_pre, spans_post, mode.tables["pre"], mode.tables["post"], w_r,
+                           chan_mask, **options)
+    new_pre = t_pre + found.t_pre * step
+    new_post = t_post + found.t_post * step
+    refined = (new_post - new_pre) / mode.l_nom - 1
+    raw_pre, raw_post = new_pre, new_post
+
+    # The residual scale still moves both sweeps by sweep_delay times it. It cancels in M but
+    # not in the block start, so the preamble time is corrected for it as for the coarse pass.
+    new_pre -= mode.sweep_delay * (refined - scale)
+    new_post -= mode.sweep_delay * (refined - scale)
+    rs_start = new_pre + (mode.d0 - mode.osr * mode.lpc) * (1 + refined)
+    return RefinedJob(refined, new_pre, new_post, rs_start, found, raw_pre, raw_post)

@@ -58,8 +58,8 @@ Targets are the requirements' figures. Each result names the test or make target
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
-| Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2 | 95% of trials | 95% of 100 trials at fc = 10 kHz, 75% of 100 trials at fc = 140 kHz (missed) | `make doppler` |
-| same, short fixed-seed run at fc = 140 kHz | every trial | 10 of 12 (missed) | `doppler_trials` |
+| Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2, a = -1%, 0, +1% | 95% of trials | floating-point model with the refinement pass: 600 of 600 at fc = 140 kHz and 600 of 600 at fc = 10 kHz; not yet measured on the RTL | `make doppler` |
+| same, CI run at fc = 140 kHz | every trial | RTL coarse estimate 9 of 12 (missed); floating-point refinement of the same trials 12 of 12 | `doppler_trials` |
 | OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit), 47 of 48 block-channel pairs (top level) | `omp_behav`, `e2e_qpsk` |
 | LLRs against the reference receiver, e2e mode | sign agreement 0.98, mean difference 6 LSB | 1.000, 0.32 and 0.35 LSB | `e2e_qpsk` |
 | Doppler estimate in the e2e mode (plant +0.005005) | | +0.005011 and +0.005007 | `e2e_qpsk` |
@@ -83,7 +83,7 @@ Targets are the requirements' figures. Each result names the test or make target
 
 Each failing test below stays in the suite and is listed, with its reason, in `dv/known_issues.txt`, so it does not fail CI.
 
-- `doppler_trials` and `make doppler`: the Doppler target is missed at fc/B = 35. At |a| near 1% the carrier Doppler moves the chirp a sixth of the band off its sweep, and the floating-point version of the specified method misses on the same trials, so this is a method limit rather than an RTL fault. The two-path case of the design review still gives the wrong path at one end in about half of the trials.
+- `doppler_trials`: the CI harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refinement pass meets it in the floating-point model (`make doppler`), but the Doppler trials have not yet been run on the RTL with the refinement unit. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 0.585 of the model's trials, with no trial taking different paths at the two ends. Fading moves each sweep's peak, and one sweep per end cannot separate delay from Doppler.
 - `omp_cycles`: OMP needs 1.85 times its budget share at N = 256 with S = 32, because each iteration waits for a whole IFFT and a serial QR update. A block then takes about 88% of its air time instead of 58%. Interleaving two channels would fix it, and that changes the architecture.
 - `mode_change`: one block-channel pair sits at the OMP stop threshold, the device stops one atom before the model, and the pair misses the 1 dB check (15 of 16 against the 95% rule).
 - `omp_reset`, seed 3: a near tie between two atoms (0.9984) picks the branch that is 2.6 dB further from the true channel, and six blocks a seed allow no miss.
