@@ -92,5 +92,4 @@ Each failing test below stays in the suite and is listed, with its reason, in `d
 - Not yet run: the post-equalization SNR sweep on the RTL, a top-level test at the real bit-clock ratio, top-level runs at a = -1% and +1% with the largest fc/B and with a sweep-biased preamble, a top-level run at N = 256, Dp = 2, S = 32 with eight channels, a top-level path at the edge of the guard, a long packet followed at once by a short one, a postamble that runs into the next preamble with equal references, full-block `make synth` (it did not finish in the available time), layout of any unit other than `eu_ring_wr`, and the gate-level run of a synthesized netlist.
 - Top-level tests are not instrumented for coverage, because the instrumented builds take too long for CI. The coverage figures come from the unit tests, and the top-level file itself has no coverage figure (`coverage_top`).
 - During the stopped block synthesis, Yosys warned that bits 0 to 15 of the twiddle word in each `eu_fft_twiddle_rom` copy have no driver. The module synthesized alone gives no such warning. It must be checked on a block netlist before the FFT is trusted at gate level.
-- Formatting: 55 of the 83 RTL files differ from the output of `verible-verilog-format` with its default options. They have not been reformatted yet.
 - The first APB access after a core reset completes with up to two wait states while the reset synchronizer releases the block.
