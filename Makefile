@@ -7,7 +7,7 @@ BUILD      := build
 PYTHON     ?= python3
 TEST_JOBS  ?= 4
 
-.PHONY: coverage formal all ci lint lint-verilator lint-slang lint-format lint-verible elab test mutants mutants-draw synth pnr sweep doppler fft-sweep clean
+.PHONY: coverage formal all ci lint lint-verilator lint-slang lint-format lint-verible elab test mutants mutants-draw synth pnr sweep doppler doppler-refine fft-sweep clean
 
 all: ci
 
@@ -67,6 +67,9 @@ sweep:
 
 doppler:
 	$(PYTHON) dv/model/doppler_trials.py
+
+doppler-refine:
+	$(PYTHON) dv/unit/doppler_refine/sweep.py
 
 fft-sweep:
 	$(PYTHON) dv/unit/fft_common/sweep.py 6

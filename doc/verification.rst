@@ -452,7 +452,10 @@ Make targets
      - ``dv/model/sweep.py`` with 20 trials a point, model only
      - no
    * - ``make doppler``
-     - ``dv/model/doppler_trials.py``, the long Doppler trials
+     - ``dv/model/doppler_trials.py``, the Doppler trials on the floating-point model
+     - no
+   * - ``make doppler-refine``
+     - ``dv/unit/doppler_refine/sweep.py``, the Doppler trials on the RTL streaming and refinement path
      - no
    * - ``make fft-sweep``
      - ``dv/unit/fft_common/sweep.py``, the FFT SNR sweep
@@ -489,8 +492,8 @@ The target is a scale estimate within 2e-5 of the plant's scale in 95% of trials
 0.5 s at 5 dB SNR per hydrophone, across the test plan's sweep. The detector alone gives only the
 coarse estimate, so the trials run the floating-point form of the whole specified method: the
 detector's peak rules on the hydrophone sum, the sequencer's sweep-bias correction and the
-refinement pass on every hydrophone. The RTL harness with eu_dop_refine does not exist yet, so
-the figures below are for the reference model. The CI test ``doppler_trials`` still runs the
+refinement pass on every hydrophone. The figures below are for the reference model, and the
+trials on the RTL with the refinement pass follow them. The CI test ``doppler_trials`` still runs the
 detector and the sequencer in RTL on 12 trials and reports the floating-point refinement of the
 same trials beside them.
 
@@ -759,6 +762,382 @@ Weaknesses
   on the detector's same-path rule.
 - The trials use only B = 4 kHz at OSR 2, the hardest point for the scale. Other bandwidths of the
   sweep have not been run with the refinement.
+
+Trials on the RTL with the refinement pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test ``doppler_refine`` runs the Doppler scale trials through the streaming half and the
+refinement pass in RTL. Baseband frames from the model's plant are injected at the capture
+output and go both to the detector and to the ring writer. The ring lives in the memory port
+model, and the refinement pass reads its spans back through the resampler. We check the job
+record that the sequencer recomputes from the refined times against the plant's scale and
+against the floating-point refinement of the same trials. The test ``doppler_trials`` is kept
+as it is and still measures the coarse estimate alone.
+
+Testbench
+^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Connection
+   * - ``eu_detector``
+     - baseband frames, reference tables, reference read port to ``eu_dop_refine``
+   * - ``eu_ring_wr``
+     - baseband frames, memory port 0, commit pointer to the sequencer and the resampler,
+       protection from the sequencer
+   * - ``eu_job_seq``
+     - detector events, ring drop and error, refinement request and answer, descriptors and
+       completions from the testbench
+   * - ``eu_resampler``
+     - span requests of the pass, memory ports 1 (read) and 2 (write), block command port tied
+       off
+   * - ``eu_dop_refine``
+     - the head job on ``job_o``, start and answer with the sequencer, abort from ``job_abort_o``
+   * - ``eu_tb_mem_port``
+     - three ports, random latency of 2 to 24 cycles and 70% ready
+
+The block stages are stubbed as in ``doppler_trials``. Each stub takes one block command at a
+time and answers it after 2 to 8 cycles, so every job completes and releases its claim. The
+resampler's own block command port stays idle, because the stub stands in for it on the
+sequencer side.
+
+The mode is that of the Doppler trials (hyperbolic sweeps of 512 samples, L_nom 3,488, nblk 3,
+64 resampler taps). The testbench sets the fields below on ``mode_i`` directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``refine_enable``, ``refine_win``
+     - 1, 160
+   * - ``ring_base``, ``ring_log2``
+     - 0x00_4000_0000, 14 (16,384 frames, so the ring wraps in every run)
+   * - ``rs_bank``
+     - 0, prototype words from ``regmap.proto_words``
+   * - ``det_mask``, ``hydro_mask``
+     - all eight channels
+   * - ``job_watchdog``
+     - 0 (off)
+
+Frames are injected at one every 136 cycles, the pace that ``doppler_trials`` uses for the
+detector's correlator. ``gen.py`` builds the stream with ``doppler_trials.build_case``, which also
+stores the model's coarse and refined estimates of every trial in ``truth.json``.
+
+Checks
+^^^^^^
+
+The testbench logs the job record when the pass takes the request (coarse values), the answer
+of the pass with its cycle count, and the record that goes with the first block command
+(refined values). It fails the run on an abort, a no-peak answer, a span AXI error, a ring drop,
+a scratch write or block done from the resampler, a block command offered while the pass is busy,
+a pass still busy at the end, or counts of passes, answers, first blocks and good completions
+that differ. ``check.py`` then compares every trial as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Bound
+     - Reason
+   * - refined scale against the plant
+     - 2e-5
+     - the target
+   * - refined scale against the model's refined scale
+     - 4e-6
+     - the two passes start from coarse times up to 0.03 sample apart and each end is kept to
+       1/256 sample
+   * - refined t_pre and rs_start against the model's
+     - 0.1 sample
+     - a slip in the residual sweep correction moves both by sweep_delay·(a' - a), 0.23 sample
+       for 1e-5 at 140 kHz
+   * - refined t_pre against the nearest path arrival
+     - 1 sample
+     - the model stays within 0.46 sample
+   * - pass status, one job per trial, completion carrying the refined ratio
+     - exact
+     -
+
+The model's expected values come from its own coarse pass, never from the design's. As a
+diagnosis only, ``check.py`` also prints the model refinement started from the design's coarse
+record (column "stage"). It was within 1.2e-6 of the design on every trial we ran.
+
+Results
+^^^^^^^
+
+CI, 4 trials at 140 kHz on seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trial
+     - Scale
+     - Coarse error
+     - Refined error
+     - Model refined error
+     - Design minus model
+     - t_pre error (sample)
+     - Pass cycles
+   * - 0
+     - +0.000236
+     - -1.3e-6
+     - +9.9e-7
+     - +1.1e-6
+     - -8.5e-8
+     - -0.012
+     - 629,534
+   * - 1
+     - -0.010000
+     - +9.3e-6
+     - +3.1e-7
+     - +1.1e-6
+     - -7.6e-7
+     - 0.000
+     - 629,576
+   * - 2
+     - 0
+     - -1.1e-6
+     - -1.1e-6
+     - -1.2e-6
+     - +6.0e-8
+     - +0.012
+     - 629,515
+   * - 3
+     - +0.010000
+     - +1.6e-5
+     - +6.4e-6
+     - +6.7e-6
+     - -2.7e-7
+     - -0.164
+     - 629,543
+
+All four are within 2e-5 in the design and in the model, and the design stays within 7.6e-7 of
+the model. Three runs took 129 s, 200 s and 246 s on the loaded machine. The stimulus takes
+about 17 s, the simulation 53 to 78 s and the check 4 s, and the rest is the build.
+
+Longer runs with ``sweep.py`` (10 trials a simulation, two simulations at a time):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Trials
+     - Within 2e-5, design
+     - Within 2e-5, model
+     - p95 of \|error\|
+     - Largest \|error\|
+     - Largest design minus model
+     - Pass cycles
+   * - 140 kHz, multipath, seed 11
+     - 20
+     - 1.000
+     - 1.000
+     - 7.0e-6
+     - 1.2e-5
+     - 1.3e-6
+     - 629,477 to 629,594
+   * - 10 kHz, multipath, seed 11
+     - 20
+     - 1.000
+     - 1.000
+     - 1.6e-5
+     - 1.7e-5
+     - 9.7e-7
+     - up to 629,611
+   * - 140 kHz, two paths, seed 11
+     - 20 (19 detected)
+     - 13 of 20
+     - 13 of 20
+     - 5.1e-5
+     - 6.4e-5
+     - 1.4e-6
+     - up to 629,592
+
+   * - 140 kHz, multipath, seed 12
+     - 40
+     - 1.000
+     - 1.000
+     - 1.2e-5
+     - 1.4e-5
+     - 1.7e-6
+     - 629,493 to 629,599
+
+Over the 80 multipath trials the design is within 2e-5 on every one, as is the model, and the
+largest difference between the two is 1.7e-6, about 0.006 sample over L_nom.
+
+In the two-path runs the design misses on exactly the trials on which the model misses, and by
+the same amount, because the fading of each path moves both sweep peaks (see "Two-path case").
+One packet was not detected by either. 13 of the 19 refined jobs took the later path, 2 ms
+(16 samples) after the first, at both ends, which is a correct choice with equal paths. The
+design's refined t_pre and rs_start stayed within 0.043 sample of the model's in every run.
+
+The pass takes 629.5 k cycles (1.9 ms at 333 MHz) at W_r = 160, L = 512 and 64 taps, with a
+spread of about 130 cycles from the memory latency. This is above the 0.5 M cycles that the
+refinement unit's notes give as their rough figure for this mode, and within the 0.65 M of the
+Doppler notes.
+
+Long run
+^^^^^^^^
+
+``make doppler-refine`` runs ``dv/unit/doppler_refine/sweep.py``, which builds the bench once into ``build/doppler_refine`` and runs
+the multipath points at 140 kHz and 10 kHz and the two-path point, 40 trials each by default, in
+simulations of 10 trials on two processes. It writes ``summary.txt`` and ``trials.json`` there.
+``--simulator`` reuses a binary, ``--rescore`` checks existing simulations again, and
+``--points``, ``--trials``, ``--per-run`` and ``--seed`` select the run. A run of 120 trials
+takes about 25 minutes on the shared machine. The two-path point is expected to miss as the
+model does, so the script returns non-zero whenever it is included.
+
+Weak points
+^^^^^^^^^^^
+
+- The capture chain is bypassed, so the DDC and the capture-enable phase are not part of these
+  trials. The top-level tests run the pass only with the reset value of REFINE (disabled).
+- The memory port model stands in for ``eu_axi_mgr``, so the span reads never compete with the
+  block stages, the DMA or a slow ring writer for the AXI port.
+- The block stages are stubs and the resampler's block pass is not run, so rs_start and the
+  carrier steps are checked only as numbers in the record, not through resampled blocks.
+- Channel health is tied to zero, so every trial refines on all eight channels. The channel
+  mask of the pass is covered by the unit tests of eu_dop_refine only.
+- Packets are 1,100 frames apart, so a second packet never waits in the queue while the pass
+  runs, and neither an abort nor the job watchdog is exercised here.
+- The CI run has 4 trials at one carrier and one seed. 10 kHz and the two-path case are in the
+  long run only.
+- The bound against the model (4e-6) is a little over twice the largest difference seen
+  (1.7e-6), so a design error of a few 1/256 sample at one end would still pass.
+
+Refinement unit tests
+---------------------
+
+The dr_* tests drive eu_dop_refine alone. The bench plays the resampler and the detector's
+reference port. gen.py builds span samples of eight hydrophones with the model's HFM or
+random-phase references, two paths, fading between the ends and noise, and runs
+``refine.refine_profile`` on the same integer samples. The bench serves every span request from
+those samples and checks that the request is a whole number of steps into one of the two spans,
+stays inside it and carries the job's step, carrier step and mask. The reference port is ready at
+random (25% to 60% of cycles) and answers two cycles later. The points come with random gaps.
+check.py compares the design with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Rule
+   * - profiles
+     - every entry of both, relative error at most 2^-22
+   * - alignment, chosen lags
+     - equal
+   * - fine grids
+     - normalized to their maxima, within 1e-3
+   * - fine offsets
+     - within 1/256 sample
+   * - refined times
+     - exact value of t_c + (lag + u/256)·(1 + a) to within half a unit of 1/256 sample
+   * - stopped passes
+     - status, response at most 200 cycles after the abort or the last span's end, no span
+       request after an abort, and a clean pass afterwards that meets every rule above
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``dr_basic``
+     - seed 1: one chunk (W_r 24, L 256); seed 2: two chunks, unequal reference lengths, banks
+       swapped; seed 3: three chunks with a last chunk of five lags, four hydrophones,
+       random-phase references, ratio below 1; seed 4: two paths 7 samples apart that swap by
+       9 dB between the ends, where an alignment on powers takes the wrong path
+   * - ``dr_abort``
+     - aborts in the preamble chunk, the postamble chunk, the preamble fine timing and the
+       postamble snapshot, AXI errors on the postamble chunk and on the preamble snapshot, each
+       followed by a clean pass
+   * - ``dr_cycles``
+     - W_r 1,024, L 4,096, eight hydrophones, one point per 128 cycles (64 taps); the pass must
+       take at most 20.5 M cycles and match the model
+   * - ``dr_resampled``
+     - the pass on the real resampler, which reads a ring of two arrivals per reference with the
+       carrier Doppler put on from the memory model (W_r 20 and 70, 16 taps, eight and six
+       hydrophones); the model reads the same ring with the resampler's positions, phases and
+       prototype; profiles within 1e-3 of their peak, lags equal, fine offsets within 2/256
+   * - ``rs_span``
+     - three spans of 189 points at step 1 + a against the resampler model (seed 1); an abort in
+       mid-span, then a fresh span (seed 2)
+   * - ``rs_span_error``
+     - a span whose reads meet SLVERR reports it, the spans around it are exact
+   * - ``det_*``
+     - every detector case runs with random reads on the reference port, each checked against the
+       tables, and its events must still match the model
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Result
+     - Measured by
+   * - profile error against the model
+     - at most 1.2e-7 relative (mantissa truncation)
+     - ``dr_basic``, ``dr_cycles``
+   * - alignment and lags
+     - equal in every case
+     - ``dr_basic``, ``dr_abort``, ``dr_cycles``, ``dr_resampled``
+   * - fine offsets
+     - equal to the model in every case
+     - ``dr_basic``, ``dr_abort``, ``dr_cycles``, ``dr_resampled``
+   * - profile error with the resampler in the loop
+     - at most 1.2e-5 of the peak
+     - ``dr_resampled``
+   * - reference reads granted beside the busiest correlator case
+     - 86% of offered reads, detector events unchanged
+     - ``det_throughput``
+   * - pass at W_r 1,024 and L 4,096
+     - 19.94 M cycles, 36 span requests, 151,536 points
+     - ``dr_cycles``
+   * - span output against the resampler model
+     - largest error 1.03 LSB, rms 0.35 LSB
+     - ``rs_span``
+   * - line and branch coverage of the refinement unit
+     - 97.4% of 738 lines, 94.1% of 287 branches
+     - ``dr_basic`` and ``dr_abort`` with ``--coverage``, then ``dv/coverage/report.py``
+   * - line and branch coverage of the resampler with spans
+     - 98.1% of 485 lines, 95.5% of 179 branches
+     - ``rs_*`` with ``--coverage``, then ``dv/coverage/report.py``
+
+Sequencer tests of the pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stub of the pass in the testbench answers each request after a random delay with the status
+and times that the test plans, and shortens its work to a drain when it sees ``job_abort_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - seq_refine
+     - 60 random jobs a seed, two thirds refined: the coarse record and the record at the first
+       block against exact rationals in check.py, including the residual sweep correction, the
+       postamble span in claim_end and a refined interval of exactly 256·L_nom giving a zero
+       scale; no block before the answer; one request per job with the pass and none without;
+       RefineNoPeak keeps the coarse record and pulses once; the completion reports the refined
+       values
+   * - seq_refine_stop
+     - host abort while the pass runs and before it takes the request, watchdog during the pass,
+       AXI error from the pass, abort while an AXI error answer is on its way, watchdog and abort
+       during the recomputation; each ends with the expected status, no block, no claim and an
+       idle pass, and the next job completes with every block
+   * - seq_refine_claims
+     - burst-aligned widened claim of open and queued packets against the claim formula, job
+       start held until the committed pointer passes the postamble span at scale 1 and 1.005,
+       the claim moving to the next widened claim at completion, and no widening without the
+       pass
+   * - regs_refine
+     - the W_r commit rule at OSR·Lg + 32 and one below at OSR 2 and 4, at 1,024 and 1,025, the
+       ring-fit limit and one frame over, the sweep term, the rule ignored while disabled,
+       shadow and active read-back and the REFINE_NO_PEAK counter
 
 Formal proofs
 -------------

@@ -7,6 +7,7 @@
 -F detector/detector.f
 -F jobseq/jobseq.f
 -F resampler/resampler.f
+-F doprefine/doprefine.f
 -F fft/fft.f
 -F cfo/cfo.f
 -F omp/omp.f

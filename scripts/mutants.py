@@ -26,6 +26,7 @@ UNITS = {
     "jobseq":   ("rtl/jobseq", "seq_"),
     "fft":      ("rtl/fft", "fft_"),
     "resampler": ("rtl/resampler", "rs_"),
+    "doprefine": ("rtl/doprefine", "dr_"),
     "cfo":      ("rtl/cfo", "cfo_"),
     "omp":      ("rtl/omp", "omp_"),
     "combiner": ("rtl/combiner", "comb_"),
@@ -74,12 +75,15 @@ FILE_TESTS = {
     "eu_blk_sched.sv": "seq_sched", "eu_job_queue.sv": "seq_queue", "eu_job_seq.sv": "seq_queue",
     "eu_rs_fetch.sv": "rs_ring", "eu_rs_store.sv": "rs_poly", "eu_rs_core.sv": "rs_scale",
     "eu_resampler.sv": "rs_scale",
+    "eu_dr_mac.sv": "dr_basic", "eu_dr_isqrt.sv": "dr_basic", "eu_dr_profile.sv": "dr_basic",
+    "eu_dr_fine.sv": "dr_basic", "eu_dop_refine.sv": "dr_abort",
     "eu_fft.sv": "fft_clients",
 }
 UNIT_TESTS = {
     "common": "common_fifo", "regs": "regs_commit", "axi": "axi_mgr", "dma": "dma_ring",
     "capture": "capture_ddc", "ring": "ring_wr", "detector": "det_pn", "jobseq": "seq_sched",
-    "fft": "fft_snr", "resampler": "rs_scale", "cfo": "cfo_zp", "omp": "omp_behav", "combiner": "comb_modes",
+    "fft": "fft_snr", "resampler": "rs_scale", "doprefine": "dr_basic", "cfo": "cfo_zp",
+    "omp": "omp_behav", "combiner": "comb_modes",
 }
 
 

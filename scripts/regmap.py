@@ -63,6 +63,7 @@ REGISTERS = [
     ("DESC_COUNT", 0x048, "RW", 0x00000000, [("COUNT", 15, 0, None, None)]),
     ("DESC_HEAD", 0x04C, "RO", 0x00000000, [("INDEX", 15, 0, None, None)]),
     ("DESC_TAIL", 0x050, "RW", 0x00000000, [("INDEX", 15, 0, None, None)]),
+    ("REFINE_NO_PEAK", 0x054, "RO", 0x00000000, [("COUNT", 31, 0, None, None)]),
     ("TBL_SEL", 0x060, "RW", 0x00000000, [
         ("TABLE", 2, 0, None, None),
         ("BANK", 4, 4, None, None),
@@ -142,6 +143,10 @@ REGISTERS = [
     ("RING_BASE_LO", 0x15C, "RW", 0x00000000, [("ADDR", 31, 0, "ring_base[31:0]", None)]),
     ("RING_BASE_HI", 0x160, "RW", 0x00000000, [("ADDR", 7, 0, "ring_base[39:32]", None)]),
     ("RING_SIZE", 0x164, "RW", 0x00000010, [("LOG2", 4, 0, "ring_log2", None)]),
+    ("REFINE", 0x168, "RW", 0x00400000, [
+        ("ENABLE", 0, 0, "refine_enable", None),
+        ("WIN", 27, 16, "refine_win", None),
+    ]),
 ]
 
 # Words per table bank and their format

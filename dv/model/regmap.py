@@ -20,7 +20,7 @@ COMMIT_REFUSED = 4
 RULES = {
     "none": 0, "decimation": 1, "osr": 2, "carrier": 3, "subcarriers": 4, "guard": 5,
     "pilots": 6, "sparsity": 7, "dictionary": 8, "reference": 9, "packet": 10, "ring": 11,
-    "ring_busy": 12, "cfo_grid": 13, "resampler": 14, "detector": 15,
+    "ring_busy": 12, "cfo_grid": 13, "resampler": 14, "detector": 15, "refine": 16,
 }
 
 
@@ -79,6 +79,8 @@ def mode_registers(regs, mode, ring_base, bank=0, det_mask=None, chain_bank=0):
         "LNom": dict(Length=mode.l_nom),
         "PostMargin": dict(Margin=mode.post_margin),
         "SweepDelay": dict(Delay=int(round(mode.sweep_delay * 256)) & 0xFFFFFFFF),
+        "Refine": dict(Enable=int(getattr(mode, "refine_enable", False)),
+                       Win=getattr(mode, "refine_win", 64)),
         "BlockFmt": dict(OsrLog2=mode.osr.bit_length() - 1, NLog2=mode.n.bit_length() - 1,
                          CpMode=int(mode.cp_mode), MapBank=bank),
         "Guard": dict(Lg=mode.lg, Lpc=mode.lpc),

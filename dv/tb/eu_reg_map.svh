@@ -155,6 +155,9 @@ localparam int unsigned EuDescHeadIndexWidth = 16;
 localparam logic [11:0] EuRegDescTail = 12'h050;
 localparam int unsigned EuDescTailIndexLsb = 0;
 localparam int unsigned EuDescTailIndexWidth = 16;
+localparam logic [11:0] EuRegRefineNoPeak = 12'h054;
+localparam int unsigned EuRefineNoPeakCountLsb = 0;
+localparam int unsigned EuRefineNoPeakCountWidth = 32;
 localparam logic [11:0] EuRegTblSel = 12'h060;
 localparam int unsigned EuTblSelTableLsb = 0;
 localparam int unsigned EuTblSelTableWidth = 3;
@@ -287,10 +290,15 @@ localparam int unsigned EuRingBaseHiAddrWidth = 8;
 localparam logic [11:0] EuRegRingSize = 12'h164;
 localparam int unsigned EuRingSizeLog2Lsb = 0;
 localparam int unsigned EuRingSizeLog2Width = 5;
+localparam logic [11:0] EuRegRefine = 12'h168;
+localparam int unsigned EuRefineEnableLsb = 0;
+localparam int unsigned EuRefineEnableWidth = 1;
+localparam int unsigned EuRefineWinLsb = 16;
+localparam int unsigned EuRefineWinWidth = 12;
 
 // EVERY REGISTER
 // Access codes: 0 RW, 1 RO, 2 W1C, 3 WO.
-localparam int unsigned EuRegCount = 75;
+localparam int unsigned EuRegCount = 78;
 localparam logic [11:0] EuRegOffset[EuRegCount] = '{
     12'h000,
     12'h004,
@@ -313,6 +321,7 @@ localparam logic [11:0] EuRegOffset[EuRegCount] = '{
     12'h048,
     12'h04C,
     12'h050,
+    12'h054,
     12'h060,
     12'h064,
     12'h100,
@@ -341,6 +350,7 @@ localparam logic [11:0] EuRegOffset[EuRegCount] = '{
     12'h15C,
     12'h160,
     12'h164,
+    12'h168,
     12'h300,
     12'h304,
     12'h308,
@@ -366,7 +376,8 @@ localparam logic [11:0] EuRegOffset[EuRegCount] = '{
     12'h358,
     12'h35C,
     12'h360,
-    12'h364
+    12'h364,
+    12'h368
 };
 localparam logic [1:0] EuRegAccess[EuRegCount] = '{
     2'd1,
@@ -390,6 +401,7 @@ localparam logic [1:0] EuRegAccess[EuRegCount] = '{
     2'd0,
     2'd1,
     2'd0,
+    2'd1,
     2'd0,
     2'd3,
     2'd0,
@@ -418,6 +430,8 @@ localparam logic [1:0] EuRegAccess[EuRegCount] = '{
     2'd0,
     2'd0,
     2'd0,
+    2'd0,
+    2'd1,
     2'd1,
     2'd1,
     2'd1,
@@ -469,6 +483,7 @@ localparam logic [31:0] EuRegReset[EuRegCount] = '{
     32'h00000000,
     32'h00000000,
     32'h00000000,
+    32'h00000000,
     32'h40000000,
     32'h0C000001,
     32'h007F0000,
@@ -495,6 +510,7 @@ localparam logic [31:0] EuRegReset[EuRegCount] = '{
     32'h00000000,
     32'h00000000,
     32'h00000010,
+    32'h00400000,
     32'h40000000,
     32'h0C000001,
     32'h007F0000,
@@ -520,7 +536,8 @@ localparam logic [31:0] EuRegReset[EuRegCount] = '{
     32'h00000000,
     32'h00000000,
     32'h00000000,
-    32'h00000010
+    32'h00000010,
+    32'h00400000
 };
 localparam logic [31:0] EuRegWriteMask[EuRegCount] = '{
     32'h00000000,
@@ -544,6 +561,7 @@ localparam logic [31:0] EuRegWriteMask[EuRegCount] = '{
     32'h0000FFFF,
     32'h00000000,
     32'h0000FFFF,
+    32'h00000000,
     32'h3FFF0017,
     32'hFFFFFFFF,
     32'hFFFFFFFF,
@@ -572,6 +590,8 @@ localparam logic [31:0] EuRegWriteMask[EuRegCount] = '{
     32'hFFFFFFFF,
     32'h000000FF,
     32'h0000001F,
+    32'h0FFF0001,
+    32'h00000000,
     32'h00000000,
     32'h00000000,
     32'h00000000,
@@ -621,6 +641,7 @@ localparam logic [31:0] EuRegReadMask[EuRegCount] = '{
     32'h0000FFFF,
     32'h0000FFFF,
     32'h0000FFFF,
+    32'hFFFFFFFF,
     32'h3FFF0017,
     32'h00000000,
     32'hFFFFFFFF,
@@ -649,6 +670,7 @@ localparam logic [31:0] EuRegReadMask[EuRegCount] = '{
     32'hFFFFFFFF,
     32'h000000FF,
     32'h0000001F,
+    32'h0FFF0001,
     32'hFFFFFFFF,
     32'h1F011F7F,
     32'h00FFFFFF,
@@ -674,7 +696,8 @@ localparam logic [31:0] EuRegReadMask[EuRegCount] = '{
     32'hFFFFFFFF,
     32'hFFFFFFFF,
     32'h000000FF,
-    32'h0000001F
+    32'h0000001F,
+    32'h0FFF0001
 };
 localparam string EuRegName[EuRegCount] = '{
     "ID",
@@ -698,6 +721,7 @@ localparam string EuRegName[EuRegCount] = '{
     "DESC_COUNT",
     "DESC_HEAD",
     "DESC_TAIL",
+    "REFINE_NO_PEAK",
     "TBL_SEL",
     "TBL_DATA",
     "NCO_WORD",
@@ -726,6 +750,7 @@ localparam string EuRegName[EuRegCount] = '{
     "RING_BASE_LO",
     "RING_BASE_HI",
     "RING_SIZE",
+    "REFINE",
     "ACTIVE_NCO_WORD",
     "ACTIVE_CIC",
     "ACTIVE_CLIP_LEVEL",
@@ -751,7 +776,8 @@ localparam string EuRegName[EuRegCount] = '{
     "ACTIVE_JOB_WATCHDOG",
     "ACTIVE_RING_BASE_LO",
     "ACTIVE_RING_BASE_HI",
-    "ACTIVE_RING_SIZE"
+    "ACTIVE_RING_SIZE",
+    "ACTIVE_REFINE"
 };
 
 // COMMIT RESULTS

@@ -4,7 +4,9 @@ module eu_detector
   import eu_det_pkg::*;
 #(
     parameter eu_cfg_t     Cfg        = EuCfgDefault,
-    parameter int unsigned InputDepth = 16
+    parameter int unsigned InputDepth = 16,
+    parameter type         ref_req_t  = eu_ref_rd_req_t,
+    parameter type         ref_rsp_t  = eu_ref_rd_rsp_t
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -14,7 +16,9 @@ module eu_detector
     input  logic         bb_valid_i,
     input  eu_bb_frame_t bb_frame_i,
     output eu_det_evt_t  evt_o,
-    output logic         boundary_o
+    output logic         boundary_o,
+    input  ref_req_t     ref_req_i,   // reference reads of the refinement pass
+    output ref_rsp_t     ref_rsp_o
 );
 
   localparam int unsigned MinSpacing = 8;  // cycles between samples, sets the tracker spacing
@@ -239,7 +243,9 @@ module eu_detector
   logic       [1:0][ErefWidth-1:0] eref_q;
 
   eu_det_corr #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .ref_req_t(ref_req_t),
+      .ref_rsp_t(ref_rsp_t)
   ) u_corr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -248,6 +254,8 @@ module eu_detector
       .hist_addr_i   (ready_addr_q),
       .hist_data_i   (ready_sample),
       .tbl_wr_i      (tbl_wr_i),
+      .ref_req_i     (ref_req_i),
+      .ref_rsp_o     (ref_rsp_o),
       .start_i       (corr_start),
       .ready_o       (corr_ready),
       .start_bank_i  (corr_bank),

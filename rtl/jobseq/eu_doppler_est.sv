@@ -11,6 +11,8 @@ module eu_doppler_est
     input  time_t              t_post_i,
     input  eu_mode_t           mode_i,
     input  logic        [ 7:0] margin_i,       // resampler filter margin, frames
+    input  logic        [35:0] ratio_base_i,   // scale the peak times were measured at, 4.32
+    input  logic        [15:0] span_i,         // outputs read from t_post on, 0 for none
     output logic               busy_o,
     output logic               done_o,
     output logic               valid_o,        // interval gave a usable scale
@@ -50,7 +52,12 @@ module eu_doppler_est
     StLast,
     StLastLow,
     StLastHigh,
-    StClaimEnd
+    StClaimEnd,
+    StSpan,
+    StSpanLow,
+    StSpanHigh,
+    StSpanEnd,
+    StSpanMax
   } state_e;
 
   state_e                      state;
@@ -67,6 +74,8 @@ module eu_doppler_est
   logic        [         15:0] nblk;
   logic signed [         26:0] first_offset;  // d0 - OSR Lpc, fb samples
   logic        [          7:0] margin;
+  logic        [         35:0] ratio_base;
+  logic        [         15:0] span;
 
   // INTERMEDIATE RESULTS
   logic        [         56:0] interval;  // t_post - t_pre, sign in the top bit
@@ -74,6 +83,8 @@ module eu_doppler_est
   logic        [         35:0] a_magnitude;
   logic                        turn_negative;  // sign of 1/(1+a) - 1
   logic        [         35:0] turn_magnitude;
+  logic                        residual_negative;  // sign of the scale left in the times
+  logic        [         35:0] residual_magnitude;
   logic        [         35:0] sweep_shift;  // |sweep_delay a|, 1/256 samples
   logic                        sweep_negative;
   logic        [WideWidth-1:0] add_a;
@@ -154,46 +165,50 @@ module eu_doppler_est
   // SEQUENCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state          <= StIdle;
-      t_pre          <= '0;
-      t_post         <= '0;
-      l_nom          <= '0;
-      osr_log2       <= '0;
-      nco_word       <= '0;
-      cic_ratio      <= '0;
-      sweep_delay    <= '0;
-      block_len      <= '0;
-      nblk           <= '0;
-      first_offset   <= '0;
-      margin         <= '0;
-      interval       <= '0;
-      a_negative     <= 1'b0;
-      a_magnitude    <= '0;
-      turn_negative  <= 1'b0;
-      turn_magnitude <= '0;
-      div_inverse    <= 1'b0;
-      sweep_shift    <= '0;
-      sweep_negative <= 1'b0;
-      add_a          <= '0;
-      add_b          <= '0;
-      add_carry_in   <= 1'b0;
-      add_carry      <= 1'b0;
-      add_low        <= '0;
-      div_start      <= 1'b0;
-      mul_start      <= 1'b0;
-      mul_a          <= '0;
-      mul_b          <= '0;
-      done_o         <= 1'b0;
-      valid_o        <= 1'b0;
-      ratio_o        <= '0;
-      rs_step_o      <= '0;
-      cd_step_in_o   <= '0;
-      cd_step_out_o  <= '0;
-      t_pre_o        <= '0;
-      t_post_o       <= '0;
-      rs_start_o     <= '0;
-      blk_step_o     <= '0;
-      claim_end_o    <= '0;
+      state              <= StIdle;
+      t_pre              <= '0;
+      t_post             <= '0;
+      l_nom              <= '0;
+      osr_log2           <= '0;
+      nco_word           <= '0;
+      cic_ratio          <= '0;
+      sweep_delay        <= '0;
+      block_len          <= '0;
+      nblk               <= '0;
+      first_offset       <= '0;
+      margin             <= '0;
+      ratio_base         <= '0;
+      span               <= '0;
+      interval           <= '0;
+      a_negative         <= 1'b0;
+      a_magnitude        <= '0;
+      turn_negative      <= 1'b0;
+      turn_magnitude     <= '0;
+      residual_negative  <= 1'b0;
+      residual_magnitude <= '0;
+      div_inverse        <= 1'b0;
+      sweep_shift        <= '0;
+      sweep_negative     <= 1'b0;
+      add_a              <= '0;
+      add_b              <= '0;
+      add_carry_in       <= 1'b0;
+      add_carry          <= 1'b0;
+      add_low            <= '0;
+      div_start          <= 1'b0;
+      mul_start          <= 1'b0;
+      mul_a              <= '0;
+      mul_b              <= '0;
+      done_o             <= 1'b0;
+      valid_o            <= 1'b0;
+      ratio_o            <= '0;
+      rs_step_o          <= '0;
+      cd_step_in_o       <= '0;
+      cd_step_out_o      <= '0;
+      t_pre_o            <= '0;
+      t_post_o           <= '0;
+      rs_start_o         <= '0;
+      blk_step_o         <= '0;
+      claim_end_o        <= '0;
     end else begin
       div_start <= 1'b0;
       mul_start <= 1'b0;
@@ -213,6 +228,8 @@ module eu_doppler_est
             nblk         <= mode_i.nblk;
             first_offset <= 27'(mode_i.d0) - (27'(mode_i.lpc) << mode_i.osr_log2);
             margin       <= margin_i;
+            ratio_base   <= ratio_base_i;
+            span         <= span_i;
             state        <= StInterval;
           end
         end
@@ -246,13 +263,16 @@ module eu_doppler_est
 
         StDivide: begin
           if (div_done) begin
-            ratio_o     <= div_quo;
-            rs_step_o   <= div_quo << osr_log2;
-            a_negative  <= (div_quo < RatioOne);
+            ratio_o <= div_quo;
+            rs_step_o <= div_quo << osr_log2;
+            a_negative <= (div_quo < RatioOne);
             a_magnitude <= (div_quo < RatioOne) ? RatioOne - div_quo : div_quo - RatioOne;
+            residual_negative <= (div_quo < ratio_base);
+            residual_magnitude <= (div_quo < ratio_base) ? ratio_base - div_quo
+                                                         : div_quo - ratio_base;
             div_inverse <= 1'b1;
-            div_start   <= 1'b1;
-            state       <= StInverse;
+            div_start <= 1'b1;
+            state <= StInverse;
           end
         end
 
@@ -298,7 +318,7 @@ module eu_doppler_est
           if (mul_done) begin
             cd_step_in_o <= carrier_in_mag;
             mul_a        <= sweep_delay[31] ? -MulWidth'(sweep_delay) : MulWidth'(sweep_delay);
-            mul_b        <= MulWidth'(a_magnitude);
+            mul_b        <= MulWidth'(residual_magnitude);
             mul_start    <= 1'b1;
             state        <= StSweep;
           end
@@ -310,12 +330,12 @@ module eu_doppler_est
           end
           if (mul_done) begin
             sweep_shift    <= mul_prod[67:32] + 36'(mul_prod[31]);
-            sweep_negative <= sweep_delay[31] ^ a_negative;
+            sweep_negative <= sweep_delay[31] ^ residual_negative;
             state          <= StSweepApply;
           end
         end
 
-        // t_corr = t - sweep_delay a
+        // t_corr = t - sweep_delay (ratio - ratio_base)
         StSweepApply: begin
           if (sweep_negative) begin
             t_pre_o  <= t_pre + TimeWidth'(sweep_shift);
@@ -401,9 +421,54 @@ module eu_doppler_est
 
         StClaimEnd: begin
           claim_end_o <= add_a[WideWidth-1:32] + FrameIdxWidth'(margin) + 1'b1;
-          valid_o     <= 1'b1;
-          done_o      <= 1'b1;
-          state       <= StIdle;
+          if (span == '0) begin
+            valid_o <= 1'b1;
+            done_o  <= 1'b1;
+            state   <= StIdle;
+          end else begin
+            mul_a     <= MulWidth'(span);
+            mul_b     <= MulWidth'(ratio_o);
+            mul_start <= 1'b1;
+            state     <= StSpan;
+          end
+        end
+
+        // The postamble span read by the refinement pass usually ends after the last block.
+        StSpan: begin
+          if (mul_done) begin
+            add_a        <= {t_post_o, 24'd0};
+            add_b        <= mul_prod;
+            add_carry_in <= 1'b0;
+            state        <= StSpanLow;
+          end
+        end
+
+        StSpanLow: begin
+          {add_carry, add_low} <= {1'b0, add_a[HalfWidth-1:0]} + {1'b0, add_b[HalfWidth-1:0]}
+                                  + (HalfWidth + 1)'(add_carry_in);
+          state <= StSpanHigh;
+        end
+
+        StSpanHigh: begin
+          add_a <= {
+            add_a[WideWidth-1:HalfWidth] + add_b[WideWidth-1:HalfWidth] + HalfWidth'(add_carry),
+            add_low
+          };
+          state <= StSpanEnd;
+        end
+
+        StSpanEnd: begin
+          add_b[FrameIdxWidth-1:0] <= add_a[WideWidth-1:32] + FrameIdxWidth'(margin) + 1'b1;
+          state <= StSpanMax;
+        end
+
+        StSpanMax: begin
+          if (add_b[FrameIdxWidth-1:0] > claim_end_o) begin
+            claim_end_o <= add_b[FrameIdxWidth-1:0];
+          end
+          valid_o <= 1'b1;
+          done_o  <= 1'b1;
+          state   <= StIdle;
         end
 
         default: state <= StIdle;

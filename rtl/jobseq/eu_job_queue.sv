@@ -17,6 +17,9 @@ module eu_job_queue
     input  frame_idx_t                         commit_ptr_i,
     input  logic                               advance_i,
     input  frame_idx_t                         advance_claim_i,
+    input  logic                               update_i,            // refined head record
+    input  eu_job_t                            update_job_i,
+    input  logic       [                 63:0] update_blk_step_i,
     output logic                               full_o,
     output logic                               head_valid_o,
     output eu_job_t                            head_o,
@@ -77,6 +80,12 @@ module eu_job_queue
         entry_claim[head] <= advance_claim_i;
       end
 
+      // The refinement pass rewrites the scale fields of the running job.
+      if (update_i) begin
+        entry[head]          <= update_job_i;
+        entry_blk_step[head] <= update_blk_step_i;
+      end
+
       if (push_i) begin
         entry[tail]             <= job_i;
         entry_valid[tail]       <= 1'b1;
@@ -134,6 +143,10 @@ module eu_job_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) count == CntWidth'($countones(
       entry_valid
   )));
+  update_running_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    update_i |-> running_i && entry_valid[head] && !pop_i
+                 && update_job_i.tag == entry[head].tag);
   tail_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && !full_o |-> !entry_valid[tail]);
 `endif

@@ -5,58 +5,66 @@ module eu_job_seq
     parameter eu_cfg_t Cfg = EuCfgDefault,
     parameter int unsigned FilterGuard = 4  // frames kept beyond half the resampler taps
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  eu_mode_t            mode_i,
-    input  logic         [63:0] cycle_i,
-    input  eu_det_evt_t         det_evt_i,
-    input  eu_health_t          health_i,
-    input  logic                ring_drop_i,
-    input  frame_idx_t          ring_drop_index_i,
-    input  logic                ring_error_i,
-    input  frame_idx_t          commit_ptr_i,
-    output logic                protect_valid_o,
-    output frame_idx_t          protect_ptr_o,
-    output logic                claims_held_o,
-    output bank_use_t           bank_use_o,
-    input  logic                desc_valid_i,
-    input  eu_desc_t            desc_i,
-    output logic                desc_take_o,
-    input  logic                host_abort_i,
-    output eu_job_t             job_o,
-    output logic                job_active_o,
-    output logic                job_abort_o,
-    output logic                rs_cmd_valid_o,
-    input  logic                rs_cmd_ready_i,
-    output eu_blk_cmd_t         rs_cmd_o,
-    input  logic                rs_done_valid_i,
-    input  eu_blk_done_t        rs_done_i,
-    output logic                cfo_cmd_valid_o,
-    input  logic                cfo_cmd_ready_i,
-    output eu_blk_cmd_t         cfo_cmd_o,
-    input  logic                cfo_done_valid_i,
-    input  eu_blk_done_t        cfo_done_i,
-    output logic                omp_cmd_valid_o,
-    input  logic                omp_cmd_ready_i,
-    output eu_blk_cmd_t         omp_cmd_o,
-    input  logic                omp_done_valid_i,
-    input  eu_blk_done_t        omp_done_i,
-    output logic                comb_cmd_valid_o,
-    input  logic                comb_cmd_ready_i,
-    output eu_blk_cmd_t         comb_cmd_o,
-    input  logic                comb_done_valid_i,
-    input  eu_blk_done_t        comb_done_i,
-    output logic                cpl_valid_o,
-    input  logic                cpl_ready_i,
-    output eu_cpl_t             cpl_o,
-    input  logic                cpl_done_i,
-    input  logic                desc_error_i,
-    output irq_vec_t            irq_events_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  eu_mode_t              mode_i,
+    input  logic           [63:0] cycle_i,
+    input  eu_det_evt_t           det_evt_i,
+    input  eu_health_t            health_i,
+    input  logic                  ring_drop_i,
+    input  frame_idx_t            ring_drop_index_i,
+    input  logic                  ring_error_i,
+    input  frame_idx_t            commit_ptr_i,
+    output logic                  protect_valid_o,
+    output frame_idx_t            protect_ptr_o,
+    output logic                  claims_held_o,
+    output bank_use_t             bank_use_o,
+    input  logic                  desc_valid_i,
+    input  eu_desc_t              desc_i,
+    output logic                  desc_take_o,
+    input  logic                  host_abort_i,
+    output eu_job_t               job_o,
+    output logic                  job_active_o,
+    output logic                  job_abort_o,
+    output logic                  rs_cmd_valid_o,
+    input  logic                  rs_cmd_ready_i,
+    output eu_blk_cmd_t           rs_cmd_o,
+    input  logic                  rs_done_valid_i,
+    input  eu_blk_done_t          rs_done_i,
+    output logic                  cfo_cmd_valid_o,
+    input  logic                  cfo_cmd_ready_i,
+    output eu_blk_cmd_t           cfo_cmd_o,
+    input  logic                  cfo_done_valid_i,
+    input  eu_blk_done_t          cfo_done_i,
+    output logic                  omp_cmd_valid_o,
+    input  logic                  omp_cmd_ready_i,
+    output eu_blk_cmd_t           omp_cmd_o,
+    input  logic                  omp_done_valid_i,
+    input  eu_blk_done_t          omp_done_i,
+    output logic                  comb_cmd_valid_o,
+    input  logic                  comb_cmd_ready_i,
+    output eu_blk_cmd_t           comb_cmd_o,
+    input  logic                  comb_done_valid_i,
+    input  eu_blk_done_t          comb_done_i,
+    output logic                  refine_req_valid_o,
+    input  logic                  refine_req_ready_i,
+    input  logic                  refine_rsp_valid_i,
+    input  eu_refine_rsp_t        refine_rsp_i,
+    input  logic                  refine_busy_i,
+    output logic                  refine_no_peak_o,    // pass kept the coarse times
+    output logic                  cpl_valid_o,
+    input  logic                  cpl_ready_i,
+    output eu_cpl_t               cpl_o,
+    input  logic                  cpl_done_i,
+    input  logic                  desc_error_i,
+    output irq_vec_t              irq_events_o
 );
 
   localparam int unsigned NumSlots = 2;  // one per detector packet slot
   localparam int unsigned Depth = Cfg.JobQueueDepth;
   localparam int unsigned NumClaims = NumSlots + Depth;
+  localparam logic [35:0] RatioOne = 36'h1_0000_0000;
+  localparam int unsigned BurstFrames = 8;
 
   // Frames read on either side of an output by the resampler filter.
   function automatic frame_idx_t filter_margin(input eu_mode_t mode);
@@ -64,10 +72,25 @@ module eu_job_seq
   endfunction
 
   // Room for the sweep correction, which moves t_pre by up to 1% of sweep_delay.
+  // The refinement pass also reads W_r outputs ahead of t_pre at step 1 + a, and
+  // W_r/64 covers a coarse scale up to 1.5%.
   function automatic frame_idx_t open_margin(input eu_mode_t mode);
     logic [31:0] sweep_magnitude;
+    logic [15:0] refine_extra;
+    frame_idx_t margin;
     sweep_magnitude = mode.sweep_delay[31] ? -mode.sweep_delay : mode.sweep_delay;
-    return filter_margin(mode) + FrameIdxWidth'(sweep_magnitude >> 14);
+    refine_extra = 16'(mode.refine_win) + 16'(mode.refine_win >> 6);
+    refine_extra = refine_extra + ((16'(mode.rs_taps) + 16'd1) >> 1);
+    margin = filter_margin(mode) + FrameIdxWidth'(sweep_magnitude >> 14);
+    if (mode.refine_enable) begin
+      margin = margin + FrameIdxWidth'(refine_extra);
+    end
+    return margin;
+  endfunction
+
+  // Outputs the postamble span reads from t_post on.
+  function automatic logic [15:0] post_span(input eu_mode_t mode);
+    return mode.refine_enable ? 16'(mode.post_len) + 16'(mode.refine_win) : '0;
   endfunction
 
   irq_vec_t                        irq_next;
@@ -100,6 +123,7 @@ module eu_job_seq
   // from the snapshot, saturating subtract, then the clamp to the pointer.
   logic       [            2:0] open_stage;
   logic                         open_pkt;
+  logic                         open_round;
   frame_idx_t                   open_margin_q;
   frame_idx_t                   open_base;
   frame_idx_t                   clamped_base;
@@ -114,6 +138,7 @@ module eu_job_seq
       open_stage    <= '0;
       open_pkt      <= 1'b0;
       open_margin_q <= '0;
+      open_round    <= 1'b0;
       open_base     <= '0;
     end else begin
       open_stage <= {open_stage[1:0], preamble_taken};
@@ -121,7 +146,14 @@ module eu_job_seq
         open_pkt <= det_evt_i.pkt;
       end
       open_margin_q <= open_margin(slot_mode[open_pkt]);
-      open_base     <= open_difference[FrameIdxWidth] ? '0 : open_difference[FrameIdxWidth-1:0];
+      open_round    <= slot_mode[open_pkt].refine_enable;
+      if (open_difference[FrameIdxWidth]) begin
+        open_base <= '0;
+      end else if (open_round) begin
+        open_base <= open_difference[FrameIdxWidth-1:0] & ~FrameIdxWidth'(BurstFrames - 1);
+      end else begin
+        open_base <= open_difference[FrameIdxWidth-1:0];
+      end
     end
   end
 
@@ -203,6 +235,19 @@ module eu_job_seq
 
   close_state_e        close_state;
 
+  // The closing packet and the running job's refinement share the estimator. A
+  // closing packet goes first, and the recomputation starts only when no slot is
+  // closing.
+  logic                close_est_start;
+  logic                rescale_est_start;
+  logic                est_claimed;
+  logic                est_for_job;  // the running job's recomputation owns the result
+  time_t               est_t_pre_in;
+  time_t               est_t_post_in;
+  eu_mode_t            est_mode_in;
+  logic         [35:0] est_ratio_base;
+  logic         [15:0] est_span;
+
   logic                est_start;
   logic                est_busy;
   logic                est_done;
@@ -217,16 +262,21 @@ module eu_job_seq
   logic         [63:0] est_blk_step;
   frame_idx_t          est_claim_end;
 
+  assign est_start   = close_est_start || rescale_est_start;
+  assign est_claimed = est_busy || est_start;
+
   eu_doppler_est #(
       .Cfg(Cfg)
   ) u_doppler_est (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (est_start),
-      .t_pre_i      (slot_t_pre[close_sel]),
-      .t_post_i     (slot_t_post[close_sel]),
-      .mode_i       (slot_mode[close_sel]),
-      .margin_i     (8'(filter_margin(slot_mode[close_sel]))),
+      .t_pre_i      (est_t_pre_in),
+      .t_post_i     (est_t_post_in),
+      .mode_i       (est_mode_in),
+      .margin_i     (8'(filter_margin(est_mode_in))),
+      .ratio_base_i (est_ratio_base),
+      .span_i       (est_span),
       .busy_o       (est_busy),
       .done_o       (est_done),
       .valid_o      (est_valid),
@@ -250,21 +300,21 @@ module eu_job_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      close_state <= CloseIdle;
-      close_sel   <= 1'b0;
-      est_start   <= 1'b0;
+      close_state     <= CloseIdle;
+      close_sel       <= 1'b0;
+      close_est_start <= 1'b0;
     end else begin
-      est_start <= 1'b0;
+      close_est_start <= 1'b0;
       unique case (close_state)
         CloseIdle: begin
-          if (|slot_closing) begin
-            close_sel   <= !slot_closing[0];
-            close_state <= CloseEstimate;
-            est_start   <= slot_closing[0] ? !slot_timeout[0] : !slot_timeout[1];
+          if (|slot_closing && !est_claimed) begin
+            close_sel       <= !slot_closing[0];
+            close_state     <= CloseEstimate;
+            close_est_start <= slot_closing[0] ? !slot_timeout[0] : !slot_timeout[1];
           end
         end
         CloseEstimate: begin
-          if (slot_timeout[close_sel] || est_done) begin
+          if (slot_timeout[close_sel] || (est_done && !est_for_job)) begin
             close_state <= ClosePush;
           end
         end
@@ -280,6 +330,7 @@ module eu_job_seq
   always_comb begin
     frame_idx_t post_frame;
     post_frame          = slot_t_post[close_sel][TimeWidth-1:TimeFracWidth];
+    post_frame          = post_frame + FrameIdxWidth'(post_span(slot_mode[close_sel]));
 
     new_job             = '0;
     new_job.tag         = next_tag;
@@ -319,6 +370,8 @@ module eu_job_seq
   // JOB QUEUE
   typedef enum logic [2:0] {
     JobIdle,
+    JobRefine,
+    JobRescale,
     JobRun,
     JobDrain,
     JobCpl,
@@ -329,6 +382,8 @@ module eu_job_seq
 
   logic                   pop;
   logic                   job_start;
+  logic                   refine_update;
+  eu_job_t                refined_job;
   logic                   advance_apply;
   frame_idx_t             advance_claim;
   logic                   head_ready;
@@ -358,6 +413,9 @@ module eu_job_seq
       .commit_ptr_i      (commit_ptr_i),
       .advance_i         (advance_apply),
       .advance_claim_i   (advance_claim),
+      .update_i          (refine_update),
+      .update_job_i      (refined_job),
+      .update_blk_step_i (est_blk_step),
       .full_o            (queue_full),
       .head_valid_o      (head_valid),
       .head_o            (head_job),
@@ -396,6 +454,12 @@ module eu_job_seq
   logic           sched_axi_error;
   logic           sched_rs_advance;
 
+  logic           refine_taken;  // request accepted, response still due
+  logic           rescale_started;
+  time_t          refined_t_pre;
+  time_t          refined_t_post;
+  logic           rescale_done;
+
   always_comb begin
     job_o              = head_job;
     job_o.status       = run_status;
@@ -413,16 +477,65 @@ module eu_job_seq
   assign watchdog_expired = (head_job.mode.job_watchdog != '0)
                             && (watchdog_count >= head_job.mode.job_watchdog);
 
+  // REFINEMENT PASS
+  assign refine_req_valid_o = (job_state == JobRefine) && !refine_taken && !stop_request;
+  assign rescale_done = (job_state == JobRescale) && rescale_started && est_done && est_for_job;
+  assign refine_update = rescale_done && est_valid && !stop_request;
+
+  always_comb begin
+    est_t_pre_in   = slot_t_pre[close_sel];
+    est_t_post_in  = slot_t_post[close_sel];
+    est_mode_in    = slot_mode[close_sel];
+    est_ratio_base = RatioOne;
+    est_span       = post_span(slot_mode[close_sel]);
+    if (rescale_est_start) begin
+      est_t_pre_in   = refined_t_pre;
+      est_t_post_in  = refined_t_post;
+      est_mode_in    = head_job.mode;
+      est_ratio_base = head_job.ratio;
+      est_span       = '0;
+    end
+  end
+
+  // Refined times replace the coarse ones. They still carry the sweep bias of the
+  // scale left over after the coarse pass, which the estimator removes.
+  always_comb begin
+    refined_job             = head_job;
+    refined_job.t_pre       = est_t_pre;
+    refined_job.t_post      = est_t_post;
+    refined_job.ratio       = est_ratio;
+    refined_job.rs_step     = est_rs_step;
+    refined_job.rs_start    = est_rs_start;
+    refined_job.cd_step_in  = est_cd_step_in;
+    refined_job.cd_step_out = est_cd_step_out;
+    refined_job.claim_end   = est_claim_end;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_state        <= JobIdle;
-      run_status       <= StatusOk;
-      run_scratch_base <= '0;
-      run_scratch_size <= '0;
-      no_desc_raised   <= 1'b0;
-      watchdog_count   <= '0;
-      cpl_sent         <= 1'b0;
+      job_state         <= JobIdle;
+      run_status        <= StatusOk;
+      run_scratch_base  <= '0;
+      run_scratch_size  <= '0;
+      no_desc_raised    <= 1'b0;
+      watchdog_count    <= '0;
+      cpl_sent          <= 1'b0;
+      refine_taken      <= 1'b0;
+      rescale_started   <= 1'b0;
+      rescale_est_start <= 1'b0;
+      est_for_job       <= 1'b0;
+      refined_t_pre     <= '0;
+      refined_t_post    <= '0;
+      refine_no_peak_o  <= 1'b0;
     end else begin
+      rescale_est_start <= 1'b0;
+      refine_no_peak_o  <= 1'b0;
+      if (close_est_start) begin
+        est_for_job <= 1'b0;
+      end else if (rescale_est_start) begin
+        est_for_job <= 1'b1;
+      end
+
       unique case (job_state)
         JobIdle: begin
           if (job_start) begin
@@ -432,9 +545,71 @@ module eu_job_seq
             no_desc_raised   <= 1'b0;
             watchdog_count   <= '0;
             cpl_sent         <= 1'b0;
-            job_state        <= (head_status == StatusOk) ? JobRun : JobCpl;
+            refine_taken     <= 1'b0;
+            rescale_started  <= 1'b0;
+            if (head_status != StatusOk) begin
+              job_state <= JobCpl;
+            end else if (head_job.mode.refine_enable) begin
+              job_state <= JobRefine;
+            end else begin
+              job_state <= JobRun;
+            end
           end else if (head_ready && !desc_valid_i && !desc_error_i) begin
             no_desc_raised <= 1'b1;
+          end
+        end
+
+        // A stop before the request is taken withdraws it. Once taken, the pass
+        // answers exactly once, and the drain waits for that answer.
+        JobRefine: begin
+          watchdog_count <= watchdog_count + 1'b1;
+          if (refine_req_valid_o && refine_req_ready_i) begin
+            refine_taken <= 1'b1;
+          end
+          if (refine_rsp_valid_i) begin
+            refine_taken   <= 1'b0;
+            refined_t_pre  <= refine_rsp_i.t_pre;
+            refined_t_post <= refine_rsp_i.t_post;
+            if (refine_rsp_i.status == RefineAxiError) begin
+              run_status <= StatusAxiError;
+              job_state  <= JobCpl;
+            end else if (refine_rsp_i.status == RefineAborted || host_abort_i) begin
+              run_status <= StatusAborted;
+              job_state  <= JobCpl;
+            end else if (watchdog_expired) begin
+              run_status <= StatusTimeout;
+              job_state  <= JobCpl;
+            end else if (refine_rsp_i.status == RefineOk) begin
+              job_state <= JobRescale;
+            end else begin
+              refine_no_peak_o <= 1'b1;
+              job_state        <= JobRun;
+            end
+          end else if (host_abort_i) begin
+            run_status <= StatusAborted;
+            job_state  <= JobDrain;
+          end else if (watchdog_expired) begin
+            run_status <= StatusTimeout;
+            job_state  <= JobDrain;
+          end
+        end
+
+        // M, the scale, the start and the carrier steps again from the refined times
+        JobRescale: begin
+          watchdog_count <= watchdog_count + 1'b1;
+          if (host_abort_i) begin
+            run_status <= StatusAborted;
+            job_state  <= JobCpl;
+          end else if (watchdog_expired) begin
+            run_status <= StatusTimeout;
+            job_state  <= JobCpl;
+          end else if (rescale_done) begin
+            refine_no_peak_o <= !est_valid;
+            job_state        <= JobRun;
+          end else if (!rescale_started && (close_state == CloseIdle) && !(|slot_closing)
+                       && !est_claimed) begin
+            rescale_est_start <= 1'b1;
+            rescale_started   <= 1'b1;
           end
         end
 
@@ -456,7 +631,10 @@ module eu_job_seq
 
         // Units see job_abort_o until every command they took has its done.
         JobDrain: begin
-          if (sched_drained) begin
+          if (refine_rsp_valid_i) begin
+            refine_taken <= 1'b0;
+          end
+          if (sched_drained && !refine_taken && !refine_busy_i) begin
             job_state <= JobCpl;
           end
         end
@@ -582,6 +760,10 @@ module eu_job_seq
       window_pos      <= head_job.rs_start;
       advance_pending <= '0;
       run_margin      <= filter_margin(head_job.mode);
+    end else if (refine_update) begin
+      advance_state   <= AdvanceIdle;
+      window_pos      <= est_rs_start;
+      advance_pending <= '0;
     end else begin
       advance_pending <= advance_pending + 8'(sched_rs_advance) - 8'(advance_take);
       unique case (advance_state)
@@ -712,6 +894,23 @@ module eu_job_seq
     job_start && head_status == StatusOk |-> commit_ptr_i > head_job.claim_end);
   estimator_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) est_start |-> !est_busy);
+  one_estimator_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(close_est_start && rescale_est_start));
+  no_commands_during_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_state inside {JobRefine, JobRescale} |-> !(rs_cmd_valid_o || cfo_cmd_valid_o
+                                                  || omp_cmd_valid_o || comb_cmd_valid_o));
+  pass_only_when_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    refine_req_valid_o |-> head_job.mode.refine_enable && run_status == StatusOk);
+  request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    refine_req_valid_o && !refine_req_ready_i |=> refine_req_valid_o || stop_request);
+  response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    refine_rsp_valid_i |-> refine_taken && job_state inside {JobRefine, JobDrain});
+  no_completion_before_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> !refine_taken);
 `endif
 
 endmodule

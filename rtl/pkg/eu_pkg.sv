@@ -26,6 +26,7 @@ package eu_pkg;
     int unsigned AxiDataWidth;
     int unsigned AxiIdWidth;
     int unsigned MemOutstanding;  // bursts in flight per memory port
+    int unsigned RefineWinMax;    // largest refinement window W_r, fb samples
   } eu_cfg_t;
 
   localparam eu_cfg_t EuCfgDefault = '{
@@ -51,7 +52,8 @@ package eu_pkg;
       AxiAddrWidth: 40,
       AxiDataWidth: 128,
       AxiIdWidth: 4,
-      MemOutstanding: 4
+      MemOutstanding: 4,
+      RefineWinMax: 1024
   };
 
   // FIXED WIDTHS OF THE PORT STRUCTS
@@ -254,7 +256,8 @@ package eu_pkg;
     RuleRingBusy    = 5'd12,  // ring base or size changed while a claim is held
     RuleCfoGrid     = 5'd13,  // 1 to 32 candidates, step at most 1/2, refine at most 12
     RuleResampler   = 5'd14,  // taps per phase 1 to 64
-    RuleDetector    = 5'd15   // hold window, threshold, channel selection
+    RuleDetector    = 5'd15,  // hold window, threshold, channel selection
+    RuleRefine      = 5'd16   // refinement window and spans against guard and ring
   } rule_e;
 
   // TABLES
@@ -353,6 +356,8 @@ package eu_pkg;
     logic [6:0] rs_taps;  // taps per phase, 1 to 64
     logic rs_bank;
     logic signed [31:0] sweep_delay;  // peak shift per unit scale, fb samples, signed 24.8
+    logic refine_enable;  // Doppler refinement pass before the first block
+    logic [11:0] refine_win;  // W_r, lags on each side of the coarse peak, fb samples
     // output
     modulation_e modulation;
     logic [15:0] llr_gain;  // unsigned 8.8
@@ -526,6 +531,55 @@ package eu_pkg;
     logic signed [7:0] h_exp;     // H = mantissa * 2^h_exp
   } eu_info_omp_t;
 
+
+  // DOPPLER REFINEMENT
+  // Span request from eu_dop_refine to the resampler, which then resamples every
+  // channel in chan_mask at rate fb instead of writing a block to scratch.
+  typedef struct packed {
+    logic [79:0]        start;       // first input position, unsigned 48.32 frames
+    logic [35:0]        step;        // coarse 1 + a, unsigned 4.32
+    logic [15:0]        count;       // outputs per channel
+    logic signed [31:0] cd_step_in;  // carrier turn per fb sample, signed 0.32
+    frame_idx_t         rot_origin;  // frame at which the carrier rotation is zero
+    ch_mask_t           chan_mask;
+  } eu_rs_span_t;
+
+  // One resampled position of every channel.
+  typedef struct packed {
+    logic                        last;
+    cplx16_t [NumCh-1:0] sample;
+  } eu_rs_point_t;
+
+  // Read port into the detector's reference banks; the streaming correlator
+  // keeps priority, so a request waits for ready.
+  typedef struct packed {
+    logic        valid;
+    logic        post;   // postamble reference
+    logic        bank;
+    logic [11:0] addr;
+  } eu_ref_rd_req_t;
+
+  typedef struct packed {
+    logic              ready;  // request taken this cycle
+    logic              valid;  // data of an earlier request, in request order
+    logic signed [7:0] re;
+    logic signed [7:0] im;
+  } eu_ref_rd_rsp_t;
+
+  typedef enum logic [1:0] {
+    RefineOk       = 2'd0,
+    RefineNoPeak   = 2'd1,  // no usable peak in a window, coarse times kept
+    RefineAborted  = 2'd2,
+    RefineAxiError = 2'd3
+  } refine_status_e;
+
+  // Refined peak times in ring time. They still carry the sweep bias of the
+  // scale change, which the sequencer takes out after it recomputes the ratio.
+  typedef struct packed {
+    refine_status_e status;
+    time_t          t_pre;   // fb samples, 8 fractional bits
+    time_t          t_post;
+  } eu_refine_rsp_t;
 
   // DETECTOR EVENTS
   typedef enum logic [1:0] {

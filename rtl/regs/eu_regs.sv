@@ -32,6 +32,7 @@ module eu_regs
     input  frame_idx_t         commit_ptr_i,
     input  logic               job_active_i,
     input  eu_job_t            job_i,
+    input  logic               refine_no_peak_i,
     input  irq_vec_t           irq_events_i,
     output logic               irq_o
 );
@@ -58,13 +59,14 @@ module eu_regs
   localparam logic [11:0] RegDescCount = 12'h048;
   localparam logic [11:0] RegDescHead = 12'h04C;
   localparam logic [11:0] RegDescTail = 12'h050;
+  localparam logic [11:0] RegRefineNoPeak = 12'h054;
   localparam logic [11:0] RegTblSel = 12'h060;
   localparam logic [11:0] RegTblData = 12'h064;
 
   // The shadow set starts at 0x100 and its active copy at 0x300, one word per register.
   localparam logic [3:0] PageShadow = 4'h1;
   localparam logic [3:0] PageActive = 4'h3;
-  localparam int unsigned NumModeWords = 26;
+  localparam int unsigned NumModeWords = 27;
   localparam int unsigned ModePilotCountWord = 16;
 
   localparam logic [31:0] IdValue = 32'h4555_5258;
@@ -118,6 +120,8 @@ module eu_regs
       rs_taps: 7'd32,
       rs_bank: 1'b0,
       sweep_delay: 32'sd0,
+      refine_enable: 1'b0,
+      refine_win: 12'd64,
       modulation: ModQpsk,
       llr_gain: 16'h0100,
       hydro_mask: 8'hFF,
@@ -204,6 +208,10 @@ module eu_regs
       6'd23:   word = mode.ring_base[31:0];
       6'd24:   word[7:0] = mode.ring_base[39:32];
       6'd25:   word[4:0] = mode.ring_log2;
+      6'd26: begin
+        word[0]     = mode.refine_enable;
+        word[27:16] = mode.refine_win;
+      end
       default: word = '0;
     endcase
     return word;
@@ -284,6 +292,10 @@ module eu_regs
       6'd23:   next.ring_base[31:0] = word;
       6'd24:   next.ring_base[39:32] = word[7:0];
       6'd25:   next.ring_log2 = word[4:0];
+      6'd26: begin
+        next.refine_enable = word[0];
+        next.refine_win    = word[27:16];
+      end
       default: next = mode;
     endcase
     return next;
@@ -322,6 +334,8 @@ module eu_regs
   irq_vec_t irq_status_q;
   irq_vec_t irq_enable_q;
   logic irq_q;
+
+  logic [31:0] refine_no_peak_q;
 
   addr_t desc_base_q;
   logic [15:0] desc_count_q;
@@ -488,6 +502,9 @@ module eu_regs
           rdata    = 32'(desc_count_q);
         end
         RegDescHead:    rdata = 32'(desc_head_i);
+        RegRefineNoPeak: begin
+          rdata = refine_no_peak_q;
+        end
         RegDescTail: begin
           writable = 1'b1;
           rdata    = 32'(desc_tail_q);
@@ -686,12 +703,16 @@ module eu_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_status_q <= '0;
-      irq_q        <= 1'b0;
-      desc_error_q <= 1'b0;
+      irq_status_q     <= '0;
+      irq_q            <= 1'b0;
+      desc_error_q     <= 1'b0;
+      refine_no_peak_q <= '0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       irq_q        <= |(irq_status_q & irq_enable_q);
+      if (refine_no_peak_i) begin
+        refine_no_peak_q <= refine_no_peak_q + 1'b1;
+      end
       if (irq_events_i[IrqDescError]) begin
         desc_error_q <= 1'b1;
       end else if (ctrl_write && wdata[9] && apb_req_i.pstrb[1]) begin
@@ -770,5 +791,8 @@ module eu_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    write_ok && (page == PageShadow) |-> !check_busy || check_done)
   else $error("shadow set written while the checker reads it");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active_q.refine_enable |-> 32'(active_q.refine_win) <= Cfg.RefineWinMax)
+  else $error("active refinement window above its maximum");
 
 endmodule

@@ -28,6 +28,11 @@ module eu_regs_check
   localparam logic [12:0] RefMaxLength = 13'(1 << Cfg.RefMaxLog2);
   localparam logic [12:0] PilotMinCount = 13'd32;
   localparam logic [12:0] PilotMaxCount = 13'(1 << Cfg.MaxPilotsLog2);
+  // The coarse peak can sit up to this many fb samples off the path it stands for.
+  localparam logic [15:0] RefineCoarseError = 16'd32;
+  localparam logic [15:0] RefineWinMax = 16'(Cfg.RefineWinMax);
+  // Burst rounding, filter guard and the ends of the two spans.
+  localparam logic [25:0] RefineRingSlack = 26'd32;
 
   typedef logic [NumRules-1:0] rule_vec_t;
 
@@ -51,10 +56,16 @@ module eu_regs_check
   logic        [31:0] sparsity_four;
   logic        [44:0] ring_mask;
   logic               ring_changed;
+  logic        [16:0] refine_min;  // OSR Lg plus the coarse error
+  logic        [31:0] sweep_magnitude;
+  logic        [25:0] refine_span;
+  logic        [25:0] refine_slack;
 
   logic        [38:0] nco_ratio_q;  // nco * R
   logic        [16:0] block_len_q;  // N + Lg
   logic        [24:0] packet_len_q;  // L_nom + post_len
+  logic        [25:0] refine_span_q;  // L_nom + post_len + 2 W_r
+  logic        [25:0] refine_slack_q;  // 2 taps, sweep-bias room and guard
 
   always_comb begin
     subcarriers = 32'd1 << mode_i.n_log2;
@@ -67,6 +78,10 @@ module eu_regs_check
     ring_mask = (45'd32 << mode_i.ring_log2) - 45'd1;
     ring_changed  = (mode_i.ring_base != active_i.ring_base)
                   || (mode_i.ring_log2 != active_i.ring_log2);
+    refine_min = (17'(mode_i.lg) << mode_i.osr_log2) + 17'(RefineCoarseError);
+    sweep_magnitude = mode_i.sweep_delay[31] ? -mode_i.sweep_delay : mode_i.sweep_delay;
+    refine_span = 26'(mode_i.l_nom) + 26'(mode_i.post_len) + (26'(mode_i.refine_win) << 1);
+    refine_slack = (26'(mode_i.rs_taps) << 1) + 26'(sweep_magnitude >> 13) + RefineRingSlack;
 
     broken1 = '0;
     broken1[RuleDecimation] = (mode_i.cic_ratio == '0) || (32'(mode_i.cic_ratio) > Cfg.CicMaxRatio);
@@ -102,6 +117,9 @@ module eu_regs_check
     broken1[RuleDetector] = (mode_i.det_mask == '0)
                           || (mode_i.det_theta == '0)
                           || (mode_i.det_hold == '0);
+    broken1[RuleRefine] = mode_i.refine_enable
+                        && ((16'(mode_i.refine_win) > RefineWinMax)
+                            || (17'(mode_i.refine_win) < refine_min));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -112,6 +130,8 @@ module eu_regs_check
       nco_ratio_q     <= '0;
       block_len_q     <= '0;
       packet_len_q    <= '0;
+      refine_span_q   <= '0;
+      refine_slack_q  <= '0;
     end else begin
       stage1_valid_q <= start_i;
       if (start_i) begin
@@ -120,6 +140,8 @@ module eu_regs_check
         nco_ratio_q     <= 39'(mode_i.nco_word) * 39'(mode_i.cic_ratio);
         block_len_q     <= 17'(subcarriers) + 17'(mode_i.lg);
         packet_len_q    <= 25'(mode_i.l_nom) + 25'(mode_i.post_len);
+        refine_span_q   <= refine_span;
+        refine_slack_q  <= refine_slack;
       end
     end
   end
@@ -135,6 +157,7 @@ module eu_regs_check
   logic [         15:0] carrier_limit_q;  // 45 D
   logic [         32:0] blocks_len_q;  // Nblk (N + Lg)
   logic [         31:0] packet_span_q;  // (L_nom + post_len) R
+  logic [         25:0] refine_need_q;  // ring frames held while the pass waits
   logic [          9:0] decimation_total;
 
   always_comb begin
@@ -151,6 +174,7 @@ module eu_regs_check
       carrier_limit_q <= '0;
       blocks_len_q    <= '0;
       packet_span_q   <= '0;
+      refine_need_q   <= '0;
     end else begin
       stage2_valid_q <= stage1_valid_q;
       if (stage1_valid_q) begin
@@ -162,6 +186,7 @@ module eu_regs_check
         carrier_limit_q <= 16'(decimation_total) * 16'd45;
         blocks_len_q <= 33'(mode_i.nblk) * 33'(block_len_q);
         packet_span_q <= 32'(packet_len_q) * 32'(mode_i.cic_ratio);
+        refine_need_q <= refine_span_q + (refine_span_q >> 6) + refine_slack_q;
       end
     end
   end
@@ -179,6 +204,10 @@ module eu_regs_check
     broken3[RulePacket] = (mode_i.nblk == '0)
                         || (data_end > 40'(mode_i.l_nom))
                         || (packet_span_q > PacketSpanLimit);
+    // A refinement claim that does not fit the ring would stop the writer for good.
+    broken3[RuleRefine] = broken1_q[RuleRefine]
+                        || (mode_i.refine_enable
+                            && (refine_need_q > (26'd1 << mode_i.ring_log2)));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -227,5 +256,9 @@ module eu_regs_check
   ))
   else $error("checker stages overlap");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RuleNone]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_o && mode_i.refine_enable && rule_o == RuleNone
+                   |-> 32'(mode_i.refine_win) <= Cfg.RefineWinMax)
+  else $error("refinement window above its maximum accepted");
 
 endmodule

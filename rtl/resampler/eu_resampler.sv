@@ -4,7 +4,9 @@ module eu_resampler
 #(
     parameter eu_cfg_t Cfg       = EuCfgDefault,
     parameter type     mem_req_t = eu_mem_req_t,
-    parameter type     mem_rsp_t = eu_mem_rsp_t
+    parameter type     mem_rsp_t = eu_mem_rsp_t,
+    parameter type     span_t    = eu_rs_span_t,
+    parameter type     point_t   = eu_rs_point_t
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -17,6 +19,15 @@ module eu_resampler
     input  eu_blk_cmd_t  cmd_i,
     output logic         done_valid_o,
     output eu_blk_done_t done_o,
+    // refinement spans at rate fb, streamed instead of written to scratch
+    input  logic         span_valid_i,
+    output logic         span_ready_o,
+    input  span_t        span_i,
+    output logic         point_valid_o,
+    input  logic         point_ready_i,
+    output point_t       point_o,
+    output logic         span_done_o,
+    output logic         span_error_o,
     output mem_req_t     rd_req_o,
     input  mem_rsp_t     rd_rsp_i,
     output mem_req_t     wr_req_o,
@@ -31,6 +42,7 @@ module eu_resampler
   localparam int unsigned PosWidth = FrameIdxWidth + PhaseFracWidth;
   localparam int unsigned SpanWidth = 52;
   localparam int unsigned Lanes = 4;
+  localparam int unsigned PointDepth = 4;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -63,16 +75,28 @@ module eu_resampler
   logic        [          5:0] half_span;  // taps below the output position
   logic                        start;
   logic                        stop;
+  logic                        span_mode_q;  // span for eu_dop_refine, not a block
+  span_t                       span_req_q;
+  logic        [         35:0] step;
+  logic        [         31:0] rot_origin;
+  logic signed [         31:0] cd_step;
+  logic                        store_room;
+  logic                        point_room;
+  logic                        points_empty;
   logic                        fetch_idle;
   logic                        fetch_error;
   logic                        core_busy;
   logic                        store_idle;
   logic                        store_error;
 
-  assign cmd_ready_o = state_q == StIdle && !abort_i && rst_ni;
-  assign start       = state_q == StSetup && setup_q == 3'd5 && !stop;
-  assign stop        = abort_q || abort_i;
-  assign half_span   = 6'((taps_q - 7'd1) >> 1);
+  assign cmd_ready_o  = state_q == StIdle && !abort_i && rst_ni;
+  assign span_ready_o = state_q == StIdle && !abort_i && rst_ni && !cmd_valid_i;
+  assign step         = span_mode_q ? span_req_q.step : job_i.rs_step;
+  assign rot_origin   = span_mode_q ? span_req_q.rot_origin[31:0] : job_i.t_pre[TimeFracWidth+:32];
+  assign cd_step      = span_mode_q ? span_req_q.cd_step_in : job_i.cd_step_in;
+  assign start        = state_q == StSetup && setup_q == 3'd5 && !stop;
+  assign stop         = abort_q || abort_i;
+  assign half_span    = 6'((taps_q - 7'd1) >> 1);
 
   eu_umul #(
       .AWidth    (36),
@@ -80,7 +104,7 @@ module eu_resampler
       .ChunkWidth(14)
   ) u_span_mul (
       .clk_i    (clk_i),
-      .a_i      (job_i.rs_step),
+      .a_i      (step),
       .b_i      (mul_count_q),
       .product_o(span_product)
   );
@@ -90,6 +114,8 @@ module eu_resampler
       state_q       <= StIdle;
       setup_q       <= '0;
       cmd_q         <= '0;
+      span_mode_q   <= 1'b0;
+      span_req_q    <= '0;
       abort_q       <= 1'b0;
       pos_first_q   <= '0;
       pos_next_q    <= '0;
@@ -114,9 +140,20 @@ module eu_resampler
         StIdle: begin
           abort_q <= 1'b0;
           if (cmd_valid_i && cmd_ready_o) begin
+            span_mode_q <= 1'b0;
             cmd_q <= cmd_i;
             pos_first_q <= cmd_i.first ? job_i.rs_start : pos_next_q;
             count_q <= 15'((32'd1 << job_i.mode.n_log2) + 32'(job_i.mode.lg));
+            taps_q      <= (job_i.mode.rs_taps == '0) ? 7'd1
+                         : (job_i.mode.rs_taps > 7'(Cfg.RsTaps)) ? 7'(Cfg.RsTaps)
+                         : job_i.mode.rs_taps;
+            setup_q <= '0;
+            state_q <= StSetup;
+          end else if (span_valid_i && span_ready_o) begin
+            span_mode_q <= 1'b1;
+            span_req_q <= span_i;
+            pos_first_q <= span_i.start;
+            count_q <= 15'(span_i.count);
             taps_q      <= (job_i.mode.rs_taps == '0) ? 7'd1
                          : (job_i.mode.rs_taps > 7'(Cfg.RsTaps)) ? 7'(Cfg.RsTaps)
                          : job_i.mode.rs_taps;
@@ -138,25 +175,28 @@ module eu_resampler
               stride_q      <= eu_align256(32'(count_q) << 2);
             end
             3'd1: begin
-              phase_base_q <= first_frame_q[31:0] - job_i.t_pre[TimeFracWidth+:32];
+              phase_base_q <= first_frame_q[31:0] - rot_origin;
               array_base_q <= job_i.scratch_base + addr_t'(ScratchInfoBytes)
                             + (cmd_q.slot ? addr_t'(stride_q) << 3 : '0);
             end
             3'd3: begin
               span_q <= SpanWidth'(pos_first_q[PhaseFracWidth-1:0]) + SpanWidth'(span_product);
-              block_step_q <= 51'(span_product) + 51'(job_i.rs_step);
+              block_step_q <= 51'(span_product) + 51'(step);
             end
             3'd4: begin
               last_rel_q  <= RelWidth'(span_q[SpanWidth-1:PhaseFracWidth]) + RelWidth'(taps_q)
                            - RelWidth'(1);
               {pos_carry_q, pos_low_q} <= 41'(pos_first_q[39:0]) + 41'(block_step_q[39:0]);
             end
+            // A span leaves the job's accumulator where the last block put it.
             3'd5: begin
-              pos_next_q <= {
-                pos_first_q[PosWidth-1:40] + (PosWidth - 40)'(block_step_q[50:40])
+              if (!span_mode_q) begin
+                pos_next_q <= {
+                  pos_first_q[PosWidth-1:40] + (PosWidth - 40)'(block_step_q[50:40])
                              + (PosWidth - 40)'(pos_carry_q),
-                pos_low_q
-              };
+                  pos_low_q
+                };
+              end
               if (!stop) begin
                 state_q <= StRun;
               end
@@ -171,7 +211,7 @@ module eu_resampler
         end
 
         StFinish: begin
-          if (fetch_idle && store_idle && !core_busy) begin
+          if (fetch_idle && (span_mode_q ? points_empty : store_idle) && !core_busy) begin
             state_q <= StDone;
           end
         end
@@ -187,8 +227,12 @@ module eu_resampler
     if (!rst_ni) begin
       done_valid_o <= 1'b0;
       done_o       <= '0;
+      span_done_o  <= 1'b0;
+      span_error_o <= 1'b0;
     end else begin
-      done_valid_o     <= state_q == StDone;
+      done_valid_o     <= state_q == StDone && !span_mode_q;
+      span_done_o      <= state_q == StDone && span_mode_q;
+      span_error_o     <= state_q == StDone && span_mode_q && fetch_error;
       done_o.tag       <= cmd_q.tag;
       done_o.blk       <= cmd_q.blk;
       done_o.slot      <= cmd_q.slot;
@@ -222,7 +266,7 @@ module eu_resampler
       .first_frame_i   (first_frame_q),
       .last_rel_i      (last_rel_q),
       .phase_base_i    (phase_base_q),
-      .cd_step_i       (job_i.cd_step_in),
+      .cd_step_i       (cd_step),
       .commit_ptr_i    (commit_ptr_i),
       .low_needed_i    (low_needed),
       .rd_req_o        (rd_req_o),
@@ -250,7 +294,6 @@ module eu_resampler
   );
 
   // FILTER
-  logic                room;
   logic                take;
   logic                res_valid;
   logic                res_half;
@@ -268,13 +311,13 @@ module eu_resampler
       .start_i         (start),
       .stop_i          (stop),
       .frac_first_i    (pos_first_q[PhaseFracWidth-1:0]),
-      .step_i          (job_i.rs_step),
+      .step_i          (step),
       .count_i         (count_q),
       .taps_i          (taps_q),
       .bank_i          (job_i.mode.rs_bank),
       .frames_written_i(frames_written),
       .low_needed_o    (low_needed),
-      .room_i          (room),
+      .room_i          (span_mode_q ? point_room : store_room),
       .take_o          (take),
       .win_re_o        (win_re),
       .win_raddr_o     (win_raddr),
@@ -294,14 +337,14 @@ module eu_resampler
   ) u_store (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (start),
+      .start_i     (start && !span_mode_q),
       .stop_i      (stop),
       .array_base_i(array_base_q),
       .stride_i    (stride_q),
       .chan_mask_i (cmd_q.chan_mask),
-      .room_o      (room),
-      .take_i      (take),
-      .res_valid_i (res_valid),
+      .room_o      (store_room),
+      .take_i      (take && !span_mode_q),
+      .res_valid_i (res_valid && !span_mode_q),
       .res_half_i  (res_half),
       .res_final_i (res_final),
       .res_data_i  (res_data),
@@ -311,7 +354,84 @@ module eu_resampler
       .error_o     (store_error)
   );
 
+  // SPAN POINTS
+  // Channels 0 to 3 come in the even half of an output and 4 to 7 in the odd one. A credit
+  // per place in the queue keeps the filter from starting an output it could not hold.
+  localparam int unsigned CreditWidth = $clog2(PointDepth + 1);
+
+  cplx16_t [      Lanes-1:0] low_half_q;
+  point_t                    point_in;
+  logic                      point_push;
+  logic                      point_pop;
+  logic                      points_full;
+  logic    [CreditWidth-1:0] credit_q;
+  logic    [           15:0] pushed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (res_valid && !res_half) begin
+      low_half_q <= res_data;
+    end
+  end
+
+  always_comb begin
+    point_in        = '0;
+    point_in.last   = res_final;
+    point_in.sample = {res_data, low_half_q};
+  end
+
+  assign point_push    = span_mode_q && res_valid && res_half && !stop;
+  assign point_pop     = point_valid_o && point_ready_i;
+  assign point_valid_o = !points_empty;
+  assign point_room    = credit_q != '0;
+
+  eu_fifo #(
+      .Width($bits(point_t)),
+      .Depth(PointDepth)
+  ) u_points (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(stop),
+      .push_i (point_push),
+      .data_i (point_in),
+      .full_o (points_full),
+      .pop_i  (point_pop),
+      .data_o (point_o),
+      .empty_o(points_empty),
+      .count_o()
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+      pushed_q <= '0;
+    end else if (start) begin
+      credit_q <= CreditWidth'(PointDepth);
+      pushed_q <= '0;
+    end else begin
+      credit_q <= credit_q - CreditWidth'(take && span_mode_q) + CreditWidth'(point_pop);
+      pushed_q <= pushed_q + 16'(point_push);
+    end
+  end
+
   // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(point_push && points_full))
+  else $error("%m: span point queue overrun");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      span_valid_i && span_ready_o |-> span_i.count != '0 && span_i.count <= 16'd16384)
+  else $error("%m: span of %0d points", span_i.count);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      point_push |-> point_in.last == (pushed_q + 16'd1 == 16'(count_q)))
+  else $error("%m: last flag off the final span point");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      span_done_o && !abort_q |-> pushed_q == 16'(count_q))
+  else $error("%m: span done after %0d of %0d points", pushed_q, count_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) span_mode_q |-> wr_req_o.aw_valid == 1'b0)
+  else $error("%m: scratch write during a span");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !done_valid_o || (fetch_idle && store_idle && !core_busy))
   else $error("%m: block done with traffic outstanding");
@@ -321,7 +441,7 @@ module eu_resampler
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StRun |-> array_base_q == job_i.scratch_base
+      state_q == StRun && !span_mode_q |-> array_base_q == job_i.scratch_base
                            + addr_t'(eu_off_rs(
       job_i.mode, cmd_q.slot, 3'd0
   )) && stride_q == eu_rs_stride(

@@ -117,40 +117,59 @@ module eu_uam_rx
     end
   end
 
+  // REFINEMENT PASS
+  logic refine_req_valid;
+  logic refine_req_ready;
+  logic refine_rsp_valid;
+  logic refine_busy;
+  eu_refine_rsp_t refine_rsp;
+  logic refine_no_peak;
+  logic span_valid;
+  logic span_ready;
+  eu_rs_span_t span;
+  logic point_valid;
+  logic point_ready;
+  eu_rs_point_t point;
+  logic span_done;
+  logic span_error;
+  eu_ref_rd_req_t ref_req;
+  eu_ref_rd_rsp_t ref_rsp;
+
   // REGISTERS
   eu_regs #(
       .Cfg      (Cfg),
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_core_n),
-      .apb_req_i     (apb_req_i),
-      .apb_rsp_o     (apb_rsp_o),
-      .mode_o        (mode),
-      .capture_en_o  (capture_en),
-      .det_en_o      (det_en),
-      .boundary_i    (boundary),
-      .claims_held_i (claims_held),
-      .bank_use_i    (bank_use),
-      .tbl_wr_o      (tbl_wr),
-      .map_req_a_i   (map_req_cfo),
-      .map_rsp_a_o   (map_rsp_cfo),
-      .map_req_b_i   (map_req_comb),
-      .map_rsp_b_o   (map_rsp_comb),
-      .desc_base_o   (desc_base),
-      .desc_count_o  (desc_count),
-      .desc_tail_o   (desc_tail),
-      .desc_head_i   (desc_head),
-      .desc_clear_o  (desc_clear),
-      .abort_o       (host_abort),
-      .health_i      (health),
-      .capture_gaps_i(capture_gaps),
-      .commit_ptr_i  (commit_ptr),
-      .job_active_i  (job_active),
-      .job_i         (job),
-      .irq_events_i  (irq_events),
-      .irq_o         (irq_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .apb_req_i       (apb_req_i),
+      .apb_rsp_o       (apb_rsp_o),
+      .mode_o          (mode),
+      .capture_en_o    (capture_en),
+      .det_en_o        (det_en),
+      .boundary_i      (boundary),
+      .claims_held_i   (claims_held),
+      .bank_use_i      (bank_use),
+      .tbl_wr_o        (tbl_wr),
+      .map_req_a_i     (map_req_cfo),
+      .map_rsp_a_o     (map_rsp_cfo),
+      .map_req_b_i     (map_req_comb),
+      .map_rsp_b_o     (map_rsp_comb),
+      .desc_base_o     (desc_base),
+      .desc_count_o    (desc_count),
+      .desc_tail_o     (desc_tail),
+      .desc_head_i     (desc_head),
+      .desc_clear_o    (desc_clear),
+      .abort_o         (host_abort),
+      .health_i        (health),
+      .capture_gaps_i  (capture_gaps),
+      .commit_ptr_i    (commit_ptr),
+      .job_active_i    (job_active),
+      .job_i           (job),
+      .refine_no_peak_i(refine_no_peak),
+      .irq_events_i    (irq_events),
+      .irq_o           (irq_o)
   );
 
   // STREAMING HALF
@@ -203,59 +222,67 @@ module eu_uam_rx
       .bb_valid_i(bb_valid),
       .bb_frame_i(bb_frame),
       .evt_o     (det_evt),
-      .boundary_o(boundary)
+      .boundary_o(boundary),
+      .ref_req_i (ref_req),
+      .ref_rsp_o (ref_rsp)
   );
 
   eu_job_seq #(
       .Cfg(Cfg)
   ) u_job_seq (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_core_n),
-      .mode_i           (mode),
-      .cycle_i          (cycle_count),
-      .det_evt_i        (det_evt),
-      .health_i         (health),
-      .ring_drop_i      (ring_drop),
-      .ring_drop_index_i(ring_drop_index),
-      .ring_error_i     (ring_error),
-      .commit_ptr_i     (commit_ptr),
-      .protect_valid_o  (protect_valid),
-      .protect_ptr_o    (protect_ptr),
-      .claims_held_o    (claims_held),
-      .bank_use_o       (bank_use),
-      .desc_valid_i     (desc_valid),
-      .desc_i           (desc),
-      .desc_take_o      (desc_take),
-      .host_abort_i     (host_abort),
-      .job_o            (job),
-      .job_active_o     (job_active),
-      .job_abort_o      (job_abort),
-      .rs_cmd_valid_o   (rs_cmd_valid),
-      .rs_cmd_ready_i   (rs_cmd_ready),
-      .rs_cmd_o         (rs_cmd),
-      .rs_done_valid_i  (rs_done_valid),
-      .rs_done_i        (rs_done),
-      .cfo_cmd_valid_o  (cfo_cmd_valid),
-      .cfo_cmd_ready_i  (cfo_cmd_ready),
-      .cfo_cmd_o        (cfo_cmd),
-      .cfo_done_valid_i (cfo_done_valid),
-      .cfo_done_i       (cfo_done),
-      .omp_cmd_valid_o  (omp_cmd_valid),
-      .omp_cmd_ready_i  (omp_cmd_ready),
-      .omp_cmd_o        (omp_cmd),
-      .omp_done_valid_i (omp_done_valid),
-      .omp_done_i       (omp_done),
-      .comb_cmd_valid_o (comb_cmd_valid),
-      .comb_cmd_ready_i (comb_cmd_ready),
-      .comb_cmd_o       (comb_cmd),
-      .comb_done_valid_i(comb_done_valid),
-      .comb_done_i      (comb_done),
-      .cpl_valid_o      (cpl_valid),
-      .cpl_ready_i      (cpl_ready),
-      .cpl_o            (cpl),
-      .cpl_done_i       (cpl_done),
-      .desc_error_i     (desc_error),
-      .irq_events_o     (seq_irq)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_core_n),
+      .mode_i            (mode),
+      .cycle_i           (cycle_count),
+      .det_evt_i         (det_evt),
+      .health_i          (health),
+      .ring_drop_i       (ring_drop),
+      .ring_drop_index_i (ring_drop_index),
+      .ring_error_i      (ring_error),
+      .commit_ptr_i      (commit_ptr),
+      .protect_valid_o   (protect_valid),
+      .protect_ptr_o     (protect_ptr),
+      .claims_held_o     (claims_held),
+      .bank_use_o        (bank_use),
+      .desc_valid_i      (desc_valid),
+      .desc_i            (desc),
+      .desc_take_o       (desc_take),
+      .host_abort_i      (host_abort),
+      .job_o             (job),
+      .job_active_o      (job_active),
+      .job_abort_o       (job_abort),
+      .rs_cmd_valid_o    (rs_cmd_valid),
+      .rs_cmd_ready_i    (rs_cmd_ready),
+      .rs_cmd_o          (rs_cmd),
+      .rs_done_valid_i   (rs_done_valid),
+      .rs_done_i         (rs_done),
+      .cfo_cmd_valid_o   (cfo_cmd_valid),
+      .cfo_cmd_ready_i   (cfo_cmd_ready),
+      .cfo_cmd_o         (cfo_cmd),
+      .cfo_done_valid_i  (cfo_done_valid),
+      .cfo_done_i        (cfo_done),
+      .omp_cmd_valid_o   (omp_cmd_valid),
+      .omp_cmd_ready_i   (omp_cmd_ready),
+      .omp_cmd_o         (omp_cmd),
+      .omp_done_valid_i  (omp_done_valid),
+      .omp_done_i        (omp_done),
+      .comb_cmd_valid_o  (comb_cmd_valid),
+      .comb_cmd_ready_i  (comb_cmd_ready),
+      .comb_cmd_o        (comb_cmd),
+      .comb_done_valid_i (comb_done_valid),
+      .comb_done_i       (comb_done),
+      .refine_req_valid_o(refine_req_valid),
+      .refine_req_ready_i(refine_req_ready),
+      .refine_rsp_valid_i(refine_rsp_valid),
+      .refine_rsp_i      (refine_rsp),
+      .refine_busy_i     (refine_busy),
+      .refine_no_peak_o  (refine_no_peak),
+      .cpl_valid_o       (cpl_valid),
+      .cpl_ready_i       (cpl_ready),
+      .cpl_o             (cpl),
+      .cpl_done_i        (cpl_done),
+      .desc_error_i      (desc_error),
+      .irq_events_o      (seq_irq)
   );
 
   // Ring and descriptor errors join the sequencer's causes.
@@ -271,21 +298,54 @@ module eu_uam_rx
       .mem_req_t(mem_req_t),
       .mem_rsp_t(mem_rsp_t)
   ) u_resampler (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_core_n),
-      .job_i       (job),
-      .abort_i     (job_abort),
-      .tbl_wr_i    (tbl_wr),
-      .commit_ptr_i(commit_ptr),
-      .cmd_valid_i (rs_cmd_valid),
-      .cmd_ready_o (rs_cmd_ready),
-      .cmd_i       (rs_cmd),
-      .done_valid_o(rs_done_valid),
-      .done_o      (rs_done),
-      .rd_req_o    (mem_req[MemRsRd]),
-      .rd_rsp_i    (mem_rsp[MemRsRd]),
-      .wr_req_o    (mem_req[MemRsWr]),
-      .wr_rsp_i    (mem_rsp[MemRsWr])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_core_n),
+      .job_i        (job),
+      .abort_i      (job_abort),
+      .tbl_wr_i     (tbl_wr),
+      .commit_ptr_i (commit_ptr),
+      .cmd_valid_i  (rs_cmd_valid),
+      .cmd_ready_o  (rs_cmd_ready),
+      .cmd_i        (rs_cmd),
+      .done_valid_o (rs_done_valid),
+      .done_o       (rs_done),
+      .span_valid_i (span_valid),
+      .span_ready_o (span_ready),
+      .span_i       (span),
+      .point_valid_o(point_valid),
+      .point_ready_i(point_ready),
+      .point_o      (point),
+      .span_done_o  (span_done),
+      .span_error_o (span_error),
+      .rd_req_o     (mem_req[MemRsRd]),
+      .rd_rsp_i     (mem_rsp[MemRsRd]),
+      .wr_req_o     (mem_req[MemRsWr]),
+      .wr_rsp_i     (mem_rsp[MemRsWr])
+  );
+
+  // The pass borrows the resampler between a job's coarse estimate and its first block.
+  eu_dop_refine #(
+      .Cfg(Cfg)
+  ) u_dop_refine (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_core_n),
+      .job_i        (job),
+      .start_valid_i(refine_req_valid),
+      .start_ready_o(refine_req_ready),
+      .abort_i      (job_abort),
+      .rsp_valid_o  (refine_rsp_valid),
+      .rsp_o        (refine_rsp),
+      .busy_o       (refine_busy),
+      .span_valid_o (span_valid),
+      .span_ready_i (span_ready),
+      .span_o       (span),
+      .point_valid_i(point_valid),
+      .point_ready_o(point_ready),
+      .point_i      (point),
+      .span_done_i  (span_done),
+      .span_error_i (span_error),
+      .ref_req_o    (ref_req),
+      .ref_rsp_i    (ref_rsp)
   );
 
   eu_fft #(

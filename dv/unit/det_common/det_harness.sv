@@ -5,15 +5,17 @@ module det_harness
     parameter longint unsigned MaxCycles = 64'd40_000_000
 ) ();
 
-  logic         clk;
-  logic         rst_n;
-  logic         enable;
-  eu_mode_t     mode;
-  eu_tbl_wr_t   tbl_wr;
-  logic         bb_valid;
-  eu_bb_frame_t bb_frame;
-  eu_det_evt_t  evt;
-  logic         boundary;
+  logic           clk;
+  logic           rst_n;
+  logic           enable;
+  eu_mode_t       mode;
+  eu_tbl_wr_t     tbl_wr;
+  logic           bb_valid;
+  eu_bb_frame_t   bb_frame;
+  eu_det_evt_t    evt;
+  logic           boundary;
+  eu_ref_rd_req_t ref_req;
+  eu_ref_rd_rsp_t ref_rsp;
 
   eu_detector u_dut (
       .clk_i     (clk),
@@ -24,7 +26,9 @@ module det_harness
       .bb_valid_i(bb_valid),
       .bb_frame_i(bb_frame),
       .evt_o     (evt),
-      .boundary_o(boundary)
+      .boundary_o(boundary),
+      .ref_req_i (ref_req),
+      .ref_rsp_o (ref_rsp)
   );
 
   initial clk = 1'b0;
@@ -111,6 +115,64 @@ module det_harness
           end
           open_seen[evt.pkt] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // REFERENCE READ TRAFFIC
+  // Random reads through the refinement port run beside every case. They must return the
+  // table contents, and the events must not change, because the correlator keeps priority.
+  logic   [15:0] ref_shadow  [2]                                                  [2][4096];
+  bit            ref_written [2]                                                  [2][4096];
+  logic   [16:0] ref_expect  [$];  // bit 16 set for an entry the host never wrote
+  longint        ref_granted;
+  longint        ref_checked;
+  longint        ref_offered;
+
+  always @(posedge clk) begin
+    if (tbl_wr.valid && (tbl_wr.table_id == TblPreamble || tbl_wr.table_id == TblPostamble)
+        && tbl_wr.addr < 14'd4096) begin
+      ref_shadow[tbl_wr.table_id==TblPostamble][tbl_wr.bank][tbl_wr.addr[11:0]] = tbl_wr.data[15:0];
+      ref_written[tbl_wr.table_id==TblPostamble][tbl_wr.bank][tbl_wr.addr[11:0]] = 1'b1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      ref_req <= '0;
+    end else begin
+      ref_req.valid <= ($urandom % 2) == 0;
+      ref_req.post  <= 1'($urandom);
+      ref_req.bank  <= 1'($urandom);
+      ref_req.addr  <= 12'($urandom);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_expect.delete();
+    end else begin
+      if (ref_rsp.valid) begin
+        if (ref_expect.size() == 0) begin
+          $display("ERROR: reference read data with no read outstanding");
+          errors++;
+        end else if (!ref_expect[0][16] && {ref_rsp.im, ref_rsp.re} != ref_expect[0][15:0]) begin
+          $display("ERROR: reference read returned %h, table holds %h", {ref_rsp.im, ref_rsp.re},
+                   ref_expect[0][15:0]);
+          errors++;
+          void'(ref_expect.pop_front());
+        end else begin
+          if (!ref_expect[0][16]) ref_checked++;
+          void'(ref_expect.pop_front());
+        end
+      end
+      if (ref_req.valid) ref_offered++;
+      if (ref_req.valid && ref_rsp.ready) begin
+        ref_granted++;
+        ref_expect.push_back({
+                             !ref_written[ref_req.post][ref_req.bank][ref_req.addr],
+                             ref_shadow[ref_req.post][ref_req.bank][ref_req.addr]
+                             });
       end
     end
   end
@@ -269,6 +331,8 @@ module det_harness
       $display("no detector event at all");
       errors++;
     end
+    $display("reference port: %0d of %0d offered reads granted, %0d checked against the tables",
+             ref_granted, ref_offered, ref_checked);
     if (errors == 0) begin
       $display("TEST PASSED (%0d events, %0d cycles)", event_count, cycle);
     end else begin

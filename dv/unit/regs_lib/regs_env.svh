@@ -33,38 +33,40 @@ logic        [31:0] capture_gaps = '0;
 frame_idx_t         commit_ptr = '0;
 logic               job_active = 1'b0;
 eu_job_t            job = '0;
+logic               refine_no_peak = 1'b0;
 irq_vec_t           irq_events = '0;
 logic               irq;
 
 eu_regs u_dut (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .apb_req_i     (apb_req),
-    .apb_rsp_o     (apb_rsp),
-    .mode_o        (mode),
-    .capture_en_o  (capture_en),
-    .det_en_o      (det_en),
-    .boundary_i    (boundary),
-    .claims_held_i (claims_held),
-    .bank_use_i    (bank_use),
-    .tbl_wr_o      (tbl_wr),
-    .map_req_a_i   (map_req_a),
-    .map_rsp_a_o   (map_rsp_a),
-    .map_req_b_i   (map_req_b),
-    .map_rsp_b_o   (map_rsp_b),
-    .desc_base_o   (desc_base),
-    .desc_count_o  (desc_count),
-    .desc_tail_o   (desc_tail),
-    .desc_head_i   (desc_head),
-    .desc_clear_o  (desc_clear),
-    .abort_o       (abort),
-    .health_i      (health),
-    .capture_gaps_i(capture_gaps),
-    .commit_ptr_i  (commit_ptr),
-    .job_active_i  (job_active),
-    .job_i         (job),
-    .irq_events_i  (irq_events),
-    .irq_o         (irq)
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .apb_req_i       (apb_req),
+    .apb_rsp_o       (apb_rsp),
+    .mode_o          (mode),
+    .capture_en_o    (capture_en),
+    .det_en_o        (det_en),
+    .boundary_i      (boundary),
+    .claims_held_i   (claims_held),
+    .bank_use_i      (bank_use),
+    .tbl_wr_o        (tbl_wr),
+    .map_req_a_i     (map_req_a),
+    .map_rsp_a_o     (map_rsp_a),
+    .map_req_b_i     (map_req_b),
+    .map_rsp_b_o     (map_rsp_b),
+    .desc_base_o     (desc_base),
+    .desc_count_o    (desc_count),
+    .desc_tail_o     (desc_tail),
+    .desc_head_i     (desc_head),
+    .desc_clear_o    (desc_clear),
+    .abort_o         (abort),
+    .health_i        (health),
+    .capture_gaps_i  (capture_gaps),
+    .commit_ptr_i    (commit_ptr),
+    .job_active_i    (job_active),
+    .job_i           (job),
+    .refine_no_peak_i(refine_no_peak),
+    .irq_events_i    (irq_events),
+    .irq_o           (irq)
 );
 
 // CHECK BOOKKEEPING
@@ -228,6 +230,8 @@ typedef struct {
   longint job_watchdog;
   longint ring_base;
   int ring_log2;
+  int refine_enable;
+  int refine_win;
 } tb_mode_t;
 
 // Legal mode: N 1,024, Dp 4, P 128, OSR 2, R 1, fc = fs/4.
@@ -280,6 +284,8 @@ function automatic tb_mode_t legal_mode();
   m.job_watchdog = 0;
   m.ring_base = 0;
   m.ring_log2 = 16;
+  m.refine_enable = 0;
+  m.refine_win = 64;
   return m;
 endfunction
 
@@ -367,6 +373,9 @@ function automatic void mode_words(input tb_mode_t m, output reg_word_t words[$]
   words.push_back('{EuRegRingBaseHi,
                   put(0, EuRingBaseHiAddrLsb, EuRingBaseHiAddrWidth, m.ring_base >> 32)});
   words.push_back('{EuRegRingSize, put(0, EuRingSizeLog2Lsb, EuRingSizeLog2Width, m.ring_log2)});
+  w = put(0, EuRefineEnableLsb, EuRefineEnableWidth, m.refine_enable);
+  w = put(w, EuRefineWinLsb, EuRefineWinWidth, m.refine_win);
+  words.push_back('{EuRegRefine, w});
 endfunction
 
 task automatic write_mode(input tb_mode_t m);
@@ -396,6 +405,8 @@ task automatic expect_active(input string what, input tb_mode_t m);
   expect_eq({what, " ring_log2"}, mode.ring_log2, m.ring_log2);
   expect_eq({what, " job_watchdog"}, mode.job_watchdog, m.job_watchdog);
   expect_eq({what, " sweep_delay"}, $unsigned(mode.sweep_delay), m.sweep_delay & 64'hFFFF_FFFF);
+  expect_eq({what, " refine_enable"}, mode.refine_enable, m.refine_enable);
+  expect_eq({what, " refine_win"}, mode.refine_win, m.refine_win);
 endtask
 
 // RANGE RULE MODEL
@@ -407,6 +418,7 @@ function automatic int expected_rule(input tb_mode_t m, input tb_mode_t active,
   int n, dp, osr, o, p;
   real fc, b;
   longint data_end, span, ring_bytes;
+  longint sweep, refine_span, refine_need;
 
   n   = 1 << m.n_log2;
   dp  = 1 << m.pilot_dp_log2;
@@ -444,8 +456,18 @@ function automatic int expected_rule(input tb_mode_t m, input tb_mode_t active,
   if (m.cfo_count < 1 || m.cfo_count > 32 || m.cfo_step > 128 || m.cfo_refine > 12) broken[13] = 1;
   if (m.rs_taps < 1 || m.rs_taps > 64) broken[14] = 1;
   if (m.det_mask == 0 || m.det_theta == 0 || m.det_hold == 0) broken[15] = 1;
+  // The refinement window covers OSR Lg plus a coarse error of 32 samples, and the claim of a
+  // packet widened by the window on both sides fits the ring.
+  if (m.refine_enable) begin
+    if (m.refine_win > 1024 || m.refine_win < m.lg * osr + 32) broken[16] = 1;
+    sweep = m.sweep_delay & 64'hFFFF_FFFF;
+    if (sweep >= 64'h8000_0000) sweep = 64'h1_0000_0000 - sweep;
+    refine_span = longint'(m.l_nom) + m.post_len + 2 * m.refine_win;
+    refine_need = refine_span + refine_span / 64 + 2 * m.rs_taps + sweep / 8192 + 32;
+    if (refine_need > (64'd1 << m.ring_log2)) broken[16] = 1;
+  end
 
-  for (int rule = 1; rule < 16; rule++) begin
+  for (int rule = 1; rule < 17; rule++) begin
     if (broken.exists(rule)) return rule;
   end
   return 0;

@@ -29,7 +29,7 @@ module tb;
 
   task automatic random_field(inout tb_mode_t m);
     case ($urandom_range(
-        0, 24
+        0, 26
     ))
       0:  m.cic_ratio = $urandom_range(0, 70);
       1:  m.osr_log2 = $urandom_range(0, 3);
@@ -55,6 +55,13 @@ module tb;
       21: m.cfo_refine = $urandom_range(0, 15);
       22: m.rs_taps = $urandom_range(0, 70);
       23: m.det_mask = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 255);
+      24: m.refine_enable = $urandom_range(0, 1);
+      25: begin
+        m.refine_enable = 1;
+        m.refine_win = m.lg * (1 << m.osr_log2) + 32 + $urandom_range(0, 2) - 1;
+        if ($urandom_range(0, 3) == 0) m.refine_win = $urandom_range(900, 1100);
+        m.refine_win = m.refine_win % 4096;
+      end
       default: begin
         m.det_theta = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 65535);
         m.det_hold  = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 4095);
@@ -328,6 +335,20 @@ module tb;
     m.det_hold = 0;
     try_mode("zero hold", m, RuleDetector);
 
+    // REFINEMENT WINDOW, OSR 2 AND Lg 128
+    m = base;
+    m.lg = 128;
+    m.refine_enable = 1;
+    m.refine_win = 287;
+    try_mode("W_r below OSR Lg + 32", m, RuleRefine);
+    m.refine_win = 288;
+    try_mode("W_r at OSR Lg + 32", m, RuleNone);
+    m.refine_win = 1025;
+    try_mode("W_r above the maximum", m, RuleRefine);
+    m.refine_enable = 0;
+    try_mode("W_r ignored while disabled", m, RuleNone);
+    base = m;
+
     // LOWEST RULE WINS
     m = base;
     m.rs_taps = 0;
@@ -335,7 +356,7 @@ module tb;
     m.osr_log2 = 0;
     try_mode("three rules", m, RuleOsr);
 
-    for (int rule_code = 1; rule_code < 16; rule_code++) begin
+    for (int rule_code = 1; rule_code < 17; rule_code++) begin
       expect_eq($sformatf("rule %0d refused at least once", rule_code), refusals.exists(rule_code),
                 1);
     end

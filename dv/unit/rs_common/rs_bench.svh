@@ -54,6 +54,15 @@ module tb;
   eu_blk_done_t            done;
   eu_mem_req_t     [  1:0] port_req;
   eu_mem_rsp_t     [  1:0] port_rsp;
+  logic                    span_valid;
+  logic                    span_ready;
+  eu_rs_span_t             span;
+  logic                    point_valid;
+  logic                    point_ready;
+  eu_rs_point_t            point;
+  logic                    span_done;
+  logic                    span_error;
+  bit                      span_mode;
 
   int unsigned             errors;
   longint unsigned         cycle;
@@ -72,21 +81,29 @@ module tb;
   eu_tb_watchdog #(.DefaultLimit(3_000_000)) u_watchdog (.clk_i(clk));
 
   eu_resampler u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .job_i       (job),
-      .abort_i     (abort),
-      .tbl_wr_i    (tbl_wr),
-      .commit_ptr_i(commit_ptr),
-      .cmd_valid_i (cmd_valid),
-      .cmd_ready_o (cmd_ready),
-      .cmd_i       (cmd),
-      .done_valid_o(done_valid),
-      .done_o      (done),
-      .rd_req_o    (port_req[0]),
-      .rd_rsp_i    (port_rsp[0]),
-      .wr_req_o    (port_req[1]),
-      .wr_rsp_i    (port_rsp[1])
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .job_i        (job),
+      .abort_i      (abort),
+      .tbl_wr_i     (tbl_wr),
+      .commit_ptr_i (commit_ptr),
+      .cmd_valid_i  (cmd_valid),
+      .cmd_ready_o  (cmd_ready),
+      .cmd_i        (cmd),
+      .done_valid_o (done_valid),
+      .done_o       (done),
+      .span_valid_i (span_valid),
+      .span_ready_o (span_ready),
+      .span_i       (span),
+      .point_valid_o(point_valid),
+      .point_ready_i(point_ready),
+      .point_o      (point),
+      .span_done_o  (span_done),
+      .span_error_o (span_error),
+      .rd_req_o     (port_req[0]),
+      .rd_rsp_i     (port_rsp[0]),
+      .wr_req_o     (port_req[1]),
+      .wr_rsp_i     (port_rsp[1])
   );
 
   eu_tb_mem_port #(
@@ -372,6 +389,122 @@ module tb;
     abort = 1'b0;
   endtask
 
+  // SPAN MODE
+  // With +rs_span each block window is requested as a refinement span of the same positions,
+  // and its points are written to the dump as if they were the block's scratch arrays.
+  int unsigned span_points;
+  bit          span_last_seen;
+
+  always @(posedge clk) begin
+    point_ready <= ($urandom % 100) < 70;
+    if (rst_n && point_valid && point_ready && span_mode) begin
+      if (span_last_seen) begin
+        $display("ERROR: point after the last one of the span");
+        errors++;
+      end
+      if (point.last != (span_points + 1 == (1 << n_log2) + lg)) begin
+        $display("ERROR: last flag %0b on point %0d", point.last, span_points);
+        errors++;
+      end
+      for (int ch = 0; ch < 8; ch++) begin
+        automatic addr_t addr = array_base(cur_blk % 2, ch) + addr_t'(4 * span_points);
+        if (chan_mask[ch]) u_mem.write_word(addr & ~addr_t'(15), span_word(addr, point.sample[ch]));
+      end
+      span_last_seen = point.last;
+      span_points++;
+    end
+    if (rst_n && span_mode && done_valid) begin
+      $display("ERROR: block done in span mode");
+      errors++;
+    end
+    if (rst_n && !span_mode && (span_done || point_valid)) begin
+      $display("ERROR: span output in block mode");
+      errors++;
+    end
+  end
+
+  function automatic data_t span_word(input addr_t addr, input cplx16_t sample);
+    data_t word;
+    word = u_mem.read_word(addr & ~addr_t'(15));
+    word[32*addr[3:2]+:32] = {sample.im, sample.re};
+    return word;
+  endfunction
+
+  task automatic run_span(input int unsigned blk, input int label, input bit expect_abort);
+    longint unsigned        start_cycle;
+    bit                     expect_error;
+    logic            [79:0] position;
+    cur_blk        = int'(blk);
+    read_cursor    = first_frame[blk];
+    span_points    = 0;
+    span_last_seen = 1'b0;
+    fill_slot(blk % 2);
+    error_block(blk, expect_error);
+    expect_error = expect_error && blk == 1;
+    position = rs_start + 80'(blk) * 80'((1 << n_log2) + lg) * 80'(rs_step);
+    @(negedge clk);
+    span_valid      = 1'b1;
+    span.start      = position;
+    span.step       = rs_step;
+    span.count      = 16'((1 << n_log2) + lg);
+    span.cd_step_in = cd_step;
+    span.rot_origin = t_pre[55:8];
+    span.chan_mask  = ch_mask_t'(chan_mask);
+    do @(posedge clk); while (!span_ready);
+    start_cycle = cycle;
+    @(negedge clk);
+    span_valid = 1'b0;
+    block_done = 1'b0;
+    if (expect_abort) begin
+      fork
+        begin
+          repeat (abort_delay) @(negedge clk);
+          if (!block_done) begin
+            abort       = 1'b1;
+            abort_cycle = cycle;
+          end
+        end
+      join_none
+    end
+    do @(posedge clk); while (!span_done);
+    block_done = 1'b1;
+    if (span_error != expect_error) begin
+      $display("ERROR: span %0d reports an AXI error %0b, expected %0b", blk, span_error,
+               expect_error);
+      errors++;
+    end
+    u_mem.clear_error_ranges();
+    #1;
+    if (u_mem.rd_outstanding[0] != 0 || point_valid) begin
+      $display("ERROR: span %0d done with %0d reads outstanding or points left", blk,
+               u_mem.rd_outstanding[0]);
+      errors++;
+    end
+    if (!expect_abort) begin
+      if (!span_last_seen || span_points != (1 << n_log2) + lg) begin
+        $display("ERROR: span %0d gave %0d points", blk, span_points);
+        errors++;
+      end
+      if (read_cursor != last_frame[blk] + 1) begin
+        $display("ERROR: span %0d read frames %0d to %0d, expected up to %0d", blk,
+                 first_frame[blk], read_cursor - 1, last_frame[blk]);
+        errors++;
+      end
+      dump_slot(label, blk % 2);
+      $display("span %0d: %0d cycles, %0d points, %0d taps", blk, cycle - start_cycle, span_points,
+               taps);
+    end else if (abort) begin
+      $display("span %0d aborted after %0d cycles, done %0d cycles later", blk, abort_delay,
+               cycle - abort_cycle);
+      if (cycle - abort_cycle > AbortLimit) begin
+        $display("ERROR: abort took %0d cycles to drain", cycle - abort_cycle);
+        errors++;
+      end
+    end
+    @(negedge clk);
+    abort = 1'b0;
+  endtask
+
   // Reset in the middle of block 1, then a fresh job whose command comes in the first cycle
   // after the reset.
   task automatic reset_block(input int unsigned blk);
@@ -412,13 +545,18 @@ module tb;
     cmd_valid   = 1'b0;
     cmd         = '0;
     job         = '0;
+    span_valid  = 1'b0;
+    span        = '0;
+    span_mode   = $test$plusargs("rs_span");
     commit_init = '0;
     reads_seen  = 0;
     read_case();
     u_mem.set_timing(lat_min, lat_max, ready_pct, valid_pct);
 
-    job.tag            = 2'd1;
-    job.t_pre          = t_pre;
+    job.tag   = 2'd1;
+    job.t_pre = t_pre;
+    // A span takes its rotation origin from the request, so the job's t_pre is moved away.
+    if (span_mode) job.t_pre = t_pre + (56'd777 << 8);
     job.rs_step        = rs_step;
     job.rs_start       = rs_start;
     job.cd_step_in     = cd_step;
@@ -449,6 +587,15 @@ module tb;
     load_tables();
 
     for (int unsigned b = 0; b < nblk; b++) begin
+      if (span_mode) begin
+        if (int'(b) == abort_blk) begin
+          run_span(b, -1, 1'b1);
+          run_span(0, 100, 1'b0);
+          break;
+        end
+        run_span(b, int'(b), 1'b0);
+        continue;
+      end
       if (reset_at != 0 && b == 1) begin
         reset_block(b);
         run_block(0, 1'b1, 100, 1'b0, 1'b1);

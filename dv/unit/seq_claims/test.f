@@ -2,4 +2,5 @@
 -F ../../../rtl/jobseq/jobseq.f
 +incdir+../seq_common
 ../seq_common/seq_stage_stub.sv
+../seq_common/seq_refine_stub.sv
 tb.sv

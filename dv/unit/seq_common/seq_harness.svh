@@ -31,86 +31,99 @@ function automatic void finish_test();
 endfunction
 
 // DUT PORTS
-eu_mode_t           mode;
-eu_det_evt_t        det_evt = '0;
-eu_health_t         health = '0;
-logic               ring_drop = 1'b0;
-frame_idx_t         ring_drop_index = '0;
-logic               ring_error = 1'b0;
-frame_idx_t         commit_ptr = 48'h7fff_ffff_ffff;
-logic               protect_valid;
-frame_idx_t         protect_ptr;
-logic               claims_held;
-bank_use_t          bank_use;
-logic               desc_valid;
-eu_desc_t           desc;
-logic               desc_take;
-logic               host_abort = 1'b0;
-eu_job_t            job;
-logic               job_active;
-logic               job_abort;
-logic               cpl_valid;
-logic               cpl_ready;
-eu_cpl_t            cpl;
-logic               cpl_done;
-logic               desc_error = 1'b0;
-irq_vec_t           irq;
+eu_mode_t             mode;
+eu_det_evt_t          det_evt = '0;
+eu_health_t           health = '0;
+logic                 ring_drop = 1'b0;
+frame_idx_t           ring_drop_index = '0;
+logic                 ring_error = 1'b0;
+frame_idx_t           commit_ptr = 48'h7fff_ffff_ffff;
+logic                 protect_valid;
+frame_idx_t           protect_ptr;
+logic                 claims_held;
+bank_use_t            bank_use;
+logic                 desc_valid;
+eu_desc_t             desc;
+logic                 desc_take;
+logic                 host_abort = 1'b0;
+eu_job_t              job;
+logic                 job_active;
+logic                 job_abort;
+logic                 cpl_valid;
+logic                 cpl_ready;
+eu_cpl_t              cpl;
+logic                 cpl_done;
+logic                 desc_error = 1'b0;
+irq_vec_t             irq;
 
-logic         [3:0] cmd_valid;
-logic         [3:0] cmd_ready;
-eu_blk_cmd_t  [3:0] cmd;
-logic         [3:0] done_valid;
-eu_blk_done_t [3:0] done;
-logic         [3:0] stage_busy;
+logic           [3:0] cmd_valid;
+logic           [3:0] cmd_ready;
+eu_blk_cmd_t    [3:0] cmd;
+logic           [3:0] done_valid;
+eu_blk_done_t   [3:0] done;
+logic           [3:0] stage_busy;
+
+logic                 refine_req_valid;
+logic                 refine_req_ready;
+logic                 refine_rsp_valid;
+eu_refine_rsp_t       refine_rsp;
+logic                 refine_no_peak;
+logic                 refine_busy;
 
 eu_job_seq u_dut (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .mode_i           (mode),
-    .cycle_i          (cycle),
-    .det_evt_i        (det_evt),
-    .health_i         (health),
-    .ring_drop_i      (ring_drop),
-    .ring_drop_index_i(ring_drop_index),
-    .ring_error_i     (ring_error),
-    .commit_ptr_i     (commit_ptr),
-    .protect_valid_o  (protect_valid),
-    .protect_ptr_o    (protect_ptr),
-    .claims_held_o    (claims_held),
-    .bank_use_o       (bank_use),
-    .desc_valid_i     (desc_valid),
-    .desc_i           (desc),
-    .desc_take_o      (desc_take),
-    .host_abort_i     (host_abort),
-    .job_o            (job),
-    .job_active_o     (job_active),
-    .job_abort_o      (job_abort),
-    .rs_cmd_valid_o   (cmd_valid[0]),
-    .rs_cmd_ready_i   (cmd_ready[0]),
-    .rs_cmd_o         (cmd[0]),
-    .rs_done_valid_i  (done_valid[0]),
-    .rs_done_i        (done[0]),
-    .cfo_cmd_valid_o  (cmd_valid[1]),
-    .cfo_cmd_ready_i  (cmd_ready[1]),
-    .cfo_cmd_o        (cmd[1]),
-    .cfo_done_valid_i (done_valid[1]),
-    .cfo_done_i       (done[1]),
-    .omp_cmd_valid_o  (cmd_valid[2]),
-    .omp_cmd_ready_i  (cmd_ready[2]),
-    .omp_cmd_o        (cmd[2]),
-    .omp_done_valid_i (done_valid[2]),
-    .omp_done_i       (done[2]),
-    .comb_cmd_valid_o (cmd_valid[3]),
-    .comb_cmd_ready_i (cmd_ready[3]),
-    .comb_cmd_o       (cmd[3]),
-    .comb_done_valid_i(done_valid[3]),
-    .comb_done_i      (done[3]),
-    .cpl_valid_o      (cpl_valid),
-    .cpl_ready_i      (cpl_ready),
-    .cpl_o            (cpl),
-    .cpl_done_i       (cpl_done),
-    .desc_error_i     (desc_error),
-    .irq_events_o     (irq)
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .mode_i            (mode),
+    .cycle_i           (cycle),
+    .det_evt_i         (det_evt),
+    .health_i          (health),
+    .ring_drop_i       (ring_drop),
+    .ring_drop_index_i (ring_drop_index),
+    .ring_error_i      (ring_error),
+    .commit_ptr_i      (commit_ptr),
+    .protect_valid_o   (protect_valid),
+    .protect_ptr_o     (protect_ptr),
+    .claims_held_o     (claims_held),
+    .bank_use_o        (bank_use),
+    .desc_valid_i      (desc_valid),
+    .desc_i            (desc),
+    .desc_take_o       (desc_take),
+    .host_abort_i      (host_abort),
+    .job_o             (job),
+    .job_active_o      (job_active),
+    .job_abort_o       (job_abort),
+    .rs_cmd_valid_o    (cmd_valid[0]),
+    .rs_cmd_ready_i    (cmd_ready[0]),
+    .rs_cmd_o          (cmd[0]),
+    .rs_done_valid_i   (done_valid[0]),
+    .rs_done_i         (done[0]),
+    .cfo_cmd_valid_o   (cmd_valid[1]),
+    .cfo_cmd_ready_i   (cmd_ready[1]),
+    .cfo_cmd_o         (cmd[1]),
+    .cfo_done_valid_i  (done_valid[1]),
+    .cfo_done_i        (done[1]),
+    .omp_cmd_valid_o   (cmd_valid[2]),
+    .omp_cmd_ready_i   (cmd_ready[2]),
+    .omp_cmd_o         (cmd[2]),
+    .omp_done_valid_i  (done_valid[2]),
+    .omp_done_i        (done[2]),
+    .comb_cmd_valid_o  (cmd_valid[3]),
+    .comb_cmd_ready_i  (cmd_ready[3]),
+    .comb_cmd_o        (cmd[3]),
+    .comb_done_valid_i (done_valid[3]),
+    .comb_done_i       (done[3]),
+    .refine_req_valid_o(refine_req_valid),
+    .refine_req_ready_i(refine_req_ready),
+    .refine_rsp_valid_i(refine_rsp_valid),
+    .refine_rsp_i      (refine_rsp),
+    .refine_busy_i     (refine_busy),
+    .refine_no_peak_o  (refine_no_peak),
+    .cpl_valid_o       (cpl_valid),
+    .cpl_ready_i       (cpl_ready),
+    .cpl_o             (cpl),
+    .cpl_done_i        (cpl_done),
+    .desc_error_i      (desc_error),
+    .irq_events_o      (irq)
 );
 
 // STAGE STUBS
@@ -157,6 +170,18 @@ seq_stage_stub u_comb (
     .done_valid_o(done_valid[3]),
     .done_o(done[3]),
     .busy_o(stage_busy[3])
+);
+
+seq_refine_stub u_refine (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .abort_i(job_abort),
+    .job_i(job),
+    .req_valid_i(refine_req_valid),
+    .req_ready_o(refine_req_ready),
+    .rsp_valid_o(refine_rsp_valid),
+    .rsp_o(refine_rsp),
+    .busy_o(refine_busy)
 );
 
 // DEFAULT MODE
@@ -364,6 +389,7 @@ always @(posedge clk) begin
       if (cpl_this_job != 0) fail("second completion for one job");
       cpl_this_job++;
       if (stage_busy != '0) fail("completion while a stage is busy");
+      if (refine_busy) fail("completion while the refinement pass is busy");
       if (cpl.status == StatusOk && model_done[3] != int'(job.mode.nblk))
         fail("completion before the last block");
       if (int'(cpl.blocks) != model_done[3]) fail("completion block count");

@@ -1,0 +1,9 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/macros/macros.f
+-F ../../../rtl/detector/detector.f
+-F ../../../rtl/jobseq/jobseq.f
+-F ../../../rtl/ring/ring.f
+-F ../../../rtl/resampler/resampler.f
+-F ../../../rtl/doprefine/doprefine.f
+../../tb/eu_tb_mem_port.sv
+tb.sv

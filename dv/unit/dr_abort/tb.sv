@@ -1,0 +1,2 @@
+// Job abort and ring read errors during the pass.
+`include "dr_bench.svh"

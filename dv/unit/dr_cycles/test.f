@@ -1,0 +1,8 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/macros/macros.f
+../../../rtl/detector/eu_det_pkg.sv
+../../../rtl/detector/eu_det_fd_rom.sv
+-F ../../../rtl/doprefine/doprefine.f
+../../tb/eu_tb_watchdog.sv
++incdir+../dr_common
+tb.sv

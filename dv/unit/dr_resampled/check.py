@@ -1,0 +1,14 @@
+#!/usr/bin/env python3
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "dr_common"))
+import dr_case  # noqa: E402
+
+# The design's spans differ from the model's by the resampler's rounding (about 1 LSB), so the
+# profiles are held to 1e-3 of their peak and the fine offsets to 2/256 sample.
+failures = dr_case.compare(sys.argv[1], profile_bound=1e-3, normalized=True, fine_bound=2)
+for failure in failures:
+    print("FAIL:", failure)
+print("CHECK PASSED" if not failures else "CHECK FAILED")
+sys.exit(1 if failures else 0)

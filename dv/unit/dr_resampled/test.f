@@ -1,0 +1,9 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/macros/macros.f
+-F ../../../rtl/resampler/resampler.f
+../../../rtl/detector/eu_det_pkg.sv
+../../../rtl/detector/eu_det_fd_rom.sv
+-F ../../../rtl/doprefine/doprefine.f
+../../tb/eu_tb_watchdog.sv
+../../tb/eu_tb_mem_port.sv
+tb.sv

@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+from fractions import Fraction as F
+import math
+import sys
+
+FILTER_GUARD = 4
+HALF_LSB = F(1, 2**33)
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def wrap_cycles(x):
+    return abs(x - round(x))
+
+
+def expected(t_pre, t_post, ratio_base, mode, span):
+    """Exact scale, steps, corrected times, start and claim end from a pair of peak times.
+
+    The times carry a sweep bias of sweep_delay (ratio - ratio_base), ratio_base being the scale
+    they were measured at. Returns exact values and the bound that quantized inputs allow.
+    """
+    l_nom, osr, fc_fb, sweep, offset, block_len, nblk, margin = mode
+    ratio = F(t_post - t_pre, 256 * l_nom)
+    a = ratio - 1
+    shift = sweep * (ratio - ratio_base)
+    pre = F(t_pre, 256) - shift
+    post = F(t_post, 256) - shift
+    start = pre + offset * ratio
+    last = start + (nblk * block_len - 1) * osr * ratio
+    return dict(ratio=ratio, turn_in=-(a / ratio) * fc_fb, turn_out=-a * osr * fc_fb,
+                pre=pre, post=post, start=start, last=last,
+                span_end=post + span * ratio if span else None)
+
+
+def check_record(name, got, want, mode, t_bound, zero_scale):
+    l_nom, osr, fc_fb, sweep, offset, block_len, nblk, margin = mode
+    status, ratio, rs_step, cd_in, cd_out, r_pre, r_post, rs_start, claim_end = got
+    checks = [
+        ("status", status == 0),
+        ("ratio", abs(F(ratio, 2**32) - want["ratio"]) <= HALF_LSB),
+        ("rs_step", rs_step == ratio * osr),
+        ("cd_step_in", wrap_cycles(F(signed(cd_in, 32), 2**32) - want["turn_in"])
+         <= (fc_fb + 1) * HALF_LSB),
+        ("cd_step_out", wrap_cycles(F(signed(cd_out, 32), 2**32) - want["turn_out"])
+         <= (osr * fc_fb + 1) * HALF_LSB),
+        ("t_pre", abs(F(r_pre, 256) - want["pre"]) <= t_bound),
+        ("t_post", abs(F(r_post, 256) - want["post"]) <= t_bound),
+        ("rs_start", abs(F(rs_start, 2**32) - want["start"]) <= t_bound + abs(offset) * HALF_LSB),
+    ]
+    if zero_scale:
+        checks.append(("zero scale exact", ratio == 1 << 32 and cd_in == 0 and cd_out == 0))
+    bound_last = t_bound + (abs(offset) + osr * (nblk * block_len - 1)) * HALF_LSB
+    lo = math.floor(want["last"] - bound_last) + margin + 1
+    hi = math.floor(want["last"] + bound_last) + margin + 1
+    if want["span_end"] is not None:
+        bound_span = t_bound + 8192 * HALF_LSB
+        lo = max(lo, math.floor(want["span_end"] - bound_span) + margin + 1)
+        hi = max(hi, math.floor(want["span_end"] + bound_span) + margin + 1)
+    checks.append(("claim_end", lo <= claim_end <= hi))
+    return [f"{name} {what}" for what, ok in checks if not ok]
+
+
+def main():
+    cases = [[int(v, 16) for v in line.split()] for line in open("cases.hex") if line.strip()]
+    results = [[int(v, 16) for v in line.split()] for line in open("results.txt") if line.strip()]
+    if len(results) != len(cases):
+        print(f"expected {len(cases)} results, got {len(results)}")
+        return 1
+    bad = 0
+    refined_count = 0
+    for n, (c, r) in enumerate(zip(cases, results)):
+        (t_pre, t_post, l_nom, osr_log2, n_log2, lg, lpc, d0, nblk, nco, cic, sweep, taps,
+         post_len, win, enable, status, r_pre, r_post) = c
+        coarse, refined = r[:9], r[9:]
+        osr = 1 << osr_log2
+        sweep = F(signed(sweep, 32), 256)
+        mode = (l_nom, osr, F(nco * 2 * cic, 2**32), sweep, d0 - osr * lpc, (1 << n_log2) + lg,
+                nblk, (taps + 1) // 2 + FILTER_GUARD)
+        span = post_len + win if enable else 0
+
+        # coarse pass: detector peaks, sweep bias of the whole scale
+        want = expected(t_pre, t_post, F(1), mode, span)
+        t_bound = abs(sweep) * HALF_LSB + F(1, 512)
+        errors = check_record("coarse", coarse, want, mode, t_bound,
+                              t_post - t_pre == 256 * l_nom)
+
+        if enable and status == 0:
+            # Refined peaks keep the bias of the scale left after the coarse pass only. The
+            # coarse scale inside the design is quantized, hence twice the bound.
+            refined_count += 1
+            want = expected(r_pre, r_post, want["ratio"], mode, 0)
+            t_bound = 2 * abs(sweep) * HALF_LSB + F(1, 512)
+            errors += check_record("refined", refined, want, mode, t_bound,
+                                   r_post - r_pre == 256 * l_nom)
+        elif refined != coarse:
+            errors.append("coarse values not kept")
+        for e in errors:
+            print(f"case {n}: {e} out of bound")
+        bad += len(errors)
+    print(f"{len(cases)} cases, {refined_count} refined, {bad} failures")
+    return 1 if bad or refined_count == 0 else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

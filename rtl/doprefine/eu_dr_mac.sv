@@ -1,0 +1,271 @@
+// Lag correlation of eight channels against one reference over a chunk of lags.
+module eu_dr_mac
+  import eu_pkg::*;
+#(
+    parameter  eu_cfg_t     Cfg       = EuCfgDefault,
+    parameter  int unsigned ChunkLog2 = 7,
+    localparam int unsigned CorrWidth = 37,
+    localparam int unsigned LagWidth  = ChunkLog2 + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,
+    input logic stop_i,
+    input logic [12:0] len_i,  // reference length L
+    input logic [LagWidth-1:0] lags_i,  // lags in this chunk
+    input ch_mask_t chan_mask_i,
+    // span points, one per lag offset plus reference index
+    input logic point_valid_i,
+    output logic point_ready_o,
+    input cplx16_t [NumCh-1:0] point_i,
+    // reference samples in order
+    input logic ref_valid_i,
+    output logic ref_ready_o,
+    input logic signed [7:0] ref_re_i,
+    input logic signed [7:0] ref_im_i,
+    // finished lags
+    output logic lag_valid_o,
+    output logic [LagWidth-1:0] lag_o,
+    output logic [NumCh-1:0][2*CorrWidth-1:0] corr_o,  // real part in the high half
+    output logic busy_o
+);
+
+  localparam int unsigned Chunk = 1 << ChunkLog2;
+  localparam int unsigned MinCycles = 24;  // per point, covers the power stage of eu_dr_profile
+  localparam int unsigned ProdWidth = SampleWidth + 8;
+  localparam int unsigned SumWidth = ProdWidth + 1;
+  localparam int unsigned AccRamWidth = NumCh * 2 * CorrWidth;
+
+  typedef logic signed [CorrWidth-1:0] corr_t;
+  typedef logic signed [ProdWidth-1:0] prod_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+
+  if (Cfg.RefMaxLog2 > 12) begin : g_len_check
+    $error("eu_dr_mac holds references of up to 4,096 samples");
+  end
+
+  // POINT SEQUENCE
+  // Point n meets lag k with reference index j = n - k; only 0 <= j < L adds.
+  logic                    run_q;
+  logic    [         13:0] point_q;  // n
+  logic    [         13:0] points_left_q;
+  logic                    issuing_q;
+  logic    [ChunkLog2+1:0] cycle_q;
+  logic    [         13:0] first_j_q;  // j of lag 0 for the current point
+  cplx16_t [    NumCh-1:0] x_q;
+  logic                    need_ref;
+  logic                    take;
+  logic    [ChunkLog2+1:0] last_cycle;
+  logic                    pipe_busy;
+
+  assign last_cycle = (LagWidth'(lags_i) > LagWidth'(MinCycles)) ?
+      (ChunkLog2 + 2)'(lags_i) - 1'b1 : (ChunkLog2 + 2)'(MinCycles - 1);
+  assign need_ref = point_q < 14'(len_i);
+  assign take = run_q && points_left_q != '0 && point_valid_i && !stop_i
+                && (!need_ref || ref_valid_i)
+                && (!issuing_q || cycle_q == last_cycle);
+  assign point_ready_o = take;
+  assign ref_ready_o = take && need_ref;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q         <= 1'b0;
+      point_q       <= '0;
+      points_left_q <= '0;
+      issuing_q     <= 1'b0;
+      cycle_q       <= '0;
+      first_j_q     <= '0;
+      x_q           <= '0;
+    end else if (start_i) begin
+      run_q         <= 1'b1;
+      point_q       <= '0;
+      points_left_q <= 14'(len_i) + 14'(lags_i) - 14'd1;
+      issuing_q     <= 1'b0;
+    end else if (stop_i) begin
+      run_q         <= 1'b0;
+      points_left_q <= '0;
+      issuing_q     <= 1'b0;
+    end else begin
+      if (take) begin
+        issuing_q     <= 1'b1;
+        cycle_q       <= '0;
+        first_j_q     <= point_q;
+        point_q       <= point_q + 1'b1;
+        points_left_q <= points_left_q - 1'b1;
+        for (int ch = 0; ch < NumCh; ch++) begin
+          x_q[ch] <= chan_mask_i[ch] ? point_i[ch] : '0;
+        end
+      end else if (issuing_q) begin
+        cycle_q <= cycle_q + 1'b1;
+        if (cycle_q == last_cycle) begin
+          issuing_q <= 1'b0;
+        end
+      end
+      if (points_left_q == '0 && !issuing_q && !pipe_busy) begin
+        run_q <= 1'b0;
+      end
+    end
+  end
+
+  // REFERENCE RING
+  // The last Chunk reference samples, written when their point arrives.
+  logic        [ChunkLog2-1:0] ref_raddr;
+  logic        [         15:0] ref_rdata;
+  logic signed [         14:0] issue_j;
+  logic                        issue_on;
+
+  assign issue_j = $signed({1'b0, first_j_q}) - $signed(15'(cycle_q));
+  assign issue_on = issuing_q && (LagWidth + 1)'(cycle_q) < (LagWidth + 1)'(lags_i)
+                    && issue_j >= 0 && issue_j < $signed(
+      {2'b00, len_i}
+  );
+  assign ref_raddr = issue_j[ChunkLog2-1:0];
+
+  eu_ram_1r1w #(
+      .Depth(Chunk),
+      .Width(16)
+  ) u_ref_ring (
+      .clk_i  (clk_i),
+      .we_i   (ref_ready_o),
+      .waddr_i(point_q[ChunkLog2-1:0]),
+      .wdata_i({ref_im_i, ref_re_i}),
+      .re_i   (issue_on),
+      .raddr_i(ref_raddr),
+      .rdata_o(ref_rdata)
+  );
+
+  // ACCUMULATOR RAM
+  logic [AccRamWidth-1:0] acc_rdata;
+  logic [AccRamWidth-1:0] acc_wdata;
+  logic                   acc_we;
+  logic [  ChunkLog2-1:0] acc_waddr;
+
+  eu_ram_1r1w #(
+      .Depth(Chunk),
+      .Width(AccRamWidth)
+  ) u_acc (
+      .clk_i  (clk_i),
+      .we_i   (acc_we),
+      .waddr_i(acc_waddr),
+      .wdata_i(acc_wdata),
+      .re_i   (issue_on),
+      .raddr_i(ChunkLog2'(cycle_q)),
+      .rdata_o(acc_rdata)
+  );
+
+  // PIPELINE FLAGS
+  // Stage 1 has the RAM data, 2 the operands, 3 the products, 4 the sums, 5 the write.
+  typedef struct packed {
+    logic                 valid;
+    logic                 first;  // j = 0
+    logic                 last;   // j = L - 1
+    logic [ChunkLog2-1:0] lag;
+  } stage_t;
+
+  stage_t stage_q[1:4];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 1; s <= 4; s++) begin
+        stage_q[s] <= '0;
+      end
+    end else begin
+      stage_q[1].valid <= issue_on && !stop_i;
+      stage_q[1].first <= issue_j == 0;
+      stage_q[1].last  <= issue_j == $signed({2'b00, len_i}) - 15'sd1;
+      stage_q[1].lag   <= ChunkLog2'(cycle_q);
+      for (int s = 2; s <= 4; s++) begin
+        stage_q[s] <= stage_q[s-1];
+        if (stop_i) begin
+          stage_q[s].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign pipe_busy = stage_q[1].valid || stage_q[2].valid || stage_q[3].valid
+                     || stage_q[4].valid || lag_valid_o;
+
+  // OPERANDS AND PRODUCTS
+  logic signed [7:0] ref_re_q2;
+  logic signed [7:0] ref_im_q2;
+  cplx16_t [NumCh-1:0] x_q1;
+  cplx16_t [NumCh-1:0] x_q2;
+  logic [AccRamWidth-1:0] acc_q2;
+  logic [AccRamWidth-1:0] acc_q3;
+  logic [AccRamWidth-1:0] acc_q4;
+  prod_t [NumCh-1:0] re_re_q3;
+  prod_t [NumCh-1:0] im_im_q3;
+  prod_t [NumCh-1:0] im_re_q3;
+  prod_t [NumCh-1:0] re_im_q3;
+  sum_t [NumCh-1:0] sum_re_q4;
+  sum_t [NumCh-1:0] sum_im_q4;
+
+  always_ff @(posedge clk_i) begin
+    ref_re_q2 <= ref_rdata[7:0];
+    ref_im_q2 <= ref_rdata[15:8];
+    x_q1      <= x_q;
+    x_q2      <= x_q1;
+    acc_q2    <= acc_rdata;
+    acc_q3    <= acc_q2;
+    acc_q4    <= acc_q3;
+    for (int ch = 0; ch < NumCh; ch++) begin
+      re_re_q3[ch]  <= x_q2[ch].re * ref_re_q2;
+      im_im_q3[ch]  <= x_q2[ch].im * ref_im_q2;
+      im_re_q3[ch]  <= x_q2[ch].im * ref_re_q2;
+      re_im_q3[ch]  <= x_q2[ch].re * ref_im_q2;
+      sum_re_q4[ch] <= SumWidth'(re_re_q3[ch]) + SumWidth'(im_im_q3[ch]);
+      sum_im_q4[ch] <= SumWidth'(im_re_q3[ch]) - SumWidth'(re_im_q3[ch]);
+    end
+  end
+
+  // ACCUMULATE
+  always_comb begin
+    for (int ch = 0; ch < NumCh; ch++) begin
+      corr_t old_re;
+      corr_t old_im;
+      old_re = stage_q[4].first ? '0 : acc_q4[2*CorrWidth*ch+CorrWidth+:CorrWidth];
+      old_im = stage_q[4].first ? '0 : acc_q4[2*CorrWidth*ch+:CorrWidth];
+      acc_wdata[2*CorrWidth*ch+CorrWidth+:CorrWidth] = old_re + CorrWidth'(sum_re_q4[ch]);
+      acc_wdata[2*CorrWidth*ch+:CorrWidth] = old_im + CorrWidth'(sum_im_q4[ch]);
+    end
+  end
+
+  assign acc_we    = stage_q[4].valid;
+  assign acc_waddr = stage_q[4].lag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lag_valid_o <= 1'b0;
+      lag_o       <= '0;
+    end else begin
+      lag_valid_o <= stage_q[4].valid && stage_q[4].last && !stop_i;
+      lag_o       <= LagWidth'(stage_q[4].lag);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_q[4].valid && stage_q[4].last) begin
+      corr_o <= acc_wdata;
+    end
+  end
+
+  assign busy_o = run_q;
+
+  // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i |-> lags_i != '0 && lags_i <= LagWidth'(Chunk) && len_i != '0)
+  else $error("%m: chunk of %0d lags", lags_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && busy_o))
+  else $error("%m: chunk started while the previous one runs");
+
+  // The accumulator of a lag is written back before the next point reads it.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_on && stage_q[1].valid |-> ChunkLog2'(cycle_q) != stage_q[1].lag)
+  else $error("%m: accumulator read before its write-back");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lag_valid_o |-> lag_o < lags_i)
+  else $error("%m: lag finished outside the chunk");
+
+endmodule

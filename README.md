@@ -9,6 +9,7 @@ Eutin-UAM is an eight-hydrophone OFDM receiver baseband for underwater acoustic 
                         |                eu_chan_health          |
                         |                                        +-> eu_detector -> eu_job_seq
                         |   AXI ring read -> eu_resampler -> scratch                    |
+                        |                    eu_resampler -> eu_dop_refine (spans) <-> |
                         |   scratch -> eu_cfo <-> eu_fft <-> eu_omp -> scratch    block commands
                         |   scratch -> eu_combiner -> eu_dma -> AXI
                         |   APB4 -> eu_regs (shadow, commit, map, IRQ)   eu_axi_mgr: every AXI client
@@ -42,15 +43,16 @@ Everything below is built, wired into `eu_uam_rx` and exercised by the tests nam
 - Capture: TDM deserializer with framing-error detection, asynchronous FIFO flushed from either reset, one shared 32-bit NCO, fifth-order CIC with any ratio from 1 to 64, 32-tap host-loaded compensating FIR decimating by 2, channel health (clip count and window energy).
 - Ring writer: aligned 16-beat bursts, committed pointer on B responses, protection against overwriting claimed frames.
 - Detector: channel sum, cumulative-energy history, eight-lane correlator over two reference banks, normalized threshold, hold-window peak, 1/16-sample fine timing, postamble window with both references interleaved, equal-reference rule, same-path alignment of the postamble peak, two open packets.
-- Job sequencer: Doppler ratio and carrier steps from two divisions, sweep-bias correction, four-deep job queue with configuration snapshots, ring claims, descriptor binding, block scheduler with slot credits, abort, watchdog and error status.
-- Resampler: carrier Doppler removal ahead of the filter, 65-phase prototype with linear coefficient interpolation, phase accumulator with 32 fractional bits running across a job, four MAC lanes.
+- Job sequencer: Doppler ratio and carrier steps from two divisions, sweep-bias correction, four-deep job queue with configuration snapshots, ring claims (widened for the refinement spans), descriptor binding, the refinement pass ahead of the first block with a recomputed scale, block scheduler with slot credits, abort, watchdog and error status.
+- Doppler refinement: preamble and postamble spans read back at step 1 + a with the carrier Doppler removed, eight-lane correlation of every hydrophone against the stored references over a host-set window of up to ±1,024 lags, hydrophone-summed profiles aligned on amplitudes so both ends take one path, fine timing to 1/256 sample.
+- Resampler: carrier Doppler removal ahead of the filter, 65-phase prototype with linear coefficient interpolation, phase accumulator with 32 fractional bits running across a job, four MAC lanes, and a span mode at rate fb for the refinement pass.
 - FFT: 32 to 8,192 points, radix-4 with a radix-2 pass, three buffers of four one-port banks, block floating point, two clients.
 - Residual CFO: candidate grid and Fibonacci refinement to 1/256 subcarrier, ZP overlap-add or CP removal, demodulation with pilot array and noise estimate, map check against the comb.
 - OMP: IFFT correlation on the shared engine, floating-point incremental QR, MAC lanes with a phasor generator, residual and stop rule, CIR and H.
 - Combiner: MMSE over up to eight hydrophones, max-log LLRs for BPSK, QPSK, 16-QAM and 64-QAM, statistics and equalized-symbol snapshot.
 - DMA: descriptor ring with prefetch, LLR, CIR, statistics and snapshot writers, completion written only after every output B response.
 - AXI manager: ten client ports with their own IDs, ring writer first, W in AW order, four bursts in flight per port.
-- Registers: shadow set, commit with range checks, apply at a packet boundary, double-banked tables with protection, subcarrier map, interrupt.
+- Registers: shadow set, commit with range checks (the refinement window among them), apply at a packet boundary, double-banked tables with protection, subcarrier map, interrupt.
 
 ## Measured results
 
@@ -58,8 +60,12 @@ Targets are the requirements' figures. Each result names the test or make target
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
-| Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2, a = -1%, 0, +1% | 95% of trials | floating-point model with the refinement pass: 600 of 600 at fc = 140 kHz and 600 of 600 at fc = 10 kHz; not yet measured on the RTL | `make doppler` |
-| same, CI run at fc = 140 kHz | every trial | RTL coarse estimate 9 of 12 (missed); floating-point refinement of the same trials 12 of 12 | `doppler_trials` |
+| Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2, multipath | 95% of trials | RTL streaming and refinement path: 60 of 60 at fc = 140 kHz and 20 of 20 at fc = 10 kHz, a drawn in ±1%, largest error 1.7e-5 | `dv/unit/doppler_refine/sweep.py` (`make doppler-refine`) with 20 and 40 trials a point |
+| same, CI run on the RTL at fc = 140 kHz (a = 0, +0.0002, ±1%) | every trial | 4 of 4, within 7.6e-7 of the floating-point refinement | `doppler_refine` |
+| same on the floating-point model, a = -1%, 0, +1% | 95% of trials | 600 of 600 at fc = 140 kHz and 600 of 600 at fc = 10 kHz | `make doppler` |
+| coarse estimate alone, CI run at fc = 140 kHz | | RTL 9 of 12 within 2e-5; floating-point refinement of the same trials 12 of 12 | `doppler_trials` |
+| refinement lags, alignment and fine offsets against the floating-point refinement on the same span samples | lags equal, fine timing to 1/256 sample | equal in every case, profiles within 1.2e-7 | `dr_basic`, `dr_abort`, `dr_cycles`, `dr_resampled` |
+| refinement pass at W_r 1,024 and references of 4,096 (64 taps) | | 19.94 M cycles (60 ms) | `dr_cycles` |
 | OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit), 47 of 48 block-channel pairs (top level) | `omp_behav`, `e2e_qpsk` |
 | LLRs against the reference receiver, e2e mode | sign agreement 0.98, mean difference 6 LSB | 1.000, 0.32 and 0.35 LSB | `e2e_qpsk` |
 | Doppler estimate in the e2e mode (plant +0.005005) | | +0.005011 and +0.005007 | `e2e_qpsk` |
@@ -83,7 +89,10 @@ Targets are the requirements' figures. Each result names the test or make target
 
 Each failing test below stays in the suite and is listed, with its reason, in `dv/known_issues.txt`, so it does not fail CI.
 
-- `doppler_trials`: the CI harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refinement pass meets it in the floating-point model (`make doppler`), but the Doppler trials have not yet been run on the RTL with the refinement unit. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 0.585 of the model's trials, with no trial taking different paths at the two ends. Fading moves each sweep's peak, and one sweep per end cannot separate delay from Doppler.
+- `doppler_trials`: this CI harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refined scale, measured by `doppler_refine`, meets it. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 13 of 20 RTL trials and 0.585 of the model's, and no trial takes different paths at the two ends. Fading moves each sweep's peak, and one sweep per end cannot separate delay from Doppler.
+- The refinement pass takes 19.9 M cycles at the largest window and references (W_r = 1,024, L = 4,096), because every lag is a multiply-accumulate per sample and the span is read once per 128 lags. At fb = 192 kS/s that is longer than a short packet's air time, so the latency target can be missed there. A correlation by transforms on the FFT engine would take about 0.5 M cycles.
+- The refinement unit holds 211 kbit of memory at the largest window (profiles 127 kbit, lag accumulators 76 kbit), against about 70 kbit in the memory budget.
+- No top-level test runs with the refinement pass enabled yet. The Doppler trials on the RTL bypass the capture chain and use the memory-port model in place of the AXI manager.
 - `omp_cycles`: OMP needs 1.85 times its budget share at N = 256 with S = 32, because each iteration waits for a whole IFFT and a serial QR update. A block then takes about 88% of its air time instead of 58%. Interleaving two channels would fix it, and that changes the architecture.
 - `mode_change`: one block-channel pair sits at the OMP stop threshold, the device stops one atom before the model, and the pair misses the 1 dB check (15 of 16 against the 95% rule).
 - `omp_reset`, seed 3: a near tie between two atoms (0.9984) picks the branch that is 2.6 dB further from the true channel, and six blocks a seed allow no miss.
