@@ -59,7 +59,7 @@ module eu_omp_mac #(
   } lane_tag_t;
 
   localparam int unsigned PhasorLatency = 25;
-  localparam int unsigned PipeDepth = PhasorLatency + 12;
+  localparam int unsigned PipeDepth = PhasorLatency + 7;  // to the last sum, r or H write
 
   // ISSUE
   logic         active_q;
@@ -81,8 +81,13 @@ module eu_omp_mac #(
   assign issue_last  = atom_end && group_end;
   assign issue       = active_q && !((pass_q == PassSynth) && atom_end && credit_q == '0);
 
+  // The last atom of a Gram pass is the new atom itself, and its sum is the
+  // correlation with r, so one pass gives the whole column.
+  pass_e item_pass;
+  assign item_pass = (pass_q == PassGram && atom_end) ? PassCorr : pass_q;
+
   always_comb begin
-    unique case (pass_q)
+    unique case (item_pass)
       PassGram: delay = phase_t'(atom_list_i[atom_q]) - phase_t'(new_atom_i);
       PassCorr: delay = phase_t'(new_atom_i);
       default:  delay = -phase_t'(atom_list_i[atom_q]);
@@ -91,7 +96,7 @@ module eu_omp_mac #(
 
   lane_tag_t issue_tag;
   assign issue_tag = '{
-          pass: pass_q,
+          pass: item_pass,
           group: group_q,
           atom: atom_q,
           first: group_outer ? (atom_q == '0) : (group_q == '0),
@@ -421,7 +426,7 @@ module eu_omp_mac #(
   // FREQUENCY RESPONSE
   function automatic logic signed [15:0] round_bin(input acc_t value);
     acc_t rounded;
-    rounded = (value + (AccWidth'(1) <<< 15)) >>> 16;
+    rounded = (value + (AccWidth'(1) <<< (15 + GainGuardBits))) >>> (16 + GainGuardBits);
     if (rounded > AccWidth'(32767)) return 16'sd32767;
     if (rounded < -AccWidth'(32768)) return -16'sd32768;
     return 16'(rounded);
@@ -446,10 +451,10 @@ module eu_omp_mac #(
   logic credit_take;
   assign credit_take = issue && (pass_q == PassSynth) && atom_end;
 
+  // Credits are not reset at a start, because the writer may still be
+  // returning them from the frequency response of the other channel.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q <= 6'(Credits);
-    end else if (start_i) begin
       credit_q <= 6'(Credits);
     end else begin
       credit_q <= credit_q - 6'(credit_take) + 6'(h_pop_i);

@@ -9,6 +9,8 @@ package eu_omp_pkg;
   localparam int unsigned AccWidth = 40;
   localparam int unsigned SumWidth = 44;
   localparam int unsigned AtomWidth = 14;
+  localparam int unsigned Contexts = 2;  // channels in flight
+  localparam int unsigned GainGuardBits = 2;  // fixed-point gain bits below the H exponent
 
   typedef logic signed [CoefWidth-1:0] coef_t;
 

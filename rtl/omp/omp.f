@@ -5,5 +5,6 @@ eu_omp_argmax.sv
 eu_omp_corr.sv
 eu_omp_qr.sv
 eu_omp_load.sv
+eu_omp_arrays.sv
 eu_omp_wr.sv
 eu_omp.sv

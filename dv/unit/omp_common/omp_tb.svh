@@ -129,6 +129,24 @@ module tb;
     end
   end
 
+  // RESIDUAL ENERGY
+  // The energy of each channel after its loads and after every chosen atom,
+  // with the stop threshold, for the invariant and model checks in check.py.
+  int energy_file;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.threshold_valid) begin
+      $fdisplay(energy_file, "E %0d %0d 0 %08h %08h", cir_block, dut.ch_q[dut.threshold_ctx],
+                dut.energy_init, dut.threshold);
+    end
+    for (int c = 0; c < eu_omp_pkg::Contexts; c++) begin
+      if (rst_n && dut.qr_done[c]) begin
+        $fdisplay(energy_file, "E %0d %0d %0d %08h %08h", cir_block, dut.ch_q[c],
+                  dut.chosen_q[c] + 1, dut.energy[c], dut.threshold_q[c]);
+      end
+    end
+  end
+
   // CASE LOADING
   eu_mode_t mode;
 
@@ -266,9 +284,10 @@ module tb;
     cmd = '0;
     rst_n = 1'b0;
     read_case();
-    cir_file   = $fopen("cir.txt", "w");
-    out_file   = $fopen("out.txt", "w");
+    cir_file = $fopen("cir.txt", "w");
+    out_file = $fopen("out.txt", "w");
     cycle_file = $fopen("cycles.txt", "w");
+    energy_file = $fopen("energy.txt", "w");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
@@ -360,6 +379,7 @@ module tb;
     $fclose(cir_file);
     $fclose(out_file);
     $fclose(cycle_file);
+    $fclose(energy_file);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

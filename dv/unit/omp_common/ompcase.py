@@ -153,17 +153,31 @@ def read_outputs(builddir):
     return blocks, aborted, cir, cycles
 
 
+def read_energies(builddir):
+    """Residual energy and stop threshold of every channel block, by the number of atoms."""
+    energies = {}
+    for line in (pathlib.Path(builddir) / "energy.txt").read_text().split("\n"):
+        fields = line.split()
+        if not fields:
+            continue
+        key = (int(fields[1]), int(fields[2]))
+        energies.setdefault(key, []).append((int(fields[3]), bits_float(int(fields[4], 16)),
+                                             bits_float(int(fields[5], 16))))
+    return energies
+
+
 def db(num, den):
     return 10.0 * np.log10(max(num, 1e-30) / max(den, 1e-30))
 
 
 def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fraction=0.95,
-               h_pair_db=-40.0):
+               h_pair_db=-40.0, energy_tol=1e-4):
     """Compare the estimator's outputs with the reference. Returns the number of failures."""
     out = pathlib.Path(builddir)
     ref = json.loads((out / "ref.json").read_text())
     cfg = ref["cfg"]
     blocks, aborted, cir, cycles = read_outputs(builddir)
+    energies = read_energies(builddir)
     if not cfg["cir_enable"] and cir:
         print("FAIL CIR entries with the CIR output disabled")
         failures_cir = 1
@@ -180,6 +194,19 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
     worst_margin = -99.0
     worst_pair = -999.0
     used = set()
+    worst_energy = 0.0
+    worst_threshold = 0.0
+    # Invariant on every channel block, aborted ones too: E never increases.
+    for key, trace in sorted(energies.items()):
+        counts = [t[0] for t in trace]
+        if counts != list(range(len(counts))):
+            print(f"FAIL block {key}: energy updates out of order {counts}")
+            failures += 1
+        for (k, before, _), (_, after, _) in zip(trace, trace[1:]):
+            if after > before:
+                print(f"FAIL block {key}: residual energy rose from {before:.6g} to {after:.6g} at "
+                      f"atom {k + 1}")
+                failures += 1
     for entry in ref["blocks"]:
         key = (entry["blk"], entry["ch"])
         if entry["blk"] in aborted:
@@ -200,6 +227,46 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
             print(f"FAIL block {key}: CIR entries do not match paths {paths}")
             failures += 1
             continue
+        if cfg["cir_enable"] and len(set(delays)) != len(delays):
+            print(f"FAIL block {key}: an atom was picked twice {delays}")
+            failures += 1
+        # Stop rule on the design's own energies, and the energies against the model's
+        trace = energies.get(key, [])
+        if len(trace) != paths + 1:
+            print(f"FAIL block {key}: {len(trace)} energy updates for {paths} paths")
+            failures += 1
+        else:
+            for k, energy, threshold in trace[:-1]:
+                if energy < threshold:
+                    print(f"FAIL block {key}: went on after E {energy:.6g} < T {threshold:.6g} "
+                          f"at {k}")
+                    failures += 1
+            last_k, last_energy, last_threshold = trace[-1]
+            if last_k < cfg["s_max"] and last_energy >= last_threshold:
+                print(f"FAIL block {key}: stopped at {last_k} atoms with E {last_energy:.6g} >= T "
+                      f"{last_threshold:.6g}")
+                failures += 1
+            model_threshold = entry["steps"][0]["threshold"]
+            if model_threshold > 0:
+                error = abs(trace[0][2] - model_threshold) / model_threshold
+                worst_threshold = max(worst_threshold, error)
+                if error > 1e-5:
+                    print(f"FAIL block {key}: T {trace[0][2]:.6g} against {model_threshold:.6g}")
+                    failures += 1
+            same = 0
+            while same < min(len(delays), len(chosen)) and delays[same] == chosen[same]:
+                same += 1
+            # The design subtracts |z_k|^2 from ||y||^2 in single precision, with z_k
+            # projected on the stored residual, so its error is held against ||y||^2.
+            start_energy = entry["steps"][0]["energy"]
+            for k, energy, _ in trace[:same + 1]:
+                if k < len(entry["steps"]) and start_energy > 0:
+                    error = abs(energy - entry["steps"][k]["energy"]) / start_energy
+                    worst_energy = max(worst_energy, error)
+                    if error > energy_tol:
+                        print(f"FAIL block {key}: E after {k} atoms {energy:.6g} against "
+                              f"{entry['steps'][k]['energy']:.6g}")
+                        failures += 1
         tie = False
         if delays != chosen and cfg["cir_enable"]:
             steps = entry["steps"]
@@ -273,6 +340,8 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
     for blk, count, was_aborted in cycles:
         print(f"cycles block {blk}: {count}{' (aborted)' if was_aborted else ''}")
     pair = f"{worst_pair:.1f} dB" if worst_pair > -999.0 else "not compared"
+    print(f"energy against the model: worst difference {worst_energy:.2e} of ||y||^2, threshold "
+          f"{worst_threshold:.2e} of the model's")
     print(f"summary: {counted} channel blocks, {within} within {h_margin_db} dB, worst margin "
           f"{worst_margin:.2f} dB, worst gain error {worst_gain:.2e}, worst H against reference "
           f"{pair}, near ties {ties}")

@@ -1,0 +1,2 @@
+`define OMP_EU_FFT
+`include "omp_tb.svh"

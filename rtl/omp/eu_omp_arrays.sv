@@ -1,0 +1,86 @@
+// The y and r pilot arrays of both channels in flight, with their port selection.
+module eu_omp_arrays #(
+    parameter  eu_pkg::eu_cfg_t Cfg           = eu_pkg::EuCfgDefault,
+    localparam int unsigned     WordWidth     = eu_omp_pkg::Lanes * 2 * eu_omp_pkg::CoefWidth,
+    localparam int unsigned     WordAddrWidth = Cfg.MaxPilotsLog2 - 3
+) (
+    input  logic                     clk_i,
+    // Loader writes
+    input  logic                     load_ctx_i,
+    input  logic                     load_we_i,
+    input  logic [WordAddrWidth-1:0] load_addr_i,
+    input  logic [    WordWidth-1:0] load_word_i,
+    // Stream into the transform
+    input  logic                     stream_ctx_i,
+    input  logic                     stream_re_i,
+    input  logic [WordAddrWidth-1:0] stream_addr_i,
+    output logic [    WordWidth-1:0] stream_rdata_o,
+    // MAC lanes
+    input  logic                     mac_ctx_i,
+    input  logic                     mac_re_i,
+    input  logic [              7:0] mac_raddr_i,
+    input  logic                     mac_we_i,
+    input  logic [              7:0] mac_waddr_i,
+    input  logic [    WordWidth-1:0] mac_wdata_i,
+    output logic [    WordWidth-1:0] mac_r_rdata_o,
+    output logic [    WordWidth-1:0] mac_y_rdata_o
+);
+
+  import eu_omp_pkg::Contexts;
+
+  localparam int unsigned Words = 1 << WordAddrWidth;
+
+  // One pair a context. The loader, the stream and the MAC lanes may each
+  // work on a different context in the same cycle.
+  logic [Contexts-1:0][WordWidth-1:0] y_rdata;
+  logic [Contexts-1:0][WordWidth-1:0] r_rdata;
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_arrays
+    logic                     load_here;
+    logic                     mac_read;
+    logic                     mac_write;
+    logic                     stream_here;
+    logic [WordAddrWidth-1:0] y_addr;
+    logic [WordAddrWidth-1:0] r_addr;
+    logic [    WordWidth-1:0] r_wdata;
+
+    assign load_here = load_we_i && (load_ctx_i == 1'(c));
+    assign mac_read = mac_re_i && (mac_ctx_i == 1'(c));
+    assign mac_write = mac_we_i && (mac_ctx_i == 1'(c));
+    assign stream_here = stream_re_i && (stream_ctx_i == 1'(c));
+    assign y_addr = load_here ? load_addr_i : WordAddrWidth'(mac_raddr_i);
+    assign r_addr      = load_here ? load_addr_i :
+                         mac_write ? WordAddrWidth'(mac_waddr_i) :
+                         stream_here ? stream_addr_i : WordAddrWidth'(mac_raddr_i);
+    assign r_wdata = load_here ? load_word_i : mac_wdata_i;
+
+    eu_ram_sp #(
+        .Depth(Words),
+        .Width(WordWidth)
+    ) u_y (
+        .clk_i  (clk_i),
+        .ce_i   (load_here || mac_read),
+        .we_i   (load_here),
+        .addr_i (y_addr),
+        .wdata_i(load_word_i),
+        .rdata_o(y_rdata[c])
+    );
+
+    eu_ram_sp #(
+        .Depth(Words),
+        .Width(WordWidth)
+    ) u_r (
+        .clk_i  (clk_i),
+        .ce_i   (load_here || mac_read || mac_write || stream_here),
+        .we_i   (load_here || mac_write),
+        .addr_i (r_addr),
+        .wdata_i(r_wdata),
+        .rdata_o(r_rdata[c])
+    );
+  end
+
+  assign stream_rdata_o = r_rdata[stream_ctx_i];
+  assign mac_r_rdata_o  = r_rdata[mac_ctx_i];
+  assign mac_y_rdata_o  = y_rdata[mac_ctx_i];
+
+endmodule
