@@ -7,7 +7,7 @@ BUILD      := build
 PYTHON     ?= python3
 TEST_JOBS  ?= 4
 
-.PHONY: coverage formal all ci lint lint-verilator lint-slang lint-format lint-verible elab test mutants mutants-draw synth pnr sweep doppler doppler-refine fft-sweep clean
+.PHONY: coverage formal all ci lint lint-verilator lint-slang lint-format lint-verible elab test mutants mutants-draw synth pnr sweep doppler doppler-refine fft-sweep top-long clean
 
 all: ci
 
@@ -73,6 +73,9 @@ doppler-refine:
 
 fft-sweep:
 	$(PYTHON) dv/unit/fft_common/sweep.py 6
+
+top-long:
+	$(PYTHON) dv/top/long/run.py
 
 # SYNTHESIS AND LAYOUT (outside CI)
 PNR_UNITS  ?= eu_ring_wr

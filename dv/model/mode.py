@@ -53,6 +53,8 @@ class Mode:
     det_mask: int = 0xFF
     hydro_mask: int = 0xFF
     ring_log2: int = 14
+    stats_enable: bool = False
+    snap_enable: bool = False
     seed: int = 1
     sweep_delay: float = 0.0       # fb samples per unit scale, filled by set_sweep_delay()
     tables: dict = field(default_factory=dict)

@@ -1,4 +1,5 @@
 import json
+import struct
 from pathlib import Path
 
 import numpy as np
@@ -13,6 +14,30 @@ SCALE_TO_MODEL = 5e-5
 SCALE_TO_PLANT = 2e-4      # short packets, the 2e-5 target applies from 0.5 s
 OMP_MARGIN_DB = 1.0
 OMP_FRACTION = 0.95
+TIME_TO_MODEL = 1 / 16     # samples, the detector's interpolation step
+POST_SNR_DB = 0.5          # post-equalization SNR target, also used for the noise and SNR fields
+CFO_TO_MODEL = 4           # 1/256 subcarrier
+# Noise fields are in squared units of the 16-bit baseband, whose full scale is 1.0 in the model.
+NOISE_LOG2_OFFSET = 30.0
+STATS_FLAG_BIT = 6
+SNAP_FLAG_BIT = 7
+
+
+def unpack_stats(raw):
+    """One 64-byte statistics record."""
+    blk, index, flags, offset = struct.unpack_from("<HBBh", raw, 0x00)
+    post_snr, = struct.unpack_from("<f", raw, 0x08)
+    paths = list(raw[0x10:0x18])
+    noise = [v / 256 for v in struct.unpack_from("<8h", raw, 0x20)]
+    reserved = raw[0x06:0x08] + raw[0x0C:0x10] + raw[0x18:0x20] + raw[0x30:0x40] + bytes([flags & 0xFE])
+    return {"blk": blk, "cfo_index": index, "map_mismatch": flags & 1, "cfo_offset": offset,
+            "post_snr": post_snr, "paths": paths, "noise": noise, "reserved": any(reserved)}
+
+
+def unpack_snapshot(raw, count):
+    """Equalized symbols, I and Q as floating point in each 8-byte entry."""
+    values = np.frombuffer(raw[:8 * count], dtype="<f4").astype(float)
+    return values[0::2] + 1j * values[1::2]
 
 
 def shape_error_db(estimate, truth):
@@ -152,6 +177,134 @@ class Checker:
         self.rows.append((tag, "latency", f"{cycles} cycles", f"air time {air:.0f} cycles"))
         if not 0 < cycles <= air:
             self.fail(f"{tag}: {cycles} cycles from postamble to completion, air time {air:.0f}")
+
+    def check_times(self, indices_slots):
+        """Peak times against the model. With capture pinned the two differ by a whole number of
+        baseband frames, the same for every packet and for both references.
+
+        The model's peak interpolator is not the specified one, and the two have been seen up to
+        0.15 samples apart, so the check resolves a slip of one ADC frame (1/2R sample) and no
+        finer."""
+        frames_per_sample = 2 * self.mode.cic_ratio
+        limit = 1 / (2 * frames_per_sample)
+        offsets = []
+        for index, slot in indices_slots:
+            info = self.meta["packets"][index]
+            cpl = descriptor.unpack_completion(descriptor.read_dump(self.build / f"desc_{slot}.hex"))
+            for name in ("t_pre", "t_post"):
+                device = (cpl[name] & ((1 << 56) - 1)) / 256
+                offsets.append((f"packet {index} {name}", device - info[name]))
+        whole = round(offsets[0][1])
+        for tag, offset in offsets:
+            self.rows.append((tag, "time", f"{offset:+.4f} samples from the model", f"grid {whole:+d}"))
+            if abs(offset - whole) > limit:
+                self.fail(f"{tag}: {offset - whole:+.4f} samples off the model's grid after "
+                          f"{whole:+d} baseband frames, one ADC frame is {1 / frames_per_sample} samples")
+
+    def check_lost_frames(self, before, after, allowed):
+        """ADC frames lost to a TDM reset move the decimation grid of every later packet by
+        lost / 2R baseband samples against the model, which saw them all. The move must lie within
+        half an ADC frame of one of the allowed counts."""
+        per_sample = self.meta["frames_per_sample"]
+        shifts = []
+        for index, slot in (before, after):
+            cpl = descriptor.unpack_completion(descriptor.read_dump(self.build / f"desc_{slot}.hex"))
+            shifts.append((cpl["t_pre"] & ((1 << 56) - 1)) / 256 - self.meta["packets"][index]["t_pre"])
+        moved = shifts[1] - shifts[0]
+        lost = -moved * per_sample
+        self.rows.append(("grid", "lost frames", f"{lost:.2f}", f"allowed {allowed}, moved {moved:+.4f} samples"))
+        if min(abs(lost - count) for count in allowed) > 0.5:
+            self.fail(f"the grid moved {moved:+.4f} samples over the TDM reset, {lost:.2f} ADC frames, "
+                      f"allowed {allowed}")
+
+    def check_stats(self, index, desc_slot, chan_mask=None):
+        mode = self.mode
+        if "modes" in self.meta:
+            mode = toptest.mode_from_params(self.meta["modes"][index])
+        tag = f"packet {index}"
+        cpl = descriptor.unpack_completion(descriptor.read_dump(self.build / f"desc_{desc_slot}.hex"))
+        want = {name: self.expected[f"stats_{name}_{index}"]
+                for name in ("cfo_index", "cfo_offset", "paths", "noise_log2", "post_snr")}
+        active = mode.hydro_mask if chan_mask is None else chan_mask
+        channels = [c for c in range(8) if (active >> c) & 1]
+        if cpl["stats_bytes"] != mode.nblk * toptest.STATS_RECORD_BYTES:
+            self.fail(f"{tag}: {cpl['stats_bytes']} statistics bytes, expected "
+                      f"{mode.nblk * toptest.STATS_RECORD_BYTES}")
+        if (cpl["flags"] >> STATS_FLAG_BIT) & 1:
+            self.fail(f"{tag}: statistics overflow bit set")
+        raw = descriptor.read_dump(self.build / f"stats_{desc_slot}.hex")
+        cir = descriptor.unpack_cir(descriptor.read_dump(self.build / f"cir_{desc_slot}.hex"),
+                                    cpl["cir_bytes"] // descriptor.CIR_ENTRY_BYTES)
+        groups = group_cir(cir, mode.nblk, channels)
+
+        same_paths, pairs, noise_worst, snr_worst, cfo_worst = 0, 0, 0.0, 0.0, 0
+        for blk in range(mode.nblk):
+            rec = unpack_stats(raw[blk * toptest.STATS_RECORD_BYTES:])
+            where = f"{tag} block {blk}"
+            if rec["blk"] != blk:
+                self.fail(f"{where}: record holds block {rec['blk']}")
+            if rec["reserved"]:
+                self.fail(f"{where}: reserved bytes not zero")
+            if rec["map_mismatch"]:
+                self.fail(f"{where}: map mismatch flag set for a map on the comb")
+            if rec["cfo_index"] != want["cfo_index"][blk]:
+                self.fail(f"{where}: CFO grid index {rec['cfo_index']}, model {want['cfo_index'][blk]}")
+            cfo_error = rec["cfo_offset"] - int(want["cfo_offset"][blk])
+            cfo_worst = max(cfo_worst, abs(cfo_error))
+            if abs(cfo_error) > CFO_TO_MODEL:
+                self.fail(f"{where}: CFO offset {rec['cfo_offset']}/256, model {want['cfo_offset'][blk]}/256")
+            for channel in range(8):
+                paths, noise = rec["paths"][channel], rec["noise"][channel]
+                if channel not in channels:
+                    if paths or noise:
+                        self.fail(f"{where}: channel {channel} is not active but has fields {paths} {noise}")
+                    continue
+                listed = len(groups.get((blk, channel), []))
+                if paths != listed or not 1 <= paths <= mode.s_max:
+                    self.fail(f"{where} channel {channel}: {paths} paths, {listed} CIR entries, "
+                              f"S_max {mode.s_max}")
+                pairs += 1
+                same_paths += paths == want["paths"][blk][channel]
+                error_db = 10 * np.log10(2) * (noise - want["noise_log2"][blk][channel] - NOISE_LOG2_OFFSET)
+                noise_worst = max(noise_worst, abs(error_db))
+                if abs(error_db) > POST_SNR_DB:
+                    self.fail(f"{where} channel {channel}: noise log2 {noise:.3f}, model "
+                              f"{want['noise_log2'][blk][channel] + NOISE_LOG2_OFFSET:.3f}")
+            snr_db = 10 * np.log10(max(rec["post_snr"], 1e-30) / want["post_snr"][blk])
+            snr_worst = max(snr_worst, abs(snr_db))
+            if abs(snr_db) > POST_SNR_DB:
+                self.fail(f"{where}: SNR sum {rec['post_snr']:.4g}, model {want['post_snr'][blk]:.4g}")
+        # A path count one off the model's is normal near the stop threshold, and the CIR it
+        # describes is held to the OMP response rule, so the count is reported and not limited.
+        fraction = same_paths / max(pairs, 1)
+        self.rows.append((tag, "stats", f"paths as the model in {fraction:.3f}",
+                          f"noise {noise_worst:.3f} dB, SNR sum {snr_worst:.3f} dB, CFO {cfo_worst}/256 worst"))
+
+    def check_snapshot(self, index, desc_slot):
+        mode = self.mode
+        if "modes" in self.meta:
+            mode = toptest.mode_from_params(self.meta["modes"][index])
+        tag = f"packet {index}"
+        info = self.meta["packets"][index]
+        cpl = descriptor.unpack_completion(descriptor.read_dump(self.build / f"desc_{desc_slot}.hex"))
+        model_x = self.expected[f"x_{index}"]
+        sent = self.expected[f"tx_data_{index}"]
+        if cpl["snap_bytes"] != len(model_x) * toptest.SNAP_SYMBOL_BYTES:
+            self.fail(f"{tag}: {cpl['snap_bytes']} snapshot bytes, expected "
+                      f"{len(model_x) * toptest.SNAP_SYMBOL_BYTES}")
+        if (cpl["flags"] >> SNAP_FLAG_BIT) & 1:
+            self.fail(f"{tag}: snapshot overflow bit set")
+        x = unpack_snapshot(descriptor.read_dump(self.build / f"snap_{desc_slot}.hex"),
+                                       len(model_x))
+        if not np.all(np.isfinite(x)):
+            self.fail(f"{tag}: snapshot holds a value that is not finite")
+            return
+        snr_db = 10 * np.log10(np.sum(np.abs(sent) ** 2) / max(np.sum(np.abs(x - sent) ** 2), 1e-30))
+        to_model = float(np.sqrt(np.mean(np.abs(x - model_x) ** 2) / np.mean(np.abs(model_x) ** 2)))
+        self.rows.append((tag, "snapshot", f"post-EQ SNR {snr_db:.2f} dB, model {info['post_snr_db']:.2f} dB",
+                          f"rms difference to the model {to_model:.4f}"))
+        if abs(snr_db - info["post_snr_db"]) > POST_SNR_DB:
+            self.fail(f"{tag}: post-EQ SNR {snr_db:.2f} dB from the snapshot, model {info['post_snr_db']:.2f} dB")
 
     def check_status(self, desc_slot, status, tag):
         cpl = descriptor.unpack_completion(descriptor.read_dump(self.build / f"desc_{desc_slot}.hex"))

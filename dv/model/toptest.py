@@ -19,8 +19,12 @@ DESC_BASE = 0x0200_0000
 LLR_BASE = 0x0300_0000
 CIR_BASE = 0x0400_0000
 SCRATCH_BASE = 0x0500_0000
+STATS_BASE = 0x0600_0000
+SNAP_BASE = 0x0700_0000
 SLOT_STRIDE = 0x10_0000
 DESC_COUNT = 4
+STATS_RECORD_BYTES = 64
+SNAP_SYMBOL_BYTES = 8
 # The reset set selects bank 0 of every table and refuses writes to it, so the host loads bank 1.
 HOST_BANK = 1
 
@@ -30,6 +34,29 @@ def e2e_mode():
     mode = modes.Mode(fc_hz=60.5e3, cic_ratio=2, osr=2, n=256, lg=32, lpc=8, nblk=3,
                       pilot_dp=4, omp_o=2, modulation="qpsk", pre_len=128, post_len=128)
     mode.s_max = mode.pilot_count // 4
+    modes.build_tables(mode)
+    mode.sweep_delay = receiver.sweep_delay(mode)
+    return mode
+
+
+def worst_budget_mode(nblk=3, fc_hz=60e3):
+    """N 256, Dp 2, P 128, O 2, S 32 at B 96 kHz, the worst row of the block budget. A guard of
+    48 samples gives 97 atoms, so the S_max chosen ones leave most of the dictionary free."""
+    mode = modes.Mode(fc_hz=fc_hz, cic_ratio=1, osr=2, n=256, lg=48, lpc=8, nblk=nblk, edge_nulls=0,
+                      pilot_dp=2, omp_o=2, modulation="qpsk", pre_len=128, post_len=128)
+    mode.s_max = min(32, mode.pilot_count // 4)
+    # The lowest stop threshold the register holds, so every channel takes S_max atoms.
+    mode.omp_eta = 1 / 256
+    modes.build_tables(mode)
+    mode.sweep_delay = receiver.sweep_delay(mode)
+    return mode
+
+
+def short_mode():
+    """N 128 at B 96 kHz with one block and the shortest references, a packet of 2.5 ms."""
+    mode = modes.Mode(fc_hz=60e3, cic_ratio=1, osr=2, n=128, lg=16, lpc=4, nblk=1, pilot_dp=2,
+                      omp_o=2, modulation="qpsk", pre_len=64, post_len=64)
+    mode.s_max = min(32, mode.pilot_count // 4)
     modes.build_tables(mode)
     mode.sweep_delay = receiver.sweep_delay(mode)
     return mode
@@ -51,6 +78,14 @@ def cir_bytes(mode):
     return mode.nblk * 8 * mode.s_max * descriptor.CIR_ENTRY_BYTES
 
 
+def stats_bytes(mode):
+    return mode.nblk * STATS_RECORD_BYTES if mode.stats_enable else 0
+
+
+def snap_bytes(mode):
+    return mode.nblk * len(mode.data_bins()) * SNAP_SYMBOL_BYTES if mode.snap_enable else 0
+
+
 @dataclass
 class Setup:
     mode: modes.Mode
@@ -59,6 +94,7 @@ class Setup:
     results: list = field(default_factory=list)
     clean_results: list = field(default_factory=list)
     modes: list = None          # one mode per packet when the mode changes between packets
+    bb: np.ndarray = None       # noisy baseband of the whole scene, kept for the block statistics
 
 
 def choose_llr_gain(results, target=24.0):
@@ -79,6 +115,7 @@ def run_model(setup, seed, gap_fb=96, lead_fb=400, missing_post=(), chan_mask=No
                                           lead_fb=lead_fb, missing_post=missing_post)
     tx = [p.symbols for p in setup.scene.packets]
     bb, setup.results = receiver.receive(mode, setup.scene.adc, tx, chan_mask=chan_mask)
+    setup.bb = bb
     if len(setup.results) != count:
         raise RuntimeError(f"the model found {len(setup.results)} packets of {count}")
     mode.llr_gain = choose_llr_gain([r for r in setup.results if r.status == "ok"])
@@ -115,6 +152,7 @@ def run_model_modes(setup, seed, gap_fb=96):
              for p in setup.plants]
     clean = stimulus.build_scenario(setup.modes, quiet, seed, gap_fb=gap_fb)
     bb = receiver.ddc(setup.modes[0], setup.scene.adc)
+    setup.bb = bb
     clean_bb = receiver.ddc(setup.modes[0], clean.adc)
     setup.results, setup.clean_results = [], []
     start = 0
@@ -141,7 +179,7 @@ def mode_change_config(regs, mode, bank):
     cfg.table(TABLE_PREAMBLE, bank, reference_words(mode.tables["pre"]))
     cfg.table(TABLE_POSTAMBLE, bank, reference_words(mode.tables["post"]))
     cfg.table(TABLE_MAP, bank, map_words(mode.tables["map"], mode.pilot_bins(), mode.pilot_symbols()))
-    for offset, value in mode_registers(regs, mode, RING_BASE, bank=bank, chain_bank=HOST_BANK):
+    for offset, value in output_fields(regs, mode, bank):
         cfg.write(offset, value)
     cfg.commit(COMMIT_PENDING)
     return cfg
@@ -154,17 +192,37 @@ def buffer_sizes(setup):
             max(scratch_bytes(m) for m in every))
 
 
-def host_config(setup, regs, descriptors=2):
-    """Tables, mode, descriptor ring and checker regions, then capture on."""
+def record_sizes(setup):
+    """Statistics and snapshot bytes that fit every packet's mode, zero where disabled."""
+    every = setup.modes or [setup.mode]
+    return max(stats_bytes(m) for m in every), max(snap_bytes(m) for m in every)
+
+
+def output_fields(regs, mode, bank=HOST_BANK):
+    """Shadow writes of the mode with the statistics and snapshot enables of the mode."""
+    pairs = []
+    for offset, value in mode_registers(regs, mode, RING_BASE, bank=bank, chain_bank=HOST_BANK):
+        if offset == regs.offset("Output"):
+            for name, enable in (("StatsEn", mode.stats_enable), ("SnapEn", mode.snap_enable)):
+                lsb, _ = regs.field("Output", name)
+                value = (value & ~(1 << lsb)) | (int(enable) << lsb)
+        pairs.append((offset, value))
+    return pairs
+
+
+def host_config(setup, regs, descriptors=2, capture=True):
+    """Tables, mode, descriptor ring and checker regions, then capture on unless the testbench
+    enables it itself on a pinned frame."""
     mode = setup.mode
     llr_size, cir_size, scratch_size = buffer_sizes(setup)
+    stats_size, snap_size = record_sizes(setup)
     cfg = ConfigFile(regs)
     cfg.table(TABLE_PREAMBLE, HOST_BANK, reference_words(mode.tables["pre"]))
     cfg.table(TABLE_POSTAMBLE, HOST_BANK, reference_words(mode.tables["post"]))
     cfg.table(TABLE_MAP, HOST_BANK, map_words(mode.tables["map"], mode.pilot_bins(), mode.pilot_symbols()))
     cfg.table(TABLE_DDC_FIR, HOST_BANK, fir_words(mode.tables["fir"]))
     cfg.table(TABLE_RS_PROTO, HOST_BANK, proto_words(mode))
-    for offset, value in mode_registers(regs, mode, RING_BASE, bank=HOST_BANK, chain_bank=HOST_BANK):
+    for offset, value in output_fields(regs, mode):
         cfg.write(offset, value)
     cfg.commit(COMMIT_APPLIED)
 
@@ -172,12 +230,17 @@ def host_config(setup, regs, descriptors=2):
         raw = descriptor.pack_descriptor(
             llr_addr=LLR_BASE + i * SLOT_STRIDE, llr_size=llr_size,
             cir_addr=CIR_BASE + i * SLOT_STRIDE, cir_size=cir_size,
-            stats_addr=0, stats_size=0, snap_addr=0, snap_size=0,
+            stats_addr=STATS_BASE + i * SLOT_STRIDE if stats_size else 0, stats_size=stats_size,
+            snap_addr=SNAP_BASE + i * SLOT_STRIDE if snap_size else 0, snap_size=snap_size,
             scratch_addr=SCRATCH_BASE + i * SLOT_STRIDE, scratch_size=scratch_size)
         cfg.memory(DESC_BASE + i * descriptor.DESC_BYTES, raw)
         cfg.descriptor_region(i, DESC_BASE + i * descriptor.DESC_BYTES, descriptor.DESC_BYTES)
         cfg.output_region(i, LLR_BASE + i * SLOT_STRIDE, llr_size)
         cfg.output_region(i, CIR_BASE + i * SLOT_STRIDE, cir_size)
+        if stats_size:
+            cfg.output_region(i, STATS_BASE + i * SLOT_STRIDE, stats_size)
+        if snap_size:
+            cfg.output_region(i, SNAP_BASE + i * SLOT_STRIDE, snap_size)
     cfg.ring(RING_BASE, mode.ring_log2)
 
     cfg.write_reg("DescBaseLo", Addr=DESC_BASE & 0xFFFFFFFF)
@@ -185,14 +248,20 @@ def host_config(setup, regs, descriptors=2):
     cfg.write_reg("DescCount", Count=DESC_COUNT)
     cfg.write_reg("DescTail", Index=descriptors)
     cfg.write(regs.offset("IrqEnable"), (1 << 11) - 1)
-    cfg.write_reg("Ctrl", CaptureEn=1, DetEn=1)
+    if capture:
+        cfg.write_reg("Ctrl", CaptureEn=1, DetEn=1)
     return cfg
 
 
 def dump_list(setup, count):
     llr_size, cir_size, scratch_size = buffer_sizes(setup)
+    stats_size, snap_size = record_sizes(setup)
     lines = []
     for i in range(count):
+        if stats_size:
+            lines.append(f"{STATS_BASE + i * SLOT_STRIDE:010x} {stats_size} stats_{i}.hex")
+        if snap_size:
+            lines.append(f"{SNAP_BASE + i * SLOT_STRIDE:010x} {snap_size} snap_{i}.hex")
         lines.append(f"{DESC_BASE + i * descriptor.DESC_BYTES:010x} {descriptor.DESC_BYTES} desc_{i}.hex")
         lines.append(f"{LLR_BASE + i * SLOT_STRIDE:010x} {llr_size} llr_{i}.hex")
         lines.append(f"{CIR_BASE + i * SLOT_STRIDE:010x} {cir_size} cir_{i}.hex")
@@ -211,6 +280,37 @@ def mode_from_params(params):
     modes.build_tables(mode)
     mode.sweep_delay = sweep_delay
     return mode
+
+
+def block_statistics(mode, bb, result):
+    """Fields of the statistics records that the model gives, one entry per block.
+
+    The CFO search runs again on the same resampled windows only to get the chosen grid index,
+    which the packet result does not keep."""
+    channels = [c for c in range(bb.shape[1]) if (result.chan_mask >> c) & 1]
+    resampled = receiver.resample_job(mode, bb[:, channels],
+                                      receiver.corrected_time(mode, result.t_pre, result.scale),
+                                      result.scale)
+    nulls, data = mode.null_bins(), mode.data_bins()
+    span = mode.n + mode.lg
+    index, offset, paths, noise, post_snr = [], [], [], [], []
+    for blk in range(mode.nblk):
+        refined, best = receiver.cfo_search(mode, resampled[blk * span:(blk + 1) * span], nulls)
+        if abs(refined - result.cfo[blk]) > 1e-9:
+            raise RuntimeError(f"block {blk}: the repeated CFO search chose {refined}, not {result.cfo[blk]}")
+        index.append(best)
+        offset.append(int(round(refined * 256)))
+        count = np.zeros(8, dtype=int)
+        log_noise = np.zeros(8)
+        for i, channel in enumerate(channels):
+            count[channel] = len(result.cir[blk][i][0])
+            log_noise[channel] = np.log2(result.noise[blk][i])
+        paths.append(count)
+        noise.append(log_noise)
+        h = result.h[blk][data]
+        post_snr.append(float(np.sum(np.abs(h) ** 2 / result.noise[blk][None, :])))
+    return {"cfo_index": np.array(index), "cfo_offset": np.array(offset), "paths": np.array(paths),
+            "noise_log2": np.array(noise), "post_snr": np.array(post_snr)}
 
 
 def save_expected(setup, out, extra=None):
@@ -233,7 +333,16 @@ def save_expected(setup, out, extra=None):
         arrays[f"h_{i}"] = np.array(r.h)
         arrays[f"h_true_{i}"] = np.array(clean.y) / np.where(
             setup.scene.packets[i].symbols[:, :, None] == 0, 1, setup.scene.packets[i].symbols[:, :, None])
-        meta["packets"][-1]["packet_fb"] = (setup.modes[i] if setup.modes else mode).packet_fb
+        own = setup.modes[i] if setup.modes else mode
+        meta["packets"][-1]["packet_fb"] = own.packet_fb
+        if own.stats_enable:
+            for name, values in block_statistics(own, setup.bb, r).items():
+                arrays[f"stats_{name}_{i}"] = values
+        if own.snap_enable:
+            data = own.data_bins()
+            arrays[f"x_{i}"] = np.concatenate(r.equalized)
+            arrays[f"tx_data_{i}"] = np.concatenate([setup.scene.packets[i].symbols[b][data]
+                                                     for b in range(own.nblk)])
     if extra:
         meta.update(extra)
     np.savez_compressed(Path(out) / "expected.npz", **arrays)
@@ -249,9 +358,10 @@ def standard_plants(mode, count, rng, scale=0.005, snr_db=15.0, paths=5):
     return result
 
 
-def write_common(setup, out, regs, descriptors):
+def write_common(setup, out, regs, descriptors, capture=True):
     stimulus.write_adc_hex(Path(out) / "adc.hex", setup.scene.adc)
-    host_config(setup, regs, descriptors).save(Path(out) / "config.txt")
+    host_config(setup, regs, descriptors, capture).save(Path(out) / "config.txt")
+    (Path(out) / "grid.txt").write_text(f"{2 * setup.mode.cic_ratio}\n")
     (Path(out) / "dumps.txt").write_text(dump_list(setup, descriptors))
 
 

@@ -17,6 +17,7 @@ def main():
     checker = Checker(sys.argv[1])
     checker.check_packet(0, 0)
     checker.check_packet(1, 1)
+    checker.check_times([(0, 0), (1, 1)])
     return checker.verdict()
 
 

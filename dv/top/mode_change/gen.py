@@ -38,7 +38,7 @@ def main():
     toptest.run_model_modes(setup, seed + 500)
 
     regs = toptest.load_regs()
-    toptest.write_common(setup, out, regs, descriptors=2)
+    toptest.write_common(setup, out, regs, descriptors=2, capture=False)
     toptest.mode_change_config(regs, second, bank=1 - toptest.HOST_BANK).save(out / "config_next.txt")
     toptest.save_expected(setup, out, {"expected_jobs": 2})
     (out / "jobs.txt").write_text("2\n")

@@ -5,6 +5,7 @@ module tb;
   /* verilator lint_off UNUSEDPARAM */
   `include "eu_reg_map.svh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "eu_top_capture.svh"
 
   int unsigned            seed;
   logic            [15:0] jobs;
@@ -25,10 +26,10 @@ module tb;
     if (fd == 0 || $fscanf(fd, "%d", change_frame) != 1) $fatal(1, "tb: change.txt missing");
     $fclose(fd);
 
-    env.start_up(20 + seed % 7);
+    start_up_counted(20 + seed % 7);
     env.run_config("config.txt");
     env.adc.load("adc.hex");
-    env.adc.start();
+    start_pinned();
 
     // the next mode goes in while packet 0 is open, so it stays pending until its end
     while (env.adc.frames_sent < change_frame) @(posedge env.clk);

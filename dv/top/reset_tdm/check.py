@@ -19,6 +19,7 @@ def main():
     checker = Checker(sys.argv[1])
     checker.check_status(0, STATUS_CAPTURE_GAP, "packet 0")
     checker.check_packet(1, 1)
+    checker.check_lost_frames((0, 0), (1, 1), checker.meta["lost_frames"])
     return checker.verdict()
 
 
