@@ -27,6 +27,22 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_TIMEOUT_SCALE = 3
 
 
+COVER_POINTS = ROOT / "dv" / "coverage" / "eu_cov_points.sv"
+
+
+def top_lines_only(out):
+    """Write a Verilator configuration that leaves line coverage on in rtl/top alone."""
+    config = out / "top_lines_only.vlt"
+    folders = sorted(p.name for p in (ROOT / "rtl").iterdir() if p.is_dir() and p.name != "top")
+    text = ["`verilator_config"]
+    text += [f'coverage_off -file "*/rtl/{folder}/*"' for folder in folders]
+    # Test files are named by folder and suffix, because the paths of RTL files run through dv/.
+    text += ['coverage_off -file "*/dv/tb/*"', 'coverage_off -file "*/dv/coverage/*"',
+             'coverage_off -file "*/tb.sv"', 'coverage_off -file "*.svh"']
+    config.write_text("\n".join(text) + "\n")
+    return config
+
+
 def find_tests(selected):
     tests = []
     for group in ("unit", "top"):
@@ -77,11 +93,19 @@ def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD):
 
     cmd = ["verilator", *VERILATOR_FLAGS, "-Mdir", str(out / "obj"), "-o", "Vtb",
            "-F", str(test_dir / "test.f"), *extra_defines]
-    # Top-level builds are instrumented too slowly for CI, and every unit has its own tests.
-    coverage = coverage and test_dir.parent.name == "unit"
-    if coverage:
+    if coverage and test_dir.parent.name == "unit":
         cmd += COVERAGE_FLAGS
         timeout *= COVERAGE_TIMEOUT_SCALE
+    elif coverage:
+        # Line coverage of the whole block is too slow for CI, so top-level builds count the
+        # test plan's cover points, and a test marked coverage_lines also counts the lines of
+        # the top-level file alone.
+        cmd += ["--coverage-user", str(COVER_POINTS)]
+        if (test_dir / "coverage_lines").exists():
+            cmd += ["--coverage-line", str(top_lines_only(out))]
+        timeout *= COVERAGE_TIMEOUT_SCALE
+    else:
+        coverage = False
     if run(cmd, ROOT, log, timeout) != 0:
         return name, False, "build failed"
 

@@ -43,7 +43,7 @@ def unit_of(path):
 
 def expected_runs(build):
     runs = []
-    for group in ("unit",):
+    for group in ("unit", "top"):
         for tb in sorted((ROOT / "dv" / group).glob("*/tb.sv")):
             seeds_file = tb.parent / "seeds"
             seeds = seeds_file.read_text().split() if seeds_file.exists() else ["1"]
@@ -378,15 +378,19 @@ def main():
 
     # USER COVER POINTS
     print()
+    # A cover point is named by its label, and a missed one listed in the known issues under that
+    # label is reported as known instead of failing.
     if user_points:
-        for point, count in sorted(user_points.items()):
+        for point, count in sorted(user_points.items(), key=lambda item: item[0].kind):
             ok = count > 0
+            listed = not ok and point.kind in known
             passed += ok
-            failed += not ok
-            print(f"{'PASS' if ok else 'FAIL'}  cover {point.file.relative_to(ROOT)}:{point.line}"
-                  f" hit {count}")
+            failed += not ok and not listed
+            tag = "PASS" if ok else ("KNOWN" if listed else "FAIL")
+            print(f"{tag:5} {point.kind} hit {count}")
     else:
-        print("no user cover points (covergroup or cover property) in the coverage database")
+        print("FAIL  no user cover points (covergroup or cover property) in the coverage database")
+        failed += 1
 
     if args.annotate:
         subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"),
