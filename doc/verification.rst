@@ -485,6 +485,464 @@ The model found four faults in the first version of the specification. Each is f
 
 One finding is still open. With one waveform loaded as both references, a packet whose postamble is missing is closed by the next packet's preamble if that starts inside the postamble window. The packet then gets a wrong scale and the next packet is lost. This follows from the equal-reference rule, and there is no test of it yet.
 
+Top-level latency and corner cases
+----------------------------------
+
+These tests run the whole receiver from the TDM pins to LLRs in memory, on stimulus from the
+reference model, and check every packet against the model with ``topcheck.Checker``. They add
+the latency target in the worst modes of the block budget and the corner cases that the plan
+still listed as not written at the top level.
+
+Pinned capture start
+~~~~~~~~~~~~~~~~~~~~
+
+The DDC's decimation phase depends on when capture is enabled against the frame stream, so the
+new tests, ``mode_change`` and ``reset_tdm`` leave CAPTURE_EN out of ``config.txt`` and start
+capture with ``start_pinned`` from ``dv/top/eu_top_capture.svh``. ``start_up_counted`` counts
+the frame syncs that the deserializer takes after the core reset, from the third rising edge of
+the bit clock after the release. ``start_pinned`` waits for the middle of an idle frame whose
+count is a multiple of 2R, starts the stimulus, which then begins with the next frame, and
+writes CTRL at once. Stimulus frame 0 is then the first frame that the DDC takes, and its count
+from the core reset is a multiple of 2R, so the model's grid (CIC outputs of frames R - 1,
+2R - 1 and so on, FIR outputs on odd CIC outputs) is met whether the CIC counts frames from the
+reset or from the enable. ``gen.py`` writes 2R into ``grid.txt``.
+
+``check_times`` compares t_pre and t_post of every packet with the model's. The device and the
+model differ by a whole number of baseband frames plus a bias of up to about 0.2 samples, of
+either sign, which is about the same at both references of a packet. We take it to come from the
+model's peak interpolator (a 32-tap Kaiser kernel, where the specification has an 8-tap one).
+The check therefore resolves a slip of one ADC frame (1/2R samples) and no finer, and fails when
+a time lies more than 1/4R samples from the grid. At R = 1, enabling capture one frame later than
+``start_pinned`` does moved both times of a packet by half a sample, as it must.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Checks
+   * - ``lat_n256``
+     - N 256, Dp 2, P 128, O 2, S_max 32, Lg 48 (97 atoms), eta 1/256 so that every channel
+       takes 32 atoms, B 96 kHz at OSR 2 (R 1), fc 60 kHz, 8 hydrophones at 20 dB, 16 paths,
+       two blocks. Memory latency 16 to 96 cycles, 50% AW, W and AR ready, 60% R and B valid
+     - LLRs, Doppler, OMP response and peak times against the model, cycles from the
+       postamble event to the completion against the packet's air time
+   * - ``lat_long_short``
+     - four blocks in the ``lat_n256`` mode, then at once one block of N 128, Lg 16, S_max 12
+       with 64-sample references (air time 0.83 M cycles) on a calmer channel (3 paths, 20 dB).
+       The second mode is committed while the first packet is open. Memory as ``lat_n256``
+     - both packets against the model, peak times. The short packet misses its latency target
+       because its job waits for the long one, which the specification lists as a known limit
+   * - ``guard_edge``
+     - e2e mode (N 256, Lg 32, Lpc 8, O 2), a path Lpc samples ahead of the sync path, one
+       Lg - Lpc samples after it, two in between
+     - LLRs, Doppler and OMP response. The model picks atoms 0 and Lg O, the two ends of the
+       dictionary
+   * - ``cp_modes``
+     - CP blocks in the e2e layout (N 256, Lg 32, Dp 4), BPSK on seed 1, 16-QAM on seed 2 and
+       64-QAM on seed 3 (22 dB for 64-QAM, 15 dB otherwise)
+     - LLRs, Doppler and OMP response
+   * - ``stats_snap``
+     - e2e mode with STATS_EN and SNAP_EN set, memory latency 8 to 64 cycles
+     - every statistics field against the model (below), the post-equalization SNR of the
+       snapshot against the model's, byte counts and overflow bits in the completion, and the
+       checks of ``e2e_qpsk``
+   * - ``bclk_real``
+     - bit clock at 24.576 MHz against the 333 MHz core (ratio 13.56), one block of N 128 at
+       B 96 kHz with 64-sample references
+     - LLRs, Doppler, OMP response and peak times
+   * - ``mode_change``
+     - as before, with the capture start pinned
+     - as before, plus the peak times of both packets
+   * - ``reset_tdm``
+     - TDM reset asserted on bit 32 of a frame in packet 0 and released on bit 62 of the
+       fourth or eighth frame after it, so the next frame sync is sampled on the third rising
+       edge after the release. Both packets see one channel, so their time bias cancels
+     - as before, with CAPTURE_GAPS exactly 1, a ring burst within 40 frames of the release,
+       and the grid of packet 1 moved against packet 0 by the lost frames (the frame cut, the
+       frames held and possibly one frame that the DDC had not read), within half an ADC frame
+   * - ``omp_dense_dict``
+     - the ``lat_n256`` mode with a guard of 16 samples (Lpc 4), so every channel takes 32 of 33
+       atoms, five paths at 15 dB, two blocks
+     - as ``lat_n256``. It fails (see the findings)
+   * - ``long/lat_n8192`` (outside CI)
+     - N 8,192, Dp 4, P 2,048, O 4, S_max 32, Lg 64, eta 1/256, B 96 kHz, 8 hydrophones at
+       15 dB, one block, memory as ``lat_n256``
+     - as ``lat_n256``
+   * - ``long/lat_n256_long`` (outside CI)
+     - the ``lat_n256`` mode with six blocks
+     - as ``lat_n256``
+
+The statistics record of every block is checked field by field:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Expected
+     - Limit
+   * - block index
+     - the record's position
+     - exact
+   * - CFO grid candidate
+     - the model's best grid point
+     - exact
+   * - CFO offset
+     - the model's refined offset in 1/256 subcarrier
+     - 4/256
+   * - map mismatch
+     - 0
+     - exact
+   * - paths
+     - the length of the channel's list in the CIR output, 1 to S_max, 0 for inactive channels
+     - exact
+   * - noise
+     - log2 of the model's null-bin energy plus 30 (16-bit baseband against full scale 1.0)
+     - 0.5 dB
+   * - SNR sum
+     - the model's sum of den over the data bins
+     - 0.5 dB
+   * - reserved bytes
+     - 0
+     - exact
+
+A path count one or two off the model's is normal near the stop threshold. The CIR it describes
+is held to the OMP response rule, so the agreement of the counts is reported and not limited.
+The 0.5 dB limits are those of the post-equalization SNR target, because noise and den set it.
+
+Tests outside CI
+~~~~~~~~~~~~~~~~
+
+``dv/top/long/run.py`` builds and runs the tests under ``dv/top/long`` as ``dv/run_tests.py``
+runs the others, into ``build/long``. ``dv/run_tests.py`` looks only one folder deep, so it does
+not find them. Each takes well over half an hour.
+
+Results
+~~~~~~~
+
+Figures come from ``python3 dv/run_tests.py -j 1 TEST`` on seed 1, with the RTL as it was before
+the two-channel OMP and the refinement pass were added, while the machine carried a load of 15
+to 20 on its eight cores. Build and simulation times are wall times, and the simulation's own
+CPU time is given as well. A top-level build takes about 150 s of CPU on an idle core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Build (s)
+     - Simulation, wall and CPU (s)
+   * - ``lat_n256``
+     - pass
+     - 218
+     - 111, 97
+   * - ``lat_long_short``
+     - fails, latency of the short packet (known limit)
+     - 206
+     - 227, 164
+   * - ``guard_edge``
+     - fails, OMP response in 22 of 24 pairs
+     - 222
+     - 201, 108
+   * - ``cp_modes``
+     - seed 1 (BPSK) passes, seed 2 (16-QAM) fails, OMP response in 15 of 16 pairs, so seed 3
+       does not run. Seed 3 (64-QAM) passes when run alone on a bench of the same files
+     - 383
+     - 117 and 135, 90 and 91
+   * - ``stats_snap``
+     - pass
+     - 227
+     - 143, 112
+   * - ``bclk_real``
+     - pass
+     - 385
+     - 97, 73
+   * - ``mode_change``
+     - fails, OMP response in 15 of 16 pairs of packet 1 and peak times off the grid
+     - 285
+     - 321, 224
+   * - ``reset_tdm``
+     - pass, 5.65 ADC frames lost against 5 or 6 allowed
+     - 318
+     - 352, 257
+   * - ``omp_dense_dict``
+     - fails, OMP response in 0 of 16 pairs (up to 22.6 dB worse), LLR sign agreement 0.947,
+       mean LLR difference 13.5 LSB
+     - 211
+     - 67, 66
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Target
+     - Measured
+     - Measured by
+   * - cycles from the postamble event to the completion, N 256, Dp 2, P 128, O 2, every
+       channel at S_max 32, 8 hydrophones, B 96 kHz, two blocks, slow memory
+     - air time, 2.66 M cycles
+     - 1.25 M cycles (0.47 of the air time)
+     - ``lat_n256``
+   * - same, four blocks, the first packet of ``lat_long_short``
+     - 4.77 M cycles
+     - 2.41 M cycles (0.51)
+     - ``lat_long_short``
+   * - same, six blocks
+     - 6.88 M cycles
+     - 3.57 M cycles (0.52)
+     - ``dv/top/long/run.py lat_n256_long``, 421 s
+   * - same, N 8,192, Dp 4, P 2,048, O 4, every channel at S_max 32, one block
+     - 29.19 M cycles
+     - 13.83 M cycles (0.47)
+     - ``long/lat_n8192``, run with the same ``gen.py`` and ``check.py`` on a bench that differs
+       only in its watchdog and header comment, 20.5 M cycles in 2,276 s
+   * - latency of a one-block packet of N 128 sent at once after the four-block packet
+     - 0.83 M cycles
+     - 2.18 M cycles (2.62, missed, known limit)
+     - ``lat_long_short``
+   * - post-equalization SNR from the snapshot against the model's
+     - within 0.5 dB
+     - 17.24 dB against 17.35 dB
+     - ``stats_snap``
+   * - statistics fields against the model, worst of three blocks and eight channels
+     - 0.5 dB (noise, SNR sum), 4/256 (CFO)
+     - noise 0.047 dB, SNR sum 0.007 dB, CFO offset 1/256, grid index equal, paths equal to
+       the model in 19 of 24 pairs
+     - ``stats_snap``
+   * - OMP response within 1 dB of the double-precision OMP, every packet of the tests above
+       run by ``dv/run_tests.py`` or ``dv/top/long/run.py`` but ``omp_dense_dict``, and of
+       ``e2e_qpsk``
+     - 95% of block-channel pairs
+     - 282 of 288 (97.9%)
+     - the tests above
+   * - last LLR at the real bit-clock ratio, N 128, one block
+     - 0.83 M cycles
+     - 0.08 M cycles
+     - ``bclk_real``
+   * - LLR sign agreement and mean difference, worst over the tests above
+     - 0.98, 6 LSB
+     - 1.000, 0.62 LSB
+     - the tests above
+
+Every LLR sign of the reference at 16 or more agreed in every packet. The Doppler estimates lay
+within 2e-5 of the model's, except in the two packets of N 128 with 64-sample references
+(4.5e-5 in ``bclk_real`` and 4.9e-5 in ``lat_long_short``). Their L_nom is 416 samples, so a
+difference of 0.02 samples between the two peak times already gives 5e-5, the limit of the
+check.
+
+Findings
+~~~~~~~~
+
+- With the stop threshold at its lowest, N 256, Dp 2, O 2 and a guard of 16 samples (33 atoms
+  for S_max 32), the model takes 32 atoms per channel and the device stops after 22 or 23, with
+  gains of 7.5e5 to 6.1e7. None of the 16 block-channel pairs of ``omp_dense_dict`` comes within
+  1 dB of the double-precision OMP (up to 22.6 dB worse), the LLR sign agreement falls to 0.947
+  and the mean LLR difference rises to 13.5 LSB. The chosen atoms then fill most of the
+  dictionary, and we suspect that the Gram matrix of neighbouring half-sample atoms loses rank
+  in the 23-bit QR. The range rules allow this mode. The latency tests use a guard of 48 samples
+  so that they measure the latency alone.
+- Device and model peak times differ by up to about 0.2 samples beyond the grid, by mode: -0.09
+  to -0.15 in the R = 1 modes of N 256 and N 8,192, +0.10 to +0.14 in the mode of N 128 with
+  64-sample references, and -0.18 in the second mode of ``mode_change`` if its grid is one
+  frame off like the first mode's, which lets that packet pass the grid check. We expect this to vanish once the model's peak interpolator follows the
+  specified 8-tap kernel and parabola, and ``check_times`` can then be held to 1/16 sample.
+- At R = 2 the pinned start leaves the peak times of the e2e mode 0.20 to 0.26 samples off the
+  model's grid (``mode_change`` packet 0, ``guard_edge``, ``stats_snap``), close to one ADC frame
+  of 0.25 samples. In the same mode ``e2e_qpsk``, whose capture enable falls on an arbitrary
+  frame, lies within 0.08 samples of the grid, so this is not the model's bias. At R = 1 the same
+  start puts stimulus frame 0 first and matches the grid. The device therefore passes the
+  integrator outputs of stimulus frames 0, 2, 4 and so on to the combs, one frame before the
+  frames R - 1, 2R - 1 of the specification. Starting the stimulus one frame later in the count
+  of frames since the core reset, with the enable again just before it, left t_pre and t_post
+  unchanged to 1e-4 samples, so the device takes this phase from the capture enable and not from
+  the frames counted since the core reset, as the specification has it. Either the CIC phase or
+  the specification's wording must change, and ``mode_change`` fails on it until then.
+- In ``reset_tdm`` the grid of packet 1 moved by 5.65 ADC frames against packet 0. Five frames
+  are lost if the frame sync on the third rising edge after the release is taken, and six if the
+  DDC had also not read the frame before the reset, which the specification allows. The check
+  accepts both, so it cannot show on its own that the third-edge sync was taken.
+- A path count one or two off the model's appeared in a fifth to a quarter of the block-channel
+  pairs, in both directions. Two or three blocks of eight channels give 16 or 24 pairs per
+  packet, so the 95% rule allows no miss or one miss, and a single miss near the stop threshold
+  fails a test (``guard_edge``, ``cp_modes`` seed 2, ``mode_change``). Over all runs above the
+  rule holds, with 282 of 288 pairs within 1 dB.
+
+End-to-end test on the signal models
+------------------------------------
+
+``dv/top/e2e_sv`` runs the receiver on samples that the SystemVerilog transmitter, plant and ADC
+models make while the simulation runs, and checks the device against the NumPy reference receiver
+run on those same samples. It is the run-time counterpart of ``e2e_qpsk``, which plays a file made
+by the Python plant.
+
+Design
+~~~~~~
+
+``gen.py`` draws the channel with ``toptest.standard_plants`` and writes ``scene.txt`` next to the
+usual ``config.txt`` and ``dumps.txt``. The testbench reads the scene, builds two transmitter and
+plant pairs from the same seeds and streams the noisy pair through ``eu_tb_tdm_drv.attach``.
+``check.py`` then runs ``receiver.receive`` on ``adc.hex``, ``process_packet`` on ``adc_clean.hex``
+at the model's own times and scale, writes ``expected.npz`` and ``expected.json`` with
+``toptest.save_expected`` and compares the dumps with ``topcheck.Checker``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Written by
+     - Contents
+   * - ``scene.txt``
+     - ``gen.py``
+     - transmitter and plant seeds, packets, lead, gap and tail in fb samples, SNR, one line per path (delay, gain, phase, scale, fading rate and depth)
+   * - ``adc.hex``
+     - testbench
+     - every frame of the noisy stream, the frames after the last job included
+   * - ``adc_clean.hex``
+     - testbench
+     - the same stream without noise, made before the driver starts
+   * - ``tx_bits.txt``
+     - testbench
+     - the bits of each packet, one line per packet
+
+The scenario is the ``e2e_qpsk`` mode with two blocks per packet instead of three: N 256, OSR 2,
+R 2, ZP with Lg 32, QPSK, eight hydrophones at 15 dB, four paths inside Lg - Lpc with the first
+at a scale of 0.5% ± 0.02% and the others fading at 2 Hz (depth 0.3), two packets 160 fb samples
+apart after a lead of 160. The third block would add about a third to the simulation time.
+
+Notes on the testbench:
+
+- The LLR gain is fixed at 13/256 in ``scene.py``, because it is written with the configuration. ``check.py`` requires the median reference LLR of every packet to lie between 8 and 64 LSB, so that neither rounding nor saturation hides a difference.
+- The noise-free plant uses the plant seed of the noisy one and has ``noise_on`` cleared. Its faders are drawn in ``start`` before any noise sample, so both plants see the same fading.
+- The simulation ends when the second job is done, about 1,100 frames before the end of the plan. The testbench then stops the driver, waits 80 bit clocks and takes the remaining frames from the link itself, so ``adc.hex`` holds the whole plan and the model finds the second postamble. It checks ``done()`` afterwards.
+- The testbench fails on an incomplete stream, a missing packet or any clipped ADC sample. ``check.py`` fails when the model misses a packet or decodes more than 1% of the transmitted bits wrong, before it looks at the device.
+
+Checks
+~~~~~~
+
+Every packet is held to the rules of ``topcheck.Checker.check_packet``, as in ``e2e_qpsk``:
+completion status OK, every block processed, scale within 5e-5 of the model and 2e-4 of the
+plant, LLR signs on 98% of the strong bits and a mean difference of at most 6 LSB, the OMP
+response within 1 dB of the model's in 95% of the block-channel pairs, and the last LLR within the
+packet's air time of the postamble.
+
+One check is new. The four peak times (t_pre and t_post of both packets) must keep the same offset
+to the model's within half an ADC frame (0.125 samples). The capture start is not pinned against
+the stream, so the offset itself is free. A frame lost or repeated between the link and the lines
+moves the later peaks by a quarter sample. We checked this by deleting one frame between the
+packets of a finished run, which gives a spread of 0.249 samples and a failure. Negating a quarter
+of the LLR bytes of packet 0 fails the LLR checks (sign agreement 0.743, mean difference
+12.9 LSB).
+
+Results
+~~~~~~~
+
+``python3 dv/run_tests.py -j 1 '^e2e_sv$'`` runs seed 1. We ran seeds 2 and 3 by hand with the
+binary of the first build (the testbench has changed only in layout since), ``gen.py`` and
+``check.py``. The model decoded every transmitted bit of all six
+packets (post-EQ SNR 17.1 to 18.7 dB), with a median LLR of 20 to 23 LSB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Packet
+     - Scale (device, model, plant)
+     - LLR sign, mean difference
+     - OMP pairs within 1 dB, worst excess
+     - Latency (cycles)
+   * - 1
+     - 0
+     - +0.005014, +0.005017, +0.005005
+     - 1.0000 on 416, 0.27 LSB
+     - 16 of 16, +0.24 dB
+     - 163,604
+   * - 1
+     - 1
+     - +0.005008, +0.004983, +0.005005
+     - 1.0000 on 399, 0.37 LSB
+     - 15 of 16, +1.16 dB (fails)
+     - 161,525
+   * - 2
+     - 0
+     - +0.004918, +0.004923, +0.004905
+     - 1.0000 on 378, 0.19 LSB
+     - 16 of 16, +0.06 dB
+     - 163,915
+   * - 2
+     - 1
+     - +0.004929, +0.004937, +0.004905
+     - 1.0000 on 377, 0.16 LSB
+     - 16 of 16, +0.03 dB
+     - 162,389
+   * - 3
+     - 0
+     - +0.004845, +0.004861, +0.004834
+     - 1.0000 on 409, 0.27 LSB
+     - 16 of 16, +0.61 dB
+     - 166,164
+   * - 3
+     - 1
+     - +0.004813, +0.004837, +0.004834
+     - 1.0000 on 402, 0.40 LSB
+     - 15 of 16, +2.30 dB (fails)
+     - 169,944
+
+The air time of a packet is 5.11 M cycles. The device's peak times sit 1.00 to 1.08 samples
+before the model's, as in ``e2e_qpsk``, with a spread of at most 0.036 samples in a run. Every
+testbench checker held, and nothing clipped.
+
+Seeds 1 and 3 fail the OMP response check on packet 1, on one pair each:
+
+- Seed 1, block 0, channel 1. The device stops at three atoms (delays 16, 27 and 60 half-samples) and the model takes a fourth at 58 with a gain of 0.036, which leaves the device 1.16 dB further from the true channel. In this packet the device takes one atom fewer than the model in 4 of 16 pairs, and in packet 0 the counts agree in 15 of 16. A run with the statistics records enabled on the same samples gives noise fields within 0.08 dB of the model, SNR sums within 0.012 dB and CFO offsets within 3/256, so the noise estimate does not explain the earlier stops. The model run again at the device's scale still misses in two pairs.
+- Seed 3, block 0, channel 2. The device takes delays 16, 30, 44 and 53, the model 16, 54, 44, 30 and 52, 2.30 dB apart. The model run at the device's scale (2.4e-5 from its own, inside the 5e-5 limit) is within 1 dB in all 16 pairs, so here the scale difference decides.
+
+With two blocks a packet the 95% rule allows no miss in 16 pairs, where ``e2e_qpsk`` allows one
+in 24. We have left the test failing, and it is not listed in ``dv/known_issues.txt``.
+
+Run time on the loaded machine (load average about 20 on 8 cores):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+   * - build
+     - 229 s and 376 s
+   * - ``gen.py``
+     - 6 s
+   * - simulation (2.76 M core cycles, 15,356 frames)
+     - 185 s and 235 s alone, 420 s and 440 s with two runs at once
+   * - ``check.py``
+     - 4 s
+
+The last ``run_tests.py`` call took 569 s, of which 376 s were the build.
+
+Weak points
+~~~~~~~~~~~
+
+- One seed per run, and two blocks per packet. With 16 block-channel pairs per packet the 95% rule of the OMP check allows no miss.
+- The capture start is not pinned, so absolute times against the model are not checked.
+- The plant is the same for both packets, and no hydrophone is dead or overdriven.
+- The test does not compare the lines with ``adc.hex`` itself. ``tbm_link`` does, for the same driver code, and the time check above catches a slip.
+- The LLR gain is not adapted to the channel. A scenario at another SNR needs a new gain in ``scene.py``.
+
+Text for the verification plan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: rst
+
+   * - ``dv/top/e2e_sv``
+     - the ``e2e_qpsk`` mode with two blocks per packet, four paths (three fading at 2 Hz), 15 dB, two packets, made at run time by ``eu_tb_sig_pkg`` and streamed through the driver's link, with a noise-free copy from the same seeds
+     - LLRs, Doppler, OMP response and latency per packet against the reference receiver run on the testbench's own ``adc.hex`` and ``adc_clean.hex``, peak times at one offset to the model, plus every checker
+
+   The reference receiver runs on the samples that the testbench models made, so the check
+   covers the chain from the SystemVerilog plant to the memory dumps without the Python plant.
+   The testbench writes the noisy and noise-free captures and the transmitted bits, and the
+   LLR gain is fixed in the test's configuration.
+
 Doppler scale trials
 --------------------
 
@@ -1548,9 +2006,9 @@ Flow settings
 - All 18 macro shapes are listed in ADDITIONAL_LEFS and ADDITIONAL_LIBS, with a 2 um halo
   around each. eu_ram_1r1w can map to fakeregfile_128x64, fakeregfile_64x64 and
   fakeregfile_32x46, picked by footprint for each array shape.
-- SYNTH_MEMORY_MAX_BITS is 67,584. The only arrays above 4,096 bits that reach synthesis are
+- SYNTH_MEMORY_MAX_BITS is 33,792. The only arrays above 4,096 bits that reach synthesis are
   constant tables, which become gates because ASAP7 has no ROM macro: the FFT twiddle ROM (three
-  copies of 2,048 x 33) and the DDC sine and cosine ROMs (512 x 17 each). Every RAM above
+  copies of 1,024 x 33) and the DDC sine and cosine ROMs (512 x 17 each). Every RAM above
   4,096 bits goes through a wrapper.
 - Recovery and removal checks are switched off in floorplanning and global placement, because
   the reset nets are not buffered until the resizer runs after placement. Only data pins are
@@ -1587,30 +2045,63 @@ from other jobs, so every run time below is longer than on an idle host.
 Whole block
 ^^^^^^^^^^^
 
-``make synth`` on eu_uam_rx was stopped after 40 minutes, before it finished. The run got this far:
+``make synth`` on eu_uam_rx was stopped twice before it finished, after 40 and after 48 minutes.
+The second run held 4.4 GB and was still in the fine pass ahead of ABC. The units add up to
+1.34 million cells, fifteen times the 90,000 cells that synthesize in about three minutes, and
+their ABC time alone adds up to 1.7 hours of CPU. Cell count, area and slack of the block are
+therefore given as the sum of the unit runs below, and no block netlist exists.
 
-===================================  =========================================================
-Step                                 Result
-===================================  =========================================================
-slang read and canonical RTLIL       passed, 1 min
-coarse synthesis and memory check    passed with the 67,584-bit limit, 5 min after the read
-fine synthesis to the ABC step       reached after 30 min
-ABC mapping per kept module          22 modules mapped in 10 min, then stopped by us
-===================================  =========================================================
+Units
+^^^^^
 
-The first attempt stopped at the memory check with the stock 4,096-bit limit. The five ROMs
-listed under flow settings were the only arrays over the limit, and 189 memories with 348,257
-bits were inferred in all. ABC calls took about 25 s each on average. We did not count the kept modules, but the design
-holds 568 module variants before flattening, so the remaining calls could take an hour or more on
-this machine. We stopped the run so that one unit could be laid out in the time left.
+Every unit was synthesized alone (``DESIGN=<unit> NUM_CORES=2 bash syn/run_flow.sh synth``) and
+timed at WC, data pins only, with ideal clocks and no wires, on a host with a load average of 15
+to 27 on 8 cores. The ports carry 1,200 ps of external delay, so a path from one port to another
+leaves 600 ps for the unit's own logic, and the last column is the worst slack between two flops
+of the unit (``report_checks -from [all_registers] -to [all_registers]``). The README's synthesis
+table gives the figures. Several units were changed by other work while they ran. eu_omp was run
+with one channel, before the second channel's arrays were added (2 h 04 min of wall time, 40 min
+of CPU in ABC), and eu_resampler with a change of the wrappers' tiling rule that is not in this
+release.
 
-Cell count, area, macro count and the post-synthesis slack of the block are therefore not
-known yet, and no list of failing paths exists for it.
+Yosys spends 63 to 87% of its time in ABC in every unit. The large modules are arithmetic and
+flop arrays:
 
-Note that Yosys warned during this run that bits 0 to 15 of ``word`` in each of the three
-eu_fft_twiddle_rom copies are used but have no driver. The same module read alone by slang and
-mapped by Yosys gives no such warning, and the canonical RTLIL of the run maps it to a clean ROM.
-The warning must be checked on the block netlist before the FFT is trusted at gate level.
+- The coarse pass leaves 347 multiply cells. Yosys sums the partial products in rows of adders,
+  and the flow maps every adder to a Kogge-Stone carry tree, so an 18 x 18 product with its
+  registers comes out at 2,111 cells and takes 109 s to synthesize. eu_omp_mac (32 such
+  products) reached ABC with 166,369 nodes.
+- Thirteen CORDIC copies of 13,700 to 16,400 cells each are mapped separately, because slang
+  keeps one module per instance.
+- 117 kbit of arrays of up to 4,096 bits sit in flops at about five cells a bit, most of them in
+  the CFO FIFOs, the DDC histories, the DMA buffers and the OMP write FIFO.
+
+The remaining negative slack is on paths from an input port through logic with no register:
+eu_omp (-1,390.6 ps from ``job_i`` to ``rd_req_o``, and -1,058.6 ps from ``job_i`` to the stop
+threshold's multiplier), eu_cfo (-722.8 ps from ``job_i`` through the feed's address adder to
+``rd_req_o``), eu_detector (-190.7 ps from ``mode_i``, which is a flop output in the block) and
+eu_job_seq (-113.3 ps from ``commit_ptr_i`` to ``desc_take_o``). The combiner's worst path
+(-393.1 ps, from the job's modulation into the demapper) was fixed by a registered copy of the
+modulation, and the unit now meets timing with +193.6 ps.
+
+Twiddle ROM
+^^^^^^^^^^^
+
+The earlier block run warned that bits 0 to 15 of ``word`` in each eu_fft_twiddle_rom copy have
+no driver. The cause lay in the memory passes. The 1,025-entry case on an 11-bit address became
+a ROM of 2,048 words, bit 16 of sin is zero in every entry, so the ROM was narrowed to 33 bits,
+and ``memory_dff`` merged the sin output register into its read port only in part. The remaining
+register cell still named ``word[15:0]``, which the ROM no longer drove. The netlist was correct:
+the three ROM copies of the eu_fft netlist, simulated in Icarus with the ASAP7 cell models
+against the RTL at all 1,025 addresses, gave no mismatch. ``make elab`` runs no memory pass, so
+it never showed the warning.
+
+``gen_twiddle_rom.py`` now writes a table of 1,024 entries on ``addr_i[9:0]`` with sin in 16
+bits, so every word bit comes from the ROM, and address 1,024 (pi/4) is a registered select of
+the constant 46,341. The eu_fft run has no warning, the new netlist matches the RTL at all 1,025
+addresses, and the area is unchanged (3,740 cells a copy against 3,759). ``fft_snr``,
+``fft_cycles``, ``fft_clients`` and ``fft_reset`` give bit-identical outputs before and after,
+and ``e2e_qpsk`` and ``stats_snap`` pass with the new table.
 
 Unit layout
 ^^^^^^^^^^^

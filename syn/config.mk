@@ -16,9 +16,9 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 export SYNTH_HIERARCHICAL = 1
 
-# Raise the memory limit to the largest constant table (2048x33 FFT twiddle ROM). Only ROMs exceed
+# Raise the memory limit to the largest constant table (1024x33 FFT twiddle ROM). Only ROMs exceed
 # 4,096 bits here, and they map to gates because the platform has no ROM macro.
-export SYNTH_MEMORY_MAX_BITS = 67584
+export SYNTH_MEMORY_MAX_BITS = 33792
 
 # CORNERS
 export CORNER             = WC

@@ -518,13 +518,24 @@ module eu_combiner
   );
 
   // DEMAP
-  logic       demap_valid;
-  llr_group_t demap_group;
+  logic        demap_valid;
+  llr_group_t  demap_group;
+  modulation_e demap_modulation_q;
+
+  // The modulation is fixed for a job, so the demapper takes a registered copy. That keeps the
+  // job queue read mux off the bit-metric paths.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      demap_modulation_q <= ModBpsk;
+    end else begin
+      demap_modulation_q <= job_i.mode.modulation;
+    end
+  end
 
   eu_comb_demap u_demap (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .modulation_i(job_i.mode.modulation),
+      .modulation_i(demap_modulation_q),
       .valid_i     (eq_valid),
       .u_re_i      (u_re),
       .u_im_i      (u_im),
@@ -553,9 +564,12 @@ module eu_combiner
     end
   end
 
+  // Both queues of the combiner sit in register file macros, where 64 words cost about a
+  // fifth of the area that flops with their read mux take.
   eu_fifo #(
-      .Width($bits(llr_group_t)),
-      .Depth(LlrDepth)
+      .Width ($bits(llr_group_t)),
+      .Depth (LlrDepth),
+      .UseRam(1'b1)
   ) u_llr_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -583,8 +597,9 @@ module eu_combiner
 
   // SNAPSHOT
   eu_fifo #(
-      .Width(64),
-      .Depth(SnapDepth)
+      .Width (64),
+      .Depth (SnapDepth),
+      .UseRam(1'b1)
   ) u_snap_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -56,7 +56,7 @@ Everything below is built, wired into `eu_uam_rx` and exercised by the tests nam
 
 ## Measured results
 
-Targets are the requirements' figures. Each result names the test or make target that measured it. Top-level tests run the TDM bit clock at one third of the core clock (faster than the real ratio of 13.5), which the capture and detector keep up with.
+Targets are the requirements' figures. Each result names the test or make target that measured it. Top-level tests run the TDM bit clock at one third of the core clock (faster than the real ratio of 13.5), which the capture and detector keep up with, except `bclk_real`, which runs it at 24.576 MHz against 333 MHz.
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
@@ -66,24 +66,49 @@ Targets are the requirements' figures. Each result names the test or make target
 | coarse estimate alone, CI run at fc = 140 kHz | | RTL 9 of 12 within 2e-5; floating-point refinement of the same trials 12 of 12 | `doppler_trials` |
 | refinement lags, alignment and fine offsets against the floating-point refinement on the same span samples | lags equal, fine timing to 1/256 sample | equal in every case, profiles within 1.2e-7 | `dr_basic`, `dr_abort`, `dr_cycles`, `dr_resampled` |
 | refinement pass at W_r 1,024 and references of 4,096 (64 taps) | | 19.94 M cycles (60 ms) | `dr_cycles` |
-| OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit), 47 of 48 block-channel pairs (top level) | `omp_behav`, `e2e_qpsk` |
-| LLRs against the reference receiver, e2e mode | sign agreement 0.98, mean difference 6 LSB | 1.000, 0.32 and 0.35 LSB | `e2e_qpsk` |
+| OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit); 282 of 288 block-channel pairs (97.9%) over the top-level tests, `omp_dense_dict` aside | `omp_behav`; `e2e_qpsk`, `lat_n256`, `lat_long_short`, `guard_edge`, `cp_modes`, `stats_snap`, `bclk_real`, `mode_change`, `reset_tdm` |
+| LLRs against the reference receiver | sign agreement 0.98, mean difference 6 LSB | 1.000 in every top-level test, worst mean difference 0.62 LSB (`omp_dense_dict` aside) | top-level tests |
 | Doppler estimate in the e2e mode (plant +0.005005) | | +0.005011 and +0.005007 | `e2e_qpsk` |
-| last LLR after the postamble, e2e mode with 8 hydrophones and S_max 14 | packet air time, 7.10 M cycles | 250 k and 256 k cycles | `e2e_qpsk` |
-| post-equalization SNR within 0.5 dB of the double-precision model | every sweep point | not measured on the RTL yet | |
+| last LLR after the postamble, e2e mode with 8 hydrophones and S_max 14 | packet air time, 7.10 M cycles | 230 k and 229 k cycles | `e2e_qpsk` |
+| last LLR after the postamble, N 256, Dp 2, P 128, O 2, S 32 (every channel at 32 atoms), 8 hydrophones, B 96 kHz, slow memory with backpressure | packet air time | 1.25 M of 2.66 M cycles (2 blocks), 2.41 M of 4.77 M (4 blocks), 3.57 M of 6.88 M (6 blocks) | `lat_n256`, `lat_long_short`, `make top-long` |
+| same, N 8,192, Dp 4, P 2,048, O 4, S 32, 8 hydrophones, one block | packet air time | 13.83 M of 29.19 M cycles | the `lat_n8192` bench of `make top-long`, run with a longer watchdog |
+| same, a one-block N 128 packet queued at once behind the four-block packet above | packet air time, 0.83 M cycles | 2.18 M cycles (missed, jobs run one at a time) | `lat_long_short` |
+| SystemVerilog signal models against simple expectations | | dilation exact to 1e-9, noise slope -16.6 to -16.7 dB per decade against -17, fading statistics within 0.033 of J0, transmitter within 1.7e-15 of the reference model | `tbm_plant`, `tbm_noise`, `tbm_fading`, `tbm_tx`, `tbm_link` |
+| post-equalization SNR within 0.5 dB of the double-precision model | every sweep point | 17.24 dB against 17.35 dB in one ZP QPSK mode; the sweep has not been run on the RTL | `stats_snap` |
 | FFT cycles per back-to-back transform | 1.75 N + 100 | 171 (N 128), 1,333 (N 1,024), 14,409 (N 8,192) | `fft_cycles` |
 | FFT SNR against numpy.fft, full-scale random input | | 81 dB or better at every size | `fft_snr`, `make fft-sweep` |
 | detector cycles per baseband sample, both references 4,096 long | 1,024 | 1,024 | `det_throughput` |
 | detector fine timing against the floating-point detector | 1/16 sample | 0.54/256 sample worst | `det_*` |
 | resampler image rejection | 60 dB | prototype 69.7 dB (OSR 2) and 69.0 dB (OSR 4), RTL output 68.9 dB or more | `rs_image` |
 | resampler output count and final phase over a job | exact ratio | bit-exact accumulator over 24 blocks | `rs_accum` |
-| OMP cycles per block at N 256, Dp 2, P 128, S 32, 8 channels | 0.31 M (budget share) | 0.575 M (missed) | `omp_cycles` |
+| OMP cycles per block at N 256, Dp 2, P 128, S 32, 8 channels | 0.31 M (budget share) | 0.304 M | `omp_cycles` |
+| OMP cycles per block in the other budget rows, 8 channels | 80 k (N 128), 1.18 M (N 1,024), 4.65 M (N 4,096), 7.17 M (N 8,192) | 70.8 k, 1.00 M, 3.89 M, 8.03 M (N 8,192 missed) | `omp_budget` |
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,366 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.08 | `comb_rate` |
 | line and branch coverage per unit, unit tests | 90% each | line 96% or more in every unit; branch 94% or more except the combiner at 89.8% | `make coverage` |
 | formal proofs | | 8 of 8 (7 unbounded, the AXI manager bounded at 15 cycles) | `make formal` |
 | mutants | 30 killed, at most 2 waived | 27 killed by their tests, 2 proved equivalent by eqy, 1 waived | `make mutants` |
 | layout of `eu_ring_wr` on ASAP7 at 333 MHz | routed, no DRC, no negative slack | 13,853 nets routed, 0 DRC, setup +891 ps and hold +9.9 ps (WC), hold +2.0 ps (BC) | `make pnr` |
+
+## Synthesis
+
+Every unit was synthesized on its own with the stock OpenROAD flow on ASAP7 (`DESIGN=<unit> bash syn/run_flow.sh synth`) and timed at 333 MHz at the slow corner, data pins only, with ideal clocks and no wires. Ports carry 1,200 ps of external delay, so port-to-port paths are pessimistic, and the last column gives the worst path between two flops of the unit. The whole block (`make synth`) did not finish in the time available, so the block row is the sum of the units. eu_omp was synthesized before its second channel was added, and the later changes to other units are not in these figures. The eu_resampler row was taken with a change of the RAM wrappers' tiling rule (fewest tiles within 10% of the smallest footprint, macros from 1,024 bits) that is not in this release. With the committed wrappers the resampler prototype takes 130 fakeram_64x20 macros, and the block took 308 macros in all (Yosys' elaboration) before the second OMP channel (18 more) and the refinement unit were added.
+
+| unit | cells | area (um², without macros) | macros | setup WS (ps) | flop to flop (ps) |
+|---|---|---|---|---|---|
+| eu_regs | 20,300 | 2,640 | 16 fakeram7_256x32 | +42.6 | +1,534 |
+| eu_capture | 110,682 | 14,798 | 8 fakeregfile_128x64 | +101.7 | +1,255 |
+| eu_ring_wr | 11,152 | 1,513 | 2 fakeregfile_128x64 | +879.0 | +1,964 |
+| eu_detector | 205,899 | 27,152 | 64 fakeram_512x8, 16 fakeram_256x64, 34 fakeregfile_128x64 | -190.7 | +414 |
+| eu_job_seq | 69,165 | 9,134 | | -113.3 | +1,298 |
+| eu_resampler | 119,154 | 16,423 | 34 fakeram7_256x32, 8 fakeregfile_128x64 | +314.2 | +1,040 |
+| eu_fft | 63,750 | 7,628 | 12 fakeram7_2048x39 | +508.5 | +1,243 |
+| eu_cfo | 135,015 | 18,804 | | -722.8 | +1,552 |
+| eu_omp (one channel) | 408,551 | 53,121 | 10 fakeram_256x64, 8 fakeregfile_128x64 | -1,390.6 | +515 |
+| eu_combiner | 125,896 | 15,892 | 8 fakeregfile_128x64, 2 fakeregfile_64x64 | +193.6 | +665 |
+| eu_dma | 66,122 | 9,210 | | +194.7 | +1,548 |
+| eu_axi_mgr | 8,087 | 1,019 | | +210.0 | +2,275 |
+| block, sum of the units | 1,343,773 | 177,334 | see above | -1,390.6 | +414 |
 
 ## Known issues
 
@@ -93,12 +118,15 @@ Each failing test below stays in the suite and is listed, with its reason, in `d
 - The refinement pass takes 19.9 M cycles at the largest window and references (W_r = 1,024, L = 4,096), because every lag is a multiply-accumulate per sample and the span is read once per 128 lags. At fb = 192 kS/s that is longer than a short packet's air time, so the latency target can be missed there. A correlation by transforms on the FFT engine would take about 0.5 M cycles.
 - The refinement unit holds 211 kbit of memory at the largest window (profiles 127 kbit, lag accumulators 76 kbit), against about 70 kbit in the memory budget.
 - No top-level test runs with the refinement pass enabled yet. The Doppler trials on the RTL bypass the capture chain and use the memory-port model in place of the AXI manager.
-- `omp_cycles`: OMP needs 1.85 times its budget share at N = 256 with S = 32, because each iteration waits for a whole IFFT and a serial QR update. A block then takes about 88% of its air time instead of 58%. Interleaving two channels would fix it, and that changes the architecture.
-- `mode_change`: one block-channel pair sits at the OMP stop threshold, the device stops one atom before the model, and the pair misses the 1 dB check (15 of 16 against the 95% rule).
-- `omp_reset`, seed 3: a near tie between two atoms (0.9984) picks the branch that is 2.6 dB further from the true channel, and six blocks a seed allow no miss.
+- OMP response at the stop threshold: `mode_change` (packet 1), `guard_edge` (22 of 24 pairs), `cp_modes` seed 2 (15 of 16, so seed 3 with 64-QAM does not run) and `e2e_sv` (15 of 16) each miss the 1 dB rule on one or two block-channel pairs where the device stops one atom before or after the model. Over all top-level runs 97.9% of pairs are within 1 dB, but a packet of 16 pairs allows no miss under the 95% rule. For `mode_change`, a double-precision OMP on the device's own pilots and noise stops where the device does, so there the difference comes from the input grid below.
+- `mode_change`: with the capture start pinned, the peak times at R = 2 lie 0.20 samples (one ADC frame) off the model's grid, because the DDC takes its decimation phase from the capture enable rather than from the frame count since the core reset, as the specification states. Either the DDC or the specification must change.
+- `omp_dense_dict`: with S_max 32 in a dictionary of 33 atoms (N 256, Dp 2, O 2, Lg 16, the lowest stop threshold), the device stops after 22 or 23 atoms with gains up to 6e7, no block-channel pair comes within 1 dB of the double-precision OMP, and the LLR sign agreement falls to 0.947. The Gram matrix of neighbouring half-sample atoms probably loses rank in the floating-point QR. The range rules allow this mode.
+- `omp_budget` seed 4: OMP takes 8.03 M cycles at N 8,192, Dp 4, O 4, S 32 against a 7.17 M share, because OMP's FFT client port carries one transform at a time from first input to last output. A second argmax context would let the other channel's transform load while the engine still works.
+- OMP's second channel adds 213 kbit of arrays (y and r 73,728 bits each, R 65,536) against about 175 kbit in the memory budget. Storing only the upper triangle of R would bring it to 179 kbit.
+- `lat_long_short`: a one-block packet queued at once behind a four-block packet completes 2.18 M cycles after its postamble against 0.83 M of air time, because jobs run one at a time. Decoding two packets at once is later work.
 - `coverage_combiner`: branch coverage is 89.8%. Some abort states and saturation arms are not reached, and 21 missed arms are return statements that Verilator 5.052 never counts.
-- Jobs run one at a time, so a short packet queued behind a long one waits for it, and its latency can exceed its own air time. Decoding two packets at once is later work.
-- Not yet run: the post-equalization SNR sweep on the RTL, a top-level test at the real bit-clock ratio, top-level runs at a = -1% and +1% with the largest fc/B and with a sweep-biased preamble, a top-level run at N = 256, Dp = 2, S = 32 with eight channels, a top-level path at the edge of the guard, a long packet followed at once by a short one, a postamble that runs into the next preamble with equal references, full-block `make synth` (it did not finish in the available time), layout of any unit other than `eu_ring_wr`, and the gate-level run of a synthesized netlist.
-- Top-level tests are not instrumented for coverage, because the instrumented builds take too long for CI. The coverage figures come from the unit tests, and the top-level file itself has no coverage figure (`coverage_top`).
-- During the stopped block synthesis, Yosys warned that bits 0 to 15 of the twiddle word in each `eu_fft_twiddle_rom` copy have no driver. The module synthesized alone gives no such warning. It must be checked on a block netlist before the FFT is trusted at gate level.
+- Not yet run: the post-equalization SNR sweep on the RTL (`make sweep` runs the model only), top-level runs at a = -1% and +1% with the largest fc/B and a top-level run with the refinement pass, a postamble that runs into the next preamble (with distinct or equal references), the faded-direct-path case at B = 96 kHz, N = 1,024, Lg = 256, a job held without a descriptor while the ring wraps onto its refinement claim, layout of any unit other than `eu_ring_wr`, and the gate-level run of a synthesized netlist. The top-level tests other than `e2e_sv` still play ADC files written by the reference model rather than the SystemVerilog signal models.
+- `make synth` on the whole block did not finish (stopped after 48 minutes, before ABC). The units add up to 1.34 million cells, mostly multipliers mapped to adder rows, thirteen CORDIC copies and 117 kbit of small arrays in flops, and the flow's ABC pass takes 1.7 hours of CPU over them. No block netlist exists, so block timing, layout and the gate-level run are not done.
+- Negative setup slack in the unit runs, all on paths from an input port through logic without a register: eu_omp -1,391 ps (`job_i` to `rd_req_o`) and -1,059 ps (`job_i` to the threshold multiplier), eu_cfo -723 ps (`job_i` through the feed address adder to `rd_req_o`), eu_detector -191 ps (`mode_i` to the correlator, which is a flop output in the block) and eu_job_seq -113 ps (`commit_ptr_i` to `desc_take_o`). These paths have not been pipelined yet.
+- Modules without an assertion block: the RAM wrappers and macro models, eu_fft_twiddle, eu_det_metric, eu_omp_argmax and eu_omp_phasor.
 - The first APB access after a core reset completes with up to two wait states while the reset synchronizer releases the block.
