@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan, done the same way, added six cases. Each row below gives the failing case, its severity, the fix in the design or the reason for none, and the test or run that covers it. "Not yet covered" means that no test exists yet, and the row is also in the known-issues list of the README.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan, done the same way, added six cases. A third review, of the revised plan, worked cases through the Doppler refinement pass and the two-channel OMP schedule and added five more, numbered on from the first review. Each row below gives the failing case, its severity, the fix in the design or the reason for none, and the test or run that covers it. "Not yet covered" means that no test exists yet, and the row is also in the known-issues list of the README.
 
 First review
 ------------
@@ -24,7 +24,7 @@ First review
      - Dp = 2 with O = 4 at N = 256, P = 128, S = 32 needed 102% of the block's air time before the resampler and combiner.
      - high
      - Rule O <= Dp, so the OMP IFFT has at most N points, one IFFT per iteration and the residual summed at the pilots.
-     - regs_rules (O > Dp refused); omp_cycles measures the OMP share and fails, see known issues; the top-level run at N = 256, Dp = 2, S = 32 with 8 channels is not yet covered
+     - regs_rules (O > Dp refused); omp_cycles (OMP share, 0.304 M against 0.31 M); lat_n256 (the top-level run at N = 256, Dp = 2, S = 32 with 8 channels, 0.47 of the air time)
    * - 3
      - OMP's arrays held 2,048 pilots while N = 8,192, Dp = 2 allowed 4,096. The prototype RAM held 64 phases, not the 65 that interpolation needs.
      - medium
@@ -34,12 +34,12 @@ First review
      - B = 4 kHz, OSR 2, 0.5 s packets: a parabola through three samples of \|c\|^2 is biased by up to 0.07 sample, and a third of noise-free trials miss the Doppler target.
      - high
      - Complex correlation kept for ±4 samples, evaluated at 1/16-sample offsets by an 8-tap interpolator, parabola on that grid, 8 fractional bits.
-     - det_chirp and det_pn (fine timing against the model), doppler_trials (target at B = 4 kHz, OSR 2, 0.5 s, 5 dB)
+     - det_chirp and det_pn (fine timing against the model), doppler_trials (coarse estimate at B = 4 kHz, OSR 2, 0.5 s, 5 dB), doppler_refine (the target with the refinement pass)
    * - 5
      - A 4 s packet followed at once by a 0.1 s packet: jobs run one at a time, so the short packet's last LLR lands about 2 s after its postamble. A burst of short packets overflowed the queue with no outcome defined.
      - high
      - None in this release for the latency, because interleaving jobs is the later two-packet work. A packet that closes with the queue full is dropped, counted and reported, and its claim released.
-     - seq_queue (queue full); the latency case is a known issue and has no test yet
+     - seq_queue (queue full); lat_long_short (a short packet queued behind a four-block one, 2.18 M cycles against 0.83 M of air time, listed as a known issue)
    * - 6
      - N = 1,024, Dp = 4 with band-edge nulls: a quarter of the comb fell on nulls, so OMP never reached its stop threshold.
      - high
@@ -64,7 +64,7 @@ First review
      - N = 1,024, Dp = 4, Lg = 256: the atom at delay 256 aliases onto delay 0 on the comb.
      - medium
      - Rule Lg < N / Dp at commit.
-     - regs_rules (Lg = N/Dp refused); omp_behav places a path at delay Lg; a top-level path at the guard edge is not yet covered
+     - regs_rules (Lg = N/Dp refused); omp_behav places a path at delay Lg; guard_edge (top-level paths at both edges of the guard, both edge atoms found; the test is listed for two OMP response misses)
 
 Second review
 -------------
@@ -108,3 +108,41 @@ Second review
      - high
      - A change of ring base or size is refused with RING_BUSY while capture is enabled or any claim is held, and a pending ring change is dropped if a claim appears before it applies.
      - regs_rules
+
+Review of the Doppler refinement pass and two-channel OMP
+---------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 11
+     - fc = 140 kHz, B = 4 kHz, a = +1%: the refinement as first planned removed the carrier Doppler after the resampler's filter, which cuts 35% of the shifted sweep, and 2,870 of 8,192 subcarriers in the block pass.
+     - high
+     - The resampler turns the ring samples by the carrier Doppler ahead of its filter in both passes, and a span request carries the job's carrier step and its own rotation origin. The capture passband rule covers B/2 + 0.01 fc.
+     - rs_span and dr_resampled (span mode, rotation ahead of the filter against the model), rs_doppler (block pass); doppler_refine (the pass at fc/B = 35 and a = ±1% in RTL); a top-level run at those values is not yet covered
+   * - 12
+     - B = 96 kHz, N = 1,024, Lg = 256, a surface path 192 samples after the direct path and the direct path faded at the postamble: the coarse peaks sit on different paths, and a refinement window of ±64 samples shares no path between the two ends, so a stays 2e-3 off. The cost estimate also counted only the resampler's cycles.
+     - high
+     - The pass has its own window W_r, which a commit rule holds at or above OSR·Lg plus the coarse peak error. The hydrophone-summed profiles are aligned as amplitudes over the whole window, and per-channel complex values are needed only at the chosen lags. The cycles of the MAC lanes are counted in the latency of the first block.
+     - regs_refine and regs_rules (W_r commit rule), dr_basic (alignment on one path, seed 4 being a case where powers would take the wrong path), dr_cycles (cost of the pass); a top-level run with the faded direct path at B = 96 kHz and the top-level latency with the pass enabled are not yet covered
+   * - 13
+     - T = 64, W_r = 64, a = +1%, job waiting for a descriptor: the claim starts at t_pre - 32 while the refinement reads from t_pre - 97, and the writer overwrites the frames in between before the pass reads them.
+     - high
+     - With the pass enabled, the claim starts at t_pre less the filter margin, W_r with room for the coarse scale, the largest sweep-bias correction and half the prototype, rounded down to a burst, and a queued job keeps it until it starts. The claim end covers the postamble span, so the pass never waits for the writer.
+     - seq_refine_claims (the claim covers the widened spans of open and queued packets, start held until the postamble span is written); a top-level run that holds a job without a descriptor while the ring wraps onto its claim, with the refined scale and the LLRs checked, is not yet covered
+   * - 14
+     - The Doppler trials injected baseband into the detector only, so they measured the coarse estimate (50% within 2e-5 at 5 dB) and never the refined one.
+     - high
+     - The trials run on the detector, ring writer, memory model, eu_job_seq, resampler and eu_dop_refine, with baseband injected at the capture output.
+     - doppler_refine (the trials on that path in RTL, four in CI) and make doppler-refine (the longer runs); make doppler (the same method in the floating-point model); doppler_trials still measures the coarse estimate alone
+   * - 15
+     - N = 4,096, Dp = 2, P = 2,048: a second OMP channel in flight needs another 147 kbit of y and r and 26 kbit of R, and the refinement profiles about 70 kbit, so the planned 1.9 Mbit of RAM was 15% short.
+     - medium
+     - RAM budget raised to about 2.2 Mbit, with the new arrays in the macro list.
+     - elaboration for synthesis: the second OMP channel takes 18 macros and 212,992 bits, above the estimate because R is kept as a full 32 by 32 square, and the storage table of eu_dop_refine in the specification is above its estimate because of the chunk accumulators; the macro area of the whole block is not yet covered, because block synthesis has not finished

@@ -343,6 +343,11 @@ Reset values of the status registers assume idle inputs.
      - RW
      - 0x00000000
      - one past the last descriptor posted by the host, bits 15:0
+   * - 0x054
+     - REFINE_NO_PEAK
+     - RO
+     - 0x00000000
+     - jobs whose refinement pass kept the coarse times, bits 31:0, wrapping, cleared by a core reset
    * - 0x060
      - TBL_SEL
      - RW
@@ -353,12 +358,12 @@ Reset values of the status registers assume idle inputs.
      - WO
      - 0x00000000
      - table port data
-   * - 0x100 to 0x164
+   * - 0x100 to 0x168
      - shadow set
      - RW
      - see below
      - configuration written by the host
-   * - 0x300 to 0x364
+   * - 0x300 to 0x368
      - active set
      - RO
      - see below
@@ -563,6 +568,10 @@ fc = fs/4), so a COMMIT right after reset is accepted.
      - RING_SIZE
      - 0x00000010
      - 4:0 ``ring_log2``
+   * - 0x168
+     - REFINE
+     - 0x00400000
+     - 0 ``refine_enable``, 27:16 ``refine_win`` (W_r, fb samples on each side of the coarse peak)
 
 PILOT_COUNT keeps 13 bits in the shadow set although ``pilot_count`` has 12, so that a value of
 4,096 is refused by the pilot rule instead of wrapping to zero. Its active copy reads the 12 bits
@@ -657,9 +666,19 @@ evaluates it exactly with integer products (99·D·nco > 50·2^32 and
    * - 15
      - DETECTOR
      - ``det_mask``, ``det_theta`` or ``det_hold`` is zero
+   * - 16
+     - REFINE
+     - ``refine_enable`` is set and W_r > 1,024 (RefineWinMax), W_r < OSR·Lg + 32, or S + floor(S / 64) + 2·``rs_taps`` + floor(\|sweep_delay\| / 2^13) + 32 > 2^k, with S = L_nom + post_len + 2·W_r and k = ``ring_log2``
 
 The packet rule keeps the blocks inside L_nom and the packet, from preamble start to postamble
 end, within 4 s. The limit 768,000 is 4 s of fb samples times R at fs = 384 kS/s.
+
+The refinement rule applies only while the pass is enabled. Its lower bound keeps the path that
+carried the coarse peak at one end inside the window at the other end. Paths spread over at most
+OSR·Lg fb samples, and 32 fb samples are allowed for the error of the coarse peak
+(RefineCoarseError, a build constant of ``eu_regs_check``). The last condition keeps the widened
+claim of one packet inside the ring, because a claim larger than the ring would stop the ring
+writer for good. sweep_delay is taken as its raw signed 24.8 value.
 
 A ring move is refused while capture runs or a claim is held because the writer would then
 overwrite frames that a packet still needs. The same test is repeated when a pending set is about

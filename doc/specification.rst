@@ -12,6 +12,7 @@ The two halves meet in the job queue, which carries one record per detected pack
     TDM lines -> eu_tdm_rx -> async FIFO -> eu_ddc -+-> eu_ring_wr --------------> AXI
                            |                         +-> eu_detector -> eu_job_seq
                            |   ring -> eu_resampler -> scratch                  |
+                           |   ring -> eu_resampler -> eu_dop_refine -----------+
                            |   scratch -> eu_cfo <-> eu_fft <-> eu_omp -> scratch
                            |   scratch -> eu_combiner -> eu_dma -> AXI
                            |   APB4 -> eu_regs           eu_axi_mgr: every AXI client
@@ -36,6 +37,8 @@ Units
      - Doppler scale, job queue, ring claims, descriptor binding, block scheduler, errors
    * - eu_resampler
      - reads the ring back, removes the carrier Doppler, polyphase resampling by OSR(1 + a)
+   * - eu_dop_refine
+     - optional second Doppler pass on resampled spans around both peaks, refined peak times
    * - eu_fft
      - shared memory-based FFT and IFFT, 32 to 8,192 points, block floating point
    * - eu_cfo
@@ -118,13 +121,24 @@ All rates are ratios to the ADC frame rate fs. One frame is 64 bit clocks, so fs
    * - resampler
      - 1 to 64 taps per phase
      - RESAMPLER
+   * - refinement window
+     - with the refinement pass enabled, W_r covers the path spread and the coarse peak error, stays within the build maximum, and the widened claim of one packet fits in the ring
+     - REFINE
 
 The carrier rule includes the ±1% carrier Doppler, because the host must design the DDC FIR to pass B/2 + 0.01 fc. The dictionary rule keeps the correlation IFFT at F = O N / Dp <= N points and keeps any two atoms from aliasing onto one delay on the comb. The ring-change rule exists because a resize at a packet boundary would let the writer compute slots with the new size while a queued job still reads with the old one.
 
 Packet format
 -------------
 
-A packet is, at the baseband rate fb, a preamble of Lpre samples, a gap, Nblk OFDM blocks and a postamble of Lpost samples. The references must tolerate the carrier Doppler of the mode. At fc = 140 kHz and a = 1% a 64 ms reference turns through about 90 cycles of residual carrier, which leaves no correlation peak for a pseudo-noise sequence, so such modes must use frequency sweeps. A sweep's peak moves with the frequency offset, by sweep_delay a samples, and the sequencer takes that shift out of both peak times. With equal sweeps in the preamble and postamble the shifts cancel in M but not in t_pre, which sets every block window. Because the peak can move by up to 0.01 \|sweep_delay\| samples, the host must leave a gap of more than that, plus the correlation's own width, between each reference and the nearest block samples, or block energy leaks into the correlation window. The host loads the preamble and postamble references (8-bit complex, at fb) and the subcarrier map. L_nom is the nominal distance from the preamble start to the postamble start and d0 the distance from the preamble start to the nominal start of block 0, both in fb samples.
+A packet is, at the baseband rate fb, a preamble of Lpre samples, a gap, Nblk OFDM blocks and a postamble of Lpost samples. The references must tolerate the carrier Doppler of the mode. At fc = 140 kHz and a = 1% a 64 ms reference turns through about 90 cycles of residual carrier, which leaves no correlation peak for a pseudo-noise sequence, so such modes must use frequency sweeps. A sweep's peak moves with the frequency offset, by sweep_delay a samples, and the sequencer takes that shift out of both peak times. With equal sweeps in the preamble and postamble the shifts cancel in M but not in t_pre, which sets every block window. Because the peak can move by up to 0.01 \|sweep_delay\| samples, the host must leave a gap of more than that, plus the correlation's own width, between each reference and the nearest block samples, or block energy leaks into the correlation window.
+
+A linear chirp gains a quadratic phase error under dilation that grows with its length, so sweeps longer than a few hundred samples should be hyperbolic (HFM), with a passband period that falls linearly in time from 1/(fc - Bs/2) to 1/(fc + Bs/2) over the L samples of the sweep, Bs being the swept band. A dilation then only moves the sweep, and the host programs its peak shift per unit scale as::
+
+    sweep_delay = L (fc + Bs/2) / Bs
+
+in fb samples. Both references must sweep in the same direction, so that their shifts cancel in M.
+
+The host loads the preamble and postamble references (8-bit complex, at fb) and the subcarrier map. L_nom is the nominal distance from the preamble start to the postamble start and d0 the distance from the preamble start to the nominal start of block 0, both in fb samples.
 
 Each block has N subcarriers at rate B = fb / OSR and a guard of Lg samples. Block b starts nominally at sample b (N + Lg) at rate B, counted from the start of block 0.
 
@@ -208,6 +222,78 @@ At the postamble peak the sequencer computes M = t_post - t_pre in 1/256 samples
 A job record holds these values, t_pre, t_post, the active channel mask, the status and a copy of every active configuration field and table bank select. Processing units read only the job record. The queue is four deep. A timeout, an overrun or a capture gap still creates a job, with its status and no processing, so the host sees it in the descriptor ring. A packet that closes while the queue is full is dropped, counted and reported, and its claim is released.
 
 Jobs run one at a time in arrival order. A job starts when the head of the queue has a prefetched descriptor and the committed pointer covers every frame the job will read. Each open packet and queued job holds a ring claim, from its preamble minus the filter margin. The protection pointer is the oldest claim, and it advances block by block as the resampler finishes with the samples. A claim is released at abort, timeout, drop and completion.
+
+Refinement pass
+~~~~~~~~~~~~~~~
+
+The detector's peaks give a coarse interval, good to about 1e-4 at fc/B = 35, because the hydrophone sum has no array gain and the received sweep overlaps its reference only in part. When the mode sets ``refine_enable``, eu_job_seq runs a second pass before the first block of the job. The resampler reads a span around each coarse peak from every active channel with the coarse scale and the carrier Doppler removed, eu_dop_refine correlates each channel of each span against its reference over a window of lags, and eu_job_seq recomputes M, the scale, the carrier steps and the block start from the two refined peaks. The reference model carries out the same steps in ``refine.refine_profile``.
+
+Below, t_pre and t_post are the coarse times of the job record (sweep bias removed), a is the coarse scale, L the length of the span's reference and W = W_r the refinement window.
+
+**Spans.** Sample j of the span of channel h, j = 0 to L + 2W - 1, is the resampler output at the input position ::
+
+   p(j) = t_c + (j - W)(1 + a)
+
+with t_c = t_pre for the preamble span and t_c = t_post for the postamble span. The step 1 + a has the 32 fractional bits of the block pass, so the output runs at rate fb. The ring samples are turned by the job's carrier step cd_step_in ahead of the filter, as in the block pass, and the prototype is the mode's own. Sample j = W is therefore the coarse start of the reference. The phase origin of the carrier rotation may differ between spans and channels, because only magnitudes are compared across them.
+
+**Correlation and profiles.** With r(k) the stored 8-bit reference of the span (k = 0 to L - 1) and y_h(j) the span of channel h, the lag correlation and the profile are ::
+
+   c_h(l) = sum over k of y_h(W + l + k) conj(r(k)),   l = -W to W
+   P(l)   = sum over active h of |c_h(l)|^2
+
+The active channels are those of the job's channel mask (``hydro_mask`` less the channels flagged by channel health), not det_mask.
+
+**Same-path alignment.** The two profiles are compared as amplitudes, A(l) = sqrt(P(l)). For every shift d from -W to W ::
+
+   S(d) = sum over l of A_pre(l) A_post(l + d),   over the l where both lags lie in -W to W
+
+The first d, counting up from -W, with the largest S(d) is the alignment d*. Amplitudes are used instead of powers so that one strong path cannot outweigh the others. Two paths whose powers swap between the ends mislead an alignment on powers once the swap exceeds 3 dB, and an alignment on amplitudes only beyond 6 dB.
+
+**Path choice.** The candidates are the lags l with \|l\| <= W - 4 and \|l + d*\| <= W - 4. The chosen path is the first l0 with the largest P_pre(l0) + P_post(l0 + d*). Each end then takes the first largest entry of its own profile within two lags of its position, l_pre among l0 - 2 to l0 + 2 and l_post among l0 + d* - 2 to l0 + d* + 2, both limited to \|l\| <= W - 4.
+
+**Fine timing.** For each end and each active channel, the nine values c_h(l_e - 4) to c_h(l_e + 4) are interpolated at the 33 offsets f/16, f = -16 to 16, with the detector's 8-tap fractional-delay taps ::
+
+   y_h(f) = sum over i of h(φ, i) c_h(l_e + k - 3 + i),   k = floor(f / 16),   φ = f mod 16
+
+where values outside l_e - 4 to l_e + 4 count as zero. The fine grid is G(f) = sum over active h of \|y_h(f)\|^2. Its first largest point f* and, unless f* is -16 or 16, the vertex offset v = 8 (G(f* + 1) - G(f* - 1)) / (2 G(f*) - G(f* - 1) - G(f* + 1)), rounded to nearest with halves away from zero (v = 0 when the denominator is not positive), give the fine offset ::
+
+   u_e = 16 f* + v     (1/256 sample, -256 to 256)
+
+**New interval and scale.** In ring samples, with the coarse ratio 1 + a ::
+
+   t_pre'  = t_pre  + (l_pre  + u_pre / 256)(1 + a)
+   t_post' = t_post + (l_post + u_post / 256)(1 + a)
+   M' = t_post' - t_pre',   1 + a' = M' / L_nom
+
+The ratio, the inverse ratio, rs_step and the carrier steps then follow from M' as in the coarse case. The residual scale a' - a still moves both sweeps by sweep_delay (a' - a). This cancels in M' but not in the block start, so the job's preamble time and start are ::
+
+   t_pre'' = t_pre' - sweep_delay (a' - a),   rs_start = t_pre'' + (d0 - OSR Lpc)(1 + a')
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Rule or value
+   * - W_r
+     - host-set in REFINE, see the window rule below
+   * - lags
+     - -W_r to W_r, peaks only within W_r - 4 of zero
+   * - alignment shifts
+     - -W_r to W_r on amplitude profiles, first largest
+   * - peak reach around the chosen path
+     - ±2 lags
+   * - fine grid
+     - 33 points at 1/16 sample, detector taps, sum of \|y_h\|^2 over active channels
+   * - result
+     - 1/256 sample per end, vertex rounded to nearest, halves away from zero
+
+**Window rule.** The spans are centred on the corrected coarse times, and the sweep-bias correction carries the coarse scale error into both centres. A coarse error δa moves both centres by sweep_delay δa, the same at both ends. With the references of the Doppler trials at 140 kHz, δa is normally below 1.2e-4 and the shift below 3 samples. When the coarse peaks sit on different paths s samples apart, δa = s / L_nom, so both centres move by s sweep_delay / L_nom and the spans are read with a scale that is off by as much. The pass recovers such a case only while both paths stay inside the window ::
+
+   s (1 + sweep_delay / L_nom) + 4 <= W_r
+
+With those references sweep_delay / L_nom is 6.6, so a window of 160 covers splits up to 20 samples, which includes the 16-sample two-path case of the trials, and a split across the whole guard (s = OSR Lg = 128) would need a window near 980. The commit rule holds W_r at or above OSR Lg plus a coarse peak error of 32 samples (rule 16 in the interface specification). Wider splits rely on the detector's same-path rule.
+
+**Cost.** The pass runs before the first block, so its cycles add to the latency of the packet's first block. They grow with the product of window and reference length, and the figures of the design are given with eu_dop_refine below.
 
 Packet half
 -----------
@@ -340,6 +426,8 @@ Errors and abort
      - as abort, with TIMEOUT
    * - packet closes while the job queue is full
      - packet dropped and counted, claim released, interrupt
+   * - refinement pass finds no usable peak
+     - the job runs with its coarse times, counted in REFINE_NO_PEAK
    * - commit breaks a range rule
      - commit refused, shadow set kept, COMMIT_STATUS names the rule
 
@@ -349,6 +437,8 @@ Known limits of this release
 ----------------------------
 
 Jobs run one at a time, so a short packet queued behind a long one waits for it, and its latency can exceed its own air time. Decoding two packets concurrently is later work.
+
+At the largest window and references the refinement pass takes longer than the air time of a short packet, so the latency target can be missed there. A correlation by transforms on eu_fft would be far faster and is described with eu_dop_refine.
 
 Unit details
 ------------
@@ -705,6 +795,8 @@ bb_valid_i    in         One baseband frame
 bb_frame_i    in         Eight channels of 16-bit I and Q and the 48-bit frame index
 evt_o         out        Event, valid for one cycle (eu_det_evt_t)
 boundary_o    out        No packet open, a pending configuration may be applied
+ref_req_i     in         Reference read of the refinement pass (eu_ref_rd_req_t)
+ref_rsp_o     out        Its answer (eu_ref_rd_rsp_t), see Reference read port
 ============  =========  ==================================================================
 
 Normal operation
@@ -852,6 +944,11 @@ extra L/8 cycles of an energy pass and short bursts. Event decisions, fine timin
 cycles per event) and profile alignment (4,160 cycles per postamble event) run beside the
 correlator and never stall it.
 
+Reference read port
+^^^^^^^^^^^^^^^^^^^
+
+The detector gives eu_dop_refine a read port into its four reference banks. A request names the table (``post``), the bank and the sample address. It is taken (``ready``) in any cycle in which neither the correlator nor a table write uses that bank's RAM of the addressed lane, so the correlator never waits for it. The data comes back two cycles after the request was taken, in order, with I in ``re`` and Q in ``im``. The port works whether the detector is enabled or not.
+
 Formats
 ^^^^^^^
 
@@ -909,7 +1006,7 @@ and disable and core reset in the middle of a packet (det_disable, det_reset).
 Job sequencer
 ~~~~~~~~~~~~~
 
-eu_job_seq turns detector events into jobs and runs them. It tracks the packets that the detector has open, estimates the Doppler scale when a postamble is found, keeps a four-entry job queue with a configuration snapshot per job, owns the ring claims that form the protection pointer, binds each job to a descriptor, and schedules the blocks of the running job through the resampler, eu_cfo, eu_omp and the combiner. The sub-modules are eu_doppler_est (estimator), eu_mul_serial (its multiplier), eu_job_queue (records), eu_claims (protection pointer) and eu_blk_sched (block scheduler).
+eu_job_seq turns detector events into jobs and runs them. It tracks the packets that the detector has open, estimates the Doppler scale when a postamble is found, keeps a four-entry job queue with a configuration snapshot per job, owns the ring claims that form the protection pointer, binds each job to a descriptor, runs the refinement pass on eu_dop_refine when the mode enables it, and schedules the blocks of the running job through the resampler, eu_cfo, eu_omp and the combiner. The sub-modules are eu_doppler_est (estimator), eu_mul_serial (its multiplier), eu_job_queue (records), eu_claims (protection pointer) and eu_blk_sched (block scheduler).
 
 Packets
 ^^^^^^^
@@ -919,6 +1016,12 @@ We keep one packet record for each of the detector's two packet slots. A DetPrea
 ``floor(t_pre) - (ceil(rs_taps / 2) + 4 + floor(\|sweep_delay\| / 2^14))``
 
 frames, where sweep_delay is taken as its raw signed 24.8 value. The first two terms are the resampler filter margin. The last term covers the sweep correction below, which can move t_pre back by up to 1.56% of sweep_delay. The claim is set three cycles after the event, limited below by zero and by the current protection pointer, so the pointer never moves back. A ring drop in those three cycles marks the packet, because a dropped frame is always newer than a preamble that has already been found.
+
+With ``refine_enable`` set in the snapshot, the claim starts earlier, at
+
+``8 · floor((floor(t_pre) - m) / 8)``, with ``m = 2·ceil(rs_taps / 2) + 4 + floor(\|sweep_delay\| / 2^14) + W_r + floor(W_r / 64)``
+
+frames. On top of the filter margin and the room for the sweep correction, it covers the W_r outputs that the pass reads ahead of t_pre at step 1 + a, with W_r / 64 for a coarse scale up to 1/64 and half the prototype again, and it is rounded down to a burst of 8 frames. A queued job keeps this claim until it starts, so no frame that the pass reads can be overwritten while the job waits for a descriptor or for the job ahead of it.
 
 While a packet is open it collects the following:
 
@@ -931,7 +1034,7 @@ DetPostamble closes the record with t_post and the value of ``cycle_i`` in the e
 Doppler estimate
 ^^^^^^^^^^^^^^^^
 
-At the close we run the estimator on the record's t_pre, t_post and snapshot. It uses the eu_div sequential divider twice (36 quotient bits each) and a digit-serial 40 by 40 bit multiplier (8-bit digits, registered partial products, 48-bit accumulator) eight times. From the postamble event to the job being ready takes 154 cycles in simulation.
+At the close we run the estimator on the record's t_pre, t_post and snapshot. It uses the eu_div sequential divider twice (36 quotient bits each) and a digit-serial 40 by 40 bit multiplier (8-bit digits, registered partial products, 48-bit accumulator) eight times, and once more for the end of the postamble span when the pass is enabled. From the postamble event to the job being ready takes 154 cycles in simulation without the pass.
 
 .. list-table::
    :header-rows: 1
@@ -961,16 +1064,18 @@ At the close we run the estimator on the record's t_pre, t_post and snapshot. It
      - -a · OSR · fc/fb, rounded, modulo one cycle
      - signed 0.32 cycles per output sample
    * - t_pre, t_post
-     - t - sweep_delay · a, rounded to 1/256
+     - t - sweep_delay · (ratio - ratio_base), rounded to 1/256, with ratio_base = 1 for the detector's peaks and the coarse ratio for the refined peaks
      - 48.8 samples
    * - rs_start
      - t_pre + (d0 - OSR·Lpc) · ratio
      - unsigned 48.32
    * - claim_end
-     - floor(rs_start + (nblk·(N + Lg) - 1) · rs_step) + margin + 1
+     - floor(rs_start + (nblk·(N + Lg) - 1) · rs_step) + margin + 1, or with the pass enabled floor(t_post + (post_len + W_r) · ratio) + margin + 1 if that is later
      - frame index
 
 Both carrier steps describe the turn of the received carrier after mixing, which arrives at fc / (1 + a). The input step comes from the second division, so no 1/(1 + a) term is approximated. The steps wrap modulo one cycle. A step of 0.6 cycles is therefore held as -0.4 cycles, which is the same rotation. The margin in claim_end is ``ceil(rs_taps / 2) + 4`` frames, so claim_end is one past the last frame that the job reads. The job record carries the corrected t_pre and t_post, and the completion reports them.
+
+With the pass enabled, the claim end of a new job also covers the postamble span, computed from the sweep-corrected coarse t_post and ratio. The job starts only when the committed pointer is past it, so the pass never waits for the ring writer. Because the detector finds the postamble only after its last sample, this holds the start back by about W_r fb samples more than for a job without the pass, and the latency figure must count it. After the recomputation claim_end describes the block reads again.
 
 The interval is usable when M < 2^31 and 128·L_nom <= M < 512·L_nom, that is, when the ratio lies between 1/2 and 2. Otherwise the job gets status NO_POSTAMBLE and no estimate. The detector's postamble window keeps M within about 1% of 256·L_nom, so this only catches a corrupted event.
 
@@ -991,6 +1096,8 @@ Against exact rational arithmetic the results are within these bounds (2^-33 is 
      - (OSR · fc/fb + 1) · 2^-33 cycles
    * - t_pre, t_post
      - \|sweep_delay\| · 2^-33 + 2^-9 samples
+   * - t_pre, t_post after the pass
+     - \|sweep_delay\| · 2^-32 + 2^-9 samples, because both ratios of the correction are rounded
    * - rs_start
      - the t_pre bound + \|d0 - OSR·Lpc\| · 2^-33 samples
    * - claim_end
@@ -1052,6 +1159,81 @@ The head job starts when all of these hold:
 - its status is not OK, or ``commit_ptr_i > claim_end``.
 
 In the start cycle ``desc_take_o`` is asserted and the descriptor's scratch address and size are copied into the record. ``job_active_o`` is set from the next cycle until the job leaves the queue. A head job that is ready except for a descriptor raises IrqNoDesc once and keeps its claim. A job whose status is not OK goes straight to completion and issues no block command.
+
+Refinement pass
+^^^^^^^^^^^^^^^
+
+When the snapshot of the head job has ``refine_enable`` set, the job does not go to its first block at the start. It first runs the refinement pass on eu_dop_refine and then recomputes its scale from the refined times. Jobs without the pass, and jobs whose status is not OK, start as before.
+
+- We offer ``refine_req_valid_o`` from the cycle after the start and hold it until ``refine_req_ready_i``. The pass reads the job record on ``job_o``, which still carries the coarse values and does not change until the pass answers.
+- The pass answers exactly once on ``refine_rsp_valid_i`` for every request it took, also after an abort.
+- On RefineOk we run the estimator again on the refined t_pre and t_post and write its results into the head record: t_pre, t_post, ratio, rs_step, rs_start, both carrier steps, claim_end and the block step. The claim advance restarts from the new rs_start, and the job goes to its first block.
+- On RefineNoPeak the coarse values stay and the job goes to its first block. ``refine_no_peak_o`` pulses once, and eu_regs counts the pulses in REFINE_NO_PEAK. A recomputed interval outside 1/2 to 2 of L_nom is treated in the same way.
+- On RefineAxiError the job completes with AXI_ERROR and no block. On RefineAborted it completes with ABORTED.
+
+No block command is offered while the pass or the recomputation runs.
+
+The refined times come from spans that the resampler reads with the coarse scale and the carrier Doppler removed, so they keep the part of the sweep bias that the coarse scale missed. That bias is the same at both ends and cancels in M, but not in rs_start. The recomputation therefore corrects both times by ``sweep_delay · (ratio - ratio_coarse)``, where ratio is the refined scale and ratio_coarse the scale in the record. The coarse estimate is the same computation with ratio_coarse = 1. With HFM references at large fc/B, sweep_delay is tens of thousands of samples, and a residual scale of 1e-4 then moves both times by whole samples.
+
+The closing packets and the recomputation share the estimator. A closing packet has priority, and the recomputation starts when no slot is closing and the estimator is free. Without a closing packet, the recomputation takes 151 cycles from the answer of the pass until the block schedule starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Function
+   * - ``refine_req_valid_o``
+     - out
+     - logic
+     - start of the pass for the head job
+   * - ``refine_req_ready_i``
+     - in
+     - logic
+     - the pass takes the request
+   * - ``refine_rsp_valid_i``
+     - in
+     - logic
+     - one-cycle answer of the pass
+   * - ``refine_rsp_i``
+     - in
+     - eu_refine_rsp_t
+     - status and refined times in ring time
+   * - ``refine_busy_i``
+     - in
+     - logic
+     - the pass still holds resources, and the drain waits for it
+   * - ``refine_no_peak_o``
+     - out
+     - logic
+     - one-cycle pulse for a job that kept its coarse times
+
+Inside the sequencer, eu_doppler_est takes ``ratio_base_i`` (unsigned 4.32) and ``span_i`` (outputs read from t_post on, 0 for none), and eu_job_queue takes ``update_i``, ``update_job_i`` and ``update_blk_step_i``, which rewrite the record of the running head job. eu_regs takes ``refine_no_peak_i``.
+
+The watchdog counts from the start of the job, through the pass and the recomputation. A stop during the pass is handled as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Pass not yet taken
+     - Pass running
+     - Recomputation running
+   * - host abort
+     - request withdrawn, ABORTED
+     - ``job_abort_o`` until the pass has answered and ``refine_busy_i`` is low, then ABORTED
+     - ABORTED at once, nothing is outstanding
+   * - watchdog
+     - request withdrawn, TIMEOUT
+     - as the abort, with TIMEOUT
+     - TIMEOUT at once
+   * - AXI error on a span read
+     - not possible
+     - the pass answers RefineAxiError, AXI_ERROR
+     - not possible
+
+The first event decides the status, as for the blocks. An abort or a watchdog expiry in the cycle of an OK or no-peak answer wins over the answer, and an AXI error answer wins over an abort in its cycle. Every case ends with the completion, which releases the claim, and the queued jobs go on.
 
 Block scheduling
 ^^^^^^^^^^^^^^^^
@@ -1120,7 +1302,7 @@ Interrupt causes
 Verification
 ^^^^^^^^^^^^
 
-The unit tests drive eu_job_seq at its ports with four stub stages that answer after random delays and with random ready. The testbench keeps its own model of the credit rules, slot use, block order and completion order. Each test runs on several seeds from random initial state.
+The unit tests drive eu_job_seq at its ports with four stub stages that answer after random delays and with random ready. The testbench keeps its own model of the credit rules, slot use, block order and completion order. Each test runs on several seeds from random initial state. A stub of the refinement pass answers each request after a random delay with the status and times that the test plans, and cuts its work short to a drain when it sees ``job_abort_o``.
 
 .. list-table::
    :header-rows: 1
@@ -1137,8 +1319,16 @@ The unit tests drive eu_job_seq at its ports with four stub stages that answer a
      - oldest claim protected, advance per resampler block at scale 0 and 1.005, release at completion, no start until the committed pointer passes claim_end
    * - seq_reset
      - core reset in mid-job, nothing offered across reset, a preamble in the first cycle after it
+   * - seq_refine
+     - 60 random jobs per seed, two thirds with the pass. The coarse record and the record at the first block are checked against exact rationals, including the residual sweep correction, the postamble span in claim_end and a refined interval of exactly 256·L_nom giving a zero scale. No block before the answer, one request per job with the pass and none without, RefineNoPeak keeps the coarse record and pulses once, and the completion reports the refined values.
+   * - seq_refine_stop
+     - host abort while the pass runs and before it takes the request, watchdog during the pass, AXI error from the pass, abort while an AXI error answer is on its way, watchdog and abort during the recomputation. Each ends with the expected status, no block, no claim and an idle pass, and the next job completes with every block.
+   * - seq_refine_claims
+     - burst-aligned widened claim of open and queued packets against the claim formula, job start held until the committed pointer passes the postamble span at scale 1 and 1.005, the claim moving to the next widened claim at completion, and no widening without the pass
+   * - regs_refine
+     - the W_r commit rule at OSR·Lg + 32 and one below at OSR 2 and 4, at 1,024 and 1,025, the ring-fit limit and one frame over, the sweep term, the rule ignored while the pass is disabled, shadow and active read-back, and the REFINE_NO_PEAK counter
 
-The Doppler accuracy target (2e-5 in 95% of trials at B = 4 kHz, OSR 2, 0.5 s packets, 5 dB per hydrophone) depends on the detector's peak times. It will be measured by the detector-plus-estimator trials, which have not been run yet.
+The Doppler accuracy target (2e-5 in 95% of trials at B = 4 kHz, OSR 2, 0.5 s packets, 5 dB per hydrophone) depends on the peak times of the detector and of the refinement pass. It is measured by the Doppler scale trials of the verification plan.
 
 Resampler
 ~~~~~~~~~
@@ -1188,6 +1378,15 @@ Ports
    * - ``wr_req_o``, ``wr_rsp_i``
      - out, in
      - scratch writes, internal burst port
+   * - ``span_valid_i``, ``span_ready_o``, ``span_i``
+     - in, out, in
+     - span request of the refinement pass (``eu_rs_span_t``)
+   * - ``point_valid_o``, ``point_ready_i``, ``point_o``
+     - out, in, out
+     - resampled points of the open span, in order (``eu_rs_point_t``)
+   * - ``span_done_o``, ``span_error_o``
+     - out
+     - one pulse per span, with the span's AXI error flag
 
 Output positions
 ^^^^^^^^^^^^^^^^
@@ -1296,6 +1495,13 @@ outputs follow each other without a gap for T >= 2 (one idle cycle per output at
 cost of a block is the setup, the first reads and the CORDIC latency at the start, and the last
 group's writes and B responses at the end.
 
+Refinement spans
+^^^^^^^^^^^^^^^^
+
+Besides block commands, the resampler takes span requests (``eu_rs_span_t``) from eu_dop_refine. A span is processed like a block, with the request's ``start``, ``step`` and ``count`` in place of the job's ``rs_start``, ``rs_step`` and N + Lg, the request's ``cd_step_in`` for the carrier ramp and its ``rot_origin`` in place of t_pre >> 8 as the ramp origin. The ring reads, the window, the rotation ahead of the filter, the prototype bank and the taps are those of the block pass. The outputs do not go to scratch. Each output position of all eight channels becomes one ``eu_rs_point_t`` in a queue of four, and a credit per place keeps the filter from starting an output that the queue could not hold. The last point carries ``last``, and ``span_done_o`` follows once every point has been taken and every ring read has returned, with ``span_error_o`` set if one of the reads answered with an error.
+
+A span does not touch the job's position register, so a span between two blocks leaves the next block where the previous one ended. The positions inside a span are exact, as in a block. A block command takes precedence when both arrive together, and ``span_ready_o`` is low while anything runs and while ``abort_i`` is high. An abort during a span drops the queued points and drains the reads as in a block. A span must have 1 to 16,384 points.
+
 Abort
 ^^^^^
 
@@ -1332,6 +1538,9 @@ Storage
    * - burst buffer, two groups of eight channels by 16 beats
      - 256 x 128
      - ``eu_ram_1r1w``
+   * - span point queue, four points of eight channels
+     - 4 x 257
+     - ``eu_fifo``, flops
 
 Host prototype design
 ^^^^^^^^^^^^^^^^^^^^^
@@ -1437,6 +1646,167 @@ latency of 2 to 24 cycles and backpressure unless noted.
 The last three rows come from ``dv/unit/rs_common/sweep.py``, which is not in the test list and
 reuses the bench that the ``rs_poly`` test builds.
 
+Doppler refinement
+~~~~~~~~~~~~~~~~~~
+
+eu_dop_refine runs the refinement pass of a job (see "Refinement pass" under "Jobs and the Doppler scale"). eu_job_seq starts it with the job at the head of the queue and takes back the refined preamble and postamble times. The unit asks the resampler for spans of the ring at step 1 + a, correlates every active hydrophone against the stored 8-bit reference on eight complex MAC lanes, keeps the hydrophone-summed profile of each span, finds the same-path peaks and interpolates them to 1/256 sample. It reads the references through a port of the detector's reference banks and has no memory port of its own.
+
+The unit is built from four modules:
+
+- ``eu_dr_mac``, the correlator, with eight lanes (one per hydrophone) over a chunk of up to 128 lags;
+- ``eu_dr_profile``, the power stage, the two profile memories and the peak search (alignment, path choice and the two ±2 neighbourhoods);
+- ``eu_dr_isqrt``, the pipelined square root that turns profile powers into amplitudes for the alignment;
+- ``eu_dr_fine``, the fine grid over the hydrophones and the parabola, with the detector's fractional-delay table (``eu_det_fd_rom``) and an ``eu_div`` divider.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``job_i``
+     - in
+     - job record of the head job. The unit takes ``t_pre``, ``t_post`` (coarse, sweep bias removed), ``ratio``, ``cd_step_in``, ``chan_mask`` and the mode fields ``pre_len``, ``post_len``, ``pre_bank``, ``post_bank`` and ``refine_win`` at the start.
+   * - ``start_valid_i``, ``start_ready_o``
+     - in, out
+     - start of a pass, ready only while the unit is idle
+   * - ``abort_i``
+     - in
+     - job abort, the same signal as the resampler's
+   * - ``rsp_valid_o``, ``rsp_o``
+     - out
+     - one pulse per pass with ``eu_refine_rsp_t`` (status, refined ``t_pre`` and ``t_post``)
+   * - ``busy_o``
+     - out
+     - high from the start to the response
+   * - ``span_valid_o``, ``span_ready_i``, ``span_o``
+     - out, in, out
+     - span request to the resampler (``eu_rs_span_t``)
+   * - ``point_valid_i``, ``point_ready_o``, ``point_i``
+     - in, out, in
+     - resampled points of the open span (``eu_rs_point_t``), all eight hydrophones
+   * - ``span_done_i``, ``span_error_i``
+     - in
+     - end of the open span after its last ring read has returned, with its AXI error flag
+   * - ``ref_req_o``, ``ref_rsp_i``
+     - out, in
+     - reads of the detector's reference banks (``eu_ref_rd_req_t``, ``eu_ref_rd_rsp_t``)
+
+Sequence and status
+^^^^^^^^^^^^^^^^^^^
+
+The unit works through the preamble chunks, the postamble chunks, the peak search, the preamble snapshot and its fine timing, and then the postamble snapshot and its fine timing. A snapshot is a chunk of nine lags that starts four lags before the chosen peak. Every span request carries the chunk's start, the coarse ratio as its step, ``cd_step_in``, the integer part of the whole span's start as the rotation origin, and the channel mask. Masked hydrophones enter the lanes as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - When
+     - Times returned
+   * - ``RefineOk``
+     - both peaks found
+     - refined
+   * - ``RefineNoPeak``
+     - W_r below 4, an empty channel mask, or an alignment that leaves no candidate lag
+     - coarse
+   * - ``RefineAborted``
+     - ``abort_i`` during the pass
+     - coarse
+   * - ``RefineAxiError``
+     - a span ends with ``span_error_i``
+     - coarse
+
+After an abort or an error the unit requests no further span, drops the points of the open span, waits for its ``span_done_i`` and then responds. A window above RefineWinMax is used as RefineWinMax. The unit does not remove the residual sweep bias, which eu_job_seq takes out when it recomputes the scale.
+
+Correlation engine
+^^^^^^^^^^^^^^^^^^
+
+We correlate on MAC lanes and process the lags in chunks of K = 128. A whole span of eight channels (up to 6,144 points of 256 bits, 1.5 Mbit) does not fit the RAM budget, and neither do complex accumulators for every lag of every channel (2,049 × 8 × 74 bits, 1.2 Mbit). A chunk needs accumulators for its own lags only, so the resampler replays the span once per chunk.
+
+For a chunk whose first lag is l0 (span index, 0 is lag -W_r) the unit requests L + K' - 1 points from span index l0 on, where K' is the number of lags in the chunk. Point n meets chunk lag k with reference sample j = n - k, and only 0 <= j < L adds. Each point is held while the lanes step through the chunk's lags, one lag a cycle, all eight hydrophones at once. The last K reference samples sit in a small ring that is written once per point, so the detector's port is read once per point. A lag is finished at j = L - 1 and goes to the power stage, so at most one lag finishes per point. A point takes max(K', 24) cycles of the lanes.
+
+Every chunk reads L + K' - 1 + T frames of the ring at T taps. At W_r = 1,024 and L = 4,096 the span is therefore read 17 times, about 73,000 frames (2.3 MB) per span instead of 6,200 frames. At one point per 128 cycles that is 0.25 bytes a cycle, far below the capacity of the port. The claim of the job covers the spans for the whole pass.
+
+Number formats
+^^^^^^^^^^^^^^
+
+- The correlation is exact: 16-bit samples times 8-bit references, summed over up to 4,096 terms in 37 bits.
+- The power of a lag is the exact sum of 16 squares (78 bits), stored as a 7-bit exponent (the position of the leading one) and a 24-bit mantissa with the leading one at bit 23, truncated. A word compares as its value.
+- For the alignment each profile is scaled to a 48-bit fraction of its own largest entry, and a 24-bit integer square root gives the amplitude. Scores are exact sums of 48-bit products in 60 bits. Shifts are taken in increasing order, and a score must be strictly larger to win.
+- For the path choice both profiles are scaled to 24-bit fractions of the larger of their two largest entries and added.
+- The fine stage shifts the nine snapshot values of all hydrophones right by one common amount, so that the largest part fits 18 bits, and then uses the detector's arithmetic: 2.14 taps, 19-bit interpolated values, their squares summed over hydrophones in 42 bits, and the parabola vertex from a 6-bit quotient rounded to the nearest half step with halves away from zero.
+- The refined time is t_c - W_r (1 + a) + (p + u/256)(1 + a), with p the span index of the peak and u the fine offset. It is computed with 40 fractional bits and rounded to the 8 of the time stamp, halves up.
+
+Storage
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Shape
+     - Bits
+     - Wrapper
+   * - chunk accumulators (``eu_dr_mac``)
+     - 128 × 8 hydrophones × 2 × 37 bits
+     - 75,776
+     - ``eu_ram_1r1w``
+   * - reference ring (``eu_dr_mac``)
+     - 128 × 16 bits
+     - 2,048
+     - ``eu_ram_1r1w``
+   * - profiles (``eu_dr_profile``)
+     - 2 × (2·RefineWinMax + 1) × 31 bits
+     - 127,038
+     - ``eu_ram_sp``, one each
+   * - snapshot (``eu_dop_refine``)
+     - 9 lags × 8 hydrophones × 2 × 37 bits
+     - 5,328
+     - flops
+   * - span point queue (``eu_resampler``)
+     - 4 × 257 bits
+     - 1,028
+     - flops
+
+The total is 211 kbit with RefineWinMax = 1,024. At W_r = 512 the profiles alone would be 64 kbit, which matches the 70 kbit that the memory budget holds for them, but the chunk accumulators come on top.
+
+Cycle cost
+^^^^^^^^^^
+
+The table gives the cost at the largest window and references (W_r = 1,024, L = 4,096 at both ends, T = 64, one point per 128 cycles from the resampler). Chunks 0 to 15 hold 128 lags and chunk 16 holds one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Count
+     - Cycles
+   * - profile chunks, per span
+     - 16 × 4,223 points + 4,096 points, 128 cycles each
+     - 9.17 M
+   * - both spans
+     -
+     - 18.35 M
+   * - alignment
+     - 257 groups of 8 shifts, 2,049 + 36 cycles each
+     - 0.54 M
+   * - snapshot chunks (9 lags at the chosen peaks)
+     - 2 × 4,104 points
+     - 1.05 M
+   * - fine timing
+     - 2 × 33 points × 8 hydrophones × 8 taps
+     - 4.5 k
+   * - whole pass, measured by ``dr_cycles``
+     -
+     - 19.94 M (60 ms)
+
+The pass must stay within 20.5 M cycles in this mode. In general the profile chunks take about 2·(2·W_r + 1)·(L + K)·max(1, 2·T / K) cycles, so the cost grows with the product of window and reference length. At W_r = 160 and L = 512 the pass takes about 0.5 M cycles.
+
+We also costed a correlation by transforms on eu_fft and did not build it. Per span it needs the reference spectrum and a forward and an inverse 8,192-point transform per hydrophone, 17 transforms or 0.25 M cycles at the measured cost of an 8,192-point transform, about 37 times faster at the largest window. It needs a third client on eu_fft and either an 8,192 × 36-bit store for the reference spectrum (295 kbit) or a fresh reference transform per hydrophone (25 transforms), and its block floating point leaves an error near 1e-4 in the profile where the MAC lanes give the exact integer correlation. If the latency of the first block becomes the limit at large W_r and L, the transform engine is the way to reduce it.
+
 FFT engine
 ~~~~~~~~~~
 
@@ -1502,9 +1872,9 @@ Number formats and scaling
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Data are 18-bit two's complement I and Q everywhere inside the engine. Twiddles are 18-bit with
-1.0 at 2^16. They come from a table of cos and sin over the first octant (1,025 entries of two
-17-bit values, generated by rtl/fft/gen_twiddle_rom.py) and are unfolded to the full circle by
-symmetry. The inverse transform uses the conjugate twiddles.
+1.0 at 2^16. They come from a table of cos and sin over the first octant (1,024 entries of a 17-bit cos
+and a 16-bit sin, generated by rtl/fft/gen_twiddle_rom.py, and a registered constant for the
+entry at pi/4) and are unfolded to the full circle by symmetry. The inverse transform uses the conjugate twiddles.
 
 Every pass computes its butterflies at full width (20-bit sums, 40-bit products), adds a rounding
 half, shifts right by 16 + s and saturates to plus or minus (2^17 - 1). The shift s is chosen before
@@ -1926,7 +2296,7 @@ OMP channel estimator
 
 eu_omp estimates the channel of every active hydrophone of a block from its comb pilots by
 orthogonal matching pursuit. It takes one block command at a time from the job sequencer and
-works through the channels of cmd.chan_mask in ascending order. For each channel it reads the
+keeps two channels of cmd.chan_mask in flight, handed out in ascending order. For each channel it reads the
 pilot array into on-chip y and r arrays, runs the greedy loop with one inverse transform on the
 FFT engine per chosen atom, and then writes the channel impulse response to the CIR stream, the
 frequency response to the H slot and its info beat to scratch. The unit uses client port B of
@@ -1994,6 +2364,82 @@ signed subcarrier f (k for k < N/2, k - N above). The delay d is q_i - q_k for a
 q_k for the projection and -q_i for the residual and for H. Phasors are 18-bit with 1.0 at
 2^16.
 
+Two channels in flight
+^^^^^^^^^^^^^^^^^^^^^^
+
+eu_omp keeps two channels of a block in flight. Each channel runs in its own context, and the
+contexts share one loader, one correlation stream into port B of eu_fft, one set of MAC lanes, one
+QR pipeline and one writer. While one channel waits for its inverse transform, the other one can
+use the MAC lanes and the QR unit, so the transform of one channel overlaps the argmax, QR update
+and residual of the other. The ports of eu_omp are unchanged, and eu_uam_rx needs no edit.
+
+Contexts
+""""""""
+
+Channels of cmd.chan_mask are handed out in ascending order, one to each context that is idle.
+A context steps through the sequence below:
+
+- read the info beat and the pilots into its own y and r arrays;
+- form the stop threshold;
+- per atom, stream r into an inverse transform and take the argmax, run one MAC pass for the new
+  Gram column and the projection, update QR, scale the gains and recompute the residual;
+- send its CIR entries, write H and write its info beat.
+
+A shared unit serves one context from its start to its end. When both contexts ask for a unit in
+the same cycle, the context with the lower channel is served first. The writer is held from the
+start of the H pass to the info beat, so the H bursts of two channels never mix.
+
+CIR entries still leave in ascending channel order, because the completion check groups them by
+the rising channel. A context whose loop ends while the other context still owes the entries of a
+lower channel waits before it sends its own. The last entry of the block carries the last flag as
+before.
+
+MAC passes
+""""""""""
+
+The Gram entries and the projection of a new atom are one MAC pass of k + 1 sums. The last sum is
+the correlation with r, and its terms drop 8 bits. A pass is done 33 cycles after its
+last issue, the cycle after its last sum, r word or H group is written (38 before).
+
+The residual pass of a channel starts together with the last walk over its gains (the conversion
+to fixed point). This is safe because the lanes read gain i at least 26 cycles after the start of
+the pass, and the walk writes it i cycles after its own start.
+
+QR interleave
+"""""""""""""
+
+The QR unit keeps two sets of register files (Gram column and gains, projections, inverse squared
+diagonal, c, E) and two blocks of rows in its R RAM, one per context. Two sequencers share the one
+pipeline of four multipliers and four adders, and at most one operation issues a cycle. When both
+contexts can issue, they alternate.
+
+A substitution sweep depends on the sweep before it in two ways. Operation n reads registers that
+operation n + 1 of the previous sweep wrote, and it reads the entry of R that operation n wrote.
+R is read in the issue cycle and the registers one cycle later, so the first must be 17 cycles old
+(issue to writeback) and the second 18. The sequencer counts, per context, the operations of the
+previous sweep that have reached each age, and operation n issues once both conditions hold. The
+rule holds however the two contexts share the issue slots. A lone context starts a short sweep 18
+cycles after the first operation of the one before, and a long sweep two cycles
+after the last one.
+
+The steps after forward substitution are grouped so that they need one drain fewer:
+
+- after the reciprocal square root, the new inverse squared diagonal, \|c\|^2 and the copies of the
+  older projections into the gain registers issue together;
+- then zt[k] and v[k] = c / R[k][k]^2 and E - \|c\|^2 / R[k][k]^2 issue together;
+- back substitution follows.
+
+Fixed-point gains
+"""""""""""""""""
+
+The gain exponent e is chosen so that the sum of abs(re) + abs(im) over the paths stays
+below 2^(15 + e). The gains enter the lanes with two more fraction bits than the H mantissa, as 18-bit values in
+units of 2^(e - 2), and the H mantissa is round(sum / 2^18). The stored H format and h_exp = y_exp
++ e are unchanged. With 17-bit gains the rounding of the gains alone left the recomputed residual
+about 2 LSB rms away from the exact least-squares residual, which is enough to swap two atoms that
+double-precision OMP ranks 0.2% apart (see the near-tie analysis below).
+
+
 Outputs
 ^^^^^^^
 
@@ -2007,9 +2453,9 @@ and stored in bin f mod N. The MAC lanes produce bins 0 to N - 1 in order, eight
 cycles for K atoms, and they are written to eu_off_h in 16-beat bursts. Note that bins k and
 k - N differ by exp(+j 2 pi q_i / O) for a fractional delay, so the unsigned index would give
 a wrong H on the lower half of the band whenever O is 2 or 4. The base switch costs no
-cycles. The gains enter the lanes as 17-bit fixed-point values with one exponent e per channel, chosen from
+cycles. The gains enter the lanes as 18-bit fixed-point values in units of 2^(e - 2), with one exponent e per channel, chosen from
 the float exponents so that the sum of the magnitudes of the real and imaginary parts of the
-gains stays below 2^(15 + e). The stored mantissa is round(sum / 2^16), saturated to 16 bits,
+gains stays below 2^(15 + e). The stored mantissa is round(sum / 2^18), saturated to 16 bits,
 and h_exp = y_exp + e. The same fixed-point gains give the residual. The info beat eu_info_omp_t at eu_off_info(slot) + 16 (8 + c) carries
 h_exp and paths, with flags zero, and is written after the last H burst of the channel.
 
@@ -2027,16 +2473,15 @@ Phasors                       18-bit I and Q, 1.0 at 2^16, eu_cordic with 20 sta
 Lane accumulators             40 bits, lane sum 44 bits
 Gram entries, projection      eu_float_t, converted from the lane sum with rounding
 R, 1/R[j][j]^2, z, x, E, T    eu_float_t, eu_fp_mul, eu_fp_add and eu_fp_rsqrt
-Fixed-point gains             17-bit I and Q with one exponent per channel
+Fixed-point gains             18-bit I and Q with one exponent per channel
 ============================  =====================================================
 
-Row j of R is stored divided by R[j][j] (a 1,024 by 64-bit one-read one-write RAM), and the
+Row j of R is stored divided by R[j][j] (a 2,048 by 64-bit one-read one-write RAM, one half per context), and the
 diagonal is kept as 1/R[j][j]^2. Forward and back substitution then need no division, and
 every floating-point step is a complex multiply-subtract on one pipeline of four multipliers
 and four adders, 17 cycles from issue to writeback. A substitution sweep issues one operation
 per cycle, and its first operation produces the only value that the next sweep waits for, so
-the next sweep starts 18 cycles after it or once it has issued everything, whichever is later.
-The steps between the substitutions wait for the pipeline to drain.
+the next sweep waits for the ages that the QR interleave above gives.
 
 Abort, errors and reset
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -2107,32 +2552,68 @@ fails the 95% rule.
 Cycle cost
 ^^^^^^^^^^
 
-omp_cycles runs the worst legal mode of the budget table (N 256, Dp 2, P 128, O 2) with S = 32
-atoms on all eight channels on eu_fft. The block takes 574,908 cycles. The table splits them by
-step and compares them with the OMP columns of the budget row, whose block has an air time of
-0.89 M cycles.
+Every row of the budget table was measured with eight channels at the largest S of the mode and
+eta = 0, so that every channel runs to S atoms, on eu_fft. The share is the sum of the IFFT,
+MAC-lane and other columns of the row.
 
-====================================  ============  ==============
-Step                                  Budget        Measured
-====================================  ============  ==============
-Inverse transforms (256 of F = 256)   0.14 M        0.21 M
-MAC lanes (Gram, projection, H)       0.14 M        0.17 M
-QR, gain scaling, pilot reads         0.03 M        0.19 M
-Total                                 0.31 M        0.57 M
-====================================  ============  ==============
+=========================================  ============  ============  =====  ===========================================
+Mode                                       Share         Measured      Ratio  Command
+=========================================  ============  ============  =====  ===========================================
+N 128, Dp 2, P 63, O 2, S 16               80,000        70,803        0.89   ``python3 dv/run_tests.py '^omp_budget$'`` (seed 1)
+N 256, Dp 2, P 128, O 2, S 32              310,000       304,368       0.98   ``python3 dv/run_tests.py '^omp_cycles$'``
+N 1,024, Dp 2, P 511, O 2, S 32            1,180,000     1,001,827     0.85   ``omp_budget`` seed 2
+N 4,096, Dp 2, P 2,047, O 2, S 32          4,650,000     3,889,104     0.84   ``omp_budget`` seed 3
+N 8,192, Dp 4, P 2,047, O 4, S 32          7,170,000     8,032,722     1.12   ``omp_budget`` seed 4
+=========================================  ============  ============  =====  ===========================================
 
-A transform costs 821 cycles from request to argmax, against the 548 of the back-to-back
-figure 1.75 F + 100, because the loop cannot issue the next transform before the residual of
-this one is known. The QR update averages 708 cycles per atom. With the other stages at their
-budget the block would use about 88% of its air time instead of 58%.
+P is one below N / Dp so that the comb leaves nulls at both band edges. It needs the same number
+of lane words as N / Dp, so the cycle count is that of the table's P. The single-channel schedule
+took 574,908 cycles in the N 256 mode.
+
+In the N 256 mode one inverse transform costs 821 cycles from request to argmax, and the engine is
+busy for 256 of them per block, 69% of the block. The remaining margin is about 2%, so a change
+that lengthens any step of the loop by a few cycles per atom will show up in omp_cycles.
+
+The N 8,192 row misses its share. Port B of eu_fft carries one transform at a time, from its first
+input point to its last output point, so the two channels never have transforms in the engine
+together. The block divided by its 256 transforms is 31,378 cycles, which is what one
+8,192-point transform takes from its first point in to its last point out, against the 14,436
+cycles of the back-to-back figure. Letting the stream load the other channel's
+transform while the engine still computes or unloads the current one would bring the transforms
+near the back-to-back rate. It needs a second argmax context in eu_omp_corr and has not been
+built.
+
+At the top level, e2e_qpsk (``python3 dv/run_tests.py '^e2e_qpsk$'``) measured 230,466 and 229,418
+cycles from the postamble to the last LLR, against 250 k and 256 k with one channel in flight.
+
+Storage of the second context
+"""""""""""""""""""""""""""""
+
+=====================================  ==============  ==========
+Array                                  Shape           Bits
+=====================================  ==============  ==========
+y, per context                         256 x 288       73,728
+r, per context                         256 x 288       73,728
+R above the diagonal, both contexts    2,048 x 64      131,072
+=====================================  ==============  ==========
+
+The second context adds 212,992 bits of RAM: its y and r arrays and its 1,024 rows of R. This is
+more than the 175 kbit that the architecture's RAM budget holds for it. R is stored as a full 32 by
+32 array per context, and storing the 496 entries above the diagonal alone would bring the second
+context down to 179,200 bits, at the cost of a computed row offset. The per-context QR register
+files (Gram column and gains, projections, inverse squared diagonal) are 5,120 flip-flops a
+context, and the fixed-point gains and atom list another 1,600.
 
 Known limits
 ^^^^^^^^^^^^
 
-- The block cost exceeds the OMP share of the budget table, as measured above.
-- omp_reset fails its 95% rule on seed 3 because of a single near tie, as described above.
-- Every iteration waits for a whole inverse transform and for a serial QR update, and the
-  channels of a block are processed one after another.
+- omp_budget fails on seed 4 (N 8,192, Dp 4, O 4, S 32): 8.03 M cycles against a 7.17 M share,
+  because transforms on port B do not overlap, as described above.
+- mode_change misses the 1 dB rule on one channel block. A double-precision OMP on the device's
+  own pilots and noise stops where the device does, so the difference lies in the OMP input, one
+  ADC frame off the model's decimation grid.
+- The second context needs about 213 kbit of RAM against the 175 kbit in the budget.
+
 
 Combiner and demapper
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2393,8 +2874,9 @@ Queues and handshakes
      - First-word fall-through, ``Width`` and ``Depth`` of any size. A word is visible on
        ``data_o`` in the cycle after its push. ``count_o`` counts the stored words, and a push
        while ``full_o`` or a pop while ``empty_o`` is ignored. ``flush_i`` empties the FIFO.
-       Above 4,096 bits the words are held in ``eu_ram_1r1w`` behind a two-entry output stage
-       with the same timing.
+       Above 4,096 bits, or with ``UseRam`` set, the words are held in ``eu_ram_1r1w`` behind a
+       two-entry output stage with the same timing. The combiner sets ``UseRam`` for its LLR and
+       snapshot queues.
    * - ``eu_async_fifo``
      - Dual-clock FIFO with Gray-coded pointers, ``Depth`` a power of two of at least 4, at most
        4,096 bits. A pushed word reaches ``empty_o`` in the read domain after two or three read
