@@ -24,7 +24,7 @@ First review
      - Dp = 2 with O = 4 at N = 256, P = 128, S = 32 needed 102% of the block's air time before the resampler and combiner.
      - high
      - Rule O <= Dp, so the OMP IFFT has at most N points, one IFFT per iteration and the residual summed at the pilots.
-     - regs_rules (O > Dp refused); omp_cycles (OMP share, 0.304 M against 0.31 M); lat_n256 (the top-level run at N = 256, Dp = 2, S = 32 with 8 channels, 0.47 of the air time)
+     - regs_rules (O > Dp refused); omp_cycles (OMP share, 0.304 M against 0.31 M); lat_n256 (the top-level run at N = 256, Dp = 2, S = 32 with 8 channels, 0.28 of the air time)
    * - 3
      - OMP's arrays held 2,048 pilots while N = 8,192, Dp = 2 allowed 4,096. The prototype RAM held 64 phases, not the 65 that interpolation needs.
      - medium
@@ -39,7 +39,7 @@ First review
      - A 4 s packet followed at once by a 0.1 s packet: jobs run one at a time, so the short packet's last LLR lands about 2 s after its postamble. A burst of short packets overflowed the queue with no outcome defined.
      - high
      - None in this release for the latency, because interleaving jobs is the later two-packet work. A packet that closes with the queue full is dropped, counted and reported, and its claim released.
-     - seq_queue (queue full); lat_long_short (a short packet queued behind a four-block one, 2.18 M cycles against 0.83 M of air time, listed as a known issue)
+     - seq_queue (queue full); lat_long_short (a short packet queued behind a four-block one, 1.15 M cycles against 0.83 M of air time, listed as a known issue)
    * - 6
      - N = 1,024, Dp = 4 with band-edge nulls: a quarter of the comb fell on nulls, so OMP never reached its stop threshold.
      - high
@@ -64,7 +64,7 @@ First review
      - N = 1,024, Dp = 4, Lg = 256: the atom at delay 256 aliases onto delay 0 on the comb.
      - medium
      - Rule Lg < N / Dp at commit.
-     - regs_rules (Lg = N/Dp refused); omp_behav places a path at delay Lg; guard_edge (top-level paths at both edges of the guard, both edge atoms found; the test is listed for two OMP response misses)
+     - regs_rules (Lg = N/Dp refused); omp_behav places a path at delay Lg; guard_edge (top-level paths at both edges of the guard, both edge atoms found)
 
 Second review
 -------------

@@ -467,11 +467,11 @@ Make targets
 Status
 ------
 
-- ``model_selftest`` passes its 22 checks.
-- Six of the seven top-level tests pass on the RTL: ``smoke_regs``, ``e2e_qpsk``, ``reset_tdm``, ``reset_core``, ``faults`` and ``ring_wrap``. ``mode_change`` fails its OMP response check on one block-channel pair at the stop threshold and is listed in ``dv/known_issues.txt``.
-- In ``e2e_qpsk`` the LLR signs agree with the model on every strong bit (mean difference 0.32 and 0.35 LSB), 47 of 48 block-channel pairs meet the OMP response check, the scale estimates are +0.005011 and +0.005007 against a plant of +0.005005, and the last LLR lands 250 k and 256 k cycles after the postamble event against 7.10 M cycles of air time.
-- The testbench does not pin the decimation phase of capture against the stimulus, so the design can sample one ADC frame off the model's grid. The model should be run on the design's phase.
-- t_pre and t_post are not compared with the model at top level.
+- ``model_selftest`` passes its 24 checks.
+- Fifteen top-level tests run in CI. ``smoke_regs``, ``e2e_qpsk``, ``reset_tdm``, ``reset_core``, ``faults``, ``ring_wrap``, ``lat_n256``, ``guard_edge``, ``stats_snap`` and ``bclk_real`` pass. ``mode_change``, ``cp_modes`` (seed 2), ``e2e_sv`` and ``lat_long_short`` miss one check each and ``omp_dense_dict`` fails its OMP checks, all listed in ``dv/known_issues.txt`` with their figures.
+- In ``e2e_qpsk`` the LLR signs agree with the model on every strong bit (mean difference 0.33 and 0.36 LSB), the scale estimates are +0.005011 and +0.005007 against a plant of +0.005005, and the last LLR lands 230 k and 229 k cycles after the postamble event against 7.10 M cycles of air time.
+- The new top-level tests pin the capture start, so the model decimates on the device's grid, and ``check_times`` compares t_pre and t_post with the model to within a quarter of an ADC frame. At R = 2 the device's grid lies one ADC frame off the one the specification gives (see the README's known issues).
+- Only ``e2e_sv`` takes its stimulus from the SystemVerilog signal models. The other top-level tests play ADC files written by the reference model.
 - The sweep has been run on the model only, on part of its points.
 
 Findings for the specification
@@ -626,7 +626,7 @@ Results
 Figures come from ``python3 dv/run_tests.py -j 1 TEST`` on seed 1, with the RTL as it was before
 the two-channel OMP and the refinement pass were added, while the machine carried a load of 15
 to 20 on its eight cores. Build and simulation times are wall times, and the simulation's own
-CPU time is given as well. A top-level build takes about 150 s of CPU on an idle core.
+CPU time is given as well. A top-level build takes about 150 s of CPU on an idle core. With the two-channel OMP, the CI run of ``make ci`` gives ``lat_n256`` 0.74 M cycles (0.28 of the air time), ``lat_long_short`` 1.38 M for the long packet and 1.15 M for the short one (missed), and ``guard_edge`` passes with 23 of 24 pairs within 1 dB.
 
 .. list-table::
    :header-rows: 1
@@ -1784,46 +1784,42 @@ written as ``assign`` is measured through its conditional arms alone.
 Results
 ~~~~~~~
 
-The figures below come from one run of the whole suite with coverage on, on the tree as it stood
-while the OMP, CFO and top-level work was still landing, so those three will move.
+The figures below come from one ``make ci`` run on a clean clone. Top-level builds count the test
+plan's cover points (``dv/coverage/eu_cov_points.sv``, bound into ``eu_uam_rx``), and
+``e2e_qpsk``, which carries a ``coverage_lines`` marker, also counts the lines and branches of
+``rtl/top`` alone, because line coverage of the whole block in every top-level build would take
+too long for CI.
 
 =========  =================  =================  =====  ===  ======
 Unit       Lines              Branches           Excl.  ret  Result
 =========  =================  =================  =====  ===  ======
 common     445/451 (98.7%)    152/157 (96.8%)    83     2    pass
-regs       468/475 (98.5%)    146/153 (95.4%)    0      6    pass
-axi        91/91 (100%)       25/25 (100%)       0      0    pass
-dma        289/291 (99.3%)    122/125 (97.6%)    0      0    pass
+regs       497/504 (98.6%)    153/160 (95.6%)    0      6    pass
+axi        98/98 (100%)       27/27 (100%)       0      0    pass
+dma        288/290 (99.3%)    122/125 (97.6%)    0      0    pass
 capture    548/569 (96.3%)    375/398 (94.2%)    1      0    pass
 ring       149/152 (98.0%)    64/66 (97.0%)      0      0    pass
-detector   1041/1061 (98.1%)  485/501 (96.8%)    0      0    pass
-jobseq     581/592 (98.1%)    200/205 (97.6%)    4      0    pass
-resampler  438/446 (98.2%)    155/161 (96.3%)    0      0    pass
-fft        1510/1523 (99.1%)  1199/1207 (99.3%)  1      1    pass
-cfo        674/690 (97.7%)    313/328 (95.4%)    2      4    pass
-omp        813/830 (98.0%)    374/391 (95.7%)    9      10   pass
-combiner   629/652 (96.5%)    283/315 (89.8%)    4      21   fail
-top        no data            no data            0      0    fail
-total      7676/7823 (98.1%)  3893/4032 (96.6%)  104    44
+detector   1076/1096 (98.2%)  489/505 (96.8%)    0      0    pass
+jobseq     731/745 (98.1%)    245/252 (97.2%)    4      0    pass
+resampler  476/485 (98.1%)    171/179 (95.5%)    0      0    pass
+doprefine  721/738 (97.7%)    272/287 (94.8%)    0      2    pass
+fft        1526/1539 (99.2%)  1199/1207 (99.3%)  1      1    pass
+cfo        745/757 (98.4%)    345/356 (96.9%)    2      4    pass
+omp        959/987 (97.2%)    423/447 (94.6%)    13     11   pass
+combiner   642/665 (96.5%)    283/315 (89.8%)    4      21   known
+top        14/14 (100%)       5/5 (100%)         0      0    pass
+total      8915/9090 (98.1%)  4325/4486 (96.4%)  108    47
 =========  =================  =================  =====  ===  ======
 
 The ``Excl.`` column counts excluded points. ``pkg`` holds only the shared package and is not
-scored (see the limits below).
+scored (see the limits below). 252 of 253 simulations wrote a coverage file. The one without is
+``cp_modes`` seed 3, which does not run while seed 2 fails. The combiner figures were taken before
+its LLR and snapshot queues moved to the register-file path.
 
-The run had 172 of 198 simulations write a coverage file, and the report ended with
-``12 passed, 28 failed``. The failures are the combiner, the top level, and the 26 simulations
-without data:
-
-- the seven top-level tests. Four of them ran into the 1,800 s build timeout with coverage on,
-  four builds running at once on the loaded machine, and the other three were stopped
-  unfinished when the run was ended. A plain top-level build took about 11 minutes on the same
-  machine. Coverage runs now get three times the normal timeout, which has not yet been tried on
-  the top level.
-- ``omp_reset`` seed 4, not run because seed 3 failed its check, as it does without coverage;
-- ``comb_recip_top``, ``seq_nodesc`` and the five ``formal_sva_*`` tests, added after the run
-  had started.
-
-We did not count these as passes, and the top level has no figure until its tests complete.
+Of the 44 cover points, 32 were hit in that run and 12 were not. ``cover_scale_minus_one_percent``
+was hit only by a job without a measured scale, so the scale points now count jobs with status OK
+alone, and it is listed with the missed ones. Every missed point is in ``dv/known_issues.txt``
+with the unit test or make target that runs its case.
 
 The ``ret`` column counts missed arms whose statement is a ``return``. Verilator 5.052 never
 increments such a point: a function whose ``case`` items each return a value shows every item at

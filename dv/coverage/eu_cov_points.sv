@@ -90,14 +90,15 @@ module eu_cov_points
                       || job_i.mode.pre_len != prev_mode_q.pre_len));
 
   // SCALE
+  // Only jobs that found their postamble carry a measured scale.
   cover_scale_zero :
-  cover property (@(posedge clk_i) job_start
+  cover property (@(posedge clk_i) job_start && job_i.status == StatusOk
                   && job_i.ratio < RatioOne + RatioNearZero && job_i.ratio > RatioOne - RatioNearZero);
   cover_scale_plus_one_percent :
-  cover property (@(posedge clk_i) job_start
+  cover property (@(posedge clk_i) job_start && job_i.status == StatusOk
                   && job_i.ratio >= RatioOne + RatioPercent - RatioNearZero);
   cover_scale_minus_one_percent :
-  cover property (@(posedge clk_i) job_start
+  cover property (@(posedge clk_i) job_start && job_i.status == StatusOk
                   && job_i.ratio <= RatioOne - RatioPercent + RatioNearZero);
 
   // CHANNELS

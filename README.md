@@ -70,9 +70,9 @@ Targets are the requirements' figures. Each result names the test or make target
 | LLRs against the reference receiver | sign agreement 0.98, mean difference 6 LSB | 1.000 in every top-level test, worst mean difference 0.62 LSB (`omp_dense_dict` aside) | top-level tests |
 | Doppler estimate in the e2e mode (plant +0.005005) | | +0.005011 and +0.005007 | `e2e_qpsk` |
 | last LLR after the postamble, e2e mode with 8 hydrophones and S_max 14 | packet air time, 7.10 M cycles | 230 k and 229 k cycles | `e2e_qpsk` |
-| last LLR after the postamble, N 256, Dp 2, P 128, O 2, S 32 (every channel at 32 atoms), 8 hydrophones, B 96 kHz, slow memory with backpressure | packet air time | 1.25 M of 2.66 M cycles (2 blocks), 2.41 M of 4.77 M (4 blocks), 3.57 M of 6.88 M (6 blocks) | `lat_n256`, `lat_long_short`, `make top-long` |
-| same, N 8,192, Dp 4, P 2,048, O 4, S 32, 8 hydrophones, one block | packet air time | 13.83 M of 29.19 M cycles | the `lat_n8192` bench of `make top-long`, run with a longer watchdog |
-| same, a one-block N 128 packet queued at once behind the four-block packet above | packet air time, 0.83 M cycles | 2.18 M cycles (missed, jobs run one at a time) | `lat_long_short` |
+| last LLR after the postamble, N 256, Dp 2, P 128, O 2, S 32 (every channel at 32 atoms), 8 hydrophones, B 96 kHz, slow memory with backpressure | packet air time | 0.74 M of 2.66 M cycles (2 blocks), 1.38 M of 4.77 M (4 blocks); 3.57 M of 6.88 M (6 blocks) before the two-channel OMP | `lat_n256`, `lat_long_short`, `make top-long` |
+| same, N 8,192, Dp 4, P 2,048, O 4, S 32, 8 hydrophones, one block | packet air time | 13.83 M of 29.19 M cycles, before the two-channel OMP | the `lat_n8192` bench of `make top-long`, run with a longer watchdog |
+| same, a one-block N 128 packet queued at once behind the four-block packet above | packet air time, 0.83 M cycles | 1.15 M cycles (missed, jobs run one at a time) | `lat_long_short` |
 | SystemVerilog signal models against simple expectations | | dilation exact to 1e-9, noise slope -16.6 to -16.7 dB per decade against -17, fading statistics within 0.033 of J0, transmitter within 1.7e-15 of the reference model | `tbm_plant`, `tbm_noise`, `tbm_fading`, `tbm_tx`, `tbm_link` |
 | post-equalization SNR within 0.5 dB of the double-precision model | every sweep point | 17.24 dB against 17.35 dB in one ZP QPSK mode; the sweep has not been run on the RTL | `stats_snap` |
 | FFT cycles per back-to-back transform | 1.75 N + 100 | 171 (N 128), 1,333 (N 1,024), 14,409 (N 8,192) | `fft_cycles` |
@@ -85,7 +85,8 @@ Targets are the requirements' figures. Each result names the test or make target
 | OMP cycles per block in the other budget rows, 8 channels | 80 k (N 128), 1.18 M (N 1,024), 4.65 M (N 4,096), 7.17 M (N 8,192) | 70.8 k, 1.00 M, 3.89 M, 8.03 M (N 8,192 missed) | `omp_budget` |
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,366 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.08 | `comb_rate` |
-| line and branch coverage per unit, unit tests | 90% each | line 96% or more in every unit; branch 94% or more except the combiner at 89.8% | `make coverage` |
+| line and branch coverage per unit | 90% each | line 96.3% or more in every unit; branch 94.2% or more except the combiner at 89.8%; rtl/top 14 of 14 lines and 5 of 5 branches (from `e2e_qpsk`) | `make coverage` |
+| cover points of the test plan in the top-level tests | every point | 31 of 44 hit; the 13 missed are listed with their reasons | `make coverage` |
 | formal proofs | | 8 of 8 (7 unbounded, the AXI manager bounded at 15 cycles) | `make formal` |
 | mutants | 30 killed, at most 2 waived | 27 killed by their tests, 2 proved equivalent by eqy, 1 waived | `make mutants` |
 | layout of `eu_ring_wr` on ASAP7 at 333 MHz | routed, no DRC, no negative slack | 13,853 nets routed, 0 DRC, setup +891 ps and hold +9.9 ps (WC), hold +2.0 ps (BC) | `make pnr` |
@@ -118,12 +119,13 @@ Each failing test below stays in the suite and is listed, with its reason, in `d
 - The refinement pass takes 19.9 M cycles at the largest window and references (W_r = 1,024, L = 4,096), because every lag is a multiply-accumulate per sample and the span is read once per 128 lags. At fb = 192 kS/s that is longer than a short packet's air time, so the latency target can be missed there. A correlation by transforms on the FFT engine would take about 0.5 M cycles.
 - The refinement unit holds 211 kbit of memory at the largest window (profiles 127 kbit, lag accumulators 76 kbit), against about 70 kbit in the memory budget.
 - No top-level test runs with the refinement pass enabled yet. The Doppler trials on the RTL bypass the capture chain and use the memory-port model in place of the AXI manager.
-- OMP response at the stop threshold: `mode_change` (packet 1), `guard_edge` (22 of 24 pairs), `cp_modes` seed 2 (15 of 16, so seed 3 with 64-QAM does not run) and `e2e_sv` (15 of 16) each miss the 1 dB rule on one or two block-channel pairs where the device stops one atom before or after the model. Over all top-level runs 97.9% of pairs are within 1 dB, but a packet of 16 pairs allows no miss under the 95% rule. For `mode_change`, a double-precision OMP on the device's own pilots and noise stops where the device does, so there the difference comes from the input grid below.
+- OMP response at the stop threshold: `mode_change` (packet 1), `cp_modes` seed 2 (15 of 16, so seed 3 with 64-QAM does not run) and `e2e_sv` (15 of 16) each miss the 1 dB rule on one or two block-channel pairs where the device stops one atom before or after the model. Over all top-level runs 97.9% of pairs are within 1 dB, but a packet of 16 pairs allows no miss under the 95% rule. For `mode_change`, a double-precision OMP on the device's own pilots and noise stops where the device does, so there the difference comes from the input grid below.
 - `mode_change`: with the capture start pinned, the peak times at R = 2 lie 0.20 samples (one ADC frame) off the model's grid, because the DDC takes its decimation phase from the capture enable rather than from the frame count since the core reset, as the specification states. Either the DDC or the specification must change.
 - `omp_dense_dict`: with S_max 32 in a dictionary of 33 atoms (N 256, Dp 2, O 2, Lg 16, the lowest stop threshold), the device stops after 22 or 23 atoms with gains up to 6e7, no block-channel pair comes within 1 dB of the double-precision OMP, and the LLR sign agreement falls to 0.947. The Gram matrix of neighbouring half-sample atoms probably loses rank in the floating-point QR. The range rules allow this mode.
 - `omp_budget` seed 4: OMP takes 8.03 M cycles at N 8,192, Dp 4, O 4, S 32 against a 7.17 M share, because OMP's FFT client port carries one transform at a time from first input to last output. A second argmax context would let the other channel's transform load while the engine still works.
 - OMP's second channel adds 213 kbit of arrays (y and r 73,728 bits each, R 65,536) against about 175 kbit in the memory budget. Storing only the upper triangle of R would bring it to 179 kbit.
-- `lat_long_short`: a one-block packet queued at once behind a four-block packet completes 2.18 M cycles after its postamble against 0.83 M of air time, because jobs run one at a time. Decoding two packets at once is later work.
+- `lat_long_short`: a one-block packet queued at once behind a four-block packet completes 1.15 M cycles after its postamble against 0.83 M of air time, because jobs run one at a time. Decoding two packets at once is later work.
+- Cover points: 13 of the 44 cover points are not hit by a top-level test in CI (N 8,192, OSR 4, 64-QAM, the refinement pass, a scale of 0 or ±1%, a missing descriptor, a full queue, and the ABORTED, AXI_ERROR, TIMEOUT and OVERRUN statuses). Each runs in a unit test or outside CI, and each is listed in `dv/known_issues.txt` with its reason.
 - `coverage_combiner`: branch coverage is 89.8%. Some abort states and saturation arms are not reached, and 21 missed arms are return statements that Verilator 5.052 never counts.
 - Not yet run: the post-equalization SNR sweep on the RTL (`make sweep` runs the model only), top-level runs at a = -1% and +1% with the largest fc/B and a top-level run with the refinement pass, a postamble that runs into the next preamble (with distinct or equal references), the faded-direct-path case at B = 96 kHz, N = 1,024, Lg = 256, a job held without a descriptor while the ring wraps onto its refinement claim, layout of any unit other than `eu_ring_wr`, and the gate-level run of a synthesized netlist. The top-level tests other than `e2e_sv` still play ADC files written by the reference model rather than the SystemVerilog signal models.
 - `make synth` on the whole block did not finish (stopped after 48 minutes, before ABC). The units add up to 1.34 million cells, mostly multipliers mapped to adder rows, thirteen CORDIC copies and 117 kbit of small arrays in flops, and the flow's ABC pass takes 1.7 hours of CPU over them. No block netlist exists, so block timing, layout and the gate-level run are not done.
