@@ -131,4 +131,5 @@ Each failing test below stays in the suite and is listed, with its reason, in `d
 - `make synth` on the whole block did not finish (stopped after 48 minutes, before ABC). The units add up to 1.34 million cells, mostly multipliers mapped to adder rows, thirteen CORDIC copies and 117 kbit of small arrays in flops, and the flow's ABC pass takes 1.7 hours of CPU over them. No block netlist exists, so block timing, layout and the gate-level run are not done.
 - Negative setup slack in the unit runs, all on paths from an input port through logic without a register: eu_omp -1,391 ps (`job_i` to `rd_req_o`) and -1,059 ps (`job_i` to the threshold multiplier), eu_cfo -723 ps (`job_i` through the feed address adder to `rd_req_o`), eu_detector -191 ps (`mode_i` to the correlator, which is a flop output in the block) and eu_job_seq -113 ps (`commit_ptr_i` to `desc_take_o`). These paths have not been pipelined yet.
 - Modules without an assertion block: the RAM wrappers and macro models, eu_fft_twiddle, eu_det_metric, eu_omp_argmax and eu_omp_phasor.
+- `eu_dr_fine` repeats about 35 lines of the fine-timing arithmetic of `eu_det_fine` (interpolation grid and parabola vertex), and the `doppler_refine` testbench repeats the stimulus and stub code of `doppler_trials`. One shared module and one shared harness would serve both.
 - The first APB access after a core reset completes with up to two wait states while the reset synchronizer releases the block.
