@@ -104,8 +104,6 @@ def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD):
         if (test_dir / "coverage_lines").exists():
             cmd += ["--coverage-line", str(top_lines_only(out))]
         timeout *= COVERAGE_TIMEOUT_SCALE
-    else:
-        coverage = False
     if run(cmd, ROOT, log, timeout) != 0:
         return name, False, "build failed"
 
