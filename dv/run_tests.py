@@ -7,6 +7,7 @@ import pathlib
 import re
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -38,20 +39,62 @@ def top_lines_only(out):
     text += [f'coverage_off -file "*/rtl/{folder}/*"' for folder in folders]
     # Test files are named by folder and suffix, because the paths of RTL files run through dv/.
     text += ['coverage_off -file "*/dv/tb/*"', 'coverage_off -file "*/dv/coverage/*"',
-             'coverage_off -file "*/tb.sv"', 'coverage_off -file "*.svh"']
+             'coverage_off -file "*/tb.sv"', 'coverage_off -file "*/bench.sv"',
+             'coverage_off -file "*.svh"']
     config.write_text("\n".join(text) + "\n")
     return config
 
 
 def find_tests(selected):
+    """Test folders: those with a testbench of their own, and those that name a shared bench."""
     tests = []
     for group in ("unit", "top"):
-        for tb in sorted((ROOT / "dv" / group).glob("*/tb.sv")):
-            name = tb.parent.name
-            if selected and not any(re.search(s, name) for s in selected):
+        folders = {p.parent for pattern in ("*/tb.sv", "*/bench")
+                   for p in (ROOT / "dv" / group).glob(pattern)}
+        for folder in sorted(folders):
+            if selected and not any(re.search(s, folder.name) for s in selected):
                 continue
-            tests.append(tb.parent)
+            tests.append(folder)
     return tests
+
+
+# Unit tests that run while the shared benches build, before the tests that wait for them.
+UNITS_DURING_BENCH_BUILD = 24
+
+
+def schedule(tests):
+    """Longest first: one test per shared bench starts its build, then the top-level tests with
+    their own testbench, then some unit tests while the benches build, then the other tests on
+    the benches and the remaining unit tests."""
+    first, waiting, own, units = [], [], [], []
+    benches = set()
+    for test in tests:
+        bench = bench_of(test)
+        if test.parent.name == "unit":
+            units.append(test)
+        elif bench == test:
+            own.append(test)
+        elif bench in benches:
+            waiting.append(test)
+        else:
+            benches.add(bench)
+            first.append(test)
+    split = UNITS_DURING_BENCH_BUILD
+    return first + own + units[:split] + waiting + units[split:]
+
+
+def bench_of(test_dir):
+    """The folder whose test.f builds the test: its own, or the shared bench in its bench file."""
+    marker = test_dir / "bench"
+    if marker.exists():
+        return test_dir.parent / marker.read_text().strip()
+    return test_dir
+
+
+# Tests on one shared bench run on one model, built by whichever of them comes first.
+BUILD_LOCKS = {}
+BUILD_RESULTS = {}
+LOCKS_GUARD = threading.Lock()
 
 
 def read_known_issues():
@@ -78,6 +121,29 @@ def run(cmd, cwd, log, timeout):
     return proc.returncode
 
 
+def build_model(bench, build, extra_defines, timeout, coverage, log):
+    """Build one Verilator model of a bench; its log is the test's, or build.log for a shared one."""
+    obj = build / bench.name / "obj"
+    if bench.name != log.parent.name:
+        log = build / bench.name / "build.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
+        log.write_text("")
+    cmd = ["verilator", *VERILATOR_FLAGS, "-Mdir", str(obj), "-o", "Vtb",
+           "-F", str(bench / "test.f"), *extra_defines]
+    if coverage and bench.parent.name == "unit":
+        cmd += COVERAGE_FLAGS
+        timeout *= COVERAGE_TIMEOUT_SCALE
+    elif coverage:
+        # Line coverage of the whole block is too slow for CI, so top-level builds count the
+        # test plan's cover points, and a bench marked coverage_lines also counts the lines of
+        # the top-level file alone.
+        cmd += ["--coverage-user", str(COVER_POINTS)]
+        if (bench / "coverage_lines").exists():
+            cmd += ["--coverage-line", str(top_lines_only(obj.parent))]
+        timeout *= COVERAGE_TIMEOUT_SCALE
+    return obj / "Vtb", run(cmd, ROOT, log, timeout) == 0
+
+
 def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD):
     name = test_dir.name
     out = build / name
@@ -91,21 +157,17 @@ def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD):
     plusargs_file = test_dir / "plusargs"
     plusargs = plusargs_file.read_text().split() if plusargs_file.exists() else []
 
-    cmd = ["verilator", *VERILATOR_FLAGS, "-Mdir", str(out / "obj"), "-o", "Vtb",
-           "-F", str(test_dir / "test.f"), *extra_defines]
-    if coverage and test_dir.parent.name == "unit":
-        cmd += COVERAGE_FLAGS
+    bench = bench_of(test_dir)
+    with LOCKS_GUARD:
+        lock = BUILD_LOCKS.setdefault(bench, threading.Lock())
+    with lock:
+        if bench not in BUILD_RESULTS:
+            BUILD_RESULTS[bench] = build_model(bench, build, extra_defines, timeout, coverage, log)
+    model, build_ok = BUILD_RESULTS[bench]
+    if not build_ok:
+        return name, False, "build failed" + ("" if bench == test_dir else f" (bench {bench.name})")
+    if coverage:
         timeout *= COVERAGE_TIMEOUT_SCALE
-    elif coverage:
-        # Line coverage of the whole block is too slow for CI, so top-level builds count the
-        # test plan's cover points, and a test marked coverage_lines also counts the lines of
-        # the top-level file alone.
-        cmd += ["--coverage-user", str(COVER_POINTS)]
-        if (test_dir / "coverage_lines").exists():
-            cmd += ["--coverage-line", str(top_lines_only(out))]
-        timeout *= COVERAGE_TIMEOUT_SCALE
-    if run(cmd, ROOT, log, timeout) != 0:
-        return name, False, "build failed"
 
     for seed in seeds:
         if (test_dir / "gen.py").exists():
@@ -113,7 +175,7 @@ def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD):
                 return name, False, f"gen.py failed, seed {seed}"
         sim_log = out / f"sim_{seed}.log"
         sim_log.write_text("")
-        sim = [str(out / "obj" / "Vtb"), f"+seed={seed}", "+verilator+rand+reset+2",
+        sim = [str(model), f"+seed={seed}", "+verilator+rand+reset+2",
                f"+verilator+seed+{seed}", *plusargs]
         if coverage:
             sim.append(f"+verilator+coverage+file+coverage_{seed}.dat")
@@ -143,7 +205,7 @@ def main():
                         help="folder that holds one build folder per test")
     args = parser.parse_args()
 
-    tests = find_tests(args.select)
+    tests = schedule(find_tests(args.select))
     known = read_known_issues()
     defines = [f"+define+{d}" for d in args.define]
     if not tests:

@@ -19,12 +19,10 @@ step() {
   fi
 }
 
-# Counted suites print their own "N passed, N failed" as the last line.
-suite() {
+# Counted suites print their own "N passed, N failed" as the last line of their log.
+tally() {
   local name=$1
-  shift
-  "$@" 2>&1 | tee "build/ci_$name.log"
-  local status=${PIPESTATUS[0]}
+  local status=$2
   local line
   line=$(tail -n 1 "build/ci_$name.log")
   if [[ $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
@@ -40,15 +38,44 @@ suite() {
   fi
 }
 
+suite() {
+  local name=$1
+  shift
+  "$@" 2>&1 | tee "build/ci_$name.log"
+  tally "$name" "${PIPESTATUS[0]}"
+}
+
+# A suite started in the background is tallied after the tests, with its log printed then.
+background() {
+  local name=$1
+  shift
+  "$@" >"build/ci_$name.log" 2>&1 &
+  pids[$name]=$!
+}
+
+finish_background() {
+  local name=$1
+  local status=0
+  wait "${pids[$name]}" || status=$?
+  cat "build/ci_$name.log"
+  tally "$name" "$status"
+}
+
+declare -A pids
+
 step lint-verilator make --no-print-directory lint-verilator
 step lint-slang make --no-print-directory lint-slang
 step lint-format make --no-print-directory lint-format
 step lint-verible make --no-print-directory lint-verible
 step elab make --no-print-directory elab
+# The proofs and the mutants need no test result, so they run beside the tests on the cores
+# that the test pool leaves free.
+background formal python3 dv/formal/run_formal.py
+background mutants python3 scripts/mutants.py run -j "${MUTANT_JOBS:-2}"
 suite test python3 dv/run_tests.py --coverage -j "${TEST_JOBS:-4}"
 suite coverage python3 dv/coverage/report.py
-suite formal python3 dv/formal/run_formal.py
-suite mutants python3 scripts/mutants.py run -j "${TEST_JOBS:-4}"
+finish_background formal
+finish_background mutants
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

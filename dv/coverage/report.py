@@ -44,11 +44,13 @@ def unit_of(path):
 def expected_runs(build):
     runs = []
     for group in ("unit", "top"):
-        for tb in sorted((ROOT / "dv" / group).glob("*/tb.sv")):
-            seeds_file = tb.parent / "seeds"
+        folders = {p.parent for pattern in ("*/tb.sv", "*/bench")
+                   for p in (ROOT / "dv" / group).glob(pattern)}
+        for folder in sorted(folders):
+            seeds_file = folder / "seeds"
             seeds = seeds_file.read_text().split() if seeds_file.exists() else ["1"]
             for seed in seeds:
-                runs.append((tb.parent.name, seed, build / tb.parent.name / f"coverage_{seed}.dat"))
+                runs.append((folder.name, seed, build / folder.name / f"coverage_{seed}.dat"))
     return runs
 
 

@@ -17,6 +17,7 @@ import descriptor  # noqa: E402
 import plant  # noqa: E402
 import receiver  # noqa: E402
 import scene  # noqa: E402
+import setting  # noqa: E402
 import stimulus  # noqa: E402
 import toptest  # noqa: E402
 import transmitter  # noqa: E402
@@ -63,14 +64,14 @@ def read_bits(path, mode):
     return packets
 
 
-def reference_run(out, mode, setting):
+def reference_run(out, mode, stream):
     """Reference receiver on the testbench's own noisy and noise-free samples."""
     adc = stimulus.read_adc_hex(out / "adc.hex")
     clean = stimulus.read_adc_hex(out / "adc_clean.hex")
     packets = read_bits(out / "tx_bits.txt", mode)
     paths = [plant.Path(delay=d, gain=g * np.exp(1j * phase), scale=a, fading_hz=f,
-                        fading_depth=depth) for d, g, phase, a, f, depth in setting["path"]]
-    channel = plant.Plant(paths=paths, snr_db=np.full(8, setting["snr_db"]))
+                        fading_depth=depth) for d, g, phase, a, f, depth in stream["path"]]
+    channel = plant.Plant(paths=paths, snr_db=np.full(8, stream["snr_db"]))
     setup = toptest.Setup(mode, [channel] * len(packets))
     setup.scene = stimulus.Scenario(adc, packets, [], setup.plants, [mode] * len(packets))
     setup.bb, setup.results = receiver.receive(mode, adc, [p.symbols for p in packets])
@@ -87,10 +88,10 @@ def reference_run(out, mode, setting):
 
 def main():
     out = Path(sys.argv[1])
-    setting = scene.read(out / "scene.txt")
-    expected_packets = int(setting["packets"])
-    mode = scene.test_mode()
-    setup, frames, clean_frames = reference_run(out, mode, setting)
+    stream = scene.read(out / "scene.txt")
+    expected_packets = int(stream["packets"])
+    mode = setting.test_mode()
+    setup, frames, clean_frames = reference_run(out, mode, stream)
 
     # stimulus and reference run
     problems = []

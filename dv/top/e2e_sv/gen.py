@@ -13,23 +13,25 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 import scene  # noqa: E402
+import setting  # noqa: E402
 import toptest  # noqa: E402
 
 
 def main():
     out, seed = Path(sys.argv[1]), int(sys.argv[2])
     rng = np.random.default_rng(seed)
-    mode = scene.test_mode()
+    mode = setting.test_mode()
     channel = toptest.standard_plants(mode, 1, rng, scale=0.005 + rng.uniform(-2e-4, 2e-4),
-                                      snr_db=scene.SNR_DB, paths=scene.PATHS)[0]
+                                      snr_db=setting.SNR_DB, paths=setting.PATHS)[0]
     tx_seed, plant_seed = (int(s) for s in rng.integers(1, 2 ** 31, 2))
-    scene.write(out / "scene.txt", tx_seed, plant_seed, channel)
+    scene.write(out / "scene.txt", tx_seed, plant_seed, channel, setting.PACKETS, setting.LEAD_FB,
+                setting.GAP_FB, setting.TAIL_FB, setting.SNR_DB)
 
     # The testbench plant is one channel over the whole stream, so both packets share it.
-    setup = toptest.Setup(mode, [channel] * scene.PACKETS)
-    toptest.host_config(setup, toptest.load_regs(), descriptors=scene.PACKETS).save(
+    setup = toptest.Setup(mode, [channel] * setting.PACKETS)
+    toptest.host_config(setup, toptest.load_regs(), descriptors=setting.PACKETS).save(
         out / "config.txt")
-    (out / "dumps.txt").write_text(toptest.dump_list(setup, scene.PACKETS))
+    (out / "dumps.txt").write_text(toptest.dump_list(setup, setting.PACKETS))
     for i, p in enumerate(channel.paths):
         print(f"path {i}: delay {p.delay * 1e6:6.1f} us, gain {abs(p.gain):.3f}, "
               f"scale {p.scale:+.6f}, fading {p.fading_hz:.1f} Hz depth {p.fading_depth:.2f}")

@@ -1,4 +1,4 @@
-// End-to-end test on samples made at run time by the transmitter, plant and ADC models.
+// Shared top-level bench on samples made at run time by the transmitter, plant and ADC models.
 module tb;
   import eu_tb_sig_pkg::*;
 
