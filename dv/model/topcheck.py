@@ -179,8 +179,10 @@ class Checker:
             self.fail(f"{tag}: {cycles} cycles from postamble to completion, air time {air:.0f}")
 
     def check_times(self, indices_slots):
-        """Peak times against the model. With capture pinned the two differ by a whole number of
-        baseband frames, the same for every packet and for both references.
+        """Peak times against the model. The completion reports the job record's times, which
+        carry the sweep-bias correction, so they are held against the model's job times. With
+        capture pinned the two differ by a whole number of baseband frames, the same for every
+        packet and for both references.
 
         The model's peak interpolator is not the specified one, and the two have been seen up to
         0.15 samples apart, so the check resolves a slip of one ADC frame (1/2R sample) and no
@@ -193,7 +195,7 @@ class Checker:
             cpl = descriptor.unpack_completion(descriptor.read_dump(self.build / f"desc_{slot}.hex"))
             for name in ("t_pre", "t_post"):
                 device = (cpl[name] & ((1 << 56) - 1)) / 256
-                offsets.append((f"packet {index} {name}", device - info[name]))
+                offsets.append((f"packet {index} {name}", device - info[f"job_{name}"]))
         whole = round(offsets[0][1])
         for tag, offset in offsets:
             self.rows.append((tag, "time", f"{offset:+.4f} samples from the model", f"grid {whole:+d}"))
@@ -209,7 +211,8 @@ class Checker:
         shifts = []
         for index, slot in (before, after):
             cpl = descriptor.unpack_completion(descriptor.read_dump(self.build / f"desc_{slot}.hex"))
-            shifts.append((cpl["t_pre"] & ((1 << 56) - 1)) / 256 - self.meta["packets"][index]["t_pre"])
+            shifts.append((cpl["t_pre"] & ((1 << 56) - 1)) / 256
+                          - self.meta["packets"][index]["job_t_pre"])
         moved = shifts[1] - shifts[0]
         lost = -moved * per_sample
         self.rows.append(("grid", "lost frames", f"{lost:.2f}", f"allowed {allowed}, moved {moved:+.4f} samples"))

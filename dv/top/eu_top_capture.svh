@@ -15,9 +15,10 @@ endfunction
 
 // PINNED CAPTURE START
 // The CIC counts frames modulo R from the core reset, discarded ones included, so the stimulus
-// starts on a taken frame whose count is a multiple of 2R. Capture is enabled in the middle of the
-// idle frame before it, clear of the FIFO write at the end of each frame, so the FIR pairs start
-// with stimulus frame 0 as well. The model then decimates on the device's grid.
+// starts on a frame whose count is a multiple of 2R. Capture is enabled in the middle of the idle
+// frame before it, which reaches the FIFO after the enable and is the first frame taken, one
+// ahead of the stimulus. The grid comes from the count alone, so the model decimates on the
+// device's grid.
 task automatic start_up_counted(input int unsigned cycles);
   env.start_up(cycles);
   frames_taken = 0;

@@ -41,6 +41,8 @@ module eu_ddc
   localparam int unsigned OutShift = 19;  // taps 1.17 and FIR input scale over 4
   localparam int unsigned NcoLatency = 3;
   localparam int unsigned TagWidth = StreamBits + 2;
+  localparam int unsigned CountWidth = 48;  // frames since the core reset, years at 384 kHz
+  localparam int unsigned SlotWidth = 8;  // frame count modulo 2R, R up to 64
   localparam logic [15:0] TwoPi = 16'd51472;  // 2 pi in 3.13
 
   typedef logic signed [XWidth-1:0] x_t;
@@ -121,27 +123,83 @@ module eu_ddc
   eu_adc_frame_t                  frame_q;
   coef_t                          mixer_cos_q;
   coef_t                          mixer_minus_sin_q;
-  logic          [           6:0] decimation_q;
-  logic                           fir_phase_q;
   logic                           comb_frame_q;
   logic                           fir_frame_q;
   logic                           comb_frame;
   logic                           fir_frame;
   logic                           fir_wait_q;
   logic                           accept;
+  logic                           pop;
   logic          [           6:0] ratio;
   logic                           fir_start;
 
-  assign ratio = (mode_i.cic_ratio == 7'd0) ? 7'd1 : mode_i.cic_ratio;
-  assign comb_frame = (decimation_q >= ratio - 7'd1);
-  assign fir_frame = comb_frame && fir_phase_q;
+  // DECIMATION PHASE
+  // slot_q is the frame count since the core reset modulo 2R, discarded frames included. Frame
+  // n feeds the combs when n mod R is R - 1 and completes an FIR pair when n mod 2R is 2R - 1.
+  // A new ratio holds the FIFO while a divider finds the count modulo the new 2R.
+  logic          [CountWidth-1:0] count_q;
+  logic          [ SlotWidth-1:0] slot_q;
+  logic          [ SlotWidth-1:0] slot_last;  // 2R - 1
+  logic          [           6:0] slot_ratio_q;  // ratio that slot_q counts for
+  logic                           realign;
+  logic                           realign_busy;
+  logic                           realign_done;
+  logic          [ SlotWidth-1:0] realign_rem;
+  logic          [           6:0] realign_ratio_q;
+  logic                           aligned;
 
+  assign ratio      = (mode_i.cic_ratio == 7'd0) ? 7'd1 : mode_i.cic_ratio;
+  assign slot_last  = {slot_ratio_q - 7'd1, 1'b1};
+  assign aligned    = (slot_ratio_q == ratio) && !realign_busy;
+  assign realign    = (slot_ratio_q != ratio) && !realign_busy;
+  assign comb_frame = (slot_q == SlotWidth'(slot_ratio_q - 7'd1)) || (slot_q == slot_last);
+  assign fir_frame  = (slot_q == slot_last);
+
+  eu_div #(
+      .NumWidth(CountWidth),
+      .DenWidth(SlotWidth),
+      .QuoWidth(CountWidth)
+  ) u_realign (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (realign),
+      .num_i     (count_q),
+      .den_i     ({ratio, 1'b0}),
+      .busy_o    (realign_busy),
+      .done_o    (realign_done),
+      .quo_o     (),
+      .rem_o     (realign_rem),
+      .div_zero_o()
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q         <= '0;
+      slot_q          <= '0;
+      slot_ratio_q    <= 7'd1;
+      realign_ratio_q <= 7'd1;
+    end else begin
+      if (realign) begin
+        realign_ratio_q <= ratio;
+      end
+      if (realign_done) begin
+        slot_q       <= realign_rem;
+        slot_ratio_q <= realign_ratio_q;
+      end else if (pop) begin
+        count_q <= count_q + 1'b1;
+        slot_q  <= (slot_q == slot_last) ? '0 : slot_q + 1'b1;
+      end
+    end
+  end
+
+  // FRAME ACCEPT
   // A frame that completes an FIR input pair waits while the previous pair's
   // output has not started, so the history is never overwritten under a read.
-  assign accept       = (state_q == DdcIdle) && enable_i && frame_valid_i
+  assign accept       = (state_q == DdcIdle) && enable_i && frame_valid_i && aligned
                         && (nco_age_q == 2'(NcoLatency)) && !(fir_frame && fir_wait_q);
+  assign pop = accept || ((state_q != DdcClear) && !enable_i && frame_valid_i && aligned);
   assign frame_take_o = accept;
-  assign frame_pop_o = accept || ((state_q != DdcClear) && !enable_i && frame_valid_i);
+  assign frame_pop_o = pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,8 +208,6 @@ module eu_ddc
       issue_q      <= '0;
       phase_q      <= '0;
       nco_age_q    <= '0;
-      decimation_q <= '0;
-      fir_phase_q  <= 1'b0;
       comb_frame_q <= 1'b0;
       fir_frame_q  <= 1'b0;
       fir_wait_q   <= 1'b0;
@@ -178,10 +234,6 @@ module eu_ddc
             nco_age_q    <= '0;
             comb_frame_q <= comb_frame;
             fir_frame_q  <= fir_frame;
-            decimation_q <= comb_frame ? 7'd0 : decimation_q + 7'd1;
-            if (comb_frame) begin
-              fir_phase_q <= !fir_phase_q;
-            end
             if (fir_frame) begin
               fir_wait_q <= 1'b1;
             end
@@ -527,6 +579,9 @@ module eu_ddc
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     last_stream && fir_input_tag_q[TagFir] |-> !fir_request_q)
   else $error("eu_ddc FIR request overrun");
+  slot_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_q <= slot_last)
+  else $error("eu_ddc decimation slot past 2R - 1");
   history_not_overwritten :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fir_busy_q && fir_input_valid_q |-> write_slot_q != read_slot)

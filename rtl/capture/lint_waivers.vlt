@@ -6,3 +6,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/capture/*"
 
 // The mode set carries the fields of every unit, and the capture units read a few.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/capture/*" -match "*signal are not used: 'mode_i'*"
+
+// The DDC takes only the remainder of its realignment divider.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/capture/eu_ddc.sv"

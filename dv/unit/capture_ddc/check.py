@@ -15,13 +15,16 @@ def main():
     count = int(lines[0])
     failures = 0
     for number in range(count):
-        ratio, shift, word, frames, _, change_at, new_word, new_ratio, _ = lines[1 + number].split()
+        fields = lines[1 + number].split()
+        ratio, shift, word, frames, _, change_at, new_word, new_ratio, _ = fields[:9]
         ratio, shift, word = int(ratio), int(shift), int(word, 16)
         change_at, new_word, new_ratio = int(change_at), int(new_word, 16), int(new_ratio)
+        discard, gap_start, gap_end = (int(v) for v in fields[9:12])
+        skipped = ((0, discard), (gap_start, gap_end))
         taps = [signed(int(v, 16), 18) for v in (out / f"taps_{number}.hex").read_text().split()]
         words = [int(v, 16) for v in (out / f"adc_{number}.hex").read_text().split()]
         frames = [[signed(w >> 8, 24) for w in words[i:i + 8]] for i in range(0, len(words), 8)]
-        expected = ddc(frames, word, ratio, shift, taps, change_at, new_word, new_ratio)
+        expected = ddc(frames, word, ratio, shift, taps, change_at, new_word, new_ratio, skipped)
         got = []
         for row in (out / f"out_{number}.txt").read_text().split("\n"):
             if not row.strip():
@@ -43,6 +46,7 @@ def main():
                     print(f"case {number}: frame {position} differs\n  rtl   {frame}\n  model {model}")
         peak = max((max(abs(v) for pair in f for v in pair) for f in expected), default=0)
         print(f"case {number}: R={ratio} shift={shift} change at {change_at} "
+              f"discarded {discard} and {gap_start} to {gap_end} "
               f"{len(expected)} frames checked, "
               f"peak |value| {peak}, {'ok' if not bad else 'MISMATCH'}")
         failures += bad

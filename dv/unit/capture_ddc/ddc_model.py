@@ -36,26 +36,30 @@ def saturate(value, width):
     return max(-high - 1, min(high, value))
 
 
-def ddc(frames, nco_word, ratio, shift, taps, change_at=0, new_word=0, new_ratio=0):
-    """frames: list of 8 signed 24-bit samples per ADC frame. From frame change_at
-    on (when it is above 0) the NCO word and the CIC ratio take their new values.
-    Returns a list of output frames, each a list of eight (I, Q) pairs."""
+def ddc(frames, nco_word, ratio, shift, taps, change_at=0, new_word=0, new_ratio=0, skipped=()):
+    """frames: list of 8 signed 24-bit samples per ADC frame, counted from the core reset. From
+    frame change_at on (when it is above 0) the NCO word and the CIC ratio take their new values.
+    Frames in the half-open ranges of skipped arrive while capture is disabled: they leave the
+    oscillator, the integrators and the FIR history alone, but still count for the decimation
+    phase and the FIR pairing. Frame n feeds the combs when n mod R is R - 1 and completes an FIR
+    pair when n mod 2R is 2R - 1, with R the ratio in force for that frame. Returns a list of
+    output frames, each a list of eight (I, Q) pairs."""
     streams = 16
     integ = [[0] * CIC_ORDER for _ in range(streams)]
     delay = [[0] * CIC_ORDER for _ in range(streams)]
     history = [[] for _ in range(streams)]
     phase = 0
-    decim = 0
-    fir_phase = 0
     outputs = []
     for number, frame in enumerate(frames):
         if change_at and number == change_at:
             nco_word = new_word
             ratio = new_ratio or ratio
+        comb_frame = number % ratio == ratio - 1
+        fir_frame = number % (2 * ratio) == 2 * ratio - 1
+        if any(start <= number < end for start, end in skipped):
+            continue
         cos, sin = oscillator(phase)
         phase = (phase + nco_word) & 0xFFFFFFFF
-        comb_frame = decim >= ratio - 1
-        decim = 0 if comb_frame else decim + 1
         for stream in range(streams):
             x = frame[stream >> 1]
             coef = -sin if stream & 1 else cos
@@ -73,7 +77,7 @@ def ddc(frames, nco_word, ratio, shift, taps, change_at=0, new_word=0, new_ratio
             history[stream].append(sample)
         if not comb_frame:
             continue
-        if fir_phase:
+        if fir_frame:
             out = []
             for channel in range(8):
                 pair = []
@@ -87,5 +91,4 @@ def ddc(frames, nco_word, ratio, shift, taps, change_at=0, new_word=0, new_ratio
                     pair.append(saturate((acc + (1 << (OUT_SHIFT - 1))) >> OUT_SHIFT, 16))
                 out.append(tuple(pair))
             outputs.append(out)
-        fir_phase ^= 1
     return outputs

@@ -8,7 +8,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from ddc_model import ddc  # noqa: E402
 
 # ratio, cic_shift, carrier as a fraction of fs, frames, bit-clock half period in ps, signal, taps,
-# and optionally the frame from which a new carrier and ratio apply
+# and optionally a dict with the frame from which a new carrier and ratio apply ("change") and the
+# frames sent while capture is disabled ("discard" at the start, "gap" as a half-open range)
 CASES = [
     (1, 0, 0.1234, 240, 6000, "random", "random"),
     (2, 5, 0.2000, 400, 6000, "tone", "lowpass"),
@@ -19,7 +20,11 @@ CASES = [
     (1, 0, 0.0500, 8, 600, "random", "random"),
     (2, 5, 0.0500, 8, 600, "random", "random"),
     # carrier and ratio changed on the fly
-    (2, 5, 0.1500, 600, 6000, "tone", "lowpass", (200, 0.2100, 3)),
+    (2, 5, 0.1500, 600, 6000, "tone", "lowpass", {"change": (200, 0.2100, 3)}),
+    # decimation phase and FIR pairing counted from the core reset across discarded frames
+    (2, 5, 0.2000, 240, 6000, "random", "random", {"discard": 3}),
+    (1, 0, 0.1234, 120, 6000, "random", "random", {"discard": 2, "gap": (61, 64)}),
+    (3, 8, 0.0800, 360, 6000, "random", "random", {"discard": 5, "gap": (151, 155)}),
 ]
 
 
@@ -34,13 +39,17 @@ def main():
     out = pathlib.Path(sys.argv[1])
     rng = np.random.default_rng(int(sys.argv[2]) * 7919 + 11)
     lines = [str(len(CASES))]
-    for number, (ratio, shift, carrier, frames, half, signal, tap_kind, *change) in enumerate(CASES):
+    for number, (ratio, shift, carrier, frames, half, signal, tap_kind, *extra) in enumerate(CASES):
+        extra = extra[0] if extra else {}
         word = int(round(carrier * 2**32)) & 0xFFFFFFFF
         change_at, new_word, new_ratio = 0, 0, 0
-        if change:
-            change_at = change[0][0]
-            new_word = int(round(change[0][1] * 2**32)) & 0xFFFFFFFF
-            new_ratio = change[0][2]
+        if "change" in extra:
+            change_at = extra["change"][0]
+            new_word = int(round(extra["change"][1] * 2**32)) & 0xFFFFFFFF
+            new_ratio = extra["change"][2]
+        discard = extra.get("discard", 0)
+        gap_start, gap_end = extra.get("gap", (0, 0))
+        skipped = ((0, discard), (gap_start, gap_end))
         if tap_kind == "random":
             taps = [int(v) for v in rng.integers(-(1 << 14), 1 << 14, 32)]
         else:
@@ -56,9 +65,9 @@ def main():
             wave += rng.normal(0, 2000, (frames, 8))
             samples = np.clip(np.round(wave), -(1 << 23), (1 << 23) - 1).astype(np.int64)
         expected = len(ddc([[int(v) for v in row] for row in samples], word, ratio, shift, taps,
-                           change_at, new_word, new_ratio))
+                           change_at, new_word, new_ratio, skipped))
         lines.append(f"{ratio} {shift} {word:08x} {frames} {half} {change_at} {new_word:08x} "
-                     f"{new_ratio} {expected}")
+                     f"{new_ratio} {expected} {discard} {gap_start} {gap_end}")
         (out / f"taps_{number}.hex").write_text("".join(f"{t & 0x3FFFF:05x}\n" for t in taps))
         junk = rng.integers(0, 256, (frames, 8))
         (out / f"adc_{number}.hex").write_text(

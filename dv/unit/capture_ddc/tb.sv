@@ -108,6 +108,43 @@ module tb;
     end
   end
 
+  // CAPTURE ENABLE
+  // Frames popped since the core reset, discarded ones included, time the enable edges.
+  int unsigned popped;
+  int          discard;
+  int          gap_start;
+  int          gap_end;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      popped <= 0;
+    end else if (u_dut.u_ddc.frame_pop_o) begin
+      popped <= popped + 1;
+    end
+  end
+
+  // Enable falls well after the last frame before the gap, so its FIR output is not dropped, and
+  // well before the first frame of the gap arrives.
+  task automatic steer_enable();
+    if (discard > 0) begin
+      wait (popped == discard);
+      @(negedge clk);
+      enable = 1'b1;
+    end
+    if (gap_end > gap_start) begin
+      wait (popped == gap_start);
+      repeat (200) @(negedge clk);
+      if (popped != gap_start) begin
+        $display("ERROR: frame %0d arrived before the enable fell", gap_start);
+        errors++;
+      end
+      enable = 1'b0;
+      wait (popped == gap_end);
+      @(negedge clk);
+      enable = 1'b1;
+    end
+  endtask
+
   // THROUGHPUT PROBE
   // Accept-to-accept intervals while the FIFO never ran empty show what the DDC itself needs.
   int unsigned     since_accept;
@@ -202,7 +239,7 @@ module tb;
     for (int number = 0; number < case_count; number++) begin
       void'($fscanf(
           fd,
-          "%d %d %h %d %d %d %h %d %d",
+          "%d %d %h %d %d %d %h %d %d %d %d %d",
           ratio,
           shift,
           word,
@@ -211,7 +248,10 @@ module tb;
           change_at,
           new_word,
           new_ratio,
-          expected
+          expected,
+          discard,
+          gap_start,
+          gap_end
       ));
       change_word  = new_word;
       change_ratio = 7'(new_ratio);
@@ -236,11 +276,14 @@ module tb;
       repeat (3) @(posedge bclk);
       tdm_rst_n = 1'b1;
       load_taps();
-      enable = 1'b1;
+      enable = (discard == 0);
       repeat (4) @(posedge bclk);
 
       driving = 1'b1;
-      drive_frames(frames);
+      fork
+        drive_frames(frames);
+        steer_enable();
+      join
       driving    = 1'b0;
       gaps_while = gap_count;
       fork
