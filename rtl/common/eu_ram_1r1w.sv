@@ -2,7 +2,7 @@
 module eu_ram_1r1w #(
     parameter  int unsigned Depth     = 256,
     parameter  int unsigned Width     = 32,
-    parameter  bit          UseMacro  = (Depth * Width > 4096),
+    parameter  bit          UseMacro  = (Depth * Width > 1024),
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
@@ -17,6 +17,9 @@ module eu_ram_1r1w #(
   // A read of the address written in the same cycle returns the old word.
   // rdata_o holds while re_i is low. An address at or past Depth is not
   // checked and must not be used.
+
+  // Arrays past 1,024 bits use macros by default, because a flop bit with its write
+  // enable and read mux takes about five times the area of a register file bit.
 
   // SHAPE TABLE
   localparam int unsigned NumShapes = 3;
@@ -58,15 +61,29 @@ module eu_ram_1r1w #(
     return shape_area(shape) * longint'(tiles_of(shape));
   endfunction
 
-  // Smallest total footprint wins, ties go to fewer tiles.
+  function automatic longint unsigned smallest_footprint();
+    longint unsigned smallest;
+    smallest = footprint(0);
+    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
+      if (footprint(shape) < smallest) begin
+        smallest = footprint(shape);
+      end
+    end
+    return smallest;
+  endfunction
+
+  // The fewest tiles within 10% of the smallest footprint win, ties go to the smaller footprint.
+  // Every tile adds a read mux input and a halo, so a few percent of area buys fewer macros.
   function automatic int unsigned best_shape();
     int unsigned best;
-    best = 0;
-    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
-      if (footprint(shape) < footprint(best)) begin
-        best = shape;
-      end else if (footprint(shape) == footprint(best) && tiles_of(shape) < tiles_of(best)) begin
-        best = shape;
+    best = NumShapes;
+    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
+      if (footprint(shape) * 10 <= smallest_footprint() * 11) begin
+        if (best == NumShapes || tiles_of(shape) < tiles_of(best)) begin
+          best = shape;
+        end else if (tiles_of(shape) == tiles_of(best) && footprint(shape) < footprint(best)) begin
+          best = shape;
+        end
       end
     end
     return best;
@@ -135,6 +152,43 @@ module eu_ram_1r1w #(
     end
 
     assign rdata_o = tile_rdata[read_sel_q][Width-1:0];
+
+    // TILING CHECK
+    if (Shape >= NumShapes || DepthTiles * MacroDepth < Depth || WidthTiles * MacroWidth < Width)
+    begin : g_bad_tiling
+      $error("eu_ram_1r1w tiling does not cover %0d words of %0d bits", Depth, Width);
+    end
   end
+
+  // ASSERTIONS
+  // The wrapper has no reset, so a control counts as out of reset once it was known on an edge.
+`ifndef SYNTHESIS
+  write_enable_known :
+  assert property (@(posedge clk_i) !$isunknown($past(we_i)) |-> !$isunknown(we_i))
+  else $error("eu_ram_1r1w write enable is X");
+  read_enable_known :
+  assert property (@(posedge clk_i) !$isunknown($past(re_i)) |-> !$isunknown(re_i))
+  else $error("eu_ram_1r1w read enable is X");
+  write_address_known :
+  assert property (@(posedge clk_i) we_i |-> !$isunknown(waddr_i))
+  else $error("eu_ram_1r1w write address is X");
+  read_address_known :
+  assert property (@(posedge clk_i) re_i |-> !$isunknown(raddr_i))
+  else $error("eu_ram_1r1w read address is X");
+  write_address_in_range :
+  assert property (@(posedge clk_i) we_i |-> 32'(waddr_i) < Depth)
+  else $error("eu_ram_1r1w write address %0d at or past depth %0d", waddr_i, Depth);
+  read_address_in_range :
+  assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Depth)
+  else $error("eu_ram_1r1w read address %0d at or past depth %0d", raddr_i, Depth);
+  if (UseMacro) begin : g_tile_checks
+    write_tile_in_range :
+    assert property (@(posedge clk_i) we_i |-> 32'(g_macros.write_sel) < g_macros.DepthTiles)
+    else $error("eu_ram_1r1w write selects no tile");
+    read_tile_in_range :
+    assert property (@(posedge clk_i) re_i |-> 32'(g_macros.read_sel) < g_macros.DepthTiles)
+    else $error("eu_ram_1r1w read selects no tile");
+  end
+`endif
 
 endmodule

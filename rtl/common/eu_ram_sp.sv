@@ -2,7 +2,7 @@
 module eu_ram_sp #(
     parameter  int unsigned Depth     = 256,
     parameter  int unsigned Width     = 32,
-    parameter  bit          UseMacro  = (Depth * Width > 4096),
+    parameter  bit          UseMacro  = (Depth * Width > 1024),
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
@@ -16,6 +16,9 @@ module eu_ram_sp #(
   // Every access reads, so a write returns the old word at its address.
   // rdata_o holds while ce_i is low. An address at or past Depth is not
   // checked and must not be used.
+
+  // Arrays past 1,024 bits use macros by default, because a flop bit with its write
+  // enable and read mux takes about five times the area of a register file bit.
 
   // SHAPE TABLE
   localparam int unsigned NumShapes = 15;
@@ -93,15 +96,30 @@ module eu_ram_sp #(
     return shape_area(shape) * longint'(tiles_of(shape));
   endfunction
 
-  // Smallest total footprint wins, ties go to fewer tiles.
+  function automatic longint unsigned smallest_footprint();
+    longint unsigned smallest;
+    smallest = footprint(0);
+    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
+      if (footprint(shape) < smallest) begin
+        smallest = footprint(shape);
+      end
+    end
+    return smallest;
+  endfunction
+
+  // The fewest tiles within 10% of the smallest footprint win, ties go to the smaller footprint.
+  // Footprint alone picks 65 tiles of 64 words for a 4,160-word table, and every tile adds a
+  // read mux input and a halo, so a few percent of area is traded for far fewer macros.
   function automatic int unsigned best_shape();
     int unsigned best;
-    best = 0;
-    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
-      if (footprint(shape) < footprint(best)) begin
-        best = shape;
-      end else if (footprint(shape) == footprint(best) && tiles_of(shape) < tiles_of(best)) begin
-        best = shape;
+    best = NumShapes;
+    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
+      if (footprint(shape) * 10 <= smallest_footprint() * 11) begin
+        if (best == NumShapes || tiles_of(shape) < tiles_of(best)) begin
+          best = shape;
+        end else if (tiles_of(shape) == tiles_of(best) && footprint(shape) < footprint(best)) begin
+          best = shape;
+        end
       end
     end
     return best;
@@ -168,6 +186,31 @@ module eu_ram_sp #(
     end
 
     assign rdata_o = tile_rdata[tile_sel_q][Width-1:0];
+
+    // TILING CHECK
+    if (Shape >= NumShapes || DepthTiles * MacroDepth < Depth || WidthTiles * MacroWidth < Width)
+    begin : g_bad_tiling
+      $error("eu_ram_sp tiling does not cover %0d words of %0d bits", Depth, Width);
+    end
   end
+
+  // ASSERTIONS
+  // The wrapper has no reset, so a control counts as out of reset once it was known on an edge.
+`ifndef SYNTHESIS
+  enable_known :
+  assert property (@(posedge clk_i) !$isunknown($past(ce_i)) |-> !$isunknown(ce_i))
+  else $error("eu_ram_sp enable is X");
+  access_known :
+  assert property (@(posedge clk_i) ce_i |-> !$isunknown({we_i, addr_i}))
+  else $error("eu_ram_sp write enable or address is X");
+  address_in_range :
+  assert property (@(posedge clk_i) ce_i |-> 32'(addr_i) < Depth)
+  else $error("eu_ram_sp address %0d at or past depth %0d", addr_i, Depth);
+  if (UseMacro) begin : g_tile_checks
+    tile_in_range :
+    assert property (@(posedge clk_i) ce_i |-> 32'(g_macros.tile_sel) < g_macros.DepthTiles)
+    else $error("eu_ram_sp access selects no tile");
+  end
+`endif
 
 endmodule

@@ -120,4 +120,80 @@ module eu_fft_twiddle #(
     end
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam int unsigned Latency = 3;
+  localparam longint MagnitudeSquared = 64'd1 << 32;  // 1.0 at 2^16 scale
+  localparam longint MagnitudeSlack = 64'd1 << 17;  // table rounding of half an LSB
+
+  // Quadrant signs of cos and of the forward sin, so the check shares no code with the fold.
+  function automatic bit signs_match(logic [12:0] angle, logic inverse, eu_pkg::cplx18_t value);
+    logic signed [17:0] forward_im;
+    forward_im = inverse ? -value.im : value.im;
+    if (angle <= 13'd2048 || angle >= 13'd6144) begin
+      if (value.re < 0) return 1'b0;
+    end
+    if (angle >= 13'd2048 && angle <= 13'd6144) begin
+      if (value.re > 0) return 1'b0;
+    end
+    if (angle <= 13'd4096 && forward_im > 0) return 1'b0;
+    if (angle >= 13'd4096 && forward_im < 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit on_circle(eu_pkg::cplx18_t value);
+    longint square;
+    square = longint'(value.re) * longint'(value.re) + longint'(value.im) * longint'(value.im);
+    return (square >= MagnitudeSquared - MagnitudeSlack)
+        && (square <= MagnitudeSquared + MagnitudeSlack);
+  endfunction
+
+  logic [Latency-1:0][Lanes-1:0][12:0] exp_history_q;
+  logic [Latency-1:0]                  inverse_history_q;
+  logic [  Lanes-1:0][     12:0]       exp_at_output;
+  logic                                inverse_at_output;
+
+  // Angles follow the valid pipeline, so the last stage holds those of the current output.
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      exp_history_q[0]     <= exp_i;
+      inverse_history_q[0] <= inverse_i;
+    end
+    if (valid_q) begin
+      exp_history_q[1]     <= exp_history_q[0];
+      inverse_history_q[1] <= inverse_history_q[0];
+    end
+    if (valid_qq) begin
+      exp_history_q[2]     <= exp_history_q[1];
+      inverse_history_q[2] <= inverse_history_q[1];
+    end
+  end
+
+  assign exp_at_output     = exp_history_q[Latency-1];
+  assign inverse_at_output = inverse_history_q[Latency-1];
+
+  valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(valid_i))
+  else $error("eu_fft_twiddle valid is X");
+  angle_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(
+      {exp_i, inverse_i}
+  ))
+  else $error("eu_fft_twiddle angle is X");
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_checks
+    index_in_octant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q |-> index_q[lane] <= 11'd1024)
+    else $error("eu_fft_twiddle lane %0d index past the octant", lane);
+    unit_magnitude :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_qq |=> on_circle(twiddle_o[lane]))
+    else $error("eu_fft_twiddle lane %0d off the unit circle", lane);
+    quadrant_signs :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_qq |=> signs_match(
+        exp_at_output[lane], inverse_at_output, twiddle_o[lane]
+    ))
+    else $error("eu_fft_twiddle lane %0d in the wrong quadrant", lane);
+  end
+`endif
+
 endmodule

@@ -192,6 +192,13 @@ module tb;
   ) u_sp_wide (
       .*
   );
+  sp_harness #(
+      .Depth(4160),
+      .Width(20),
+      .UseMacro(1'b1)
+  ) u_sp_prototype (
+      .*
+  );
   rf_harness #(
       .Depth(64),
       .Width(32),
@@ -214,6 +221,67 @@ module tb;
       .*
   );
 
+  // DEFAULT MACRO CHOICE
+  // Idle wrappers on either side of the 1,024-bit limit, left to their default.
+  eu_ram_sp #(
+      .Depth(32),
+      .Width(32)
+  ) u_sp_at_limit (
+      .clk_i  (clk),
+      .ce_i   (1'b0),
+      .we_i   (1'b0),
+      .addr_i ('0),
+      .wdata_i('0),
+      .rdata_o()
+  );
+  eu_ram_sp #(
+      .Depth(33),
+      .Width(32)
+  ) u_sp_past_limit (
+      .clk_i  (clk),
+      .ce_i   (1'b0),
+      .we_i   (1'b0),
+      .addr_i ('0),
+      .wdata_i('0),
+      .rdata_o()
+  );
+  eu_ram_1r1w #(
+      .Depth(64),
+      .Width(16)
+  ) u_rf_at_limit (
+      .clk_i  (clk),
+      .we_i   (1'b0),
+      .waddr_i('0),
+      .wdata_i('0),
+      .re_i   (1'b0),
+      .raddr_i('0),
+      .rdata_o()
+  );
+  eu_ram_1r1w #(
+      .Depth(40),
+      .Width(30)
+  ) u_rf_past_limit (
+      .clk_i  (clk),
+      .we_i   (1'b0),
+      .waddr_i('0),
+      .wdata_i('0),
+      .re_i   (1'b0),
+      .raddr_i('0),
+      .rdata_o()
+  );
+
+  // Expected shapes come from a separate evaluation of the rule (fewest tiles within 10% of the
+  // smallest footprint), not from the wrappers.
+  task automatic check_shape(input string name, input int depth, input int width,
+                             input int want_depth, input int want_width, inout int errors);
+    $display("%s tiles of %0dx%0d", name, depth, width);
+    if (depth != want_depth || width != want_width) begin
+      $display("ERROR: %s took tiles of %0dx%0d, expected %0dx%0d", name, depth, width, want_depth,
+               want_width);
+      errors++;
+    end
+  endtask
+
   always @(posedge clk) begin
     cycle++;
     if (cycle > 100000) $fatal(1, "watchdog expired");
@@ -229,21 +297,32 @@ module tb;
     run <= 1'b0;
     repeat (3) @(posedge clk);
 
-    $display("sp 1000x50 tiles of %0dx%0d", u_sp_tiled.dut.g_macros.MacroDepth,
-             u_sp_tiled.dut.g_macros.MacroWidth);
-    $display("sp 8192x36 tiles of %0dx%0d", u_sp_fft.dut.g_macros.MacroDepth,
-             u_sp_fft.dut.g_macros.MacroWidth);
-    $display("sp 40x300 tiles of %0dx%0d", u_sp_wide.dut.g_macros.MacroDepth,
-             u_sp_wide.dut.g_macros.MacroWidth);
-    $display("1r1w 300x70 tiles of %0dx%0d", u_rf_tiled.dut.g_macros.MacroDepth,
-             u_rf_tiled.dut.g_macros.MacroWidth);
-    $display("1r1w 2048x64 tiles of %0dx%0d", u_rf_deep.dut.g_macros.MacroDepth,
-             u_rf_deep.dut.g_macros.MacroWidth);
     errors = u_sp_flops.errors + u_sp_tiled.errors + u_sp_fft.errors + u_sp_wide.errors
-             + u_rf_flops.errors + u_rf_tiled.errors + u_rf_deep.errors;
+             + u_sp_prototype.errors + u_rf_flops.errors + u_rf_tiled.errors + u_rf_deep.errors;
+    check_shape("sp 1000x50", u_sp_tiled.dut.g_macros.MacroDepth,
+                u_sp_tiled.dut.g_macros.MacroWidth, 256, 64, errors);
+    check_shape("sp 8192x36", u_sp_fft.dut.g_macros.MacroDepth, u_sp_fft.dut.g_macros.MacroWidth,
+                2048, 39, errors);
+    check_shape("sp 40x300", u_sp_wide.dut.g_macros.MacroDepth, u_sp_wide.dut.g_macros.MacroWidth,
+                64, 28, errors);
+    check_shape("sp 4160x20", u_sp_prototype.dut.g_macros.MacroDepth,
+                u_sp_prototype.dut.g_macros.MacroWidth, 256, 32, errors);
+    check_shape("sp 33x32", u_sp_past_limit.g_macros.MacroDepth,
+                u_sp_past_limit.g_macros.MacroWidth, 64, 20, errors);
+    check_shape("1r1w 300x70", u_rf_tiled.dut.g_macros.MacroDepth,
+                u_rf_tiled.dut.g_macros.MacroWidth, 128, 64, errors);
+    check_shape("1r1w 2048x64", u_rf_deep.dut.g_macros.MacroDepth,
+                u_rf_deep.dut.g_macros.MacroWidth, 128, 64, errors);
+    check_shape("1r1w 40x30", u_rf_past_limit.g_macros.MacroDepth,
+                u_rf_past_limit.g_macros.MacroWidth, 64, 64, errors);
+    if (u_sp_at_limit.UseMacro || u_rf_at_limit.UseMacro) begin
+      $display("ERROR: a 1,024-bit array took macros by default");
+      errors++;
+    end
     reads = u_sp_flops.reads;
     if (u_sp_tiled.reads < reads) reads = u_sp_tiled.reads;
     if (u_sp_fft.reads < reads) reads = u_sp_fft.reads;
+    if (u_sp_prototype.reads < reads) reads = u_sp_prototype.reads;
     if (u_rf_tiled.reads < reads) reads = u_rf_tiled.reads;
     if (u_rf_deep.reads < reads) reads = u_rf_deep.reads;
     $display("fewest checked reads %0d, 1r1w collisions %0d", reads, u_rf_tiled.collisions);
