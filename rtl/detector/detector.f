@@ -4,6 +4,7 @@ eu_det_front.sv
 eu_det_corr.sv
 eu_det_metric.sv
 eu_det_track.sv
+eu_fine_grid.sv
 eu_det_fine.sv
 eu_det_align.sv
 eu_detector.sv

@@ -18,17 +18,9 @@ module eu_det_fine
 );
 
   localparam int unsigned OpWidth = 18;
-  localparam int unsigned CoefWidth = 16;
-  localparam int unsigned ProdWidth = OpWidth + CoefWidth;
-  localparam int unsigned AccWidth = ProdWidth + 3;
   localparam int unsigned FineWidth = 19;
   localparam int unsigned PowerWidth = 2 * FineWidth + 1;
   localparam int signed GridHalf = 16;
-
-  typedef logic signed [OpWidth-1:0] op_t;
-  typedef logic signed [AccWidth-1:0] acc_t;
-  typedef logic signed [FineWidth-1:0] fine_t;
-  typedef logic [PowerWidth-1:0] power_t;
 
   typedef enum logic [2:0] {
     FnIdle,
@@ -80,181 +72,56 @@ module eu_det_fine
     scale_shift = (bits + 1 > OpWidth) ? 6'(bits + 1 - OpWidth) : '0;
   end
 
-  // TAP ISSUE
-  logic signed [ 5:0] sample_rel;
-  logic        [ 3:0] phase;
-  logic signed [15:0] coef;
+  // GRID AND VERTEX
+  logic                      div_start;
+  logic                      grid_done;
+  logic        [        3:0] lag;
+  logic signed [OpWidth-1:0] op_re;
+  logic signed [OpWidth-1:0] op_im;
+  logic                      edge_point;
+  logic                      vertex_busy;
+  logic                      vertex_done;
+  logic signed [       10:0] grid_offset;
 
-  assign phase      = point_q[3:0];
-  assign sample_rel = (point_q >>> 4) - 6'sd3 + $signed({3'b000, tap_q});
+  // Taps outside the snapshot read zero, which the grid applies itself.
+  assign op_re = OpWidth'(snap_re[lag] >>> shift_q);
+  assign op_im = OpWidth'(snap_im[lag] >>> shift_q);
 
-  eu_det_fd_rom u_rom (
-      .phase_i(phase),
-      .tap_i  (tap_q),
-      .coef_o (coef)
+  eu_fine_grid #(
+      .Channels  (1),
+      .PowerWidth(PowerWidth)
+  ) u_grid (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (state_q == FnScale),
+      .flush_i       (1'b0),
+      .issue_i       (issue),
+      .point_i       (point_q),
+      .channel_i     (1'b0),
+      .tap_i         (tap_q),
+      .lag_o         (lag),
+      .lag_valid_o   (),
+      .op_re_i       (op_re),
+      .op_im_i       (op_im),
+      .power_valid_o (),
+      .power_o       (),
+      .grid_done_o   (grid_done),
+      .vertex_start_i(div_start),
+      .edge_o        (edge_point),
+      .vertex_busy_o (vertex_busy),
+      .vertex_done_o (vertex_done),
+      .offset_o      (grid_offset)
   );
 
-  logic               op_valid_q;
-  logic               op_first_q;
-  logic               op_last_q;
-  op_t                op_re_q;
-  op_t                op_im_q;
-  logic signed [15:0] coef_q;
+  // METRIC DIVIDER
+  logic        metric_done;
+  logic        metric_busy;
+  logic [16:0] metric_quo;
+  logic        vertex_ready_q;
+  logic        metric_ready_q;
+  logic [16:0] metric_quo_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      op_valid_q <= 1'b0;
-    end else begin
-      op_valid_q <= issue;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    op_first_q <= (tap_q == '0);
-    op_last_q  <= (tap_q == 3'd7);
-    coef_q     <= coef;
-    if (sample_rel >= -6'sd4 && sample_rel <= 6'sd4) begin
-      op_re_q <= OpWidth'(snap_re[4'(sample_rel+6'sd4)] >>> shift_q);
-      op_im_q <= OpWidth'(snap_im[4'(sample_rel+6'sd4)] >>> shift_q);
-    end else begin
-      op_re_q <= '0;
-      op_im_q <= '0;
-    end
-  end
-
-  // MULTIPLY AND ACCUMULATE
-  logic                        prod_valid_q;
-  logic                        prod_first_q;
-  logic                        prod_last_q;
-  logic signed [ProdWidth-1:0] prod_re_q;
-  logic signed [ProdWidth-1:0] prod_im_q;
-  logic                        acc_done_q;
-  acc_t                        acc_re_q;
-  acc_t                        acc_im_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prod_valid_q <= 1'b0;
-      acc_done_q   <= 1'b0;
-    end else begin
-      prod_valid_q <= op_valid_q;
-      acc_done_q   <= prod_valid_q && prod_last_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    prod_first_q <= op_first_q;
-    prod_last_q  <= op_last_q;
-    prod_re_q    <= op_re_q * coef_q;
-    prod_im_q    <= op_im_q * coef_q;
-    if (prod_valid_q) begin
-      acc_re_q <= (prod_first_q ? '0 : acc_re_q) + AccWidth'(prod_re_q);
-      acc_im_q <= (prod_first_q ? '0 : acc_im_q) + AccWidth'(prod_im_q);
-    end
-  end
-
-  // FINE POWER
-  logic                     fine_valid_q;
-  fine_t                    fine_re_q;
-  logic   [2*FineWidth-1:0] square_re_q;
-  logic   [2*FineWidth-1:0] square_im_q;
-  logic                     square_valid_q;
-  power_t                   power_q;
-  logic                     power_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fine_valid_q   <= 1'b0;
-      square_valid_q <= 1'b0;
-      power_valid_q  <= 1'b0;
-    end else begin
-      fine_valid_q   <= acc_done_q;
-      square_valid_q <= fine_valid_q;
-      power_valid_q  <= square_valid_q;
-    end
-  end
-
-  fine_t fine_im_q;
-
-  always_ff @(posedge clk_i) begin
-    fine_re_q   <= FineWidth'(acc_re_q >>> (CoefWidth - 2));
-    fine_im_q   <= FineWidth'(acc_im_q >>> (CoefWidth - 2));
-    square_re_q <= (2 * FineWidth)'(fine_re_q) * (2 * FineWidth)'(fine_re_q);
-    square_im_q <= (2 * FineWidth)'(fine_im_q) * (2 * FineWidth)'(fine_im_q);
-    power_q     <= PowerWidth'(square_re_q) + PowerWidth'(square_im_q);
-  end
-
-  // FINE MAXIMUM
-  // Powers arrive in grid order, so the left neighbour is the previous power
-  // and the right neighbour is the next one.
-  logic signed [5:0] arrive_q;
-  logic signed [5:0] best_point_q;
-  power_t            prev_q;
-  power_t            best_q;
-  power_t            left_q;
-  power_t            right_q;
-  logic              want_right_q;
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == FnScale) begin
-      arrive_q     <= -6'(GridHalf);
-      want_right_q <= 1'b0;
-    end else if (power_valid_q) begin
-      arrive_q <= arrive_q + 1'b1;
-      prev_q   <= power_q;
-      if (arrive_q == -6'(GridHalf) || power_q > best_q) begin
-        best_q       <= power_q;
-        best_point_q <= arrive_q;
-        left_q       <= prev_q;
-        want_right_q <= 1'b1;
-      end else if (want_right_q) begin
-        right_q      <= power_q;
-        want_right_q <= 1'b0;
-      end
-    end
-  end
-
-  // PARABOLA AND METRIC DIVIDERS
-  logic                  div_start;
-  logic                  edge_point;
-  logic [PowerWidth+4:0] vertex_num;
-  logic [PowerWidth+1:0] vertex_den;
-  logic                  vertex_done;
-  logic                  vertex_busy;
-  logic [           5:0] vertex_quo;
-  logic                  metric_done;
-  logic                  metric_busy;
-  logic [          16:0] metric_quo;
-  logic                  vertex_ready_q;
-  logic                  metric_ready_q;
-  logic [           5:0] vertex_quo_q;
-  logic [          16:0] metric_quo_q;
-  logic                  right_larger;
-
-  assign div_start = (state_q == FnDrain) && (arrive_q == 6'(GridHalf + 1));
-  assign edge_point = (best_point_q == -6'(GridHalf)) || (best_point_q == 6'(GridHalf));
-  assign right_larger = right_q > left_q;
-  assign vertex_num   = right_larger ? (PowerWidth + 5)'(right_q - left_q) << 4
-                                     : (PowerWidth + 5)'(left_q - right_q) << 4;
-  assign vertex_den   = ((PowerWidth + 2)'(best_q) << 1) - (PowerWidth + 2)'(left_q)
-                        - (PowerWidth + 2)'(right_q);
-
-  eu_div #(
-      .NumWidth(PowerWidth + 5),
-      .DenWidth(PowerWidth + 2),
-      .QuoWidth(6)
-  ) u_vertex_div (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (div_start && !edge_point),
-      .num_i     (vertex_num),
-      .den_i     (vertex_den),
-      .busy_o    (vertex_busy),
-      .done_o    (vertex_done),
-      .quo_o     (vertex_quo),
-      .rem_o     (),
-      .div_zero_o()
-  );
+  assign div_start = (state_q == FnDrain) && grid_done;
 
   eu_div #(
       .NumWidth(32),
@@ -282,7 +149,6 @@ module eu_det_fine
       shift_q        <= '0;
       vertex_ready_q <= 1'b0;
       metric_ready_q <= 1'b0;
-      vertex_quo_q   <= '0;
       metric_quo_q   <= '0;
     end else begin
       unique case (state_q)
@@ -310,14 +176,12 @@ module eu_det_fine
           if (div_start) begin
             state_q        <= FnDivide;
             vertex_ready_q <= edge_point;
-            vertex_quo_q   <= '0;
             metric_ready_q <= 1'b0;
           end
         end
         FnDivide: begin
           if (vertex_done) begin
             vertex_ready_q <= 1'b1;
-            vertex_quo_q   <= vertex_quo;
           end
           if (metric_done) begin
             metric_ready_q <= 1'b1;
@@ -336,11 +200,8 @@ module eu_det_fine
   end
 
   // RESULTS
-  logic signed [10:0] vertex_step;
   logic signed [ExpWidth-1:0] metric_exp;
 
-  assign vertex_step = right_larger ? (11'(vertex_quo_q) + 11'sd1) >>> 1
-                                    : -((11'(vertex_quo_q) + 11'sd1) >>> 1);
   assign metric_exp = power_i.exp - norm_i.exp;
 
   always_comb begin
@@ -361,7 +222,7 @@ module eu_det_fine
     end
   end
 
-  assign offset_o = 11'(best_point_q) * 11'sd16 + (edge_point ? 11'sd0 : vertex_step);
+  assign offset_o = grid_offset;
   assign busy_o   = (state_q != FnIdle);
   assign done_o   = (state_q == FnDone);
 
@@ -374,9 +235,6 @@ module eu_det_fine
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       div_start |-> !vertex_busy && !metric_busy)
   else $error("fine timing divider still busy");
-  vertex_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) vertex_done |-> vertex_quo <= 6'd16)
-  else $error("parabola vertex outside half a fine step");
 `endif
 
 endmodule

@@ -2,6 +2,7 @@
 -F ../../../rtl/macros/macros.f
 ../../../rtl/detector/eu_det_pkg.sv
 ../../../rtl/detector/eu_det_fd_rom.sv
+../../../rtl/detector/eu_fine_grid.sv
 -F ../../../rtl/doprefine/doprefine.f
 ../../tb/eu_tb_watchdog.sv
 +incdir+../dr_common
