@@ -32,6 +32,8 @@ module eu_dr_profile
   localparam int unsigned ExpWidth = 7;
   localparam int unsigned ManWidth = 24;
   localparam int unsigned WordWidth = ExpWidth + ManWidth;
+  localparam int unsigned StoreWidth = WordWidth - 1;  // leading one left implicit
+  localparam logic [ExpWidth-1:0] ZeroExp = '1;  // above every exponent of a PowerWidth value
   localparam int unsigned ProdWidth = 2 * ManWidth;
   localparam int unsigned HalfWidth = 30;  // score accumulators in two halves
   localparam int unsigned ScoreWidth = 2 * HalfWidth;
@@ -41,6 +43,7 @@ module eu_dr_profile
   typedef logic signed [IndexWidth:0] lag_t;
   typedef logic [WordWidth-1:0] word_t;  // exponent above mantissa, so words compare as values
   typedef logic [ManWidth-1:0] man_t;
+  typedef logic [StoreWidth-1:0] store_t;
 
   // SERIAL POWER
   // Sixteen squares per lag, one a cycle, so the correlator spaces finished lags at
@@ -202,29 +205,48 @@ module eu_dr_profile
     return word[ManWidth-1:0] >> drop;
   endfunction
 
+  // STORED WORD
+  // A nonzero mantissa always has its leading one at the top, so the RAM keeps the bits below
+  // it, and zero takes the unused exponent ZeroExp.
+  function automatic store_t to_store(input word_t word);
+    if (word[ManWidth-1] == 1'b0) begin
+      return {ZeroExp, {(ManWidth - 1) {1'b0}}};
+    end
+    return {word[WordWidth-1:ManWidth], word[ManWidth-2:0]};
+  endfunction
+
+  function automatic word_t from_store(input store_t stored);
+    if (stored[StoreWidth-1:ManWidth-1] == ZeroExp) begin
+      return '0;
+    end
+    return {stored[StoreWidth-1:ManWidth-1], 1'b1, stored[ManWidth-2:0]};
+  endfunction
+
   // PROFILE RAMS
   logic   [1:0] ram_ce;
   logic   [1:0] ram_we;
   index_t [1:0] ram_addr;
+  store_t [1:0] ram_stored;
   word_t  [1:0] ram_rdata;
   logic   [1:0] read_en;
   index_t [1:0] read_addr;
 
   for (genvar which = 0; which < 2; which++) begin : g_ram
-    assign ram_we[which]   = word_valid_q && word_post_q == 1'(which);
-    assign ram_ce[which]   = ram_we[which] || read_en[which];
-    assign ram_addr[which] = ram_we[which] ? word_index_q : read_addr[which];
+    assign ram_we[which]    = word_valid_q && word_post_q == 1'(which);
+    assign ram_ce[which]    = ram_we[which] || read_en[which];
+    assign ram_addr[which]  = ram_we[which] ? word_index_q : read_addr[which];
+    assign ram_rdata[which] = from_store(ram_stored[which]);
 
     eu_ram_sp #(
         .Depth(Depth),
-        .Width(WordWidth)
+        .Width(StoreWidth)
     ) u_profile (
         .clk_i  (clk_i),
         .ce_i   (ram_ce[which]),
         .we_i   (ram_we[which]),
         .addr_i (ram_addr[which]),
-        .wdata_i(word_q),
-        .rdata_o(ram_rdata[which])
+        .wdata_i(to_store(word_q)),
+        .rdata_o(ram_stored[which])
     );
   end
 
@@ -601,5 +623,18 @@ module eu_dr_profile
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(word_valid_q && state_q != SrIdle))
   else $error("%m: profile written during the search");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_valid_q |-> word_q[ManWidth-1] || word_q == '0)
+  else $error("%m: profile word without its leading one");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_valid_q |-> word_q[WordWidth-1:ManWidth] != ZeroExp)
+  else $error("%m: profile exponent collides with the zero code");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_valid_q |-> from_store(
+      to_store(word_q)
+  ) == word_q)
+  else $error("%m: profile word does not survive the RAM encoding");
 
 endmodule
