@@ -41,41 +41,14 @@ module eu_omp #(
     BlkFinish
   } blk_state_e;
 
-  // Steps of one channel in a context
-  typedef enum logic [3:0] {
-    CtxIdle,
-    CtxLoad,
-    CtxPrep,
-    CtxFft,
-    CtxColumn,
-    CtxQr,
-    CtxScale,
-    CtxResid,
-    CtxCir,
-    CtxSynth,
-    CtxInfo
-  } ctx_state_e;
-
-  // COMMAND AND MODE
+  // COMMAND
   blk_state_e              blk_state_q;
   eu_blk_cmd_t             cmd_q;
   logic        [NumCh-1:0] ch_left_q;
   logic                    abort_q;
-  eu_mode_t                mode;
+  logic                    cmd_take;
 
-  assign mode = job_i.mode;
-
-  logic  [11:0] pilots;
-  logic  [ 8:0] pilot_words;  // ceil(P / 8)
-  logic  [ 3:0] fft_log2;
-  logic  [ 3:0] phase_log2;
-  atom_t        atom_limit;
-
-  assign pilots      = mode.pilot_count;
-  assign pilot_words = 9'((13'(pilots) + 13'd7) >> 3);
-  assign phase_log2  = 4'(mode.omp_o_log2) + mode.n_log2;
-  assign fft_log2    = phase_log2 - mode.pilot_dp_log2;
-  assign atom_limit  = atom_t'(mode.lg) << mode.omp_o_log2;
+  assign cmd_take = cmd_valid_i && cmd_ready_o;
 
   // CHANNEL ORDER
   logic       ch_any;
@@ -91,31 +64,63 @@ module eu_omp #(
     end
   end
 
-  // CONTEXT STATE
-  ctx_state_e                  state_q      [Contexts];
-  logic         [         2:0] ch_q         [Contexts];
-  logic                        started_q    [Contexts];  // resource granted
-  logic                        cir_done_q   [Contexts];
-  atom_t        [   Paths-1:0] atom_list_q  [Contexts];
-  cplx_coef_t   [   Paths-1:0] gain_fix_q   [Contexts];
-  count_t                      chosen_q     [Contexts];
-  atom_t                       new_atom_q   [Contexts];
-  eu_info_cfo_t                cfo_info_q   [Contexts];
-  logic         [SumWidth-2:0] energy_int_q [Contexts];
-  eu_float_t                   threshold_q  [Contexts];
+  // CONTEXT OUTPUTS
+  ctx_state_e   [Contexts-1:0]               state_q;
+  logic         [Contexts-1:0][         2:0] ch_q;
+  logic         [Contexts-1:0]               started_q;  // resource granted
+  logic         [Contexts-1:0]               cir_done_q;
+  atom_t        [Contexts-1:0][   Paths-1:0] atom_list_q;
+  cplx_coef_t   [Contexts-1:0][   Paths-1:0] gain_fix_q;
+  count_t       [Contexts-1:0]               chosen_q;
+  atom_t        [Contexts-1:0]               new_atom_q;
+  eu_info_cfo_t [Contexts-1:0]               cfo_info_q;
+  logic         [Contexts-1:0][SumWidth-2:0] energy_int_q;
+  eu_float_t    [Contexts-1:0]               threshold_q;
+  count_t       [Contexts-1:0]               scale_index_q;
+  logic signed  [Contexts-1:0][         9:0] gain_exp_q;
+  logic signed  [Contexts-1:0][         6:0] resid_shift_q;
 
-  // Gain scale
-  logic         [         1:0] scale_step_q [Contexts];
-  count_t                      scale_index_q[Contexts];
-  logic signed  [         9:0] exp_max_q    [Contexts];
-  logic         [        12:0] exp_sum_q    [Contexts];
-  logic signed  [         9:0] gain_exp_q   [Contexts];
-  logic signed  [         6:0] resid_shift_q[Contexts];
+  // JOB RECORD
+  logic                                      job_ready;
+  eu_mode_t                                  mode;
+  logic         [        11:0]               pilots;
+  logic         [         8:0]               pilot_words;  // ceil(P / 8)
+  logic         [         3:0]               fft_log2;
+  logic         [         3:0]               phase_log2;
+  atom_t                                     atom_limit;
+  eu_float_t                                 eta_pilots;
+  addr_t        [Contexts-1:0]               ctx_pilot_base;
+  addr_t        [Contexts-1:0]               ctx_h_base;
+  addr_t        [Contexts-1:0]               ctx_info_rd;
+  addr_t        [Contexts-1:0]               ctx_info_wr;
+
+  eu_omp_job #(
+      .Cfg(Cfg)
+  ) u_job (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (cmd_take),
+      .job_i         (job_i),
+      .slot_i        (cmd_i.slot),
+      .ch_i          (ch_q),
+      .ready_o       (job_ready),
+      .mode_o        (mode),
+      .pilots_o      (pilots),
+      .pilot_words_o (pilot_words),
+      .fft_log2_o    (fft_log2),
+      .phase_log2_o  (phase_log2),
+      .atom_limit_o  (atom_limit),
+      .eta_pilots_o  (eta_pilots),
+      .pilot_base_o  (ctx_pilot_base),
+      .h_base_o      (ctx_h_base),
+      .info_rd_addr_o(ctx_info_rd),
+      .info_wr_addr_o(ctx_info_wr)
+  );
 
   // SHARED UNITS
   // Each unit serves one context from its start to its end. When both ask
   // in one cycle the context with the lower channel goes first.
-  logic                        other_lower  [Contexts];
+  logic other_lower[Contexts];
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
       other_lower[c] = (state_q[1-c] != CtxIdle) && (ch_q[1-c] < ch_q[c]);
@@ -182,14 +187,12 @@ module eu_omp #(
       .rst_ni(rst_ni),
       .start_i(load_grant),
       .abort_i(abort_q),
-      .pilot_base_i(job_i.scratch_base + addr_t'(eu_off_pilot(mode, cmd_q.slot, ch_q[load_ctx]))),
-      .info_addr_i(job_i.scratch_base + addr_t'(eu_off_info(
-          cmd_q.slot
-      )) + addr_t'({ch_q[load_ctx], 4'd0})),
+      .pilot_base_i(ctx_pilot_base[load_ctx]),
+      .info_addr_i(ctx_info_rd[load_ctx]),
       .pilots_i(pilots),
       .loaded_o(loaded),
       .idle_o(rd_idle),
-      .error_clear_i(cmd_valid_i && cmd_ready_o),
+      .error_clear_i(cmd_take),
       .error_o(rd_error),
       .info_o(load_info),
       .energy_o(load_energy),
@@ -337,21 +340,35 @@ module eu_omp #(
       .mac_r_rdata_o (mac_r_rdata),
       .mac_y_rdata_o (mac_y_rdata)
   );
-
   // STOP THRESHOLD
   // eta P sigma^2 in the units of the pilot mantissas, sigma^2 being absolute.
+  // eta P 2^-8 comes from the job stage, and 2^(-2 y_exp) is applied to its
+  // exponent as the pilots finish.
   logic              threshold_start_q;
   logic              threshold_ctx_q;
   logic              threshold_valid;
   logic              threshold_ctx;
   eu_float_t         threshold;
-  eu_float_t         eta_pilots;
-  logic signed [9:0] threshold_scale;
-  logic signed [7:0] threshold_y_exp;
+  eu_float_t         eta_scaled_q;
+  logic signed [9:0] eta_exponent;
 
-  assign threshold_y_exp = cfo_info_q[threshold_ctx_q].y_exp;
-  assign threshold_scale = -10'sd8 - 10'(threshold_y_exp) - 10'(threshold_y_exp);
-  assign eta_pilots = int_to_float(SumWidth'(28'(mode.omp_eta) * 28'(pilots)), threshold_scale);
+  assign eta_exponent = 10'(eta_pilots.exp) - 10'(load_info.y_exp) - 10'(load_info.y_exp);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eta_scaled_q <= FloatZero;
+    end else if (loaded) begin
+      eta_scaled_q <= eta_pilots;
+      if (eta_pilots.exp == '0 || eta_exponent <= 0) begin
+        eta_scaled_q <= FloatZero;
+      end else if (eta_exponent > 10'sd254) begin
+        eta_scaled_q.exp  <= 8'd254;
+        eta_scaled_q.frac <= '1;
+      end else begin
+        eta_scaled_q.exp <= 8'(eta_exponent);
+      end
+    end
+  end
 
   eu_fp_mul #(
       .tag_t(logic)
@@ -359,7 +376,7 @@ module eu_omp #(
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (threshold_start_q),
-      .a_i     (eta_pilots),
+      .a_i     (eta_scaled_q),
       .b_i     (cfo_info_q[threshold_ctx_q].noise),
       .tag_i   (threshold_ctx_q),
       .valid_o (threshold_valid),
@@ -370,6 +387,7 @@ module eu_omp #(
   // QR
   logic        [Contexts-1:0]                qr_start;
   logic        [Contexts-1:0]                qr_done;
+  logic        [Contexts-1:0]                qr_dependent;
   logic        [Contexts-1:0][PathWidth-1:0] qr_atom;
   eu_float_t   [Contexts-1:0]                energy;
   logic        [Contexts-1:0][PathWidth-1:0] gain_idx;
@@ -405,31 +423,11 @@ module eu_omp #(
       .atom_i       (qr_atom),
       .pilots_i     (pilots_float),
       .done_o       (qr_done),
+      .dependent_o  (qr_dependent),
       .energy_o     (energy),
       .gain_idx_i   (gain_idx),
       .gain_o       (gain)
   );
-
-  // GAIN SCALE
-  // One exponent e for every fixed-point gain of a channel, chosen so that the
-  // sum of |re| + |im| over the paths stays below 2^(15 + e). The lanes take
-  // the gains with GainGuardBits more fraction bits than e, because at 17 bits
-  // the residual error alone could swap two atoms a model OMP ranks 0.2% apart.
-  function automatic logic [3:0] sum_log2(input logic [12:0] exp_sum);
-    logic [3:0] result;
-    result = '0;
-    for (int b = 0; b < 13; b++) begin
-      if ((13'd1 << b) < exp_sum) result = 4'(b + 1);
-    end
-    return result;
-  endfunction
-
-  function automatic logic signed [6:0] clamp_shift(input logic signed [9:0] shift);
-    if (shift > 10'sd63) return 7'sd63;
-    if (shift < -10'sd63) return -7'sd63;
-    return 7'(shift);
-  endfunction
-
   // WRITES
   logic         wr_start;
   logic         h_idle;
@@ -444,10 +442,8 @@ module eu_omp #(
 
   assign out_ctx = out_busy_q ? out_owner_q : mac_ctx;
   assign wr_start = mac_grant && synth_pass;
-  assign h_base = job_i.scratch_base + addr_t'(eu_off_h(mode, cmd_q.slot, ch_q[out_ctx]));
-  assign info_wr_addr = job_i.scratch_base + addr_t'(eu_off_info(
-      cmd_q.slot
-  )) + addr_t'({1'b1, ch_q[out_ctx], 4'd0});
+  assign h_base = ctx_h_base[out_ctx];
+  assign info_wr_addr = ctx_info_wr[out_ctx];
   assign omp_info = '{
           reserved: '0,
           paths: 16'(chosen_q[out_ctx]),
@@ -482,61 +478,48 @@ module eu_omp #(
       .info_i       (data_t'(omp_info)),
       .info_done_o  (info_done),
       .idle_o       (wr_idle),
-      .error_clear_i(cmd_valid_i && cmd_ready_o),
+      .error_clear_i(cmd_take),
       .error_o      (wr_error),
       .wr_req_o     (wr_req_o),
       .wr_rsp_i     (wr_rsp_i)
   );
-
   // CIR
-  // Entries leave in channel order, so a context waits while the other one
-  // still owes the entries of a lower channel. The entry in hold goes out
-  // once the next one is known, so the last entry of the block can carry
-  // its flag.
-  eu_cir_entry_t cir_hold_q;
-  logic          cir_send;
-  logic          cir_fire;
-  logic          cir_more;
-  logic          cir_turn   [Contexts];
-  logic          cir_ctx;
-
-  function automatic eu_float_t scale_float(input eu_float_t value, input logic signed [7:0] shift);
-    logic signed [9:0] exponent;
-    eu_float_t         result;
-    result = value;
-    if (value.exp == '0) return value;
-    exponent = 10'(value.exp) + 10'(shift);
-    if (exponent <= 0) return FloatZero;
-    if (exponent > 254) begin
-      result.exp  = 8'd254;
-      result.frac = '1;
-    end else begin
-      result.exp = 8'(exponent);
-    end
-    return result;
-  endfunction
+  logic                            cir_finish;
+  logic                            cir_pending;
+  logic        [Contexts-1:0]      cir_step;
+  atom_t       [Contexts-1:0]      cir_atom;
+  logic signed [Contexts-1:0][7:0] cir_y_exp;
 
   always_comb begin
-    cir_more = 1'b0;
-    cir_ctx  = 1'b0;
     for (int c = 0; c < Contexts; c++) begin
-      cir_turn[c] = !((state_q[1-c] != CtxIdle) && !cir_done_q[1-c] && (ch_q[1-c] < ch_q[c]));
-      if (state_q[c] == CtxCir && cir_turn[c] && scale_index_q[c] < chosen_q[c] &&
-          mode.cir_enable && !abort_q) begin
-        cir_more = 1'b1;
-        cir_ctx  = 1'(c);
-      end
+      cir_atom[c]  = atom_list_q[c][scale_index_q[c][PathWidth-1:0]];
+      cir_y_exp[c] = cfo_info_q[c].y_exp;
     end
   end
 
-  assign cir_send = cir_hold_q.valid && (cir_more || blk_state_q == BlkFinish);
-  assign cir_fire = cir_send && cir_ready_i;
+  assign cir_finish = (blk_state_q == BlkFinish);
 
-  always_comb begin
-    cir_o       = cir_hold_q;
-    cir_o.valid = cir_send;
-    cir_o.last  = (blk_state_q == BlkFinish);
-  end
+  eu_omp_cir #(
+      .Cfg(Cfg)
+  ) u_cir (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_i   (mode.cir_enable),
+      .abort_i    (abort_q),
+      .finish_i   (cir_finish),
+      .state_i    (state_q),
+      .ch_i       (ch_q),
+      .cir_done_i (cir_done_q),
+      .index_i    (scale_index_q),
+      .chosen_i   (chosen_q),
+      .atom_i     (cir_atom),
+      .gain_i     (gain),
+      .y_exp_i    (cir_y_exp),
+      .step_o     (cir_step),
+      .pending_o  (cir_pending),
+      .cir_o      (cir_o),
+      .cir_ready_i(cir_ready_i)
+  );
 
   // BLOCK CONTROL
   // No command is taken in the first cycle after reset.
@@ -554,7 +537,7 @@ module eu_omp #(
   end
 
   assign all_idle = (state_q[0] == CtxIdle) && (state_q[1] == CtxIdle);
-  assign claim       = (blk_state_q == BlkRun) && ch_any && !abort_q &&
+  assign claim       = (blk_state_q == BlkRun) && job_ready && ch_any && !abort_q &&
                        (state_q[0] == CtxIdle || state_q[1] == CtxIdle);
   assign claim_ctx = (state_q[0] != CtxIdle);
   assign cmd_ready_o = live_q && (blk_state_q == BlkIdle);
@@ -575,7 +558,6 @@ module eu_omp #(
       out_owner_q       <= 1'b0;
       threshold_start_q <= 1'b0;
       threshold_ctx_q   <= 1'b0;
-      cir_hold_q        <= '0;
       done_valid_o      <= 1'b0;
       done_o            <= '0;
     end else begin
@@ -614,17 +596,6 @@ module eu_omp #(
       // The writer is free after the info beat, or once an aborted owner is idle.
       if (out_busy_q && (info_done || state_q[out_owner_q] == CtxIdle)) out_busy_q <= 1'b0;
 
-      if (cir_more && (!cir_hold_q.valid || cir_fire)) begin
-        cir_hold_q <= '{
-            valid: 1'b1,
-            ch: ch_q[cir_ctx],
-            delay: atom_list_q[cir_ctx][scale_index_q[cir_ctx][PathWidth-1:0]],
-            gain_re: scale_float(gain[cir_ctx].re, cfo_info_q[cir_ctx].y_exp),
-            gain_im: scale_float(gain[cir_ctx].im, cfo_info_q[cir_ctx].y_exp),
-            last: 1'b0
-        };
-      end
-
       if (claim) ch_left_q[ch_next] <= 1'b0;
 
       unique case (blk_state_q)
@@ -642,8 +613,7 @@ module eu_omp #(
         end
 
         BlkFinish: begin
-          if (cir_fire || abort_q) cir_hold_q.valid <= 1'b0;
-          if ((!cir_hold_q.valid || abort_q) && rd_quiet && wr_idle) begin
+          if ((!cir_pending || abort_q) && rd_quiet && wr_idle) begin
             blk_state_q <= BlkIdle;
             done_valid_o <= 1'b1;
             done_o <= '{
@@ -659,272 +629,75 @@ module eu_omp #(
       endcase
     end
   end
+  // CONTEXTS
+  for (genvar c = 0; c < Contexts; c++) begin : g_ctx
+    logic grant;
+    assign grant = (load_grant && load_ctx == 1'(c)) || (corr_grant && corr_ctx == 1'(c)) ||
+        (mac_grant && mac_ctx == 1'(c));
 
-  // CONTEXT CONTROL
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      qr_start <= '0;
-      for (int c = 0; c < Contexts; c++) begin
-        state_q[c]       <= CtxIdle;
-        ch_q[c]          <= '0;
-        started_q[c]     <= 1'b0;
-        cir_done_q[c]    <= 1'b0;
-        atom_list_q[c]   <= '0;
-        gain_fix_q[c]    <= '0;
-        chosen_q[c]      <= '0;
-        new_atom_q[c]    <= '0;
-        cfo_info_q[c]    <= '0;
-        energy_int_q[c]  <= '0;
-        threshold_q[c]   <= FloatZero;
-        scale_step_q[c]  <= '0;
-        scale_index_q[c] <= '0;
-        exp_max_q[c]     <= '0;
-        exp_sum_q[c]     <= '0;
-        gain_exp_q[c]    <= '0;
-        resid_shift_q[c] <= '0;
-      end
-    end else begin
-      qr_start <= '0;
-      for (int c = 0; c < Contexts; c++) begin
-        logic              mine_load;
-        logic              mine_corr;
-        logic              mine_mac;
-        logic signed [9:0] gain_exponent;
-        logic signed [9:0] exp_offset;
-        logic        [3:0] sum_bits;
-        logic signed [9:0] resid_shift;
-        logic              finished;
-
-        mine_load = load_busy_q && load_owner_q == 1'(c);
-        mine_corr = corr_busy_q && corr_owner_q == 1'(c);
-        mine_mac = mac_busy_q && mac_owner_q == 1'(c);
-        gain_exponent = cplx_exponent(gain[c]);
-        exp_offset = gain_exponent - exp_max_q[c] + 10'sd6;
-        sum_bits = sum_log2(exp_sum_q[c]);
-        resid_shift = 10'sd35 + 10'(GainGuardBits) - exp_max_q[c] - 10'(sum_bits);
-        finished = (32'(chosen_q[c]) >= 32'(mode.s_max)) || float_less(energy[c], threshold_q[c]) ||
-            abort_q;
-
-        if ((load_grant && load_ctx == 1'(c)) || (corr_grant && corr_ctx == 1'(c)) ||
-            (mac_grant && mac_ctx == 1'(c))) begin
-          started_q[c] <= 1'b1;
-        end
-
-        // GAIN WALKS
-        // Three walks over the gains: largest exponent, sum of magnitudes,
-        // fixed point. The residual pass starts with the third walk, because
-        // it reads gain i at least 26 cycles after its start and the walk
-        // writes it i cycles after its own.
-        if (state_q[c] == CtxScale || (state_q[c] == CtxResid && scale_step_q[c] == 2'd2)) begin
-          scale_index_q[c] <= scale_index_q[c] + 1'b1;
-          unique case (scale_step_q[c])
-            2'd0: begin
-              if (scale_index_q[c] < chosen_q[c] && gain_exponent > exp_max_q[c]) begin
-                exp_max_q[c] <= gain_exponent;
-              end
-            end
-            2'd1: begin
-              if (scale_index_q[c] < chosen_q[c]) begin
-                exp_sum_q[c] <= exp_sum_q[c] + ((exp_offset < 0) ? 13'd1 : (13'd1 << exp_offset));
-              end
-            end
-            2'd2: begin
-              if (scale_index_q[c] < chosen_q[c]) begin
-                gain_fix_q[c][scale_index_q[c][PathWidth-1:0]] <= '{
-                    re: float_to_fixed(gain[c].re, gain_exp_q[c] - 10'(GainGuardBits)),
-                    im: float_to_fixed(gain[c].im, gain_exp_q[c] - 10'(GainGuardBits))
-                };
-              end
-            end
-            default: ;
-          endcase
-          if (scale_index_q[c] == chosen_q[c]) begin
-            scale_index_q[c] <= '0;
-            scale_step_q[c]  <= scale_step_q[c] + 1'b1;
-            if (scale_step_q[c] == 2'd1) begin
-              gain_exp_q[c] <= (exp_max_q[c] == -10'sd128) ? '0 :
-                               exp_max_q[c] + 10'(sum_bits) - 10'sd19;
-              resid_shift_q[c] <= (exp_max_q[c] == -10'sd128) ? 7'sd16 : clamp_shift(resid_shift);
-              if (!finished) state_q[c] <= CtxResid;
-            end
-            if (scale_step_q[c] == 2'd2 && state_q[c] == CtxScale) state_q[c] <= CtxCir;
-          end
-        end
-
-        unique case (state_q[c])
-          CtxIdle: begin
-            if (claim && claim_ctx == 1'(c)) begin
-              ch_q[c]       <= ch_next;
-              chosen_q[c]   <= '0;
-              gain_exp_q[c] <= '0;
-              gain_fix_q[c] <= '0;
-              cir_done_q[c] <= 1'b0;
-              started_q[c]  <= 1'b0;
-              state_q[c]    <= CtxLoad;
-            end
-          end
-
-          CtxLoad: begin
-            if (mine_load && loaded) begin
-              cfo_info_q[c]   <= load_info;
-              energy_int_q[c] <= load_energy;
-              state_q[c]      <= CtxPrep;
-            end else if (abort_q && (!started_q[c] || (mine_load && rd_quiet))) begin
-              state_q[c] <= CtxIdle;
-            end
-          end
-
-          CtxPrep: begin
-            if (threshold_valid && threshold_ctx == 1'(c)) begin
-              threshold_q[c] <= threshold;
-              started_q[c]   <= 1'b0;
-              if (abort_q) begin
-                state_q[c] <= CtxIdle;
-              end else if (mode.s_max == '0 || float_less(energy_init, threshold)) begin
-                state_q[c]       <= CtxCir;
-                scale_index_q[c] <= '0;
-              end else begin
-                state_q[c] <= CtxFft;
-              end
-            end
-          end
-
-          CtxFft: begin
-            if (mine_corr && argmax_done) begin
-              new_atom_q[c] <= argmax_atom;
-              started_q[c]  <= 1'b0;
-              state_q[c]    <= abort_q ? CtxIdle : CtxColumn;
-            end else if (abort_q && !started_q[c]) begin
-              state_q[c] <= CtxIdle;
-            end
-          end
-
-          CtxColumn: begin
-            if (mine_mac && mac_done) begin
-              started_q[c] <= 1'b0;
-              if (abort_q) begin
-                state_q[c] <= CtxIdle;
-              end else begin
-                atom_list_q[c][chosen_q[c][PathWidth-1:0]] <= new_atom_q[c];
-                qr_start[c] <= 1'b1;
-                state_q[c] <= CtxQr;
-              end
-            end else if (abort_q && !started_q[c]) begin
-              state_q[c] <= CtxIdle;
-            end
-          end
-
-          CtxQr: begin
-            if (qr_done[c]) begin
-              chosen_q[c]      <= chosen_q[c] + 1'b1;
-              state_q[c]       <= CtxScale;
-              scale_step_q[c]  <= '0;
-              scale_index_q[c] <= '0;
-              exp_max_q[c]     <= -10'sd128;
-              exp_sum_q[c]     <= '0;
-            end
-          end
-
-          CtxScale: ;
-
-          CtxResid: begin
-            if (mine_mac && mac_done) begin
-              started_q[c] <= 1'b0;
-              state_q[c]   <= abort_q ? CtxIdle : CtxFft;
-            end else if (abort_q && !started_q[c]) begin
-              state_q[c] <= CtxIdle;
-            end
-          end
-
-          CtxCir: begin
-            if (!mode.cir_enable || abort_q || scale_index_q[c] == chosen_q[c]) begin
-              cir_done_q[c]    <= 1'b1;
-              started_q[c]     <= 1'b0;
-              scale_index_q[c] <= '0;
-              state_q[c]       <= abort_q ? CtxIdle : CtxSynth;
-            end else if (cir_more && cir_ctx == 1'(c) && (!cir_hold_q.valid || cir_fire)) begin
-              scale_index_q[c] <= scale_index_q[c] + 1'b1;
-            end
-          end
-
-          CtxSynth: begin
-            if (started_q[c] && !mine_mac && h_idle) begin
-              started_q[c] <= 1'b0;
-              state_q[c]   <= abort_q ? CtxIdle : CtxInfo;
-            end else if (abort_q && !started_q[c]) begin
-              state_q[c] <= CtxIdle;
-            end
-          end
-
-          CtxInfo: begin
-            if (info_done) state_q[c] <= CtxIdle;
-          end
-
-          default: state_q[c] <= CtxIdle;
-        endcase
-      end
-    end
+    eu_omp_ctx #(
+        .Cfg(Cfg)
+    ) u_ctx (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .mode_i           (mode),
+        .abort_i          (abort_q),
+        .claim_i          (claim && claim_ctx == 1'(c)),
+        .ch_i             (ch_next),
+        .grant_i          (grant),
+        .mine_load_i      (load_busy_q && load_owner_q == 1'(c)),
+        .mine_corr_i      (corr_busy_q && corr_owner_q == 1'(c)),
+        .mine_mac_i       (mac_busy_q && mac_owner_q == 1'(c)),
+        .loaded_i         (loaded),
+        .rd_quiet_i       (rd_quiet),
+        .info_i           (load_info),
+        .energy_int_i     (load_energy),
+        .threshold_valid_i(threshold_valid && threshold_ctx == 1'(c)),
+        .threshold_i      (threshold),
+        .energy_init_i    (energy_init),
+        .argmax_done_i    (argmax_done),
+        .argmax_atom_i    (argmax_atom),
+        .atom_limit_i     (atom_limit),
+        .mac_done_i       (mac_done),
+        .qr_done_i        (qr_done[c]),
+        .qr_dependent_i   (qr_dependent[c]),
+        .energy_i         (energy[c]),
+        .gain_i           (gain[c]),
+        .cir_step_i       (cir_step[c]),
+        .h_idle_i         (h_idle),
+        .info_done_i      (info_done),
+        .state_o          (state_q[c]),
+        .ch_o             (ch_q[c]),
+        .started_o        (started_q[c]),
+        .cir_done_o       (cir_done_q[c]),
+        .atom_list_o      (atom_list_q[c]),
+        .gain_fix_o       (gain_fix_q[c]),
+        .chosen_o         (chosen_q[c]),
+        .new_atom_o       (new_atom_q[c]),
+        .info_o           (cfo_info_q[c]),
+        .energy_int_o     (energy_int_q[c]),
+        .threshold_o      (threshold_q[c]),
+        .scale_index_o    (scale_index_q[c]),
+        .gain_exp_o       (gain_exp_q[c]),
+        .resid_shift_o    (resid_shift_q[c]),
+        .qr_start_o       (qr_start[c])
+    );
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic      [(1 << (AtomWidth - 1))-1:0] chosen_bits_q[Contexts];  // at most 8,192 atoms
-  eu_float_t                              energy_last_q[Contexts];
-
-  for (genvar c = 0; c < Contexts; c++) begin : g_assert
-    logic column_end;
-    assign column_end = (state_q[c] == CtxColumn) && mac_done && mac_busy_q &&
-                        (mac_owner_q == 1'(c)) && !abort_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        chosen_bits_q[c] <= '0;
-        energy_last_q[c] <= FloatZero;
-      end else begin
-        if (state_q[c] == CtxLoad) begin
-          chosen_bits_q[c] <= '0;
-        end else if (column_end) begin
-          chosen_bits_q[c][new_atom_q[c][AtomWidth-2:0]] <= 1'b1;
-        end
-        if (threshold_valid && threshold_ctx == 1'(c)) energy_last_q[c] <= energy_init;
-        if (qr_done[c]) energy_last_q[c] <= energy[c];
-      end
-    end
-
-    a_atom_once :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !column_end || !chosen_bits_q[c][new_atom_q[c][AtomWidth-2:0]])
-    else $error("channel %0d: atom %0d picked twice", ch_q[c], new_atom_q[c]);
-
-    a_atom_in_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !column_end || (new_atom_q[c] <= atom_limit))
-    else $error("channel %0d: atom outside the guard", ch_q[c]);
-
-    a_energy_never_increases :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !qr_done[c] || !float_less(
-        energy_last_q[c], energy[c]
-    ))
-    else $error("channel %0d: residual energy increased", ch_q[c]);
-  end
-
-  a_one_cir_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(state_q[0] == CtxCir && state_q[1] == CtxCir && cir_turn[0] && cir_turn[1] &&
-      mode.cir_enable && !abort_q && chosen_q[0] != '0 && chosen_q[1] != '0))
-  else $error("two channels send CIR entries at once");
-
-  a_cir_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      cir_o.valid && !cir_ready_i && !abort_q
-  ) || (cir_o.valid && $stable(
-      cir_o.delay
-  )))
-  else $error("CIR entry changed before it was taken");
-
   a_done_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !done_valid_o || (rd_idle && wr_idle))
   else $error("done with reads outstanding");
+
+  a_claim_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !claim || job_ready)
+  else $error("channel claimed before the job stage was ready");
+
+  a_owners_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(load_grant && load_busy_q) && !(corr_grant && corr_busy_q) && !(mac_grant && mac_busy_q))
+  else $error("shared unit granted while busy");
 `endif
 
 endmodule

@@ -108,4 +108,43 @@ module eu_omp_argmax #(
     end
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic listed;
+  logic excluded_out;  // atom_o past the guard
+
+  assign excluded_out = (atom_o > limit_i);
+
+  always_comb begin
+    listed = 1'b0;
+    for (int i = 0; i < Cfg.MaxPaths; i++) begin
+      if ((PathWidth + 1)'(i) < chosen_i && atom_list_i[i] == atom_o) listed = 1'b1;
+    end
+  end
+
+  a_index_in_transform :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i || (index_q < atom_t'(1 << 13)))
+  else $error("more transform points than the largest transform");
+
+  a_best_grows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      !start_i
+  ) || (best_q >= $past(
+      best_q
+  )))
+  else $error("largest magnitude fell within one transform");
+
+  a_done_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_o && found_q) || !excluded_out)
+  else $error("argmax atom %0d past the guard", atom_o);
+
+  a_done_not_chosen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_o && found_q) || !listed)
+  else $error("argmax atom %0d was chosen before", atom_o);
+
+  a_done_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !done_o || found_q)
+  else $error("transform ended with every atom excluded");
+`endif
+
 endmodule

@@ -36,6 +36,30 @@ module eu_omp_load #(
     return '{re: element[15:0], im: element[31:16]};
   endfunction
 
+  // R BEATS
+  // Beats are registered as they arrive, so no path runs from the port into
+  // the squares of the energy sum or the y and r writes.
+  logic                              r_valid_q;
+  logic                              r_last_q;
+  logic [                       1:0] r_resp_q;
+  logic [$bits(rd_rsp_i.r_data)-1:0] r_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= rd_rsp_i.r_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_rsp_i.r_valid) begin
+      r_last_q <= rd_rsp_i.r_last;
+      r_resp_q <= rd_rsp_i.r_resp;
+      r_data_q <= rd_rsp_i.r_data;
+    end
+  end
+
   // BURSTS
   logic        active_q;
   logic        info_asked_q;
@@ -66,7 +90,7 @@ module eu_omp_load #(
   end
 
   assign ar_fire    = rd_req_o.ar_valid && rd_rsp_i.ar_ready;
-  assign r_fire     = rd_rsp_i.r_valid;
+  assign r_fire     = r_valid_q;
   assign pilot_beat = r_fire && info_got_q;
   assign idle_o     = (bursts_q == '0);
 
@@ -82,7 +106,7 @@ module eu_omp_load #(
       info_o        <= '0;
       error_o       <= 1'b0;
     end else begin
-      bursts_q  <= bursts_q + 3'(ar_fire) - 3'(r_fire && rd_rsp_i.r_last);
+      bursts_q  <= bursts_q + 3'(ar_fire) - 3'(r_fire && r_last_q);
       ar_hold_q <= rd_req_o.ar_valid && !rd_rsp_i.ar_ready;
       if (start_i) begin
         active_q      <= 1'b1;
@@ -98,7 +122,7 @@ module eu_omp_load #(
         if (r_fire) begin
           if (!info_got_q) begin
             info_got_q <= 1'b1;
-            info_o     <= eu_info_cfo_t'(rd_rsp_i.r_data);
+            info_o     <= eu_info_cfo_t'(r_data_q);
           end else begin
             beats_got_q <= beats_got_q + 1'b1;
           end
@@ -107,7 +131,7 @@ module eu_omp_load #(
       end
       if (error_clear_i) begin
         error_o <= 1'b0;
-      end else if (r_fire && rd_rsp_i.r_resp != 2'b00) begin
+      end else if (r_fire && r_resp_q != 2'b00) begin
         error_o <= 1'b1;
       end
     end
@@ -124,7 +148,7 @@ module eu_omp_load #(
     for (int e = 0; e < 4; e++) begin
       cplx16_t sample;
       beat_keep[e] = (12'({beats_got_q, 2'(e)}) < pilots_i);
-      sample = beat_keep[e] ? scratch_sample(rd_rsp_i.r_data[32*e+:32]) : '0;
+      sample = beat_keep[e] ? scratch_sample(r_data_q[32*e+:32]) : '0;
       beat_half[2*CoefWidth*e+:2*CoefWidth] = {CoefWidth'(sample.re), CoefWidth'(sample.im)};
     end
   end
@@ -163,7 +187,7 @@ module eu_omp_load #(
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < 4; e++) begin
       cplx16_t sample;
-      sample = beat_keep[e] ? scratch_sample(rd_rsp_i.r_data[32*e+:32]) : '0;
+      sample = beat_keep[e] ? scratch_sample(r_data_q[32*e+:32]) : '0;
       square_q[2*e]   <= 32'(sample.re * sample.re);
       square_q[2*e+1] <= 32'(sample.im * sample.im);
     end

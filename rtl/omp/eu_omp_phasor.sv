@@ -119,4 +119,37 @@ module eu_omp_phasor #(
     );
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam longint Unity2 = longint'(Unity) * longint'(Unity);
+
+  int unsigned inflight_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= 0;
+    end else begin
+      inflight_q <= inflight_q + 32'(valid_i) - 32'(valid_o);
+    end
+  end
+
+  a_step_within_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i || (step_log2_i <= phase_log2_i))
+  else $error("pilot step 2^%0d past the phase width %0d", step_log2_i, phase_log2_i);
+
+  a_no_stray_output :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_o || (inflight_q != 0))
+  else $error("phasor group without a request");
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_assert
+    longint magnitude;
+    assign magnitude = longint'(phasor_o[lane].re) * longint'(phasor_o[lane].re) +
+        longint'(phasor_o[lane].im) * longint'(phasor_o[lane].im);
+
+    a_unit_magnitude :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !valid_o || (magnitude > Unity2 - Unity2 / 256 && magnitude < Unity2 + Unity2 / 256))
+    else $error("lane %0d phasor magnitude off unity", lane);
+  end
+`endif
+
 endmodule

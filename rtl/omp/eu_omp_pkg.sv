@@ -11,6 +11,7 @@ package eu_omp_pkg;
   localparam int unsigned AtomWidth = 14;
   localparam int unsigned Contexts = 2;  // channels in flight
   localparam int unsigned GainGuardBits = 2;  // fixed-point gain bits below the H exponent
+  localparam int unsigned DependentLog2 = 8;  // new diagonal below 2^-8 P stops the pursuit
 
   typedef logic signed [CoefWidth-1:0] coef_t;
 
@@ -31,6 +32,21 @@ package eu_omp_pkg;
     PassResid = 2'd2,  // r = y - A x at every pilot
     PassSynth = 2'd3   // H at every subcarrier
   } pass_e;
+
+  // CONTEXT STEPS
+  typedef enum logic [3:0] {
+    CtxIdle,
+    CtxLoad,
+    CtxPrep,
+    CtxFft,
+    CtxColumn,
+    CtxQr,
+    CtxScale,
+    CtxResid,
+    CtxCir,
+    CtxSynth,
+    CtxInfo
+  } ctx_state_e;
 
   // FLOATING POINT HELPERS
   localparam eu_float_t FloatZero = '0;

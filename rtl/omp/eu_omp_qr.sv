@@ -19,6 +19,7 @@ module eu_omp_qr #(
     input logic [Contexts-1:0][PathWidth-1:0] atom_i,  // new column index
     input eu_pkg::eu_float_t pilots_i,  // squared norm of every atom
     output logic [Contexts-1:0] done_o,
+    output logic [Contexts-1:0] dependent_o,  // new atom left out, gains as before
     output eu_pkg::eu_float_t [Contexts-1:0] energy_o,
     input logic [Contexts-1:0][PathWidth-1:0] gain_idx_i,
     output eu_omp_pkg::cplx_float_t [Contexts-1:0] gain_o
@@ -109,6 +110,7 @@ module eu_omp_qr #(
   logic [CountWidth-1:0] n_q[Contexts];
   logic draining_q[Contexts];
   logic rsqrt_sent_q[Contexts];
+  logic dependent_q[Contexts];
   logic [5:0] inflight_q[Contexts];
 
   // Operation counts for the sweep dependency
@@ -180,7 +182,9 @@ module eu_omp_qr #(
         // into v depend on nothing in this phase, so they share one drain.
         QrDiag: begin
           sweep_len[c] = CountWidth'(k) + CountWidth'(2);
-          if (n == '0) begin
+          if (dependent_q[c] && n < 2) begin
+            op[c].dst_sel = SrcZero;
+          end else if (n == '0) begin
             op[c].a_sel   = SrcDinv;
             op[c].b_sel   = SrcDinv;
             op[c].b_neg   = 1'b1;
@@ -492,6 +496,22 @@ module eu_omp_qr #(
       .tag_o   (rsqrt_ctx_out)
   );
 
+  // DEPENDENT ATOMS
+  // The new diagonal R[k][k]^2 is the energy of the atom orthogonal to the
+  // chosen set. Below 2^-DependentLog2 of the atom's own energy P it is mostly
+  // the rounding of the 18-bit Gram sums, and its reciprocal square root would
+  // blow up the gains, so the atom takes no column and the pursuit stops.
+  eu_float_t                dependent_floor;
+  logic      [Contexts-1:0] dependent_new;
+
+  always_comb begin
+    dependent_floor     = pilots_i;
+    dependent_floor.exp = pilots_i.exp - 8'(DependentLog2);
+    for (int c = 0; c < Contexts; c++) begin
+      dependent_new[c] = dd_q[c].sign || float_less(dd_q[c], dependent_floor);
+    end
+  end
+
   // WRITEBACK
   // The energy is clamped at zero so that rounding never leaves it negative.
   eu_float_t energy_next;
@@ -534,6 +554,7 @@ module eu_omp_qr #(
         n_q[c]          <= '0;
         draining_q[c]   <= 1'b0;
         rsqrt_sent_q[c] <= 1'b0;
+        dependent_q[c]  <= 1'b0;
         inflight_q[c]   <= '0;
         issued_q[c]     <= '0;
         ripe_q[c]       <= '0;
@@ -567,14 +588,19 @@ module eu_omp_qr #(
         unique case (state_q[c])
           QrIdle: begin
             if (start_i[c]) begin
-              state_q[c] <= QrForward;
-              k_q[c]     <= atom_i[c];
-              j_q[c]     <= '0;
+              state_q[c]     <= QrForward;
+              k_q[c]         <= atom_i[c];
+              j_q[c]         <= '0;
+              dependent_q[c] <= 1'b0;
               settle = 1'b1;
             end
           end
           QrForward: begin
-            if (sweep_done[c] || sweep_next[c]) begin
+            if (sweep_done[c] && last_sweep[c] && dependent_new[c]) begin
+              state_q[c]     <= QrDiag;
+              dependent_q[c] <= 1'b1;
+              settle = 1'b1;
+            end else if (sweep_done[c] || sweep_next[c]) begin
               advance = 1'b1;
               if (last_sweep[c]) begin
                 state_q[c]      <= QrRsqrt;
@@ -591,10 +617,20 @@ module eu_omp_qr #(
               settle = 1'b1;
             end
           end
+          // A dependent atom leaves E alone, and the back substitution over
+          // the older atoms gives their gains back.
           QrDiag: begin
             if (sweep_done[c]) begin
-              state_q[c] <= QrProject;
               settle = 1'b1;
+              if (!dependent_q[c]) begin
+                state_q[c] <= QrProject;
+              end else if (k_q[c] <= path_t'(1)) begin
+                state_q[c] <= QrIdle;
+                done_o[c]  <= 1'b1;
+              end else begin
+                state_q[c] <= QrBackward;
+                j_q[c]     <= path_t'(k_q[c] - 1'b1);
+              end
             end
           end
           QrProject: begin
@@ -645,8 +681,9 @@ module eu_omp_qr #(
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
+      dependent_o[c] = dependent_q[c];
       energy_o[c] = e_q[c];
-      gain_o[c]   = v_q[c][gain_idx_i[c]];
+      gain_o[c] = v_q[c][gain_idx_i[c]];
     end
   end
 
@@ -669,6 +706,10 @@ module eu_omp_qr #(
     a_start_when_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !start_i[c] || (state_q[c] == QrIdle))
     else $error("QR of context %0d started while busy", c);
+
+    a_dependent_after_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !dependent_q[c] || (k_q[c] != '0))
+    else $error("first atom of context %0d taken as dependent", c);
 
     a_no_overrun :
     assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q[c] < 6'd48)

@@ -38,9 +38,12 @@ module eu_omp_wr #(
   logic [GroupWidth-1:0] fifo_data;
   logic [CountWidth-1:0] fifo_count;
 
+  // Sixteen groups hold 4,096 bits, which the FIFO's default still keeps in
+  // flops, so the RAM is chosen here.
   eu_fifo #(
-      .Width(GroupWidth),
-      .Depth(Depth)
+      .Width (GroupWidth),
+      .Depth (Depth),
+      .UseRam(1'b1)
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

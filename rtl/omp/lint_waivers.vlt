@@ -6,8 +6,10 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/omp/*"
 lint_off -rule SYNCASYNCNET -file "*rtl/omp/*"
 // Every module takes the configuration struct.
 lint_off -rule UNUSEDPARAM -file "*rtl/omp/eu_omp_phasor.sv" -match "*'Cfg'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/omp/eu_omp_job.sv" -match "*'Cfg'*"
 // The estimator reads only its own fields of the job, the block command and the info beat.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp.sv" -match "*'job_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp_job.sv" -match "*'job_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp_ctx.sv" -match "*'mode_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp.sv" -match "*'cmd_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp.sv" -match "*'cfo_info_q'*"
 // The transform exponent does not change which atom is largest.
@@ -23,3 +25,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp_pkg.sv" -match "*'scaled'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp_pkg.sv" -match "*'a'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp_pkg.sv" -match "*'b'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp_qr.sv" -match "*'energy_before'*"
+// The stop thresholds of the contexts are read by the unit testbenches' energy trace.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp.sv" -match "*'threshold_q'*"

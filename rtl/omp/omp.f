@@ -7,4 +7,7 @@ eu_omp_qr.sv
 eu_omp_load.sv
 eu_omp_arrays.sv
 eu_omp_wr.sv
+eu_omp_job.sv
+eu_omp_ctx.sv
+eu_omp_cir.sv
 eu_omp.sv

@@ -132,6 +132,7 @@ module tb;
   // RESIDUAL ENERGY
   // The energy of each channel after its loads and after every chosen atom,
   // with the stop threshold, for the invariant and model checks in check.py.
+  // An atom that the QR unit finds dependent is not chosen and leaves no line.
   int energy_file;
 
   always @(posedge clk) begin
@@ -140,7 +141,7 @@ module tb;
                 dut.energy_init, dut.threshold);
     end
     for (int c = 0; c < eu_omp_pkg::Contexts; c++) begin
-      if (rst_n && dut.qr_done[c]) begin
+      if (rst_n && dut.qr_done[c] && !dut.qr_dependent[c]) begin
         $fdisplay(energy_file, "E %0d %0d %0d %08h %08h", cir_block, dut.ch_q[c],
                   dut.chosen_q[c] + 1, dut.energy[c], dut.threshold_q[c]);
       end

@@ -7,6 +7,10 @@ import numpy as np
 
 NUM_CH = 8
 
+# The pursuit stops at an atom whose energy orthogonal to the chosen ones is below this share of
+# its own energy P, as the estimator's QR unit does.
+DEPENDENT_SHARE = 2.0 ** -8
+
 
 def signed_subcarriers(n):
     """Signed subcarrier f of every FFT bin, bin f mod N."""
@@ -33,8 +37,18 @@ def pilot_phasors(k0, dp, pilots, o_log2, n_log2, atoms):
     return np.exp(-2j * np.pi * np.outer(subcarriers, np.asarray(atoms)) / span)
 
 
+def orthogonal_share(dictionary, chosen, pick):
+    """Energy of atom pick orthogonal to the chosen atoms, over its own energy."""
+    atom = dictionary[:, pick]
+    if not chosen:
+        return 1.0
+    prior = dictionary[:, chosen]
+    rest = atom - prior @ np.linalg.lstsq(prior, atom, rcond=None)[0]
+    return float(np.vdot(rest, rest).real / np.vdot(atom, atom).real)
+
+
 def reference_omp(y, sigma2, cfg):
-    """Greedy OMP with the estimator's atoms and stop rule, in double precision."""
+    """Greedy OMP with the estimator's atoms and stop rules, in double precision."""
     pilots = cfg["P"]
     dictionary = pilot_phasors(cfg["k0"], 1 << cfg["dp_log2"], pilots, cfg["o_log2"], cfg["n_log2"],
                                np.arange(cfg["lg"] * (1 << cfg["o_log2"]) + 1))
@@ -46,7 +60,12 @@ def reference_omp(y, sigma2, cfg):
         corr = np.abs(dictionary.conj().T @ residual)
         corr[chosen] = -1.0
         pick = int(np.argmax(corr))
-        steps.append({"corr": corr.tolist(), "energy": energy, "threshold": threshold})
+        share = orthogonal_share(dictionary, chosen, pick)
+        if share < DEPENDENT_SHARE:
+            steps.append({"corr": [], "energy": energy, "threshold": threshold, "dependent": share})
+            return chosen, gains, steps
+        steps.append({"corr": corr.tolist(), "energy": energy, "threshold": threshold,
+                      "share": share})
         chosen.append(pick)
         columns = dictionary[:, chosen]
         gains = np.linalg.lstsq(columns, y, rcond=None)[0]
@@ -166,6 +185,17 @@ def read_energies(builddir):
     return energies
 
 
+def dependent_stop(steps, count):
+    """True when the reference stops at a dependent atom after count atoms, or when the share of
+    its atom there lies within a factor of two of the floor, where the 18-bit Gram sums decide."""
+    if count >= len(steps):
+        return False
+    share = steps[count].get("dependent", steps[count].get("share", 1.0))
+    if "dependent" in steps[count]:
+        return True
+    return share < 2.0 * DEPENDENT_SHARE
+
+
 def db(num, den):
     return 10.0 * np.log10(max(num, 1e-30) / max(den, 1e-30))
 
@@ -243,9 +273,12 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
                     failures += 1
             last_k, last_energy, last_threshold = trace[-1]
             if last_k < cfg["s_max"] and last_energy >= last_threshold:
-                print(f"FAIL block {key}: stopped at {last_k} atoms with E {last_energy:.6g} >= T "
-                      f"{last_threshold:.6g}")
-                failures += 1
+                if dependent_stop(entry["steps"], last_k):
+                    print(f"block {key}: stopped at a dependent atom after {last_k} atoms")
+                else:
+                    print(f"FAIL block {key}: stopped at {last_k} atoms with E {last_energy:.6g} >= T "
+                          f"{last_threshold:.6g}")
+                    failures += 1
             model_threshold = entry["steps"][0]["threshold"]
             if model_threshold > 0:
                 error = abs(trace[0][2] - model_threshold) / model_threshold
@@ -282,6 +315,10 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
                 ratio = step["energy"] / step["threshold"]
                 tie = abs(ratio - 1.0) < 0.02
                 why = f"stop after {len(delays)} against {len(chosen)}, E/T {ratio:.4f}"
+                share = step.get("dependent", step.get("share", 1.0))
+                if share < 2.0 * DEPENDENT_SHARE:
+                    tie = share > 0.5 * DEPENDENT_SHARE
+                    why += f", orthogonal share {share:.3g} against {DEPENDENT_SHARE:.3g}"
             if tie:
                 ties += 1
                 print(f"near tie in block {key}: {why}")
