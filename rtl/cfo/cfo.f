@@ -1,5 +1,6 @@
 eu_cfo_pkg.sv
 eu_cfo_addr.sv
+eu_cfo_search.sv
 eu_cfo_feed.sv
 eu_cfo_spectrum.sv
 eu_cfo_writer.sv

@@ -59,15 +59,38 @@ module eu_cfo_feed #(
   } zpoint_t;
 
   // MODE
-  index_t points;
-  index_t guard;
-  index_t window;
-  logic   cp;
+  // The mode holds for the whole job, and the first burst waits for the address table,
+  // so the window sizes are registered and may lag the mode by a few cycles.
+  index_t                  points_q;
+  index_t                  guard_q;
+  index_t                  window_q;
+  logic                    cp_q;
+  index_t                  points_end_q;  // N - 1
+  index_t                  window_end_q;  // N + L_g - 1
+  logic   [ChunkWidth-1:0] last_chunk_q;
+  logic   [           4:0] phase_shift_q;
 
-  assign points = index_t'(1) << mode_i.n_log2;
-  assign guard  = index_t'(mode_i.lg);
-  assign window = points + guard;
-  assign cp     = mode_i.cp_mode;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      points_q      <= '0;
+      guard_q       <= '0;
+      window_q      <= '0;
+      cp_q          <= 1'b0;
+      points_end_q  <= '0;
+      window_end_q  <= '0;
+      last_chunk_q  <= '0;
+      phase_shift_q <= '0;
+    end else begin
+      points_q      <= index_t'(1) << mode_i.n_log2;
+      guard_q       <= index_t'(mode_i.lg);
+      window_q      <= points_q + guard_q;
+      cp_q          <= mode_i.cp_mode;
+      points_end_q  <= points_q - 1'b1;
+      window_end_q  <= window_q - 1'b1;
+      last_chunk_q  <= cp_q ? ChunkWidth'(window_end_q >> 6) : ChunkWidth'((points_q >> 6) - 1'b1);
+      phase_shift_q <= 5'd24 - 5'(mode_i.n_log2);
+    end
+  end
 
   // EVALUATION QUEUE
   logic  eval_full;
@@ -94,6 +117,9 @@ module eu_cfo_feed #(
   assign eval_ready_o = !eval_full;
 
   // BURST WALKER
+  // Each burst is registered a cycle after the walker reaches its chunk, so AR and its
+  // credit check start from flops. Bursts leave at most every other cycle, which is
+  // well ahead of the 64 cycles that a burst of 16 beats takes to unpack.
   logic                    walk_active_q;
   logic   [ChunkWidth-1:0] chunk_q;
   logic                    tail_phase_q;
@@ -102,9 +128,12 @@ module eu_cfo_feed #(
   index_t                  burst_start;
   index_t                  burst_end;
   index_t                  burst_limit;
-  logic   [ChunkWidth-1:0] last_chunk;
   logic                    burst_is_last;
   burst_t                  burst;
+  logic                    burst_valid_q;
+  burst_t                  burst_q;
+  logic                    burst_last_q;
+  addr_t                   burst_addr_q;
   logic                    ar_fire;
   logic                    ar_hold_q;
   level_t                  reserved_q;
@@ -113,31 +142,31 @@ module eu_cfo_feed #(
   logic                    credit_ok;
 
   assign chunk_start = index_t'(chunk_q) << 6;
-  assign last_chunk  = cp ? ChunkWidth'((window - 1'b1) >> 6) : ChunkWidth'((points >> 6) - 1'b1);
 
   always_comb begin
-    if (!cp && tail_phase_q) begin
-      burst_start = points + chunk_start;
-      burst_limit = window - 1;
-    end else if (cp) begin
+    if (!cp_q && tail_phase_q) begin
+      burst_start = points_q + chunk_start;
+      burst_limit = window_end_q;
+    end else if (cp_q) begin
       burst_start = chunk_start;
-      burst_limit = window - 1;
+      burst_limit = window_end_q;
     end else begin
       burst_start = chunk_start;
-      burst_limit = points - 1;
+      burst_limit = points_end_q;
     end
     burst_end = (burst_start + 63 < burst_limit) ? burst_start + 63 : burst_limit;
   end
 
-  assign burst.offset      = eval_head.offset;
-  assign burst.start       = burst_start;
-  assign burst.len         = 4'((burst_end - burst_start) >> 2);
-  assign burst.tail        = !cp && tail_phase_q;
-  assign burst_is_last     = (chunk_q == last_chunk) && !(!cp && tail_phase_q);
+  assign burst.offset = eval_head.offset;
+  assign burst.start = burst_start;
+  assign burst.len = 4'((burst_end - burst_start) >> 2);
+  assign burst.tail = !cp_q && tail_phase_q;
+  assign burst_is_last = (chunk_q == last_chunk_q) && !(!cp_q && tail_phase_q);
 
-  assign credit_ok         = (32'(reserved_q) + 32'(burst.len) + 1 <= BeatDepth) && !desc_full;
-  assign rd_req_o.ar_valid = walk_active_q && (ar_hold_q || (!drain_i && credit_ok));
-  assign ar_fire           = rd_req_o.ar_valid && rd_rsp_i.ar_ready;
+  assign credit_ok = (32'(reserved_q) + 32'(burst_q.len) + 1 <= BeatDepth) && !desc_full;
+  assign rd_req_o.ar_valid = walk_active_q && burst_valid_q
+                             && (ar_hold_q || (!drain_i && credit_ok));
+  assign ar_fire = rd_req_o.ar_valid && rd_rsp_i.ar_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,35 +175,52 @@ module eu_cfo_feed #(
       tail_phase_q  <= 1'b0;
       rs_base_q     <= '0;
       ar_hold_q     <= 1'b0;
+      burst_valid_q <= 1'b0;
+      burst_q       <= '0;
+      burst_last_q  <= 1'b0;
+      burst_addr_q  <= '0;
     end else if (flush_i) begin
       walk_active_q <= 1'b0;
       ar_hold_q     <= 1'b0;
+      burst_valid_q <= 1'b0;
     end else begin
       ar_hold_q <= rd_req_o.ar_valid && !rd_rsp_i.ar_ready;
+
+      // Next burst
+      if (!walk_active_q || ar_fire) begin
+        burst_valid_q <= 1'b0;
+      end else if (!burst_valid_q) begin
+        burst_valid_q <= 1'b1;
+        burst_q       <= burst;
+        burst_last_q  <= burst_is_last;
+        burst_addr_q  <= rs_base_q + addr_t'({burst_start, 2'b00});
+      end
+
+      // Chunk order
       if (!walk_active_q) begin
         if (!eval_empty && !drain_i) begin
           walk_active_q <= 1'b1;
           rs_base_q     <= rs_base_i[eval_head.ch];
-          chunk_q       <= cp ? ChunkWidth'(guard >> 6) : '0;
-          tail_phase_q  <= !cp && (guard != 0);
+          chunk_q       <= cp_q ? ChunkWidth'(guard_q >> 6) : '0;
+          tail_phase_q  <= !cp_q && (guard_q != 0);
         end
       end else if (ar_fire) begin
-        if (burst_is_last) begin
+        if (burst_last_q) begin
           walk_active_q <= 1'b0;
-        end else if (!cp && tail_phase_q) begin
+        end else if (!cp_q && tail_phase_q) begin
           tail_phase_q <= 1'b0;
         end else begin
           chunk_q      <= chunk_q + 1'b1;
-          tail_phase_q <= !cp && ((chunk_start + 64) < guard);
+          tail_phase_q <= !cp_q && ((chunk_start + 64) < guard_q);
         end
       end
     end
   end
 
-  assign eval_pop = walk_active_q && ar_fire && burst_is_last;
+  assign eval_pop = walk_active_q && ar_fire && burst_last_q;
 
-  assign rd_req_o.ar_addr = rs_base_q + addr_t'({burst_start, 2'b00});
-  assign rd_req_o.ar_len = burst.len;
+  assign rd_req_o.ar_addr = burst_addr_q;
+  assign rd_req_o.ar_len = burst_q.len;
   assign rd_req_o.r_ready = 1'b1;
   assign rd_req_o.aw_valid = 1'b0;
   assign rd_req_o.aw_addr = '0;
@@ -201,7 +247,7 @@ module eu_cfo_feed #(
       .rst_ni (rst_ni),
       .flush_i(flush_i),
       .push_i (ar_fire),
-      .data_i (burst),
+      .data_i (burst_q),
       .full_o (desc_full),
       .pop_i  (desc_pop),
       .data_o (desc_head),
@@ -210,8 +256,9 @@ module eu_cfo_feed #(
   );
 
   eu_fifo #(
-      .Width(DataWidth),
-      .Depth(BeatDepth)
+      .Width (DataWidth),
+      .Depth (BeatDepth),
+      .UseRam(1'b1)
   ) u_beat_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -257,8 +304,8 @@ module eu_cfo_feed #(
   index_t        keep_high;
 
   assign sample_index = desc_head.start + index_t'({beat_q, sample_q});
-  assign keep_low     = cp ? guard : (desc_head.tail ? points : '0);
-  assign keep_high    = (cp || desc_head.tail) ? window : points;
+  assign keep_low     = cp_q ? guard_q : (desc_head.tail ? points_q : '0);
+  assign keep_high    = (cp_q || desc_head.tail) ? window_q : points_q;
   assign sample_keep  = (sample_index >= keep_low) && (sample_index < keep_high);
   // Scratch words hold I in the low half, the reverse of cplx16_t.
   assign sample.re    = beat_head[32*sample_q+:16];
@@ -328,9 +375,9 @@ module eu_cfo_feed #(
     stage1_index_q    <= sample_index;
     stage1_offset_q   <= desc_head.offset;
     stage1_tag_q.tail <= desc_head.tail;
-    stage1_tag_q.fold <= !cp && !desc_head.tail && (sample_index < guard);
+    stage1_tag_q.fold <= !cp_q && !desc_head.tail && (sample_index < guard_q);
     stage1_tag_q.pos  <= sample_index[5:0];
-    stage1_tag_q.last <= !desc_head.tail && (sample_index == keep_high - 1);
+    stage1_tag_q.last <= !desc_head.tail && (sample_index == (cp_q ? window_end_q : points_end_q));
 
     stage2_sample_q   <= stage1_sample_q;
     stage2_tag_q      <= stage1_tag_q;
@@ -338,7 +385,7 @@ module eu_cfo_feed #(
 
     stage3_sample_q   <= stage2_sample_q;
     stage3_tag_q      <= stage2_tag_q;
-    stage3_phase_q    <= 32'(-(32'(stage2_product_q) << (5'd24 - 5'(mode_i.n_log2))));
+    stage3_phase_q    <= 32'(-(32'(stage2_product_q) << phase_shift_q));
   end
 
   // ROTATION
@@ -400,8 +447,9 @@ module eu_cfo_feed #(
   assign z_push          = rot_valid && !rot_tag.tail && !drain_i;
 
   eu_fifo #(
-      .Width($bits(zpoint_t)),
-      .Depth(ZDepth)
+      .Width ($bits(zpoint_t)),
+      .Depth (ZDepth),
+      .UseRam(1'b1)
   ) u_z_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -450,7 +498,7 @@ module eu_cfo_feed #(
       end
       if (in_fire) begin
         in_count_q <= in_count_q + 1'b1;
-        if (in_count_q == points - 1) begin
+        if (in_count_q == points_end_q) begin
           granted_q <= 1'b0;
         end
       end
@@ -464,7 +512,7 @@ module eu_cfo_feed #(
   // ASSERTIONS
   a_last_point :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(z_pop && (z_head.last != (in_count_q == points - 1))))
+    !(z_pop && (z_head.last != (in_count_q == points_end_q))))
   else $error("eu_cfo_feed: FFT input count and window end disagree");
 
   a_z_room :

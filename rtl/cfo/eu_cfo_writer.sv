@@ -122,8 +122,9 @@ module eu_cfo_writer #(
   end
 
   eu_fifo #(
-      .Width(DataWidth),
-      .Depth(YDepth)
+      .Width (DataWidth),
+      .Depth (YDepth),
+      .UseRam(1'b1)
   ) u_y_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -217,8 +218,9 @@ module eu_cfo_writer #(
   end
 
   eu_fifo #(
-      .Width($bits(beat_t)),
-      .Depth(PilotDepth)
+      .Width ($bits(beat_t)),
+      .Depth (PilotDepth),
+      .UseRam(1'b1)
   ) u_p_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -118,7 +118,14 @@ module eu_det_metric
   det_float_t        norm_q4;
   det_float_t        theta_float;
 
-  assign theta_float = to_float(48'(theta_i));
+  // The threshold holds for a whole mode, so its conversion is registered off the port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      theta_float <= '0;
+    end else begin
+      theta_float <= to_float(48'(theta_i));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     power_sum_q    <= 35'(square_re_q) + 35'(square_im_q);
@@ -156,5 +163,54 @@ module eu_det_metric
   assign valid_o = valid_q[Stages-1];
   assign corr_o  = carry_q[Stages-1].corr;
   assign tag_o   = carry_q[Stages-1].tag;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [3:0] in_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else if (flush_i) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + 4'(valid_i) - 4'(valid_o);
+    end
+  end
+
+  in_flight_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(in_flight_q) <= Stages)
+  else $error("eu_det_metric: more results in flight than stages");
+
+  in_flight_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(in_flight_q) == $countones(valid_q))
+  else $error("eu_det_metric: a result was lost or repeated in the pipeline");
+
+  valid_after_input :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, Stages))
+  else $error("eu_det_metric: result without an input");
+
+  fields_carried :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> tag_o == $past(
+      tag_i, Stages
+  ) && corr_o == $past(
+      corr_i, Stages
+  ))
+  else $error("eu_det_metric: tag or correlation out of step with the result");
+
+  power_zero_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o |-> power_o.zero == (corr_o.re == '0 && corr_o.im == '0))
+  else $error("eu_det_metric: power zero flag disagrees with the correlation");
+
+  floats_normalized :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o |-> (power_o.zero || power_o.man[15]) && (norm_o.zero || norm_o.man[15]))
+  else $error("eu_det_metric: unnormalized power or normalizer");
+
+  cross_needs_norm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o && cross_o |-> !norm_o.zero)
+  else $error("eu_det_metric: crossing against a zero normalizer");
+`endif
 
 endmodule

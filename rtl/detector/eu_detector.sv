@@ -26,6 +26,19 @@ module eu_detector
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned FillWidth = HistLog2 + 1;
 
+  // MODE
+  // A mode applies only at a packet boundary and holds until the next one, so it is
+  // registered once here to keep the port off the issue compares and the correlator.
+  eu_mode_t mode_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q <= '0;
+    end else begin
+      mode_q <= mode_i;
+    end
+  end
+
   // FRONT END
   logic                       ready_valid_q;
   logic                       ready_take;
@@ -45,7 +58,7 @@ module eu_detector
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .enable_i        (enable_i),
-      .mode_i          (mode_i),
+      .mode_i          (mode_q),
       .bb_valid_i      (bb_valid_i),
       .bb_frame_i      (bb_frame_i),
       .ready_valid_o   (ready_valid_q),
@@ -73,10 +86,10 @@ module eu_detector
 
   always_ff @(posedge clk_i) begin
     logic [37:0] scaled;
-    scaled = 38'(mode_i.l_nom) * 38'd10486;
+    scaled = 38'(mode_q.l_nom) * 38'd10486;
     spread_q    <= 24'(scaled >> 20) + 24'd1;
-    window_low  <= 26'(mode_i.l_nom) - 26'(spread_q) - 26'(mode_i.post_margin);
-    window_high <= 26'(mode_i.l_nom) + 26'(spread_q) + 26'(mode_i.post_margin);
+    window_low  <= 26'(mode_q.l_nom) - 26'(spread_q) - 26'(mode_q.post_margin);
+    window_high <= 26'(mode_q.l_nom) + 26'(spread_q) + 26'(mode_q.post_margin);
   end
 
   function automatic logic blanked(input frame_idx_t pos, input logic [1:0] open,
@@ -115,17 +128,17 @@ module eu_detector
   logic         [HistLog2-1:0]             second_newest_q;
 
   always_comb begin
-    need_pre = (ready_fill_q > FillWidth'(mode_i.pre_len)) &&
+    need_pre = (ready_fill_q > FillWidth'(mode_q.pre_len)) &&
         !blanked(ready_pos_pre, slot_open_q, slot_peak_q, slot_from_q);
     need_post = 1'b0;
-    if (ready_fill_q > FillWidth'(mode_i.post_len)) begin
+    if (ready_fill_q > FillWidth'(mode_q.post_len)) begin
       for (int i = 0; i < 2; i++) begin
         if (slot_open_q[i] && index_diff(
                 ready_pos_post, slot_from_q[i]
             ) >= -48'sd8 && index_diff(
                 ready_pos_post, slot_to_q[i]
             ) <= $signed(
-                48'(mode_i.det_hold) + 48'd8
+                48'(mode_q.det_hold) + 48'd8
             )) begin
           need_post = 1'b1;
         end
@@ -133,15 +146,15 @@ module eu_detector
     end
   end
 
-  assign eref_sig[0] = {mode_i.pre_bank, mode_i.pre_len};
-  assign eref_sig[1] = {mode_i.post_bank, mode_i.post_len};
+  assign eref_sig[0] = {mode_q.pre_bank, mode_q.pre_len};
+  assign eref_sig[1] = {mode_q.post_bank, mode_q.post_len};
   assign eref_ok[0]  = (eref_sig_q[0] == eref_sig[0]) && !eref_dirty_q[0];
   assign eref_ok[1]  = (eref_sig_q[1] == eref_sig[1]) && !eref_dirty_q[1];
 
   always_comb begin
     corr_start = 1'b0;
-    corr_bank = mode_i.pre_bank;
-    corr_len = mode_i.pre_len;
+    corr_bank = mode_q.pre_bank;
+    corr_len = mode_q.pre_len;
     corr_newest = ready_addr_q;
     corr_tag = '{
         index: ready_index,
@@ -154,8 +167,8 @@ module eu_detector
     ready_take = 1'b0;
     if (issue_q == IsSecond) begin
       corr_start  = corr_ready && enable_i;
-      corr_bank   = mode_i.post_bank;
-      corr_len    = mode_i.post_len;
+      corr_bank   = mode_q.post_bank;
+      corr_len    = mode_q.post_len;
       corr_newest = second_newest_q;
       corr_tag    = second_tag_q;
     end else if (enable_i && ready_valid_q && corr_ready) begin
@@ -164,8 +177,8 @@ module eu_detector
         corr_tag.energy = 1'b1;
       end else if (need_post && !eref_ok[1]) begin
         corr_start      = 1'b1;
-        corr_bank       = mode_i.post_bank;
-        corr_len        = mode_i.post_len;
+        corr_bank       = mode_q.post_bank;
+        corr_len        = mode_q.post_len;
         corr_tag.post   = 1'b1;
         corr_tag.energy = 1'b1;
       end else if (spacing_q == '0) begin
@@ -174,8 +187,8 @@ module eu_detector
         if (need_pre) begin
           corr_tag.last = !need_post;
         end else if (need_post) begin
-          corr_bank     = mode_i.post_bank;
-          corr_len      = mode_i.post_len;
+          corr_bank     = mode_q.post_bank;
+          corr_len      = mode_q.post_len;
           corr_tag.post = 1'b1;
           corr_tag.ex   = ready_ex_post_q;
         end else begin
@@ -287,7 +300,7 @@ module eu_detector
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(!enable_i),
-      .theta_i(mode_i.det_theta),
+      .theta_i(mode_q.det_theta),
       .eref_i (eref_q),
       .valid_i(corr_valid && !corr_result_tag.energy),
       .corr_i (corr_result),
@@ -347,8 +360,8 @@ module eu_detector
 
   always_ff @(posedge clk_i) begin
     result_post     <= metric_tag.post;
-    result_pos_pre  <= metric_tag.index - FrameIdxWidth'(mode_i.pre_len) + 1'b1;
-    result_pos_post <= metric_tag.index - FrameIdxWidth'(mode_i.post_len) + 1'b1;
+    result_pos_pre  <= metric_tag.index - FrameIdxWidth'(mode_q.pre_len) + 1'b1;
+    result_pos_post <= metric_tag.index - FrameIdxWidth'(mode_q.post_len) + 1'b1;
     result_cross    <= metric_cross;
     result_corr     <= metric_corr;
     result_power    <= metric_power;
@@ -373,7 +386,7 @@ module eu_detector
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (!enable_i),
-      .hold_i         (mode_i.det_hold),
+      .hold_i         (mode_q.det_hold),
       .valid_i        (result_valid && !result_post),
       .accept_i       (!blanked(result_pos_pre, slot_open_q, slot_peak_q, slot_from_q)),
       .cross_i        (result_cross),
@@ -405,7 +418,7 @@ module eu_detector
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (!enable_i),
-      .hold_i         (mode_i.det_hold),
+      .hold_i         (mode_q.det_hold),
       .valid_i        (result_valid && result_post),
       .accept_i       (1'b1),
       .cross_i        (result_cross && in_window),
@@ -582,7 +595,7 @@ module eu_detector
         step_q <= '0;
       end else if (token_q[TokenDelay-1]) begin
         step_q        <= 3'd1;
-        step_pos_post <= token_index_q[TokenDelay-1] - FrameIdxWidth'(mode_i.post_len) + 1'b1;
+        step_pos_post <= token_index_q[TokenDelay-1] - FrameIdxWidth'(mode_q.post_len) + 1'b1;
       end else if (step_q == 3'd4) begin
         step_q <= '0;
       end else if (step_q != '0) begin

@@ -215,7 +215,7 @@ module tb;
     logic  slot;
     slot = block_slot[b][0];
     $fdisplay(fd, "block %0d cycles %0d offset %0d grid %0d refine %0d transforms %0d", b, cycles,
-              $signed(dut.best_offset_q), grid_end - start,
+              $signed(dut.u_search.best_offset_q), grid_end - start,
               (refine_end > grid_end) ? refine_end - grid_end : 0, transforms);
     for (int ch = 0; ch < NumCh; ch++) begin
       if (!chan_mask[ch]) continue;
@@ -335,7 +335,7 @@ module tb;
     if (rst_n && cmd_valid && cmd_ready) accept_count++;
     if (rst_n && dut.fft_granted) transforms++;
     // phase boundaries, for the cycle report only
-    if (rst_n && dut.point_end) begin
+    if (rst_n && dut.u_search.point_end) begin
       if (dut.point_eval.cand != 6'h3f) grid_end = cycle;
       else refine_end = cycle;
     end
@@ -441,7 +441,8 @@ module tb;
         $display("block %0d aborted after %0d cycles, done after %0d", b, block_abort[b], cycles);
         $fdisplay(fd, "aborted %0d cycles %0d", b, cycles);
       end else begin
-        $display("block %0d done in %0d cycles, offset %0d", b, cycles, $signed(dut.best_offset_q));
+        $display("block %0d done in %0d cycles, offset %0d", b, cycles,
+                 $signed(dut.u_search.best_offset_q));
         errors += check_pilot_writes(b);
         dump_block(fd, b, cycles, start);
       end
