@@ -29,13 +29,12 @@ module eu_ring_wr
   localparam int unsigned BeatBits = $clog2(BeatsPerBurst);
   localparam int unsigned BurstWidth = FrameIdxWidth - 3;
   localparam int unsigned BeatDepth = 4;
-  localparam int unsigned BeatWidth = DataWidth + 2 + SlotBits + 3;
+  localparam int unsigned BeatWidth = DataWidth + 1 + SlotBits;
   localparam int unsigned FrameShift = $clog2(FrameBytes);
 
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [SlotBits:0] slot_ptr_t;  // index plus wrap bit
   typedef logic [BurstWidth-1:0] burst_t;
-  typedef logic [FramesPerBurst-1:0] keep_t;
 
   function automatic data_t pack_beat(input cplx16_t [NumCh-1:0] sample, input logic upper);
     data_t beat;
@@ -53,7 +52,6 @@ module eu_ring_wr
   slot_ptr_t              close_ptr_q;
   slot_ptr_t              alloc_ptr_q;
   burst_t     [Slots-1:0] burst_q;
-  keep_t      [Slots-1:0] keep_q;
   logic       [Slots-1:0] done_q;
   logic       [Slots-1:0] lost_q;
   slot_t                  head_slot;
@@ -171,9 +169,10 @@ module eu_ring_wr
   end
 
   // PROTECTION CHECK
-  // Frame f may be written only if protect_ptr + 2^ring_log2 > f. The limit is
-  // taken one cycle before the burst's frames are compared, and a claim that
-  // appears in between restarts the check.
+  // A burst is written only if its last frame is below protect_ptr + 2^ring_log2.
+  // Claims start on any frame, so a burst that would fit only in part is refused
+  // whole, as its drop is reported for all eight frames anyway. The limit is taken
+  // one cycle before the compare, and a claim that appears in between restarts it.
   typedef enum logic [1:0] {
     CheckIdle,
     CheckLimit,
@@ -185,9 +184,8 @@ module eu_ring_wr
   frame_idx_t                     limit_q;
   logic                           limit_valid_q;
   logic signed  [FrameIdxWidth:0] room;
-  keep_t                          protect_mask_q;
+  logic                           refused_q;
   addr_t                          burst_addr_q;
-  keep_t                          keep_final;
   logic                           check_push;
   logic                           check_skip;
   frame_idx_t                     check_first;
@@ -197,18 +195,17 @@ module eu_ring_wr
   assign check_first = {burst_q[check_slot], 3'd0};
   assign ring_mask   = (frame_idx_t'(1) << mode_i.ring_log2) - frame_idx_t'(1);
   assign room        = $signed({1'b0, limit_q}) - $signed({1'b0, check_first});
-  assign keep_final  = keep_q[check_slot] & ~protect_mask_q;
-  assign check_push  = (check_state_q == CheckDecide) && (keep_final != '0);
-  assign check_skip  = (check_state_q == CheckDecide) && (keep_final == '0);
+  assign check_push  = (check_state_q == CheckDecide) && !refused_q;
+  assign check_skip  = (check_state_q == CheckDecide) && refused_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_state_q  <= CheckIdle;
-      check_ptr_q    <= '0;
-      limit_q        <= '0;
-      limit_valid_q  <= 1'b0;
-      protect_mask_q <= '0;
-      burst_addr_q   <= '0;
+      check_state_q <= CheckIdle;
+      check_ptr_q   <= '0;
+      limit_q       <= '0;
+      limit_valid_q <= 1'b0;
+      refused_q     <= 1'b0;
+      burst_addr_q  <= '0;
     end else begin
       case (check_state_q)
         CheckIdle: begin
@@ -225,11 +222,10 @@ module eu_ring_wr
           if (protect_valid_i && !limit_valid_q) begin
             check_state_q <= CheckLimit;
           end else begin
-            for (int frame = 0; frame < FramesPerBurst; frame++) begin
-              protect_mask_q[frame] <= limit_valid_q &&
-                  (room <= $signed((FrameIdxWidth + 1)'(frame)));
-            end
-            burst_addr_q  <= mode_i.ring_base + addr_t'((check_first & ring_mask) << FrameShift);
+            refused_q <= limit_valid_q && (room <= $signed(
+                (FrameIdxWidth + 1)'(FramesPerBurst - 1)
+            ));
+            burst_addr_q <= mode_i.ring_base + addr_t'((check_first & ring_mask) << FrameShift);
             check_state_q <= CheckDecide;
           end
         end
@@ -255,30 +251,26 @@ module eu_ring_wr
   logic                            aw_pending_q;
   addr_t                           aw_addr_q;
   logic                            read_valid_q;
-  logic                            read_keep_q;
   logic                            read_last_q;
   slot_t                           read_slot_q;
-  logic  [                    2:0] read_frame_q;
   logic                            beat_full;
   logic                            beat_empty;
   logic  [$clog2(BeatDepth+1)-1:0] beat_count;
   logic  [          BeatWidth-1:0] beat_data;
   slot_t                           beat_slot;
-  logic  [                    2:0] beat_frame;
   logic                            w_fire;
   logic                            aw_fire;
   logic                            b_fire;
   logic                            feed_go;
 
-  assign aw_fire    = mem_req_o.aw_valid && mem_rsp_i.aw_ready;
-  assign w_fire     = mem_req_o.w_valid && mem_rsp_i.w_ready;
-  assign b_fire     = mem_rsp_i.b_valid && mem_req_o.b_ready;
-  assign issue_pop  = !feeding_q && !aw_pending_q && !issue_empty;
-  assign beat_slot  = beat_data[BeatWidth-1-:SlotBits];
-  assign beat_frame = beat_data[DataWidth+2+:3];
-  assign feed_go    = feeding_q && (32'(beat_count) + 32'(read_valid_q) < BeatDepth);
-  assign ram_re     = feed_go;
-  assign ram_raddr  = {feeding_slot_q, feed_beat_q};
+  assign aw_fire   = mem_req_o.aw_valid && mem_rsp_i.aw_ready;
+  assign w_fire    = mem_req_o.w_valid && mem_rsp_i.w_ready;
+  assign b_fire    = mem_rsp_i.b_valid && mem_req_o.b_ready;
+  assign issue_pop = !feeding_q && !aw_pending_q && !issue_empty;
+  assign beat_slot = beat_data[BeatWidth-1-:SlotBits];
+  assign feed_go   = feeding_q && (32'(beat_count) + 32'(read_valid_q) < BeatDepth);
+  assign ram_re    = feed_go;
+  assign ram_raddr = {feeding_slot_q, feed_beat_q};
 
   eu_fifo #(
       .Width(SlotBits + AddrWidth),
@@ -327,10 +319,8 @@ module eu_ring_wr
   end
 
   always_ff @(posedge clk_i) begin
-    read_keep_q  <= keep_q[feeding_slot_q][feed_beat_q[BeatBits-1:1]];
-    read_last_q  <= (feed_beat_q == '1);
-    read_slot_q  <= feeding_slot_q;
-    read_frame_q <= feed_beat_q[BeatBits-1:1];
+    read_last_q <= (feed_beat_q == '1);
+    read_slot_q <= feeding_slot_q;
   end
 
   eu_fifo #(
@@ -341,7 +331,7 @@ module eu_ring_wr
       .rst_ni (rst_ni),
       .flush_i(1'b0),
       .push_i (read_valid_q),
-      .data_i ({read_slot_q, read_frame_q, read_last_q, read_keep_q, ram_rdata}),
+      .data_i ({read_slot_q, read_last_q, ram_rdata}),
       .full_o (beat_full),
       .pop_i  (w_fire),
       .data_o (beat_data),
@@ -374,7 +364,6 @@ module eu_ring_wr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_q <= '0;
-      keep_q  <= '0;
       done_q  <= '0;
       lost_q  <= '0;
       error_o <= 1'b0;
@@ -382,18 +371,12 @@ module eu_ring_wr
       error_o <= b_fire && (mem_rsp_i.b_resp != AxiRespOkay);
       if (allocate) begin
         burst_q[alloc_ptr_q[SlotBits-1:0]] <= frame_burst;
-        keep_q[alloc_ptr_q[SlotBits-1:0]]  <= '1;
         done_q[alloc_ptr_q[SlotBits-1:0]]  <= 1'b0;
         lost_q[alloc_ptr_q[SlotBits-1:0]]  <= 1'b0;
       end
-      if (check_state_q == CheckDecide) begin
-        keep_q[check_slot] <= keep_final;
-        if (protect_mask_q != '0) begin
-          lost_q[check_slot] <= 1'b1;
-        end
-        if (check_skip) begin
-          done_q[check_slot] <= 1'b1;
-        end
+      if (check_skip) begin
+        done_q[check_slot] <= 1'b1;
+        lost_q[check_slot] <= 1'b1;
       end
       if (b_fire) begin
         done_q[response_slot] <= 1'b1;
@@ -438,8 +421,8 @@ module eu_ring_wr
     mem_req_o.aw_len   = 4'(BeatsPerBurst - 1);
     mem_req_o.w_valid  = !beat_empty;
     mem_req_o.w_data   = beat_data[DataWidth-1:0];
-    mem_req_o.w_strb   = {StrbWidth{beat_data[DataWidth]}};
-    mem_req_o.w_last   = beat_data[DataWidth+1];
+    mem_req_o.w_strb   = '1;
+    mem_req_o.w_last   = beat_data[DataWidth];
     mem_req_o.b_ready  = 1'b1;
     mem_req_o.r_ready  = 1'b1;
   end
@@ -473,13 +456,13 @@ module eu_ring_wr
   commit_monotonic :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_ptr_o <= commit_next)
   else $error("eu_ring_wr committed pointer moved back");
-  // Ring invariant: no beat overwrites a slot whose frame a claim still holds.
+  // No burst reaches a claimed slot
   ring_invariant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    w_fire && beat_data[DataWidth] && protect_valid_i
-    |-> {burst_q[beat_slot], beat_frame} < protect_ptr_i
-        + (frame_idx_t'(1) << mode_i.ring_log2))
-  else $error("eu_ring_wr wrote over a protected frame");
+    w_fire && protect_valid_i
+    |-> {1'b0, burst_q[beat_slot], 3'd7} < {1'b0, protect_ptr_i}
+        + (FrameIdxWidth + 1)'(64'd1 << mode_i.ring_log2))
+  else $error("eu_ring_wr burst %0d reaches a claimed frame", burst_q[beat_slot]);
 `endif
 
 endmodule

@@ -141,8 +141,10 @@ module tb;
             $display("ERROR: frame %0d beat %0d data differs", frame, aw_queue[0].beat % 2);
             errors++;
           end
-          if (protect_valid && frame >= protect_ptr + RingFrames) begin
-            $display("ERROR: frame %0d written over claim starting at %0d", frame, protect_ptr);
+          // whole bursts only, so a burst that reaches the claim is not written at all
+          if (protect_valid && (frame | 7) >= protect_ptr + RingFrames) begin
+            $display("ERROR: frame %0d written in a burst past the claim starting at %0d", frame,
+                     protect_ptr);
             errors++;
           end
         end
@@ -239,6 +241,7 @@ module tb;
     int unsigned seed;
     int unsigned held;
     int unsigned drops_before;
+    int unsigned limit_burst;
 
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -331,6 +334,42 @@ module tb;
       $display("ERROR: drops after the claim was released");
       errors++;
     end
+
+    // a claim off the burst grid: the burst that holds the limit is dropped whole
+    held          = next_frame - 37;
+    limit_burst   = (held + RingFrames) & ~7;
+    protect_ptr   = frame_idx_t'(held);
+    protect_valid = 1'b1;
+    drops_before  = drops;
+    send_frames(200, 16, 40);
+    wait_commit(next_frame - 8);
+    for (int f = held; f < limit_burst; f++) begin
+      if (!frame_written[f] || frame_dropped[f]) begin
+        $display("ERROR: frame %0d below the limit burst was not written", f);
+        errors++;
+      end
+      for (int beat = 0; beat < 2; beat++) begin
+        if (u_mem.read_word(
+                RingBase + addr_t'(32 * (f % RingFrames) + 16 * beat)
+            ) != expected_beat(
+                f, beat
+            )) begin
+          $display("ERROR: claimed frame %0d overwritten", f);
+          errors++;
+        end
+      end
+    end
+    for (int f = limit_burst; f < next_frame - 8; f++) begin
+      if (!frame_dropped[f] || frame_written[f]) begin
+        $display("ERROR: frame %0d from the limit burst on not dropped", f);
+        errors++;
+      end
+    end
+    protect_valid = 1'b0;
+    send_frames(40, 16, 40);
+    wait_commit(next_frame);
+    $display("claim held at %0d, limit %0d: %0d burst drops from frame %0d", held,
+             held + RingFrames, drops - drops_before, limit_burst);
 
     // B errors on one burst position of the ring
     u_mem.add_error_range(RingBase + 40'h100, RingBase + 40'h1ff, 2'b10);
