@@ -9,6 +9,7 @@ module eu_job_queue
     input  logic                               push_i,
     input  eu_job_t                            job_i,
     input  logic       [                 63:0] blk_step_i,
+    input  logic                               span_low_i,          // preamble span below frame 0
     input  logic                               pop_i,
     input  logic                               running_i,           // the head job has started
     input  logic                               ring_drop_i,
@@ -27,6 +28,7 @@ module eu_job_queue
     output logic                               head_claim_valid_o,
     output frame_idx_t                         head_claim_o,
     output logic       [                 63:0] head_blk_step_o,
+    output logic                               head_span_low_o,
     output logic       [Cfg.JobQueueDepth-1:0] claim_valid_o,
     output frame_idx_t [Cfg.JobQueueDepth-1:0] claim_start_o,
     output bank_use_t                          bank_use_o
@@ -46,9 +48,14 @@ module eu_job_queue
   logic       [   Depth-1:0]       entry_claim_valid;
   frame_idx_t [   Depth-1:0]       entry_claim;
   logic       [   Depth-1:0][63:0] entry_blk_step;
+  logic       [   Depth-1:0]       entry_span_low;
+  frame_idx_t                      drop_last;  // last frame of the dropped burst
   ptr_t                            head;
   ptr_t                            tail;
   logic       [CntWidth-1:0]       count;
+
+  // A dropped burst touches a claim that starts anywhere inside it.
+  assign drop_last = {ring_drop_index_i[FrameIdxWidth-1:3], 3'd7};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,6 +65,7 @@ module eu_job_queue
       entry_claim_valid <= '0;
       entry_claim       <= '0;
       entry_blk_step    <= '0;
+      entry_span_low    <= '0;
       head              <= '0;
       tail              <= '0;
       count             <= '0;
@@ -67,7 +75,7 @@ module eu_job_queue
       for (int q = 0; q < Depth; q++) begin
         if (entry_valid[q] && entry_status[q] == StatusOk
             && !(ptr_t'(q) == head && running_i)) begin
-          if ((ring_drop_i && ring_drop_index_i >= entry_claim[q]
+          if ((ring_drop_i && drop_last >= entry_claim[q]
                && ring_drop_index_i < entry[q].claim_end)
               || (ring_error_i && entry[q].claim_end > commit_ptr_i)) begin
             entry_status[q]      <= StatusOverrun;
@@ -93,6 +101,7 @@ module eu_job_queue
         entry_claim_valid[tail] <= (job_i.status == StatusOk);
         entry_claim[tail]       <= job_i.claim_start;
         entry_blk_step[tail]    <= blk_step_i;
+        entry_span_low[tail]    <= span_low_i;
         tail                    <= tail + 1'b1;
       end
 
@@ -114,6 +123,7 @@ module eu_job_queue
   assign head_claim_valid_o = entry_claim_valid[head];
   assign head_claim_o       = entry_claim[head];
   assign head_blk_step_o    = entry_blk_step[head];
+  assign head_span_low_o    = entry_span_low[head];
 
   // CLAIMS AND BANKS
   always_comb begin

@@ -93,6 +93,14 @@ module eu_job_seq
     return mode.refine_enable ? 16'(mode.post_len) + 16'(mode.refine_win) : '0;
   endfunction
 
+  // Lowest t_pre frame whose preamble span reads no frame below 0. W_r + ceil(W_r/64) bounds
+  // W_r (1 + a) for scales up to 1/64, and the last frame covers the rounding of the span start.
+  function automatic logic [15:0] span_floor(input eu_mode_t mode);
+    logic [15:0] window;
+    window = 16'(mode.refine_win) + ((16'(mode.refine_win) + 16'd63) >> 6);
+    return window + 16'(mode.rs_taps >> 1) + 16'd1;
+  endfunction
+
   irq_vec_t                        irq_next;
 
   // OPEN PACKETS
@@ -107,6 +115,7 @@ module eu_job_seq
   time_t      [NumSlots-1:0]       slot_t_post;
   logic       [NumSlots-1:0][63:0] slot_post_cycle;
   frame_idx_t [NumSlots-1:0]       slot_claim;
+  frame_idx_t                      drop_last;  // last frame of the dropped burst
   eu_mode_t   [NumSlots-1:0]       slot_mode;
 
   logic                            slot_release;
@@ -132,6 +141,9 @@ module eu_job_seq
   assign open_difference = {1'b0, slot_t_pre[open_pkt][TimeWidth-1:TimeFracWidth]}
                            - {1'b0, open_margin_q};
   assign clamped_base = (protect_valid_o && open_base < protect_ptr_o) ? protect_ptr_o : open_base;
+
+  // A dropped burst touches a claim that starts anywhere inside it.
+  assign drop_last = {ring_drop_index_i[FrameIdxWidth-1:3], 3'd7};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,7 +193,7 @@ module eu_job_seq
           end
           if (ring_error_i
               || (ring_drop_i
-                  && (!slot_claim_ready[s] || ring_drop_index_i >= slot_claim[s]))) begin
+                  && (!slot_claim_ready[s] || drop_last >= slot_claim[s]))) begin
             slot_overrun[s] <= 1'b1;
           end
         end
@@ -367,6 +379,27 @@ module eu_job_seq
 
   assign push = slot_release && !queue_full;
 
+  // PREAMBLE SPAN LIMIT
+  // The corrected t_pre is final several cycles before the estimator's done, and the slot's
+  // mode holds still while it closes, so both registers are settled by the push. A t_pre
+  // frame with the top bit set is a sweep correction that went below frame 0.
+  logic       [15:0] close_span_floor;
+  logic              close_span_low;  // the preamble span would start below frame 0
+  frame_idx_t        close_pre_frame;
+
+  assign close_pre_frame = est_t_pre[TimeWidth-1:TimeFracWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_span_floor <= '0;
+      close_span_low   <= 1'b0;
+    end else begin
+      close_span_floor <= span_floor(slot_mode[close_sel]);
+      close_span_low   <= close_pre_frame[FrameIdxWidth-1]
+                          || (close_pre_frame < FrameIdxWidth'(close_span_floor));
+    end
+  end
+
   // JOB QUEUE
   typedef enum logic [2:0] {
     JobIdle,
@@ -393,6 +426,7 @@ module eu_job_seq
   logic                   head_claim_valid;
   frame_idx_t             head_claim;
   logic       [     63:0] head_step;
+  logic                   head_span_low;
   bank_use_t              queue_banks;
   logic       [Depth-1:0] queue_claim_valid;
   frame_idx_t [Depth-1:0] queue_claim_start;
@@ -405,6 +439,7 @@ module eu_job_seq
       .push_i            (push),
       .job_i             (new_job),
       .blk_step_i        (est_blk_step),
+      .span_low_i        (close_span_low),
       .pop_i             (pop),
       .running_i         (job_state != JobIdle),
       .ring_drop_i       (ring_drop_i),
@@ -423,6 +458,7 @@ module eu_job_seq
       .head_claim_valid_o(head_claim_valid),
       .head_claim_o      (head_claim),
       .head_blk_step_o   (head_step),
+      .head_span_low_o   (head_span_low),
       .claim_valid_o     (queue_claim_valid),
       .claim_start_o     (queue_claim_start),
       .bank_use_o        (queue_banks)
@@ -459,6 +495,7 @@ module eu_job_seq
   time_t          refined_t_pre;
   time_t          refined_t_post;
   logic           rescale_done;
+  logic           rescale_start_low;  // recomputed start below half the prototype
 
   always_comb begin
     job_o              = head_job;
@@ -467,7 +504,19 @@ module eu_job_seq
     job_o.scratch_size = run_scratch_size;
   end
 
-  assign head_ready = head_valid && (head_status != StatusOk || commit_ptr_i > head_job.claim_end);
+  // The committed pointer only grows, so its registered copy can start a job a cycle late
+  // but never early. It keeps the port off the compare that drives desc_take_o.
+  frame_idx_t commit_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_ptr_q <= '0;
+    end else begin
+      commit_ptr_q <= commit_ptr_i;
+    end
+  end
+
+  assign head_ready = head_valid && (head_status != StatusOk || commit_ptr_q > head_job.claim_end);
   assign job_start = (job_state == JobIdle) && head_ready && desc_valid_i && !desc_error_i;
   assign pop = (job_state == JobWait) && cpl_done_i;
 
@@ -480,7 +529,23 @@ module eu_job_seq
   // REFINEMENT PASS
   assign refine_req_valid_o = (job_state == JobRefine) && !refine_taken && !stop_request;
   assign rescale_done = (job_state == JobRescale) && rescale_started && est_done && est_for_job;
-  assign refine_update = rescale_done && est_valid && !stop_request;
+  assign refine_update = rescale_done && est_valid && !rescale_start_low && !stop_request;
+
+  // A recomputed rs_start below half the prototype would start the first block read below
+  // frame 0, so the job keeps its coarse values instead. rs_start is final several cycles
+  // before the estimator's done.
+  frame_idx_t rescale_start_frame;
+
+  assign rescale_start_frame = est_rs_start[79:32];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rescale_start_low <= 1'b0;
+    end else begin
+      rescale_start_low <= rescale_start_frame[FrameIdxWidth-1]
+                           || (rescale_start_frame < FrameIdxWidth'(head_job.mode.rs_taps >> 1));
+    end
+  end
 
   always_comb begin
     est_t_pre_in   = slot_t_pre[close_sel];
@@ -549,6 +614,11 @@ module eu_job_seq
             rescale_started  <= 1'b0;
             if (head_status != StatusOk) begin
               job_state <= JobCpl;
+            end else if (head_job.mode.refine_enable && head_span_low) begin
+              // A span read below frame 0 wraps to a frame near 2^48 and waits on the committed
+              // pointer for ever, so the job skips the pass and keeps its coarse values.
+              refine_no_peak_o <= 1'b1;
+              job_state        <= JobRun;
             end else if (head_job.mode.refine_enable) begin
               job_state <= JobRefine;
             end else begin
@@ -604,7 +674,7 @@ module eu_job_seq
             run_status <= StatusTimeout;
             job_state  <= JobCpl;
           end else if (rescale_done) begin
-            refine_no_peak_o <= !est_valid;
+            refine_no_peak_o <= !est_valid || rescale_start_low;
             job_state        <= JobRun;
           end else if (!rescale_started && (close_state == CloseIdle) && !(|slot_closing)
                        && !est_claimed) begin
@@ -911,6 +981,16 @@ module eu_job_seq
     refine_rsp_valid_i |-> refine_taken && job_state inside {JobRefine, JobDrain});
   no_completion_before_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> !refine_taken);
+  no_pass_below_frame_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refine_req_valid_o |-> !head_span_low);
+  low_span_skipped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start && head_status == StatusOk && head_job.mode.refine_enable && head_span_low
+    |=> job_state == JobRun && refine_no_peak_o);
+  no_update_below_prototype :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    refine_update |-> !rescale_start_frame[FrameIdxWidth-1]
+                      && rescale_start_frame >= FrameIdxWidth'(head_job.mode.rs_taps >> 1));
 `endif
 
 endmodule

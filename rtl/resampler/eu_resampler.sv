@@ -439,6 +439,11 @@ module eu_resampler
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_valid_i && cmd_ready_o && abort_i))
   else $error("%m: command taken during an abort");
 
+  // Frame indices stay below 2^47 for over eleven years at the highest fb, so a set top bit is
+  // a read that wrapped below frame 0. Its fetch would wait on the committed pointer for ever.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !first_frame_q[FrameIdxWidth-1])
+  else $error("%m: read starts below frame 0 at frame %0d", $signed(first_frame_q));
+
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StRun && !span_mode_q |-> array_base_q == job_i.scratch_base

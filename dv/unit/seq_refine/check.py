@@ -34,6 +34,13 @@ def expected(t_pre, t_post, ratio_base, mode, span):
                 span_end=post + span * ratio if span else None)
 
 
+def below(value, bound, limit):
+    """Whether the frame of a quantized value within bound of the exact one is below limit, or
+    None when the bound straddles a frame edge and the design may round either way."""
+    low, high = math.floor(value - bound) < limit, math.floor(value + bound) < limit
+    return low if low == high else None
+
+
 def check_record(name, got, want, mode, t_bound, zero_scale):
     l_nom, osr, fc_fb, sweep, offset, block_len, nblk, margin = mode
     status, ratio, rs_step, cd_in, cd_out, r_pre, r_post, rs_start, claim_end = got
@@ -59,7 +66,7 @@ def check_record(name, got, want, mode, t_bound, zero_scale):
         lo = max(lo, math.floor(want["span_end"] - bound_span) + margin + 1)
         hi = max(hi, math.floor(want["span_end"] + bound_span) + margin + 1)
     checks.append(("claim_end", lo <= claim_end <= hi))
-    return [f"{name} {what}" for what, ok in checks if not ok]
+    return [f"{name} {what} out of bound" for what, ok in checks if not ok]
 
 
 def main():
@@ -70,10 +77,13 @@ def main():
         return 1
     bad = 0
     refined_count = 0
+    counts = {"skipped": 0, "at the span limit": 0, "kept low start": 0,
+              "at the start limit": 0}
     for n, (c, r) in enumerate(zip(cases, results)):
         (t_pre, t_post, l_nom, osr_log2, n_log2, lg, lpc, d0, nblk, nco, cic, sweep, taps,
-         post_len, win, enable, status, r_pre, r_post) = c
-        coarse, refined = r[:9], r[9:]
+         post_len, win, enable, status, r_pre, r_post, skip_planned, low_planned) = c
+        coarse, refined, requests, no_peak = r[:9], r[9:18], r[18], r[19]
+        span_limit = win + -(-win // 64) + taps // 2 + 1
         osr = 1 << osr_log2
         sweep = F(signed(sweep, 32), 256)
         mode = (l_nom, osr, F(nco * 2 * cic, 2**32), sweep, d0 - osr * lpc, (1 << n_log2) + lg,
@@ -86,21 +96,44 @@ def main():
         errors = check_record("coarse", coarse, want, mode, t_bound,
                               t_post - t_pre == 256 * l_nom)
 
-        if enable and status == 0:
+        # The pass is skipped when the corrected t_pre is below the span limit, and a refined
+        # rs_start below half the prototype keeps the coarse values.
+        skip = bool(enable) and below(want["pre"], t_bound, span_limit)
+        if enable and skip is False:
+            counts["at the span limit"] += math.floor(want["pre"]) == span_limit
+        refined_want = expected(r_pre, r_post, want["ratio"], mode, 0)
+        refined_bound = 2 * abs(sweep) * HALF_LSB + F(1, 512)
+        low = (bool(enable) and skip is False and status == 0
+               and below(refined_want["start"], refined_bound + abs(d0 - osr * lpc) * HALF_LSB,
+                         taps // 2))
+        if low is False and enable and skip is False and status == 0:
+            counts["at the start limit"] += math.floor(refined_want["start"]) == taps // 2
+        if skip is None or low is None:
+            errors.append("case within the rounding bound of a limit")
+        counts["skipped"] += bool(skip)
+        counts["kept low start"] += bool(low)
+
+        errors += [f"{what} {got}, expected {want}" for what, got, want in (
+            ("planned skip", skip_planned, int(bool(skip))),
+            ("planned low start", low_planned, int(bool(low))),
+            ("pass requests", requests, int(enable and not skip)),
+            ("no-peak pulses", no_peak, int(enable and (skip or low or status == 1))),
+        ) if got != want]
+
+        if enable and status == 0 and not skip and not low:
             # Refined peaks keep the bias of the scale left after the coarse pass only. The
             # coarse scale inside the design is quantized, hence twice the bound.
             refined_count += 1
-            want = expected(r_pre, r_post, want["ratio"], mode, 0)
-            t_bound = 2 * abs(sweep) * HALF_LSB + F(1, 512)
-            errors += check_record("refined", refined, want, mode, t_bound,
+            errors += check_record("refined", refined, refined_want, mode, refined_bound,
                                    r_post - r_pre == 256 * l_nom)
         elif refined != coarse:
             errors.append("coarse values not kept")
         for e in errors:
-            print(f"case {n}: {e} out of bound")
+            print(f"case {n}: {e}")
         bad += len(errors)
-    print(f"{len(cases)} cases, {refined_count} refined, {bad} failures")
-    return 1 if bad or refined_count == 0 else 0
+    print(f"{len(cases)} cases, {refined_count} refined, "
+          + ", ".join(f"{v} {k}" for k, v in counts.items()) + f", {bad} failures")
+    return 1 if bad or refined_count == 0 or 0 in counts.values() else 0
 
 
 if __name__ == "__main__":

@@ -44,7 +44,8 @@ module tb;
     int unsigned cases;
     longint unsigned t_pre, t_post, r_pre, r_post;
     int unsigned l_nom, osr_log2, n_log2, lg, lpc, d0, nblk, nco, cic, sweep, taps;
-    int unsigned post_len, win, enable, status;
+    int unsigned post_len, win, enable, status, skip, low;
+    bit pass_expected;
     eu_job_t started;
     int unsigned requests_before;
     int unsigned no_peak_before;
@@ -68,7 +69,7 @@ module tb;
     )) begin
       fields = $fscanf(
           file_in,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           t_pre,
           t_post,
           l_nom,
@@ -87,9 +88,12 @@ module tb;
           enable,
           status,
           r_pre,
-          r_post
+          r_post,
+          skip,
+          low
       );
-      if (fields != 19) break;
+      if (fields != 21) break;
+      pass_expected      = enable != 0 && skip == 0;
 
       mode               = default_mode();
       mode.l_nom         = 24'(l_nom);
@@ -107,7 +111,7 @@ module tb;
       mode.refine_enable = enable[0];
       mode.refine_win    = 12'(win);
 
-      if (enable != 0) begin
+      if (pass_expected) begin
         u_refine.plan_status.push_back(refine_status_e'(status));
         u_refine.plan_t_pre.push_back(TimeWidth'(r_pre));
         u_refine.plan_t_post.push_back(TimeWidth'(r_post));
@@ -138,7 +142,7 @@ module tb;
       end
       if (!first_cmd_seen) fail($sformatf("case %0d issued no block", cases));
 
-      if (enable != 0) begin
+      if (pass_expected) begin
         if (u_refine.accepted != requests_before + 1)
           fail($sformatf("case %0d: %0d pass requests", cases, u_refine.accepted - requests_before
                ));
@@ -147,9 +151,10 @@ module tb;
         if (responses_at_first_cmd != 1)
           fail($sformatf("case %0d: first block before the pass answered", cases));
       end else if (u_refine.accepted != requests_before) begin
-        fail($sformatf("case %0d: pass requested while disabled", cases));
+        fail($sformatf("case %0d: pass requested while disabled or skipped", cases));
       end
-      if ((no_peak_pulses - no_peak_before) != ((enable != 0 && status == 1) ? 1 : 0))
+      if ((no_peak_pulses - no_peak_before)
+          != ((enable != 0 && (status == 1 || skip != 0 || low != 0)) ? 1 : 0))
         fail($sformatf("case %0d: %0d no-peak reports", cases, no_peak_pulses - no_peak_before));
       if (first_cmd_job.mode != mode) fail($sformatf("case %0d: mode snapshot differs", cases));
 
@@ -163,12 +168,13 @@ module tb;
       else if (cpl_log[$].ratio != first_cmd_job.ratio || cpl_log[$].t_pre != first_cmd_job.t_pre)
         fail($sformatf("case %0d: completion does not report the refined values", cases - 1));
 
-      $fwrite(file_out, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", started.status,
-              started.ratio, started.rs_step, started.cd_step_in, started.cd_step_out,
-              started.t_pre, started.t_post, started.rs_start, started.claim_end,
-              first_cmd_job.status, first_cmd_job.ratio, first_cmd_job.rs_step,
+      $fwrite(file_out, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+              started.status, started.ratio, started.rs_step, started.cd_step_in,
+              started.cd_step_out, started.t_pre, started.t_post, started.rs_start,
+              started.claim_end, first_cmd_job.status, first_cmd_job.ratio, first_cmd_job.rs_step,
               first_cmd_job.cd_step_in, first_cmd_job.cd_step_out, first_cmd_job.t_pre,
-              first_cmd_job.t_post, first_cmd_job.rs_start, first_cmd_job.claim_end);
+              first_cmd_job.t_post, first_cmd_job.rs_start, first_cmd_job.claim_end,
+              u_refine.accepted - requests_before, no_peak_pulses - no_peak_before);
       wait_cycles(8);
     end
     $fclose(file_in);
