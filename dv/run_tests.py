@@ -38,7 +38,10 @@ def top_lines_only(out):
     text = ["`verilator_config"]
     text += [f'coverage_off -file "*/rtl/{folder}/*"' for folder in folders]
     # Test files are named by folder and suffix, because the paths of RTL files run through dv/.
-    text += ['coverage_off -file "*/dv/tb/*"', 'coverage_off -file "*/dv/coverage/*"',
+    # A shared bench reaches the models through dv/top/bench/../../tb, so they are named by
+    # their own prefix as well.
+    text += ['coverage_off -file "*/dv/tb/*"', 'coverage_off -file "*/tb/eu_tb_*"',
+             'coverage_off -file "*verilated_std.sv"', 'coverage_off -file "*/dv/coverage/*"',
              'coverage_off -file "*/tb.sv"', 'coverage_off -file "*/bench.sv"',
              'coverage_off -file "*.svh"']
     config.write_text("\n".join(text) + "\n")

@@ -18,6 +18,9 @@ CIC_ORDER = 5          # stages of the decimating CIC
 FIR_COEF_FRAC = 17     # DDC FIR taps, signed 18-bit with 17 fractional bits
 RS_COEF_FRAC = 17      # resampler prototype, same format
 RS_PHASES = 64
+REFINE_WIN_MAX = 1024
+REFINE_COARSE_ERROR = 32   # fb samples of coarse peak error in the lower bound of W_r
+HFM_SWEEP_FRACTION = 0.39375  # swept band of the default sweeps, as a fraction of fb
 
 
 @dataclass
@@ -57,6 +60,10 @@ class Mode:
     snap_enable: bool = False
     seed: int = 1
     sweep_delay: float = 0.0       # fb samples per unit scale, filled by set_sweep_delay()
+    reference: str = "lfm"         # "hfm" for hyperbolic sweeps over sweep_hz
+    sweep_hz: float = 0.0
+    refine_enable: bool = False
+    refine_win: int = 64           # W_r, the reset value of REFINE
     tables: dict = field(default_factory=dict)
 
     # DERIVED RATES
@@ -178,6 +185,13 @@ class Mode:
             errors.append("dictionary")
         if not (64 <= self.pre_len <= 4096 and 64 <= self.post_len <= 4096):
             errors.append("reference")
+        if self.refine_enable:
+            span = self.l_nom + self.post_len + 2 * self.refine_win
+            sweep_raw = abs(int(round(self.sweep_delay * 256)))
+            claim = span + span // 64 + 2 * self.rs_taps + sweep_raw // 2 ** 13 + 32
+            if not self.osr * self.lg + REFINE_COARSE_ERROR <= self.refine_win <= REFINE_WIN_MAX \
+                    or claim > 2 ** self.ring_log2:
+                errors.append("refine")
         return errors
 
 
@@ -247,6 +261,43 @@ def lfm_reference(length, sweep_fraction, up=True):
     return ref
 
 
+# HYPERBOLIC SWEEPS
+def hfm_reference(length, fc_hz, fb_hz, sweep_hz):
+    """Baseband of a passband sweep whose period falls linearly from fc - sweep/2 to fc + sweep/2.
+
+    Dilating such a sweep only moves it in time, so the correlation loses nothing to the scale.
+    """
+    f_low, f_high = fc_hz - sweep_hz / 2, fc_hz + sweep_hz / 2
+    t = np.arange(length) / fb_hz
+    rate = (1 / f_low - 1 / f_high) * fb_hz / length
+    phase = -np.log1p(-rate * f_low * t) / rate - fc_hz * t
+    phase -= phase[length // 2]
+    return np.exp(2j * np.pi * phase)
+
+
+def hfm_sweep_delay(length, fc_hz, sweep_hz):
+    """Peak shift of the sweep in fb samples per unit scale, the host's sweep_delay."""
+    return length * (fc_hz + sweep_hz / 2) / sweep_hz
+
+
+def use_hfm(mode, sweep_hz=None):
+    """Hyperbolic preamble and postamble over sweep_hz (0.39 fb unless given) and their
+    sweep_delay. SWEEP_DELAY is one register, so both references must have one length."""
+    if mode.pre_len != mode.post_len:
+        raise ValueError("HFM references of unequal length have unequal sweep delays")
+    mode.reference = "hfm"
+    mode.sweep_hz = HFM_SWEEP_FRACTION * mode.fb if sweep_hz is None else sweep_hz
+    hfm_tables(mode)
+    mode.sweep_delay = hfm_sweep_delay(mode.pre_len, mode.fc_exact, mode.sweep_hz)
+    return mode
+
+
+def hfm_tables(mode):
+    for name, length in (("pre", mode.pre_len), ("post", mode.post_len)):
+        sweep = hfm_reference(length, mode.fc_exact, mode.fb, mode.sweep_hz)
+        mode.tables[name] = quantize_reference(sweep)
+
+
 def quantize_reference(ref):
     scale = 127 / np.max(np.abs(np.concatenate([ref.real, ref.imag])))
     return np.round(ref.real * scale) + 1j * np.round(ref.imag * scale)
@@ -257,6 +308,8 @@ def build_tables(mode):
     sweep = 0.9 * 2 * used / mode.osr
     mode.tables["pre"] = quantize_reference(lfm_reference(mode.pre_len, sweep, up=True))
     mode.tables["post"] = quantize_reference(lfm_reference(mode.post_len, sweep, up=True))
+    if mode.reference == "hfm":
+        hfm_tables(mode)
     mode.tables["fir"] = design_ddc_fir(mode)
     proto = design_rs_proto(mode)
     mode.tables["rs_proto"] = quantize(proto, RS_COEF_FRAC) / 2 ** RS_COEF_FRAC

@@ -82,8 +82,11 @@ class Detection:
     status: str
 
 
-def detect(mode, bb):
-    """Every packet in the stream, preamble then postamble in its Doppler window."""
+def detect(mode, bb, window_preambles=False):
+    """Every packet in the stream, preamble then postamble in its Doppler window.
+
+    With window_preambles, the preamble search goes on from the opening of a window that
+    closed without a postamble, as the detector correlates both references inside it."""
     mask = [c for c in range(bb.shape[1]) if (mode.det_mask >> c) & 1]
     x = bb[:, mask].sum(axis=1)
     pre, post = mode.tables["pre"], mode.tables["post"]
@@ -104,7 +107,7 @@ def detect(mode, bb):
         peak_post = find_peak(c_post, e_post, e_ref_post, mode.det_theta, mode.det_hold, low, high + 1)
         if peak_post is None:
             found.append(Detection(t_pre, np.nan, "no_postamble"))
-            cursor = int(high) + 1
+            cursor = int(low) if window_preambles else int(high) + 1
             continue
         t_post = fine_peak(c_post, peak_post)
         found.append(Detection(t_pre, t_post, "ok"))
@@ -302,6 +305,12 @@ class PacketResult:
     llr: np.ndarray = None
     post_snr_db: float = float("nan")
     omp_energy: list = field(default_factory=list)
+    # Refinement pass. t_pre and t_post above stay before the sweep correction, so that
+    # corrected_time(t_pre, scale) is the block start's time also for a refined packet.
+    refine: str = ""                   # "ok" or "no_peak" with the pass enabled
+    coarse_scale: float = float("nan")
+    job_t_pre: float = float("nan")    # the job record's times, as the completion reports them
+    job_t_post: float = float("nan")
 
 
 def process_packet(mode, bb, t_pre, t_post, chan_mask, tx_symbols=None, scale=None):
@@ -347,6 +356,24 @@ def process_packet(mode, bb, t_pre, t_post, chan_mask, tx_symbols=None, scale=No
     result.llr = saturate_llr(result.llr_float, mode.llr_gain)
     if tx_symbols is not None and err_power > 0:
         result.post_snr_db = 10 * np.log10(sig_power / err_power)
+    result.coarse_scale = scale
+    result.job_t_pre = corrected_time(mode, t_pre, scale)
+    result.job_t_post = corrected_time(mode, t_post, scale)
+    return result
+
+
+def refined_packet(mode, bb, det, chan_mask, tx_symbols=None):
+    """The packet half after the sequencer's refinement pass, when the mode enables it."""
+    import refine
+    if not mode.refine_enable:
+        return process_packet(mode, bb, det.t_pre, det.t_post, chan_mask, tx_symbols)
+    times = refine.sequencer_pass(mode, bb, det.t_pre, det.t_post, chan_mask)
+    shift = mode.sweep_delay * times.scale
+    result = process_packet(mode, bb, times.t_pre + shift, times.t_post + shift, chan_mask, tx_symbols,
+                            scale=times.scale)
+    result.refine = times.status
+    result.coarse_scale = times.coarse_scale
+    result.job_t_pre, result.job_t_post = times.t_pre, times.t_post
     return result
 
 
@@ -360,7 +387,7 @@ def receive(mode, adc, tx_symbols=None, chan_mask=None):
             results.append(PacketResult(det.t_pre, det.t_post, 0.0, det.status, mask))
             continue
         symbols = tx_symbols[i] if tx_symbols is not None and i < len(tx_symbols) else None
-        results.append(process_packet(mode, bb, det.t_pre, det.t_post, mask, symbols))
+        results.append(refined_packet(mode, bb, det, mask, symbols))
     return bb, results
 
 

@@ -3,6 +3,7 @@ from dataclasses import dataclass
 import numpy as np
 from scipy import signal
 
+import mode as modes
 import receiver
 
 FINE_STEPS = 16
@@ -12,22 +13,8 @@ SNAPSHOT = 4               # lags kept on each side of a chosen peak
 
 
 # HYPERBOLIC SWEEPS
-def hfm_reference(length, fc_hz, fb_hz, sweep_hz):
-    """Baseband of a passband sweep whose period falls linearly from fc - sweep/2 to fc + sweep/2.
-
-    Dilating such a sweep only moves it in time, so the correlation loses nothing to the scale.
-    """
-    f_low, f_high = fc_hz - sweep_hz / 2, fc_hz + sweep_hz / 2
-    t = np.arange(length) / fb_hz
-    rate = (1 / f_low - 1 / f_high) * fb_hz / length
-    phase = -np.log1p(-rate * f_low * t) / rate - fc_hz * t
-    phase -= phase[length // 2]
-    return np.exp(2j * np.pi * phase)
-
-
-def hfm_sweep_delay(length, fc_hz, sweep_hz):
-    """Peak shift of the sweep in fb samples per unit scale, the host's sweep_delay."""
-    return length * (fc_hz + sweep_hz / 2) / sweep_hz
+hfm_reference = modes.hfm_reference
+hfm_sweep_delay = modes.hfm_sweep_delay
 
 
 # FINE TIMING
@@ -76,6 +63,10 @@ def fine_offset(power):
 
 
 # REFINEMENT
+class NoPeak(Exception):
+    """The pass answers RefineNoPeak and the job keeps its coarse times."""
+
+
 @dataclass
 class Refinement:
     profile_pre: np.ndarray    # lags -w_r to w_r
@@ -121,6 +112,8 @@ def refine_profile(spans_pre, spans_post, ref_pre, ref_post, w_r, chan_mask, rea
     coarse reference start. Lags and profiles are indexed from -w_r, so entry i is lag i - w_r.
     """
     channels = [h for h in range(spans_pre.shape[0]) if (chan_mask >> h) & 1]
+    if w_r < SNAPSHOT or not channels:
+        raise NoPeak(f"window {w_r}, channels {chan_mask:02x}")
     c_pre = lag_correlation(np.asarray(spans_pre)[channels], ref_pre, w_r)
     c_post = lag_correlation(np.asarray(spans_post)[channels], ref_post, w_r)
     profile_pre = np.sum(np.abs(c_pre) ** 2, axis=0)
@@ -141,6 +134,8 @@ def refine_profile(spans_pre, spans_post, ref_pre, ref_post, w_r, chan_mask, rea
     # path strongest over both ends, then each end's own peak next to it
     low, high = SNAPSHOT, size - 1 - SNAPSHOT
     lags = np.arange(max(low, low - align), min(high, high - align) + 1)
+    if len(lags) == 0:
+        raise NoPeak(f"alignment {align} leaves no lag")
     both = profile_pre[lags] + profile_post[lags + align]
     chosen = int(lags[int(np.argmax(both))])
     peak_pre = best_near(profile_pre, chosen, reach, low, high)
@@ -196,3 +191,46 @@ def refine_job(mode, bb, t_pre, t_post, scale, w_r, chan_mask=0xFF, **options):
     new_post -= mode.sweep_delay * (refined - scale)
     rs_start = new_pre + (mode.d0 - mode.osr * mode.lpc) * (1 + refined)
     return RefinedJob(refined, new_pre, new_post, rs_start, found, raw_pre, raw_post)
+
+
+# THE SEQUENCER'S USE OF THE PASS
+@dataclass
+class JobTimes:
+    status: str                # "ok", or "no_peak" when the coarse values stay
+    coarse_scale: float
+    scale: float
+    t_pre: float               # job record times, sweep bias removed
+    t_post: float
+    job: RefinedJob = None
+
+
+def span_room(mode, t_pre_job):
+    """Frames between frame 0 and the first frame that the preamble span can read, from the job
+    record's t_pre. The sequencer skips the pass when this is negative."""
+    window = mode.refine_win
+    return (int(np.floor(t_pre_job)) - window - (window + 63) // 64 - mode.rs_taps // 2 - 1)
+
+
+def sequencer_pass(mode, bb, t_pre_raw, t_post_raw, chan_mask, start_rule=True):
+    """Coarse estimate from the detector's peaks, then the pass and the recomputed job record.
+
+    A pass without a usable peak, or a refined interval outside 1/2 to 2 of L_nom, keeps the
+    coarse values. A window above RefineWinMax is used as RefineWinMax. A job whose preamble span
+    would start below frame 0, or whose refined block start would lie below half the prototype,
+    keeps its coarse values too (start_rule off leaves both out, for diagnosis only)."""
+    coarse = receiver.doppler_scale(mode, t_pre_raw, t_post_raw)
+    t_pre = receiver.corrected_time(mode, t_pre_raw, coarse)
+    t_post = receiver.corrected_time(mode, t_post_raw, coarse)
+    kept = JobTimes("no_peak", coarse, coarse, t_pre, t_post)
+    if start_rule and span_room(mode, t_pre) < 0:
+        return kept
+    try:
+        job = refine_job(mode, bb, t_pre, t_post, coarse, min(mode.refine_win, modes.REFINE_WIN_MAX),
+                         chan_mask)
+    except NoPeak:
+        return kept
+    if not 0.5 <= 1 + job.scale < 2:
+        return kept
+    if start_rule and np.floor(job.rs_start) < mode.rs_taps // 2:
+        return kept
+    return JobTimes("ok", coarse, job.scale, job.t_pre, job.t_post, job)

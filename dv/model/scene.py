@@ -23,5 +23,8 @@ def read(path):
         if key == "path":
             setting["path"].append(tuple(float(v) for v in values))
         else:
-            setting[key] = float(values[0])
+            try:
+                setting[key] = float(values[0])
+            except ValueError:
+                setting[key] = values[0]
     return setting

@@ -162,6 +162,31 @@ def check_refinement(rng):
            f"error {refined:+.1e} (coarse {coarse:+.1e}), preamble start {start:+.3f} sample")
 
 
+# REFINEMENT IN THE RECEIVER
+def check_refined_receive(rng):
+    """One steady path at a = +1% and fc/B = 35 with the pass enabled, then disabled."""
+    mode = modes.Mode(fc_hz=140e3, cic_ratio=24, osr=2, n=128, lg=16, lpc=4, nblk=1, pre_len=96,
+                      post_len=96, gap=52, det_theta=0.15, det_hold=32, post_margin=32,
+                      refine_enable=True, refine_win=96)
+    modes.use_hfm(modes.build_tables(mode))
+    path = plant.Path(delay=0.0, gain=1.0, scale=0.01)
+    scene = stimulus.build_scenario([mode], [plant.Plant(paths=[path], snr_db=np.full(8, 30.0))],
+                                    seed=int(rng.integers(1 << 30)), lead_fb=160, tail_fb=300)
+    _, refined = receiver.receive(mode, scene.adc)
+    mode.refine_enable = False
+    _, coarse = receiver.receive(mode, scene.adc)
+    if len(refined) != 1 or len(coarse) != 1 or refined[0].status != "ok":
+        report("refinement in receive", False, f"{len(refined)} and {len(coarse)} packets")
+        return
+    r = refined[0]
+    job_ok = abs(receiver.corrected_time(mode, r.t_pre, r.scale) - r.job_t_pre) < 1e-9
+    report("refinement in receive at a = +1%",
+           r.refine == "ok" and abs(r.scale - 0.01) < 2e-5 and job_ok and coarse[0].refine == ""
+           and abs(coarse[0].scale - r.coarse_scale) < 1e-12,
+           f"refined error {r.scale - 0.01:+.1e}, coarse {r.coarse_scale - 0.01:+.1e}, pass "
+           f"{r.refine or 'off'}, job time consistent {job_ok}")
+
+
 # END TO END AT HIGH SNR
 def check_end_to_end(mode, rng):
     mode.sweep_delay = receiver.sweep_delay(mode)
@@ -215,6 +240,7 @@ def main():
     check_ddc(mode)
     check_peak(mode, rng)
     check_refinement(rng)
+    check_refined_receive(rng)
     check_end_to_end(mode, rng)
     check_top_checker()
     failed = RESULTS.count(False)

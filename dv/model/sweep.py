@@ -49,6 +49,45 @@ def point_modes(comb):
     return points
 
 
+def rtl_point(name, fc, bw, osr, n, lg, lpc, pilot_dp, omp_o, modulation, cp_mode, hydrophones,
+              scale, snr_db, nblk=1, ref_len=128, ring_log2=14):
+    """One RTL sweep point: the mode, the hydrophones in use and the plant's scale and SNR."""
+    fb = bw * osr
+    edge = n // 16 if osr == 2 else n // 8
+    mode = modes.Mode(fc_hz=fc, cic_ratio=int(round(modes.FS_HZ / (2 * fb))), osr=osr, n=n, lg=lg,
+                      lpc=lpc, cp_mode=cp_mode, nblk=nblk, edge_nulls=edge, pilot_dp=pilot_dp,
+                      omp_o=omp_o, modulation=modulation, pre_len=ref_len, post_len=ref_len,
+                      ring_log2=ring_log2, stats_enable=True, snap_enable=True)
+    mode.s_max = min(32, mode.pilot_count // 4)
+    mask = (1 << hydrophones) - 1
+    mode.hydro_mask = mask
+    mode.det_mask = mask
+    return {"name": name, "mode": mode, "hydrophones": hydrophones, "scale": scale,
+            "snr_db": snr_db}
+
+
+def rtl_points():
+    """Points of the RTL sweep, one packet each, chosen so that every range bound of the test
+    plan appears at least once.
+
+    A block at N 8,192 and B 4 kHz lasts 2 s, far beyond what the simulator can play, so N 8,192
+    runs at B 96 kHz and the smallest N at B 4 kHz."""
+    return [
+        rtl_point("N128_B4k_osr2_fc10k_O1_bpsk_zp_h8", 10e3, 4e3, 2, 128, 16, 4, 2, 1, "bpsk",
+                  False, 8, scale=0.01, snr_db=10.0),
+        rtl_point("N128_B4k_osr4_fc140k_O2_64qam_cp_h4", 140e3, 4e3, 4, 128, 16, 4, 2, 2, "64qam",
+                  True, 4, scale=-0.005, snr_db=25.0),
+        rtl_point("N128_B4k_osr2_fc140k_O2_qpsk_cp_h8", 140e3, 4e3, 2, 128, 16, 4, 2, 2, "qpsk",
+                  True, 8, scale=0.0, snr_db=25.0),
+        rtl_point("N256_B48k_osr2_fc60k_O2_qpsk_cp_h2", 60.5e3, 48e3, 2, 256, 32, 8, 2, 2, "qpsk",
+                  True, 2, scale=0.0, snr_db=15.0, nblk=2),
+        rtl_point("N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8", 40e3, 24e3, 4, 1024, 64, 8, 4, 4, "qpsk",
+                  False, 8, scale=0.01, snr_db=10.0),
+        rtl_point("N8192_B96k_osr2_fc60k_O4_16qam_zp_h1", 60e3, 96e3, 2, 8192, 256, 16, 4, 4,
+                  "16qam", False, 1, scale=0.005, snr_db=25.0, ref_len=256, ring_log2=16),
+    ]
+
+
 def run_trial(mode, scale, seed, write_dir=None):
     rng = np.random.default_rng(seed)
     modes.build_tables(mode)

@@ -324,7 +324,9 @@ def save_expected(setup, out, extra=None):
         meta["packets"].append({"status": r.status, "scale": float(r.scale), "t_pre": float(r.t_pre),
                                 "t_post": float(r.t_post),
                                 "plant_scale": float(setup.plants[i].paths[0].scale),
-                                "post_snr_db": float(r.post_snr_db)})
+                                "post_snr_db": float(r.post_snr_db),
+                                "job_t_pre": float(r.job_t_pre), "job_t_post": float(r.job_t_post),
+                                "coarse_scale": float(r.coarse_scale), "refine": r.refine})
         if r.status != "ok":
             continue
         arrays[f"llr_{i}"] = r.llr

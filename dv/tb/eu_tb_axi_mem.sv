@@ -76,6 +76,73 @@ module eu_tb_axi_mem #(
     return sum;
   endfunction
 
+  // Error windows for one direction only, on top of the ranges of both directions.
+  err_range_t  rd_err_ranges                                   [$];
+  err_range_t  wr_err_ranges                                   [$];
+  int unsigned rd_err_bursts;  // bursts answered with an error
+  int unsigned wr_err_bursts;
+
+  initial begin
+    addr_t       low;
+    addr_t       high;
+    int unsigned resp;
+    rd_err_bursts = 0;
+    wr_err_bursts = 0;
+    if ($value$plusargs(
+            {PlusargPrefix, "rd_err_low=%h"}, low
+        ) && $value$plusargs(
+            {PlusargPrefix, "rd_err_high=%h"}, high
+        )) begin
+      resp = 2;
+      void'($value$plusargs({PlusargPrefix, "rd_err_resp=%d"}, resp));
+      add_read_error_range(low, high, resp[1:0]);
+    end
+    if ($value$plusargs(
+            {PlusargPrefix, "wr_err_low=%h"}, low
+        ) && $value$plusargs(
+            {PlusargPrefix, "wr_err_high=%h"}, high
+        )) begin
+      resp = 2;
+      void'($value$plusargs({PlusargPrefix, "wr_err_resp=%d"}, resp));
+      add_write_error_range(low, high, resp[1:0]);
+    end
+  end
+
+  task automatic add_read_error_range(input addr_t low, input addr_t high, input logic [1:0] resp);
+    err_range_t range;
+    range.low  = low;
+    range.high = high;
+    range.resp = resp;
+    rd_err_ranges.push_back(range);
+  endtask
+
+  task automatic add_write_error_range(input addr_t low, input addr_t high, input logic [1:0] resp);
+    err_range_t range;
+    range.low  = low;
+    range.high = high;
+    range.resp = resp;
+    wr_err_ranges.push_back(range);
+  endtask
+
+  function automatic logic [1:0] direction_resp(input bit is_read, input addr_t addr,
+                                                input int unsigned len);
+    addr_t last = addr + ((addr_t'(len) + 1) << 4) - 1;
+    logic [1:0] resp = burst_resp(addr, len);
+    if (resp != AxiRespOkay) return resp;
+    if (is_read) begin
+      foreach (rd_err_ranges[i]) begin
+        if (addr <= rd_err_ranges[i].high && last >= rd_err_ranges[i].low)
+          return rd_err_ranges[i].resp;
+      end
+    end else begin
+      foreach (wr_err_ranges[i]) begin
+        if (addr <= wr_err_ranges[i].high && last >= wr_err_ranges[i].low)
+          return wr_err_ranges[i].resp;
+      end
+    end
+    return AxiRespOkay;
+  endfunction
+
   // CHANNEL ENGINE
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,8 +176,9 @@ module eu_tb_axi_mem #(
         burst.addr = axi_req_i.aw.addr;
         burst.len  = axi_req_i.aw.len;
         burst.beat = '0;
-        burst.resp = burst_resp(burst.addr, burst.len);
+        burst.resp = direction_resp(1'b0, burst.addr, burst.len);
         burst.due  = '0;
+        if (burst.resp != AxiRespOkay) wr_err_bursts++;
         aw_wait.push_back(burst);
         wr_outstanding[burst.id]++;
         if (wr_outstanding[burst.id] > wr_outstanding_max[burst.id])
@@ -129,8 +197,9 @@ module eu_tb_axi_mem #(
         burst.addr = axi_req_i.ar.addr;
         burst.len  = axi_req_i.ar.len;
         burst.beat = '0;
-        burst.resp = burst_resp(burst.addr, burst.len);
+        burst.resp = direction_resp(1'b1, burst.addr, burst.len);
         burst.due  = cycle + 64'(pick_latency());
+        if (burst.resp != AxiRespOkay) rd_err_bursts++;
         r_pend[burst.id].push_back(burst);
         rd_outstanding[burst.id]++;
         if (rd_outstanding[burst.id] > rd_outstanding_max[burst.id])

@@ -336,6 +336,10 @@ package eu_tb_sig_pkg;
     int gap_fb = 96;  // silence between packets
     int packets = 1;  // packets to send, then silence
     bit postamble = 1'b1;
+    bit no_postamble[int];  // packets sent without their postamble
+    int gap_after[int];  // gap after a packet in place of gap_fb, may be negative
+    eu_tb_mode next_mode;  // mode of the packets from next_mode_from on
+    int next_mode_from = -1;
 
     // last packet built
     real packet_re[];
@@ -482,7 +486,9 @@ package eu_tb_sig_pkg;
         packet_re[mode.d0+i] = up_re[i];
         packet_im[mode.d0+i] = up_im[i];
       end
-      if (postamble) place_reference(mode.post_re, mode.post_im, mode.l_nom);
+      if (postamble && !no_postamble.exists(built)) begin
+        place_reference(mode.post_re, mode.post_im, mode.l_nom);
+      end
 
       if (bits_fd != 0) begin
         string text = "";
@@ -540,9 +546,13 @@ package eu_tb_sig_pkg;
       longint offset;
       longint due = (built == 0) ? longint'(lead_fb) : next_packet_fb;
       if (built < packets && index == due) begin
+        if (next_mode_from >= 0 && built == next_mode_from) mode = next_mode;
         build_packet();
         packet_start.push_back(index);
-        next_packet_fb = index + mode.packet_fb() + gap_fb;
+        // A negative gap starts the next packet inside this one's slot and cuts what is left
+        // of it, so it suits a packet sent without its postamble.
+        next_packet_fb = index + mode.packet_fb() +
+            (gap_after.exists(built - 1) ? gap_after[built-1] : gap_fb);
       end
       re = 0.0;
       im = 0.0;
@@ -741,6 +751,12 @@ package eu_tb_sig_pkg;
     real fade_hz[$];
     real fade_depth[$];
 
+    // gain envelopes, by path: g0 before t0, g1 after t1, linear in between (receive time)
+    real ramp_t0[int];
+    real ramp_t1[int];
+    real ramp_g0[int];
+    real ramp_g1[int];
+
     // hydrophones
     real offset_s[NumHydrophones];  // extra delay along the array
     real snr_db[NumHydrophones];
@@ -779,6 +795,22 @@ package eu_tb_sig_pkg;
       this.scale.push_back(scale);
       this.fade_hz.push_back(fade_hz);
       this.fade_depth.push_back(fade_depth);
+    endfunction
+
+    function void set_ramp(input int path, input real t0_s, input real t1_s, input real g0,
+                           input real g1);
+      ramp_t0[path] = t0_s;
+      ramp_t1[path] = t1_s;
+      ramp_g0[path] = g0;
+      ramp_g1[path] = g1;
+    endfunction
+
+    function real ramp_gain(input int path, input real t_s);
+      if (!ramp_t0.exists(path)) return 1.0;
+      if (t_s <= ramp_t0[path]) return ramp_g0[path];
+      if (t_s >= ramp_t1[path]) return ramp_g1[path];
+      return ramp_g0[path] + (ramp_g1[path] - ramp_g0[path]) * (t_s - ramp_t0[path]) /
+          (ramp_t1[path] - ramp_t0[path]);
     endfunction
 
     // Call once after the paths and hydrophones are set.
@@ -859,13 +891,14 @@ package eu_tb_sig_pkg;
           real angle = 2.0 * Pi * (cycles - $floor(cycles));
           real g_re = gain_re[p] * fade_re[h][p] - gain_im[p] * fade_im[h][p];
           real g_im = gain_re[p] * fade_im[h][p] + gain_im[p] * fade_re[h][p];
+          real envelope = ramp_gain(p, frame / FsHz);
           real s_re;
           real s_im;
           real y_re;
           real y_im;
           read_at(position, s_re, s_im);
-          y_re = g_re * s_re - g_im * s_im;
-          y_im = g_re * s_im + g_im * s_re;
+          y_re = envelope * (g_re * s_re - g_im * s_im);
+          y_im = envelope * (g_re * s_im + g_im * s_re);
           sum += y_re * $cos(angle) - y_im * $sin(angle);
         end
         if (noise_on) sum += noise_scale[h] * noise.shape(h, rng.normal());

@@ -4,38 +4,156 @@ module tb;
 
   eu_tb_env #(.WatchdogCycles(12_000_000)) env ();
 
+  /* verilator lint_off UNUSEDPARAM */
+  `include "eu_reg_map.svh"
+  /* verilator lint_on UNUSEDPARAM */
+  `include "eu_top_capture.svh"
+
   // SCENE
   longint unsigned tx_seed;
   longint unsigned plant_seed;
-  int              packets;
-  int              lead_fb;
-  int              gap_fb;
-  int              tail_fb;
-  real             snr_db;
-  real             path_delay     [$];
-  real             path_gain      [$];
-  real             path_phase     [$];
-  real             path_scale     [$];
-  real             path_fade_hz   [$];
-  real             path_fade_depth[$];
+  int packets;
+  int lead_fb;
+  int gap_fb;
+  int tail_fb;
+  real snr_db;
+  real path_delay[$];
+  real path_gain[$];
+  real path_phase[$];
+  real path_scale[$];
+  real path_fade_hz[$];
+  real path_fade_depth[$];
+  bit pinned;  // capture enabled by start_pinned, on the grid of grid.txt
+  longint wait_cycles;  // allowed after the last stimulus frame
+  int missing_post[$];
+  real level[NumHydrophones];  // 0 dead, above 1 overdriven
+  int next_mode_from;  // packets in the mode of config_next.txt from here on
+  longint change_frame;  // config_next.txt is played once this many frames are sent
+  int jobs;  // completions to wait for, the packet count unless given
+  int gap_after_packet[$];  // gap after that packet in fb samples, in place of gap_fb
+  int gap_after_fb[$];
+  int ramp_path[$];  // gain envelope of a path, times in seconds of receive time
+  real ramp_t0[$];
+  real ramp_t1[$];
+  real ramp_g0[$];
+  real ramp_g1[$];
+  longint event_frame[$];  // host actions once this many ADC frames are sent, in order
+  string event_kind[$];  // write, dump or read
+  logic [39:0] event_addr[$];
+  longint unsigned event_value[$];  // data of a write, bytes of a dump
+  string event_name[$];  // file of a dump
+  int events_played;
+  longint tdm_reset_frame;  // TDM reset once this many frames are sent
+  int tdm_reset_held;  // whole frames held in reset after the one it cuts
+  longint core_reset_frame;  // core reset in a W burst from this frame on, then config_after.txt
+  int core_reset_cycles;
+  bit settle;  // after the jobs, play the rest of the stimulus and expect no further packet
+  string final_config;  // played after the jobs, for its read checks
+  bit watch_job;  // log the first job's start and the end of its refinement pass
+  real adc_level_dbfs;  // signal level at the ADC, lower for ambient noise far below the band
+  longint abort_in_pass;  // abort the first job this many cycles after it starts, -1 for none
 
   task automatic read_scene(input string file_name);
     int    fd;
     string key;
     real   value[6];
+    int    number;
+    pinned           = 1'b0;
+    wait_cycles      = 1_000_000;
+    next_mode_from   = -1;
+    change_frame     = -1;
+    jobs             = 0;
+    events_played    = 0;
+    tdm_reset_frame  = -1;
+    core_reset_frame = -1;
+    settle           = 1'b0;
+    final_config     = "";
+    watch_job        = 1'b0;
+    adc_level_dbfs   = -30.0;
+    abort_in_pass    = -1;
+    foreach (level[h]) level[h] = 1.0;
     fd = $fopen(file_name, "r");
     if (fd == 0) $fatal(1, "tb: cannot open %s", file_name);
     while ($fscanf(
         fd, "%s", key
     ) == 1) begin
       case (key)
-        "tx_seed":    void'($fscanf(fd, "%d", tx_seed));
-        "plant_seed": void'($fscanf(fd, "%d", plant_seed));
-        "packets":    void'($fscanf(fd, "%d", packets));
-        "lead_fb":    void'($fscanf(fd, "%d", lead_fb));
-        "gap_fb":     void'($fscanf(fd, "%d", gap_fb));
-        "tail_fb":    void'($fscanf(fd, "%d", tail_fb));
-        "snr_db":     void'($fscanf(fd, "%f", snr_db));
+        "tx_seed":        void'($fscanf(fd, "%d", tx_seed));
+        "plant_seed":     void'($fscanf(fd, "%d", plant_seed));
+        "packets":        void'($fscanf(fd, "%d", packets));
+        "lead_fb":        void'($fscanf(fd, "%d", lead_fb));
+        "gap_fb":         void'($fscanf(fd, "%d", gap_fb));
+        "tail_fb":        void'($fscanf(fd, "%d", tail_fb));
+        "snr_db":         void'($fscanf(fd, "%f", snr_db));
+        "pinned":         void'($fscanf(fd, "%d", pinned));
+        "wait_cycles":    void'($fscanf(fd, "%d", wait_cycles));
+        "next_mode_from": void'($fscanf(fd, "%d", next_mode_from));
+        "change_frame":   void'($fscanf(fd, "%d", change_frame));
+        "settle":         void'($fscanf(fd, "%d", settle));
+        "final_config":   void'($fscanf(fd, "%s", final_config));
+        "watch_job":      void'($fscanf(fd, "%d", watch_job));
+        "adc_level_dbfs": void'($fscanf(fd, "%f", adc_level_dbfs));
+        "abort_in_pass":  void'($fscanf(fd, "%d", abort_in_pass));
+        "tdm_reset": begin
+          if ($fscanf(fd, "%d %d", tdm_reset_frame, tdm_reset_held) != 2) begin
+            $fatal(1, "tb: bad tdm_reset line");
+          end
+        end
+        "core_reset": begin
+          if ($fscanf(fd, "%d %d", core_reset_frame, core_reset_cycles) != 2) begin
+            $fatal(1, "tb: bad core_reset line");
+          end
+        end
+        "missing_post": begin
+          if ($fscanf(fd, "%d", number) != 1) $fatal(1, "tb: bad missing_post line");
+          missing_post.push_back(number);
+        end
+        "jobs":           void'($fscanf(fd, "%d", jobs));
+        "gap_after": begin
+          int gap;
+          if ($fscanf(fd, "%d %d", number, gap) != 2) $fatal(1, "tb: bad gap_after line");
+          gap_after_packet.push_back(number);
+          gap_after_fb.push_back(gap);
+        end
+        "ramp": begin
+          if ($fscanf(
+                  fd, "%d %f %f %f %f", number, value[0], value[1], value[2], value[3]
+              ) != 5) begin
+            $fatal(1, "tb: bad ramp line in %s", file_name);
+          end
+          ramp_path.push_back(number);
+          ramp_t0.push_back(value[0]);
+          ramp_t1.push_back(value[1]);
+          ramp_g0.push_back(value[2]);
+          ramp_g1.push_back(value[3]);
+        end
+        "event": begin
+          longint        at;
+          string         kind;
+          logic   [39:0] addr;
+          longint        data = 0;
+          string         name = "";
+          if ($fscanf(fd, "%d %s %h", at, kind, addr) != 3) $fatal(1, "tb: bad event line");
+          case (kind)
+            "write": if ($fscanf(fd, "%h", data) != 1) $fatal(1, "tb: bad write event");
+            "dump":  if ($fscanf(fd, "%d %s", data, name) != 2) $fatal(1, "tb: bad dump event");
+            "read":  ;
+            default: $fatal(1, "tb: unknown event %s", kind);
+          endcase
+          event_frame.push_back(at);
+          event_kind.push_back(kind);
+          event_addr.push_back(addr);
+          event_value.push_back(data);
+          event_name.push_back(name);
+        end
+        "level": begin
+          if ($fscanf(
+                  fd, "%d %f", number, value[0]
+              ) != 2 || number < 0 || number >= NumHydrophones) begin
+            $fatal(1, "tb: bad level line in %s", file_name);
+          end
+          level[number] = value[0];
+        end
         "path": begin
           if ($fscanf(
                   fd,
@@ -56,20 +174,25 @@ module tb;
           path_fade_hz.push_back(value[4]);
           path_fade_depth.push_back(value[5]);
         end
-        default:      $fatal(1, "tb: unknown scene line %s", key);
+        default:          $fatal(1, "tb: unknown scene line %s", key);
       endcase
     end
     $fclose(fd);
+    if (jobs == 0) jobs = packets;
     if (packets == 0 || path_delay.size() == 0)
       $fatal(1, "tb: %s has no packets or paths", file_name);
   endtask
 
   // MODELS
-  function automatic eu_tb_tx new_tx(input eu_tb_mode mode);
+  function automatic eu_tb_tx new_tx(input eu_tb_mode mode, input eu_tb_mode next_mode);
     eu_tb_tx tx = new(mode, tx_seed);
     tx.packets = packets;
     tx.lead_fb = lead_fb;
-    tx.gap_fb  = gap_fb;
+    tx.gap_fb = gap_fb;
+    tx.next_mode = next_mode;
+    tx.next_mode_from = next_mode_from;
+    foreach (missing_post[i]) tx.no_postamble[missing_post[i]] = 1'b1;
+    foreach (gap_after_packet[i]) tx.gap_after[gap_after_packet[i]] = gap_after_fb[i];
     return tx;
   endfunction
 
@@ -81,22 +204,270 @@ module tb;
       plant.add_path(path_delay[p], path_gain[p], path_phase[p], path_scale[p], path_fade_hz[p],
                      path_fade_depth[p]);
     end
-    for (int h = 0; h < NumHydrophones; h++) plant.snr_db[h] = snr_db;
+    foreach (ramp_path[i]) begin
+      plant.set_ramp(ramp_path[i], ramp_t0[i], ramp_t1[i], ramp_g0[i], ramp_g1[i]);
+    end
+    for (int h = 0; h < NumHydrophones; h++) begin
+      plant.snr_db[h] = snr_db;
+      plant.level[h]  = level[h];
+    end
     plant.noise_on = noise_on;
     return plant;
   endfunction
 
-  function automatic longint stream_frames(input eu_tb_mode mode);
+  function automatic longint stream_frames(input eu_tb_mode mode, input eu_tb_mode next_mode);
     real longest = 0.0;
-    real span_fb;
+    real span_fb = lead_fb + tail_fb;
     foreach (path_scale[p]) if (path_scale[p] > longest) longest = path_scale[p];
-    span_fb = lead_fb + packets * (mode.packet_fb() * (1.0 + longest) + gap_fb) + tail_fb;
+    for (int k = 0; k < packets; k++) begin
+      eu_tb_mode own = (next_mode_from >= 0 && k >= next_mode_from) ? next_mode : mode;
+      span_fb += own.packet_fb() * (1.0 + longest) + gap_fb;
+    end
+    foreach (gap_after_fb[i]) span_fb += gap_after_fb[i] - gap_fb;
     return longint'($ceil(span_fb * 2 * mode.cic_ratio));
   endfunction
+
+  // EVENTS
+  // Each event is logged with the committed pointer, STATUS and the interrupt causes seen so far.
+  task automatic play_event(input int i, input int fd);
+    logic [31:0] value = '0;
+    logic [31:0] commit_lo;
+    logic [31:0] status;
+    logic [31:0] causes;
+    case (event_kind[i])
+      "write": env.host.write_ok(event_addr[i][11:0], event_value[i][31:0]);
+      "dump":  env.dump(event_addr[i], int'(event_value[i]), event_name[i]);
+      default: env.host.read_ok(event_addr[i][11:0], value);
+    endcase
+    env.service_irq(causes);
+    env.irq_causes |= causes;
+    env.host.read_ok(EuRegCommitPtrLo, commit_lo);
+    env.host.read_ok(EuRegStatus, status);
+    $fdisplay(fd, "%s %0d %0d %0d %08h %08h %08h %08h", event_kind[i], event_frame[i],
+              env.adc.frames_sent, env.cycle, commit_lo, status, env.irq_causes, value);
+  endtask
+
+  task automatic wait_with_events(input longint unsigned limit, output bit reached);
+    longint unsigned start = env.cycle;
+    int              fd = 0;
+    reached = 1'b0;
+    if (event_frame.size() != 0) begin
+      fd = $fopen("events.txt", "w");
+      if (fd == 0) $fatal(1, "tb: cannot open events.txt");
+    end
+    while (events_played < event_frame.size() && env.cycle - start < limit && !reached) begin
+      if (longint'(env.adc.frames_sent) >= event_frame[events_played]) begin
+        play_event(events_played, fd);
+        events_played++;
+      end else begin
+        env.wait_jobs(jobs[15:0], 1, reached);
+      end
+    end
+    if (fd != 0) $fclose(fd);
+    if (!reached && env.cycle - start < limit) begin
+      env.wait_jobs(jobs[15:0], limit - (env.cycle - start), reached);
+    end
+  endtask
+
+  // RESETS IN TRAFFIC
+  // rising edge of the bit clock that samples a frame sync
+  task automatic wait_sync();
+    do @(posedge env.tdm_bclk); while (!env.tdm_fsync);
+  endtask
+
+  // TDM reset alone, asserted on bit 32 of a frame. It is released on bit 62 of the last frame
+  // held, so the next frame sync is sampled on the third rising edge after the release, the first
+  // one that the deserializer may take.
+  task automatic tdm_reset_event(output bit ok);
+    logic [31:0] value;
+    logic [31:0] pointer;
+    longint unsigned ring_writes;
+    longint unsigned frames_then;
+    ok = 1'b1;
+    while (env.adc.frames_sent < tdm_reset_frame) @(posedge env.clk);
+    wait_sync();
+    repeat (32) @(negedge env.tdm_bclk);
+    env.tdm_rst_n = 1'b0;
+    repeat (tdm_reset_held) wait_sync();
+    repeat (62) @(negedge env.tdm_bclk);
+    env.tdm_rst_n = 1'b1;
+    $display("tb: TDM reset over %0d frames, released at frame %0d", tdm_reset_held,
+             env.adc.frames_sent);
+
+    // APB in the first core cycle after the release
+    env.host.read_expect(EuRegId, EuRegReset[0]);
+    env.host.read_ok(EuRegCaptureGaps, value);
+    if (value != 1) begin
+      $display("tb: CAPTURE_GAPS %0d after one TDM reset", value);
+      ok = 1'b0;
+    end
+
+    // No frame arrives while the TDM side is held, so the ring writer may have nothing to write
+    // during the reset. Its bursts and committed pointer are looked for over the next 40 frames,
+    // more than the 32 ADC frames of one ring burst at R = 2.
+    env.host.read_ok(EuRegCommitPtrLo, pointer);
+    ring_writes = env.proto.aw_count;
+    frames_then = env.adc.frames_total;
+    while (env.adc.frames_total < frames_then + 40) @(posedge env.clk);
+    env.host.read_ok(EuRegCommitPtrLo, value);
+    if (env.proto.aw_count == ring_writes || value == pointer) begin
+      $display("tb: ring writer idle after the TDM reset, pointer %08h then %08h", pointer, value);
+      ok = 1'b0;
+    end
+  endtask
+
+  // Core and memory reset part way through a W burst, then the host sets the block up again
+  // from config_after.txt.
+  task automatic core_reset_event(output bit ok);
+    longint unsigned quiet_aw;
+    longint unsigned quiet_w;
+    longint unsigned quiet_ar;
+    ok = 1'b1;
+    while (env.adc.frames_sent < core_reset_frame) @(posedge env.clk);
+    for (int i = 0; i < 200_000; i++) begin
+      @(posedge env.clk);
+      if (env.proto.w_beats > 0 && env.axi_req.w_valid) break;
+    end
+    if (env.proto.w_beats == 0) begin
+      $display("tb: no W burst in flight to cut, the reset lands between bursts");
+      ok = 1'b0;
+    end
+    $display("tb: core reset after beat %0d of a W burst at cycle %0d", env.proto.w_beats,
+             env.cycle);
+    env.core_reset(core_reset_cycles);
+
+    // APB in the first cycle out of reset
+    quiet_aw = env.proto.aw_count;
+    quiet_w  = env.proto.w_count;
+    quiet_ar = env.proto.ar_count;
+    env.host.read_expect(EuRegId, EuRegReset[0]);
+    env.host.read_expect(EuRegCtrl, EuRegReset[2]);
+
+    // The checker forgets open transactions at the reset, so a survivor shows up as traffic.
+    // With capture off and no descriptor posted the port must stay quiet until the host sets the
+    // block up again. The wait is twelve whole frames, a multiple of 2R, so that the capture
+    // enable keeps the decimation phase that the setup alone gives it.
+    repeat (int'(12.0 * 128.0 * env.adc.half_period / 3.0ns)) @(posedge env.clk);
+    if (env.proto.aw_count != quiet_aw || env.proto.w_count != quiet_w ||
+        env.proto.ar_count != quiet_ar) begin
+      $display("tb: AXI traffic after the reset before any setup, %0d AW %0d W %0d AR",
+               env.proto.aw_count - quiet_aw, env.proto.w_count - quiet_w,
+               env.proto.ar_count - quiet_ar);
+      ok = 1'b0;
+    end
+    env.run_config("config_after.txt");
+  endtask
+
+  // The rest of the stimulus must open no further packet.
+  task automatic settle_check(output bit ok);
+    logic [31:0] value;
+    ok = 1'b1;
+    env.adc.wait_done();
+    repeat (200_000) @(posedge env.clk);
+    env.host.read_ok(EuRegDescHead, value);
+    if (value[EuDescHeadIndexLsb+:EuDescHeadIndexWidth] != jobs[15:0]) begin
+      $display("tb: descriptor head at %0d, a packet was found that was not sent",
+               value[EuDescHeadIndexLsb+:EuDescHeadIndexWidth]);
+      ok = 1'b0;
+    end
+  endtask
+
+  // Interrupt causes seen over the run and the final STATUS, for the test's checks
+  task automatic write_irq_log(input string path);
+    logic [31:0] causes;
+    logic [31:0] status;
+    int          fd;
+    env.service_irq(causes);
+    env.irq_causes |= causes;
+    env.host.read_ok(EuRegStatus, status);
+    fd = $fopen(path, "w");
+    if (fd == 0) $fatal(1, "tb: cannot open %s", path);
+    $fdisplay(fd, "irq_causes %08h", env.irq_causes);
+    $fdisplay(fd, "status %08h", status);
+    $fdisplay(fd, "mem_err_bursts %0d %0d", env.mem.rd_err_bursts, env.mem.wr_err_bursts);
+    $fclose(fd);
+  endtask
+
+  // FIRST JOB SEEN FROM THE HOST
+  // STATUS is polled until the first job is active. JOB_RATIO then holds the coarse ratio until
+  // the sequencer writes the refined one, so its first change marks the end of the pass. With
+  // abort_in_pass the host aborts instead and follows the job and the claims to their release.
+  // One line per step goes to job_watch.txt: name, cycle, STATUS, JOB_STATUS, JOB_RATIO and
+  // REFINE_NO_PEAK.
+  task automatic log_job(input int fd, input string name, output logic [31:0] status,
+                         output logic [63:0] ratio);
+    logic [31:0] job;
+    logic [31:0] no_peak;
+    env.host.read_ok(EuRegStatus, status);
+    env.host.read_ok(EuRegJobStatus, job);
+    env.host.read_ok(EuRegJobRatioLo, ratio[31:0]);
+    env.host.read_ok(EuRegJobRatioHi, ratio[63:32]);
+    env.host.read_ok(EuRegRefineNoPeak, no_peak);
+    $fdisplay(fd, "%s %0d %08h %08h %09h %0d", name, env.cycle, status, job, ratio, no_peak);
+  endtask
+
+  task automatic watch_first_job(input longint unsigned limit);
+    longint unsigned        start = env.cycle;
+    longint unsigned        seen;
+    logic            [31:0] status;
+    logic            [31:0] ctrl;
+    logic            [63:0] ratio;
+    logic            [63:0] coarse;
+    int                     fd;
+    fd = $fopen("job_watch.txt", "w");
+    if (fd == 0) $fatal(1, "tb: cannot open job_watch.txt");
+    do begin
+      repeat (256) @(posedge env.clk);
+      env.host.read_ok(EuRegStatus, status);
+    end while (!status[EuStatusJobActiveLsb] && env.cycle - start < limit);
+    if (!status[EuStatusJobActiveLsb]) begin
+      $fdisplay(fd, "no_job %0d", env.cycle);
+      $fclose(fd);
+      return;
+    end
+    log_job(fd, "active", status, coarse);
+    seen = env.cycle;
+
+    // end of the pass
+    if (abort_in_pass < 0) begin
+      do begin
+        repeat (32) @(posedge env.clk);
+        log_job(fd, "poll", status, ratio);
+      end while (status[EuStatusJobActiveLsb] && ratio == coarse && env.cycle - start < limit);
+      // A refined ratio equal to the coarse one shows only as the job's end.
+      log_job(fd, status[EuStatusJobActiveLsb] && ratio != coarse ? "refined" : "ended", status,
+              ratio);
+      $fclose(fd);
+      return;
+    end
+
+    // abort, then the job's end and the release of every claim
+    while (env.cycle < seen + longint'(abort_in_pass)) @(posedge env.clk);
+    log_job(fd, "before_abort", status, ratio);
+    ctrl = '0;
+    ctrl[EuCtrlCaptureEnLsb] = 1'b1;
+    ctrl[EuCtrlDetEnLsb] = 1'b1;
+    ctrl[EuCtrlAbortLsb] = 1'b1;
+    env.host.write_ok(EuRegCtrl, ctrl);
+    $fdisplay(fd, "abort %0d", env.cycle);
+    do begin
+      repeat (32) @(posedge env.clk);
+      env.host.read_ok(EuRegStatus, status);
+    end while (status[EuStatusJobActiveLsb] && env.cycle - start < limit);
+    log_job(fd, "inactive", status, ratio);
+    do begin
+      repeat (32) @(posedge env.clk);
+      env.host.read_ok(EuRegStatus, status);
+    end while (status[EuStatusClaimsHeldLsb] && !status[EuStatusJobActiveLsb] &&
+               env.cycle - start < limit);
+    log_job(fd, status[EuStatusClaimsHeldLsb] ? "claims_held" : "claims_free", status, ratio);
+    $fclose(fd);
+  endtask
 
   // TEST
   task automatic run_test();
     eu_tb_mode       mode = new();
+    eu_tb_mode       next_mode = new();
     eu_tb_tx         tx;
     eu_tb_tx         clean_tx;
     eu_tb_plant      plant;
@@ -112,18 +483,26 @@ module tb;
     adc_frame_t      frame;
     bit              reached;
     bit              stimulus_ok = 1'b1;
+    bit              event_ok = 1'b1;
+    bit              settle_ok = 1'b1;
 
     void'($value$plusargs("seed=%d", seed));
     read_scene("scene.txt");
-    env.start_up(20 + seed % 7);
+    if (pinned) start_up_counted(20 + seed % 7);
+    else env.start_up(20 + seed % 7);
     env.run_config("config.txt");
     mode.load_config("config.txt");
-    frames = stream_frames(mode);
+    if (next_mode_from >= 0) begin
+      next_mode.load_config("config.txt");
+      next_mode.load_config("config_next.txt");
+    end
+    frames = stream_frames(mode, next_mode);
 
     // noise-free capture, made ahead in zero time
-    clean_tx = new_tx(mode);
+    clean_tx = new_tx(mode, next_mode);
     clean_plant = new_plant(mode, clean_tx, 1'b0);
     clean_converter = new(clean_plant);
+    clean_converter.level_dbfs = adc_level_dbfs;
     clean_converter.write_hex_to("adc_clean.hex");
     clean_converter.start();
     repeat (frames) void'(clean_converter.next_frame());
@@ -131,24 +510,42 @@ module tb;
     clean_converter.hex_fd = 0;
 
     // noisy capture, streamed through the driver
-    tx = new_tx(mode);
+    tx = new_tx(mode, next_mode);
     tx.write_bits_to("tx_bits.txt");
     plant = new_plant(mode, tx, 1'b1);
     converter = new(plant, link);
+    converter.level_dbfs = adc_level_dbfs;
     converter.write_hex_to("adc.hex");
     converter.start();
     env.adc.attach(link);
-    env.adc.start();
     fork
       converter.run(frames);
     join_none
+    if (pinned) start_pinned();
+    else env.adc.start();
     $display("tb: %0d ADC frames planned, %0d packets, %0d paths, SNR %.1f dB", frames, packets,
              path_delay.size(), snr_db);
 
-    env.wait_jobs(packets[15:0],
-                  longint'(real'(frames) * 128.0 * env.adc.half_period / 3.0ns) + 1_000_000,
-                  reached);
-    if (!reached) $display("tb: only part of the %0d jobs completed", packets);
+    // next mode, left pending until the open packet closes
+    if (change_frame >= 0) begin
+      while (env.adc.frames_sent < change_frame) @(posedge env.clk);
+      env.run_config("config_next.txt");
+      $display("tb: config_next.txt played at frame %0d", env.adc.frames_sent);
+    end
+    if (tdm_reset_frame >= 0) tdm_reset_event(event_ok);
+    if (core_reset_frame >= 0) core_reset_event(event_ok);
+    if (watch_job || abort_in_pass >= 0) begin
+      watch_first_job(longint'(real'(frames) * 128.0 * env.adc.half_period / 3.0ns) + wait_cycles);
+    end
+
+    wait_with_events(longint'(real'(frames) * 128.0 * env.adc.half_period / 3.0ns) + wait_cycles,
+                     reached);
+    if (!reached) $display("tb: only part of the %0d jobs completed", jobs);
+    if (events_played != event_frame.size()) begin
+      $display("tb: %0d of %0d events played", events_played, event_frame.size());
+      stimulus_ok = 1'b0;
+    end
+    if (reached && settle) settle_check(settle_ok);
     jobs_done_frame = longint'(env.adc.frames_sent);
 
     // The frames after the last job are made without the driver, so that adc.hex holds the
@@ -167,15 +564,18 @@ module tb;
       $display("tb: %0d and %0d packets built, %0d planned", tx.built, clean_tx.built, packets);
       stimulus_ok = 1'b0;
     end
-    foreach (converter.clipped[h]) clipped += converter.clipped[h];
+    // overdriven hydrophones are meant to clip
+    foreach (converter.clipped[h]) if (level[h] <= 1.0) clipped += converter.clipped[h];
     if (clipped != 0) begin
       $display("tb: %0d samples clipped at the ADC", clipped);
       stimulus_ok = 1'b0;
     end
     $display("tb: %0d frames played until the last job, %0d made after it", jobs_done_frame, rest);
 
+    if (final_config != "") env.run_config(final_config);
     env.run_dumps("dumps.txt");
-    env.finish(reached && stimulus_ok);
+    write_irq_log("irq.txt");
+    env.finish(reached && stimulus_ok && event_ok && settle_ok);
   endtask
 
   initial run_test();

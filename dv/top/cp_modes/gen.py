@@ -12,11 +12,13 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import benchtest  # noqa: E402
 import mode as modes  # noqa: E402
-import receiver       # noqa: E402
-import toptest        # noqa: E402
+import receiver  # noqa: E402
+import toptest  # noqa: E402
 
-MODULATION = {1: "bpsk", 2: "16qam", 3: "64qam"}
+# modulation, SNR per hydrophone and LLR gain of each seed
+SETTINGS = {1: ("bpsk", 15.0, 4 / 256), 2: ("16qam", 15.0, 34 / 256), 3: ("64qam", 22.0, 25 / 256)}
 
 
 def cp_mode(modulation):
@@ -31,17 +33,13 @@ def cp_mode(modulation):
 def main():
     out, seed = Path(sys.argv[1]), int(sys.argv[2])
     rng = np.random.default_rng(seed + 900)
-    mode = cp_mode(MODULATION[(seed - 1) % 3 + 1])
-    snr_db = 22.0 if mode.modulation == "64qam" else 15.0
-    plants = toptest.standard_plants(mode, 1, rng, scale=0.004 + rng.uniform(-2e-4, 2e-4), snr_db=snr_db)
-    setup = toptest.Setup(mode, plants)
-    toptest.run_model(setup, seed + 900)
-    toptest.write_common(setup, out, toptest.load_regs(), descriptors=1, capture=False)
-    toptest.save_expected(setup, out, {"expected_jobs": 1})
-    (out / "jobs.txt").write_text("1\n")
-    for i, r in enumerate(setup.results):
-        print(f"packet {i}: {r.status}, CP {mode.modulation}, scale {r.scale:+.6f}, "
-              f"post-EQ SNR {r.post_snr_db:.1f} dB")
+    modulation, snr_db, gain = SETTINGS[(seed - 1) % 3 + 1]
+    mode = cp_mode(modulation)
+    mode.llr_gain = gain
+    plants = toptest.standard_plants(mode, 1, rng, scale=0.004 + rng.uniform(-2e-4, 2e-4),
+                                     snr_db=snr_db)
+    print(f"CP {modulation} at {snr_db:.0f} dB")
+    benchtest.write(out, rng, toptest.Setup(mode, plants), 1)
 
 
 if __name__ == "__main__":

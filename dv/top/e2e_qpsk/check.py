@@ -10,15 +10,17 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from topcheck import Checker  # noqa: E402
+import benchtest  # noqa: E402
+
+
+PACKETS = 2
 
 
 def main():
-    checker = Checker(sys.argv[1])
-    for packet in range(checker.meta["expected_jobs"]):
-        if checker.meta["packets"][packet]["status"] != "ok":
-            checker.fail(f"the model missed packet {packet}, the scenario is broken")
-            continue
+    checker = benchtest.checker(sys.argv[1], PACKETS)
+    if checker is None:
+        return 1
+    for packet in range(PACKETS):
         checker.check_packet(packet, packet)
     return checker.verdict()
 

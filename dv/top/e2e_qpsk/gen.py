@@ -12,21 +12,23 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import benchtest  # noqa: E402
 import toptest  # noqa: E402
+
+PACKETS = 2
+# Fixed, because the gain goes out with the configuration before any sample exists. At 15 dB
+# per hydrophone it puts the median data LLR near 24 LSB.
+LLR_GAIN = 13 / 256
 
 
 def main():
     out, seed = Path(sys.argv[1]), int(sys.argv[2])
     rng = np.random.default_rng(seed)
     mode = toptest.e2e_mode()
-    plants = toptest.standard_plants(mode, 2, rng, scale=0.005 + rng.uniform(-2e-4, 2e-4))
-    setup = toptest.Setup(mode, plants)
-    toptest.run_model(setup, seed)
-    toptest.write_common(setup, out, toptest.load_regs(), descriptors=2)
-    toptest.save_expected(setup, out, {"expected_jobs": 2})
-    (out / "jobs.txt").write_text("2\n")
-    for i, r in enumerate(setup.results):
-        print(f"packet {i}: {r.status}, scale {r.scale:+.6f}, post-EQ SNR {r.post_snr_db:.1f} dB")
+    mode.llr_gain = LLR_GAIN
+    plants = toptest.standard_plants(mode, 1, rng, scale=0.005 + rng.uniform(-2e-4, 2e-4))
+    setup = toptest.Setup(mode, plants * PACKETS)
+    benchtest.write(out, rng, setup, PACKETS, pinned=False)
 
 
 if __name__ == "__main__":

@@ -42,7 +42,7 @@ def check_stream_times(checker, packets):
         cpl = descriptor.unpack_completion(raw)
         for name in ("t_pre", "t_post"):
             device = (cpl[name] & ((1 << 56) - 1)) / 256
-            model = checker.meta["packets"][index][name]
+            model = checker.meta["packets"][index][f"job_{name}"]
             offsets.append((f"packet {index} {name}", device - model))
     values = [offset for _, offset in offsets]
     spread = max(values) - min(values)

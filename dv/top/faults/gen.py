@@ -12,28 +12,24 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import benchtest  # noqa: E402
 import toptest  # noqa: E402
 
 DEAD = 3
 CLIPPING = 5
+OVERDRIVE = 40.0
+LLR_GAIN = 12 / 256
 
 
 def main():
     out, seed = Path(sys.argv[1]), int(sys.argv[2])
     rng = np.random.default_rng(seed + 300)
     mode = toptest.e2e_mode()
-    plants = toptest.standard_plants(mode, 2, rng, scale=0.005)
-    for plant in plants:
-        plant.dead = [DEAD]
-        plant.clipping = [CLIPPING]
-    mask = mode.hydro_mask & ~((1 << DEAD) | (1 << CLIPPING))
-    setup = toptest.Setup(mode, plants)
-    toptest.run_model(setup, seed + 300, gap_fb=400, missing_post=(0,), chan_mask=mask)
-    toptest.write_common(setup, out, toptest.load_regs(), descriptors=2)
-    toptest.save_expected(setup, out, {"expected_jobs": 2, "chan_mask": mask})
-    (out / "jobs.txt").write_text("2\n")
-    for i, r in enumerate(setup.results):
-        print(f"packet {i}: {r.status}, post-EQ SNR {r.post_snr_db:.1f} dB")
+    mode.llr_gain = LLR_GAIN
+    plants = toptest.standard_plants(mode, 1, rng, scale=0.005)
+    extra = [("missing_post", 0), ("level", f"{DEAD} 0.0"), ("level", f"{CLIPPING} {OVERDRIVE}")]
+    benchtest.write(out, rng, toptest.Setup(mode, plants * 2), 2, gap_fb=400, pinned=False,
+                    extra=extra)
 
 
 if __name__ == "__main__":

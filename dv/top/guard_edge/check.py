@@ -10,15 +10,20 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from topcheck import Checker  # noqa: E402
+import benchtest  # noqa: E402
+
+
+def model_delays(setup):
+    delays = sorted(float(d) for d in setup.results[0].cir[0][0][0])
+    print(f"model delays of block 0 channel 0: {delays}")
+    return []
 
 
 def main():
-    checker = Checker(sys.argv[1])
-    if checker.meta["packets"][0]["status"] != "ok":
-        checker.fail("the model missed the packet, the scenario is broken")
-    else:
-        checker.check_packet(0, 0)
+    checker = benchtest.checker(sys.argv[1], 1, scenario=model_delays)
+    if checker is None:
+        return 1
+    checker.check_packet(0, 0)
     return checker.verdict()
 
 

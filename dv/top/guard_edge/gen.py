@@ -12,8 +12,11 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-import plant    # noqa: E402
+import benchtest  # noqa: E402
+import plant  # noqa: E402
 import toptest  # noqa: E402
+
+LLR_GAIN = 11 / 256
 
 
 def edge_plant(mode, rng, scale):
@@ -34,17 +37,11 @@ def main():
     out, seed = Path(sys.argv[1]), int(sys.argv[2])
     rng = np.random.default_rng(seed + 800)
     mode = toptest.e2e_mode()
+    mode.llr_gain = LLR_GAIN
     scale = 0.004 + rng.uniform(-2e-4, 2e-4)
+    # The early path arrives first, so the sync path lies Lpc samples into the packet.
     setup = toptest.Setup(mode, [edge_plant(mode, rng, scale)])
-    # The scene starts with the early path, so the sync path is Lpc samples into it.
-    toptest.run_model(setup, seed + 800)
-    toptest.write_common(setup, out, toptest.load_regs(), descriptors=1, capture=False)
-    toptest.save_expected(setup, out, {"expected_jobs": 1})
-    (out / "jobs.txt").write_text("1\n")
-    for i, r in enumerate(setup.results):
-        delays = sorted(float(d) for d in r.cir[0][0][0])
-        print(f"packet {i}: {r.status}, scale {r.scale:+.6f}, post-EQ SNR {r.post_snr_db:.1f} dB, "
-              f"model delays of block 0 channel 0 {delays}")
+    benchtest.write(out, rng, setup, 1)
 
 
 if __name__ == "__main__":

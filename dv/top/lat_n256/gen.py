@@ -12,26 +12,29 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import benchtest  # noqa: E402
 import toptest  # noqa: E402
 
 BLOCKS = 2
+LLR_GAIN = 10 / 256
+LATER_PATH_GAIN = 0.5
 
 
 def main():
     out, seed = Path(sys.argv[1]), int(sys.argv[2])
     rng = np.random.default_rng(seed + 600)
     mode = toptest.worst_budget_mode(nblk=BLOCKS)
+    mode.llr_gain = LLR_GAIN
     plants = toptest.standard_plants(mode, 1, rng, scale=0.004 + rng.uniform(-2e-4, 2e-4),
                                      snr_db=20.0, paths=16)
-    setup = toptest.Setup(mode, plants)
-    toptest.run_model(setup, seed + 600, lead_fb=100)
-    toptest.write_common(setup, out, toptest.load_regs(), descriptors=1, capture=False)
-    toptest.save_expected(setup, out, {"expected_jobs": 1})
-    (out / "jobs.txt").write_text("1\n")
-    air = mode.packet_fb / mode.fb * toptest.modes.CORE_HZ
-    for i, r in enumerate(setup.results):
-        print(f"packet {i}: {r.status}, scale {r.scale:+.6f}, post-EQ SNR {r.post_snr_db:.1f} dB, "
-              f"air time {air:.0f} cycles")
+    # At the standard gains fifteen later paths hold three quarters of the energy, the preamble's
+    # normalized peak falls below the threshold and the detector can sync on a later path, which
+    # leaves the earlier ones outside the guard. Halving them keeps the first path in front.
+    for path in plants[0].paths[1:]:
+        path.gain *= LATER_PATH_GAIN
+    benchtest.write(out, rng, toptest.Setup(mode, plants), 1, lead_fb=100,
+                    extra=[("wait_cycles", 8_000_000)])
+    print(f"air time {mode.packet_fb / mode.fb * toptest.modes.CORE_HZ:.0f} cycles")
 
 
 if __name__ == "__main__":

@@ -10,11 +10,17 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from topcheck import Checker  # noqa: E402
+import benchtest  # noqa: E402
 
 
 def main():
-    checker = Checker(sys.argv[1])
+    setup = benchtest.load(sys.argv[1])
+    first, second = setup.modes
+    second.tables["rs_proto"] = first.tables["rs_proto"]
+    second.tables["fir"] = first.tables["fir"]
+    checker = benchtest.checker(sys.argv[1], 2, setup=setup)
+    if checker is None:
+        return 1
     checker.check_packet(0, 0)
     checker.check_packet(1, 1)
     checker.check_times([(0, 0), (1, 1)])

@@ -12,9 +12,15 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import benchtest  # noqa: E402
 import mode as modes  # noqa: E402
-import receiver       # noqa: E402
-import toptest        # noqa: E402
+import receiver  # noqa: E402
+import toptest  # noqa: E402
+from hostfile import ConfigFile  # noqa: E402
+
+FIRST_LLR_GAIN = 13 / 256
+SECOND_LLR_GAIN = 14 / 256
+LEAD_FB = 400
 
 
 def second_mode():
@@ -31,20 +37,26 @@ def main():
     out, seed = Path(sys.argv[1]), int(sys.argv[2])
     rng = np.random.default_rng(seed + 500)
     first, second = toptest.e2e_mode(), second_mode()
+    first.llr_gain, second.llr_gain = FIRST_LLR_GAIN, SECOND_LLR_GAIN
     second.tables["rs_proto"] = first.tables["rs_proto"]
     second.tables["fir"] = first.tables["fir"]
-    plants = toptest.standard_plants(second, 2, rng, scale=0.004)
-    setup = toptest.Setup(first, plants, modes=[first, second])
-    toptest.run_model_modes(setup, seed + 500)
+    plants = toptest.standard_plants(second, 1, rng, scale=0.004)
+    setup = toptest.Setup(first, plants * 2, modes=[first, second])
 
-    regs = toptest.load_regs()
-    toptest.write_common(setup, out, regs, descriptors=2, capture=False)
-    toptest.mode_change_config(regs, second, bank=1 - toptest.HOST_BANK).save(out / "config_next.txt")
-    toptest.save_expected(setup, out, {"expected_jobs": 2})
-    (out / "jobs.txt").write_text("2\n")
-    (out / "change.txt").write_text(f"{toptest.frame_of(setup, 0, first.pre_len + 64)}\n")
-    for i, r in enumerate(setup.results):
-        print(f"packet {i}: {r.status}, scale {r.scale:+.6f}, post-EQ SNR {r.post_snr_db:.1f} dB")
+    # The next mode goes in while packet 0 is open, so it stays pending until its end.
+    change = benchtest.stream_frame(setup, LEAD_FB, first.pre_len + 64)
+    extra = [("next_mode_from", 1), ("change_frame", change), ("settle", 1),
+             ("final_config", "final.txt")]
+    regs = benchtest.write(out, rng, setup, 2, lead_fb=LEAD_FB, extra=extra)
+    toptest.mode_change_config(regs, second, bank=1 - toptest.HOST_BANK).save(
+        out / "config_next.txt")
+
+    # the second mode's reference lengths in the active set at the end
+    final = ConfigFile(regs)
+    lengths = regs.pack("RefLen", Pre=second.pre_len, Post=second.post_len)
+    mask = regs.pack("RefLen", Pre=-1, Post=-1)
+    final.expect(regs.offset("RefLen") + regs.params["EuActiveDelta"], lengths, mask)
+    final.save(out / "final.txt")
 
 
 if __name__ == "__main__":

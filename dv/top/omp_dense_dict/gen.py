@@ -12,7 +12,10 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import benchtest  # noqa: E402
 import toptest  # noqa: E402
+
+LLR_GAIN = 9 / 256
 
 
 def main():
@@ -21,14 +24,10 @@ def main():
     # The latency mode with a guard of 16 samples, so every channel takes 32 of 33 atoms.
     mode = toptest.worst_budget_mode(nblk=2)
     mode.lg, mode.lpc = 16, 4
+    mode.llr_gain = LLR_GAIN
     plants = toptest.standard_plants(mode, 1, rng, scale=0.004 + rng.uniform(-2e-4, 2e-4))
-    setup = toptest.Setup(mode, plants)
-    toptest.run_model(setup, seed + 1300, lead_fb=100)
-    toptest.write_common(setup, out, toptest.load_regs(), descriptors=1, capture=False)
-    toptest.save_expected(setup, out, {"expected_jobs": 1})
-    (out / "jobs.txt").write_text("1\n")
-    for i, r in enumerate(setup.results):
-        print(f"packet {i}: {r.status}, scale {r.scale:+.6f}, post-EQ SNR {r.post_snr_db:.1f} dB")
+    benchtest.write(out, rng, toptest.Setup(mode, plants), 1, lead_fb=100,
+                    extra=[("wait_cycles", 8_000_000)])
 
 
 if __name__ == "__main__":

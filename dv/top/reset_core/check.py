@@ -10,11 +10,13 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from topcheck import Checker  # noqa: E402
+import benchtest  # noqa: E402
 
 
 def main():
-    checker = Checker(sys.argv[1])
+    checker = benchtest.checker(sys.argv[1], 1)
+    if checker is None:
+        return 1
     checker.check_packet(1, 0)
     return checker.verdict()
 

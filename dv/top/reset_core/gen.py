@@ -12,28 +12,29 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import benchtest  # noqa: E402
 import toptest  # noqa: E402
+
+LLR_GAIN = 14 / 256
+LEAD_FB = 400
 
 
 def main():
     out, seed = Path(sys.argv[1]), int(sys.argv[2])
     rng = np.random.default_rng(seed + 200)
     mode = toptest.e2e_mode()
-    plants = toptest.standard_plants(mode, 2, rng, scale=0.005)
-    setup = toptest.Setup(mode, plants)
-    toptest.run_model(setup, seed + 200, gap_fb=1500)
-    regs = toptest.load_regs()
-    toptest.write_common(setup, out, regs, descriptors=1)
+    mode.llr_gain = LLR_GAIN
+    setup = toptest.Setup(mode, toptest.standard_plants(mode, 1, rng, scale=0.005) * 2)
 
-    # After the reset every register is back at its reset value, so the host sets the
-    # block up again and posts one fresh descriptor for packet 1.
+    # Reset once packet 0's postamble is in and its job is moving data. After it every register
+    # is back at its reset value, so the host sets the block up again and posts one fresh
+    # descriptor for packet 1.
+    frame = benchtest.stream_frame(setup, LEAD_FB, mode.packet_fb + 40)
+    cycles = 8 + int(rng.integers(0, 16))
+    extra = [("jobs", 1), ("core_reset", f"{frame} {cycles}")]
+    regs = benchtest.write(out, rng, setup, 2, lead_fb=LEAD_FB, gap_fb=1500, pinned=False,
+                           descriptors=1, extra=extra)
     toptest.host_config(setup, regs, descriptors=1).save(out / "config_after.txt")
-    toptest.save_expected(setup, out, {"expected_jobs": 1})
-
-    # Reset once packet 0's postamble is in and its job is moving data.
-    frame = toptest.frame_of(setup, 0, mode.packet_fb + 40)
-    (out / "reset.txt").write_text(f"{frame} {8 + int(rng.integers(0, 16))}\n")
-    (out / "jobs.txt").write_text("1\n")
 
 
 if __name__ == "__main__":

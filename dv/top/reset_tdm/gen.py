@@ -12,31 +12,31 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import benchtest  # noqa: E402
 import toptest  # noqa: E402
+
+LLR_GAIN = 12 / 256
+LEAD_FB = 400
 
 
 def main():
     out, seed = Path(sys.argv[1]), int(sys.argv[2])
     rng = np.random.default_rng(seed + 100)
     mode = toptest.e2e_mode()
-    # One channel for both packets, so the peak-time bias against the model is the same in both
-    # and cancels in the grid check.
+    mode.llr_gain = LLR_GAIN
     plants = toptest.standard_plants(mode, 1, rng, scale=0.005) * 2
     setup = toptest.Setup(mode, plants)
-    toptest.run_model(setup, seed + 100, gap_fb=1500)
-    toptest.write_common(setup, out, toptest.load_regs(), descriptors=2, capture=False)
 
     # Reset in the second block of packet 0, held over 4 or 8 whole frames after the one it cuts.
     # Every lost frame moves the device's decimation grid by a quarter sample at R = 2, which the
     # peak times of packet 1 show. The frames lost are the one cut, those held and, as the
     # specification allows, one that the DDC had not read yet.
     middle = mode.d0 + int(1.5 * mode.block_fb)
-    frame = toptest.frame_of(setup, 0, middle)
     held = 4 * (1 + int(rng.integers(0, 2)))
-    (out / "reset.txt").write_text(f"{frame} {held}\n")
-    toptest.save_expected(setup, out, {"expected_jobs": 2, "lost_frames": [held + 1, held + 2],
-                                       "frames_per_sample": 2 * mode.cic_ratio})
-    (out / "jobs.txt").write_text("2\n")
+    frame = benchtest.stream_frame(setup, LEAD_FB, middle)
+    benchtest.write(out, rng, setup, 2, lead_fb=LEAD_FB, gap_fb=1500,
+                    extra=[("tdm_reset", f"{frame} {held}")])
+    (out / "lost.txt").write_text(f"{held + 1} {held + 2}\n")
 
 
 if __name__ == "__main__":

@@ -10,12 +10,18 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from topcheck import Checker  # noqa: E402
+import benchtest  # noqa: E402
+
+
+PACKETS = 1
 
 
 def main():
-    checker = Checker(sys.argv[1])
-    checker.check_packet(0, 0)
+    checker = benchtest.checker(sys.argv[1], PACKETS)
+    if checker is None:
+        return 1
+    for packet in range(PACKETS):
+        checker.check_packet(packet, packet)
     return checker.verdict()
 
 

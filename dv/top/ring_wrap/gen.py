@@ -12,9 +12,11 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import benchtest  # noqa: E402
 import toptest  # noqa: E402
 
 RING_LOG2 = 12
+LLR_GAIN = 11 / 256
 
 
 def main():
@@ -22,14 +24,12 @@ def main():
     rng = np.random.default_rng(seed + 400)
     mode = toptest.e2e_mode()
     mode.ring_log2 = RING_LOG2
+    mode.llr_gain = LLR_GAIN
 
     # The packet starts about 1,100 frames before the ring end and ends about 1,000 after it.
     lead = (1 << RING_LOG2) - mode.packet_fb // 2 + int(rng.integers(-64, 64))
-    setup = toptest.Setup(mode, toptest.standard_plants(mode, 1, rng, scale=0.005))
-    toptest.run_model(setup, seed + 400, lead_fb=lead)
-    toptest.write_common(setup, out, toptest.load_regs(), descriptors=1)
-    toptest.save_expected(setup, out, {"expected_jobs": 1})
-    (out / "jobs.txt").write_text("1\n")
+    plants = toptest.standard_plants(mode, 1, rng, scale=0.005)
+    benchtest.write(out, rng, toptest.Setup(mode, plants), 1, lead_fb=lead, pinned=False)
 
 
 if __name__ == "__main__":

@@ -1,4 +1,0 @@
--F ../../../rtl/eu_uam_rx.f
--F ../../../rtl/macros/macros.f
--F ../../tb/tb.f
-tb.sv

@@ -1,0 +1,49 @@
+import numpy as np
+
+import topscene
+import toptest
+
+# One packet and no descriptor at the start. With a second packet 1,632 fb samples behind the
+# first on this ring, the running job's widened claim stops the writer inside the second
+# packet's claim, which marks it OVERRUN as specified, so the held job would not be clean.
+PACKETS = 1
+NBLK = 2
+SNR_DB = 15.0
+PATHS = 4
+SCALE = 0.002
+LEAD_FB = 400              # the claim reaches 169 frames ahead of the preamble
+GAP_FB = 160
+TAIL_FB = 1100
+REFINE_WIN = 96            # OSR Lg + 32, the least the commit takes
+RING_LOG2 = 11             # the smallest ring that holds the widened claim of one packet
+FRAME_BYTES = 32
+DUMP_EARLY = "ring_early.hex"
+DUMP_LATE = "ring_late.hex"
+POST_AFTER_WRAP = 300      # fb samples past the point where the writer reaches the claim
+
+
+def test_mode():
+    """The e2e_sv mode with the refinement pass and a ring of 2,048 frames."""
+    mode = topscene.sv_mode(nblk=NBLK, refine_enable=True, refine_win=REFINE_WIN,
+                            ring_log2=RING_LOG2)
+    assert not mode.rule_violations(), mode.rule_violations()
+    return mode
+
+
+def claim_margin(mode):
+    """Frames that the widened claim reaches ahead of the preamble peak."""
+    half_taps = (mode.rs_taps + 1) // 2
+    sweep_raw = abs(int(round(mode.sweep_delay * 256)))
+    return 2 * half_taps + 4 + sweep_raw // 2 ** 14 + mode.refine_win + mode.refine_win // 64
+
+
+def claim(mode, t_pre, t_post, ratio):
+    """Widened claim [start, end) of a job with the pass, in frames, from its peak times."""
+    start = 8 * ((int(np.floor(t_pre)) - claim_margin(mode)) // 8)
+    margin = (mode.rs_taps + 1) // 2 + 4
+    end = int(np.floor(t_post + (mode.post_len + mode.refine_win) * ratio)) + margin + 1
+    return start, end
+
+
+def ring_dump_line(name):
+    return f"{toptest.RING_BASE:010x} {FRAME_BYTES << RING_LOG2} {name}"

@@ -1,0 +1,18 @@
+import topscene
+
+PACKETS = 2
+NBLK = 2
+SNR_DB = 15.0
+PATHS = 4
+SCALE = 0.002
+LEAD_FB = 160
+GAP_FB = 160
+# The postamble of packet 1 opens a packet of its own, whose window must close inside the stream.
+TAIL_FB = 1700
+
+
+def test_mode():
+    """The e2e_sv mode, whose preamble and postamble are one chirp."""
+    mode = topscene.sv_mode(nblk=NBLK)
+    assert (mode.tables["pre"] == mode.tables["post"]).all()
+    return mode

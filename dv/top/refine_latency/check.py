@@ -1,0 +1,70 @@
+#!/usr/bin/env python3
+import os
+
+# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
+for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import setting  # noqa: E402
+import toprefine  # noqa: E402
+import toptest  # noqa: E402
+from topcheck import Checker  # noqa: E402
+
+# Refined interval against the model's, in samples, as in dop_scale. Moving the model's coarse
+# peaks by up to 0.2 samples moved its refined interval by up to 0.021 samples in this mode.
+INTERVAL_TO_MODEL = 0.025
+PLANT_LIMIT = 1e-4
+
+
+def check_latency(checker, rows):
+    """Latency at the real bit clock. From the postamble event to the job's start the device
+    waits for the ring writer to pass the postamble span, which the simulation's fast bit clock
+    shortens, so that part is scaled to the real clock before the air time is compared."""
+    cpl = toprefine.completion(checker, 0)
+    active, refined = toprefine.first(rows, "active"), toprefine.first(rows, "refined")
+    air = checker.meta["packet_fb"] / checker.meta["fb"] * checker.meta["core_hz"]
+    if active is None:
+        checker.fail("packet 0: the host did not see the job start")
+        return
+    waiting = active["cycle"] - cpl["post_cycle"]
+    working = cpl["done_cycle"] - active["cycle"]
+    real = waiting * setting.REAL_BCLK_RATIO / setting.BCLK_RATIO + working
+    parts = f"{working} in the pass and the blocks"
+    if refined is not None:
+        parts = (f"{refined['cycle'] - active['cycle']} in the pass, "
+                 f"{cpl['done_cycle'] - refined['cycle']} in the blocks")
+    checker.rows.append(("packet 0", "latency parts", f"{waiting} cycles to the start, {parts}",
+                         f"at the real bit clock {real:.0f} cycles, {real / air:.2f} of the air time"))
+    if real > air:
+        checker.fail(f"packet 0: {real:.0f} cycles from the postamble to the completion at the real "
+                     f"bit clock, air time {air:.0f}")
+
+
+def main():
+    out = Path(sys.argv[1])
+    mode = setting.test_mode()
+    mode.llr_gain = int((out / "gain.txt").read_text()) / 256
+    setup, problems = toprefine.reference_run(out, mode)
+    for text in problems:
+        print("FAIL scenario: " + text)
+    if problems:
+        return 1
+
+    toptest.save_expected(setup, out, {"expected_jobs": 1})
+    checker = Checker(out)
+    checker.check_packet(0, 0)
+    toprefine.check_refined(checker, 0, 0, INTERVAL_TO_MODEL, PLANT_LIMIT)
+    rows = toprefine.read_watch(out / "job_watch.txt")
+    toprefine.check_watch(checker, rows, 0)
+    check_latency(checker, rows)
+    return checker.verdict()
+
+
+if __name__ == "__main__":
+    sys.exit(main())

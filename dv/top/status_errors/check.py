@@ -1,0 +1,84 @@
+#!/usr/bin/env python3
+import os
+
+# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
+for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "model"))
+sys.path.insert(0, str(HERE))
+
+import descriptor  # noqa: E402
+import scene  # noqa: E402
+import status_mode  # noqa: E402
+import toptest  # noqa: E402
+from gen import PACKETS, WATCHDOG_CYCLES  # noqa: E402
+from status_mode import check_interrupts, load_reference_run, read_log  # noqa: E402
+from topcheck import Checker  # noqa: E402
+
+STATUS_AXI_ERROR = 4
+STATUS_TIMEOUT = 6
+COMMIT_RESULTS = (2, 3)  # pending, applied
+
+
+def check_commits(checker, regs, build, count):
+    """COMMIT_STATUS read right after each commit of the scene."""
+    reads = [line.split() for line in (build / "events.txt").read_text().splitlines()
+             if line.startswith("read")]
+    if len(reads) != count:
+        checker.fail(f"{len(reads)} COMMIT_STATUS reads logged, {count} planned")
+    for fields in reads:
+        result = regs.get("CommitStatus", "Result", int(fields[-1], 16))
+        checker.rows.append(("commit", "result", str(result), f"at frame {fields[2]}"))
+        if result not in COMMIT_RESULTS:
+            checker.fail(f"watchdog commit at frame {fields[2]} gave result {result}")
+
+
+def main():
+    out = Path(sys.argv[1])
+    setting = scene.read(out / "scene.txt")
+    mode = status_mode.test_mode()
+    setup, frames, clean_frames = load_reference_run()(out, mode, setting)
+    statuses = [r.status for r in setup.results]
+    if frames != clean_frames or statuses != ["ok"] * PACKETS:
+        print(f"FAIL scenario: model statuses {statuses}, {frames} and {clean_frames} frames")
+        return 1
+    toptest.save_expected(setup, out, {"expected_jobs": PACKETS})
+    checker = Checker(out)
+    regs = toptest.load_regs()
+
+    # scratch read error, write error on the LLR buffer, watchdog, then a clean packet
+    checker.check_status(0, STATUS_AXI_ERROR, "packet 0 (scratch read SLVERR)")
+    checker.check_status(1, STATUS_AXI_ERROR, "packet 1 (LLR write DECERR)")
+    checker.check_status(2, STATUS_TIMEOUT, "packet 2 (watchdog)")
+    checker.check_packet(3, 3)
+
+    for slot in range(3):
+        cpl = descriptor.unpack_completion(descriptor.read_dump(out / f"desc_{slot}.hex"))
+        checker.rows.append((f"packet {slot}", "stopped job",
+                             f"{cpl['blocks']} blocks, {cpl['llr_bytes']} LLR bytes",
+                             f"{cpl['done_cycle'] - cpl['post_cycle']} cycles after the postamble"))
+    cpl = descriptor.unpack_completion(descriptor.read_dump(out / "desc_2.hex"))
+    if cpl["blocks"] >= mode.nblk:
+        checker.fail(f"packet 2: {cpl['blocks']} blocks finished although the watchdog expired")
+    if cpl["done_cycle"] - cpl["post_cycle"] < WATCHDOG_CYCLES:
+        checker.fail(f"packet 2: completed {cpl['done_cycle'] - cpl['post_cycle']} cycles after "
+                     f"its postamble, before a watchdog of {WATCHDOG_CYCLES} could expire")
+
+    log = read_log(out / "irq.txt")
+    read_errors, write_errors = (int(v) for v in log["mem_err_bursts"])
+    checker.rows.append(("memory", "error bursts", f"{read_errors} read, {write_errors} write", ""))
+    if read_errors == 0 or write_errors == 0:
+        checker.fail("the memory answered no error on one of its windows, the scene did not run")
+    check_interrupts(checker, regs, log, ("JobDone", "JobError"),
+                     ("Overrun", "QueueFull", "RingError", "DescError", "NoPost", "CaptureGap"))
+    check_commits(checker, regs, out, 2)
+    return checker.verdict()
+
+
+if __name__ == "__main__":
+    sys.exit(main())

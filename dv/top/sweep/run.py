@@ -1,0 +1,277 @@
+#!/usr/bin/env python3
+"""RTL sweep on the shared top-level bench, against the reference receiver on the same samples."""
+import os
+
+# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
+for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import argparse
+import concurrent.futures
+import importlib.util
+import json
+import subprocess
+import sys
+import time
+import traceback
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv"))
+
+import descriptor  # noqa: E402
+import run_tests  # noqa: E402
+import scene  # noqa: E402
+import sweep  # noqa: E402
+import toptest  # noqa: E402
+from topcheck import (OMP_FRACTION, OMP_MARGIN_DB, POST_SNR_DB, SCALE_TO_MODEL,  # noqa: E402
+                      SIGN_AGREEMENT, SIGN_MAGNITUDE, MEAN_ABS_LIMIT, cir_response, group_cir,
+                      shape_error_db, unpack_snapshot)
+
+BENCH = ROOT / "dv" / "top" / "bench"
+BCLK_RATIO = 2
+LEAD_FB = 120
+TAIL_FB = 200
+PATHS = 5
+
+
+def load_reference_run():
+    """The shared bench's reference run, kept in the worked example of the bench."""
+    path = ROOT / "dv" / "top" / "e2e_sv" / "check.py"
+    sys.path.insert(0, str(path.parent))
+    spec = importlib.util.spec_from_file_location("e2e_sv_check", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module.reference_run
+
+
+# STIMULUS
+def write_point(point, out, seed):
+    """Scene, host configuration and dump list. The LLR gain comes from a model run on the
+    Python plant with the same settings, because the configuration is written before the bench
+    makes its samples."""
+    mode = point["mode"]
+    toptest.modes.build_tables(mode)
+    mode.sweep_delay = toptest.receiver.sweep_delay(mode)
+    rng = np.random.default_rng(seed)
+    channel = toptest.standard_plants(mode, 1, rng, scale=point["scale"], snr_db=point["snr_db"],
+                                      paths=min(PATHS, mode.s_max))[0]
+    tx_seed, plant_seed = (int(s) for s in rng.integers(1, 2 ** 31, 2))
+
+    # The model may find a spurious packet after the postamble, which leaves packet 0 as it is.
+    trial = toptest.Setup(mode, [channel])
+    try:
+        toptest.run_model(trial, seed, lead_fb=LEAD_FB)
+    except RuntimeError:
+        pass
+    mode.llr_gain = toptest.choose_llr_gain(trial.results)
+
+    scene.write(out / "scene.txt", tx_seed, plant_seed, channel, 1, LEAD_FB, 0, tail_fb(mode),
+                point["snr_db"])
+    setup = toptest.Setup(mode, [channel])
+    toptest.host_config(setup, toptest.load_regs(), descriptors=1).save(out / "config.txt")
+    (out / "dumps.txt").write_text(toptest.dump_list(setup, 1))
+    return mode
+
+
+def tail_fb(mode):
+    """Samples after the packet. The bench waits for the job only while its stream lasts, so the
+    tail covers the latency target, one air time. Frames after the job cost no simulation."""
+    return TAIL_FB + mode.packet_fb
+
+
+def cycle_budget(mode):
+    """Core cycles of the whole stream and the bench's own allowance, plus the dumps."""
+    frames = (LEAD_FB + mode.packet_fb * 1.02 + tail_fb(mode)) * 2 * mode.cic_ratio
+    return int(frames * 64 * BCLK_RATIO + 5_000_000)
+
+
+# FIGURES
+def measure(out, mode, reference_run):
+    setting = scene.read(out / "scene.txt")
+    setup, frames, clean_frames = reference_run(out, mode, setting)
+    figures = {"model_packets": len(setup.results)}
+    if frames != clean_frames or not setup.results or setup.results[0].status != "ok":
+        figures["problem"] = (f"model found {len(setup.results)} packets, status "
+                              f"{[r.status for r in setup.results]}, {frames}/{clean_frames} frames")
+        return figures, []
+    result, clean = setup.results[0], setup.clean_results[0]
+    sent = setup.scene.packets[0]
+    cpl = descriptor.unpack_completion(descriptor.read_dump(out / "desc_0.hex"))
+    figures["status"] = cpl["status"]
+    figures["blocks"] = cpl["blocks"]
+    plant_scale = setting["path"][0][3]
+    figures["scale"] = cpl["ratio"] / 2 ** 32 - 1
+    figures["scale_model"] = float(result.scale)
+    figures["scale_plant"] = plant_scale
+
+    # LLRs
+    got = descriptor.llr_bytes_to_int(descriptor.read_dump(out / "llr_0.hex"), len(result.llr))
+    strong = np.abs(result.llr) >= SIGN_MAGNITUDE
+    figures["llr_bytes"] = cpl["llr_bytes"]
+    figures["llr_expected"] = len(result.llr)
+    figures["llr_strong"] = int(strong.sum())
+    figures["llr_sign"] = float(np.mean(np.sign(got[strong]) == np.sign(result.llr[strong]))) \
+        if strong.any() else float("nan")
+    figures["llr_mad"] = float(np.mean(np.abs(got - result.llr)))
+    figures["bit_errors_model"] = int(np.sum((result.llr_float < 0).astype(int) != sent.bits))
+
+    # OMP response per block and channel
+    channels = [c for c in range(8) if (result.chan_mask >> c) & 1]
+    cir = descriptor.unpack_cir(descriptor.read_dump(out / "cir_0.hex"),
+                                cpl["cir_bytes"] // descriptor.CIR_ENTRY_BYTES)
+    groups = group_cir(cir, mode.nblk, channels)
+    used = np.flatnonzero(mode.tables["map"] != 0)
+    excess = []
+    for blk in range(mode.nblk):
+        truth = clean.y[blk] / np.where(sent.symbols[blk][:, None] == 0, 1, sent.symbols[blk][:, None])
+        for i, channel in enumerate(channels):
+            model_db = shape_error_db(result.h[blk][used, i], truth[used, i])
+            if (blk, channel) not in groups:
+                excess.append(float("inf"))
+                continue
+            rtl_db = shape_error_db(cir_response(mode, groups[(blk, channel)])[used], truth[used, i])
+            excess.append(float(rtl_db - model_db))
+    figures["omp_pairs"] = len(excess)
+    figures["omp_within"] = int(sum(e <= OMP_MARGIN_DB for e in excess))
+    figures["omp_worst"] = float(max(excess))
+
+    # post-equalization SNR from the snapshot
+    data = mode.data_bins()
+    symbols = np.concatenate([sent.symbols[b][data] for b in range(mode.nblk)])
+    x = unpack_snapshot(descriptor.read_dump(out / "snap_0.hex"), len(symbols))
+    error = max(float(np.sum(np.abs(x - symbols) ** 2)), 1e-30)
+    figures["snr_rtl"] = float(10 * np.log10(np.sum(np.abs(symbols) ** 2) / error)) \
+        if np.all(np.isfinite(x)) else float("nan")
+    figures["snr_model"] = float(result.post_snr_db)
+
+    # latency against the packet's air time
+    figures["latency"] = int(cpl["done_cycle"] - cpl["post_cycle"])
+    figures["air"] = float(mode.packet_fb / mode.fb * toptest.modes.CORE_HZ)
+    return figures, excess
+
+
+def verdicts(fig):
+    """Pass or miss per target. The OMP target is taken over the whole sweep, so a point only
+    reports its own fraction."""
+    if "problem" in fig or "status" not in fig:
+        return {"run": False}
+    return {
+        "status": fig["status"] == 0 and fig["blocks"] == fig.get("nblk", fig["blocks"]),
+        "snr": abs(fig["snr_rtl"] - fig["snr_model"]) <= POST_SNR_DB,
+        "llr": fig["llr_sign"] >= SIGN_AGREEMENT and fig["llr_mad"] <= MEAN_ABS_LIMIT
+        and fig["llr_bytes"] == fig["llr_expected"],
+        "scale": abs(fig["scale"] - fig["scale_model"]) <= SCALE_TO_MODEL,
+        "latency": 0 < fig["latency"] <= fig["air"],
+    }
+
+
+# ONE POINT
+def run_point(point, model, build, seed, reference_run):
+    name = point["name"]
+    out = build / name
+    out.mkdir(parents=True, exist_ok=True)
+    for stale in ("desc_0.hex", "llr_0.hex", "cir_0.hex", "snap_0.hex", "adc.hex", "adc_clean.hex"):
+        (out / stale).unlink(missing_ok=True)
+    start = time.time()
+    fig = {"point": name}
+    excess = []
+    try:
+        mode = write_point(point, out, seed)
+        fig["nblk"] = mode.nblk
+        budget = cycle_budget(mode)
+        sim = [str(model), f"+seed={seed}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+               f"+bclk_ratio={BCLK_RATIO}", f"+watchdog_cycles={budget}"]
+        timeout = budget / 3_000 + 600
+        sim_start = time.time()
+        with open(out / "sim.log", "w") as log:
+            proc = subprocess.run(sim, cwd=out, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+        fig["sim_s"] = round(time.time() - sim_start)
+        text = (out / "sim.log").read_text()
+        if proc.returncode != 0 or "TEST PASSED" not in text:
+            fig["problem"] = f"simulation exit {proc.returncode}, " + (
+                "no pass line" if "TEST PASSED" not in text else "pass line")
+        else:
+            figures, excess = measure(out, mode, reference_run)
+            fig.update(figures)
+    except subprocess.TimeoutExpired:
+        fig["problem"] = "simulation timed out"
+    except Exception as error:  # noqa: BLE001
+        fig["problem"] = f"{type(error).__name__}: {error}"
+        traceback.print_exc()
+    fig["run_s"] = round(time.time() - start)
+    fig["verdict"] = verdicts(fig)
+    (out / "figures.json").write_text(json.dumps(fig, indent=1))
+    return fig, excess
+
+
+# TABLE
+def row_text(fig):
+    if "problem" in fig:
+        return f"{fig['point']:40s} did not run: {fig['problem']} ({fig['run_s']} s)"
+    mark = lambda ok: "pass" if ok else "MISS"                                   # noqa: E731
+    v = fig["verdict"]
+    return (f"{fig['point']:40s} status {fig['status']} {mark(v['status'])} | "
+            f"SNR {fig['snr_rtl']:.2f}/{fig['snr_model']:.2f} dB {mark(v['snr'])} | "
+            f"OMP {fig['omp_within']}/{fig['omp_pairs']} worst {fig['omp_worst']:+.2f} dB | "
+            f"LLR sign {fig['llr_sign']:.4f} ({fig['llr_strong']}) mad {fig['llr_mad']:.2f} "
+            f"{mark(v['llr'])} | a {fig['scale']:+.6f}/{fig['scale_model']:+.6f} "
+            f"(plant {fig['scale_plant']:+.6f}) {mark(v['scale'])} | "
+            f"latency {fig['latency'] / 1e6:.2f}/{fig['air'] / 1e6:.2f} M {mark(v['latency'])} | "
+            f"sim {fig['sim_s']} s, all {fig['run_s']} s")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", type=Path, default=ROOT / "build" / "sweep")
+    parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--only", default="", help="substring of the point names to run")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--rebuild", action="store_true", help="build the bench even if it exists")
+    args = parser.parse_args()
+    build = args.build.resolve()
+    build.mkdir(parents=True, exist_ok=True)
+
+    model = build / BENCH.name / "obj" / "Vtb"
+    if args.rebuild or not model.exists():
+        log = build / BENCH.name / "build.log"
+        model, ok = run_tests.build_model(BENCH, build, [], 3600, False, log)
+        if not ok:
+            print(f"bench build failed, see {log}")
+            return 1
+    reference_run = load_reference_run()
+
+    points = [p for p in sweep.rtl_points() if args.only in p["name"]]
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_point, p, model, build, args.seed, reference_run) for p in points]
+        for future in concurrent.futures.as_completed(futures):
+            fig, excess = future.result()
+            results.append((fig, excess))
+            print(row_text(fig), flush=True)
+
+    # whole-sweep verdict
+    order = {p["name"]: i for i, p in enumerate(points)}
+    results.sort(key=lambda item: order[item[0]["point"]])
+    lines = [row_text(fig) for fig, _ in results]
+    excess = [e for _, point_excess in results for e in point_excess]
+    within = sum(e <= OMP_MARGIN_DB for e in excess)
+    omp_ok = bool(excess) and within >= OMP_FRACTION * len(excess)
+    lines.append(f"OMP over the sweep: {within} of {len(excess)} block-channel pairs within "
+                 f"{OMP_MARGIN_DB} dB, target {OMP_FRACTION:.0%}: {'pass' if omp_ok else 'MISS'}")
+    missed = [fig["point"] for fig, _ in results
+              if not all(fig["verdict"].values())]
+    lines.append(f"{len(results) - len(missed)} of {len(results)} points met every target"
+                 + (f", missed or not run: {', '.join(missed)}" if missed else ""))
+    (build / "sweep_table.txt").write_text("\n".join(lines) + "\n")
+    (build / "sweep.json").write_text(json.dumps([fig for fig, _ in results], indent=1))
+    print("\n".join(lines))
+    return 0 if omp_ok and not missed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
