@@ -7,7 +7,7 @@ BUILD      := build
 PYTHON     ?= python3
 TEST_JOBS  ?= 4
 
-.PHONY: coverage formal all ci lint lint-verilator lint-slang lint-format lint-verible elab test mutants mutants-draw synth pnr sweep doppler doppler-refine fft-sweep top-long clean
+.PHONY: coverage formal all ci lint lint-verilator lint-slang lint-format lint-verible elab test mutants mutants-draw synth pnr sweep doppler doppler-refine fft-sweep top-long top-doppler clean
 
 all: ci
 
@@ -63,7 +63,7 @@ mutants-draw:
 
 # LONG SWEEPS (outside CI)
 sweep:
-	$(PYTHON) dv/model/sweep.py
+	$(PYTHON) dv/model/sweep.py && $(PYTHON) dv/top/sweep/run.py
 
 doppler:
 	$(PYTHON) dv/model/doppler_trials.py
@@ -77,11 +77,17 @@ fft-sweep:
 top-long:
 	$(PYTHON) dv/top/long/run.py
 
+top-doppler:
+	$(PYTHON) dv/top/dop_scale/long/run.py
+
 # SYNTHESIS AND LAYOUT (outside CI)
 PNR_UNITS  ?= eu_ring_wr
 
+# The block is synthesized by parts, SYNTH_JOBS units at a time, and timed as one netlist.
+SYNTH_JOBS ?= 2
+
 synth:
-	bash syn/run_flow.sh synth
+	SYNTH_JOBS=$(SYNTH_JOBS) bash syn/run_flow.sh synth
 
 pnr:
 	set -e; for unit in $(PNR_UNITS); do DESIGN=$$unit bash syn/run_flow.sh route; done

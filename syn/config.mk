@@ -11,8 +11,13 @@ export VERILOG_FILES      = $(shell python3 $(REPO_ROOT)/syn/flist.py $(REPO_ROO
 export SDC_FILE           = $(REPO_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
+# SYNTH_ARGS reaches only Yosys' own synth command, so -noabc drops that command's quick ABC pass
+# and leaves the flow's ABC pass. The flow's speed script spent 80% of every unit's run time, and the
+# floorplan step resizes and rebuffers anyway, so the area script is used. Multipliers are built
+# with Booth encoding instead of rows of adders.
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+export SYNTH_ARGS         = -noabc -booth
+export ABC_AREA           ?= 1
 export ADDER_MAP_FILE     =
 export SYNTH_HIERARCHICAL = 1
 
