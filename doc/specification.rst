@@ -198,7 +198,7 @@ Each channel counts samples near full scale and measures the energy of a window 
 Ring writer
 ~~~~~~~~~~~
 
-Frame i is written at ring_base + 32 (i mod 2^k), eight frames to an aligned 16-beat burst, so no burst crosses the ring end or a 4 KB line. The committed pointer advances on B responses only. The writer compares each burst with the protection pointer from the job sequencer and drops a frame that would overwrite a claimed frame. Dropped frames are counted, raise the overrun interrupt, and mark every open packet or queued job whose claim they touch with status OVERRUN.
+Frame i is written at ring_base + 32 (i mod 2^k), eight frames to an aligned 16-beat burst, so no burst crosses the ring end or a 4 KB line. The committed pointer advances on B responses only. The writer compares each burst with the protection pointer from the job sequencer and drops every burst that would overwrite a claimed frame. Dropped frames are counted, raise the overrun interrupt, and mark every open packet or queued job whose claim they touch with status OVERRUN.
 
 Detector
 ~~~~~~~~
@@ -426,7 +426,7 @@ Errors and abort
      - as abort, with TIMEOUT
    * - packet closes while the job queue is full
      - packet dropped and counted, claim released, interrupt
-   * - refinement pass finds no usable peak
+   * - refinement pass finds no usable peak, or a span or block read would start below frame 0
      - the job runs with its coarse times, counted in REFINE_NO_PEAK
    * - commit breaks a range rule
      - commit refused, shadow set kept, COMMIT_STATUS names the rule
@@ -579,8 +579,9 @@ signed range of the stated width.
 Oscillator
 """"""""""
 
-One phase serves all eight channels, so the array stays coherent. Frame ``n`` after a core reset
-is mixed with phase ``p_n``, with ``p_0 = 0`` and ``p_(n+1) = p_n + nco_word`` modulo 2^32. The
+One phase serves all eight channels, so the array stays coherent. The ``n``-th frame taken after
+a core reset is mixed with phase ``p_n``, with ``p_0 = 0`` and ``p_(n+1) = p_n + nco_word`` modulo
+2^32. Discarded frames do not advance the phase, unlike the CIC frame count below. The
 oscillator splits the phase into a 10-bit table index ``i = p[31:22]`` and a 12-bit fraction
 ``f = p[21:10]``. A quarter-wave table of 257 entries, ``T[k] = round(131056·sin(πk/512))``, gives
 ``sin0`` and ``cos0`` of the index by quadrant symmetry, with ``q = i[9:8]`` and ``j = i[7:0]``.
@@ -617,17 +618,38 @@ found over several frequency words is -104 dBc. The table is a generated constan
 CIC and FIR
 """""""""""
 
-Frames are counted modulo ``R = cic_ratio`` from the core reset (0 is taken as 1), and the
-integrator outputs of frames ``R-1, 2R-1, ...`` enter the combs. ``R = 1`` passes the mixer output
-unchanged, any ``R`` from 1 to 64 is allowed, and the CIC gain ``R^5`` is removed by ``cic_shift``.
-The remaining fine gain and the droop belong in the FIR taps. The 54-bit adds are split into two
-27-bit halves with a registered carry, and the high half runs one cycle behind the low half.
+Frames are counted from the core reset, and the count ``n`` includes the frames discarded while
+``enable_i`` is low, so the decimation grid depends on the core reset alone and not on when
+capture is enabled. The integrator outputs of frames with ``n mod R = R - 1`` enter the combs
+(``R = cic_ratio``, 0 is taken as 1), that is frames ``R-1, 2R-1, ...``. ``R = 1`` passes the
+mixer output unchanged, any ``R`` from 1 to 64 is allowed, and the CIC gain ``R^5`` is removed by
+``cic_shift``. The remaining fine gain and the droop belong in the FIR taps. The 54-bit adds are
+split into two 27-bit halves with a registered carry, and the high half runs one cycle behind the
+low half.
 
-With comb outputs ``u[0], u[1], ...`` per stream, output ``m`` is
+Comb output ``u[j]`` belongs to frame ``(j+1)R - 1`` counted from the core reset, and output
+``m`` is
 
 ``y[m] = sum over k = 0..31 of h[k]·u[2m + 1 - k]``, with ``u`` zero before the first comb output.
 
-The output rate is therefore ``fb = fs / (2R)``. ``bb_frame_o.index`` counts output frames from 0
+An output is therefore produced by each taken frame with ``n mod 2R = 2R - 1``, which is a comb
+output with odd ``j``. If the first frame taken after an enable is frame ``n`` from the core
+reset, its first comb output is ``u[j0]`` with ``j0 = ceil((n + 1) / R) - 1``, and the first
+output follows at ``j0`` if that is odd and at ``j0 + 1`` otherwise. For example, at ``R = 2`` a
+capture enabled on frame 6 takes ``u[3]`` from frame 7 and produces ``y[1]`` there, with index 0
+because the index counts the outputs produced. A discarded frame enters neither the integrators
+nor the FIR history. The equation above therefore holds exactly for the first enable after a
+core reset, with ``u`` zero for every comb index before ``j0``. After a later enable the
+integrators resume from their held state and the FIR history still holds the comb outputs taken
+before the disable, so the first 32 comb outputs are a transient that the settling gap covers.
+
+The rule uses the ratio in force for each frame, including the reset value of 1 before the host
+sets the mode. When ``cic_ratio`` changes, the DDC stops reading the FIFO for about 50 core cycles
+while a serial divider finds ``n mod 2R`` for the new ratio, so the grid after the change is the
+one that the new ratio would have had since the core reset. A 48-bit frame count keeps this
+exact for years at any supported frame rate.
+
+The output rate is ``fb = fs / (2R)``. ``bb_frame_o.index`` counts output frames from 0
 after a core reset and is the time base of the whole block. The FIR history is cleared during the
 first 128 core cycles after reset, and frames wait in the FIFO meanwhile.
 
@@ -710,19 +732,23 @@ Protection
 """"""""""
 
 While ``protect_valid_i`` is high, frame ``f`` is never written if
-``f >= protect_ptr_i + 2^ring_log2``, because its slot still holds a claimed frame. The check is
-made per frame just before the burst is issued, and the frames that fail it are sent with their
-strobes low. A burst whose every frame fails is not issued at all. The check relies on the
-protection pointer never moving back while it is valid.
+``f >= protect_ptr_i + 2^ring_log2``, because its slot still holds a claimed frame. The rule must
+hold for any alignment of the pointer, because claims start on any frame (only the widened claims
+of the refinement pass are rounded down to a burst) and the running job's claim advances by
+blocks. The writer therefore checks the burst's last frame just before the burst is issued, and a
+burst that fails is not issued at all. Up to seven frames below the limit are lost with it, which
+costs nothing, because a drop is reported for the whole burst anyway. Every beat that is written
+has all its strobes set. The check relies on the protection pointer never moving back while it is
+valid.
 
 Drops and errors
 """"""""""""""""
 
-``drop_o`` pulses once per burst that lost frames, with ``drop_index_o`` set to the index of the
-burst's first frame (a multiple of 8). A burst loses frames when the protection check refuses
-them, when its B response is not OKAY, or when its first frame arrives while every buffer is
-busy, in which case all eight frames are dropped. Protection and B-error reports come in burst
-order as the committed pointer passes the burst. A B response other than OKAY also pulses
+``drop_o`` pulses once per burst that lost its frames, with ``drop_index_o`` set to the index of
+the burst's first frame (a multiple of 8). A burst loses all eight frames when the protection
+check refuses it, when its B response is not OKAY, or when its first frame arrives while every
+buffer is busy. Protection and B-error reports come in burst order as the committed pointer
+passes the burst. A B response other than OKAY also pulses
 ``error_o`` once.
 
 A buffer is busy from the burst's first frame until its B response, so with frame period ``T`` the
@@ -766,6 +792,10 @@ Measured results
    * - claim held 40 frames behind the writer
      - claimed frames intact in memory, later frames dropped and reported
      - ``ring_wr``
+   * - claim held 37 frames behind the writer, limit off the burst grid
+     - no beat of the burst that holds the limit, that burst and later ones dropped whole and
+       reported, frames below it intact
+     - ``ring_wr``
    * - B latency of 3,000 to 3,500 cycles, a frame every 16 to 20 cycles
      - whole bursts dropped and reported, no loss once the latency returns to normal
      - ``ring_wr``
@@ -789,7 +819,7 @@ Ports
 Port          Direction  Meaning
 ============  =========  ==================================================================
 enable_i      in         Detection on. Low closes every open packet (see below)
-mode_i        in         Active configuration set, detector fields only
+mode_i        in         Active configuration set, detector fields only, registered on entry
 tbl_wr_i      in         Table writes, TblPreamble and TblPostamble are taken here
 bb_valid_i    in         One baseband frame
 bb_frame_i    in         Eight channels of 16-bit I and Q and the 48-bit frame index
@@ -810,7 +840,8 @@ time n.
 The sample is written into a history of 4,096 entries. Beside each entry the detector stores the
 cumulative energy C(n), the sum of I² + Q² over all samples since enable, modulo 2^44. The energy of
 any window of L samples ending at n is C(n) - C(n - L) in the same modulus. A change of reference
-length therefore takes effect on the next sample without a refill.
+length therefore takes effect on the next sample without a refill. The detector registers mode_i
+once, so a new mode takes effect one cycle after it is applied.
 
 A reference r of length L is loaded through tbl_wr_i as r(0) to r(L - 1), one sample per word at
 the word index j, with I in data[7:0] and Q in data[15:8]. Words at index 4,096 and above are
@@ -1156,9 +1187,9 @@ Job start
 The head job starts when all of these hold:
 
 - ``desc_valid_i`` is set and ``desc_error_i`` is clear;
-- its status is not OK, or ``commit_ptr_i > claim_end``.
+- its status is not OK, or ``commit_ptr_i > claim_end`` held in the cycle before.
 
-In the start cycle ``desc_take_o`` is asserted and the descriptor's scratch address and size are copied into the record. ``job_active_o`` is set from the next cycle until the job leaves the queue. A head job that is ready except for a descriptor raises IrqNoDesc once and keeps its claim. A job whose status is not OK goes straight to completion and issues no block command.
+The sequencer compares a registered copy of ``commit_ptr_i``, so the port never reaches ``desc_take_o`` through the compare. The pointer only grows, so the copy can delay a start by one cycle but never allow an early one. In the start cycle ``desc_take_o`` is asserted and the descriptor's scratch address and size are copied into the record. ``job_active_o`` is set from the next cycle until the job leaves the queue. A head job that is ready except for a descriptor raises IrqNoDesc once and keeps its claim. A job whose status is not OK goes straight to completion and issues no block command. A job with the pass whose preamble span would start below frame 0 goes to its first block at the start (see below).
 
 Refinement pass
 ^^^^^^^^^^^^^^^
@@ -1168,7 +1199,7 @@ When the snapshot of the head job has ``refine_enable`` set, the job does not go
 - We offer ``refine_req_valid_o`` from the cycle after the start and hold it until ``refine_req_ready_i``. The pass reads the job record on ``job_o``, which still carries the coarse values and does not change until the pass answers.
 - The pass answers exactly once on ``refine_rsp_valid_i`` for every request it took, also after an abort.
 - On RefineOk we run the estimator again on the refined t_pre and t_post and write its results into the head record: t_pre, t_post, ratio, rs_step, rs_start, both carrier steps, claim_end and the block step. The claim advance restarts from the new rs_start, and the job goes to its first block.
-- On RefineNoPeak the coarse values stay and the job goes to its first block. ``refine_no_peak_o`` pulses once, and eu_regs counts the pulses in REFINE_NO_PEAK. A recomputed interval outside 1/2 to 2 of L_nom is treated in the same way.
+- On RefineNoPeak the coarse values stay and the job goes to its first block. ``refine_no_peak_o`` pulses once, and eu_regs counts the pulses in REFINE_NO_PEAK. A recomputed interval outside 1/2 to 2 of L_nom, or a recomputed rs_start below half the prototype (see below), is treated in the same way.
 - On RefineAxiError the job completes with AXI_ERROR and no block. On RefineAborted it completes with ABORTED.
 
 No block command is offered while the pass or the recomputation runs.
@@ -1176,6 +1207,17 @@ No block command is offered while the pass or the recomputation runs.
 The refined times come from spans that the resampler reads with the coarse scale and the carrier Doppler removed, so they keep the part of the sweep bias that the coarse scale missed. That bias is the same at both ends and cancels in M, but not in rs_start. The recomputation therefore corrects both times by ``sweep_delay · (ratio - ratio_coarse)``, where ratio is the refined scale and ratio_coarse the scale in the record. The coarse estimate is the same computation with ratio_coarse = 1. With HFM references at large fc/B, sweep_delay is tens of thousands of samples, and a residual scale of 1e-4 then moves both times by whole samples.
 
 The closing packets and the recomputation share the estimator. A closing packet has priority, and the recomputation starts when no slot is closing and the estimator is free. Without a closing packet, the recomputation takes 151 cycles from the answer of the pass until the block schedule starts.
+
+**Start of capture.** Span and block positions are unsigned, so a read that would start below frame 0 wraps to a frame near 2^48, and the resampler then waits for ever on the committed pointer. The resampler's first read for a position p is floor(p) - floor((T - 1) / 2) with a prototype of T taps, and the preamble span starts at p = t_pre - W_r·ratio. Two rules keep a job with the pass out of that wait. They use the sweep-corrected coarse t_pre of the job record, which is also the time the pass reads, and the snapshot's ``refine_win`` (W) and ``rs_taps`` (T):
+
+- The job skips the pass when ``floor(t_pre) - W - ceil(W/64) - floor(T/2) - 1 < 0``. It issues no request, keeps its coarse values, pulses ``refine_no_peak_o`` once and goes to its first block.
+- After RefineOk, the refined values are dropped when the recomputed rs_start has ``floor(rs_start) < floor(T/2)``. The job then continues as on RefineNoPeak.
+
+W + ceil(W/64) bounds W·ratio for coarse scales up to 1/64, and the last frame covers the rounding of the span start. For example, with W = 160 and T = 64 the pass runs when the corrected preamble lies at frame 196 or later. The watchdog, the claim and the block schedule of a job that keeps its coarse values are as for any other job.
+
+A frame index with the top bit set counts as below frame 0 in both rules, because real indices stay below 2^47 and such a value comes from a sweep correction that went below zero. The first flag is registered from the estimator's corrected t_pre when the packet closes and is queued with the record. The second is registered from the recomputed rs_start, which is settled several cycles before the estimator finishes, so neither rule adds a cycle.
+
+The first rule holds only for coarse scales up to 1/64, the same bound that the widened claim relies on. The detector's postamble window admits \|a\| up to about 0.01 + post_margin / L_nom, so with ``post_margin`` above about 0.56% of L_nom a span can still start below frame 0. The resampler asserts in simulation that no read starts below frame 0. In silicon such a job waits in the pass until the watchdog or a host abort ends it, and with ``job_watchdog`` at 0 it waits for ever.
 
 .. list-table::
    :header-rows: 1
@@ -1320,7 +1362,7 @@ The unit tests drive eu_job_seq at its ports with four stub stages that answer a
    * - seq_reset
      - core reset in mid-job, nothing offered across reset, a preamble in the first cycle after it
    * - seq_refine
-     - 60 random jobs per seed, two thirds with the pass. The coarse record and the record at the first block are checked against exact rationals, including the residual sweep correction, the postamble span in claim_end and a refined interval of exactly 256·L_nom giving a zero scale. No block before the answer, one request per job with the pass and none without, RefineNoPeak keeps the coarse record and pulses once, and the completion reports the refined values.
+     - 60 random jobs per seed, two thirds with the pass. The coarse record and the record at the first block are checked against exact rationals, including the residual sweep correction, the postamble span in claim_end and a refined interval of exactly 256·L_nom giving a zero scale. No block before the answer, one request per job with the pass and none without, RefineNoPeak keeps the coarse record and pulses once, and the completion reports the refined values. Nine more jobs per seed sit at the start of capture, one frame below and exactly at the limit of each rule, without and with a sweep correction of up to about 2,600 frames, and once with a refined rs_start below frame 0. The test decides both rules from its own exact values and refuses a case whose rounding bound crosses a frame edge. Below the first limit the job makes no request, keeps the coarse record and pulses once, and below the second it keeps the coarse record after RefineOk and pulses once.
    * - seq_refine_stop
      - host abort while the pass runs and before it takes the request, watchdog during the pass, AXI error from the pass, abort while an AXI error answer is on its way, watchdog and abort during the recomputation. Each ends with the expected status, no block, no claim and an idle pass, and the next job completes with every block.
    * - seq_refine_claims
@@ -1656,7 +1698,7 @@ The unit is built from four modules:
 - ``eu_dr_mac``, the correlator, with eight lanes (one per hydrophone) over a chunk of up to 128 lags;
 - ``eu_dr_profile``, the power stage, the two profile memories and the peak search (alignment, path choice and the two ±2 neighbourhoods);
 - ``eu_dr_isqrt``, the pipelined square root that turns profile powers into amplitudes for the alignment;
-- ``eu_dr_fine``, the fine grid over the hydrophones and the parabola, with the detector's fractional-delay table (``eu_det_fd_rom``) and an ``eu_div`` divider.
+- ``eu_dr_fine``, the fine timing over the hydrophones. Its grid and parabola are ``eu_fine_grid``, the module that the detector's ``eu_det_fine`` also uses, with the fractional-delay table (``eu_det_fd_rom``) and an ``eu_div`` divider.
 
 Ports
 ^^^^^
@@ -1734,7 +1776,7 @@ Number formats
 ^^^^^^^^^^^^^^
 
 - The correlation is exact: 16-bit samples times 8-bit references, summed over up to 4,096 terms in 37 bits.
-- The power of a lag is the exact sum of 16 squares (78 bits), stored as a 7-bit exponent (the position of the leading one) and a 24-bit mantissa with the leading one at bit 23, truncated. A word compares as its value.
+- The power of a lag is the exact sum of 16 squares (78 bits), kept as a 7-bit exponent (the position of the leading one) and a 24-bit mantissa with the leading one at bit 23, truncated. A word compares as its value. The profile RAM leaves the leading one implicit (see Storage).
 - For the alignment each profile is scaled to a 48-bit fraction of its own largest entry, and a 24-bit integer square root gives the amplitude. Scores are exact sums of 48-bit products in 60 bits. Shifts are taken in increasing order, and a score must be strictly larger to win.
 - For the path choice both profiles are scaled to 24-bit fractions of the larger of their two largest entries and added.
 - The fine stage shifts the nine snapshot values of all hydrophones right by one common amount, so that the largest part fits 18 bits, and then uses the detector's arithmetic: 2.14 taps, 19-bit interpolated values, their squares summed over hydrophones in 42 bits, and the parabola vertex from a 6-bit quotient rounded to the nearest half step with halves away from zero.
@@ -1759,8 +1801,8 @@ Storage
      - 2,048
      - ``eu_ram_1r1w``
    * - profiles (``eu_dr_profile``)
-     - 2 × (2·RefineWinMax + 1) × 31 bits
-     - 127,038
+     - 2 × (2·RefineWinMax + 1) × 30 bits
+     - 122,940
      - ``eu_ram_sp``, one each
    * - snapshot (``eu_dop_refine``)
      - 9 lags × 8 hydrophones × 2 × 37 bits
@@ -1771,7 +1813,15 @@ Storage
      - 1,028
      - flops
 
-The total is 211 kbit with RefineWinMax = 1,024. At W_r = 512 the profiles alone would be 64 kbit, which matches the 70 kbit that the memory budget holds for them, but the chunk accumulators come on top.
+The total is 207 kbit with RefineWinMax = 1,024, against about 70 kbit in the memory budget. A profile word is stored without the leading one of its mantissa, and zero takes the exponent code 127, which no power reaches, so the RAM holds 30 bits a lag and returns exactly the 31-bit word.
+
+We found no other saving that keeps the results exact:
+
+- The accumulators need 37 bits for L = 4,096 at full scale, and a chunk shorter than K = 128 lags would double the profile cycles at T = 64, because the resampler delivers one point per 2T cycles.
+- The alignment scales every power to a 48-bit fraction of its profile's largest entry and so uses all 24 mantissa bits of entries up to 24 binades below the top. A narrower mantissa or a per-span exponent therefore changes the amplitudes and the scores.
+- The alignment correlates the whole postamble profile against the whole preamble profile, so neither can be cut to the candidate region before the alignment is known.
+
+At W_r = 512 the profiles would take 61 kbit, inside the budget, with the accumulators on top.
 
 Cycle cost
 ^^^^^^^^^^
@@ -2014,7 +2064,7 @@ Residual CFO and demodulation
 
 eu_cfo takes one block command at a time. For every active channel of the block it rotates the resampled window by a set of candidate offsets, transforms each on port A of eu_fft and measures the energy left in the null bins. The candidate with the least energy summed over the channels is refined, and a last pass with the chosen offset writes the spectrum Y, the pilot array and the info word of each channel to scratch. Nothing reaches the combiner or OMP before the block's done.
 
-The unit has five parts.
+The unit has six parts.
 
 .. list-table::
    :header-rows: 1
@@ -2022,7 +2072,9 @@ The unit has five parts.
    * - module
      - job
    * - eu_cfo
-     - command and done, the search state machine, drain after an abort
+     - job record register, done and drain completion, transform count, wiring of the parts
+   * - eu_cfo_search
+     - command, channel order, grid, Fibonacci search with its guesses, best point statistics
    * - eu_cfo_addr
      - base addresses of every channel's arrays in the block's slot, built in 12 cycles after the command
    * - eu_cfo_feed
@@ -2046,7 +2098,7 @@ Ports
      - core clock, active-low asynchronous reset
    * - job_i
      - in
-     - scratch_base and the mode fields n_log2, lg, cp_mode, map_bank, pilot_k0, pilot_dp_log2, pilot_count, cfo_start, cfo_step, cfo_count and cfo_refine
+     - scratch_base and the mode fields n_log2, lg, cp_mode, map_bank, pilot_k0, pilot_dp_log2, pilot_count, cfo_start, cfo_step, cfo_count and cfo_refine, registered on entry and held for the whole job
    * - abort_i
      - in
      - job abort, held until every taken command has its done
@@ -2195,6 +2247,10 @@ Memory traffic
 
 Every evaluation reads N + Lg samples in ZP mode, rounded up to whole beats, and the 64-sample chunks from floor(Lg / 64) 64 to N + Lg - 1 in CP mode, at most N + 63 samples. The reader moves one sample per cycle (4 bytes), and at N = 8,192 the FFT at 1.75 N + 100 cycles is the limit, which gives at most 3.4 bytes per cycle. The demodulation pass writes 4 N bytes of Y, P samples of pilots in up to ceil(P / 4) + 1 beats and one info beat per channel. At most 32 read beats and 4 write bursts are outstanding.
 
+Each read burst is formed in registers in the cycle after the reader reaches its chunk, so AR and its credit check start from flops, and bursts leave at most every other cycle. A burst of 16 beats takes 64 cycles to unpack, so the gap never limits the reader.
+
+Four FIFOs are large enough for a register-file macro and are placed in RAM through eu_fifo's RAM option: the read beats (32 x 128 bits) and the rotated points (32 x 37 bits) in eu_cfo_feed, and the Y beats (32 x 128 bits) and pilot beats (24 x 144 bits) in eu_cfo_writer. The others hold at most 8 entries and stay in flops. The 64-entry ZP tail buffer also stays in flops, because the fold reads it in the cycle the head sample leaves the CORDIC.
+
 Result bins are taken without waiting for any input or command handshake of the unit. During the demodulation pass out_ready falls only when the Y or pilot FIFO has fewer than two free beats, or the queue of pilot bursts has fewer than three free entries. Up to two pilots can still be in the pipeline when it falls, and at a run end each can close a beat and a burst.
 
 Abort and errors
@@ -2220,41 +2276,41 @@ the demodulation pass included. Transforms include the dead guesses.
    * - cfo_zp, seed 1
      - ZP, N = 256, Lg = 32, 8 channels, 32 candidates, step 128, 10 refinement points
      - 344
-     - 107,409 (grid 77,176, refinement 27,040)
+     - 107,408 (grid 77,176, refinement 27,053)
      - 192,896
    * - cfo_cp, seed 1
      - CP, N = 256, Lg = 48, 4 channels, 8 candidates, 9 refinement points, memory latency 4 to 80 cycles
      - 74
-     - 27,566 (grid 10,690, refinement 14,873)
+     - 27,557 (grid 10,690, refinement 14,773)
      - 96,448
    * - cfo_large, seed 1
      - ZP, N = 8,192, Lg = 1,500, 1 channel, 3 candidates, 3 refinement points
      - 8
-     - 158,352 (grid 61,191, refinement 64,710)
+     - 158,322 (grid 61,191, refinement 64,700)
      - 635,184
    * - budget.py
      - ZP, N = 8,192, Lg = 1,024, 8 channels, 32 candidates, step 128, 10 refinement points
      - 344
-     - 5,022,366 (grid 3,706,198, refinement 1,183,343)
+     - 5,022,390 (grid 3,706,198, refinement 1,183,367)
      - 5,081,472
    * - cfo_abort, seed 1, block 1
      - ZP, N = 256, Lg = 96, 4 channels, 8 candidates, 6 refinement points
      - 60
-     - 24,056 (grid 11,904, refinement 10,046)
+     - 24,090 (grid 11,904, refinement 10,084)
      - 96,448
 
 budget.py in dv/unit/cfo_common runs the N = 8,192 case outside CI
 (``python3 dv/unit/cfo_common/budget.py``, about three minutes). Its options ``--seed``,
 ``--cfo`` (subcarriers) and ``--snr`` (dB per channel) run the same mode on other data. The
-block takes 5,022,366 cycles,
+block takes 5,022,390 cycles,
 98.8% of the budget, down from 5,414,488 (107%). Every guess was right, so the ten refinement
 points waited about 3,100 cycles each, and the demodulation pass waited about 17,500 cycles. The
 same case with ``--seed 2 --cfo -0.12`` and ``--seed 3 --cfo 0.45`` also took 344 transforms and
-5,022,352 to 5,022,367 cycles. A wrong guess leaves the wait at about 16,000 cycles, so with every
+5,022,358 to 5,022,379 cycles. A wrong guess leaves the wait at about 16,000 cycles, so with every
 guess wrong the block would take about 5.15 M cycles, 101% of the budget. That is still below the
 5.20 M cycles of 45 transforms that the architecture's budget table gives the CFO stage with
 its demodulation pass. At 6 dB SNR per channel (``--seed 4 --cfo 0.21 --snr 6``) three guesses
-missed, and the block took 347 transforms and 5,065,623 cycles (99.7%).
+missed, and the block took 347 transforms and 5,065,595 cycles (99.7%).
 
 Against the NumPy model the Y error is between -78.1 and -83.5 dB rms and at most 6.4e-4 of the
 largest component, the pilot error at most 7.4e-4 of the largest component, and the noise within
@@ -2325,6 +2381,31 @@ wr_req_o      out        Writes of H and of the OMP info beats
 wr_rsp_i      in
 ============  =========  =============================================================
 
+Structure
+^^^^^^^^^
+
+==============  ===========================================================================
+Module          Contents
+==============  ===========================================================================
+eu_omp          block commands, channel claims, sharing of the units between the contexts
+eu_omp_job      job record and slot taken with each command, sizes and scratch addresses
+eu_omp_ctx      control of one context, from its claim to its info beat, and its gain walks
+eu_omp_load     info beat and pilot reads, y and r words, exact energy
+eu_omp_arrays   y and r arrays of both contexts
+eu_omp_corr     stream of r into the inverse transform, with eu_omp_argmax on its output
+eu_omp_mac      MAC lanes for the Gram, projection, residual and H passes, with eu_omp_phasor
+eu_omp_qr       incremental QR, back substitution and E for both contexts
+eu_omp_cir      CIR entries of both contexts in channel order
+eu_omp_wr       H bursts and info beats
+==============  ===========================================================================
+
+The job record is constant while its job runs, so eu_omp_job takes it together with the slot of
+each command it accepts. Over the next two cycles it forms the comb sizes, eta P and the scratch
+offsets of the block in registers, and channels are claimed only after that. The pilot, H and
+info addresses of a context are registered from its channel in the cycle after its claim, which
+is before the loader raises its first AR. R beats are registered as they arrive. No path
+therefore runs from an input port through arithmetic to an output or into a multiplier.
+
 Processing of one channel
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -2349,9 +2430,29 @@ the pilot mantissas. The loop then repeats the following steps for k = 0, 1, ...
 - **QR update.** Forward substitution gives the new column of R, eu_fp_rsqrt gives 1/R[k][k],
   z_k = c / R[k][k] and E is replaced by E - ``|z_k|^2``, clamped at zero. Q is never stored.
   Back substitution then gives the gains x of all chosen atoms.
-- **Stop test.** The loop ends when k + 1 atoms reach mode.s_max or when E < T. Otherwise the
+- **Dependent atom.** Forward substitution leaves R[k][k]^2, the energy of the new atom
+  orthogonal to the atoms already chosen. When it is negative or below 2^-8 P (P being the
+  atom's own energy), the atom is dependent. It takes no column and no reciprocal square root,
+  E stays as it was, and back substitution over the older atoms gives their gains back. The
+  loop then ends with the k atoms chosen before it.
+- **Stop test.** The loop ends when k + 1 atoms reach mode.s_max, when E < T, or at a
+  dependent atom. Otherwise the
   residual r = y - A x is recomputed at all P pilots on the MAC lanes (k cycles per word of
   eight pilots) and written back to the r array.
+
+The floor of 2^-8 keeps the decision clear of the rounding of the 18-bit Gram sums, and it lies
+far below the share of any atom that a sparse channel needs. In the sparse cases of the unit
+tests below, the smallest orthogonal share of a chosen atom in the double-precision reference is
+0.31, and in omp_dense the design stops at the same atom as a double-precision OMP with the
+same rule in every channel block. A dense dictionary
+behaves differently. With N 256, Dp 2, O 2 and Lg 16 there are 33 atoms at half-sample spacing
+but only about 16.5 degrees of freedom over the comb, and after about 20 picks the chosen atoms
+span nearly all of the dictionary. Without the rule the new diagonal then fell to the rounding
+level of the Gram sums, and its reciprocal square root gave gains up to 6e7. A double-precision
+OMP with the same rule, run in NumPy on the pilots of omp_dense_dict (seed 1), stops after 19
+to 20 atoms. Its H over the used subcarriers is at least 1.5 dB closer to the true channel
+than that of the same OMP run to 32 atoms in each of the 16 block-channel pairs, and its LLRs
+have the same signs.
 
 The loop is also skipped entirely when ``|\|y|\|^2 < T`` or s_max is zero, and the channel then has
 no paths and an all-zero H.
@@ -2497,9 +2598,14 @@ Assertions
 ^^^^^^^^^^
 
 Every run checks that the residual energy never increases, that no atom is chosen twice (a
-chosen-bit vector per channel) and that every chosen atom lies within 0 to Lg O. The FFT command,
-AR and AW stay asserted until taken, no R beat or B response arrives without a burst, the H
-buffer never overflows, and a CIR entry does not change while it waits.
+chosen-bit vector per channel) and that every chosen atom lies within 0 to Lg O. A dependent
+atom must leave E unchanged and can never be the first atom. The argmax must end each transform
+with an atom inside the guard and off the chosen list, and its largest magnitude never falls
+within a transform. Every phasor has a squared magnitude within 1/256 of 1.0, and no phasor
+group leaves the generator without a request. No channel is claimed before the job stage is
+ready, no shared unit is granted while busy, and only one context sends CIR entries at a time.
+The FFT command, AR and AW stay asserted until taken, no R beat or B response arrives without a
+burst, the H buffer never overflows, and a CIR entry does not change while it waits.
 
 Measured results
 ^^^^^^^^^^^^^^^^
@@ -2524,30 +2630,40 @@ throughout (dictionary, true channel and H). The checks are:
 Test           Cases                                                       Result of the last run
 =============  ==========================================================  =================================================
 omp_behav      8 modes (N 256, 1,024 and 4,096, Dp 2 and 4, O 1, 2 and     96 channel blocks, all atoms equal, worst gain
-               4), 3 blocks of 4 channels, behavioral IFFT in the          error 3.5e-4, all H within 1 dB (worst +0.02 dB),
-               testbench, one mode at 3 dB SNR that stops at 0 or 1 atom,  H at most -61.8 dB from the reference
+               4), 3 blocks of 4 channels, behavioral IFFT in the          error 1.4e-4, all H within 1 dB, H at most
+               testbench, one mode at 3 dB SNR that stops at 0 or 1 atom,  -71.1 dB from the reference
                one mode with O N = 2^14
-omp_fft        4 modes on eu_fft, 2 blocks, 1 to 8 channels, one mode      32 channel blocks, 1 near tie (0.9999), worst
-               with the CIR output off                                     gain error 4.2e-4, all H within 1 dB, H at most
-                                                                           -62.9 dB from the reference
-omp_abort      4 seeds, abort at a random cycle of block 1, SLVERR on the  32 channel blocks checked, all atoms equal,
-               pilots of block 2, CIR ready 40%                            worst gain error 1.2e-4, all H within 1 dB
-omp_reset      4 seeds on eu_fft, core reset at a random cycle of block 1  Fails on seed 3, see below. Seeds 1, 2 and 4 pass
-               and the next command in the first cycle after it            (20 channel blocks, all atoms equal)
-omp_cycles     N 256, Dp 2, P 128, O 2, S 32 on 8 channels, eu_fft         8 channel blocks, 2 near ties (0.9995), worst
-                                                                           gain error 1.4e-3, all H within 1 dB
+omp_fft        4 modes on eu_fft, 2 blocks, 1 to 8 channels, one mode      32 channel blocks, all atoms equal, worst gain
+               with the CIR output off                                     error 1.1e-4, all H within 1 dB, H at most
+                                                                           -72.6 dB from the reference
+omp_abort      8 seeds, abort at a random cycle of block 1, SLVERR on the  76 channel blocks checked, all atoms equal,
+               pilots of block 2, CIR ready 40%                            worst gain error 4.5e-5, all H within 1 dB
+omp_reset      4 seeds on eu_fft, core reset at a random cycle of block 1  32 channel blocks, all atoms equal, worst gain
+               and the next command in the first cycle after it            error 1.4e-4, all H within 1 dB
+omp_cycles     N 256, Dp 2, P 128, O 2, S 32 on 8 channels, eu_fft         8 channel blocks, 2 near ties (0.9995, 0.9994),
+                                                                           worst gain error 1.5e-4, all H within 1 dB
+omp_dense      N 256, Dp 2, P 128, O 2, Lg 16 (33 atoms), S 32, eta        Fails. 24 channel blocks, each stopped at a
+               1/256, 3 seeds at 25, 15 and 35 dB SNR, 2 blocks of 4       dependent atom after 19 to 21 atoms where the
+               channels, behavioral IFFT                                   reference stops, 1 near tie (0.9972), all H
+                                                                           within 1 dB (worst +0.11 dB), H at most
+                                                                           -60.6 dB from the reference, but 12 blocks
+                                                                           with a gain error above 2e-3 (worst 2.6e-2)
 =============  ==========================================================  =================================================
 
-Against the true channel, the design and the reference reach the same error to within 0.02 dB
-in every channel block but one (-32 to -11 dB at 25 dB SNR, -7 to 0 dB at 3 dB SNR). Where the
-atoms agree, the design's H differs from the reference H by -62 to -93 dB over all N bins. In
-the near-tie blocks the atoms differ from the tie on, and the two responses differ by -18 to
--38 dB over the pilot band while fitting the pilots equally well.
+Where the atoms agree, the design's error against the true channel lies within 0.02 dB of the
+reference's, and the design's H differs from the reference H by -70 dB or less over all N bins
+in the sparse cases. In the near-tie blocks the atoms differ from the tie on, and the two
+responses fit the pilots equally well while differing over the pilot band (up to 0.91 dB apart
+in their error against the true channel, in omp_budget).
 
-In omp_reset seed 3 the eighth atom of one channel block is a near tie (ratio 0.9984). The
-design's H is then 2.6 dB further from the true channel than the reference H, so only 5 of the
-6 channel blocks of the seed are within 1 dB. Because a seed holds so few blocks, one such miss
-fails the 95% rule.
+The gain errors of omp_dense come from the conditioning of the chosen atoms. When the pursuit
+stops, the chosen atoms of that test have condition numbers up to 68 (NumPy, on the reference's
+atoms), against 5.3 in omp_cycles. Gain vectors that differ along the weakest directions of such
+a set give nearly the same H. The design's H therefore agrees with the reference to -60 dB over
+all bins, while single gains differ by up to 2.6% of the largest gain and fail the 2e-3 limit.
+
+omp_reset and the sparse tests can still miss the 95% rule through a near tie. A seed holds few
+channel blocks, so one tie that leaves H 2 to 3 dB further from the true channel fails the seed.
 
 Cycle cost
 ^^^^^^^^^^
@@ -2559,12 +2675,17 @@ MAC-lane and other columns of the row.
 =========================================  ============  ============  =====  ===========================================
 Mode                                       Share         Measured      Ratio  Command
 =========================================  ============  ============  =====  ===========================================
-N 128, Dp 2, P 63, O 2, S 16               80,000        70,803        0.89   ``python3 dv/run_tests.py '^omp_budget$'`` (seed 1)
-N 256, Dp 2, P 128, O 2, S 32              310,000       304,368       0.98   ``python3 dv/run_tests.py '^omp_cycles$'``
-N 1,024, Dp 2, P 511, O 2, S 32            1,180,000     1,001,827     0.85   ``omp_budget`` seed 2
-N 4,096, Dp 2, P 2,047, O 2, S 32          4,650,000     3,889,104     0.84   ``omp_budget`` seed 3
-N 8,192, Dp 4, P 2,047, O 4, S 32          7,170,000     8,032,722     1.12   ``omp_budget`` seed 4
+N 128, Dp 2, P 63, O 2, S 16               80,000        70,822        0.89   ``python3 dv/run_tests.py '^omp_budget$'`` (seed 1)
+N 256, Dp 2, P 128, O 2, S 32              310,000       304,340       0.98   ``python3 dv/run_tests.py '^omp_cycles$'``
+N 1,024, Dp 2, P 511, O 2, S 32            1,180,000     1,001,874     0.85   ``omp_budget`` seed 2
+N 4,096, Dp 2, P 2,047, O 2, S 32          4,650,000     3,889,108     0.84   ``omp_budget`` seed 3
+N 8,192, Dp 4, P 2,047, O 4, S 32          7,170,000     8,032,707     1.12   ``omp_budget`` seed 4
 =========================================  ============  ============  =====  ===========================================
+
+A block command waits two cycles for the job stage before its first claim, and a channel load
+takes one more cycle for the registered R beats. The figures above include both. They moved by
+fewer than 50 cycles a block against the schedule without them, in either direction, because
+the contexts then meet the shared units in a slightly different order.
 
 P is one below N / Dp so that the comb leaves nulls at both band edges. It needs the same number
 of lane words as N / Dp, so the cycle count is that of the table's P. The single-channel schedule
@@ -2595,7 +2716,12 @@ Array                                  Shape           Bits
 y, per context                         256 x 288       73,728
 r, per context                         256 x 288       73,728
 R above the diagonal, both contexts    2,048 x 64      131,072
+H buffer of the writer                 16 x 256        4,096
 =====================================  ==============  ==========
+
+The H buffer of the writer is placed in RAM through eu_fifo's RAM option, because the FIFO's
+default keeps exactly 4,096 bits in flops. The four-word buffer of eu_omp_corr (1,152 bits)
+stays in flops, since a macro of that depth would be mostly empty.
 
 The second context adds 212,992 bits of RAM: its y and r arrays and its 1,024 rows of R. This is
 more than the 175 kbit that the architecture's RAM budget holds for it. R is stored as a full 32 by
@@ -2613,6 +2739,8 @@ Known limits
   own pilots and noise stops where the device does, so the difference lies in the OMP input, one
   ADC frame off the model's decimation grid.
 - The second context needs about 213 kbit of RAM against the 175 kbit in the budget.
+- omp_dense fails its gain limit of 2e-3 in 12 of 24 channel blocks (worst 2.6e-2), while its
+  atoms, stops and H agree with the reference, as described above.
 
 
 Combiner and demapper
@@ -2845,10 +2973,16 @@ take the parameters ``Depth`` and ``Width`` and return read data one cycle after
      - ``clk_i``, ``we_i``, ``waddr_i``, ``wdata_i``, ``re_i``, ``raddr_i``, ``rdata_o``
      - a read of the address written in the same cycle returns the old word
 
-``rdata_o`` holds its value while ``ce_i`` (or ``re_i``) is low. An array of at most 4,096 bits
-is built from flops. A larger one is tiled from macros in width and depth, and the tile that
-serves a read is registered for the output multiplexer. The wrapper picks the macro shape at
-elaboration with the smallest total footprint, counting a 2 um halo around each macro.
+``rdata_o`` holds its value while ``ce_i`` (or ``re_i``) is low. An array of at most 1,024 bits
+is built from flops unless ``UseMacro`` is set, because a flop bit with its write enable and read
+multiplexer takes several times the area of a register file bit. A larger array is tiled from
+macros in width and depth, and the tile that serves a read is registered for the output
+multiplexer. At elaboration the wrapper takes, among the macro shapes whose total footprint
+(with a 2 um halo around each macro) lies within 10% of the smallest, the one with the fewest
+tiles, and the smaller footprint on a tie. Every tile adds a read multiplexer input and a halo,
+so a few percent of area buys far fewer macros. The resampler's 4,160 by 20 prototype, for
+example, takes 17 tiles of 256x32 (5% above the smallest footprint) instead of 65 of 64x20.
+An address at or past ``Depth`` must not be used.
 
 - One-port arrays use the fakeram macros 2048x39, 256x256, 256x32, 256x34, 128x64, 64x256,
   64x28, 64x25, 64x21 (``fakeram7_``) and 256x128, 256x64, 512x8, 64x22, 64x20, 32x46

@@ -32,6 +32,10 @@ The model lives in ``dv/model``. It is packet-level and block-level, not cycle-l
      - register fields read from ``dv/tb/eu_reg_map.svh``, table word formats, the configuration file the testbench replays, memory layouts
    * - ``toptest.py``, ``topcheck.py``
      - scenario and expected results of the top-level tests, and the comparison of memory dumps with the model
+   * - ``benchtest.py``
+     - scene and host files of the tests on the shared bench, and the reference run on the bench's own samples
+   * - ``refine.py``, ``toprefine.py``
+     - the refinement pass (spans, profiles, alignment, fine timing) and the sequencer's use of it, which ``receiver.receive`` runs when the mode sets ``refine_enable``; reference runs and checks of the top-level tests of the pass
    * - ``selftest.py``
      - checks of the model against independent implementations
    * - ``sweep.py``
@@ -116,7 +120,9 @@ tests.
 
 Tests feed the environment three kinds of file from their ``gen.py``: ``adc.hex`` (the stimulus),
 ``config.txt`` (register writes, table loads, commits with the expected outcome, descriptors and the
-checker's memory regions) and ``dumps.txt`` (memory areas written out for ``check.py``).
+checker's memory regions) and ``dumps.txt`` (memory areas written out for ``check.py``). Tests on
+the shared bench write ``scene.txt`` in place of ``adc.hex``, and the bench writes the samples it
+made (see Top-level tests on the signal models).
 
 Top-level tests run the TDM bit clock three times the core period (111 MHz against 333 MHz) rather
 than 13.5 times. The capture needs 17 core cycles per frame and its event crossings need the core
@@ -216,7 +222,7 @@ Tests
      - after reset: ID and VERSION, one legal mode committed and applied, a table write into the active bank refused and one into the other bank accepted, 25 commits that each break one range rule (including P = 4,096 and Lg at N/Dp), Lg = N/Dp - 1 accepted
      - COMMIT_STATUS result and rule of every commit, the whole active set unchanged after every refusal
    * - ``dv/top/e2e_qpsk``
-     - N 256, B 48 kHz at OSR 2, R 2 (fb 96 kS/s), fc 60.5 kHz, ZP with Lg 32 and Lpc 8, Dp 2, P 56, O 2, S_max 14, QPSK, 8 hydrophones at 15 dB, five paths inside Lg - Lpc, scale 0.5% ± 0.02%, three blocks, two packets 96 samples apart
+     - N 256, B 48 kHz at OSR 2, R 2 (fb 96 kS/s), fc 60.5 kHz, ZP with Lg 32 and Lpc 8, Dp 2, P 56, O 2, S_max 14, QPSK, 8 hydrophones at 15 dB, five paths inside Lg - Lpc, scale 0.5% ± 0.02%, three blocks, two packets on the same channel 96 samples apart
      - LLRs, Doppler, OMP response and latency per packet, plus every checker
    * - ``dv/top/reset_tdm``
      - TDM reset alone for 200 to 263 bit clocks in the second block of packet 0, packet 1 after 1,500 samples
@@ -233,10 +239,77 @@ Tests
    * - ``dv/top/mode_change``
      - packet 0 in the e2e mode, then a second mode (N 512, Lg 24, references of 256, S_max 16, O 1) loaded into bank 1 and committed while packet 0 is open, packet 1 in the second mode
      - COMMIT_STATUS reads PENDING, each packet against the model in its own mode, the active reference lengths are 256 afterwards, no extra packet is found
+   * - ``dv/top/status_errors``
+     - four one-block packets of the e2e mode (N 256, QPSK, 8 hydrophones at 15 dB) from the signal models, 500 samples apart. The memory answers SLVERR to every read of descriptor 0's scratch area and DECERR to every write of descriptor 1's LLR buffer (``+axi_mem_rd_err_*`` and ``+axi_mem_wr_err_*``). JOB_WATCHDOG is set to 10,000 cycles and committed between packets 1 and 2, and set back to 0 between packets 2 and 3
+     - packets 0 and 1 complete with AXI_ERROR, packet 2 with TIMEOUT, no earlier than 10,000 cycles after its postamble and with no block finished, packet 3 against the model. Both error windows answered at least once, both commits applied, JobDone and JobError raised, and no overrun, queue-full, ring-error, descriptor-error, no-postamble or capture-gap cause. Seed 1 passes: 680 read and 2 write bursts answered with an error, packet 3 with sign agreement 1.000 and 0.02 LSB mean difference, and 10,167 cycles from packet 2's postamble to its completion. With ``--coverage`` it hits cover_status_axi_error once and cover_status_timeout once. Only one of the two AXI_ERROR records is counted there, and cover_status_ok counts one completion more than the records that read OK. We take it that the LLR-write job offers its completion with status OK, before the DECERR responses arrive, and that the DMA writes AXI_ERROR into the record, which is what the host sees
+   * - ``dv/top/status_queue``
+     - six one-block packets of the e2e mode, 280 samples apart, in a ring of 2^12 frames and a descriptor ring of eight with none posted. Packets 0 to 2 hold their claims, so the ring end reaches packet 0's claim while packet 3 is open, and packet 4 closes with four jobs held. Five descriptors are posted after packet 4, and packet 5 follows 1,500 samples later
+     - packets 0, 1, 2 and 5 against the model in descriptors 0, 1, 2 and 4, packet 3 completes with OVERRUN and no block, and before the posting STATUS shows claims held and no job running, DESC_HEAD is 0, and NoDesc, QueueFull and Overrun have been raised but not JobDone. Seed 1 fails: the design's own assertion in ``eu_uam_rx`` reports that ring burst 528 (frames 4,224 to 4,231, ring slots 128 to 135) overwrites a claimed frame when the ring end first reaches packet 0's claim. Packet 0's t_pre of 169.55 gives a claim from frame 129 or 130 by the claim formula of the specification, so the burst should have been dropped. The simulation runs on past the assertion (``+verilator+error+limit+100``), and ``dv/run_tests.py`` still reports the test as failing and skips ``check.py``. Run by hand on the finished simulation, ``check.py`` finds every other check holding: packets 0, 1, 2 and 5 with sign agreement 1.000 and at most 0.45 LSB mean difference, packet 3 with OVERRUN and no block, STATUS 0x30 and DESC_HEAD 0 before posting. With ``--coverage`` it hits cover_no_descriptor, cover_queue_full and cover_status_overrun once each and cover_ring_wrap_claimed twice. The errors table of the specification says that dropped packets and dropped frames are counted, but the register map has no such counter, so no count is checked
+   * - ``dv/top/dop_scale``
+     - fc 140 kHz, B 4 kHz at OSR 2 (R 24, fc/B = 35), N 128, Lg 16, Lpc 4, Dp 2, P 48, S_max 12, one block, hyperbolic references of 96 samples (sweep_delay 4,314.67), W_r 96, L_nom 488, a direct path and two surface paths (1 to 3 Hz, depth 0.5) inside the guard, every path at a plant scale of exactly -1% (seed 1), 0 (seed 2) and +1% (seed 3), 8 hydrophones at 15 dB, the signal at -45 dBFS at the ADC
+     - status, the refined interval L_nom (1 + a) within 0.025 samples of the model's refined one and the scale within 1e-4 of the plant, t_pre and t_post at one offset to the model's within the same 0.025 samples, REFINE_NO_PEAK 0, JOB_RATIO after the pass equal to the completion's, LLRs, OMP response and latency with ``topcheck.Checker``. Seeds 2 and 3 pass. At a = 0 the device refined -0.0000240 to -0.0000320 (model -0.0000356, 0.0017 samples apart). At +1% it refined +0.0101979 to +0.0100618 (model +0.0102227 to +0.0100529, 0.0044 samples apart, 6.2e-5 from the plant), and both times moved by about one sample to within 0.02 samples of the model's. Seed 1 (-1%) fails the OMP response in 7 of 8 pairs: on channel 0 the device stops at three atoms and the model takes four, 1.01 dB apart, and the model run at the device's scale is no closer. Its refined scale -0.0099577 (model -0.0099628) equals its coarse one, so JOB_RATIO never changed. Every other check of seed 1 holds. Sign agreement is 1.000 in all three, with mean differences of 0.21 to 0.36 LSB. The host saw 136.7 k cycles from the job's start to the refined ratio, against about 131 k from the cycle formula, and the last LLR came 0.59 M to 1.11 M cycles after the postamble (air time 24.3 M). Each seed simulates 5.7 M cycles, 565 to 712 s on the loaded machine
+   * - ``dv/top/refine_abort``
+     - the e2e mode with one block and hyperbolic references of 128 samples, W_r 96 (OSR Lg + 32), two packets 240 samples apart at a scale of 0.5%, 8 hydrophones at 15 dB. The host polls STATUS until the first job is active and writes ABORT 34,329 cycles later, 30% into the pass by the cycle formula
+     - just before the abort the job is active with status OK and JOB_RATIO still holds the coarse ratio, packet 0 completes with ABORTED, no block and no output, the job leaves within 2,000 cycles of the abort, CLAIMS_HELD clears before packet 1 opens, REFINE_NO_PEAK stays 0, no AXI transaction is left open, and packet 1 is checked as in ``dop_scale``. Seed 1 passes: the job ended 78 cycles after the abort with every claim released, packet 1's refined scale +0.0049795 against the model's +0.0049849 (0.0042 samples over L_nom 768), sign agreement 1.000 on 191 LLRs, 0.05 LSB mean difference, OMP 8 of 8
+   * - ``dv/top/refine_latency``
+     - the ``lat_n256`` mode (N 256, Dp 2, P 128, O 2, S_max 32 with eta 1/256, Lg 48, B 96 kHz at R 1, fc 60 kHz, two blocks, 8 hydrophones at 20 dB, 8 paths at 0.5%) with hyperbolic references of 512 samples and W_r 1,024, in a ring of 2^17 frames (seed 1) and 2^14 frames (seed 2)
+     - as ``dop_scale``, and the cycles from the postamble event to the completion against the packet's air time (3.996 M cycles), as measured and with the wait for the ring writer scaled to the real bit clock. Seed 1 fails the latency, as the specification's known limit has it: 4.40 M cycles measured (1.10 of the air time) and 5.88 M at the real bit clock (1.47). Of these, 257 k cycles (1.74 M at the real clock) pass before the job starts and 4.14 M go to the pass and both blocks. The two blocks took 0.74 M without the pass in ``lat_n256``, which leaves about 3.4 M for the pass against 3.42 M from the cycle formula. Every other check holds: refined scale +0.0049983 against the model's +0.0049962 (0.0038 samples), sign agreement 1.000 on 225 LLRs, 0.10 LSB, OMP 16 of 16. The refined ratio equalled the coarse one, so the host saw only the job's end. Seed 2 fails: the pass ends 3,436,576 cycles after the job's start (JOB_RATIO +0.0049984 to +0.0050144), and at cycle 4.98 M, during the blocks, the design's own assertion in ``eu_uam_rx`` reports that ring burst 2414 (frames 19,312 to 19,319) overwrites a claimed frame, and the simulation stops. By the claim formula the job's claim then starts near frame 2,930 after its second block, so the writer may write up to about frame 19,313, and the burst crosses that limit. The specification drops such frames. The same assertion stops ``status_queue``
 
 After a core reset every register is back at reset, so the first AXI transfer after it can only come
 once the host has set up a descriptor. The reset tests therefore check the first-cycle access on APB
 and check on AXI that the port starts clean, not that a transfer happens in that cycle.
+
+The refinement tests run ``receiver.receive`` with the pass, so the model's job takes its times,
+scale, block start and carrier step from ``refine.sequencer_pass``, as eu_job_seq does after a
+RefineOk answer. The host sees the pass only through STATUS and JOB_RATIO. With ``watch_job`` in
+the scene the testbench polls them and writes ``job_watch.txt``: the cycle at which the first job
+is active, with its coarse ratio, and the cycle at which JOB_RATIO changes to the refined one. A
+refined ratio equal to the coarse one leaves JOB_RATIO unchanged, and then only the job's end is
+seen. ``abort_in_pass`` writes ABORT a set number of cycles after the start and follows the job
+and CLAIMS_HELD until both clear.
+
+The limit of 0.025 samples on the refined interval comes from the model itself. Moving the model's
+coarse peaks by up to 0.2 samples, the bias seen between the device's and the model's detectors,
+moved its refined interval by up to 0.0145 samples in the ``dop_scale`` mode, 0.0144 in the
+``refine_abort`` mode and 0.021 in the ``refine_latency`` mode. A job that kept its coarse scale
+fails the check whenever its coarse scale is more than 5.1e-5 from the refined one. In 18 model
+trials of the ``dop_scale`` mode on the Python plant that was so in 10 of the 12 at a = ±1%
+(5.7e-5 to 4.3e-4) and in none of the 6 at a = 0, so the check shows the pass at ±1% only. The
+capture start is not pinned, so the times are held to one common offset, and the offset itself
+only to 2 samples. ``dop_scale`` seed 1, ``refine_abort`` and ``refine_latency`` seed 1 ran
+under ``dv/run_tests.py``, which stops at the first failing seed. ``dop_scale`` seeds 2 and 3 and
+``refine_latency`` seed 2 ran by hand on an earlier build of the same bench, with
+their ``gen.py``, the simulator and ``check.py`` called as the runner calls them.
+
+The latency target cannot hold at the largest window and references. From the cycle formula of
+eu_dop_refine, W_r 1,024 and references of 4,096 samples at fb = 192 kS/s cost 19.94 M cycles in
+the pass (18.35 M of profile chunks, 0.54 M of alignment, 1.05 M of snapshots). The job also
+waits for the ring writer to pass the postamble span, about 1,021 samples or 1.77 M cycles, and
+two blocks of the ``refine_latency`` mode take about 0.74 M. The packet, with hyperbolic
+references (sweep_delay 5,298.8 at fc 60 kHz), gaps of 65 samples and two blocks, is 9,538
+samples or 16.54 M cycles long, so the last LLR comes 22.45 M cycles after the postamble, 1.36
+times the air time. Each further block adds 1.05 M cycles of air time and about 0.37 M of work,
+so the target would be met from about eleven blocks.
+
+``make top-doppler`` runs ``dv/top/dop_scale/long`` with ``dv/top/dop_scale/long/run.py`` into
+``build/top_doppler``: the ``dop_scale`` test with a packet of 0.5 s at 5 dB per hydrophone (the
+mode of the Doppler scale trials: N 256, Lg 64, three blocks, references of 512, W_r 160, L_nom
+3,488, the signal at -52 dBFS), seeds 1 to 3 at -1%, 0 and +1%, and the scale held to 2e-5 of the
+plant. Each seed simulates about 30 M cycles. We ran seeds 3 and 1 once each by hand with the CI
+test's bench binary, and seed 2 has not been run.
+
+- Seed 3 (+1%, 29.9 M cycles in 2,413 s): the device's coarse scale +0.0099381 became +0.0099941,
+  5.9e-6 from the plant and 0.0014 samples of L_nom from the model's +0.0099945. The pass took
+  629,464 cycles from the job's start to the refined ratio, sign agreement was 1.000 on 447 LLRs
+  with a mean difference of 0.90 LSB, and the last LLR came 0.87 M cycles after the postamble.
+- Seed 1 (-1%, 28.5 M cycles in 1,863 s): -0.0100266 became -0.0100154, 1.5e-5 from the plant and
+  0.0040 samples from the model's -0.0100165. The pass took 629,506 cycles, sign agreement was 1.000
+  on 192 LLRs with 0.37 LSB, and the last LLR came 2.75 M cycles after the postamble.
+
+Both meet the 2e-5 target, and both fail the OMP response with 22 of 24 pairs within 1 dB. In seed 3
+block 0 channel 2 is 1.95 dB and block 1 channel 7 1.20 dB worse than the model, each with three
+atoms. In seed 1 block 1 channel 6 is 2.01 dB worse with two atoms and block 0 channel 2 1.02 dB
+worse with seven.
 
 Parameter sweep
 ---------------
@@ -292,7 +365,8 @@ bin 0 across the whole used band (``--comb wrap``), because the specified comb c
 halves of the band (see the findings). ``--comb half`` runs the specified comb.
 
 The points below have been run on the model, with few trials, so the 95% figures are the
-largest error seen. The other three points and the RTL runs have not been made.
+largest error seen. The other three points have not been run on the model. The RTL runs at
+points of their own, below.
 
 .. list-table::
    :header-rows: 1
@@ -346,6 +420,167 @@ dilated chirp loses correlation, and fading paths a few samples apart pull the i
 differently at the two ends. With the default threshold of 0.25 two of four packets at -1% were
 not detected. We expect the target to need longer, Doppler-invariant (hyperbolic) references at
 this point, which the host can load without a design change.
+
+RTL sweep
+~~~~~~~~~
+
+``python3 dv/top/sweep/run.py`` runs the RTL at the points of ``sweep.rtl_points()`` in
+``dv/model/sweep.py``. It builds the shared bench (``dv/top/bench``) once into ``build/sweep``
+with the flags of ``dv/run_tests.py``, unless the model is already there (``--rebuild`` forces
+it), and then runs the binary once per point in a folder of its own, two points at a time
+(``-j``). Each folder gets a generated ``scene.txt``, ``config.txt`` and ``dumps.txt``, and the
+bench's own ``adc.hex``, ``adc_clean.hex`` and ``tx_bits.txt`` go through the reference receiver
+afterwards, so the device and the model see the same samples. ``make sweep`` runs the model sweep
+and then this runner.
+
+The LLR gain of each point is taken from a model run on the Python plant with the same settings,
+because the configuration is written before the bench makes its samples. The bit clock runs at
+two core clocks (``+bclk_ratio=2``), and the stream runs on for one air time after the packet,
+so the bench waits as long as the latency target allows.
+
+Every point sends one packet of one block (two at the N 256 point) through five paths (the first
+fixed, four fading at 2 Hz) with the stated scale. The RTL points cannot keep the 0.5 s packets of
+the model sweep. A block at N 8,192 and B 4 kHz lasts 2 s, far beyond what the simulator can play,
+so N 8,192 runs at B 96 kHz and the smallest N at B 4 kHz. Between them the points reach every
+range bound of the test plan at least once.
+
+Both points at fc 140 kHz run at 25 dB per hydrophone. The plant's noise falls with frequency, so
+an in-band SNR of 15 dB at 140 kHz and B 4 kHz leaves so much noise below the band that the ADC
+clipped 471 samples in the first run of the QPSK point, and the bench refused the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - fc, B, OSR
+     - N, Lg, Dp, P, O, S_max
+     - guard, modulation
+     - hydrophones, SNR each
+     - scale
+   * - N128_B4k_osr2_fc10k_O1_bpsk_zp_h8
+     - 10 kHz, 4 kHz, 2
+     - 128, 16, 2, 56, 1, 14
+     - ZP, BPSK
+     - 8, 10 dB
+     - +1%
+   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
+     - 140 kHz, 4 kHz, 4
+     - 128, 16, 2, 48, 2, 12
+     - CP, 64-QAM
+     - 4, 25 dB
+     - -0.5%
+   * - N128_B4k_osr2_fc140k_O2_qpsk_cp_h8
+     - 140 kHz, 4 kHz, 2
+     - 128, 16, 2, 56, 2, 14
+     - CP, QPSK
+     - 8, 25 dB
+     - 0
+   * - N256_B48k_osr2_fc60k_O2_qpsk_cp_h2
+     - 60.5 kHz, 48 kHz, 2
+     - 256, 32, 2, 112, 2, 28
+     - CP, QPSK
+     - 2, 15 dB
+     - 0
+   * - N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8
+     - 40 kHz, 24 kHz, 4
+     - 1,024, 64, 4, 192, 4, 32
+     - ZP, QPSK
+     - 8, 10 dB
+     - +1%
+   * - N8192_B96k_osr2_fc60k_O4_16qam_zp_h1
+     - 60 kHz, 96 kHz, 2
+     - 8,192, 256, 4, 1,792, 4, 32
+     - ZP, 16-QAM
+     - 1, 25 dB
+     - +0.5%
+
+The runner measures each point against the reference receiver and writes
+``build/sweep/sweep_table.txt`` (one line a point) and ``sweep.json``. It exits non-zero on any
+miss and on any point that did not run.
+
+- Post-equalization SNR from the equalized-symbol snapshot against the model's, within 0.5 dB.
+- OMP response from the written CIR against the double-precision OMP, within 1 dB in 95% of the
+  block-channel pairs of the whole sweep.
+- LLR sign agreement and mean difference as in the top-level tests.
+- Doppler scale within 5e-5 of the model. The 2e-5 target needs 0.5 s packets and is measured by
+  the Doppler trials.
+- Last LLR after the postamble within the packet's air time.
+
+Results of the RTL part of ``make sweep`` (``dv/top/sweep/run.py -j 2``, seed 1), on a machine
+shared with other jobs. The QPSK point at fc 140 kHz was first run at 15 dB, where the bench
+refused the clipped stream, and was then run alone at 25 dB (``--only fc140k_O2_qpsk``). The times
+are wall-clock seconds of the simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - post-EQ SNR, RTL / model
+     - OMP pairs within 1 dB, worst excess
+     - LLR sign agreement (strong bits), mean difference
+     - scale, RTL / model
+     - latency / air time (cycles)
+     - time
+   * - N128_B4k_osr2_fc10k_O1_bpsk_zp_h8
+     - 12.58 / 12.58 dB
+     - 8 of 8, +0.02 dB
+     - 1.000 (29), 0.06 LSB
+     - +0.010099 / +0.010103
+     - 0.07 M / 25.3 M
+     - 419 s
+   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
+     - 0.48 / 9.72 dB, missed
+     - 0 of 4, +2.33 dB
+     - 0.773 (247), 66.1 LSB, missed
+     - -0.005356 / -0.005306
+     - 0.06 M / 18.6 M
+     - 261 s
+   * - N128_B4k_osr2_fc140k_O2_qpsk_cp_h8
+     - 17.81 / 5.76 dB, missed
+     - 0 of 8, +2.71 dB
+     - no model LLR reaches 16, missed
+     - +0.000277 / +0.000335, missed
+     - 0.10 M / 25.3 M
+     - 245 s
+   * - N256_B48k_osr2_fc60k_O2_qpsk_cp_h2
+     - 13.73 / 13.80 dB
+     - 4 of 4, +0.04 dB
+     - 1.000 (255), 0.42 LSB
+     - +0.000038 / +0.000037
+     - 0.10 M / 5.11 M
+     - 76 s
+   * - N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8
+     - 15.27 / 15.16 dB
+     - 7 of 8, +1.01 dB
+     - 1.000 (588), 0.38 LSB
+     - +0.009990 / +0.010014
+     - 0.55 M / 16.2 M
+     - 176 s
+   * - N8192_B96k_osr2_fc60k_O4_16qam_zp_h1
+     - 4.87 / 4.89 dB
+     - 1 of 1, +0.00 dB
+     - 1.000 (6,833), 0.02 LSB
+     - +0.004999 / +0.004999
+     - 2.73 M / 30.3 M
+     - 393 s
+
+The four points below fc 140 kHz meet every target, with 20 of 21 block-channel pairs within 1 dB
+of the double-precision OMP. Both points at fc 140 kHz miss, and over the whole sweep only 20 of
+33 pairs are within 1 dB (61%), so the OMP target is missed. A first run with ``-j 1`` gave the
+same figures for every point it shares with this one.
+
+At fc 140 kHz (fc/B = 35) neither the model nor the device finds the scale well with these
+128-sample chirps and no refinement pass: both are 3e-4 off the plant at a = 0, and the two lie
+5e-5 to 6e-5 apart. The post-equalization results then part in either direction, 9 dB worse on the
+device at the 64-QAM point and 12 dB better at the QPSK point. At the 64-QAM point the CFO grid
+index, the CFO offset and the path counts in the statistics records equal the model's, while the
+device's noise estimates lie 6.9 dB above the model's on all four hydrophones. Two variants of
+that point were run once outside the table. With fc 40 kHz it meets every target (23.16 against
+22.87 dB). With a zero-padded guard it agrees with the model in SNR (-9.52 against -9.47 dB) and
+OMP (4 of 4), but the model itself fails there, and the scales are 7.7e-5 apart. We have not run
+the fc 140 kHz points with hyperbolic references, the refinement pass and a lower ADC level, which
+is how ``dop_scale`` runs that carrier, so the misses may come from the references as much as from
+the device.
 
 Cover points
 ------------
@@ -449,7 +684,7 @@ Make targets
      - ``scripts/mutants.py run`` on the rows of ``dv/mutants.tsv``
      - yes
    * - ``make sweep``
-     - ``dv/model/sweep.py`` with 20 trials a point, model only
+     - ``dv/model/sweep.py`` with 20 trials a point on the model, then ``dv/top/sweep/run.py`` on the RTL
      - no
    * - ``make doppler``
      - ``dv/model/doppler_trials.py``, the Doppler trials on the floating-point model
@@ -471,8 +706,8 @@ Status
 - Fifteen top-level tests run in CI. ``smoke_regs``, ``e2e_qpsk``, ``reset_tdm``, ``reset_core``, ``faults``, ``ring_wrap``, ``lat_n256``, ``guard_edge``, ``stats_snap`` and ``bclk_real`` pass. ``mode_change``, ``cp_modes`` (seed 2), ``e2e_sv`` and ``lat_long_short`` miss one check each and ``omp_dense_dict`` fails its OMP checks, all listed in ``dv/known_issues.txt`` with their figures.
 - In ``e2e_qpsk`` the LLR signs agree with the model on every strong bit (mean difference 0.33 and 0.36 LSB), the scale estimates are +0.005011 and +0.005007 against a plant of +0.005005, and the last LLR lands 230 k and 229 k cycles after the postamble event against 7.10 M cycles of air time.
 - The new top-level tests pin the capture start, so the model decimates on the device's grid, and ``check_times`` compares t_pre and t_post with the model to within a quarter of an ADC frame. At R = 2 the device's grid lies one ADC frame off the one the specification gives (see the README's known issues).
-- Only ``e2e_sv`` takes its stimulus from the SystemVerilog signal models. The other top-level tests play ADC files written by the reference model.
-- The sweep has been run on the model only, on part of its points.
+- Every top-level test with signal stimulus takes it from the SystemVerilog signal models on the shared bench. Only the tests under ``dv/top/long`` still play ADC files written by the reference model.
+- The model sweep has been run on part of its points. The RTL sweep has run on its six points, and the two at fc 140 kHz miss (see RTL sweep).
 
 Findings for the specification
 ------------------------------
@@ -488,10 +723,11 @@ One finding is still open. With one waveform loaded as both references, a packet
 Top-level latency and corner cases
 ----------------------------------
 
-These tests run the whole receiver from the TDM pins to LLRs in memory, on stimulus from the
-reference model, and check every packet against the model with ``topcheck.Checker``. They add
-the latency target in the worst modes of the block budget and the corner cases that the plan
-still listed as not written at the top level.
+These tests run the whole receiver from the TDM pins to LLRs in memory and check every packet
+against the model with ``topcheck.Checker``. They take their stimulus from the signal models
+(see Top-level tests on the signal models). They add the latency target in the worst modes of
+the block budget and the corner cases that the plan still listed as not written at the top
+level.
 
 Pinned capture start
 ~~~~~~~~~~~~~~~~~~~~
@@ -526,8 +762,8 @@ Tests
      - Checks
    * - ``lat_n256``
      - N 256, Dp 2, P 128, O 2, S_max 32, Lg 48 (97 atoms), eta 1/256 so that every channel
-       takes 32 atoms, B 96 kHz at OSR 2 (R 1), fc 60 kHz, 8 hydrophones at 20 dB, 16 paths,
-       two blocks. Memory latency 16 to 96 cycles, 50% AW, W and AR ready, 60% R and B valid
+       takes 32 atoms, B 96 kHz at OSR 2 (R 1), fc 60 kHz, 8 hydrophones at 20 dB, 16 paths
+       (the later ones at half the standard gain), two blocks. Memory latency 16 to 96 cycles, 50% AW, W and AR ready, 60% R and B valid
      - LLRs, Doppler, OMP response and peak times against the model, cycles from the
        postamble event to the completion against the packet's air time
    * - ``lat_long_short``
@@ -623,7 +859,8 @@ not find them. Each takes well over half an hour.
 Results
 ~~~~~~~
 
-Figures come from ``python3 dv/run_tests.py -j 1 TEST`` on seed 1, with the RTL as it was before
+The figures below were taken on stimulus from the Python plant, before the tests moved to the
+signal models. Figures come from ``python3 dv/run_tests.py -j 1 TEST`` on seed 1, with the RTL as it was before
 the two-channel OMP and the refinement pass were added, while the machine carried a load of 15
 to 20 on its eight cores. Build and simulation times are wall times, and the simulation's own
 CPU time is given as well. A top-level build takes about 150 s of CPU on an idle core. With the two-channel OMP, the CI run of ``make ci`` gives ``lat_n256`` 0.74 M cycles (0.28 of the air time), ``lat_long_short`` 1.38 M for the long packet and 1.15 M for the short one (missed), and ``guard_edge`` passes with 23 of 24 pairs within 1 dB.
@@ -769,6 +1006,240 @@ Findings
   packet, so the 95% rule allows no miss or one miss, and a single miss near the stop threshold
   fails a test (``guard_edge``, ``cp_modes`` seed 2, ``mode_change``). Over all runs above the
   rule holds, with 282 of 288 pairs within 1 dB.
+
+Postamble and refinement corner cases
+-------------------------------------
+
+These four tests run on the shared bench (``dv/top/bench``) and check the device against the
+reference receiver run on the bench's own ``adc.hex``, as ``e2e_sv`` does. They cover a packet
+without a postamble, equal references across two packets, a refinement pass whose coarse peaks
+sit on different paths, and a job held without a descriptor while the ring wraps onto its claim.
+
+Bench additions
+~~~~~~~~~~~~~~~
+
+Every new scene key is optional, so older scene files give the same stimulus.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scene line
+     - Effect
+   * - ``gap_after k g``
+     - the gap after packet k is g fb samples instead of ``gap_fb``. A negative gap starts the next
+       packet inside packet k's slot and cuts the rest of it, which suits a packet sent without
+       its postamble (``missing_post k``)
+   * - ``ramp p t0 t1 g0 g1``
+     - path p's gain is multiplied by g0 before t0, by g1 after t1 and by a linear ramp in
+       between, in seconds of receive time
+   * - ``jobs n``
+     - the bench waits for n completions instead of one per packet
+   * - ``event f write a d``, ``event f dump a n file``, ``event f read a``
+     - once f ADC frames are sent: an APB write, a memory dump of n bytes, or a register read.
+       Events play in file order between the polls of ``wait_jobs``, so they are about 2,000
+       cycles late at most, and each is logged in ``events.txt`` with COMMIT_PTR_LO, STATUS and
+       the interrupt causes seen so far
+
+At the end the bench writes ``irq.txt`` with every interrupt cause that ``wait_jobs`` cleared and
+the final STATUS. A scene whose events were not all played fails.
+
+``dv/model/topscene.py`` holds what the four tests share: the ``e2e_sv`` mode with other fields,
+pseudo-noise references, the reference run on the bench's captures and the checks of a
+NO_POSTAMBLE completion, of the interrupt causes and of the time offsets. The reference
+receiver's ``detect`` has a new option, ``window_preambles``, that goes on searching for
+preambles from the opening of a window that closed without a postamble. Without it the model
+skips the whole window and misses a preamble inside it, which the detector finds.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Checks
+   * - ``post_missing``
+     - the ``e2e_sv`` mode (N 256, R 2, two blocks, 15 dB, four paths, scale 0.002) with two
+       pseudo-noise references and no sweep delay. Packet 0 has no postamble, and packet 1 starts
+       inside packet 0's postamble window, drawn within half its width of L_nom
+     - Packet 0 completes with NO_POSTAMBLE, no block, no LLR, CIR or other output and ratio 0.
+       Packet 1 is held to ``Checker.check_packet``. JobDone, NoPost and JobError must be seen
+       and NoDesc and Overrun must not, no claim may be held at the end, and packet 1's two
+       times must keep one offset to the model within 0.125 samples
+   * - ``post_equal``
+     - as ``post_missing`` with the mode's one chirp as both references, and packet 1 starting
+       at L_nom after packet 0, where packet 0's postamble would have been
+     - the equal-reference rule: packet 1's preamble closes packet 0 as its postamble and opens
+       no packet, so packet 0 decodes at the plant's scale, and packet 1's postamble opens a
+       packet that times out. Packet 0 against the model, the second job as a NO_POSTAMBLE
+       completion, the interrupts and the claims as above
+   * - ``faded_direct``
+     - B 96 kHz (R 1, OSR 2), N 1,024, Lg 256, Lpc 200, one block, Dp 2, O 1, S_max 8, HFM
+       references of 256, gap 448, post_margin 448, lead 800, the pass on with W_r 544. A
+       direct path at 0.7 and a surface path at 1.0, 192 samples at rate B later. The direct
+       path's gain falls
+       linearly to zero between the end of its block and its postamble, so the detector takes
+       the direct path at the preamble and the surface path at the postamble (coarse scale
+       +0.105), and the pass must pair the surface path at both ends
+     - The device's refined scale must lie within 5e-6 of the model's refined scale, and within
+       2e-5 of the plant's when the model's does. Status, LLRs and OMP response are held to
+       ``Checker.check_packet``, and both times must keep one offset to the model within
+       0.25 samples, which fails if the two ends take different paths
+   * - ``held_wrap``
+     - the ``e2e_sv`` mode with the pass (W_r 96) and a ring of 2,048 frames, one packet and no
+       descriptor posted. The ring is dumped after the claim is written and again once the
+       writer is 300 frames past the claim start plus the ring, and the descriptor is then
+       posted by an APB write to DESC_TAIL
+     - The packet is held to ``Checker.check_packet``. The frames of the widened claim (the
+       specification's formula on the completion's times, 8 frames in from each edge) must be
+       equal in both dumps, and the frames before the claim that were still in the ring at the
+       first dump must all be rewritten by the second. When the descriptor is posted, the
+       committed pointer must be past the claim start plus the ring, no job may run, a claim
+       must be held and NoDesc and Overrun must have been seen. No JobError may follow
+
+Results
+~~~~~~~
+
+Seed 1 of each, run through ``dv/run_tests.py -j 2`` on benches built from this tree:
+``post_missing``, ``post_equal`` and ``held_wrap`` in one run, and ``faded_direct`` with
+``e2e_sv`` in a later one after the lead of ``faded_direct`` was lengthened (see the findings).
+``e2e_sv`` passed on the bench with the new scene keys. Earlier runs of the same stimulus gave
+the same figures. Cycle counts are the simulation's own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``post_missing``
+     - fails, OMP response in 15 of 16 pairs
+     - packet 0 NO_POSTAMBLE with nothing written, packet 1 found 1,334.66 samples after packet
+       0's preamble (L_nom 1,344, window ±30) and decoded: scale +0.001968 against the model's
+       +0.002015 and the plant's +0.002005, LLR signs 1.000 on 430, mean difference 0.38 LSB,
+       worst OMP excess +1.57 dB (block 1, channel 2), latency 162 k cycles. 2.52 M cycles
+   * - ``post_equal``
+     - pass
+     - packet 0 closed 1,346.71 samples after its preamble, scale +0.002008 against the model's
+       +0.002015 and the plant's +0.002005, LLR signs 1.000 on 392, mean difference 0.24 LSB,
+       OMP 16 of 16 pairs, the second job NO_POSTAMBLE at packet 1's postamble. 3.38 M cycles
+   * - ``held_wrap``
+     - pass
+     - claim [240, 2,017), none of its 1,761 checked frames changed, all 80 frames before it
+       rewritten, committed pointer at 2,568 when the descriptor came, scale +0.002011 against
+       the model's +0.002009 (coarse +0.001989) and the plant's +0.002005, LLR signs 1.000 on
+       418, mean difference 0.12 LSB, OMP 16 of 16 pairs (worst +0.97 dB), 644 k cycles from
+       the postamble to the completion. 1.67 M cycles
+   * - ``faded_direct``
+     - pass
+     - coarse scale +0.105455 from the detector's peaks on the two paths, refined scale
+       +0.0020131 against the model's +0.0020132 and the plant's +0.0020047, the model's
+       alignment -347 with lags 347 (preamble) and 0 (postamble), so both ends on the surface
+       path, both device times at +0.502 samples to the model's, LLR signs 1.000 on 507, mean
+       difference 0.01 LSB, OMP 8 of 8 pairs, 1.69 M cycles from the postamble to the
+       completion. 3.06 M cycles
+
+Findings
+~~~~~~~~
+
+- In ``post_missing`` the one OMP pair outside 1 dB follows from the scale. The device's scale
+  is 4.7e-5 from the model's, inside the 5e-5 limit, and the model run again at the device's
+  scale is 1.63 dB worse on the same pair. The device's t_post sits 0.063 samples earlier
+  against the model than its t_pre, which is the difference of the model's peak interpolator
+  from the specified one already listed above, larger here on the sharper pseudo-noise peak.
+- The NO_POSTAMBLE completions carry the detector's preamble time, at the same offset to the
+  model as the times of the decoded packets (+0.78 and +0.77 samples). The specification sets
+  the ratio and the derived fields of such a job to zero but does not say what t_pre holds, so
+  this is reported and not checked.
+- With two packets 1,632 fb samples apart on the 2,048-frame ring of ``held_wrap``, the second
+  job completed with OVERRUN and its claim was not held while it waited. Overrun was raised
+  before the writer reached that claim, so we take the drops to be those forced by the first
+  job's widened claim, which stays at its start through the pass, while the second packet was
+  open. That is the specified outcome.
+  The REFINE rule keeps only one packet's widened claim inside the ring, so back-to-back
+  packets with the pass need a ring of about two packets plus the job's latency. The test
+  therefore holds a single packet.
+- A refinement span that begins before ring frame 0, because the preamble lies less than
+  about W_r (1 + a) + rs_taps / 2 fb samples after the capture start, is not handled. The
+  specification limits the claim at zero but does not say what the pass reads there. With the
+  ``held_wrap`` packet (preamble 400 fb samples after the start) on a ring of 2^14 frames, W_r
+  96 and 256 complete, W_r 384 reads ring slot 16,377 (frame -7), which the completion checker
+  stops on as never written, and W_r 512, 513 and 544 start the job, read no ring frame and
+  never complete, also with 1,900 more fb samples of stream. A first ``faded_direct`` stream
+  with a lead of 160 fb samples hung in the same way, with and without the fade, and completed
+  with the pass disabled. The test's lead is now 800 fb samples. Either the commit rules or the
+  sequencer must cover a preamble this close to the capture start, for instance by a no-peak
+  answer.
+- With a coarse scale of 10% the claim end of the postamble span lies about 890 fb samples past
+  the coarse postamble, and the job starts only once the ring writer has passed it, as
+  specified. ``faded_direct`` therefore has a tail of 1,200 fb samples.
+
+Preamble near the capture start
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``refine_early`` covers the sequencer's rule for a job with the pass whose widened claim start,
+``floor(t_pre) - m`` before the limit at zero, lies below frame 0. Such a job skips the pass,
+keeps its coarse values and counts once in REFINE_NO_PEAK. The reference receiver applies the
+rule when ``early_claim`` is set (``refine.sequencer_pass``, passed on by ``receiver.receive``
+and ``benchtest.reference``). It is off by default, so the other tests keep their results.
+
+The stimulus is the ``e2e_sv`` mode (two blocks, 15 dB, four paths, scale 0.002) with the pass at
+W_r 512 and a gap of 608 fb samples on both sides of the blocks, on a ring of 2^14 frames. With
+the usual gap of 32 the spans at W_r 512 hold block samples at both ends, and the model's
+alignment paired those instead of the references (refined scale near -0.35). Packet 0 starts 400
+fb samples after the capture start, so its widened claim starts about 190 frames below frame 0
+(m is 592 frames). Packet 1 follows 700 fb samples after packet 0, and its claim starts near
+frame 3,150. ``gen.py`` requires both claims of the planned layout to be at least 64 frames clear
+of frame 0, and ``check.py`` requires the same of the claims from the model's own preamble peaks.
+
+The checks are:
+
+- both packets against the model with ``Checker.check_packet`` (status OK, scale, LLRs, OMP
+  response, latency);
+- packet 0 seen from the host (``watch_job``): the completion's ratio equals JOB_RATIO at the
+  job's start, JOB_RATIO does not change while the job runs, the job ends, and REFINE_NO_PEAK is
+  1 at its end;
+- REFINE_NO_PEAK read as 1 after both jobs (``final_config``);
+- packet 1's refined interval within 0.025 samples of the model's, its scale within 1e-4 of the
+  plant's, and its time from postamble to completion longer than packet 0's;
+- all four completion times at one offset to the model's job times within 0.125 samples, and
+  JobDone without JobError or NoPost.
+
+``+watchdog_cycles=7000000`` ends a hung run with an error, against 4.47 M cycles for a passing
+run, so a hang fails the test instead of timing out the runner.
+
+Seed 1 passed through ``dv/run_tests.py`` on a bench built from this tree with the rule, and
+``e2e_sv`` and ``held_wrap`` passed on the same bench. The claim starts from the model's peaks
+were -183 and 3,147.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Packet
+     - Figures
+   * - 0
+     - coarse scale kept, +0.0020079 against the model's coarse +0.0020066 (the model's pass
+       without the rule would give +0.0020050), 158,602 cycles from the job's start to its end,
+       REFINE_NO_PEAK 1, LLR signs 1.000 on 444, mean difference 0.13 LSB, OMP 16 of 16 pairs
+       (worst +0.02 dB), 413,146 cycles from the postamble to the completion
+   * - 1
+     - refined scale +0.0019969 against the model's +0.0019977 (interval 0.0019 samples apart)
+       and the plant's +0.0020047, LLR signs 1.000 on 446, mean difference 0.10 LSB, OMP 16 of
+       16 pairs (worst +0.01 dB), 1,153,792 cycles from the postamble to the completion, 740,646
+       more than packet 0
+   * - both
+     - times at +0.739 to +0.750 samples from the model's, REFINE_NO_PEAK 1 at the end
+
+On a bench built before the rule the same stimulus hung as described above. Job 0 started at
+cycle 1,866,051 and was still active at 6,153,127 with its coarse ratio and REFINE_NO_PEAK 0,
+and the watchdog ended the run at 7 M cycles.
+
+In seed 1 the model's refined scale for packet 1 equals its coarse one, so the scale check
+alone does not show that the device ran the pass. The longer time from postamble to completion
+and REFINE_NO_PEAK staying at 1 do. The rule also reaches ``dop_scale``. Its short packet (lead
+160 fb samples, sweep room 67 frames) has widened claim starts of -117, -72 and -28 frames for
+a = -1%, 0 and +1%, so the device skips the pass there while that test expects a refined packet.
 
 End-to-end test on the signal models
 ------------------------------------
@@ -942,6 +1413,184 @@ Text for the verification plan
    covers the chain from the SystemVerilog plant to the memory dumps without the Python plant.
    The testbench writes the noisy and noise-free captures and the transmitted bits, and the
    LLR gain is fixed in the test's configuration.
+
+Top-level tests on the signal models
+------------------------------------
+
+Every top-level test with signal stimulus runs on the shared bench in ``dv/top/bench``, whose
+transmitter, plant and ADC models make the samples while the simulation runs. A test folder
+holds ``gen.py``, ``check.py``, a file ``bench`` and, where needed, ``plusargs`` and ``seeds``.
+``dv/run_tests.py`` builds the bench once per build folder, so the tests share one Verilator
+model and cost simulation time only. ``smoke_regs`` has no signal stimulus and keeps its own
+testbench. The tests under ``dv/top/long`` still play files made by the Python plant.
+
+``gen.py`` draws the mode and the channel, fixes the LLR gain and writes ``scene.txt``,
+``config.txt``, ``dumps.txt``, ``grid.txt`` and ``modes.json`` through ``dv/model/benchtest.py``.
+``check.py`` builds the modes again from ``modes.json``, runs the reference receiver on the
+bench's ``adc.hex``, ``adc_clean.hex`` and ``tx_bits.txt``, writes the expected values with
+``toptest.save_expected`` and compares the dumps with ``topcheck.Checker`` under the same rules
+as before the move.
+
+Scene keys
+~~~~~~~~~~
+
+The converted tests use these keys besides those of ``e2e_sv``, and ``reset_core`` also sets
+``jobs``, the number of completions to wait for. Every key is optional, and a scene without them
+runs as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Values
+     - Effect
+   * - ``pinned``
+     - 0 or 1
+     - capture is started by ``start_pinned`` on the grid of ``grid.txt`` rather than by ``config.txt``
+   * - ``wait_cycles``
+     - cycles
+     - time allowed for the jobs after the last stimulus frame, 1,000,000 by default
+   * - ``missing_post``
+     - packet
+     - the packet is sent without its postamble
+   * - ``level``
+     - hydrophone, factor
+     - gain of the hydrophone after the noise, 0 for a dead one and above 1 for an overdriven one, whose clipped samples are then allowed
+   * - ``next_mode_from``, ``change_frame``
+     - packet, ADC frame
+     - packets from this one on are built in the mode that ``config.txt`` followed by ``config_next.txt`` leaves, and the bench plays ``config_next.txt`` once this many frames are sent
+   * - ``tdm_reset``
+     - ADC frame, frames held
+     - TDM reset alone, asserted on bit 32 of a frame and released on bit 62 of the last frame held. CAPTURE_GAPS must then read 1 and the ring writer must write within 40 frames
+   * - ``core_reset``
+     - ADC frame, cycles
+     - core and memory reset in the first W burst from this frame on. The AXI port must stay quiet for twelve frames, then the bench plays ``config_after.txt``
+   * - ``settle``
+     - 0 or 1
+     - after the jobs the rest of the stimulus and 200,000 more cycles must leave DESC_HEAD at the job count
+   * - ``final_config``
+     - file
+     - a configuration file played after the jobs, for its read checks
+
+The events run in the order of the table, before the bench waits for the jobs, and the bench
+fails when one of their checks fails.
+
+Changes from the Python stimulus
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The intent and the checks of each test are those it had with ``adc.hex`` from the Python plant.
+The stimulus differs in these points:
+
+- One plant carries every packet of a test. The Python scenarios drew a plant per packet.
+- The LLR gain goes out with the configuration before any sample exists, so ``gen.py`` fixes it. We took the gain that ``toptest.choose_llr_gain`` gave on seed 1 of the old scenario. ``check.py`` fails the scenario, before it looks at the device, when the median reference LLR of a packet lies outside 8 to 64 LSB or the model decodes more than 1% of the bits wrong.
+- Gaps between packets are counted in transmit time, without the extra millisecond that ``stimulus.build_scenario`` put in.
+- ``lat_long_short`` uses one channel of five paths inside the short mode's guard at 20 dB, because a single plant must suit both modes. The Python scenario had 16 paths for the long packet and three for the short one.
+- ``faults`` sets hydrophone 3 to level 0 and hydrophone 5 to level 40 for the whole stream, as the Python plant did, and the model runs on channel mask 0xD7.
+- ``mode_change`` checks the active reference lengths with a read line of ``final.txt`` and the absence of an extra packet with ``settle``. The reset sequences of ``reset_tdm`` and ``reset_core`` moved unchanged into bench tasks.
+- The line coverage of ``rtl/top`` is now asked for by ``dv/top/bench/coverage_lines``, so every test on the bench adds to it, where it came from ``e2e_qpsk`` alone.
+
+Results
+~~~~~~~
+
+Each test ran once with its seeds through ``python3 dv/run_tests.py --build-dir DIR TESTS``,
+at most two simulations at a time, on a machine with a load of about 15 on its eight cores.
+``e2e_sv`` ran once after the bench had gained the keys above and passed (170 s). Wall times
+are the simulation's own, from the Verilator report, and the cycles are core cycles to the end of
+the run. On an idle machine the runs take about half as long.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Simulation
+     - Figures
+   * - ``e2e_qpsk``
+     - pass
+     - 477 s, 3.85 M cycles
+     - scales +0.004999 and +0.005001 (model +0.004993 and +0.005011, plant +0.005005), LLR signs 1.000, mean difference 0.12 and 0.20 LSB, OMP 24 of 24 pairs in both packets, last LLR 236 k and 232 k cycles after the postamble
+   * - ``guard_edge``
+     - pass
+     - 340 s, 2.19 M
+     - OMP 24 of 24 (worst +0.50 dB), mean LLR difference 0.28 LSB. The model's atoms in block 0, channel 0 include delays 0 and 32, the two ends of the dictionary
+   * - ``stats_snap``
+     - pass
+     - 233 s, 2.20 M
+     - OMP 23 of 24 (worst +1.57 dB), path counts equal to the model's in 24 of 24 pairs, noise within 0.069 dB, SNR sum within 0.017 dB, CFO offset within 2/256, snapshot post-EQ SNR 17.38 dB against 17.34 dB
+   * - ``cp_modes``
+     - seeds 1 and 2 pass, seed 3 fails
+     - 227 s, 204 s and 254 s, 1.69 M to 1.72 M
+     - BPSK and 16-QAM: OMP 16 of 16, mean LLR difference 0.07 and 0.14 LSB. 64-QAM at 22 dB: OMP 15 of 16 (worst +3.05 dB), so the 95% rule fails. Its LLR signs agree (1.000, 0.42 LSB)
+   * - ``lat_n256``
+     - fails
+     - 70 s, 1.41 M
+     - peak times +0.366 and +0.355 samples from the model. Last LLR 0.72 M cycles after the postamble against 2.66 M of air time, OMP 16 of 16 (worst +0.74 dB), mean LLR difference 0.34 LSB
+   * - ``lat_long_short``
+     - fails
+     - 411 s, 2.73 M
+     - long packet: last LLR 1.40 M cycles after its postamble against 4.77 M of air time, OMP 32 of 32. Short packet: 1.24 M cycles against 0.83 M (the known limit), scale 1.22e-4 from the model. Peak times +0.376 and +0.373 samples (long) and +0.589 and +0.640 samples (short) from the model, where the limit is 0.25 from a whole sample
+   * - ``omp_dense_dict``
+     - fails
+     - 165 s, 1.07 M
+     - peak times +0.406 and +0.404 samples from the model. OMP 16 of 16 within 1 dB (the device's error is up to 1.15 dB lower than the model's), LLR signs 1.000, mean difference 0.37 LSB
+   * - ``bclk_real``
+     - fails
+     - 180 s, 1.38 M
+     - scale +0.003803 against the model's +0.003891 (8.8e-5) and the plant's +0.004155 (3.5e-4), peak times +0.674 and +0.638 samples from the model. OMP 8 of 8, mean LLR difference 0.27 LSB, last LLR 63 k cycles after the postamble
+   * - ``faults``
+     - pass
+     - 541 s, 4.03 M
+     - packet 0 NO_POSTAMBLE, packet 1 on channel mask 0xD7 with OMP 18 of 18 (worst +0.30 dB) and mean LLR difference 0.16 LSB
+   * - ``ring_wrap``
+     - pass
+     - 457 s, 4.26 M
+     - OMP 23 of 24 (worst +1.39 dB), mean LLR difference 0.50 LSB
+   * - ``mode_change``
+     - fails
+     - 652 s and 336 s (two runs), 5.07 M
+     - packet 0 OMP 22 of 24 (worst +3.44 dB), peak times -0.305 and -0.306 samples (packet 0) and -1.427 and -1.398 samples (packet 1) from the model. Packet 1 OMP 16 of 16, the second mode's reference lengths active at the end and no further packet found
+   * - ``reset_tdm``
+     - pass
+     - 542 s, 4.92 M
+     - 5.66 ADC frames lost against 5 or 6 allowed, packet 1 OMP 24 of 24
+   * - ``reset_core``
+     - pass
+     - 561 s, 4.93 M
+     - reset after beat 1 of a W burst, packet 1 OMP 24 of 24, mean LLR difference 0.13 LSB
+
+Findings
+~~~~~~~~
+
+- Every test that pins the capture start at R = 1 (``bclk_real``, ``lat_long_short``, ``omp_dense_dict``) has both peak times of each packet 0.37 to 0.67 samples from the model's, about one ADC frame (half a sample) plus the interpolator bias described under Pinned capture start. The testbench that ``bclk_real`` had before the move, run on the current RTL with the Python ``adc.hex`` from the same ``gen.py`` seed, gives the same +0.64 and +0.63 samples (its scale and LLRs pass), so the offset comes from the device's decimation grid, not from the bench. With the model run on the bench's samples delayed by one frame, the offsets of ``bclk_real`` become +0.144 and +0.171 samples, inside the limit.
+- In ``mode_change`` (R = 2) packet 0 lies -0.305 samples from the model, one ADC frame (0.25 samples) plus -0.055, and packet 1 in the second mode lies -1.43 and -1.40 samples off. Both ends of packet 1 move together, so its scale still agrees with the model's within 1.2e-5.
+- The short packets of N 128 with 64-sample references are the hardest case for the scale check. In ``bclk_real`` the model's own estimate lies 2.6e-4 from the plant on a channel with four fading paths of gains 0.47 to 0.57 within ten samples of the first. The Python plant gave 7.8e-5 on the same seed.
+- ``omp_dense_dict`` no longer fails its OMP check on the current RTL (16 of 16 pairs, the device's error up to 1.15 dB below the model's), and ``cp_modes`` seed 2 passes where seed 3 now misses one pair.
+- The first run of ``lat_n256`` had sixteen paths at the standard gains. The normalized preamble peak reached only 0.23 against the threshold of 0.25, so both the model and the device took the postamble for a preamble and reported NO_POSTAMBLE. With the threshold at 0.15 the model synchronized on a later path and decoded 5 of 448 bits wrong at a post-EQ SNR of 6.7 dB. The later paths now have half the standard gain.
+
+Python transmitter and plant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests above use only three pieces of the Python stimulus: ``transmitter.build_block_symbols``
+to map the bench's bits to symbols, ``stimulus.read_adc_hex`` and the ``plant.Path`` and
+``plant.Plant`` records that ``Checker`` reads the plant's scale from. ``transmitter.transmit``,
+``plant.propagate``, ``plant.add_noise_and_quantize`` and ``stimulus.build_scenario`` are still
+used by these studies and tests:
+
+- ``dv/model/sweep.py`` (``make sweep``) and ``dv/top/sweep/run.py``
+- ``dv/model/doppler_trials.py`` (``make doppler``)
+- ``dv/model/selftest.py``, run by ``model_selftest``
+- the tests under ``dv/top/long`` (``make top-long``), through ``toptest.run_model``
+- ``dv/model/toprefine.py``
+- ``tbm_tx``, which compares the SystemVerilog transmitter with ``transmitter.transmit``
+
+Weak points
+~~~~~~~~~~~
+
+- Every test but ``cp_modes`` runs one seed, and the LLR gains were chosen on seed 1 of the Python scenarios. A seed whose channel moves the median reference LLR out of 8 to 64 LSB fails as a scenario fault, not as a device fault.
+- One plant carries every packet of a test, so two packets of one test see correlated channels.
+- On this loaded machine ``mode_change``, ``reset_core``, ``reset_tdm``, ``faults``, ``ring_wrap`` and ``e2e_qpsk`` simulate for 7.5 to 11 minutes, more than the five minutes a CI case should take. Their cycle counts (3.85 M to 5.07 M) are those of the Python scenarios they replace.
+- The coverage configuration of ``dv/run_tests.py`` does not leave the testbench out. Its pattern ``*/dv/tb/*`` misses the paths Verilator records (``dv/top/bench/../../tb/eu_tb_env.sv``), so the coverage files also hold line and branch points of ``dv/tb`` and of Verilator's ``verilated_std.sv``. The cost is small all the same. We ran the ``lat_n256`` scene on coverage builds of the bench in pairs, both runs of a pair at once. With the test plan's cover points alone the run took 111.1 s of CPU, and with the lines as ``dv/run_tests.py --coverage`` asks for them 112.9 s. A second pair gave 98.4 s against 103.1 s for the lines of ``rtl/top`` with the testbench files left out.
+- ``benchtest.py`` repeats the bit reading and the plant record of ``topscene.py`` and ``toprefine.py``, which other bench tests use. The three should become one.
 
 Doppler scale trials
 --------------------
@@ -1788,7 +2437,8 @@ The figures below come from one ``make ci`` run on a clean clone. Top-level buil
 plan's cover points (``dv/coverage/eu_cov_points.sv``, bound into ``eu_uam_rx``), and
 ``e2e_qpsk``, which carries a ``coverage_lines`` marker, also counts the lines and branches of
 ``rtl/top`` alone, because line coverage of the whole block in every top-level build would take
-too long for CI.
+too long for CI. The marker has since moved to ``dv/top/bench``, so every test on the shared bench
+counts those lines.
 
 =========  =================  =================  =====  ===  ======
 Unit       Lines              Branches           Excl.  ret  Result
