@@ -162,6 +162,8 @@ module eu_ram_1r1w #(
 
   // ASSERTIONS
   // The wrapper has no reset, so a control counts as out of reset once it was known on an edge.
+  // Address checks start at the second edge, because at the first one a client's flops may
+  // still hold their random start state while the reset takes hold.
 `ifndef SYNTHESIS
   write_enable_known :
   assert property (@(posedge clk_i) !$isunknown($past(we_i)) |-> !$isunknown(we_i))
@@ -170,23 +172,23 @@ module eu_ram_1r1w #(
   assert property (@(posedge clk_i) !$isunknown($past(re_i)) |-> !$isunknown(re_i))
   else $error("eu_ram_1r1w read enable is X");
   write_address_known :
-  assert property (@(posedge clk_i) we_i |-> !$isunknown(waddr_i))
+  assert property (@(posedge clk_i) 1'b1 ##1 we_i |-> !$isunknown(waddr_i))
   else $error("eu_ram_1r1w write address is X");
   read_address_known :
-  assert property (@(posedge clk_i) re_i |-> !$isunknown(raddr_i))
+  assert property (@(posedge clk_i) 1'b1 ##1 re_i |-> !$isunknown(raddr_i))
   else $error("eu_ram_1r1w read address is X");
   write_address_in_range :
-  assert property (@(posedge clk_i) we_i |-> 32'(waddr_i) < Depth)
+  assert property (@(posedge clk_i) 1'b1 ##1 we_i |-> 32'(waddr_i) < Depth)
   else $error("eu_ram_1r1w write address %0d at or past depth %0d", waddr_i, Depth);
   read_address_in_range :
-  assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Depth)
+  assert property (@(posedge clk_i) 1'b1 ##1 re_i |-> 32'(raddr_i) < Depth)
   else $error("eu_ram_1r1w read address %0d at or past depth %0d", raddr_i, Depth);
   if (UseMacro) begin : g_tile_checks
     write_tile_in_range :
-    assert property (@(posedge clk_i) we_i |-> 32'(g_macros.write_sel) < g_macros.DepthTiles)
+    assert property (@(posedge clk_i) 1'b1 ##1 we_i |-> 32'(g_macros.write_sel) < g_macros.DepthTiles)
     else $error("eu_ram_1r1w write selects no tile");
     read_tile_in_range :
-    assert property (@(posedge clk_i) re_i |-> 32'(g_macros.read_sel) < g_macros.DepthTiles)
+    assert property (@(posedge clk_i) 1'b1 ##1 re_i |-> 32'(g_macros.read_sel) < g_macros.DepthTiles)
     else $error("eu_ram_1r1w read selects no tile");
   end
 `endif

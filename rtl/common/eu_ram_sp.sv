@@ -196,19 +196,21 @@ module eu_ram_sp #(
 
   // ASSERTIONS
   // The wrapper has no reset, so a control counts as out of reset once it was known on an edge.
+  // Address checks start at the second edge, because at the first one a client's flops may
+  // still hold their random start state while the reset takes hold.
 `ifndef SYNTHESIS
   enable_known :
   assert property (@(posedge clk_i) !$isunknown($past(ce_i)) |-> !$isunknown(ce_i))
   else $error("eu_ram_sp enable is X");
   access_known :
-  assert property (@(posedge clk_i) ce_i |-> !$isunknown({we_i, addr_i}))
+  assert property (@(posedge clk_i) 1'b1 ##1 ce_i |-> !$isunknown({we_i, addr_i}))
   else $error("eu_ram_sp write enable or address is X");
   address_in_range :
-  assert property (@(posedge clk_i) ce_i |-> 32'(addr_i) < Depth)
+  assert property (@(posedge clk_i) 1'b1 ##1 ce_i |-> 32'(addr_i) < Depth)
   else $error("eu_ram_sp address %0d at or past depth %0d", addr_i, Depth);
   if (UseMacro) begin : g_tile_checks
     tile_in_range :
-    assert property (@(posedge clk_i) ce_i |-> 32'(g_macros.tile_sel) < g_macros.DepthTiles)
+    assert property (@(posedge clk_i) 1'b1 ##1 ce_i |-> 32'(g_macros.tile_sel) < g_macros.DepthTiles)
     else $error("eu_ram_sp access selects no tile");
   end
 `endif
