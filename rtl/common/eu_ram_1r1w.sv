@@ -185,10 +185,12 @@ module eu_ram_1r1w #(
   else $error("eu_ram_1r1w read address %0d at or past depth %0d", raddr_i, Depth);
   if (UseMacro) begin : g_tile_checks
     write_tile_in_range :
-    assert property (@(posedge clk_i) 1'b1 ##1 we_i |-> 32'(g_macros.write_sel) < g_macros.DepthTiles)
+    assert property (@(posedge clk_i) 1'b1 ##1 we_i
+        |-> 32'(g_macros.write_sel) < g_macros.DepthTiles)
     else $error("eu_ram_1r1w write selects no tile");
     read_tile_in_range :
-    assert property (@(posedge clk_i) 1'b1 ##1 re_i |-> 32'(g_macros.read_sel) < g_macros.DepthTiles)
+    assert property (@(posedge clk_i) 1'b1 ##1 re_i
+        |-> 32'(g_macros.read_sel) < g_macros.DepthTiles)
     else $error("eu_ram_1r1w read selects no tile");
   end
 `endif

@@ -210,7 +210,8 @@ module eu_ram_sp #(
   else $error("eu_ram_sp address %0d at or past depth %0d", addr_i, Depth);
   if (UseMacro) begin : g_tile_checks
     tile_in_range :
-    assert property (@(posedge clk_i) 1'b1 ##1 ce_i |-> 32'(g_macros.tile_sel) < g_macros.DepthTiles)
+    assert property (@(posedge clk_i) 1'b1 ##1 ce_i
+        |-> 32'(g_macros.tile_sel) < g_macros.DepthTiles)
     else $error("eu_ram_sp access selects no tile");
   end
 `endif
