@@ -347,7 +347,7 @@ Reset values of the status registers assume idle inputs.
      - REFINE_NO_PEAK
      - RO
      - 0x00000000
-     - jobs whose refinement pass kept the coarse times, bits 31:0, wrapping, cleared by a core reset
+     - jobs with the refinement pass enabled that kept their coarse times (no usable peak, a refined result out of range, or a preamble span below frame 0), bits 31:0, wrapping, cleared by a core reset
    * - 0x060
      - TBL_SEL
      - RW

@@ -244,7 +244,7 @@ Tests
      - packets 0 and 1 complete with AXI_ERROR, packet 2 with TIMEOUT, no earlier than 10,000 cycles after its postamble and with no block finished, packet 3 against the model. Both error windows answered at least once, both commits applied, JobDone and JobError raised, and no overrun, queue-full, ring-error, descriptor-error, no-postamble or capture-gap cause. Seed 1 passes: 680 read and 2 write bursts answered with an error, packet 3 with sign agreement 1.000 and 0.02 LSB mean difference, and 10,167 cycles from packet 2's postamble to its completion. With ``--coverage`` it hits cover_status_axi_error once and cover_status_timeout once. Only one of the two AXI_ERROR records is counted there, and cover_status_ok counts one completion more than the records that read OK. We take it that the LLR-write job offers its completion with status OK, before the DECERR responses arrive, and that the DMA writes AXI_ERROR into the record, which is what the host sees
    * - ``dv/top/status_queue``
      - six one-block packets of the e2e mode, 280 samples apart, in a ring of 2^12 frames and a descriptor ring of eight with none posted. Packets 0 to 2 hold their claims, so the ring end reaches packet 0's claim while packet 3 is open, and packet 4 closes with four jobs held. Five descriptors are posted after packet 4, and packet 5 follows 1,500 samples later
-     - packets 0, 1, 2 and 5 against the model in descriptors 0, 1, 2 and 4, packet 3 completes with OVERRUN and no block, and before the posting STATUS shows claims held and no job running, DESC_HEAD is 0, and NoDesc, QueueFull and Overrun have been raised but not JobDone. Seed 1 fails: the design's own assertion in ``eu_uam_rx`` reports that ring burst 528 (frames 4,224 to 4,231, ring slots 128 to 135) overwrites a claimed frame when the ring end first reaches packet 0's claim. Packet 0's t_pre of 169.55 gives a claim from frame 129 or 130 by the claim formula of the specification, so the burst should have been dropped. The simulation runs on past the assertion (``+verilator+error+limit+100``), and ``dv/run_tests.py`` still reports the test as failing and skips ``check.py``. Run by hand on the finished simulation, ``check.py`` finds every other check holding: packets 0, 1, 2 and 5 with sign agreement 1.000 and at most 0.45 LSB mean difference, packet 3 with OVERRUN and no block, STATUS 0x30 and DESC_HEAD 0 before posting. With ``--coverage`` it hits cover_no_descriptor, cover_queue_full and cover_status_overrun once each and cover_ring_wrap_claimed twice. The errors table of the specification says that dropped packets and dropped frames are counted, but the register map has no such counter, so no count is checked
+     - packets 0, 1, 2 and 5 against the model in descriptors 0, 1, 2 and 4, packet 3 completes with OVERRUN and no block, and before the posting STATUS shows claims held and no job running, DESC_HEAD is 0, and NoDesc, QueueFull and Overrun have been raised but not JobDone. Seed 1 passes: packets 0, 1, 2 and 5 agree with the model (sign agreement 1.000), packet 3 completes with OVERRUN and no block, and STATUS is 0x30 with DESC_HEAD 0 before the posting. An earlier run stopped on the top-level assertion that no ring burst lands on a claimed frame: packet 0's claim started inside burst 528, and the writer sent that burst with the claimed frames' strobes low. The writer now refuses a whole burst whose last frame reaches the claim limit. With ``--coverage`` it hits cover_no_descriptor, cover_queue_full and cover_status_overrun once each and cover_ring_wrap_claimed twice.
    * - ``dv/top/dop_scale``
      - fc 140 kHz, B 4 kHz at OSR 2 (R 24, fc/B = 35), N 128, Lg 16, Lpc 4, Dp 2, P 48, S_max 12, one block, hyperbolic references of 96 samples (sweep_delay 4,314.67), W_r 96, L_nom 488, a direct path and two surface paths (1 to 3 Hz, depth 0.5) inside the guard, every path at a plant scale of exactly -1% (seed 1), 0 (seed 2) and +1% (seed 3), 8 hydrophones at 15 dB, the signal at -45 dBFS at the ADC
      - status, the refined interval L_nom (1 + a) within 0.025 samples of the model's refined one and the scale within 1e-4 of the plant, t_pre and t_post at one offset to the model's within the same 0.025 samples, REFINE_NO_PEAK 0, JOB_RATIO after the pass equal to the completion's, LLRs, OMP response and latency with ``topcheck.Checker``. Seeds 2 and 3 pass. At a = 0 the device refined -0.0000240 to -0.0000320 (model -0.0000356, 0.0017 samples apart). At +1% it refined +0.0101979 to +0.0100618 (model +0.0102227 to +0.0100529, 0.0044 samples apart, 6.2e-5 from the plant), and both times moved by about one sample to within 0.02 samples of the model's. Seed 1 (-1%) fails the OMP response in 7 of 8 pairs: on channel 0 the device stops at three atoms and the model takes four, 1.01 dB apart, and the model run at the device's scale is no closer. Its refined scale -0.0099577 (model -0.0099628) equals its coarse one, so JOB_RATIO never changed. Every other check of seed 1 holds. Sign agreement is 1.000 in all three, with mean differences of 0.21 to 0.36 LSB. The host saw 136.7 k cycles from the job's start to the refined ratio, against about 131 k from the cycle formula, and the last LLR came 0.59 M to 1.11 M cycles after the postamble (air time 24.3 M). Each seed simulates 5.7 M cycles, 565 to 712 s on the loaded machine
@@ -253,7 +253,7 @@ Tests
      - just before the abort the job is active with status OK and JOB_RATIO still holds the coarse ratio, packet 0 completes with ABORTED, no block and no output, the job leaves within 2,000 cycles of the abort, CLAIMS_HELD clears before packet 1 opens, REFINE_NO_PEAK stays 0, no AXI transaction is left open, and packet 1 is checked as in ``dop_scale``. Seed 1 passes: the job ended 78 cycles after the abort with every claim released, packet 1's refined scale +0.0049795 against the model's +0.0049849 (0.0042 samples over L_nom 768), sign agreement 1.000 on 191 LLRs, 0.05 LSB mean difference, OMP 8 of 8
    * - ``dv/top/refine_latency``
      - the ``lat_n256`` mode (N 256, Dp 2, P 128, O 2, S_max 32 with eta 1/256, Lg 48, B 96 kHz at R 1, fc 60 kHz, two blocks, 8 hydrophones at 20 dB, 8 paths at 0.5%) with hyperbolic references of 512 samples and W_r 1,024, in a ring of 2^17 frames (seed 1) and 2^14 frames (seed 2)
-     - as ``dop_scale``, and the cycles from the postamble event to the completion against the packet's air time (3.996 M cycles), as measured and with the wait for the ring writer scaled to the real bit clock. Seed 1 fails the latency, as the specification's known limit has it: 4.40 M cycles measured (1.10 of the air time) and 5.88 M at the real bit clock (1.47). Of these, 257 k cycles (1.74 M at the real clock) pass before the job starts and 4.14 M go to the pass and both blocks. The two blocks took 0.74 M without the pass in ``lat_n256``, which leaves about 3.4 M for the pass against 3.42 M from the cycle formula. Every other check holds: refined scale +0.0049983 against the model's +0.0049962 (0.0038 samples), sign agreement 1.000 on 225 LLRs, 0.10 LSB, OMP 16 of 16. The refined ratio equalled the coarse one, so the host saw only the job's end. Seed 2 fails: the pass ends 3,436,576 cycles after the job's start (JOB_RATIO +0.0049984 to +0.0050144), and at cycle 4.98 M, during the blocks, the design's own assertion in ``eu_uam_rx`` reports that ring burst 2414 (frames 19,312 to 19,319) overwrites a claimed frame, and the simulation stops. By the claim formula the job's claim then starts near frame 2,930 after its second block, so the writer may write up to about frame 19,313, and the burst crosses that limit. The specification drops such frames. The same assertion stops ``status_queue``
+     - as ``dop_scale``, and the cycles from the postamble event to the completion against the packet's air time (3.996 M cycles), as measured and with the wait for the ring writer scaled to the real bit clock. Seed 1 fails the latency, as the specification's known limit has it: 4.40 M cycles measured (1.10 of the air time) and 5.88 M at the real bit clock (1.47). Of these, 257 k cycles (1.74 M at the real clock) pass before the job starts and 4.14 M go to the pass and both blocks. The two blocks took 0.74 M without the pass in ``lat_n256``, which leaves about 3.4 M for the pass against 3.42 M from the cycle formula. Every other check holds: refined scale +0.0049983 against the model's +0.0049962 (0.0038 samples), sign agreement 1.000 on 225 LLRs, 0.10 LSB, OMP 16 of 16. The refined ratio equalled the coarse one, so the host saw only the job's end. Seed 2 (ring of 2^14 frames) once stopped on the top-level assertion that no ring burst lands on a claimed frame, the same fault as in ``status_queue``. With the writer's burst rule it completes and fails only its latency checks, like seed 1.
 
 After a core reset every register is back at reset, so the first AXI transfer after it can only come
 once the host has set up a descriptor. The reset tests therefore check the first-cycle access on APB
@@ -703,9 +703,9 @@ Status
 ------
 
 - ``model_selftest`` passes its 24 checks.
-- Fifteen top-level tests run in CI. ``smoke_regs``, ``e2e_qpsk``, ``reset_tdm``, ``reset_core``, ``faults``, ``ring_wrap``, ``lat_n256``, ``guard_edge``, ``stats_snap`` and ``bclk_real`` pass. ``mode_change``, ``cp_modes`` (seed 2), ``e2e_sv`` and ``lat_long_short`` miss one check each and ``omp_dense_dict`` fails its OMP checks, all listed in ``dv/known_issues.txt`` with their figures.
-- In ``e2e_qpsk`` the LLR signs agree with the model on every strong bit (mean difference 0.33 and 0.36 LSB), the scale estimates are +0.005011 and +0.005007 against a plant of +0.005005, and the last LLR lands 230 k and 229 k cycles after the postamble event against 7.10 M cycles of air time.
-- The new top-level tests pin the capture start, so the model decimates on the device's grid, and ``check_times`` compares t_pre and t_post with the model to within a quarter of an ADC frame. At R = 2 the device's grid lies one ADC frame off the one the specification gives (see the README's known issues).
+- Twenty-five top-level tests run in CI, all but ``smoke_regs`` on the shared bench. In the last full run ``smoke_regs``, ``e2e_qpsk``, ``e2e_sv``, ``reset_tdm``, ``reset_core``, ``faults``, ``lat_n256``, ``guard_edge``, ``stats_snap``, ``cp_modes`` (all three seeds), ``omp_dense_dict``, ``post_equal``, ``faded_direct``, ``held_wrap``, ``refine_abort``, ``refine_early``, ``status_errors`` and ``status_queue`` passed. ``mode_change``, ``ring_wrap``, ``post_missing`` and ``dop_scale`` (seed 1) each miss one OMP pair, ``lat_long_short`` misses its latency and scale, ``refine_latency`` its latency and ``bclk_real`` its scale, all listed in ``dv/known_issues.txt`` with their figures.
+- In ``e2e_qpsk`` the LLR signs agree with the model on every strong bit, the scale estimates are +0.005011 and +0.004995 against a plant of +0.005005, and the last LLR lands 234 k and 232 k cycles after the postamble event against 7.10 M cycles of air time.
+- The top-level tests pin the capture start, so the model decimates on the device's grid, and ``check_times`` compares t_pre and t_post with the model's job times (which carry the sweep-bias correction, as the completion does) to within a quarter of an ADC frame. With the DDC's phase taken from the frame count since the core reset, every pinned test lies on the grid.
 - Every top-level test with signal stimulus takes it from the SystemVerilog signal models on the shared bench. Only the tests under ``dv/top/long`` still play ADC files written by the reference model.
 - The model sweep has been run on part of its points. The RTL sweep has run on its six points, and the two at fc 140 kHz miss (see RTL sweep).
 
@@ -1178,20 +1178,20 @@ Findings
 Preamble near the capture start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``refine_early`` covers the sequencer's rule for a job with the pass whose widened claim start,
-``floor(t_pre) - m`` before the limit at zero, lies below frame 0. Such a job skips the pass,
-keeps its coarse values and counts once in REFINE_NO_PEAK. The reference receiver applies the
-rule when ``early_claim`` is set (``refine.sequencer_pass``, passed on by ``receiver.receive``
-and ``benchtest.reference``). It is off by default, so the other tests keep their results.
+``refine_early`` covers the sequencer's rule for a job with the pass whose preamble span would
+start below frame 0, that is ``floor(t_pre) - W_r - ceil(W_r/64) - floor(T/2) - 1 < 0`` on the
+job record's t_pre. Such a job skips the pass, keeps its coarse values and counts once in
+REFINE_NO_PEAK. The reference receiver applies the same rule, and the one for a refined block
+start below half the prototype, in ``refine.sequencer_pass`` for every refinement test.
 
 The stimulus is the ``e2e_sv`` mode (two blocks, 15 dB, four paths, scale 0.002) with the pass at
 W_r 512 and a gap of 608 fb samples on both sides of the blocks, on a ring of 2^14 frames. With
 the usual gap of 32 the spans at W_r 512 hold block samples at both ends, and the model's
 alignment paired those instead of the references (refined scale near -0.35). Packet 0 starts 400
-fb samples after the capture start, so its widened claim starts about 190 frames below frame 0
-(m is 592 frames). Packet 1 follows 700 fb samples after packet 0, and its claim starts near
-frame 3,150. ``gen.py`` requires both claims of the planned layout to be at least 64 frames clear
-of frame 0, and ``check.py`` requires the same of the claims from the model's own preamble peaks.
+fb samples after the capture start, so its span would start about 150 frames below frame 0.
+Packet 1 follows 700 fb samples after packet 0, well clear of frame 0. ``gen.py`` requires both
+spans of the planned layout to be at least 64 frames clear of frame 0, and ``check.py`` requires
+the same of the spans from the model's own preamble peaks.
 
 The checks are:
 
@@ -1237,9 +1237,10 @@ and the watchdog ended the run at 7 M cycles.
 
 In seed 1 the model's refined scale for packet 1 equals its coarse one, so the scale check
 alone does not show that the device ran the pass. The longer time from postamble to completion
-and REFINE_NO_PEAK staying at 1 do. The rule also reaches ``dop_scale``. Its short packet (lead
-160 fb samples, sweep room 67 frames) has widened claim starts of -117, -72 and -28 frames for
-a = -1%, 0 and +1%, so the device skips the pass there while that test expects a refined packet.
+and REFINE_NO_PEAK staying at 1 do. The rule was first written on the widened claim start,
+which holds the sweep-bias allowance as well, and that version skipped the pass in ``dop_scale``
+and ``doppler_refine`` although their spans lay wholly above frame 0. The rule on the span start
+leaves both with their pass.
 
 End-to-end test on the signal models
 ------------------------------------
@@ -1497,6 +1498,14 @@ at most two simulations at a time, on a machine with a load of about 15 on its e
 ``e2e_sv`` ran once after the bench had gained the keys above and passed (170 s). Wall times
 are the simulation's own, from the Verilator report, and the cycles are core cycles to the end of
 the run. On an idle machine the runs take about half as long.
+
+The table records the first runs on the bench. Two changes came after them. The time check then
+compared the completion with the model's times before the sweep-bias correction, which made
+``bclk_real``, ``lat_n256``, ``omp_dense_dict`` and ``lat_long_short`` fail on peak times; it
+now uses the model's job times, and in the last full CI run ``lat_n256`` and ``omp_dense_dict``
+pass, ``bclk_real`` fails on its scale alone and ``lat_long_short`` on its latency and scale.
+``cp_modes`` passed all three seeds there, and ``ring_wrap`` missed one OMP pair (22 of 24,
+worst +1.55 dB), which is listed.
 
 .. list-table::
    :header-rows: 1
@@ -2433,43 +2442,44 @@ written as ``assign`` is measured through its conditional arms alone.
 Results
 ~~~~~~~
 
-The figures below come from one ``make ci`` run on a clean clone. Top-level builds count the test
-plan's cover points (``dv/coverage/eu_cov_points.sv``, bound into ``eu_uam_rx``), and
-``e2e_qpsk``, which carries a ``coverage_lines`` marker, also counts the lines and branches of
-``rtl/top`` alone, because line coverage of the whole block in every top-level build would take
-too long for CI. The marker has since moved to ``dv/top/bench``, so every test on the shared bench
-counts those lines.
+The figures below come from one ``make ci`` run on a clean clone (46 minutes). Top-level builds
+count the test plan's cover points (``dv/coverage/eu_cov_points.sv``, bound into ``eu_uam_rx``),
+and the shared bench, which carries a ``coverage_lines`` marker, also counts the lines and
+branches of ``rtl/top`` alone, because line coverage of the whole block in every top-level build
+would take too long for CI.
 
 =========  =================  =================  =====  ===  ======
 Unit       Lines              Branches           Excl.  ret  Result
 =========  =================  =================  =====  ===  ======
-common     445/451 (98.7%)    152/157 (96.8%)    83     2    pass
+common     445/451 (98.7%)    152/157 (96.8%)    95     2    pass
 regs       497/504 (98.6%)    153/160 (95.6%)    0      6    pass
 axi        98/98 (100%)       27/27 (100%)       0      0    pass
 dma        288/290 (99.3%)    122/125 (97.6%)    0      0    pass
-capture    548/569 (96.3%)    375/398 (94.2%)    1      0    pass
-ring       149/152 (98.0%)    64/66 (97.0%)      0      0    pass
-detector   1076/1096 (98.2%)  489/505 (96.8%)    0      0    pass
-jobseq     731/745 (98.1%)    245/252 (97.2%)    4      0    pass
+capture    558/579 (96.4%)    380/403 (94.3%)    1      0    pass
+ring       141/144 (97.9%)    60/62 (96.8%)      0      0    pass
+detector   1111/1131 (98.2%)  505/521 (96.9%)    0      0    pass
+jobseq     759/773 (98.2%)    252/259 (97.3%)    4      0    pass
 resampler  476/485 (98.1%)    171/179 (95.5%)    0      0    pass
-doprefine  721/738 (97.7%)    272/287 (94.8%)    0      2    pass
-fft        1526/1539 (99.2%)  1199/1207 (99.3%)  1      1    pass
-cfo        745/757 (98.4%)    345/356 (96.9%)    2      4    pass
-omp        959/987 (97.2%)    423/447 (94.6%)    13     11   pass
-combiner   642/665 (96.5%)    283/315 (89.8%)    4      21   known
+doprefine  647/668 (96.9%)    249/266 (93.6%)    0      2    pass
+fft        1526/1540 (99.1%)  1201/1210 (99.3%)  24     1    pass
+cfo        796/808 (98.5%)    355/365 (97.3%)    2      4    pass
+omp        1059/1093 (96.9%)  454/480 (94.6%)    13     11   pass
+combiner   647/670 (96.6%)    285/317 (89.9%)    4      21   known
 top        14/14 (100%)       5/5 (100%)         0      0    pass
-total      8915/9090 (98.1%)  4325/4486 (96.4%)  108    47
+total      9062/9248 (98.0%)  4371/4536 (96.4%)  143    47
 =========  =================  =================  =====  ===  ======
 
 The ``Excl.`` column counts excluded points. ``pkg`` holds only the shared package and is not
-scored (see the limits below). 252 of 253 simulations wrote a coverage file. The one without is
-``cp_modes`` seed 3, which does not run while seed 2 fails. The combiner figures were taken before
-its LLR and snapshot queues moved to the register-file path.
+scored (see the limits below). 261 of 269 simulations wrote a coverage file. Listed tests stop at
+their first failing seed, so ``omp_dense``, ``dop_scale`` and ``refine_latency`` left later seeds
+without one, and ``common_fifo`` stopped on a RAM wrapper assertion that fired at the first clock
+edge, before the reset had taken hold. That check now starts at the second edge, and
+``dop_scale`` runs its passing seeds first. The same run reported one exclusion that matched no
+point, which has been removed.
 
-Of the 44 cover points, 32 were hit in that run and 12 were not. ``cover_scale_minus_one_percent``
-was hit only by a job without a measured scale, so the scale points now count jobs with status OK
-alone, and it is listed with the missed ones. Every missed point is in ``dv/known_issues.txt``
-with the unit test or make target that runs its case.
+Of the 44 cover points, 41 were hit in that run. N = 8,192 and OSR 4 are not run by a top-level
+test in CI and are listed in ``dv/known_issues.txt``. A scale of exactly 0 is run by ``dop_scale``
+seed 2, which did not run in that build because seed 1 came first and failed.
 
 The ``ret`` column counts missed arms whose statement is a ``return``. Verilator 5.052 never
 increments such a point: a function whose ``case`` items each return a value shows every item at
