@@ -158,6 +158,7 @@ Synthesis and style:
 - The block netlist was synthesized and timed on the RTL of the previous release. Before placement its worst paths are the unbuffered core reset and table-write nets. The changed units were synthesized again alone, and the block was not.
 - The largest contributors to the 1.98 M cells are thirteen CORDIC copies (263 k cells, eight of them in OMP's phasor generator where a sine table would do), arrays of up to 4,096 bits held in flops (about 270 k cells, among them the DDC's FIR histories, the DMA write buffers and the combiner's output FIFOs), OMP's 32 MAC multipliers, the CIC state of sixteen streams in flops, and Booth multipliers, which grew eu_fft by 23% over rows of adders. eu_cfo_feed keeps a 64 x 36-bit ZP tail buffer in flops.
 - Hold times at the best corner, with ideal clocks and before any repair, are -1.5 to -2.0 ps at macro data pins in eu_cfo, eu_detector and eu_omp.
+- Modules without an assertion block, ROMs, macro models and pure arithmetic aside: the macro adapters `eu_ram_sp_macro` and `eu_ram_1r1w_macro`, and `eu_omp_arrays`, whose RAM wrappers carry the address checks.
 - Files past about 600 lines of logic: eu_job_seq (about 930 lines), eu_detector (860), eu_cfo_spectrum (670) and eu_omp_qr (635).
 - Layout was run for `eu_ring_wr` only, before its burst protection changed, and the gate-level run of a synthesized netlist is not done.
 
