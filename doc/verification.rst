@@ -2470,12 +2470,12 @@ total      9062/9248 (98.0%)  4371/4536 (96.4%)  143    47
 =========  =================  =================  =====  ===  ======
 
 The ``Excl.`` column counts excluded points. ``pkg`` holds only the shared package and is not
-scored (see the limits below). 261 of 269 simulations wrote a coverage file. Listed tests stop at
-their first failing seed, so ``omp_dense``, ``dop_scale`` and ``refine_latency`` left later seeds
-without one, and ``common_fifo`` stopped on a RAM wrapper assertion that fired at the first clock
-edge, before the reset had taken hold. That check now starts at the second edge, and
-``dop_scale`` runs its passing seeds first. The same run reported one exclusion that matched no
-point, which has been removed.
+scored (see the limits below). 261 of 269 simulations wrote a coverage file. The runner then
+stopped a test at its first failing seed, so ``omp_dense``, ``dop_scale`` and ``refine_latency``
+left later seeds without one, and ``common_fifo`` stopped on a RAM wrapper assertion that fired at
+the first clock edge, before the reset had taken hold. That check now starts at the second edge,
+and the runner runs every seed of a test whatever the earlier seeds gave. The same run reported
+one exclusion that matched no point, which has been removed.
 
 Of the 44 cover points, 41 were hit in that run. N = 8,192 and OSR 4 are not run by a top-level
 test in CI and are listed in ``dv/known_issues.txt``. A scale of exactly 0 is run by ``dop_scale``

@@ -172,28 +172,38 @@ def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD):
     if coverage:
         timeout *= COVERAGE_TIMEOUT_SCALE
 
-    for seed in seeds:
-        if (test_dir / "gen.py").exists():
-            if run([sys.executable, str(test_dir / "gen.py"), str(out), seed], out, log, timeout) != 0:
-                return name, False, f"gen.py failed, seed {seed}"
-        sim_log = out / f"sim_{seed}.log"
-        sim_log.write_text("")
-        sim = [str(model), f"+seed={seed}", "+verilator+rand+reset+2",
-               f"+verilator+seed+{seed}", *plusargs]
-        if coverage:
-            sim.append(f"+verilator+coverage+file+coverage_{seed}.dat")
-        rc = run(sim, out, sim_log, timeout)
-        text = sim_log.read_text()
-        with open(log, "a") as f:
-            f.write(text)
-        if rc != 0:
-            return name, False, f"simulation exit {rc}, seed {seed}"
-        if "TEST FAILED" in text or "%Error" in text or "TEST PASSED" not in text:
-            return name, False, f"no pass line or a failure reported, seed {seed}"
-        if (test_dir / "check.py").exists():
-            if run([sys.executable, str(test_dir / "check.py"), str(out), seed], out, log, timeout) != 0:
-                return name, False, f"check.py failed, seed {seed}"
+    # Every seed runs even after one fails, so a listed failure cannot hide the cover points and
+    # results of the seeds after it.
+    failures = [why for seed in seeds
+                if (why := run_seed(test_dir, out, log, model, seed, plusargs, coverage, timeout))]
+    if failures:
+        return name, False, "; ".join(failures)
     return name, True, ""
+
+
+def run_seed(test_dir, out, log, model, seed, plusargs, coverage, timeout):
+    """Generate, simulate and check one seed; the reason it failed, or an empty string."""
+    if (test_dir / "gen.py").exists():
+        if run([sys.executable, str(test_dir / "gen.py"), str(out), seed], out, log, timeout) != 0:
+            return f"gen.py failed, seed {seed}"
+    sim_log = out / f"sim_{seed}.log"
+    sim_log.write_text("")
+    sim = [str(model), f"+seed={seed}", "+verilator+rand+reset+2",
+           f"+verilator+seed+{seed}", *plusargs]
+    if coverage:
+        sim.append(f"+verilator+coverage+file+coverage_{seed}.dat")
+    rc = run(sim, out, sim_log, timeout)
+    text = sim_log.read_text()
+    with open(log, "a") as f:
+        f.write(text)
+    if rc != 0:
+        return f"simulation exit {rc}, seed {seed}"
+    if "TEST FAILED" in text or "%Error" in text or "TEST PASSED" not in text:
+        return f"no pass line or a failure reported, seed {seed}"
+    if (test_dir / "check.py").exists():
+        if run([sys.executable, str(test_dir / "check.py"), str(out), seed], out, log, timeout) != 0:
+            return f"check.py failed, seed {seed}"
+    return ""
 
 
 def main():

@@ -232,7 +232,8 @@ def main():
     known = read_known_issues()
     missing = [(name, seed) for name, seed, path in runs if not path.exists()]
     for name, seed in missing:
-        # A listed failing test stops at its failing seed, so its later seeds write nothing.
+        # A listed failing test can end a seed before its simulation writes coverage (a crash or a
+        # time-out), so its missing file is reported as known.
         if name in known:
             print(f"KNOWN {name} seed {seed}: no coverage data, the test is a known issue")
             continue

@@ -66,7 +66,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | coarse estimate alone, CI run at fc = 140 kHz | | RTL 9 of 12 within 2e-5; floating-point refinement of the same trials 12 of 12 | `doppler_trials` |
 | refinement lags, alignment and fine offsets against the floating-point refinement on the same span samples | lags equal, fine timing to 1/256 sample | equal in every case, profiles within 1.2e-7 | `dr_basic`, `dr_abort`, `dr_cycles`, `dr_resampled` |
 | refinement pass at W_r 1,024 and references of 4,096 (64 taps) | | 19.94 M cycles (60 ms) | `dr_cycles` |
-| refined scale at the top level, fc = 140 kHz, B = 4 kHz (fc/B = 35), HFM references of 96, W_r 96, short packets, a = -1%, 0, +1% | model's refined interval within 0.025 samples | -1%: 0.0014 samples from the model (scale -0.0099657, plant -0.01); 0 and +1% passed in the session's runs (0.0017 and 0.0044 samples) | `dop_scale` |
+| refined scale at the top level, fc = 140 kHz, B = 4 kHz (fc/B = 35), HFM references of 96, W_r 96, short packets, a = -1%, 0, +1% | model's refined interval within 0.025 samples | -1%: 0.0014 samples from the model (scale -0.0099657, plant -0.01); 0: the device kept its coarse ratio (-2.40e-5, model refined -3.56e-5, 0.0057 samples), see known issues; +1%: 0.0044 samples in an earlier build | `dop_scale` |
 | same, 0.5 s packets at 5 dB per hydrophone | within 2e-5 of the plant | +1%: 5.9e-6, -1%: 1.5e-5 (seed 2 not run) | `make top-doppler` |
 | last LLR after the postamble with the pass enabled, N 256, S 32, HFM references of 512, W_r 1,024 | packet air time, 4.00 M cycles | 4.40 M cycles (missed), 5.88 M at the real bit clock | `refine_latency` |
 | OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit); 539 of 546 block-channel pairs (98.7%) over the top-level tests in CI | `omp_behav`; the top-level tests |
@@ -89,7 +89,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,390 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.08 | `comb_rate` |
 | line and branch coverage per unit | 90% each | line 96.4% or more in every unit; branch 93.6% or more except the combiner at 89.9%; rtl/top 14 of 14 lines and 5 of 5 branches | `make coverage` |
-| cover points of the test plan in the top-level tests | every point | 41 of 44 hit in the last full run; N 8,192 and OSR 4 are listed as missed, and a scale of exactly 0 was missed because `dop_scale` stopped at its failing seed before the seed that runs it (its seeds now run in the order 2, 3, 1) | `make coverage` |
+| cover points of the test plan in the top-level tests | every point | 41 of 44 hit in the last full run; N 8,192 and OSR 4 are listed as missed, and a scale of exactly 0 was missed because `dop_scale` stopped at its failing seed before the seed that runs it (every seed now runs) | `make coverage` |
 | formal proofs | | 8 of 8 (7 unbounded, the AXI manager bounded at 15 cycles) | `make formal` |
 | mutants | 30 killed, at most 2 waived | 29 killed by their tests, 2 proved equivalent by eqy, 1 waived | `make mutants` |
 | layout of `eu_ring_wr` on ASAP7 at 333 MHz, before its burst protection changed | routed, no DRC, no negative slack | 13,853 nets routed, 0 DRC, setup +891 ps and hold +9.9 ps (WC), hold +2.0 ps (BC) | `make pnr` |
@@ -140,6 +140,7 @@ Doppler and the refinement pass:
 - The pass is skipped when its preamble span would start below frame 0. The bound on the span start holds for coarse scales up to 1/64. With a postamble margin above about 0.56% of L_nom a coarse scale past that can still put a span below frame 0, and the job then waits until the job watchdog ends it (for ever with the watchdog off). A job kept on its coarse values whose own block start lies below half the prototype (a preamble within a few frames of the capture start) has the same exposure.
 
 OMP and accuracy:
+- `dop_scale` seed 2 (a = 0): the completion carries the coarse ratio although the pass ran, with no count in REFINE_NO_PEAK, so either the pass returned the coarse times exactly or its result was not applied. An earlier build refined the same stimulus. This is not yet explained.
 - OMP response at the stop threshold: several top-level packets miss the 1 dB rule on one block-channel pair where the device stops one atom before or after the double-precision OMP, and a packet of 8 or 16 pairs allows no miss under the 95% rule. The tests and their figures are in `dv/known_issues.txt`.
 - `omp_dense`: in the 33-atom dictionary the device stops at the same atom as a double-precision reference with the same dependent-atom rule, with H within 1 dB everywhere, but 12 of 24 channel blocks have gains further than 2e-3 from the reference, because the chosen atoms are badly conditioned (up to 68).
 - `omp_budget` seed 4: OMP takes 8.03 M cycles at N 8,192, Dp 4, O 4, S 32 against a 7.17 M share, because OMP's FFT client port carries one transform at a time from first input to last output.
