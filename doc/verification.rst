@@ -2479,7 +2479,8 @@ one exclusion that matched no point, which has been removed.
 
 Of the 44 cover points, 41 were hit in that run. N = 8,192 and OSR 4 are not run by a top-level
 test in CI and are listed in ``dv/known_issues.txt``. A scale of exactly 0 is run by ``dop_scale``
-seed 2, which did not run in that build because seed 1 came first and failed.
+seed 2, which did not run in that build because seed 1 came first and failed. In the final run,
+with every seed running, 42 of 44 points were hit and all 269 simulations wrote coverage.
 
 The ``ret`` column counts missed arms whose statement is a ``return``. Verilator 5.052 never
 increments such a point: a function whose ``case`` items each return a value shows every item at

@@ -89,7 +89,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,390 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.08 | `comb_rate` |
 | line and branch coverage per unit | 90% each | line 96.4% or more in every unit; branch 93.6% or more except the combiner at 89.9%; rtl/top 14 of 14 lines and 5 of 5 branches | `make coverage` |
-| cover points of the test plan in the top-level tests | every point | 41 of 44 hit in the last full run; N 8,192 and OSR 4 are listed as missed, and a scale of exactly 0 was missed because `dop_scale` stopped at its failing seed before the seed that runs it (every seed now runs) | `make coverage` |
+| cover points of the test plan in the top-level tests | every point | 42 of 44 hit; N 8,192 and OSR 4 are not run by a top-level test in CI and are listed | `make coverage` |
 | formal proofs | | 8 of 8 (7 unbounded, the AXI manager bounded at 15 cycles) | `make formal` |
 | mutants | 30 killed, at most 2 waived | 29 killed by their tests, 2 proved equivalent by eqy, 1 waived | `make mutants` |
 | layout of `eu_ring_wr` on ASAP7 at 333 MHz, before its burst protection changed | routed, no DRC, no negative slack | 13,853 nets routed, 0 DRC, setup +891 ps and hold +9.9 ps (WC), hold +2.0 ps (BC) | `make pnr` |
@@ -153,7 +153,7 @@ Verification:
 - Cover points: no top-level test in CI runs N = 8,192 (only `make top-long`) or OSR 4 (two RTL sweep points and the resampler's unit tests). Both are listed in `dv/known_issues.txt`.
 - `coverage_combiner`: branch coverage is 89.8%. Some abort states and saturation arms are not reached, and 21 missed arms are return statements that Verilator 5.052 never counts.
 - The long top-level benches of `make top-long` still play ADC files from the Python transmitter and plant. The float-only studies (`make doppler`, the model half of `make sweep`) use them too.
-- Most top-level tests run one seed. A full CI run took 46 minutes, above the half hour aimed at.
+- Most top-level tests run one seed. A full CI run took 46 to 56 minutes, above the half hour aimed at.
 
 Synthesis and style:
 - The block netlist was synthesized and timed on the RTL of the previous release. Before placement its worst paths are the unbuffered core reset and table-write nets. The changed units were synthesized again alone, and the block was not.
