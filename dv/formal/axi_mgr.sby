@@ -15,6 +15,7 @@ chformal -remove eu_axi_mgr_fv/dut.*
 
 [file files.f]
 eu_pkg.sv
+eu_ram_shape_pkg.sv
 eu_ram_1r1w_macro.sv
 eu_ram_1r1w.sv
 eu_fifo.sv
@@ -27,6 +28,7 @@ eu_axi_mgr_fv.sv
 
 [files]
 ../../rtl/pkg/eu_pkg.sv
+../../rtl/common/eu_ram_shape_pkg.sv
 ../../rtl/common/eu_ram_1r1w_macro.sv
 ../../rtl/common/eu_ram_1r1w.sv
 ../../rtl/common/eu_fifo.sv

@@ -17,6 +17,7 @@ prep -top eu_fifo_fv
 
 [file files.f]
 eu_pkg.sv
+eu_ram_shape_pkg.sv
 eu_ram_1r1w_macro.sv
 eu_ram_1r1w.sv
 eu_fifo.sv
@@ -25,6 +26,7 @@ eu_fifo_fv.sv
 
 [files]
 ../../rtl/pkg/eu_pkg.sv
+../../rtl/common/eu_ram_shape_pkg.sv
 ../../rtl/common/eu_ram_1r1w_macro.sv
 ../../rtl/common/eu_ram_1r1w.sv
 ../../rtl/common/eu_fifo.sv

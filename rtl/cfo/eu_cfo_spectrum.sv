@@ -1,4 +1,4 @@
-// Null-bin energy, demodulated spectrum, pilot array and noise of the CFO stage.
+// Null-bin power, demodulated spectrum and pilot array of the CFO stage.
 module eu_cfo_spectrum #(
     parameter eu_pkg::eu_cfg_t Cfg = eu_pkg::EuCfgDefault
 ) (
@@ -46,28 +46,9 @@ module eu_cfo_spectrum #(
 
   localparam int unsigned LowWidth = 36;
   localparam int unsigned HighWidth = PowerWidth - LowWidth;
-  localparam int unsigned QuoWidth = PowerWidth + 13;
   localparam logic [16:0] InvSqrt2 = 17'd46341;  // 1/sqrt(2) in 0.16
 
   typedef logic [IndexWidth-1:0] index_t;
-
-  function automatic logic [5:0] lead_zeros49(logic [PowerWidth-1:0] value);
-    logic [5:0] count;
-    count = 6'(PowerWidth);
-    for (int i = 0; i < PowerWidth; i++) begin
-      if (value[i]) count = 6'(PowerWidth - 1 - i);
-    end
-    return count;
-  endfunction
-
-  function automatic logic [5:0] lead_zeros62(logic [QuoWidth-1:0] value);
-    logic [5:0] count;
-    count = 6'(QuoWidth);
-    for (int i = 0; i < QuoWidth; i++) begin
-      if (value[i]) count = 6'(QuoWidth - 1 - i);
-    end
-    return count;
-  endfunction
 
   // Normalizing shift that puts the largest component just under 2^15.
   function automatic logic signed [4:0] y_shift(logic [MaxWidth-1:0] max_mag);
@@ -95,12 +76,6 @@ module eu_cfo_spectrum #(
       wide = (wide + (36'sd1 <<< (shift - 1))) >>> shift;
     end
     return sat16(wide);
-  endfunction
-
-  function automatic logic signed [15:0] offset16(offset_t value);
-    if (value > 18'sd32767) return 16'sd32767;
-    if (value < -18'sd32768) return -16'sd32768;
-    return value[15:0];
   endfunction
 
   // MODE
@@ -448,185 +423,35 @@ module eu_cfo_spectrum #(
   assign pilot_ch_o    = s4_eval_q.ch;
 
   // TRANSFORM END
-  typedef enum logic [3:0] {
-    FsmIdle,
-    FsmLeading,
-    FsmNormal,
-    FsmAdd,
-    FsmAddWait,
-    FsmDivide,
-    FsmDivWait,
-    FsmQuoLeading,
-    FsmQuoNormal,
-    FsmInfo
-  } fsm_e;
-
-  fsm_e                         fsm_q;
-  logic        [PowerWidth-1:0] hold_power_q;
-  logic        [CountWidth-1:0] hold_count_q;
-  logic signed [           6:0] hold_exp_q;
-  logic signed [           4:0] hold_shift_q;
-  logic                         hold_mismatch_q;
-  eval_t                        hold_eval_q;
-  logic        [           5:0] lead_q;
-  logic        [           5:0] quo_lead_q;
-  logic        [  QuoWidth-1:0] quo_q;
-  eu_float_t                    channel_energy_q;
-  eu_float_t                    energy_q;
-  eu_float_t                    noise_q;
-  logic                         point_done_q;
-  logic                         add_valid;
-  logic                         add_done;
-  eu_float_t                    add_result;
-  logic                         div_start;
-  logic                         div_busy;
-  logic                         div_done;
-  logic        [  QuoWidth-1:0] div_quo;
-  logic                         transform_end;
-  logic signed [           9:0] power_exp;
+  logic transform_end;
+  logic noise_quiet;
 
   assign transform_end = s4_valid_q && s4_last_q;
-  assign fsm_busy      = (fsm_q != FsmIdle);
-  assign power_exp     = 10'sd175 + 10'(hold_exp_q) + 10'(hold_exp_q) - 10'(lead_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fsm_q        <= FsmIdle;
-      point_done_q <= 1'b0;
-      energy_q     <= '0;
-    end else if (flush_i) begin
-      fsm_q        <= FsmIdle;
-      point_done_q <= 1'b0;
-    end else begin
-      point_done_q <= 1'b0;
-      unique case (fsm_q)
-        FsmIdle: begin
-          if (transform_end) begin
-            fsm_q <= FsmLeading;
-          end
-        end
-        FsmLeading: begin
-          fsm_q <= FsmNormal;
-        end
-        FsmNormal: begin
-          fsm_q <= hold_eval_q.demod ? FsmDivide : FsmAdd;
-        end
-        // A first channel restarts the sum, which also drops a speculative channel that the
-        // search did not take.
-        FsmAdd: begin
-          if (hold_eval_q.first_ch) begin
-            energy_q     <= channel_energy_q;
-            fsm_q        <= FsmIdle;
-            point_done_q <= 1'b1;
-          end else begin
-            fsm_q <= FsmAddWait;
-          end
-        end
-        FsmAddWait: begin
-          if (add_done) begin
-            energy_q     <= add_result;
-            fsm_q        <= FsmIdle;
-            point_done_q <= 1'b1;
-          end
-        end
-        FsmDivide: begin
-          fsm_q <= (hold_count_q == '0) ? FsmInfo : FsmDivWait;
-        end
-        FsmDivWait: begin
-          if (div_done) begin
-            fsm_q <= FsmQuoLeading;
-          end
-        end
-        FsmQuoLeading: begin
-          fsm_q <= FsmQuoNormal;
-        end
-        FsmQuoNormal: begin
-          fsm_q <= FsmInfo;
-        end
-        FsmInfo: begin
-          if (info_ready_i || drain_i) begin
-            fsm_q        <= FsmIdle;
-            point_done_q <= hold_eval_q.last_ch;
-          end
-        end
-        default: begin
-          fsm_q <= FsmIdle;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (transform_end && !fsm_busy) begin
-      hold_power_q    <= {acc_high_q + HighWidth'(acc_carry_q), acc_low_q};
-      hold_count_q    <= null_count_q;
-      hold_exp_q      <= s4_exp_q;
-      hold_shift_q    <= s4_shift_q;
-      hold_mismatch_q <= mismatch_q;
-      hold_eval_q     <= s4_eval_q;
-    end
-    if (fsm_q == FsmLeading) begin
-      lead_q <= lead_zeros49(hold_power_q);
-    end
-    if (fsm_q == FsmNormal) begin
-      hold_power_q <= hold_power_q << lead_q;
-      if (hold_power_q == '0) begin
-        channel_energy_q <= '0;
-      end else begin
-        channel_energy_q.sign <= 1'b0;
-        channel_energy_q.exp  <= 8'(power_exp);
-        channel_energy_q.frac <= 23'((hold_power_q << lead_q) >> (PowerWidth - 24));
-      end
-    end
-    if (div_done) begin
-      quo_q <= div_quo;
-    end
-    if (fsm_q == FsmQuoLeading) begin
-      quo_lead_q <= lead_zeros62(quo_q);
-    end
-    if (fsm_q == FsmDivide && hold_count_q == '0) begin
-      noise_q <= '0;
-    end
-    if (fsm_q == FsmQuoNormal) begin
-      noise_q.sign <= 1'b0;
-      noise_q.exp  <= 8'(power_exp - 10'(quo_lead_q));
-      noise_q.frac <= 23'((quo_q << quo_lead_q) >> (QuoWidth - 24));
-    end
-  end
-
-  assign add_valid = (fsm_q == FsmAdd) && !hold_eval_q.first_ch;
-
-  eu_fp_add u_energy_add (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (add_valid),
-      .a_i     (energy_q),
-      .b_i     (channel_energy_q),
-      .sub_i   (1'b0),
-      .tag_i   (1'b0),
-      .valid_o (add_done),
-      .result_o(add_result),
-      .tag_o   ()
-  );
-
-  // The numerator is normalized first, so the quotient keeps at least 49 bits.
-  assign div_start = (fsm_q == FsmDivide) && (hold_count_q != '0);
-
-  eu_div #(
-      .NumWidth(QuoWidth),
-      .DenWidth(CountWidth),
-      .QuoWidth(QuoWidth)
-  ) u_noise_div (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (div_start),
-      .num_i     ({hold_power_q, 13'd0}),
-      .den_i     (hold_count_q),
-      .busy_o    (div_busy),
-      .done_o    (div_done),
-      .quo_o     (div_quo),
-      .rem_o     (),
-      .div_zero_o()
+  eu_cfo_noise #(
+      .Cfg(Cfg)
+  ) u_noise (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .drain_i       (drain_i),
+      .flush_i       (flush_i),
+      .end_i         (transform_end),
+      .power_i       ({acc_high_q + HighWidth'(acc_carry_q), acc_low_q}),
+      .count_i       (null_count_q),
+      .exp_i         (s4_exp_q),
+      .shift_i       (s4_shift_q),
+      .mismatch_i    (mismatch_q),
+      .eval_i        (s4_eval_q),
+      .cfo_index_i   (cfo_index_i),
+      .busy_o        (fsm_busy),
+      .quiet_o       (noise_quiet),
+      .info_valid_o  (info_valid_o),
+      .info_ready_i  (info_ready_i),
+      .info_ch_o     (info_ch_o),
+      .info_o        (info_o),
+      .point_done_o  (point_done_o),
+      .point_eval_o  (point_eval_o),
+      .point_energy_o(point_energy_o)
   );
 
   // OUTPUTS
@@ -634,27 +459,9 @@ module eu_cfo_spectrum #(
   assign chan_done_ch_o = s4_eval_q.ch;
   assign chan_stat_o = '{max_mag: max_q, exp: s4_exp_q};
 
-  assign point_done_o = point_done_q && !drain_i;
-  assign point_eval_o = hold_eval_q;
-  assign point_energy_o = energy_q;
-
-  assign info_valid_o = (fsm_q == FsmInfo) && !drain_i;
-  assign info_ch_o = hold_eval_q.ch;
-  assign info_o.reserved = '0;
-  assign info_o.cfo_offset = offset16(hold_eval_q.offset);
-  assign info_o.noise = noise_q;
-  assign info_o.flags = {15'd0, hold_mismatch_q};
-  assign info_o.cfo_index = cfo_index_i;
-  assign info_o.y_exp = 8'(hold_exp_q) + 8'(hold_shift_q);
-
-  assign quiet_o = !fsm_busy && !div_busy && !s1_valid_q && !s2_valid_q && !s3_valid_q
-                   && !s4_valid_q;
+  assign quiet_o = noise_quiet && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
 
   // ASSERTIONS
-  a_end_overlap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(transform_end && fsm_busy))
-  else $error("eu_cfo_spectrum: transform ended while the previous one converts");
-
   a_result_has_eval :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(out_fire && !drain_i && eval_empty))
   else $error("eu_cfo_spectrum: result without an evaluation");

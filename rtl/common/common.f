@@ -1,6 +1,7 @@
 ../pkg/eu_pkg.sv
 eu_rst_sync.sv
 eu_sync.sv
+eu_ram_shape_pkg.sv
 eu_ram_sp_macro.sv
 eu_ram_1r1w_macro.sv
 eu_ram_sp.sv

@@ -1,5 +1,7 @@
 // RAM with one read and one write port, in flops or tiled ASAP7 register files.
-module eu_ram_1r1w #(
+module eu_ram_1r1w
+  import eu_ram_shape_pkg::*;
+#(
     parameter  int unsigned Depth     = 256,
     parameter  int unsigned Width     = 32,
     parameter  bit          UseMacro  = (Depth * Width > 1024),
@@ -21,74 +23,6 @@ module eu_ram_1r1w #(
   // Arrays past 1,024 bits use macros by default, because a flop bit with its write
   // enable and read mux takes about five times the area of a register file bit.
 
-  // SHAPE TABLE
-  localparam int unsigned NumShapes = 3;
-
-  function automatic int unsigned shape_depth(int unsigned shape);
-    case (shape)
-      0: return 128;
-      1: return 64;
-      2: return 32;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(int unsigned shape);
-    case (shape)
-      0: return 64;
-      1: return 64;
-      2: return 46;
-      default: return 0;
-    endcase
-  endfunction
-
-  // Footprint with a 2 um halo, in units of (0.01 um)^2
-  function automatic longint unsigned shape_area(int unsigned shape);
-    case (shape)
-      0: return 4647360;
-      1: return 3955200;
-      2: return 2096640;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles_of(int unsigned shape);
-    return ((Depth + shape_depth(shape) - 1) / shape_depth(shape)) *
-        ((Width + shape_width(shape) - 1) / shape_width(shape));
-  endfunction
-
-  function automatic longint unsigned footprint(int unsigned shape);
-    return shape_area(shape) * longint'(tiles_of(shape));
-  endfunction
-
-  function automatic longint unsigned smallest_footprint();
-    longint unsigned smallest;
-    smallest = footprint(0);
-    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
-      if (footprint(shape) < smallest) begin
-        smallest = footprint(shape);
-      end
-    end
-    return smallest;
-  endfunction
-
-  // The fewest tiles within 10% of the smallest footprint win, ties go to the smaller footprint.
-  // Every tile adds a read mux input and a halo, so a few percent of area buys fewer macros.
-  function automatic int unsigned best_shape();
-    int unsigned best;
-    best = NumShapes;
-    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
-      if (footprint(shape) * 10 <= smallest_footprint() * 11) begin
-        if (best == NumShapes || tiles_of(shape) < tiles_of(best)) begin
-          best = shape;
-        end else if (tiles_of(shape) == tiles_of(best) && footprint(shape) < footprint(best)) begin
-          best = shape;
-        end
-      end
-    end
-    return best;
-  endfunction
-
   if (!UseMacro) begin : g_flops
     logic [Width-1:0] mem[Depth];
 
@@ -102,9 +36,9 @@ module eu_ram_1r1w #(
     end
 
   end else begin : g_macros
-    localparam int unsigned Shape = best_shape();
-    localparam int unsigned MacroDepth = shape_depth(Shape);
-    localparam int unsigned MacroWidth = shape_width(Shape);
+    localparam int unsigned Shape = best_shape(ShapeRegfile, Depth, Width);
+    localparam int unsigned MacroDepth = shape_depth(ShapeRegfile, Shape);
+    localparam int unsigned MacroWidth = shape_width(ShapeRegfile, Shape);
     localparam int unsigned MacroAddr = $clog2(MacroDepth);
     localparam int unsigned DepthTiles = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned WidthTiles = (Width + MacroWidth - 1) / MacroWidth;
@@ -154,8 +88,10 @@ module eu_ram_1r1w #(
     assign rdata_o = tile_rdata[read_sel_q][Width-1:0];
 
     // TILING CHECK
-    if (Shape >= NumShapes || DepthTiles * MacroDepth < Depth || WidthTiles * MacroWidth < Width)
-    begin : g_bad_tiling
+    if (Shape >= num_shapes(
+            ShapeRegfile
+        ) || DepthTiles * MacroDepth < Depth ||
+            WidthTiles * MacroWidth < Width) begin : g_bad_tiling
       $error("eu_ram_1r1w tiling does not cover %0d words of %0d bits", Depth, Width);
     end
   end

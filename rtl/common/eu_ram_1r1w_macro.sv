@@ -54,4 +54,31 @@ module eu_ram_1r1w_macro #(
     $error("eu_ram_1r1w_macro has no macro of this shape");
   end
 
+  // ASSERTIONS
+  // The macro has no reset, so checks start at the second edge, as in eu_ram_1r1w.
+`ifndef SYNTHESIS
+  write_enable_known :
+  assert property (@(posedge clk_i) !$isunknown($past(we_i)) |-> !$isunknown(we_i))
+  else $error("eu_ram_1r1w_macro write enable is X");
+  read_enable_known :
+  assert property (@(posedge clk_i) !$isunknown($past(re_i)) |-> !$isunknown(re_i))
+  else $error("eu_ram_1r1w_macro read enable is X");
+  write_address_known :
+  assert property (@(posedge clk_i) 1'b1 ##1 we_i |-> !$isunknown(waddr_i))
+  else $error("eu_ram_1r1w_macro write address is X");
+  read_address_known :
+  assert property (@(posedge clk_i) 1'b1 ##1 re_i |-> !$isunknown(raddr_i))
+  else $error("eu_ram_1r1w_macro read address is X");
+  write_address_in_range :
+  assert property (@(posedge clk_i) 1'b1 ##1 we_i |-> 32'(waddr_i) < MacroDepth)
+  else $error("eu_ram_1r1w_macro write address %0d at or past depth %0d", waddr_i, MacroDepth);
+  read_address_in_range :
+  assert property (@(posedge clk_i) 1'b1 ##1 re_i |-> 32'(raddr_i) < MacroDepth)
+  else $error("eu_ram_1r1w_macro read address %0d at or past depth %0d", raddr_i, MacroDepth);
+  // The wrapper's read mux relies on an idle read port holding its last word.
+  read_data_held :
+  assert property (@(posedge clk_i) 1'b1 ##1 !re_i |=> $stable(rdata_o))
+  else $error("eu_ram_1r1w_macro output changed while the read port is idle");
+`endif
+
 endmodule

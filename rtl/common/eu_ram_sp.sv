@@ -1,5 +1,7 @@
 // One-port RAM in flops or tiled ASAP7 macros, one-cycle read latency.
-module eu_ram_sp #(
+module eu_ram_sp
+  import eu_ram_shape_pkg::*;
+#(
     parameter  int unsigned Depth     = 256,
     parameter  int unsigned Width     = 32,
     parameter  bit          UseMacro  = (Depth * Width > 1024),
@@ -20,111 +22,6 @@ module eu_ram_sp #(
   // Arrays past 1,024 bits use macros by default, because a flop bit with its write
   // enable and read mux takes about five times the area of a register file bit.
 
-  // SHAPE TABLE
-  localparam int unsigned NumShapes = 15;
-
-  function automatic int unsigned shape_depth(int unsigned shape);
-    case (shape)
-      0: return 2048;
-      1: return 256;
-      2: return 256;
-      3: return 256;
-      4: return 128;
-      5: return 64;
-      6: return 64;
-      7: return 64;
-      8: return 64;
-      9: return 256;
-      10: return 256;
-      11: return 512;
-      12: return 64;
-      13: return 64;
-      14: return 32;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(int unsigned shape);
-    case (shape)
-      0: return 39;
-      1: return 256;
-      2: return 32;
-      3: return 34;
-      4: return 64;
-      5: return 256;
-      6: return 28;
-      7: return 25;
-      8: return 21;
-      9: return 128;
-      10: return 64;
-      11: return 8;
-      12: return 22;
-      13: return 20;
-      14: return 46;
-      default: return 0;
-    endcase
-  endfunction
-
-  // Footprint with a 2 um halo, in units of (0.01 um)^2
-  function automatic longint unsigned shape_area(int unsigned shape);
-    case (shape)
-      0: return 41506980;
-      1: return 32780000;
-      2: return 5685600;
-      3: return 5947800;
-      4: return 5304320;
-      5: return 18923000;
-      6: return 1863000;
-      7: return 1711000;
-      8: return 1445520;
-      9: return 18233600;
-      10: return 9531200;
-      11: return 3762800;
-      12: return 1503280;
-      13: return 1416640;
-      14: return 1532160;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles_of(int unsigned shape);
-    return ((Depth + shape_depth(shape) - 1) / shape_depth(shape)) *
-        ((Width + shape_width(shape) - 1) / shape_width(shape));
-  endfunction
-
-  function automatic longint unsigned footprint(int unsigned shape);
-    return shape_area(shape) * longint'(tiles_of(shape));
-  endfunction
-
-  function automatic longint unsigned smallest_footprint();
-    longint unsigned smallest;
-    smallest = footprint(0);
-    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
-      if (footprint(shape) < smallest) begin
-        smallest = footprint(shape);
-      end
-    end
-    return smallest;
-  endfunction
-
-  // The fewest tiles within 10% of the smallest footprint win, ties go to the smaller footprint.
-  // Footprint alone picks 65 tiles of 64 words for a 4,160-word table, and every tile adds a
-  // read mux input and a halo, so a few percent of area is traded for far fewer macros.
-  function automatic int unsigned best_shape();
-    int unsigned best;
-    best = NumShapes;
-    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
-      if (footprint(shape) * 10 <= smallest_footprint() * 11) begin
-        if (best == NumShapes || tiles_of(shape) < tiles_of(best)) begin
-          best = shape;
-        end else if (tiles_of(shape) == tiles_of(best) && footprint(shape) < footprint(best)) begin
-          best = shape;
-        end
-      end
-    end
-    return best;
-  endfunction
-
   if (!UseMacro) begin : g_flops
     logic [Width-1:0] mem[Depth];
 
@@ -138,9 +35,9 @@ module eu_ram_sp #(
     end
 
   end else begin : g_macros
-    localparam int unsigned Shape = best_shape();
-    localparam int unsigned MacroDepth = shape_depth(Shape);
-    localparam int unsigned MacroWidth = shape_width(Shape);
+    localparam int unsigned Shape = best_shape(ShapeSram, Depth, Width);
+    localparam int unsigned MacroDepth = shape_depth(ShapeSram, Shape);
+    localparam int unsigned MacroWidth = shape_width(ShapeSram, Shape);
     localparam int unsigned MacroAddr = $clog2(MacroDepth);
     localparam int unsigned DepthTiles = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned WidthTiles = (Width + MacroWidth - 1) / MacroWidth;
@@ -188,8 +85,10 @@ module eu_ram_sp #(
     assign rdata_o = tile_rdata[tile_sel_q][Width-1:0];
 
     // TILING CHECK
-    if (Shape >= NumShapes || DepthTiles * MacroDepth < Depth || WidthTiles * MacroWidth < Width)
-    begin : g_bad_tiling
+    if (Shape >= num_shapes(
+            ShapeSram
+        ) || DepthTiles * MacroDepth < Depth ||
+            WidthTiles * MacroWidth < Width) begin : g_bad_tiling
       $error("eu_ram_sp tiling does not cover %0d words of %0d bits", Depth, Width);
     end
   end

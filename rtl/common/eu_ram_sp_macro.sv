@@ -152,4 +152,22 @@ module eu_ram_sp_macro #(
     $error("eu_ram_sp_macro has no macro of this shape");
   end
 
+  // ASSERTIONS
+  // The macro has no reset, so checks start at the second edge, as in eu_ram_sp.
+`ifndef SYNTHESIS
+  enable_known :
+  assert property (@(posedge clk_i) !$isunknown($past(ce_i)) |-> !$isunknown(ce_i))
+  else $error("eu_ram_sp_macro enable is X");
+  access_known :
+  assert property (@(posedge clk_i) 1'b1 ##1 ce_i |-> !$isunknown({we_i, addr_i}))
+  else $error("eu_ram_sp_macro write enable or address is X");
+  address_in_range :
+  assert property (@(posedge clk_i) 1'b1 ##1 ce_i |-> 32'(addr_i) < MacroDepth)
+  else $error("eu_ram_sp_macro address %0d at or past depth %0d", addr_i, MacroDepth);
+  // The wrapper's read mux relies on an idle macro holding its last word.
+  read_data_held :
+  assert property (@(posedge clk_i) 1'b1 ##1 !ce_i |=> $stable(rdata_o))
+  else $error("eu_ram_sp_macro output changed while disabled");
+`endif
+
 endmodule

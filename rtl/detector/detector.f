@@ -7,4 +7,7 @@ eu_det_track.sv
 eu_fine_grid.sv
 eu_det_fine.sv
 eu_det_align.sv
+eu_det_issue.sv
+eu_det_decide.sv
+eu_det_event.sv
 eu_detector.sv

@@ -21,9 +21,6 @@ module eu_detector
     output ref_rsp_t     ref_rsp_o
 );
 
-  localparam int unsigned MinSpacing = 8;  // cycles between samples, sets the tracker spacing
-  localparam int unsigned TokenDelay = 10;  // covers the trackers and the peak compare
-  localparam int unsigned QueueDepth = 8;
   localparam int unsigned FillWidth = HistLog2 + 1;
 
   // MODE
@@ -74,23 +71,12 @@ module eu_detector
   );
 
   // PACKET SLOTS
-  logic        [ 1:0] slot_open_q;
-  frame_idx_t  [ 1:0] slot_peak_q;
-  frame_idx_t  [ 1:0] slot_from_q;
-  frame_idx_t  [ 1:0] slot_to_q;
-  logic               older_q;
-  logic        [ 1:0] slot_profile_ok_q;  // preamble profile kept for the same-path rule
-  logic signed [25:0] window_low;
-  logic signed [25:0] window_high;
-  logic        [23:0] spread_q;  // 0.01 L_nom rounded up
-
-  always_ff @(posedge clk_i) begin
-    logic [37:0] scaled;
-    scaled = 38'(mode_q.l_nom) * 38'd10486;
-    spread_q    <= 24'(scaled >> 20) + 24'd1;
-    window_low  <= 26'(mode_q.l_nom) - 26'(spread_q) - 26'(mode_q.post_margin);
-    window_high <= 26'(mode_q.l_nom) + 26'(spread_q) + 26'(mode_q.post_margin);
-  end
+  logic       [1:0] slot_open_q;
+  frame_idx_t [1:0] slot_peak_q;
+  frame_idx_t [1:0] slot_from_q;
+  frame_idx_t [1:0] slot_to_q;
+  logic             older_q;
+  logic       [1:0] slot_profile_ok_q;  // preamble profile kept for the same-path rule
 
   function automatic logic blanked(input frame_idx_t pos, input logic [1:0] open,
                                    input frame_idx_t [1:0] peak, input frame_idx_t [1:0] from);
@@ -104,28 +90,9 @@ module eu_detector
     return result;
   endfunction
 
-  // COMMAND ISSUE
-  typedef enum logic [1:0] {
-    IsIdle,
-    IsSecond
-  } issue_state_e;
-
-  issue_state_e                            issue_q;
-  logic         [         3:0]             spacing_q;
-  logic                                    corr_ready;
-  logic                                    corr_start;
-  logic                                    corr_bank;
-  logic         [LenWidth-1:0]             corr_len;
-  logic         [HistLog2-1:0]             corr_newest;
-  det_tag_t                                corr_tag;
-  logic                                    need_pre;
-  logic                                    need_post;
-  logic         [         1:0]             eref_ok;
-  logic         [         1:0][LenWidth:0] eref_sig_q;
-  logic         [         1:0]             eref_dirty_q;
-  logic         [         1:0][LenWidth:0] eref_sig;
-  det_tag_t                                second_tag_q;
-  logic         [HistLog2-1:0]             second_newest_q;
+  // DEMAND
+  logic need_pre;
+  logic need_post;
 
   always_comb begin
     need_pre = (ready_fill_q > FillWidth'(mode_q.pre_len)) &&
@@ -146,108 +113,37 @@ module eu_detector
     end
   end
 
-  assign eref_sig[0] = {mode_q.pre_bank, mode_q.pre_len};
-  assign eref_sig[1] = {mode_q.post_bank, mode_q.post_len};
-  assign eref_ok[0]  = (eref_sig_q[0] == eref_sig[0]) && !eref_dirty_q[0];
-  assign eref_ok[1]  = (eref_sig_q[1] == eref_sig[1]) && !eref_dirty_q[1];
+  // COMMAND ISSUE
+  logic                    corr_ready;
+  logic                    corr_start;
+  logic                    corr_bank;
+  logic     [LenWidth-1:0] corr_len;
+  logic     [HistLog2-1:0] corr_newest;
+  det_tag_t                corr_tag;
 
-  always_comb begin
-    corr_start = 1'b0;
-    corr_bank = mode_q.pre_bank;
-    corr_len = mode_q.pre_len;
-    corr_newest = ready_addr_q;
-    corr_tag = '{
-        index: ready_index,
-        post: 1'b0,
-        energy: 1'b0,
-        token: 1'b0,
-        last: 1'b1,
-        ex: ready_ex_pre_q
-    };
-    ready_take = 1'b0;
-    if (issue_q == IsSecond) begin
-      corr_start  = corr_ready && enable_i;
-      corr_bank   = mode_q.post_bank;
-      corr_len    = mode_q.post_len;
-      corr_newest = second_newest_q;
-      corr_tag    = second_tag_q;
-    end else if (enable_i && ready_valid_q && corr_ready) begin
-      if (need_pre && !eref_ok[0]) begin
-        corr_start      = 1'b1;
-        corr_tag.energy = 1'b1;
-      end else if (need_post && !eref_ok[1]) begin
-        corr_start      = 1'b1;
-        corr_bank       = mode_q.post_bank;
-        corr_len        = mode_q.post_len;
-        corr_tag.post   = 1'b1;
-        corr_tag.energy = 1'b1;
-      end else if (spacing_q == '0) begin
-        corr_start = 1'b1;
-        ready_take = 1'b1;
-        if (need_pre) begin
-          corr_tag.last = !need_post;
-        end else if (need_post) begin
-          corr_bank     = mode_q.post_bank;
-          corr_len      = mode_q.post_len;
-          corr_tag.post = 1'b1;
-          corr_tag.ex   = ready_ex_post_q;
-        end else begin
-          corr_len       = '0;
-          corr_tag.token = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_q      <= IsIdle;
-      spacing_q    <= '0;
-      eref_sig_q   <= '0;
-      eref_dirty_q <= '1;
-    end else begin
-      if (spacing_q != '0) begin
-        spacing_q <= spacing_q - 1'b1;
-      end
-      if (ready_take) begin
-        spacing_q <= 4'(MinSpacing - 1);
-      end
-      if (!enable_i) begin
-        issue_q <= IsIdle;
-      end else if (issue_q == IsSecond) begin
-        if (corr_ready) begin
-          issue_q <= IsIdle;
-        end
-      end else if (ready_take && need_pre && need_post) begin
-        issue_q <= IsSecond;
-      end
-
-      for (int which = 0; which < 2; which++) begin
-        if (corr_start && corr_tag.energy && corr_tag.post == 1'(which)) begin
-          eref_sig_q[which]   <= eref_sig[which];
-          eref_dirty_q[which] <= 1'b0;
-        end
-        if (tbl_wr_i.valid && tbl_wr_i.bank == eref_sig[which][LenWidth]
-            && tbl_wr_i.table_id == (which == 0 ? TblPreamble : TblPostamble)) begin
-          eref_dirty_q[which] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ready_take) begin
-      second_tag_q <= '{
-          index: ready_index,
-          post: 1'b1,
-          energy: 1'b0,
-          token: 1'b0,
-          last: 1'b1,
-          ex: ready_ex_post_q
-      };
-      second_newest_q <= ready_addr_q;
-    end
-  end
+  eu_det_issue #(
+      .Cfg(Cfg)
+  ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable_i),
+      .mode_i         (mode_q),
+      .tbl_wr_i       (tbl_wr_i),
+      .ready_valid_i  (ready_valid_q),
+      .ready_take_o   (ready_take),
+      .ready_index_i  (ready_index),
+      .ready_addr_i   (ready_addr_q),
+      .ready_ex_pre_i (ready_ex_pre_q),
+      .ready_ex_post_i(ready_ex_post_q),
+      .need_pre_i     (need_pre),
+      .need_post_i    (need_post),
+      .corr_ready_i   (corr_ready),
+      .corr_start_o   (corr_start),
+      .corr_bank_o    (corr_bank),
+      .corr_len_o     (corr_len),
+      .corr_newest_o  (corr_newest),
+      .corr_tag_o     (corr_tag)
+  );
 
   // CORRELATOR
   logic                            corr_valid;
@@ -465,176 +361,42 @@ module eu_detector
   assign peak_gap  = peak_pre.pos - peak_post.pos;
   assign same_peak = (index_diff(peak_gap, '0) <= 48'sd2) && (index_diff(peak_gap, '0) >= -48'sd2);
 
-  // CONTROL
-  // Each sample marker resolves the trackers and closes expired windows,
-  // one step per cycle: postamble, preamble, slot 0, slot 1.
-  logic [TokenDelay-1:0] token_q;
-  frame_idx_t token_index_q[TokenDelay];
-  logic [2:0] step_q;
-  frame_idx_t step_pos_post;  // postamble position of the marked sample
-  logic queue_push;
+  // DECISIONS
+  logic          queue_push;
   det_decision_t queue_in;
-  logic queue_full;
-  logic queue_empty;
-  logic queue_pop;
+  logic          queue_empty;
+  logic          queue_pop;
   det_decision_t queue_out;
-  logic free_slot;
-  logic last_closed_q;
-  logic [1:0] expired;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      token_q <= '0;
-    end else begin
-      token_q <= enable_i ? {token_q[TokenDelay-2:0], metric_valid && metric_tag.last} : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    token_index_q[0] <= metric_tag.index;
-    for (int i = 1; i < TokenDelay; i++) begin
-      token_index_q[i] <= token_index_q[i-1];
-    end
-  end
-
-  // A new packet takes the free slot that was closed longer ago, so the job
-  // sequencer has the most time to finish with a closed slot before it returns.
-  assign free_slot = slot_open_q[0] ? 1'b1 : slot_open_q[1] ? 1'b0 : !last_closed_q;
-
-  always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      expired[i] = slot_open_q[i] && index_diff(step_pos_post, slot_to_q[i]) > 0 &&
-          !((track_busy[1] || track_done[1]) && peak_post.slot == 1'(i));
-    end
-  end
-
-  always_comb begin
-    queue_push        = 1'b0;
-    queue_in          = '{kind: DetPreamble, slot: 1'b0, src: SrcNone, pos: '0};
-    track_claim       = '0;
-    track_release_ctl = '0;
-    if (!enable_i) begin
-      for (int i = 1; i >= 0; i--) begin
-        if (slot_open_q[i] && !queue_full) begin
-          queue_push = 1'b1;
-          queue_in   = '{kind: DetTimeout, slot: 1'(i), src: SrcNone, pos: slot_to_q[i]};
-        end
-      end
-    end else begin
-      unique case (step_q)
-        3'd1: begin
-          if (track_done[1] && !track_busy[0]) begin
-            queue_push = 1'b1;
-            queue_in = '{
-                kind: DetPostamble,
-                slot: peak_post.slot,
-                src: slot_profile_ok_q[peak_post.slot] ? SrcAlign : SrcPost,
-                pos: peak_post.pos
-            };
-            if (track_done[0] && same_peak) begin
-              if (pre_larger_q) begin
-                queue_in.src         = SrcPre;
-                track_claim[0]       = 1'b1;
-                track_release_ctl[1] = 1'b1;
-              end else begin
-                track_claim[1]       = 1'b1;
-                track_release_ctl[0] = 1'b1;
-              end
-            end else begin
-              track_claim[1] = 1'b1;
-            end
-          end
-        end
-        3'd2: begin
-          if (track_done[0] && !track_busy[1] && !track_done[1]) begin
-            queue_push     = 1'b1;
-            track_claim[0] = 1'b1;
-            if (slot_open_q == 2'b11) begin
-              queue_in = '{kind: DetDrop, slot: 1'b0, src: SrcPre, pos: peak_pre.pos};
-            end else begin
-              queue_in = '{kind: DetPreamble, slot: free_slot, src: SrcPre, pos: peak_pre.pos};
-            end
-          end
-        end
-        3'd3: begin
-          if (expired[0]) begin
-            queue_push = 1'b1;
-            queue_in   = '{kind: DetTimeout, slot: 1'b0, src: SrcNone, pos: slot_to_q[0]};
-          end
-        end
-        3'd4: begin
-          if (expired[1]) begin
-            queue_push = 1'b1;
-            queue_in   = '{kind: DetTimeout, slot: 1'b1, src: SrcNone, pos: slot_to_q[1]};
-          end
-        end
-        default: ;
-      endcase
-    end
-
-    // A full queue leaves the trackers and slots as they are until a later marker.
-    if (queue_full) begin
-      queue_push        = 1'b0;
-      track_claim       = '0;
-      track_release_ctl = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q        <= '0;
-      step_pos_post <= '0;
-      slot_open_q   <= '0;
-      slot_peak_q   <= '0;
-      slot_from_q   <= '0;
-      slot_to_q     <= '0;
-      older_q       <= 1'b0;
-      last_closed_q <= 1'b1;
-    end else begin
-      if (!enable_i) begin
-        step_q <= '0;
-      end else if (token_q[TokenDelay-1]) begin
-        step_q        <= 3'd1;
-        step_pos_post <= token_index_q[TokenDelay-1] - FrameIdxWidth'(mode_q.post_len) + 1'b1;
-      end else if (step_q == 3'd4) begin
-        step_q <= '0;
-      end else if (step_q != '0) begin
-        step_q <= step_q + 1'b1;
-      end
-
-      if (queue_push && !queue_full) begin
-        unique case (queue_in.kind)
-          DetPostamble, DetTimeout: begin
-            slot_open_q[queue_in.slot] <= 1'b0;
-            last_closed_q              <= queue_in.slot;
-          end
-          DetPreamble: begin
-            slot_open_q[queue_in.slot] <= 1'b1;
-            slot_peak_q[queue_in.slot] <= queue_in.pos;
-            slot_from_q[queue_in.slot] <= queue_in.pos + FrameIdxWidth'(window_low);
-            slot_to_q[queue_in.slot] <= queue_in.pos + FrameIdxWidth'(window_high);
-            older_q <= slot_open_q[!queue_in.slot] ? !queue_in.slot : queue_in.slot;
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  eu_fifo #(
-      .Width($bits(det_decision_t)),
-      .Depth(QueueDepth)
-  ) u_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(1'b0),
-      .push_i (queue_push && !queue_full),
-      .data_i (queue_in),
-      .full_o (queue_full),
-      .pop_i  (queue_pop),
-      .data_o (queue_out),
-      .empty_o(queue_empty),
-      .count_o()
+  eu_det_decide #(
+      .Cfg(Cfg)
+  ) u_decide (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (enable_i),
+      .mode_i          (mode_q),
+      .marker_i        (metric_valid && metric_tag.last),
+      .marker_index_i  (metric_tag.index),
+      .track_busy_i    (track_busy),
+      .track_done_i    (track_done),
+      .peak_pre_pos_i  (peak_pre.pos),
+      .peak_post_pos_i (peak_post.pos),
+      .peak_post_slot_i(peak_post.slot),
+      .same_peak_i     (same_peak),
+      .pre_larger_i    (pre_larger_q),
+      .profile_ok_i    (slot_profile_ok_q),
+      .track_claim_o   (track_claim),
+      .track_release_o (track_release_ctl),
+      .slot_open_o     (slot_open_q),
+      .slot_peak_o     (slot_peak_q),
+      .slot_from_o     (slot_from_q),
+      .slot_to_o       (slot_to_q),
+      .older_o         (older_q),
+      .decide_o        (queue_push),
+      .decision_o      (queue_in),
+      .queue_pop_i     (queue_pop),
+      .queue_empty_o   (queue_empty),
+      .queue_data_o    (queue_out)
   );
 
   // PREAMBLE PROFILES
@@ -648,31 +410,24 @@ module eu_detector
   logic                               align_start;
   logic                               align_busy;
   logic                               align_done;
-  logic                               align_ready_q;
   det_peak_t                          align_peak;
   det_snap_t                          align_snap;
 
   assign pre_offset  = peak_pre.pos - first_pre;
-  assign align_start = queue_push && !queue_full && queue_in.src == SrcAlign;
+  assign align_start = queue_push && queue_in.src == SrcAlign;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_profile_ok_q <= '0;
-      align_ready_q     <= 1'b0;
     end else begin
-      if (queue_push && !queue_full && queue_in.kind == DetPreamble) begin
+      if (queue_push && queue_in.kind == DetPreamble) begin
         slot_profile_ok_q[queue_in.slot] <= pre_offset < FrameIdxWidth'(ProfileLen);
-      end
-      if (align_start) begin
-        align_ready_q <= 1'b0;
-      end else if (align_done) begin
-        align_ready_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (queue_push && !queue_full && queue_in.kind == DetPreamble) begin
+    if (queue_push && queue_in.kind == DetPreamble) begin
       slot_profile_q[queue_in.slot]        <= profile_pre;
       slot_profile_valid_q[queue_in.slot]  <= profile_valid_pre;
       slot_profile_top_q[queue_in.slot]    <= profile_top_pre;
@@ -706,152 +461,36 @@ module eu_detector
   );
 
   // EVENTS
-  typedef enum logic [1:0] {
-    EvIdle,
-    EvAlign,
-    EvStart,
-    EvFine
-  } event_state_e;
+  logic event_idle;
 
-  event_state_e        event_q;
-  det_kind_e           current_kind_q;
-  logic                current_slot_q;
-  det_src_e            current_src_q;
-  logic                fine_start;
-  logic                fine_busy;
-  logic                fine_done;
-  logic signed  [10:0] fine_offset;
-  logic         [15:0] fine_metric;
-  frame_idx_t          fine_pos;
-  det_float_t          fine_power;
-  det_float_t          fine_norm;
-  det_snap_t           fine_snap;
-  time_t               fine_time;
-
-  assign queue_pop  = (event_q == EvIdle) && !queue_empty && !evt_o.valid;
-  assign fine_start = (event_q == EvStart);
-  always_comb begin
-    unique case (current_src_q)
-      SrcPre: begin
-        fine_pos   = peak_pre.pos;
-        fine_power = peak_pre.power;
-        fine_norm  = peak_pre.norm;
-        fine_snap  = snap_pre;
-      end
-      SrcAlign: begin
-        fine_pos   = align_peak.pos;
-        fine_power = align_peak.power;
-        fine_norm  = align_peak.norm;
-        fine_snap  = align_snap;
-      end
-      default: begin
-        fine_pos   = peak_post.pos;
-        fine_power = peak_post.power;
-        fine_norm  = peak_post.norm;
-        fine_snap  = snap_post;
-      end
-    endcase
-  end
-  assign fine_time = {fine_pos, 8'h00} + TimeWidth'(fine_offset);
-
-  eu_det_fine #(
+  eu_det_event #(
       .Cfg(Cfg)
-  ) u_fine (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .start_i (fine_start),
-      .power_i (fine_power),
-      .norm_i  (fine_norm),
-      .snap_i  (fine_snap),
-      .busy_o  (fine_busy),
-      .done_o  (fine_done),
-      .offset_o(fine_offset),
-      .metric_o(fine_metric)
+  ) u_event (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .queue_empty_i  (queue_empty),
+      .queue_data_i   (queue_out),
+      .queue_pop_o    (queue_pop),
+      .align_start_i  (align_start),
+      .align_done_i   (align_done),
+      .align_busy_i   (align_busy),
+      .align_peak_i   (align_peak),
+      .align_snap_i   (align_snap),
+      .peak_pre_i     (peak_pre),
+      .snap_pre_i     (snap_pre),
+      .peak_post_i    (peak_post),
+      .snap_post_i    (snap_post),
+      .track_claimed_i(track_claimed),
+      .track_release_o(track_release_evt),
+      .idle_o         (event_idle),
+      .evt_o          (evt_o)
   );
 
-  always_comb begin
-    track_release_evt = '0;
-    if (event_q == EvFine && fine_done) begin
-      track_release_evt[0] = (current_src_q == SrcPre);
-      track_release_evt[1] = (current_src_q == SrcPost || current_src_q == SrcAlign);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_q        <= EvIdle;
-      current_kind_q <= DetPreamble;
-      current_slot_q <= 1'b0;
-      current_src_q  <= SrcNone;
-      evt_o          <= '0;
-    end else begin
-      evt_o.valid <= 1'b0;
-      unique case (event_q)
-        EvIdle: begin
-          if (queue_pop) begin
-            current_kind_q <= queue_out.kind;
-            current_slot_q <= queue_out.slot;
-            current_src_q  <= queue_out.src;
-            if (queue_out.src == SrcNone) begin
-              evt_o <= '{
-                  valid: 1'b1,
-                  kind: queue_out.kind,
-                  pkt: queue_out.slot,
-                  t: {queue_out.pos, 8'h00},
-                  metric: '0
-              };
-            end else if (queue_out.src == SrcAlign) begin
-              event_q <= EvAlign;
-            end else begin
-              event_q <= EvStart;
-            end
-          end
-        end
-        EvAlign: begin
-          if (align_ready_q) begin
-            event_q <= EvStart;
-          end
-        end
-        EvStart: begin
-          event_q <= EvFine;
-        end
-        EvFine: begin
-          if (fine_done) begin
-            event_q <= EvIdle;
-            evt_o <= '{
-                valid: 1'b1,
-                kind: current_kind_q,
-                pkt: current_slot_q,
-                t: fine_time,
-                metric: fine_metric
-            };
-          end
-        end
-        default: event_q <= EvIdle;
-      endcase
-    end
-  end
-
-  assign boundary_o = (slot_open_q == 2'b00) && queue_empty && (event_q == EvIdle)
+  assign boundary_o = (slot_open_q == 2'b00) && queue_empty && event_idle
                       && (!enable_i || (!track_busy[0] && !track_done[0]));
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // At most one decision per tracker and two per slot can wait, five in all.
-  queue_never_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !queue_full)
-  else $error("detector decision queue full");
-  event_single_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_o.valid |=> !evt_o.valid)
-  else $error("detector event longer than one cycle");
-  fine_on_claimed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_q == EvFine |-> fine_busy && track_claimed[current_src_q != SrcPre])
-  else $error("fine timing runs on a peak that is not claimed");
-  align_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      align_start |-> !align_busy && !(event_q == EvAlign))
-  else $error("profile alignment requested while one is running");
   claim_by_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(track_claim[0] && track_release[0]) && !(track_claim[1] && track_release[1]))

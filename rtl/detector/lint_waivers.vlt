@@ -21,9 +21,18 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_detector.sv" -match "*'metri
 
 // Preamble crossings carry no packet slot.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_detector.sv" -match "*'peak_pre'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_det_event.sv" -match "*'peak_pre_i'*"
 
 // The postamble slot travels with the decision, not with the aligned peak.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_detector.sv" -match "*'align_peak'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_det_event.sv" -match "*'align_peak_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_det_event.sv" -match "*'peak_post_i'*"
+
+// The decision position is spent by the event stage, after the queue.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_detector.sv" -match "*'queue_in'*"
+
+// A table write matters to the issue only by its bank and table.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_det_issue.sv" -match "*'tbl_wr_i'*"
 
 // The correlation store of a tracker exists only with KeepCorr.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_det_track.sv" -match "*'corr_addr_i'*"

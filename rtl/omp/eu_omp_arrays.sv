@@ -83,4 +83,33 @@ module eu_omp_arrays #(
   assign mac_r_rdata_o  = r_rdata[mac_ctx_i];
   assign mac_y_rdata_o  = y_rdata[mac_ctx_i];
 
+  // ASSERTIONS
+  // The arrays have no reset, so checks start at the second edge, as in the RAM wrappers. Each
+  // array has one port, so an access that loses the address mux would be dropped silently.
+`ifndef SYNTHESIS
+  logic [3:0] enables;
+  assign enables = {load_we_i, stream_re_i, mac_re_i, mac_we_i};
+
+  control_known :
+  assert property (@(posedge clk_i) !$isunknown($past(enables)) |-> !$isunknown(enables))
+  else $error("OMP array enable is X");
+  mac_read_in_range :
+  assert property (@(posedge clk_i) 1'b1 ##1 mac_re_i |-> 32'(mac_raddr_i) < Words)
+  else $error("OMP array MAC read address %0d at or past %0d words", mac_raddr_i, Words);
+  mac_write_in_range :
+  assert property (@(posedge clk_i) 1'b1 ##1 mac_we_i |-> 32'(mac_waddr_i) < Words)
+  else $error("OMP array MAC write address %0d at or past %0d words", mac_waddr_i, Words);
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_assert
+    load_alone :
+    assert property (@(posedge clk_i) 1'b1 ##1 g_arrays[c].load_here |-> !(g_arrays[c].mac_read ||
+        g_arrays[c].mac_write || g_arrays[c].stream_here))
+    else $error("OMP arrays of context %0d loaded while another client uses them", c);
+    stream_alone :
+    assert property (@(posedge clk_i) 1'b1 ##1 g_arrays[c].stream_here |-> !(g_arrays[c].mac_read ||
+        g_arrays[c].mac_write))
+    else $error("r array of context %0d streamed while the MAC lanes use it", c);
+  end
+`endif
+
 endmodule

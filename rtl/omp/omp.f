@@ -3,6 +3,8 @@ eu_omp_phasor.sv
 eu_omp_mac.sv
 eu_omp_argmax.sv
 eu_omp_corr.sv
+eu_omp_qr_pkg.sv
+eu_omp_qr_seq.sv
 eu_omp_qr.sv
 eu_omp_load.sv
 eu_omp_arrays.sv
