@@ -64,6 +64,8 @@ REGISTERS = [
     ("DESC_HEAD", 0x04C, "RO", 0x00000000, [("INDEX", 15, 0, None, None)]),
     ("DESC_TAIL", 0x050, "RW", 0x00000000, [("INDEX", 15, 0, None, None)]),
     ("REFINE_NO_PEAK", 0x054, "RO", 0x00000000, [("COUNT", 31, 0, None, None)]),
+    ("DROP_FRAMES", 0x058, "RO", 0x00000000, [("COUNT", 31, 0, None, None)]),
+    ("DROP_PACKETS", 0x05C, "RO", 0x00000000, [("COUNT", 31, 0, None, None)]),
     ("TBL_SEL", 0x060, "RW", 0x00000000, [
         ("TABLE", 2, 0, None, None),
         ("BANK", 4, 4, None, None),

@@ -158,6 +158,12 @@ localparam int unsigned EuDescTailIndexWidth = 16;
 localparam logic [11:0] EuRegRefineNoPeak = 12'h054;
 localparam int unsigned EuRefineNoPeakCountLsb = 0;
 localparam int unsigned EuRefineNoPeakCountWidth = 32;
+localparam logic [11:0] EuRegDropFrames = 12'h058;
+localparam int unsigned EuDropFramesCountLsb = 0;
+localparam int unsigned EuDropFramesCountWidth = 32;
+localparam logic [11:0] EuRegDropPackets = 12'h05C;
+localparam int unsigned EuDropPacketsCountLsb = 0;
+localparam int unsigned EuDropPacketsCountWidth = 32;
 localparam logic [11:0] EuRegTblSel = 12'h060;
 localparam int unsigned EuTblSelTableLsb = 0;
 localparam int unsigned EuTblSelTableWidth = 3;
@@ -298,7 +304,7 @@ localparam int unsigned EuRefineWinWidth = 12;
 
 // EVERY REGISTER
 // Access codes: 0 RW, 1 RO, 2 W1C, 3 WO.
-localparam int unsigned EuRegCount = 78;
+localparam int unsigned EuRegCount = 80;
 localparam logic [11:0] EuRegOffset[EuRegCount] = '{
     12'h000,
     12'h004,
@@ -322,6 +328,8 @@ localparam logic [11:0] EuRegOffset[EuRegCount] = '{
     12'h04C,
     12'h050,
     12'h054,
+    12'h058,
+    12'h05C,
     12'h060,
     12'h064,
     12'h100,
@@ -402,6 +410,8 @@ localparam logic [1:0] EuRegAccess[EuRegCount] = '{
     2'd1,
     2'd0,
     2'd1,
+    2'd1,
+    2'd1,
     2'd0,
     2'd3,
     2'd0,
@@ -462,6 +472,8 @@ localparam logic [1:0] EuRegAccess[EuRegCount] = '{
 localparam logic [31:0] EuRegReset[EuRegCount] = '{
     32'h45555258,
     32'h00010000,
+    32'h00000000,
+    32'h00000000,
     32'h00000000,
     32'h00000000,
     32'h00000000,
@@ -562,6 +574,8 @@ localparam logic [31:0] EuRegWriteMask[EuRegCount] = '{
     32'h00000000,
     32'h0000FFFF,
     32'h00000000,
+    32'h00000000,
+    32'h00000000,
     32'h3FFF0017,
     32'hFFFFFFFF,
     32'hFFFFFFFF,
@@ -641,6 +655,8 @@ localparam logic [31:0] EuRegReadMask[EuRegCount] = '{
     32'h0000FFFF,
     32'h0000FFFF,
     32'h0000FFFF,
+    32'hFFFFFFFF,
+    32'hFFFFFFFF,
     32'hFFFFFFFF,
     32'h3FFF0017,
     32'h00000000,
@@ -722,6 +738,8 @@ localparam string EuRegName[EuRegCount] = '{
     "DESC_HEAD",
     "DESC_TAIL",
     "REFINE_NO_PEAK",
+    "DROP_FRAMES",
+    "DROP_PACKETS",
     "TBL_SEL",
     "TBL_DATA",
     "NCO_WORD",

@@ -33,6 +33,8 @@ module eu_regs
     input  logic               job_active_i,
     input  eu_job_t            job_i,
     input  logic               refine_no_peak_i,
+    input  logic               ring_drop_i,       // a ring burst of eight frames was lost
+    input  logic               packet_drop_i,
     input  irq_vec_t           irq_events_i,
     output logic               irq_o
 );
@@ -60,6 +62,8 @@ module eu_regs
   localparam logic [11:0] RegDescHead = 12'h04C;
   localparam logic [11:0] RegDescTail = 12'h050;
   localparam logic [11:0] RegRefineNoPeak = 12'h054;
+  localparam logic [11:0] RegDropFrames = 12'h058;
+  localparam logic [11:0] RegDropPackets = 12'h05C;
   localparam logic [11:0] RegTblSel = 12'h060;
   localparam logic [11:0] RegTblData = 12'h064;
 
@@ -80,6 +84,7 @@ module eu_regs
   localparam logic [2:0] CommitRefused = 3'd4;
 
   localparam int unsigned TblIndexWidth = 14;
+  localparam int unsigned FramesPerBurst = 8;
 
   localparam eu_mode_t ModeReset = '{
       nco_word: 32'h4000_0000,
@@ -336,6 +341,8 @@ module eu_regs
   logic irq_q;
 
   logic [31:0] refine_no_peak_q;
+  logic [31:0] drop_frames;
+  logic [31:0] drop_packets;
 
   addr_t desc_base_q;
   logic [15:0] desc_count_q;
@@ -505,6 +512,8 @@ module eu_regs
         RegRefineNoPeak: begin
           rdata = refine_no_peak_q;
         end
+        RegDropFrames:  rdata = drop_frames;
+        RegDropPackets: rdata = drop_packets;
         RegDescTail: begin
           writable = 1'b1;
           rdata    = 32'(desc_tail_q);
@@ -720,6 +729,27 @@ module eu_regs
       end
     end
   end
+
+  // DROP COUNTERS
+  eu_regs_count #(
+      .Width(32),
+      .Step (FramesPerBurst)
+  ) u_drop_frames (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(ring_drop_i),
+      .count_o(drop_frames)
+  );
+
+  eu_regs_count #(
+      .Width(32),
+      .Step (1)
+  ) u_drop_packets (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(packet_drop_i),
+      .count_o(drop_packets)
+  );
 
   // SUBCARRIER MAP
   eu_regs_map #(

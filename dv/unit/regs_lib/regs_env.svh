@@ -34,6 +34,8 @@ frame_idx_t         commit_ptr = '0;
 logic               job_active = 1'b0;
 eu_job_t            job = '0;
 logic               refine_no_peak = 1'b0;
+logic               ring_drop = 1'b0;
+logic               packet_drop = 1'b0;
 irq_vec_t           irq_events = '0;
 logic               irq;
 
@@ -65,6 +67,8 @@ eu_regs u_dut (
     .job_active_i    (job_active),
     .job_i           (job),
     .refine_no_peak_i(refine_no_peak),
+    .ring_drop_i     (ring_drop),
+    .packet_drop_i   (packet_drop),
     .irq_events_i    (irq_events),
     .irq_o           (irq)
 );

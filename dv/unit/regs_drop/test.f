@@ -1,0 +1,6 @@
++incdir+../../tb
++incdir+../regs_lib
+-F ../../../rtl/common/common.f
+-F ../../../rtl/macros/macros.f
+-F ../../../rtl/regs/regs.f
+tb.sv
