@@ -202,9 +202,11 @@ package eu_pkg;
     MemOmpWr  = 4'd6,
     MemCombRd = 4'd7,
     MemDmaRd  = 4'd8,
-    MemDmaWr  = 4'd9
+    MemDmaWr  = 4'd9,
+    MemDrRd   = 4'd10,
+    MemDrWr   = 4'd11
   } mem_port_e;
-  localparam int unsigned NumMemPorts = 10;
+  localparam int unsigned NumMemPorts = 12;
 
   // BASEBAND FRAME STREAM
   typedef struct packed {
@@ -510,6 +512,41 @@ package eu_pkg;
         (eu_rs_stride(m) + 2 * eu_y_stride(m) + eu_pilot_stride(m)) * 2 * NumCh;
   endfunction
 
+  // Refinement pass: the spans of every channel, then the reference spectrum. The pass
+  // runs before the job's first block, so it reuses the block arrays' space.
+  function automatic logic [3:0] eu_refine_nf_log2(input logic [12:0] len, input logic [11:0] win);
+    logic [13:0] points;
+    points = 14'(len) + 14'(2 * win) - 14'd1;
+    for (int bit_index = 13; bit_index >= 0; bit_index--) begin
+      if (points[bit_index]) begin
+        return 4'(bit_index + 1);
+      end
+    end
+    return 4'd0;
+  endfunction
+
+  function automatic logic [31:0] eu_refine_span_stride(input eu_mode_t m);
+    logic [12:0] longest;
+    longest = (m.pre_len > m.post_len) ? m.pre_len : m.post_len;
+    return eu_align256((32'(longest) + 32'(2 * m.refine_win)) * 32'd4);
+  endfunction
+
+  function automatic logic [31:0] eu_off_refine_span(input eu_mode_t m, input logic [2:0] ch);
+    return ScratchInfoBytes + eu_refine_span_stride(m) * 32'(ch);
+  endfunction
+
+  function automatic logic [31:0] eu_off_refine_spec(input eu_mode_t m);
+    return ScratchInfoBytes + eu_refine_span_stride(m) * NumCh;
+  endfunction
+
+  function automatic logic [31:0] eu_refine_scratch_bytes(input eu_mode_t m);
+    logic [3:0] pre_log2;
+    logic [3:0] post_log2;
+    pre_log2  = eu_refine_nf_log2(m.pre_len, m.refine_win);
+    post_log2 = eu_refine_nf_log2(m.post_len, m.refine_win);
+    return eu_off_refine_spec(m) + (32'd4 << ((pre_log2 > post_log2) ? pre_log2 : post_log2));
+  endfunction
+
   // Info slot: beat c holds eu_cfo's word for channel c, beat 8 + c eu_omp's.
   function automatic logic [31:0] eu_off_info(input logic slot);
     return 32'(slot) * 32'd256;
@@ -542,6 +579,9 @@ package eu_pkg;
     logic signed [31:0] cd_step_in;  // carrier turn per fb sample, signed 0.32
     frame_idx_t         rot_origin;  // frame at which the carrier rotation is zero
     ch_mask_t           chan_mask;
+    logic               to_scratch;  // write the outputs to scratch instead of points
+    addr_t              base;        // channel 0 of the span array, with to_scratch
+    logic [31:0]        stride;      // bytes between channels, with to_scratch
   } eu_rs_span_t;
 
   // One resampled position of every channel.

@@ -19,7 +19,7 @@ module eu_resampler
     input  eu_blk_cmd_t  cmd_i,
     output logic         done_valid_o,
     output eu_blk_done_t done_o,
-    // refinement spans at rate fb, streamed instead of written to scratch
+    // refinement spans at rate fb, streamed or written to scratch
     input  logic         span_valid_i,
     output logic         span_ready_o,
     input  span_t        span_i,
@@ -77,6 +77,8 @@ module eu_resampler
   logic                        stop;
   logic                        span_mode_q;  // span for eu_dop_refine, not a block
   span_t                       span_req_q;
+  logic                        points_mode;  // span streamed as points, not stored
+  ch_mask_t                    chan_mask_q;
   logic        [         35:0] step;
   logic        [         31:0] rot_origin;
   logic signed [         31:0] cd_step;
@@ -88,6 +90,7 @@ module eu_resampler
   logic                        core_busy;
   logic                        store_idle;
   logic                        store_error;
+  logic                        span_fault;
 
   assign cmd_ready_o  = state_q == StIdle && !abort_i && rst_ni;
   assign span_ready_o = state_q == StIdle && !abort_i && rst_ni && !cmd_valid_i;
@@ -97,6 +100,8 @@ module eu_resampler
   assign start        = state_q == StSetup && setup_q == 3'd5 && !stop;
   assign stop         = abort_q || abort_i;
   assign half_span    = 6'((taps_q - 7'd1) >> 1);
+  assign points_mode  = span_mode_q && !span_req_q.to_scratch;
+  assign span_fault   = fetch_error || (span_req_q.to_scratch && store_error);
 
   eu_umul #(
       .AWidth    (36),
@@ -131,6 +136,7 @@ module eu_resampler
       phase_base_q  <= '0;
       stride_q      <= '0;
       array_base_q  <= '0;
+      chan_mask_q   <= '0;
     end else begin
       if (state_q != StIdle && abort_i) begin
         abort_q <= 1'b1;
@@ -172,11 +178,13 @@ module eu_resampler
             3'd0: begin
               mul_count_q   <= 14'(count_q - 15'd1);
               first_frame_q <= pos_first_q[PosWidth-1:PhaseFracWidth] - frame_idx_t'(half_span);
-              stride_q      <= eu_align256(32'(count_q) << 2);
+              stride_q      <= span_mode_q ? span_req_q.stride : eu_align256(32'(count_q) << 2);
+              chan_mask_q   <= span_mode_q ? span_req_q.chan_mask : cmd_q.chan_mask;
             end
             3'd1: begin
               phase_base_q <= first_frame_q[31:0] - rot_origin;
-              array_base_q <= job_i.scratch_base + addr_t'(ScratchInfoBytes)
+              array_base_q <= span_mode_q ? span_req_q.base
+                            : job_i.scratch_base + addr_t'(ScratchInfoBytes)
                             + (cmd_q.slot ? addr_t'(stride_q) << 3 : '0);
             end
             3'd3: begin
@@ -211,7 +219,7 @@ module eu_resampler
         end
 
         StFinish: begin
-          if (fetch_idle && (span_mode_q ? points_empty : store_idle) && !core_busy) begin
+          if (fetch_idle && (points_mode ? points_empty : store_idle) && !core_busy) begin
             state_q <= StDone;
           end
         end
@@ -232,7 +240,7 @@ module eu_resampler
     end else begin
       done_valid_o     <= state_q == StDone && !span_mode_q;
       span_done_o      <= state_q == StDone && span_mode_q;
-      span_error_o     <= state_q == StDone && span_mode_q && fetch_error;
+      span_error_o     <= state_q == StDone && span_mode_q && span_fault;
       done_o.tag       <= cmd_q.tag;
       done_o.blk       <= cmd_q.blk;
       done_o.slot      <= cmd_q.slot;
@@ -317,7 +325,7 @@ module eu_resampler
       .bank_i          (job_i.mode.rs_bank),
       .frames_written_i(frames_written),
       .low_needed_o    (low_needed),
-      .room_i          (span_mode_q ? point_room : store_room),
+      .room_i          (points_mode ? point_room : store_room),
       .take_o          (take),
       .win_re_o        (win_re),
       .win_raddr_o     (win_raddr),
@@ -337,14 +345,14 @@ module eu_resampler
   ) u_store (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (start && !span_mode_q),
+      .start_i     (start && !points_mode),
       .stop_i      (stop),
       .array_base_i(array_base_q),
       .stride_i    (stride_q),
-      .chan_mask_i (cmd_q.chan_mask),
+      .chan_mask_i (chan_mask_q),
       .room_o      (store_room),
-      .take_i      (take && !span_mode_q),
-      .res_valid_i (res_valid && !span_mode_q),
+      .take_i      (take && !points_mode),
+      .res_valid_i (res_valid && !points_mode),
       .res_half_i  (res_half),
       .res_final_i (res_final),
       .res_data_i  (res_data),
@@ -379,7 +387,7 @@ module eu_resampler
     point_in.sample = {res_data, low_half_q};
   end
 
-  assign point_push    = span_mode_q && res_valid && res_half && !stop;
+  assign point_push    = points_mode && res_valid && res_half && !stop;
   assign point_pop     = point_valid_o && point_ready_i;
   assign point_valid_o = !points_empty;
   assign point_room    = credit_q != '0;
@@ -408,7 +416,7 @@ module eu_resampler
       credit_q <= CreditWidth'(PointDepth);
       pushed_q <= '0;
     end else begin
-      credit_q <= credit_q - CreditWidth'(take && span_mode_q) + CreditWidth'(point_pop);
+      credit_q <= credit_q - CreditWidth'(take && points_mode) + CreditWidth'(point_pop);
       pushed_q <= pushed_q + 16'(point_push);
     end
   end
@@ -426,11 +434,26 @@ module eu_resampler
   else $error("%m: last flag off the final span point");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      span_done_o && !abort_q |-> pushed_q == 16'(count_q))
+      span_done_o && !abort_q && !span_req_q.to_scratch |-> pushed_q == 16'(count_q))
   else $error("%m: span done after %0d of %0d points", pushed_q, count_q);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) span_mode_q |-> wr_req_o.aw_valid == 1'b0)
-  else $error("%m: scratch write during a span");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) points_mode |-> wr_req_o.aw_valid == 1'b0)
+  else $error("%m: scratch write during a streamed span");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      span_mode_q && span_req_q.to_scratch |-> !point_valid_o && !point_push)
+  else $error("%m: point from a span written to scratch");
+
+  // Group bursts of 256 bytes start at base + 256 g + h stride, so both must be multiples of
+  // 256 to keep every burst inside a 4 KB line.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      span_valid_i && span_ready_o && span_i.to_scratch |->
+      span_i.base[7:0] == '0 && span_i.stride[7:0] == '0)
+  else $error("%m: span array at %h with stride %h", span_i.base, span_i.stride);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      span_done_o && span_req_q.to_scratch |-> fetch_idle && store_idle && !core_busy)
+  else $error("%m: span done with traffic outstanding");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !done_valid_o || (fetch_idle && store_idle && !core_busy))

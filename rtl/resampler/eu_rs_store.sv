@@ -64,7 +64,7 @@ module eu_rs_store
   data_t      [       NumCh-1:0] stage_q;
   data_t      [       NumCh-1:0] drain_q;
   logic       [             1:0] quad_q;
-  logic       [            13:0] stored_q;  // outputs already staged in this block
+  logic       [            13:0] stored_q;  // index of the next output to stage
   logic                          draining_q;
   logic       [             2:0] drain_chan_q;
   quad_info_t                    drain_info_q;
@@ -399,6 +399,14 @@ module eu_rs_store
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !b_fire || b_owed_q != '0)
   else $error("%m: write response with no burst outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      res_valid_i && res_half_i && stored_q == '1 |-> res_final_i)
+  else $error("%m: more than 16,384 outputs in one block or span");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_q |-> 13'(aw_addr_q[11:0]) + (13'(group_head.beats) << 4) <= 13'd4096)
+  else $error("%m: write burst at %h crosses a 4 KB line", aw_addr_q);
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)

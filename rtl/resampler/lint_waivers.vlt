@@ -27,8 +27,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_rs_core.sv" -match "*'mac_t
 // The group queue holds two entries by construction, so its count stays open.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/resampler/eu_rs_store.sv" -match "*'count_o'*"
 
-// A span request carries its start in full, but only the fields that set up the
-// filter and the rotation are kept past the setup.
+// The start and count of a span request are taken as it is accepted, so their copies
+// in the held request stay unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_resampler.sv" -match "*'span_req_q'*"
 
 // The span point queue is held to its depth by credits, so its count stays open.
