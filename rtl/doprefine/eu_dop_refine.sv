@@ -8,7 +8,13 @@ module eu_dop_refine
     parameter type         ref_req_t = eu_ref_rd_req_t,
     parameter type         ref_rsp_t = eu_ref_rd_rsp_t,
     parameter type         rsp_t     = eu_refine_rsp_t,
-    parameter int unsigned ChunkLog2 = 7
+    parameter type         fft_req_t = eu_fft_req_t,
+    parameter type         fft_rsp_t = eu_fft_rsp_t,
+    parameter type         mem_req_t = eu_mem_req_t,
+    parameter type         mem_rsp_t = eu_mem_rsp_t,
+    parameter type         cmd_t     = eu_dr_pkg::eu_dr_xcorr_cmd_t,
+    parameter type         power_t   = eu_dr_pkg::eu_dr_power_t,
+    parameter int unsigned ChunkLog2 = 4
 ) (
     input  logic     clk_i,
     input  logic     rst_ni,
@@ -31,18 +37,22 @@ module eu_dop_refine
     input  logic     span_error_i,
     // reference read port of eu_detector
     output ref_req_t ref_req_o,
-    input  ref_rsp_t ref_rsp_i
+    input  ref_rsp_t ref_rsp_i,
+    // transform engine and scratch for the profile correlation
+    output fft_req_t fft_req_o,
+    input  fft_rsp_t fft_rsp_i,
+    output mem_req_t rd_req_o,
+    input  mem_rsp_t rd_rsp_i,
+    output mem_req_t wr_req_o,
+    input  mem_rsp_t wr_rsp_i
 );
 
-  localparam int unsigned Chunk = 1 << ChunkLog2;
-  localparam int unsigned LagWidth = ChunkLog2 + 1;
   localparam int unsigned CorrWidth = 37;
   localparam int unsigned SnapLen = 9;
   localparam int unsigned IndexWidth = $clog2(2 * Cfg.RefineWinMax + 1);
   localparam int unsigned PosWidth = FrameIdxWidth + PhaseFracWidth;
   localparam int unsigned HalfWidth = PosWidth / 2;
   localparam int unsigned MulWidth = IndexWidth + TimeFracWidth + 1;
-  localparam int unsigned RefFifoDepth = 4;
 
   typedef logic [PosWidth-1:0] pos_t;
   typedef logic [IndexWidth-1:0] index_t;
@@ -50,12 +60,14 @@ module eu_dop_refine
   typedef enum logic [3:0] {
     StIdle,
     StSetup,
-    StChunkReq,
-    StChunkRun,
-    StChunkNext,
+    StXcorrReq,
+    StSpanReq,
+    StSpanRun,
     StSearch,
     StSearchWait,
     StSnapSetup,
+    StChunkReq,
+    StChunkRun,
     StFine,
     StConvert,
     StRespond,
@@ -65,7 +77,7 @@ module eu_dop_refine
   // PASS SETTINGS
   state_e state_q;
   logic post_q;  // working on the postamble span
-  logic snap_q;  // chunk is a fine-timing snapshot
+  logic snap_q;  // span request is a fine-timing snapshot
   time_t [1:0] t_coarse_q;
   logic [35:0] ratio_q;
   logic signed [31:0] cd_step_q;
@@ -73,15 +85,20 @@ module eu_dop_refine
   logic [1:0][12:0] len_q;
   logic [1:0] bank_q;
   logic [11:0] win_q;
-  index_t size_q;
+  logic [1:0][3:0] nf_log2_q;
+  addr_t scratch_base_q;
+  logic [31:0] stride_q;
+  logic [31:0] spec_offset_q;
+  addr_t span_base_q;
+  addr_t spec_base_q;
   pos_t [1:0] span_start_q;
   pos_t chunk_start_q;
-  index_t chunk_base_q;  // profile index of the chunk's first lag
-  logic [LagWidth-1:0] chunk_lags_q;
   logic [3:0] step_q;  // sub-step inside a state
   logic abort_q;
   logic error_q;
   logic span_open_q;  // span taken and not yet done
+  logic span_written_q;  // scratch span complete for the correlation
+  logic xcorr_open_q;  // correlation command taken and not yet done
   refine_status_e status_q;
   logic signed [10:0] fine_q[2];
   index_t [1:0] peak_q;
@@ -102,118 +119,122 @@ module eu_dop_refine
       .product_o(product)
   );
 
-  // CORRELATOR
-  logic                                    mac_start;
-  logic                                    mac_stop;
-  logic                                    mac_point_ready;
-  cplx16_t [   NumCh-1:0]                  mac_point;
-  logic                                    ref_fifo_empty;
-  logic                                    ref_pop;
-  logic    [        15:0]                  ref_word;
-  logic                                    lag_valid;
-  logic    [LagWidth-1:0]                  lag;
-  logic    [   NumCh-1:0][2*CorrWidth-1:0] lag_corr;
-  logic                                    mac_busy;
-
-  assign mac_stop = abort_q || error_q;
+  // CORRELATION BY TRANSFORMS
+  logic     xcorr_cmd_valid;
+  logic     xcorr_cmd_ready;
+  cmd_t     xcorr_cmd;
+  logic     xcorr_abort;
+  logic     power_valid;
+  logic     power_ready;
+  power_t   power;
+  logic     xcorr_done;
+  logic     xcorr_error;
+  ref_req_t xcorr_ref_req;
+  ref_rsp_t xcorr_ref_rsp;
+  ref_req_t mac_ref_req;
+  ref_rsp_t mac_ref_rsp;
 
   always_comb begin
-    for (int ch = 0; ch < NumCh; ch++) begin
-      mac_point[ch] = point_i.sample[ch];
+    xcorr_cmd             = '0;
+    xcorr_cmd.post        = post_q;
+    xcorr_cmd.bank        = bank_q[post_q];
+    xcorr_cmd.len         = len_q[post_q];
+    xcorr_cmd.win         = win_q;
+    xcorr_cmd.nf_log2     = nf_log2_q[post_q];
+    xcorr_cmd.chan_mask   = chan_mask_q;
+    xcorr_cmd.span_base   = span_base_q;
+    xcorr_cmd.span_stride = stride_q;
+    xcorr_cmd.spec_base   = spec_base_q;
+  end
+
+  assign xcorr_cmd_valid = state_q == StXcorrReq && !abort_q && !abort_i;
+
+  // A failed span never completes in scratch, so the correlation is stopped with it.
+  assign xcorr_abort = abort_i || abort_q || error_q;
+
+  eu_dr_xcorr #(
+      .Cfg      (Cfg),
+      .fft_req_t(fft_req_t),
+      .fft_rsp_t(fft_rsp_t),
+      .mem_req_t(mem_req_t),
+      .mem_rsp_t(mem_rsp_t),
+      .ref_req_t(ref_req_t),
+      .ref_rsp_t(ref_rsp_t),
+      .cmd_t    (cmd_t),
+      .power_t  (power_t)
+  ) u_xcorr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmd_valid_i  (xcorr_cmd_valid),
+      .cmd_ready_o  (xcorr_cmd_ready),
+      .cmd_i        (xcorr_cmd),
+      .span_ready_i (span_written_q),
+      .abort_i      (xcorr_abort),
+      .power_valid_o(power_valid),
+      .power_ready_i(power_ready),
+      .power_o      (power),
+      .done_o       (xcorr_done),
+      .error_o      (xcorr_error),
+      .fft_req_o    (fft_req_o),
+      .fft_rsp_i    (fft_rsp_i),
+      .rd_req_o     (rd_req_o),
+      .rd_rsp_i     (rd_rsp_i),
+      .wr_req_o     (wr_req_o),
+      .wr_rsp_i     (wr_rsp_i),
+      .ref_req_o    (xcorr_ref_req),
+      .ref_rsp_i    (xcorr_ref_rsp)
+  );
+
+  // REFERENCE PORT SHARING
+  // The correlation owns the port from its command to its done, the snapshot lanes otherwise.
+  always_comb begin
+    ref_req_o     = xcorr_open_q ? xcorr_ref_req : mac_ref_req;
+    xcorr_ref_rsp = ref_rsp_i;
+    mac_ref_rsp   = ref_rsp_i;
+    if (xcorr_open_q) begin
+      mac_ref_rsp.ready = 1'b0;
+      mac_ref_rsp.valid = 1'b0;
+    end else begin
+      xcorr_ref_rsp.ready = 1'b0;
+      xcorr_ref_rsp.valid = 1'b0;
     end
   end
 
-  eu_dr_mac #(
+  // SNAPSHOT CORRELATOR
+  logic                                           mac_start;
+  logic                                           mac_stop;
+  logic                                           mac_point_ready;
+  logic                                           mac_busy;
+  logic [SnapLen-1:0][NumCh-1:0][2*CorrWidth-1:0] snapshot;
+
+  assign mac_stop = abort_q || error_q;
+
+  eu_dr_snap #(
       .Cfg      (Cfg),
+      .ref_req_t(ref_req_t),
+      .ref_rsp_t(ref_rsp_t),
       .ChunkLog2(ChunkLog2)
-  ) u_mac (
+  ) u_snap (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (mac_start),
       .stop_i       (mac_stop),
+      .run_i        (state_q == StChunkRun),
       .len_i        (len_q[post_q]),
-      .lags_i       (chunk_lags_q),
+      .post_i       (post_q),
+      .bank_i       (bank_q[post_q]),
       .chan_mask_i  (chan_mask_q),
-      .point_valid_i(point_valid_i && state_q == StChunkRun),
+      .point_valid_i(point_valid_i),
       .point_ready_o(mac_point_ready),
-      .point_i      (mac_point),
-      .ref_valid_i  (!ref_fifo_empty),
-      .ref_ready_o  (ref_pop),
-      .ref_re_i     (ref_word[7:0]),
-      .ref_im_i     (ref_word[15:8]),
-      .lag_valid_o  (lag_valid),
-      .lag_o        (lag),
-      .corr_o       (lag_corr),
+      .point_i      (point_i.sample),
+      .ref_req_o    (mac_ref_req),
+      .ref_rsp_i    (mac_ref_rsp),
+      .snap_o       (snapshot),
       .busy_o       (mac_busy)
   );
 
   // Points are dropped while the pass stops, so the resampler can drain.
   assign point_ready_o = mac_point_ready || (mac_stop && state_q == StDrain);
-
-  // REFERENCE PREFETCH
-  // Samples 0 to L - 1 of the span's reference, in order, through the detector's port.
-  logic [12:0] ref_next_q;
-  logic [ 2:0] ref_in_flight_q;
-  logic [ 2:0] ref_fifo_count;
-  logic        ref_issue;
-  logic        ref_fire;
-  logic        ref_flush;
-
-  assign ref_flush = mac_start || mac_stop;
-  assign ref_issue = state_q == StChunkRun && !mac_stop && ref_next_q < len_q[post_q]
-                     && 3'(ref_fifo_count) + ref_in_flight_q < 3'(RefFifoDepth);
-  assign ref_fire = ref_issue && ref_rsp_i.ready;
-
-  always_comb begin
-    ref_req_o       = '0;
-    ref_req_o.valid = ref_issue;
-    ref_req_o.post  = post_q;
-    ref_req_o.bank  = bank_q[post_q];
-    ref_req_o.addr  = ref_next_q[11:0];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ref_next_q      <= '0;
-      ref_in_flight_q <= '0;
-    end else begin
-      if (mac_start) begin
-        ref_next_q <= '0;
-      end else if (ref_fire) begin
-        ref_next_q <= ref_next_q + 1'b1;
-      end
-      ref_in_flight_q <= ref_in_flight_q + 3'(ref_fire) - 3'(ref_rsp_i.valid);
-    end
-  end
-
-  // Data of reads issued before a flush still arrives and is dropped.
-  logic [2:0] ref_drop_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ref_drop_q <= '0;
-    end else if (ref_flush) begin
-      ref_drop_q <= ref_in_flight_q - 3'(ref_rsp_i.valid);
-    end else if (ref_rsp_i.valid && ref_drop_q != '0) begin
-      ref_drop_q <= ref_drop_q - 1'b1;
-    end
-  end
-
-  eu_fifo #(
-      .Width(16),
-      .Depth(RefFifoDepth)
-  ) u_ref_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(ref_flush),
-      .push_i (ref_rsp_i.valid && ref_drop_q == '0),
-      .data_i ({ref_rsp_i.im, ref_rsp_i.re}),
-      .full_o (),
-      .pop_i  (ref_pop),
-      .data_o (ref_word),
-      .empty_o(ref_fifo_empty),
-      .count_o(ref_fifo_count)
-  );
 
   // PROFILES AND PEAK SEARCH
   logic                       profile_idle;
@@ -227,44 +248,38 @@ module eu_dop_refine
   assign search = state_q == StSearch && profile_idle;
 
   eu_dr_profile #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .power_t(power_t)
   ) u_profile (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (start_valid_i && start_ready_o),
-      .stop_i     (abort_q),
-      .win_i      (win_q),
-      .lag_valid_i(lag_valid && !snap_q),
-      .lag_post_i (post_q),
-      .lag_index_i(chunk_base_q + index_t'(lag)),
-      .corr_i     (lag_corr),
-      .idle_o     (profile_idle),
-      .search_i   (search),
-      .done_o     (search_done),
-      .found_o    (found),
-      .align_o    (align),
-      .peak_pre_o (peak_pre),
-      .peak_post_o(peak_post)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (start_valid_i && start_ready_o),
+      .stop_i       (abort_q),
+      .win_i        (win_q),
+      .power_valid_i(power_valid),
+      .power_ready_o(power_ready),
+      .power_post_i (post_q),
+      .power_i      (power),
+      .idle_o       (profile_idle),
+      .search_i     (search),
+      .done_o       (search_done),
+      .found_o      (found),
+      .align_o      (align),
+      .peak_pre_o   (peak_pre),
+      .peak_post_o  (peak_post)
   );
 
-  // SNAPSHOT AND FINE TIMING
-  logic        [SnapLen-1:0][NumCh-1:0][2*CorrWidth-1:0] snapshot_q;
-  logic                                                  fine_start;
-  logic                                                  fine_done;
-  logic signed [       10:0]                             fine_offset;
-
-  always_ff @(posedge clk_i) begin
-    if (lag_valid && snap_q) begin
-      snapshot_q[lag[3:0]] <= lag_corr;
-    end
-  end
+  // FINE TIMING
+  logic               fine_start;
+  logic               fine_done;
+  logic signed [10:0] fine_offset;
 
   eu_dr_fine u_fine (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (fine_start),
       .stop_i      (abort_q),
-      .snap_i      (snapshot_q),
+      .snap_i      (snapshot),
       .grid_valid_o(),
       .grid_power_o(),
       .done_o      (fine_done),
@@ -272,29 +287,35 @@ module eu_dop_refine
   );
 
   // SPAN REQUEST
+  // A profile span goes whole to scratch, a snapshot span streams its points to the lanes.
   logic span_fire;
+  logic xcorr_fire;
 
-  assign span_fire = span_valid_o && span_ready_i;
+  assign span_fire  = span_valid_o && span_ready_i;
+  assign xcorr_fire = xcorr_cmd_valid && xcorr_cmd_ready;
 
   always_comb begin
-    span_o            = '0;
-    span_o.start      = chunk_start_q;
-    span_o.step       = ratio_q;
-    span_o.count      = 16'(len_q[post_q]) + 16'(chunk_lags_q) - 16'd1;
+    span_o = '0;
+    span_o.start = snap_q ? chunk_start_q : span_start_q[post_q];
+    span_o.step = ratio_q;
+    span_o.count      = snap_q ? 16'(len_q[post_q]) + 16'(SnapLen - 1)
+                               : 16'(len_q[post_q]) + 16'({win_q, 1'b0});
     span_o.cd_step_in = cd_step_q;
     span_o.rot_origin = span_start_q[post_q][PosWidth-1:PhaseFracWidth];
-    span_o.chan_mask  = chan_mask_q;
+    span_o.chan_mask = chan_mask_q;
+    span_o.to_scratch = !snap_q;
+    span_o.base = span_base_q;
+    span_o.stride = stride_q;
   end
 
-  assign span_valid_o = state_q == StChunkReq && !abort_q && !abort_i && step_q == '0;
-  assign mac_start    = span_fire;
+  assign span_valid_o = (state_q == StSpanReq || state_q == StChunkReq) && !abort_q && !abort_i
+                        && step_q == '0;
+  assign mac_start = span_fire && snap_q;
 
   // CONTROL
-  pos_t                chunk_step;  // K (1 + a)
   logic [ HalfWidth:0] low_sum_q;
   logic [PosWidth+7:0] total;  // refined time with 40 fractional bits
 
-  assign chunk_step = pos_t'(ratio_q) << ChunkLog2;
   assign total = {
     span_start_q[post_q][PosWidth-1:HalfWidth-8] + (PosWidth - HalfWidth + 8)'(product >> HalfWidth)
         + (PosWidth - HalfWidth + 8)'(low_sum_q[HalfWidth]),
@@ -307,33 +328,38 @@ module eu_dop_refine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= StIdle;
-      post_q        <= 1'b0;
-      snap_q        <= 1'b0;
-      t_coarse_q    <= '0;
-      ratio_q       <= '0;
-      cd_step_q     <= '0;
-      chan_mask_q   <= '0;
-      len_q         <= '0;
-      bank_q        <= '0;
-      win_q         <= '0;
-      size_q        <= '0;
-      span_start_q  <= '0;
-      chunk_start_q <= '0;
-      chunk_base_q  <= '0;
-      chunk_lags_q  <= '0;
-      step_q        <= '0;
-      abort_q       <= 1'b0;
-      error_q       <= 1'b0;
-      span_open_q   <= 1'b0;
-      status_q      <= RefineOk;
-      fine_q[0]     <= '0;
-      fine_q[1]     <= '0;
-      peak_q        <= '0;
-      mul_b_q       <= '0;
-      low_sum_q     <= '0;
-      rsp_valid_o   <= 1'b0;
-      rsp_o         <= '0;
+      state_q        <= StIdle;
+      post_q         <= 1'b0;
+      snap_q         <= 1'b0;
+      t_coarse_q     <= '0;
+      ratio_q        <= '0;
+      cd_step_q      <= '0;
+      chan_mask_q    <= '0;
+      len_q          <= '0;
+      bank_q         <= '0;
+      win_q          <= '0;
+      nf_log2_q      <= '0;
+      scratch_base_q <= '0;
+      stride_q       <= '0;
+      spec_offset_q  <= '0;
+      span_base_q    <= '0;
+      spec_base_q    <= '0;
+      span_start_q   <= '0;
+      chunk_start_q  <= '0;
+      step_q         <= '0;
+      abort_q        <= 1'b0;
+      error_q        <= 1'b0;
+      span_open_q    <= 1'b0;
+      span_written_q <= 1'b0;
+      xcorr_open_q   <= 1'b0;
+      status_q       <= RefineOk;
+      fine_q[0]      <= '0;
+      fine_q[1]      <= '0;
+      peak_q         <= '0;
+      mul_b_q        <= '0;
+      low_sum_q      <= '0;
+      rsp_valid_o    <= 1'b0;
+      rsp_o          <= '0;
     end else begin
       rsp_valid_o <= 1'b0;
 
@@ -342,7 +368,17 @@ module eu_dop_refine
       end else if (span_done_i) begin
         span_open_q <= 1'b0;
       end
-      if (span_done_i && span_error_i && state_q != StIdle) begin
+      if (span_fire || xcorr_fire) begin
+        span_written_q <= 1'b0;
+      end else if (span_done_i && !span_error_i && !snap_q) begin
+        span_written_q <= 1'b1;
+      end
+      if (xcorr_fire) begin
+        xcorr_open_q <= 1'b1;
+      end else if (xcorr_done) begin
+        xcorr_open_q <= 1'b0;
+      end
+      if (state_q != StIdle && ((span_done_i && span_error_i) || (xcorr_done && xcorr_error))) begin
         error_q <= 1'b1;
       end
       if (abort_i && state_q != StIdle) begin
@@ -351,8 +387,9 @@ module eu_dop_refine
 
       case (state_q)
         StIdle: begin
-          abort_q <= 1'b0;
-          error_q <= 1'b0;
+          abort_q        <= 1'b0;
+          error_q        <= 1'b0;
+          span_written_q <= 1'b0;
           if (start_valid_i) begin
             t_coarse_q <= {job_i.t_post, job_i.t_pre};
             ratio_q <= job_i.ratio;
@@ -362,6 +399,8 @@ module eu_dop_refine
             bank_q <= {job_i.mode.post_bank, job_i.mode.pre_bank};
             win_q       <= (job_i.mode.refine_win > 12'(Cfg.RefineWinMax)) ?
                 12'(Cfg.RefineWinMax) : job_i.mode.refine_win;
+            scratch_base_q <= job_i.scratch_base;
+            stride_q <= eu_refine_span_stride(job_i.mode);
             post_q <= 1'b0;
             snap_q <= 1'b0;
             step_q <= '0;
@@ -370,24 +409,28 @@ module eu_dop_refine
           end
         end
 
-        // Span start t - W_r (1 + a), the preamble then the postamble.
+        // Span start t - W_r (1 + a) of both ends, and the scratch arrays. The spectrum offset
+        // is the package's from the registered stride, to keep the adds apart.
         StSetup: begin
           step_q <= step_q + 1'b1;
           case (step_q)
             4'd0: begin
-              mul_b_q <= MulWidth'(win_q);
-              size_q  <= index_t'((IndexWidth + 1)'(win_q) * 2 + 1);
+              mul_b_q       <= MulWidth'(win_q);
+              nf_log2_q[0]  <= eu_refine_nf_log2(len_q[0], win_q);
+              nf_log2_q[1]  <= eu_refine_nf_log2(len_q[1], win_q);
+              spec_offset_q <= ScratchInfoBytes + stride_q * NumCh;
+            end
+            4'd1: begin
+              span_base_q <= scratch_base_q + addr_t'(eu_off_refine_span(job_i.mode, 3'd0));
+              spec_base_q <= scratch_base_q + addr_t'(spec_offset_q);
             end
             4'd3: begin
               span_start_q[0] <= pos_t'({t_coarse_q[0], 24'd0}) - pos_t'(product);
               span_start_q[1] <= pos_t'({t_coarse_q[1], 24'd0}) - pos_t'(product);
             end
             4'd4: begin
-              chunk_start_q <= span_start_q[0];
-              chunk_base_q  <= '0;
-              chunk_lags_q  <= lags_from(size_q, '0);
-              step_q        <= '0;
-              state_q       <= (win_q < 12'd4 || chan_mask_q == '0) ? StRespond : StChunkReq;
+              step_q  <= '0;
+              state_q <= (win_q < 12'd4 || chan_mask_q == '0) ? StRespond : StXcorrReq;
               if (win_q < 12'd4 || chan_mask_q == '0) begin
                 status_q <= RefineNoPeak;
               end
@@ -396,54 +439,35 @@ module eu_dop_refine
           endcase
         end
 
-        StChunkReq: begin
+        StXcorrReq: begin
+          if (abort_q || abort_i) begin
+            state_q <= StDrain;
+          end else if (xcorr_fire) begin
+            state_q <= StSpanReq;
+          end
+        end
+
+        StSpanReq: begin
           if (abort_q || abort_i) begin
             state_q <= StDrain;
           end else if (span_fire) begin
-            state_q <= StChunkRun;
+            state_q <= StSpanRun;
           end
         end
 
-        StChunkRun: begin
+        StSpanRun: begin
           if (abort_q || error_q) begin
             state_q <= StDrain;
-          end else if (!span_open_q && !mac_busy && !span_fire) begin
-            step_q  <= '0;
-            state_q <= snap_q ? StFine : StChunkNext;
+          end else if (!span_open_q && !xcorr_open_q) begin
+            span_written_q <= 1'b0;
+            if (!post_q) begin
+              post_q  <= 1'b1;
+              state_q <= StXcorrReq;
+            end else begin
+              post_q  <= 1'b0;
+              state_q <= StSearch;
+            end
           end
-        end
-
-        // The next chunk starts K (1 + a) later, added in two halves.
-        StChunkNext: begin
-          step_q <= step_q + 1'b1;
-          case (step_q)
-            4'd0: begin
-              low_sum_q <= (HalfWidth + 1)'(chunk_start_q[HalfWidth-1:0])
-                         + (HalfWidth + 1)'(chunk_step[HalfWidth-1:0]);
-              chunk_base_q <= chunk_base_q + index_t'(Chunk);
-            end
-            default: begin
-              chunk_start_q <= {
-                chunk_start_q[PosWidth-1:HalfWidth]
-                    + HalfWidth'(chunk_step >> HalfWidth)
-                    + HalfWidth'(low_sum_q[HalfWidth]),
-                low_sum_q[HalfWidth-1:0]
-              };
-              chunk_lags_q <= lags_from(size_q, chunk_base_q);
-              step_q <= '0;
-              if (chunk_base_q < size_q) begin
-                state_q <= StChunkReq;
-              end else if (!post_q) begin
-                post_q        <= 1'b1;
-                chunk_start_q <= span_start_q[1];
-                chunk_base_q  <= '0;
-                chunk_lags_q  <= lags_from(size_q, '0);
-                state_q       <= StChunkReq;
-              end else begin
-                state_q <= StSearch;
-              end
-            end
-          endcase
         end
 
         StSearch: begin
@@ -481,13 +505,29 @@ module eu_dop_refine
                     + HalfWidth'(pos_t'(product) >> HalfWidth) + HalfWidth'(low_sum_q[HalfWidth]),
                 low_sum_q[HalfWidth-1:0]
               };
-              chunk_lags_q <= LagWidth'(SnapLen);
               snap_q <= 1'b1;
               step_q <= '0;
               state_q <= StChunkReq;
             end
             default: ;
           endcase
+        end
+
+        StChunkReq: begin
+          if (abort_q || abort_i) begin
+            state_q <= StDrain;
+          end else if (span_fire) begin
+            state_q <= StChunkRun;
+          end
+        end
+
+        StChunkRun: begin
+          if (abort_q || error_q) begin
+            state_q <= StDrain;
+          end else if (!span_open_q && !mac_busy && !span_fire) begin
+            step_q  <= '0;
+            state_q <= StFine;
+          end
         end
 
         StFine: begin
@@ -498,7 +538,6 @@ module eu_dop_refine
             step_q         <= '0;
             if (!post_q) begin
               post_q  <= 1'b1;
-              snap_q  <= 1'b0;
               state_q <= StSnapSetup;
             end else begin
               post_q  <= 1'b0;
@@ -537,12 +576,13 @@ module eu_dop_refine
           rsp_o.status <= status_q;
           rsp_o.t_pre  <= t_coarse_q[0];
           rsp_o.t_post <= t_coarse_q[1];
+          snap_q       <= 1'b0;
           state_q      <= StIdle;
         end
 
-        // Stop and wait until the resampler has returned every burst of the open span.
+        // Stop and wait until the resampler and the correlation have finished their traffic.
         StDrain: begin
-          if (!span_open_q && !mac_busy) begin
+          if (!span_open_q && !mac_busy && !xcorr_open_q && !xcorr_fire) begin
             status_q <= abort_q ? RefineAborted : RefineAxiError;
             state_q  <= StRespond;
           end
@@ -551,22 +591,18 @@ module eu_dop_refine
         default: state_q <= StIdle;
       endcase
 
-      if (state_q == StChunkRun && span_done_i && span_error_i) begin
+      if ((state_q == StChunkRun || state_q == StSpanRun) && span_done_i && span_error_i) begin
         state_q <= StDrain;
       end
-      if (abort_q && (state_q == StSetup || state_q == StChunkNext || state_q == StSearch
-                      || state_q == StSearchWait || state_q == StSnapSetup
-                      || state_q == StFine || state_q == StConvert)) begin
+      if (state_q == StSpanRun && xcorr_done && xcorr_error) begin
+        state_q <= StDrain;
+      end
+      if (abort_q && (state_q == StSetup || state_q == StSearch || state_q == StSearchWait
+                      || state_q == StSnapSetup || state_q == StFine || state_q == StConvert)) begin
         state_q <= StDrain;
       end
     end
   end
-
-  function automatic logic [LagWidth-1:0] lags_from(input index_t size, input index_t base);
-    index_t left;
-    left = size - base;
-    return (left > index_t'(Chunk)) ? LagWidth'(Chunk) : LagWidth'(left);
-  endfunction
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -579,20 +615,46 @@ module eu_dop_refine
   else $error("%m: second span requested while one is open");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      point_valid_i && point_ready_o && point_i.last && !mac_stop |-> state_q == StChunkRun)
-  else $error("%m: span point outside a chunk");
+      xcorr_cmd_valid && !xcorr_cmd_ready && !abort_i |=> xcorr_cmd_valid && $stable(
+      xcorr_cmd
+  ))
+  else $error("%m: correlation command changed while waiting");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xcorr_fire |-> !xcorr_open_q && !snap_q)
+  else $error("%m: correlation command while one is open");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lag_valid && !snap_q |-> chunk_base_q + index_t'(lag) < size_q)
-  else $error("%m: profile index past 2 W_r + 1");
+      span_fire && !snap_q |-> xcorr_open_q || xcorr_done)
+  else $error("%m: scratch span without its correlation command");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lag_valid && snap_q |-> lag < 9)
-  else $error("%m: snapshot lag out of range");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      span_written_q |-> !span_open_q && !snap_q && state_q != StXcorrReq && state_q != StSpanReq)
+  else $error("%m: span offered to the correlation before it is in scratch");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_rsp_i.valid |-> ref_in_flight_q != '0)
-  else $error("%m: reference data with no read in flight");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xcorr_done |-> xcorr_open_q)
+  else $error("%m: correlation done with no command open");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> !span_open_q)
-  else $error("%m: response with a span still open");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) power_valid |-> xcorr_open_q && !snap_q)
+  else $error("%m: channel power outside a correlation");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      point_valid_i && point_ready_o && point_i.last && !mac_stop |-> state_q == StChunkRun)
+  else $error("%m: span point outside a snapshot chunk");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StXcorrReq |-> spec_base_q == job_i.scratch_base + addr_t'(eu_off_refine_spec(
+      job_i.mode
+  )) && stride_q == eu_refine_span_stride(
+      job_i.mode
+  ))
+  else $error("%m: scratch arrays differ from the package layout");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ref_req_o.valid && !xcorr_open_q
+                                                             && xcorr_ref_req.valid))
+  else $error("%m: reference read from the correlation outside its command");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid_o |-> !span_open_q && !xcorr_open_q)
+  else $error("%m: response with a span or a correlation still open");
 
 endmodule

@@ -1,9 +1,9 @@
-// Lag correlation of eight channels against one reference over a chunk of lags.
+// Lag correlation of eight channels against one reference over a snapshot chunk of lags.
 module eu_dr_mac
   import eu_pkg::*;
 #(
     parameter  eu_cfg_t     Cfg       = EuCfgDefault,
-    parameter  int unsigned ChunkLog2 = 7,
+    parameter  int unsigned ChunkLog2 = 4,
     localparam int unsigned CorrWidth = 37,
     localparam int unsigned LagWidth  = ChunkLog2 + 1
 ) (
@@ -31,7 +31,7 @@ module eu_dr_mac
 );
 
   localparam int unsigned Chunk = 1 << ChunkLog2;
-  localparam int unsigned MinCycles = 24;  // per point, covers the power stage of eu_dr_profile
+  localparam int unsigned MinCycles = 5;  // per point, the accumulator write-back distance
   localparam int unsigned ProdWidth = SampleWidth + 8;
   localparam int unsigned SumWidth = ProdWidth + 1;
   localparam int unsigned AccRamWidth = NumCh * 2 * CorrWidth;

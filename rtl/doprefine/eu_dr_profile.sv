@@ -3,37 +3,36 @@ module eu_dr_profile
   import eu_pkg::*;
 #(
     parameter  eu_cfg_t     Cfg        = EuCfgDefault,
+    parameter  type         power_t    = eu_dr_pkg::eu_dr_power_t,
     parameter  int unsigned AlignLanes = 8,
-    localparam int unsigned CorrWidth  = 37,
     localparam int unsigned IndexWidth = $clog2(2 * Cfg.RefineWinMax + 1)
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          clear_i,      // new pass
-    input  logic                                          stop_i,       // ends a search
-    input  logic        [          11:0]                  win_i,        // W_r
-    // finished lags of the correlator
-    input  logic                                          lag_valid_i,
-    input  logic                                          lag_post_i,   // postamble span
-    input  logic        [IndexWidth-1:0]                  lag_index_i,  // 0 is lag -W_r
-    input  logic        [     NumCh-1:0][2*CorrWidth-1:0] corr_i,
-    output logic                                          idle_o,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         clear_i,        // new pass
+    input  logic                         stop_i,         // ends a search
+    input  logic        [          11:0] win_i,          // W_r
+    // channel powers of the correlation
+    input  logic                         power_valid_i,
+    output logic                         power_ready_o,
+    input  logic                         power_post_i,   // postamble span
+    input  power_t                       power_i,
+    output logic                         idle_o,
     // peak search
-    input  logic                                          search_i,
-    output logic                                          done_o,
-    output logic                                          found_o,      // a lag range was left
-    output logic signed [  IndexWidth:0]                  align_o,      // post lag minus pre lag
-    output logic        [IndexWidth-1:0]                  peak_pre_o,
-    output logic        [IndexWidth-1:0]                  peak_post_o
+    input  logic                         search_i,
+    output logic                         done_o,
+    output logic                         found_o,        // a lag range was left
+    output logic signed [  IndexWidth:0] align_o,        // post lag minus pre lag
+    output logic        [IndexWidth-1:0] peak_pre_o,
+    output logic        [IndexWidth-1:0] peak_post_o
 );
 
   localparam int unsigned Depth = 2 * Cfg.RefineWinMax + 1;
-  localparam int unsigned PowerWidth = 2 * CorrWidth + 4;  // 16 squares
-  localparam int unsigned ExpWidth = 7;
-  localparam int unsigned ManWidth = 24;
+  localparam int unsigned ExpWidth = eu_dr_pkg::PowExpWidth;
+  localparam int unsigned ManWidth = eu_dr_pkg::PowManWidth;
   localparam int unsigned WordWidth = ExpWidth + ManWidth;
   localparam int unsigned StoreWidth = WordWidth - 1;  // leading one left implicit
-  localparam logic [ExpWidth-1:0] ZeroExp = '1;  // above every exponent of a PowerWidth value
+  localparam logic [ExpWidth-1:0] ZeroExp = eu_dr_pkg::PowZeroExp;
   localparam int unsigned ProdWidth = 2 * ManWidth;
   localparam int unsigned HalfWidth = 30;  // score accumulators in two halves
   localparam int unsigned ScoreWidth = 2 * HalfWidth;
@@ -42,133 +41,211 @@ module eu_dr_profile
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic signed [IndexWidth:0] lag_t;
   typedef logic [WordWidth-1:0] word_t;  // exponent above mantissa, so words compare as values
+  typedef logic [ExpWidth-1:0] exp_t;
   typedef logic [ManWidth-1:0] man_t;
   typedef logic [StoreWidth-1:0] store_t;
 
-  // SERIAL POWER
-  // Sixteen squares per lag, one a cycle, so the correlator spaces finished lags at
-  // least 24 cycles apart, which also covers the carry fold and the word write.
-  logic        [                     4:0] part_q;  // component being squared, 16 when idle
-  logic        [   NumCh*2*CorrWidth-1:0] corr_q;
-  logic                                   post_q;
-  index_t                                 index_q;
-  logic        [           CorrWidth-1:0] magnitude_q;
-  logic        [         2*CorrWidth-1:0] square;
-  logic        [                     2:0] square_valid_q;
-  logic        [                     2:0] square_last_q;
-  logic        [             HalfWidth:0] power_low_q;
-  logic        [PowerWidth-HalfWidth-1:0] power_high_q;
-  logic        [                     2:0] fold_q;
-  logic                                   write_pending_q;
-  logic signed [           CorrWidth-1:0] part_value;
-  logic        [         2*CorrWidth-1:0] addend;
+  // STORED WORD
+  // A nonzero mantissa always has its leading one at the top, so the RAM keeps the bits below
+  // it, and zero takes the unused exponent ZeroExp.
+  function automatic store_t to_store(input word_t word);
+    if (word[ManWidth-1] == 1'b0) begin
+      return {ZeroExp, {(ManWidth - 1) {1'b0}}};
+    end
+    return {word[WordWidth-1:ManWidth], word[ManWidth-2:0]};
+  endfunction
 
-  assign part_value = corr_q[CorrWidth*part_q+:CorrWidth];
-  assign addend     = square_valid_q[2] ? square : '0;
+  function automatic word_t from_store(input store_t stored);
+    if (stored[StoreWidth-1:ManWidth-1] == ZeroExp) begin
+      return '0;
+    end
+    return {stored[StoreWidth-1:ManWidth-1], 1'b1, stored[ManWidth-2:0]};
+  endfunction
+
+  function automatic word_t from_power(input exp_t exponent, input man_t mantissa);
+    if (exponent == ZeroExp) begin
+      return '0;
+    end
+    return {exponent, mantissa};
+  endfunction
+
+  // PROFILE RAMS
+  logic   [1:0] ram_ce;
+  logic   [1:0] ram_we;
+  index_t [1:0] ram_addr;
+  store_t [1:0] ram_stored;
+  word_t  [1:0] ram_rdata;
+  logic   [1:0] read_en;
+  index_t [1:0] read_addr;
+  logic         accept;
+  word_t        word_q;
+  logic         word_valid_q;
+  logic         word_post_q;
+  index_t       word_index_q;
+
+  for (genvar which = 0; which < 2; which++) begin : g_ram
+    logic sum_read;
+
+    assign sum_read         = accept && power_post_i == 1'(which);
+    assign ram_we[which]    = word_valid_q && word_post_q == 1'(which);
+    assign ram_ce[which]    = ram_we[which] || sum_read || read_en[which];
+    assign ram_rdata[which] = from_store(ram_stored[which]);
+
+    always_comb begin
+      ram_addr[which] = read_addr[which];
+      if (ram_we[which]) begin
+        ram_addr[which] = word_index_q;
+      end else if (sum_read) begin
+        ram_addr[which] = index_t'(power_i.lag);
+      end
+    end
+
+    eu_ram_sp #(
+        .Depth(Depth),
+        .Width(StoreWidth)
+    ) u_profile (
+        .clk_i  (clk_i),
+        .ce_i   (ram_ce[which]),
+        .we_i   (ram_we[which]),
+        .addr_i (ram_addr[which]),
+        .wdata_i(to_store(word_q)),
+        .rdata_o(ram_stored[which])
+    );
+  end
+
+  // CHANNEL SUM
+  // Every power is added to the stored word of its lag by a read, three stages of float add
+  // and a write. The RAM has one port, so no power is taken in a write cycle.
+  assign power_ready_o = !word_valid_q;
+  assign accept        = power_valid_i && power_ready_o;
+
+  logic   select_valid_q;
+  logic   select_first_q;
+  logic   select_post_q;
+  index_t select_index_q;
+  word_t  select_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_q      <= 5'd16;
-      corr_q      <= '0;
-      post_q      <= 1'b0;
-      index_q     <= '0;
-      magnitude_q <= '0;
+      select_valid_q <= 1'b0;
+      select_first_q <= 1'b0;
+      select_post_q  <= 1'b0;
+      select_index_q <= '0;
+      select_word_q  <= '0;
     end else begin
-      if (lag_valid_i) begin
-        part_q  <= '0;
-        corr_q  <= corr_i;
-        post_q  <= lag_post_i;
-        index_q <= lag_index_i;
-      end else if (part_q != 5'd16) begin
-        part_q <= part_q + 1'b1;
-      end
-      if (part_q != 5'd16) begin
-        magnitude_q <= part_value[CorrWidth-1] ? CorrWidth'(-part_value) : CorrWidth'(part_value);
+      select_valid_q <= accept;
+      if (accept) begin
+        select_first_q <= power_i.first;
+        select_post_q  <= power_post_i;
+        select_index_q <= index_t'(power_i.lag);
+        select_word_q  <= from_power(power_i.exp, power_i.mant);
       end
     end
   end
 
-  eu_umul #(
-      .AWidth    (CorrWidth),
-      .BWidth    (CorrWidth),
-      .ChunkWidth(13)
-  ) u_square (
-      .clk_i    (clk_i),
-      .a_i      (magnitude_q),
-      .b_i      (magnitude_q),
-      .product_o(square)
-  );
+  // Larger operand first
+  word_t stored;
+  word_t larger;
+  word_t smaller;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      square_valid_q <= '0;
-      square_last_q  <= '0;
-      power_low_q    <= '0;
-      power_high_q   <= '0;
-      fold_q         <= '0;
+  always_comb begin
+    stored = select_first_q ? '0 : ram_rdata[select_post_q];
+    if (stored[WordWidth-1:ManWidth] > select_word_q[WordWidth-1:ManWidth]) begin
+      larger  = stored;
+      smaller = select_word_q;
     end else begin
-      square_valid_q <= {square_valid_q[1:0], part_q != 5'd16};
-      square_last_q  <= {square_last_q[1:0], part_q == 5'd15};
-      if (lag_valid_i) begin
-        power_low_q  <= '0;
-        power_high_q <= '0;
-      end else if (square_valid_q[2] || fold_q != '0) begin
-        power_low_q  <= (HalfWidth + 1)'(power_low_q[HalfWidth-1:0])
-                        + (HalfWidth + 1)'(addend[HalfWidth-1:0]);
-        power_high_q <= power_high_q + (PowerWidth - HalfWidth)'(addend >> HalfWidth)
-                        + (PowerWidth - HalfWidth)'(power_low_q[HalfWidth]);
-      end
-      fold_q <= {fold_q[1:0], square_valid_q[2] && square_last_q[2]};
+      larger  = select_word_q;
+      smaller = stored;
+    end
+    if (larger == '0) begin
+      larger  = smaller;
+      smaller = '0;
     end
   end
 
-  // The last square folds its low-half carry one cycle later.
-  logic [PowerWidth-1:0] power;
-  assign power = {power_high_q, power_low_q[HalfWidth-1:0]};
+  logic   align_valid_q;
+  logic   align_post_q;
+  index_t align_index_q;
+  exp_t   align_exp_q;
+  man_t   align_big_q;
+  man_t   align_small_q;
+  exp_t   align_shift_q;
 
-  // FLOAT WORD
-  function automatic word_t to_word(input logic [PowerWidth-1:0] value);
-    word_t result;
-    result = '0;
-    for (int bit_index = 0; bit_index < PowerWidth; bit_index++) begin
-      if (value[bit_index]) begin
-        result[WordWidth-1:ManWidth] = ExpWidth'(bit_index);
-        if (bit_index >= ManWidth - 1) begin
-          result[ManWidth-1:0] = ManWidth'(value >> (bit_index - ManWidth + 1));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      align_valid_q <= 1'b0;
+      align_post_q  <= 1'b0;
+      align_index_q <= '0;
+      align_exp_q   <= '0;
+      align_big_q   <= '0;
+      align_small_q <= '0;
+      align_shift_q <= '0;
+    end else begin
+      align_valid_q <= select_valid_q;
+      if (select_valid_q) begin
+        align_post_q  <= select_post_q;
+        align_index_q <= select_index_q;
+        align_exp_q   <= larger[WordWidth-1:ManWidth];
+        align_big_q   <= larger[ManWidth-1:0];
+        align_small_q <= smaller[ManWidth-1:0];
+        align_shift_q <= larger[WordWidth-1:ManWidth] - smaller[WordWidth-1:ManWidth];
+      end
+    end
+  end
+
+  // Shift and add
+  logic sum_valid_q;
+  logic sum_post_q;
+  index_t sum_index_q;
+  exp_t sum_exp_q;
+  logic [ManWidth:0] sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+      sum_post_q  <= 1'b0;
+      sum_index_q <= '0;
+      sum_exp_q   <= '0;
+      sum_q       <= '0;
+    end else begin
+      sum_valid_q <= align_valid_q;
+      if (align_valid_q) begin
+        sum_post_q <= align_post_q;
+        sum_index_q <= align_index_q;
+        sum_exp_q <= align_exp_q;
+        sum_q       <= (ManWidth + 1)'(align_big_q) + ((align_shift_q >= exp_t'(ManWidth)) ?
+            (ManWidth + 1)'(0) : (ManWidth + 1)'(align_small_q >> align_shift_q));
+      end
+    end
+  end
+
+  // Renormalize and truncate
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_valid_q <= 1'b0;
+      word_post_q  <= 1'b0;
+      word_index_q <= '0;
+      word_q       <= '0;
+    end else begin
+      word_valid_q <= sum_valid_q;
+      if (sum_valid_q) begin
+        word_post_q  <= sum_post_q;
+        word_index_q <= sum_index_q;
+        if (sum_q[ManWidth]) begin
+          word_q <= {sum_exp_q + 1'b1, sum_q[ManWidth:1]};
+        end else if (sum_q[ManWidth-1]) begin
+          word_q <= {sum_exp_q, sum_q[ManWidth-1:0]};
         end else begin
-          result[ManWidth-1:0] = ManWidth'(value << (ManWidth - 1 - bit_index));
+          word_q <= '0;
         end
       end
     end
-    return result;
-  endfunction
-
-  word_t  word_q;
-  logic   word_valid_q;
-  logic   word_post_q;
-  index_t word_index_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      word_valid_q    <= 1'b0;
-      write_pending_q <= 1'b0;
-    end else begin
-      word_valid_q    <= fold_q[1];
-      write_pending_q <= lag_valid_i || (write_pending_q && !word_valid_q);
-    end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (fold_q[1]) begin
-      word_q       <= to_word(power);
-      word_post_q  <= post_q;
-      word_index_q <= index_q;
-    end
-  end
-
-  assign idle_o = !write_pending_q && !word_valid_q && part_q == 5'd16;
+  assign idle_o = !select_valid_q && !align_valid_q && !sum_valid_q && !word_valid_q;
 
   // LARGEST EXPONENT OF EACH PROFILE
+  // Sums only grow, so the largest exponent written is that of the largest final entry.
   logic [1:0][ExpWidth-1:0] top_exp_q;
   logic [ExpWidth-1:0] common_exp;
 
@@ -204,51 +281,6 @@ module eu_dr_profile
     end
     return word[ManWidth-1:0] >> drop;
   endfunction
-
-  // STORED WORD
-  // A nonzero mantissa always has its leading one at the top, so the RAM keeps the bits below
-  // it, and zero takes the unused exponent ZeroExp.
-  function automatic store_t to_store(input word_t word);
-    if (word[ManWidth-1] == 1'b0) begin
-      return {ZeroExp, {(ManWidth - 1) {1'b0}}};
-    end
-    return {word[WordWidth-1:ManWidth], word[ManWidth-2:0]};
-  endfunction
-
-  function automatic word_t from_store(input store_t stored);
-    if (stored[StoreWidth-1:ManWidth-1] == ZeroExp) begin
-      return '0;
-    end
-    return {stored[StoreWidth-1:ManWidth-1], 1'b1, stored[ManWidth-2:0]};
-  endfunction
-
-  // PROFILE RAMS
-  logic   [1:0] ram_ce;
-  logic   [1:0] ram_we;
-  index_t [1:0] ram_addr;
-  store_t [1:0] ram_stored;
-  word_t  [1:0] ram_rdata;
-  logic   [1:0] read_en;
-  index_t [1:0] read_addr;
-
-  for (genvar which = 0; which < 2; which++) begin : g_ram
-    assign ram_we[which]    = word_valid_q && word_post_q == 1'(which);
-    assign ram_ce[which]    = ram_we[which] || read_en[which];
-    assign ram_addr[which]  = ram_we[which] ? word_index_q : read_addr[which];
-    assign ram_rdata[which] = from_store(ram_stored[which]);
-
-    eu_ram_sp #(
-        .Depth(Depth),
-        .Width(StoreWidth)
-    ) u_profile (
-        .clk_i  (clk_i),
-        .ce_i   (ram_ce[which]),
-        .we_i   (ram_we[which]),
-        .addr_i (ram_addr[which]),
-        .wdata_i(to_store(word_q)),
-        .rdata_o(ram_stored[which])
-    );
-  end
 
   // SEARCH CONTROL
   // Every search state scans step_q up to step_last_q, one read a cycle, and then waits
@@ -611,12 +643,26 @@ module eu_dr_profile
   assign peak_post_o = index_t'(peak_post_q);
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lag_valid_i |-> idle_o)
-  else $error("%m: lags finished faster than the power stage");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> index_t'(power_i.lag) < size_q)
+  else $error("%m: profile write past 2 W_r + 1 entries");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lag_valid_i |-> lag_index_i < index_t'(size_q))
-  else $error("%m: profile write past 2 W_r + 1 entries");
+      accept && power_i.last |-> index_t'(power_i.lag) == size_q - 1'b1)
+  else $error("%m: last power of a span at lag %0d", power_i.lag);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> state_q == SrIdle)
+  else $error("%m: power taken during the search");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && power_i.exp != ZeroExp |-> power_i.mant[ManWidth-1])
+  else $error("%m: channel power without its leading one");
+
+  // The stream never repeats a lag within the add pipeline, so no read sees a stale word.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |-> !(select_valid_q && select_index_q == index_t'(power_i.lag))
+      && !(align_valid_q && align_index_q == index_t'(power_i.lag))
+      && !(sum_valid_q && sum_index_q == index_t'(power_i.lag)))
+  else $error("%m: lag %0d added again before its sum was written", power_i.lag);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) search_i |-> state_q == SrIdle && idle_o)
   else $error("%m: search started while the profiles are written");

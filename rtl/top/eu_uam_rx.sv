@@ -89,8 +89,8 @@ module eu_uam_rx
   eu_map_req_t map_req_cfo, map_req_comb;
   eu_map_rsp_t map_rsp_cfo, map_rsp_comb;
 
-  eu_fft_req_t fft_req_cfo, fft_req_omp;
-  eu_fft_rsp_t fft_rsp_cfo, fft_rsp_omp;
+  eu_fft_req_t fft_req_cfo, fft_req_omp, fft_req_refine, fft_req_a;
+  eu_fft_rsp_t fft_rsp_cfo, fft_rsp_omp, fft_rsp_refine, fft_rsp_a;
 
   eu_llr_beat_t                    llr_beat;
   logic                            llr_ready;
@@ -168,6 +168,8 @@ module eu_uam_rx
       .job_active_i    (job_active),
       .job_i           (job),
       .refine_no_peak_i(refine_no_peak),
+      .ring_drop_i     (ring_drop),
+      .packet_drop_i   (seq_irq[IrqQueueFull]),
       .irq_events_i    (irq_events),
       .irq_o           (irq_o)
   );
@@ -345,8 +347,32 @@ module eu_uam_rx
       .span_done_i  (span_done),
       .span_error_i (span_error),
       .ref_req_o    (ref_req),
-      .ref_rsp_i    (ref_rsp)
+      .ref_rsp_i    (ref_rsp),
+      .fft_req_o    (fft_req_refine),
+      .fft_rsp_i    (fft_rsp_refine),
+      .rd_req_o     (mem_req[MemDrRd]),
+      .rd_rsp_i     (mem_rsp[MemDrRd]),
+      .wr_req_o     (mem_req[MemDrWr]),
+      .wr_rsp_i     (mem_rsp[MemDrWr])
   );
+
+  // FFT PORT A SHARING
+  // The pass runs only between jobs, when eu_cfo and eu_omp have no transform in flight,
+  // so port A follows busy with no handover state.
+  always_comb begin
+    fft_req_a      = refine_busy ? fft_req_refine : fft_req_cfo;
+    fft_rsp_cfo    = fft_rsp_a;
+    fft_rsp_refine = fft_rsp_a;
+    if (refine_busy) begin
+      fft_rsp_cfo.cmd_ready = 1'b0;
+      fft_rsp_cfo.in_ready  = 1'b0;
+      fft_rsp_cfo.out_valid = 1'b0;
+    end else begin
+      fft_rsp_refine.cmd_ready = 1'b0;
+      fft_rsp_refine.in_ready  = 1'b0;
+      fft_rsp_refine.out_valid = 1'b0;
+    end
+  end
 
   eu_fft #(
       .Cfg      (Cfg),
@@ -355,8 +381,8 @@ module eu_uam_rx
   ) u_fft (
       .clk_i  (clk_i),
       .rst_ni (rst_core_n),
-      .a_req_i(fft_req_cfo),
-      .a_rsp_o(fft_rsp_cfo),
+      .a_req_i(fft_req_a),
+      .a_rsp_o(fft_rsp_a),
       .b_req_i(fft_req_omp),
       .b_rsp_o(fft_rsp_omp)
   );
@@ -558,6 +584,14 @@ module eu_uam_rx
   assert property (@(posedge clk_i) disable iff (!rst_core_n)
     apb_rsp_o.pslverr |-> apb_rsp_o.pready)
   else $error("%m: PSLVERR without PREADY");
+
+  // Port A belongs to the pass while it runs, and eu_omp stays off the engine
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    refine_busy |-> !fft_req_cfo.cmd_valid && !fft_req_cfo.in_valid && !fft_req_omp.cmd_valid)
+  else $error("%m: transform request from eu_cfo or eu_omp during the refinement pass");
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    !refine_busy |-> !fft_req_refine.cmd_valid && !fft_req_refine.in_valid)
+  else $error("%m: transform request from the refinement pass while it is idle");
 
   // No ring write over a claimed frame
   assert property (@(posedge clk_i) disable iff (!rst_core_n)

@@ -59,8 +59,11 @@ module tb;
   logic                           rs_done_valid;
   eu_blk_done_t                   rs_done;
 
-  eu_mem_req_t    [          2:0] mem_req;  // ring writer, resampler read and write
-  eu_mem_rsp_t    [          2:0] mem_rsp;
+  eu_mem_req_t    [          4:0] mem_req;  // ring writer, resampler and pass read and write
+  eu_mem_rsp_t    [          4:0] mem_rsp;
+  eu_fft_req_t                    fft_req;
+  eu_fft_rsp_t                    fft_rsp;
+  eu_fft_rsp_t                    fft_b_rsp;
 
   logic           [NumStages-1:0] cmd_valid;
   logic           [NumStages-1:0] cmd_ready;
@@ -202,11 +205,27 @@ module tb;
       .span_done_i  (span_done),
       .span_error_i (span_error),
       .ref_req_o    (ref_req),
-      .ref_rsp_i    (ref_rsp)
+      .ref_rsp_i    (ref_rsp),
+      .fft_req_o    (fft_req),
+      .fft_rsp_i    (fft_rsp),
+      .rd_req_o     (mem_req[3]),
+      .rd_rsp_i     (mem_rsp[3]),
+      .wr_req_o     (mem_req[4]),
+      .wr_rsp_i     (mem_rsp[4])
+  );
+
+  // Port B stands for eu_omp, which is idle while the pass runs.
+  eu_fft u_fft (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .a_req_i(fft_req),
+      .a_rsp_o(fft_rsp),
+      .b_req_i('0),
+      .b_rsp_o(fft_b_rsp)
   );
 
   eu_tb_mem_port #(
-      .NumPorts(3)
+      .NumPorts(5)
   ) u_mem (
       .clk_i    (clk),
       .rst_ni   (rst_n),
@@ -301,6 +320,30 @@ module tb;
     end
   end
 
+  // SCRATCH BOUNDS
+  // The pass's spans and spectrum must stay inside the job's area as the layout sizes it.
+  int unsigned scratch_faults;
+
+  function automatic longint unsigned refine_bytes(input eu_mode_t m);
+    longint unsigned longest = (m.pre_len > m.post_len) ? m.pre_len : m.post_len;
+    longint unsigned points = longest + 2 * longint'(m.refine_win);
+    longint unsigned stride = (4 * points + 255) / 256 * 256;
+    longint unsigned transform = 1;
+    while (transform < points) transform *= 2;
+    return 512 + 8 * stride + 4 * transform;
+  endfunction
+
+  function automatic void check_scratch(input addr_t addr, input logic [3:0] len);
+    longint unsigned bytes = 16 * (longint'(len) + 1);
+    if (addr < job.scratch_base || 64'(addr) + bytes > 64'(job.scratch_base) + refine_bytes(
+            mode
+        )) begin
+      $display("scratch access of %0d bytes at %h outside %h + %0d", bytes, addr, job.scratch_base,
+               refine_bytes(mode));
+      scratch_faults++;
+    end
+  endfunction
+
   // PASS MONITOR
   // Lines of refine.txt, in the order they happen: the coarse record when the pass takes the
   // request, the answer, and the record that the first block command of the job carries.
@@ -344,7 +387,17 @@ module tb;
       if (refine_no_peak) no_peaks <= no_peaks + 1;
       if (span_done && span_error) span_errors <= span_errors + 1;
       if (ring_drop) ring_drops <= ring_drops + 1;
-      if (rs_done_valid || mem_req[2].aw_valid) scratch_writes <= scratch_writes + 1;
+      if (rs_done_valid || (mem_req[2].aw_valid && !refine_busy)) begin
+        scratch_writes <= scratch_writes + 1;
+      end
+      for (int port = 2; port < 5; port++) begin
+        if (mem_req[port].aw_valid && mem_rsp[port].aw_ready) begin
+          check_scratch(mem_req[port].aw_addr, mem_req[port].aw_len);
+        end
+        if (port > 2 && mem_req[port].ar_valid && mem_rsp[port].ar_ready) begin
+          check_scratch(mem_req[port].ar_addr, mem_req[port].ar_len);
+        end
+      end
       if (job_abort) abort_seen <= 1'b1;
     end
   end
@@ -369,9 +422,10 @@ module tb;
     logic   [31:0] words      [        NumCh];
     longint        idle;
 
-    errors     = 0;
-    cycle      = 0;
-    max_cycles = 0;
+    errors         = 0;
+    scratch_faults = 0;
+    cycle          = 0;
+    max_cycles     = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
@@ -516,8 +570,9 @@ module tb;
                no_peaks, span_errors, ring_drops);
       errors++;
     end
-    if (scratch_writes != 0) begin
-      $display("the resampler wrote scratch or finished a block without a command");
+    if (scratch_writes != 0 || scratch_faults != 0) begin
+      $display("%0d resampler writes outside a pass, %0d scratch accesses outside the area",
+               scratch_writes, scratch_faults);
       errors++;
     end
     if (refine_busy || u_mem.rd_outstanding[1] != 0) begin

@@ -1,5 +1,6 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/macros/macros.f
+-F ../../../rtl/fft/fft.f
 -F ../../../rtl/detector/detector.f
 -F ../../../rtl/jobseq/jobseq.f
 -F ../../../rtl/ring/ring.f

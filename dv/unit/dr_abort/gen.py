@@ -7,14 +7,18 @@ import dr_case  # noqa: E402
 
 builddir, seed = sys.argv[1], int(sys.argv[2])
 
-# The pass of this case takes about 47,000 cycles: two profile chunks, the search, then two
-# snapshot chunks with their fine timing. Seeds 1, 2, 3 and 6 abort in the preamble chunk, in the
-# postamble chunk, in the preamble's fine timing and in the postamble snapshot; seeds 4 and 5
-# answer the postamble chunk and the preamble snapshot with an AXI error. Seeds 7 and 8 have a
-# window of three lags and an empty hydrophone mask, which must end with RefineNoPeak at once.
-settings = {1: dict(abort_at=700), 2: dict(abort_at=21000), 3: dict(abort_at=37600),
-            4: dict(error_span=1), 5: dict(error_span=2), 6: dict(abort_at=43500),
-            7: dict(win=3), 8: dict(chan_mask=0)}
+# The pass of this case takes about 36,000 cycles: the preamble span and its correlation, the
+# postamble span and its correlation, the search, then two snapshot chunks with their fine timing.
+# Seeds 1, 9, 2, 3 and 6 abort while the preamble span is written to scratch, in the preamble
+# correlation, in the postamble correlation, in the preamble's fine timing and in the postamble
+# snapshot; seeds 4 and 5 answer the postamble span and the preamble snapshot with an AXI error.
+# Seeds 10 and 11 answer the correlation's spectrum writes and its reads of channel 0's span with
+# SLVERR in scratch. Seeds 7 and 8 have a window of three lags and an empty hydrophone mask, which
+# must end with RefineNoPeak at once.
+settings = {1: dict(abort_at=150), 2: dict(abort_at=21000), 3: dict(abort_at=30500),
+            4: dict(error_span=1), 5: dict(error_span=2), 6: dict(abort_at=32000),
+            7: dict(win=3), 8: dict(chan_mask=0), 9: dict(abort_at=700),
+            10: dict(error_span=100), 11: dict(error_span=101)}
 settings[seed].setdefault("win", 24)
 case = dr_case.Case(seed=10 + seed, len_pre=256, len_post=256, **settings[seed])
 dr_case.write_case(builddir, case)

@@ -5,7 +5,11 @@ import sys
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "dr_common"))
 import dr_case  # noqa: E402
 
-failures = dr_case.compare(sys.argv[1])
+# Profiles and the tie tolerance of the lag choices: 2^-10 of each profile's largest entry, the
+# rounding bound of the correlation by transforms (dr_case.TRANSFORM_BOUND). The fine offsets
+# are the model's at the design's lags, to 1/256 sample.
+failures = dr_case.compare(sys.argv[1], profile_bound=dr_case.TRANSFORM_BOUND, normalized=True,
+                           tie_bound=dr_case.TRANSFORM_BOUND)
 for failure in failures:
     print("FAIL:", failure)
 print("CHECK PASSED" if not failures else "CHECK FAILED")

@@ -1,4 +1,4 @@
-// Bench of the dr_* tests: eu_dop_refine with a resampler and a reference port model.
+// Bench of the dr_* tests: eu_dop_refine with a resampler, scratch and reference port models.
 module tb;
   import eu_pkg::*;
 
@@ -6,53 +6,61 @@ module tb;
   localparam int unsigned MaxSpan = 4096 + 2 * 1024;
   localparam int unsigned RefDepth = 4096;
   localparam int unsigned RefLatency = 2;
-  localparam int unsigned AbortLimit = 200;  // cycles from the last span done to the response
+  localparam int unsigned AbortLimit = 200;  // cycles from the end of the drain to the response
 
   // CASE SETTINGS
-  int unsigned             len_pre;
-  int unsigned             len_post;
-  int unsigned             win;
-  int unsigned             chan_mask;
-  int unsigned             pre_bank;
-  int unsigned             post_bank;
-  logic            [ 55:0] t_pre;
-  logic            [ 55:0] t_post;
-  logic            [ 35:0] ratio;
-  logic            [ 31:0] cd_step;
-  int unsigned             ready_pct;
-  int unsigned             gap_pct;
-  longint unsigned         abort_at;
-  int                      error_span;
-  longint unsigned         budget;
-  int unsigned             point_period;
+  int unsigned len_pre;
+  int unsigned len_post;
+  int unsigned win;
+  int unsigned chan_mask;
+  int unsigned pre_bank;
+  int unsigned post_bank;
+  logic [55:0] t_pre;
+  logic [55:0] t_post;
+  logic [35:0] ratio;
+  logic [31:0] cd_step;
+  int unsigned ready_pct;
+  int unsigned gap_pct;
+  longint unsigned abort_at;
+  int error_span;
+  longint unsigned budget;
+  int unsigned point_period;
+  addr_t scratch_base;
+  longint unsigned scratch_bytes;  // from the layout formula, not from the design
+  longint unsigned span_stride;
 
-  logic            [255:0] span_pre_data [     MaxSpan];
-  logic            [255:0] span_post_data[     MaxSpan];
-  logic            [ 15:0] ref_table     [4 * RefDepth];
+  logic [255:0] span_pre_data[MaxSpan];
+  logic [255:0] span_post_data[MaxSpan];
+  logic [15:0] ref_table[4 * RefDepth];
 
   // CLOCK AND DUT
-  logic                    clk;
-  logic                    rst_n;
-  eu_job_t                 job;
-  logic                    start_valid;
-  logic                    start_ready;
-  logic                    abort;
-  logic                    rsp_valid;
-  eu_refine_rsp_t          rsp;
-  logic                    busy;
-  logic                    span_valid;
-  logic                    span_ready;
-  eu_rs_span_t             span;
-  logic                    point_valid;
-  logic                    point_ready;
-  eu_rs_point_t            point;
-  logic                    span_done;
-  logic                    span_error;
-  eu_ref_rd_req_t          ref_req;
-  eu_ref_rd_rsp_t          ref_rsp;
+  logic clk;
+  logic rst_n;
+  eu_job_t job;
+  logic start_valid;
+  logic start_ready;
+  logic abort;
+  logic rsp_valid;
+  eu_refine_rsp_t rsp;
+  logic busy;
+  logic span_valid;
+  logic span_ready;
+  eu_rs_span_t span;
+  logic point_valid;
+  logic point_ready;
+  eu_rs_point_t point;
+  logic span_done;
+  logic span_error;
+  eu_ref_rd_req_t ref_req;
+  eu_ref_rd_rsp_t ref_rsp;
+  eu_fft_req_t fft_req;
+  eu_fft_rsp_t fft_rsp;
+  eu_fft_rsp_t fft_b_rsp;
+  eu_mem_req_t [1:0] scratch_req;  // read, write
+  eu_mem_rsp_t [1:0] scratch_rsp;
 
-  int unsigned             errors;
-  longint unsigned         cycle;
+  int unsigned errors;
+  longint unsigned cycle;
 
   initial begin
     clk = 1'b0;
@@ -82,7 +90,32 @@ module tb;
       .span_done_i  (span_done),
       .span_error_i (span_error),
       .ref_req_o    (ref_req),
-      .ref_rsp_i    (ref_rsp)
+      .ref_rsp_i    (ref_rsp),
+      .fft_req_o    (fft_req),
+      .fft_rsp_i    (fft_rsp),
+      .rd_req_o     (scratch_req[0]),
+      .rd_rsp_i     (scratch_rsp[0]),
+      .wr_req_o     (scratch_req[1]),
+      .wr_rsp_i     (scratch_rsp[1])
+  );
+
+  eu_fft u_fft (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .a_req_i(fft_req),
+      .a_rsp_o(fft_rsp),
+      .b_req_i('0),
+      .b_rsp_o(fft_b_rsp)
+  );
+
+  eu_tb_mem_port #(
+      .NumPorts(2),
+      .SeedSalt(7)
+  ) u_scratch (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .mem_req_i(scratch_req),
+      .mem_rsp_o(scratch_rsp)
   );
 
   // CASE FILES
@@ -97,7 +130,8 @@ module tb;
     count += $fscanf(
         fd, "%d %d %d %d %d %d", ready_pct, gap_pct, abort_at, error_span, budget, point_period
     );
-    if (count != 16) $fatal(1, "cfg.txt has %0d of 16 fields", count);
+    count += $fscanf(fd, "%h %d %d", scratch_base, scratch_bytes, span_stride);
+    if (count != 19) $fatal(1, "cfg.txt has %0d of 19 fields", count);
     $fclose(fd);
     $readmemh("span_pre.hex", span_pre_data, 0, len_pre + 2 * win - 1);
     $readmemh("span_post.hex", span_post_data, 0, len_post + 2 * win - 1);
@@ -145,10 +179,45 @@ module tb;
     end
   end
 
+  // SCRATCH BOUNDS
+  // Every access of the pass must stay inside the area that the layout gives the mode.
+  longint unsigned scratch_reads;
+  longint unsigned scratch_writes;
+
+  function automatic void check_scratch(input addr_t addr, input longint unsigned bytes,
+                                        input string what);
+    if (addr < scratch_base || 64'(addr) + bytes > 64'(scratch_base) + scratch_bytes) begin
+      $display("ERROR: %s of %0d bytes at %h outside scratch %h + %0d", what, bytes, addr,
+               scratch_base, scratch_bytes);
+      errors++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && scratch_req[0].ar_valid && scratch_rsp[0].ar_ready) begin
+      check_scratch(scratch_req[0].ar_addr, 16 * (longint'(scratch_req[0].ar_len) + 1), "read");
+      scratch_reads++;
+    end
+    if (rst_n && scratch_req[1].aw_valid && scratch_rsp[1].aw_ready) begin
+      check_scratch(scratch_req[1].aw_addr, 16 * (longint'(scratch_req[1].aw_len) + 1), "write");
+      scratch_writes++;
+    end
+    if (rst_n && (scratch_req[0].aw_valid || scratch_req[1].ar_valid)) begin
+      $display("ERROR: write on the read port or read on the write port");
+      errors++;
+    end
+    if (rst_n && error_span < 100 && (scratch_rsp[0].r_valid && scratch_rsp[0].r_resp != 0
+                                      || scratch_rsp[1].b_valid && scratch_rsp[1].b_resp != 0)) begin
+      $display("ERROR: scratch model answered with an error");
+      errors++;
+    end
+  end
+
   // RESAMPLER MODEL
   // Each request must name a whole number of steps into one of the two spans and stay
-  // inside it; the points then stream out with random gaps.
-  logic            [79:0] span_start      [2];
+  // inside it; the points then stream out with random gaps. A request for scratch must cover
+  // its whole span, whose samples then go to the scratch model one position at a time.
+  logic            [79:0] span_start           [2];
   int unsigned            spans_taken;
   longint unsigned        points_sent;
   bit                     stream_on;
@@ -160,6 +229,20 @@ module tb;
   bit                     done_with_error;
   bit                     aborted;
   int unsigned            pace;
+  bit                     scratch_on;
+  addr_t                  scratch_addr;
+  longint unsigned        scratch_model_writes;
+
+  // Scratch sample format: I in bits 15:0, Q in bits 31:16. A span word holds re above im.
+  task automatic write_sample(input addr_t addr, input logic [31:0] value);
+    logic [127:0] data;
+    logic [ 15:0] strb;
+    check_scratch(addr, 4, "model write");
+    data = 128'({value[15:0], value[31:16]}) << (32 * addr[3:2]);
+    strb = 16'hF << (4 * addr[3:2]);
+    u_scratch.write_word(addr, data, strb);
+    scratch_model_writes++;
+  endtask
 
   function automatic int span_of(input eu_rs_span_t request);
     for (int which = 0; which < 2; which++) begin
@@ -175,12 +258,13 @@ module tb;
       span_done    <= 1'b0;
       span_error   <= 1'b0;
       stream_on    <= 1'b0;
+      scratch_on   <= 1'b0;
       done_pending <= 1'b0;
       pace         <= 0;
     end else begin
       span_done  <= 1'b0;
       span_error <= 1'b0;
-      span_ready <= !stream_on && !done_pending && !abort && ($urandom % 4 == 0);
+      span_ready <= !stream_on && !scratch_on && !done_pending && !abort && ($urandom % 4 == 0);
 
       if (span_valid && span_ready) begin
         automatic int which = span_of(span);
@@ -211,13 +295,48 @@ module tb;
           $display("ERROR: span of %0d points from %0d runs past %0d", span.count, steps, length);
           errors++;
         end
+        if (span.to_scratch) begin
+          if (steps != 0 || span.count != 16'(length) || span.base != scratch_base + 40'd512
+              || 64'(span.stride) != span_stride) begin
+            $display("ERROR: scratch span from step %0d of %0d points to %h, stride %0d", steps,
+                     span.count, span.base, span.stride);
+            errors++;
+          end
+          scratch_addr <= span.base;
+        end
         spans_taken++;
-        stream_on       <= 1'b1;
+        scratch_on      <= span.to_scratch;
+        stream_on       <= !span.to_scratch;
         stream_span     <= which;
         stream_index    <= int'(steps);
         stream_left     <= span.count;
         done_with_error <= int'(spans_taken) == error_span + 1;
         point_valid     <= 1'b0;
+      end else if (scratch_on) begin
+        if (abort || aborted) begin
+          scratch_on   <= 1'b0;
+          done_pending <= 1'b1;
+          done_delay   <= 30;
+        end else if (pace != 0) begin
+          pace <= pace - 1;
+        end else if (($urandom % 100) >= gap_pct) begin
+          for (int ch = 0; ch < 8; ch++) begin
+            if (chan_mask[ch]) begin
+              write_sample(
+                  scratch_addr + addr_t'(span_stride) * addr_t'(ch) + addr_t'(4 * stream_index),
+                  stream_span == 0 ? span_pre_data[stream_index][32*ch+:32]
+                                            : span_post_data[stream_index][32*ch+:32]);
+            end
+          end
+          pace         <= point_period;
+          stream_index <= stream_index + 1;
+          stream_left  <= stream_left - 1;
+          if (stream_left == 1) begin
+            scratch_on   <= 1'b0;
+            done_pending <= 1'b1;
+            done_delay   <= $urandom % 12;
+          end
+        end
       end else if (stream_on) begin
         if (abort || aborted) begin
           stream_on    <= 1'b0;
@@ -277,11 +396,14 @@ module tb;
   longint unsigned start_cycle;
   longint unsigned rsp_cycle;
   longint unsigned last_done_cycle;
+  longint unsigned xcorr_done_cycle;
+  longint unsigned drained_cycle;
   longint unsigned abort_cycle;
   int unsigned     first_status;
 
   always @(posedge clk) begin
     if (span_done) last_done_cycle <= cycle;
+    if (u_dut.xcorr_done) xcorr_done_cycle <= cycle;
     if (rst_n && aborted && span_valid) begin
       $display("ERROR: span requested after the abort");
       errors++;
@@ -290,11 +412,15 @@ module tb;
 
   task automatic run_pass(input bit stop_early);
     start_cycle = 0;
-    rsp_cycle   = 0;
+    rsp_cycle = 0;
     abort_cycle = 0;
+    xcorr_done_cycle = 0;
     spans_taken = 0;
     points_sent = 0;
-    ref_reads   = 0;
+    ref_reads = 0;
+    scratch_reads = 0;
+    scratch_writes = 0;
+    scratch_model_writes = 0;
     if (profile_fd != 0) $fclose(profile_fd);
     if (grid_fd != 0) $fclose(grid_fd);
     profile_fd = $fopen("profile.txt", "w");
@@ -310,7 +436,8 @@ module tb;
         if (stop_early && abort_at != 0) begin
           repeat (abort_at) @(posedge clk);
           if (!rsp_valid) begin
-            $display("abort in state %s", u_dut.state_q.name());
+            $display("abort in state %s, %s span", u_dut.state_q.name(),
+                     u_dut.post_q ? "postamble" : "preamble");
             abort <= 1'b1;
             aborted = 1;
             abort_cycle = cycle;
@@ -327,16 +454,18 @@ module tb;
     wait (rsp_cycle != 0);
     disable fork;
 
-    if (aborted && (done_pending || stream_on)) begin
+    if (aborted && (done_pending || stream_on || scratch_on)) begin
       $display("ERROR: response while the resampler still drains");
       errors++;
     end
-    // The response follows the abort or the failed span once the resampler is drained.
-    if (stop_early && (aborted || error_span >= 0)
-        && rsp_cycle > (abort_cycle > last_done_cycle ? abort_cycle : last_done_cycle) + AbortLimit)
-    begin
-      $display("ERROR: response %0d cycles after the abort and %0d after the last span",
-               rsp_cycle - abort_cycle, rsp_cycle - last_done_cycle);
+    // The response follows the abort or the failed span once the resampler and the correlation
+    // are drained.
+    drained_cycle = abort_cycle > last_done_cycle ? abort_cycle : last_done_cycle;
+    if (xcorr_done_cycle > drained_cycle) drained_cycle = xcorr_done_cycle;
+    if (stop_early && (aborted || error_span >= 0) && rsp_cycle > drained_cycle + AbortLimit) begin
+      $display("ERROR: response %0d cycles after the abort, %0d after the last span, %0d after %s",
+               rsp_cycle - abort_cycle, rsp_cycle - last_done_cycle, rsp_cycle - xcorr_done_cycle,
+               "the correlation's done");
       errors++;
     end
     if (budget != 0 && rsp_cycle - start_cycle > budget) begin
@@ -348,8 +477,14 @@ module tb;
       $display("ERROR: still busy after the response");
       errors++;
     end
+    if (aborted && (scratch_on || u_scratch.total_outstanding() != 0)) begin
+      $display("ERROR: response while scratch traffic is still open");
+      errors++;
+    end
     $display("pass: status %0d, %0d cycles, %0d span requests, %0d points, %0d reference reads",
              rsp.status, rsp_cycle - start_cycle, spans_taken, points_sent, ref_reads);
+    $display("scratch: %0d sample writes by the resampler model, %0d read and %0d write bursts",
+             scratch_model_writes, scratch_reads, scratch_writes);
   endtask
 
   initial begin
@@ -372,6 +507,7 @@ module tb;
     job.mode.post_bank = 1'(post_bank);
     job.mode.refine_enable = 1'b1;
     job.mode.refine_win = 12'(win);
+    job.scratch_base = scratch_base;
     span_start[0] = {t_pre, 24'd0} - 80'(win) * 80'(ratio);
     span_start[1] = {t_post, 24'd0} - 80'(win) * 80'(ratio);
 
@@ -383,8 +519,18 @@ module tb;
     repeat (5) @(posedge clk);
 
     // A pass that stops early is followed by a clean one, which must match the model.
+    // Cases 100 and 101 of error_span answer the writes of the reference spectrum or the reads
+    // of channel 0's span with SLVERR in the first pass.
     first_status = 0;
+    if (error_span == 100) begin
+      u_scratch.add_error_range(scratch_base + addr_t'(512 + 8 * span_stride),
+                                scratch_base + addr_t'(scratch_bytes) - 1, 2'b10);
+    end else if (error_span == 101) begin
+      u_scratch.add_error_range(scratch_base + 40'd512, scratch_base + addr_t'(511 + span_stride),
+                                2'b10);
+    end
     run_pass(1'b1);
+    u_scratch.clear_error_ranges();
     if (abort_at != 0 || error_span >= 0) begin
       first_status = rsp.status;
       aborted = 0;
@@ -407,6 +553,9 @@ module tb;
     $fdisplay(fd, "spans %0d", spans_taken);
     $fdisplay(fd, "points %0d", points_sent);
     $fdisplay(fd, "ref_reads %0d", ref_reads);
+    $fdisplay(fd, "scratch_reads %0d", scratch_reads);
+    $fdisplay(fd, "scratch_writes %0d", scratch_writes);
+    $fdisplay(fd, "scratch_model_writes %0d", scratch_model_writes);
     $fclose(fd);
     $fclose(profile_fd);
     $fclose(grid_fd);

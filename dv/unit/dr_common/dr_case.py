@@ -36,9 +36,10 @@ class Case:
     ready_pct: int = 60             # reference port ready probability
     gap_pct: int = 20               # point gaps from the resampler
     abort_at: int = 0               # cycle of a job abort, 0 is none
-    error_span: int = -1            # span request answered with an AXI error
+    error_span: int = -1            # span answered with an AXI error, 100 and 101 a scratch range
     budget: int = 0                 # cycle limit of the pass, 0 is none
     point_period: int = 0           # least cycles between points, 2 taps for the real resampler
+    scratch_base: int = 0x20_0004_0000
 
 
 def reference(case, length, rng, post):
@@ -83,6 +84,32 @@ def build(case):
     spans_post = make_spans(case, ref_post, case.delay + case.drift, rng,
                             (gains + fading) * np.array(case.post_gains)[None, :])
     return ref_pre, ref_post, spans_pre, spans_post
+
+
+# Largest profile error of the correlation by transforms, as a fraction of the profile's
+# largest entry. In eu_fft's 18-bit block floating point each of the seven passes of the
+# forward and of the inverse transform rounds a part to 2^-18 of its block's largest part, the
+# stored reference spectrum is rounded to 2^-16 and the spectrum product to 2^-18. Added as
+# worst cases over both parts that is 1.0e-4 of the largest correlation amplitude. The largest
+# spectrum bin is at most four times the average for the references used here, which gives
+# 4.1e-4, and a power moves by twice its amplitude's relative error, 8.2e-4. We round up to
+# 2^-10. It bounds the profile words, and a lag choice other than the model's passes only when
+# the model's own candidates are closer than errors of this size can move them.
+TRANSFORM_BOUND = 2.0 ** -10
+
+SCRATCH_INFO = 512
+
+
+def round256(value):
+    return (value + 255) // 256 * 256
+
+
+def scratch_layout(len_pre, len_post, win):
+    """Span stride and bytes of the pass's scratch area, from the layout in the interface."""
+    stride = round256(4 * (max(len_pre, len_post) + 2 * win))
+    points = max(len_pre, len_post) + 2 * win
+    nf = 1 << (points - 1).bit_length()
+    return stride, SCRATCH_INFO + 8 * stride + 4 * nf
 
 
 def word16(value):
@@ -130,6 +157,8 @@ def write_case(builddir, case):
         f.write(f"{case.t_pre:x} {case.t_post:x} {case.ratio:x} {case.cd_step & 0xFFFFFFFF:x}\n")
         f.write(f"{case.ready_pct} {case.gap_pct} {case.abort_at} {case.error_span} {case.budget} "
                 f"{case.point_period}\n")
+        stride, size = scratch_layout(case.len_pre, case.len_post, case.win)
+        f.write(f"{case.scratch_base:x} {size} {stride}\n")
 
     if no_peak:
         empty = np.zeros(0)
@@ -139,8 +168,8 @@ def write_case(builddir, case):
                                                     case.error_span, 1], dtype=np.int64))
         return None
     np.savez(out / "case.npz", profile_pre=result.profile_pre, profile_post=result.profile_post,
-             grid_pre=result.grid_pre, grid_post=result.grid_post,
-             numbers=np.array([result.align, result.lag_pre, result.lag_post,
+             grid_pre=result.grid_pre, grid_post=result.grid_post, corr_pre=result.corr_pre,
+             corr_post=result.corr_post, numbers=np.array([result.align, result.lag_pre, result.lag_post,
                                result.fine_pre, result.fine_post, case.win, case.t_pre,
                                case.t_post, case.ratio, case.abort_at, case.error_span, 0],
                               dtype=np.int64))
@@ -163,11 +192,40 @@ def read_results(builddir):
     return values, profile, grids
 
 
-def compare(builddir, profile_bound=2.0 ** -22, normalized=False, fine_bound=1):
+def alignment_scores(profile_pre, profile_post):
+    """S(d) on amplitudes, d = -W to W, as in the model."""
+    size = len(profile_pre)
+    w_r = (size - 1) // 2
+    shape_pre, shape_post = np.sqrt(profile_pre), np.sqrt(profile_post)
+    scores = np.zeros(size)
+    for index, shift in enumerate(range(-w_r, w_r + 1)):
+        first, last = max(0, -shift), min(size, size - shift)
+        scores[index] = np.dot(shape_pre[first:last], shape_post[first + shift:last + shift])
+    return scores
+
+
+def accept_choice(name, got, want, values, margin, used):
+    """A choice other than the model's passes only when the model's own value there is within
+    margin of its best; returns a failure text or None."""
+    if got == want:
+        return None
+    if values(want) - values(got) <= margin:
+        print(f"{name}: design {got}, model {want}, within the tie tolerance "
+              f"({values(want) - values(got):.3e} of {margin:.3e})")
+        used.append(name)
+        return None
+    return f"{name}: design {got}, model {want}, {values(want) - values(got):.3e} apart, " \
+           f"tolerance {margin:.3e}"
+
+
+def compare(builddir, profile_bound=2.0 ** -22, normalized=False, fine_bound=1, tie_bound=0.0):
     """Lags, profiles and fine timing of the design against the model; returns failures.
 
-    With normalized set, profile errors are taken against each profile's largest entry, for
-    spans that the design resamples itself and so differ from the model's by rounding.
+    With normalized set, profile errors are taken against each profile's largest entry. A
+    nonzero tie_bound is the largest profile error, as a fraction of the profile's largest
+    entry, that the design's correlation may make; a lag choice other than the model's then
+    passes when the model's own candidates differ by less than that error can move them. The
+    fine offsets are held to the model's at the design's lags.
     """
     data = np.load(pathlib.Path(builddir) / "case.npz")
     align, lag_pre, lag_post, fine_pre, fine_post, win, t_pre, t_post, ratio, abort_at, \
@@ -206,14 +264,69 @@ def compare(builddir, profile_bound=2.0 ** -22, normalized=False, fine_bound=1):
         if error > profile_bound:
             failures.append(f"{name}: relative error {error:.2e} above {profile_bound:.2e}")
 
-    got = (values["align"], values["peak_pre"] - win, values["peak_post"] - win)
-    print(f"align, lags: design {got}, model {(align, lag_pre, lag_post)}")
-    if got != (align, lag_pre, lag_post):
-        failures.append("alignment or chosen lags differ from the model")
+    # Lag choices, each against the model's values at the design's earlier choices.
+    pre, post = data["profile_pre"], data["profile_post"]
+    size = len(pre)
+    used = []
+    got_align = values["align"]
+    got_pre, got_post = values["peak_pre"] - win, values["peak_post"] - win
+    print(f"align, lags: design {(got_align, got_pre, got_post)}, "
+          f"model {(align, lag_pre, lag_post)}")
+    margin_pre, margin_post = tie_bound * np.max(pre), tie_bound * np.max(post)
 
-    for post, name in ((0, "grid_pre"), (1, "grid_post")):
-        model = data[name] / np.max(data[name])
-        rtl = np.array(grids[post], dtype=float)
+    # An amplitude moves by at most sqrt of its power's error, so a score by at most this.
+    amp_pre, amp_post = np.sqrt(margin_pre), np.sqrt(margin_post)
+    score_margin = 2 * (amp_post * np.sum(np.sqrt(pre)) + amp_pre * np.sum(np.sqrt(post))
+                        + size * amp_pre * amp_post)
+    scores = alignment_scores(pre, post)
+    failure = accept_choice("alignment", got_align, align, lambda d: scores[d + win],
+                            score_margin, used)
+    if failure:
+        failures.append(failure)
+    low, high = 4, size - 5
+    lags = np.arange(max(low, low - got_align), min(high, high - got_align) + 1)
+    both = pre[lags] + post[lags + got_align]
+
+    def near(centre):
+        return [i for i in range(centre - 2, centre + 3) if low <= i <= high]
+
+    # The path choice is not observed, so each end's lag is held to the best of the model's
+    # candidates that the margins leave open.
+    for name, got, want, end, margin, offset in (
+            ("lag_pre", got_pre, lag_pre, pre, margin_pre, 0),
+            ("lag_post", got_post, lag_post, post, margin_post, got_align)):
+        if got_align == align and got == want:
+            continue
+        if tie_bound == 0:
+            failures.append(f"{name}: design {got}, model {want}")
+            continue
+        choices = lags[both >= np.max(both) - 2 * (margin_pre + margin_post)]
+        reachable = set()
+        for chosen in choices:
+            candidates = near(int(chosen) + offset)
+            best = max(end[i] for i in candidates)
+            reachable.update(i for i in candidates if end[i] >= best - 2 * margin)
+        if got + win in reachable:
+            print(f"{name}: design {got}, model {want}, within the tie tolerance")
+            used.append(name)
+        else:
+            failures.append(f"{name}: design {got}, model {want}, outside the tie tolerance")
+    if used:
+        print(f"tie tolerance used for: {', '.join(used)}")
+    else:
+        print("tie tolerance not used")
+
+    # Fine timing of the model at the design's lags.
+    model_fine = {}
+    for post_end, name, corr, index in ((0, "grid_pre", data["corr_pre"], got_pre + win),
+                                        (1, "grid_post", data["corr_post"], got_post + win)):
+        if index < 4 or index > size - 5:
+            failures.append(f"{name}: lag index {index} outside the snapshot range")
+            continue
+        grid = refine.fine_grid(corr[:, index - 4:index + 5])
+        model_fine[post_end] = refine.fine_offset(grid)
+        model = grid / np.max(grid)
+        rtl = np.array(grids[post_end], dtype=float)
         if len(rtl) != len(model):
             failures.append(f"{name}: {len(rtl)} grid points, expected {len(model)}")
             continue
@@ -222,14 +335,17 @@ def compare(builddir, profile_bound=2.0 ** -22, normalized=False, fine_bound=1):
         if error > 1e-3:
             failures.append(f"{name}: normalized difference {error:.2e} above 1e-3")
 
-    for key, want in (("fine_pre", fine_pre), ("fine_post", fine_post)):
-        print(f"{key}: design {values[key]}, model {want} (1/256 sample)")
+    for post_end, key in ((0, "fine_pre"), (1, "fine_post")):
+        if post_end not in model_fine:
+            continue
+        want = model_fine[post_end]
+        print(f"{key}: design {values[key]}, model {want} at the design's lag (1/256 sample)")
         if abs(values[key] - want) > fine_bound:
             failures.append(f"{key}: {values[key]} against {want}, more than {fine_bound}/256 "
                             f"apart")
 
-    for key, coarse, lag, fine in (("t_pre", t_pre, lag_pre, values["fine_pre"]),
-                                   ("t_post", t_post, lag_post, values["fine_post"])):
+    for key, coarse, lag, fine in (("t_pre", t_pre, got_pre, values["fine_pre"]),
+                                   ("t_post", t_post, got_post, values["fine_post"])):
         exact = expected_time(coarse, lag, fine, ratio)
         diff = Fraction(values[key], 256) - exact
         print(f"{key}: design {values[key] / 256:.6f}, exact {float(exact):.6f}, "

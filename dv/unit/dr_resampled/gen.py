@@ -88,8 +88,10 @@ with open(builddir / "cfg.txt", "w") as f:
     f.write(f"{LEN_PRE} {LEN_POST} {WIN} {MASK:x} 0 1\n")
     f.write(f"{T_PRE:x} {T_POST:x} {RATIO:x} {CD_STEP & 0xFFFFFFFF:x}\n")
     f.write(f"{TAPS} {ring_first} {len(frames)} 1\n")
+    f.write(f"{dr_case.scratch_layout(LEN_PRE, LEN_POST, WIN)[1]}\n")
 np.savez(builddir / "case.npz", profile_pre=result.profile_pre, profile_post=result.profile_post,
-         grid_pre=result.grid_pre, grid_post=result.grid_post,
+         grid_pre=result.grid_pre, grid_post=result.grid_post, corr_pre=result.corr_pre,
+         corr_post=result.corr_post,
          numbers=np.array([result.align, result.lag_pre, result.lag_post, result.fine_pre,
                            result.fine_post, WIN, T_PRE, T_POST, RATIO, 0, -1, 0],
                           dtype=np.int64))

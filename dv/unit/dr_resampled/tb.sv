@@ -8,55 +8,60 @@ module tb;
   localparam int unsigned RefDepth = 4096;
   localparam int unsigned RingLog2 = 14;
   localparam addr_t RingBase = 40'h10_0000_0000;
+  localparam addr_t ScratchBase = 40'h20_0004_0000;
 
   // CASE SETTINGS
-  int unsigned             len_pre;
-  int unsigned             len_post;
-  int unsigned             win;
-  int unsigned             chan_mask;
-  int unsigned             pre_bank;
-  int unsigned             post_bank;
-  logic            [ 55:0] t_pre;
-  logic            [ 55:0] t_post;
-  logic            [ 35:0] ratio;
-  logic            [ 31:0] cd_step;
-  int unsigned             taps;
-  longint unsigned         ring_first;
-  int unsigned             ring_count;
-  int unsigned             rs_bank;
+  int unsigned len_pre;
+  int unsigned len_post;
+  int unsigned win;
+  int unsigned chan_mask;
+  int unsigned pre_bank;
+  int unsigned post_bank;
+  logic [55:0] t_pre;
+  logic [55:0] t_post;
+  logic [35:0] ratio;
+  logic [31:0] cd_step;
+  int unsigned taps;
+  longint unsigned ring_first;
+  int unsigned ring_count;
+  int unsigned rs_bank;
+  longint unsigned scratch_bytes;  // from the layout formula, not from the design
 
-  logic            [255:0] ring_data   [ MaxFrames];
-  logic            [ 17:0] proto       [ProtoWords];
-  logic            [ 15:0] ref_table   [4*RefDepth];
+  logic [255:0] ring_data[MaxFrames];
+  logic [17:0] proto[ProtoWords];
+  logic [15:0] ref_table[4*RefDepth];
 
   // CLOCK AND DUT
-  logic                    clk;
-  logic                    rst_n;
-  eu_job_t                 job;
-  eu_tbl_wr_t              tbl_wr;
-  frame_idx_t              commit_ptr;
-  logic                    start_valid;
-  logic                    start_ready;
-  logic                    rsp_valid;
-  eu_refine_rsp_t          rsp;
-  logic                    busy;
-  logic                    span_valid;
-  logic                    span_ready;
-  eu_rs_span_t             span;
-  logic                    point_valid;
-  logic                    point_ready;
-  eu_rs_point_t            point;
-  logic                    span_done;
-  logic                    span_error;
-  eu_ref_rd_req_t          ref_req;
-  eu_ref_rd_rsp_t          ref_rsp;
-  eu_mem_req_t     [  1:0] port_req;
-  eu_mem_rsp_t     [  1:0] port_rsp;
-  logic                    done_valid;
-  eu_blk_done_t            done;
+  logic clk;
+  logic rst_n;
+  eu_job_t job;
+  eu_tbl_wr_t tbl_wr;
+  frame_idx_t commit_ptr;
+  logic start_valid;
+  logic start_ready;
+  logic rsp_valid;
+  eu_refine_rsp_t rsp;
+  logic busy;
+  logic span_valid;
+  logic span_ready;
+  eu_rs_span_t span;
+  logic point_valid;
+  logic point_ready;
+  eu_rs_point_t point;
+  logic span_done;
+  logic span_error;
+  eu_ref_rd_req_t ref_req;
+  eu_ref_rd_rsp_t ref_rsp;
+  eu_mem_req_t [3:0] port_req;  // resampler read and write, pass read and write
+  eu_mem_rsp_t [3:0] port_rsp;
+  eu_fft_req_t fft_req;
+  eu_fft_rsp_t fft_rsp;
+  eu_fft_rsp_t fft_b_rsp;
+  logic done_valid;
+  eu_blk_done_t done;
 
-  int unsigned             errors;
-  longint unsigned         cycle;
+  int unsigned errors;
+  longint unsigned cycle;
 
   initial begin
     clk = 1'b0;
@@ -112,11 +117,26 @@ module tb;
       .span_done_i  (span_done),
       .span_error_i (span_error),
       .ref_req_o    (ref_req),
-      .ref_rsp_i    (ref_rsp)
+      .ref_rsp_i    (ref_rsp),
+      .fft_req_o    (fft_req),
+      .fft_rsp_i    (fft_rsp),
+      .rd_req_o     (port_req[2]),
+      .rd_rsp_i     (port_rsp[2]),
+      .wr_req_o     (port_req[3]),
+      .wr_rsp_i     (port_rsp[3])
+  );
+
+  eu_fft u_fft (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .a_req_i(fft_req),
+      .a_rsp_o(fft_rsp),
+      .b_req_i('0),
+      .b_rsp_o(fft_b_rsp)
   );
 
   eu_tb_mem_port #(
-      .NumPorts(2)
+      .NumPorts(4)
   ) u_mem (
       .clk_i    (clk),
       .rst_ni   (rst_n),
@@ -134,7 +154,8 @@ module tb;
         $fscanf(fd, "%d %d %d %h %d %d", len_pre, len_post, win, chan_mask, pre_bank, post_bank);
     count += $fscanf(fd, "%h %h %h %h", t_pre, t_post, ratio, cd_step);
     count += $fscanf(fd, "%d %d %d %d", taps, ring_first, ring_count, rs_bank);
-    if (count != 14) $fatal(1, "cfg.txt has %0d of 14 fields", count);
+    count += $fscanf(fd, "%d", scratch_bytes);
+    if (count != 15) $fatal(1, "cfg.txt has %0d of 15 fields", count);
     $fclose(fd);
     if (ring_count > MaxFrames) $fatal(1, "ring preload too long");
     $readmemh("ring.hex", ring_data, 0, ring_count - 1);
@@ -209,11 +230,32 @@ module tb;
         errors++;
       end
     end
-    if (rst_n && (done_valid || port_req[1].aw_valid)) begin
-      $display("ERROR: the resampler wrote scratch or finished a block during the pass");
+    if (rst_n && done_valid) begin
+      $display("ERROR: the resampler finished a block during the pass");
       errors++;
     end
+    for (int port = 1; port < 4; port++) begin
+      if (rst_n && port_req[port].aw_valid && port_rsp[port].aw_ready) begin
+        check_scratch(port_req[port].aw_addr, port_req[port].aw_len, "write");
+      end
+      if (rst_n && port_req[port].ar_valid && port_rsp[port].ar_ready) begin
+        check_scratch(port_req[port].ar_addr, port_req[port].ar_len, "read");
+      end
+    end
   end
+
+  // SCRATCH BOUNDS
+  // The resampler's span writes and the pass's own traffic must stay inside the area that the
+  // layout gives the mode.
+  function automatic void check_scratch(input addr_t addr, input logic [3:0] len,
+                                        input string what);
+    longint unsigned bytes = 16 * (longint'(len) + 1);
+    if (addr < ScratchBase || 64'(addr) + bytes > 64'(ScratchBase) + scratch_bytes) begin
+      $display("ERROR: scratch %s of %0d bytes at %h outside %h + %0d", what, bytes, addr,
+               ScratchBase, scratch_bytes);
+      errors++;
+    end
+  endfunction
 
   // SEQUENCE
   initial begin
@@ -242,6 +284,7 @@ module tb;
     job.mode.rs_bank       = 1'(rs_bank);
     job.mode.ring_base     = RingBase;
     job.mode.ring_log2     = 5'(RingLog2);
+    job.scratch_base       = ScratchBase;
     commit_ptr             = frame_idx_t'(ring_first + ring_count);
     profile_fd             = $fopen("profile.txt", "w");
     grid_fd                = $fopen("grid.txt", "w");

@@ -1,5 +1,6 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/macros/macros.f
+-F ../../../rtl/fft/fft.f
 -F ../../../rtl/resampler/resampler.f
 ../../../rtl/detector/eu_det_pkg.sv
 ../../../rtl/detector/eu_det_fd_rom.sv
