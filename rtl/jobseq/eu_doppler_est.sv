@@ -13,6 +13,7 @@ module eu_doppler_est
     input  logic        [ 7:0] margin_i,       // resampler filter margin, frames
     input  logic        [35:0] ratio_base_i,   // scale the peak times were measured at, 4.32
     input  logic        [15:0] span_i,         // outputs read from t_post on, 0 for none
+    input  logic        [15:0] lead_i,         // outputs read ahead of t_pre, 0 for none
     output logic               busy_o,
     output logic               done_o,
     output logic               valid_o,        // interval gave a usable scale
@@ -24,7 +25,8 @@ module eu_doppler_est
     output time_t              t_post_o,
     output logic        [79:0] rs_start_o,
     output logic        [63:0] blk_step_o,     // input advance per block, 2^-32 frames
-    output frame_idx_t         claim_end_o
+    output frame_idx_t         claim_end_o,
+    output frame_idx_t         lead_start_o    // floor(t_pre - lead ratio), sweep-corrected
 );
 
   localparam int unsigned MulWidth = 40;
@@ -57,7 +59,10 @@ module eu_doppler_est
     StSpanLow,
     StSpanHigh,
     StSpanEnd,
-    StSpanMax
+    StSpanMax,
+    StLead,
+    StLeadLow,
+    StLeadHigh
   } state_e;
 
   state_e                      state;
@@ -76,6 +81,7 @@ module eu_doppler_est
   logic        [          7:0] margin;
   logic        [         35:0] ratio_base;
   logic        [         15:0] span;
+  logic        [         15:0] lead;
 
   // INTERMEDIATE RESULTS
   logic        [         56:0] interval;  // t_post - t_pre, sign in the top bit
@@ -179,6 +185,7 @@ module eu_doppler_est
       margin             <= '0;
       ratio_base         <= '0;
       span               <= '0;
+      lead               <= '0;
       interval           <= '0;
       a_negative         <= 1'b0;
       a_magnitude        <= '0;
@@ -209,6 +216,7 @@ module eu_doppler_est
       rs_start_o         <= '0;
       blk_step_o         <= '0;
       claim_end_o        <= '0;
+      lead_start_o       <= '0;
     end else begin
       div_start <= 1'b0;
       mul_start <= 1'b0;
@@ -230,6 +238,7 @@ module eu_doppler_est
             margin       <= margin_i;
             ratio_base   <= ratio_base_i;
             span         <= span_i;
+            lead         <= lead_i;
             state        <= StInterval;
           end
         end
@@ -352,6 +361,7 @@ module eu_doppler_est
 
         // rs_start = t_pre_corr + (d0 - OSR Lpc) ratio, split over two adds
         StStart: begin
+          lead_start_o <= t_pre_o[TimeWidth-1:TimeFracWidth];
           if (mul_done) begin
             add_a        <= {t_pre_o, 24'd0};
             add_b        <= first_offset[26] ? ~mul_prod : mul_prod;
@@ -421,15 +431,19 @@ module eu_doppler_est
 
         StClaimEnd: begin
           claim_end_o <= add_a[WideWidth-1:32] + FrameIdxWidth'(margin) + 1'b1;
-          if (span == '0) begin
+          mul_b       <= MulWidth'(ratio_o);
+          if (span != '0) begin
+            mul_a     <= MulWidth'(span);
+            mul_start <= 1'b1;
+            state     <= StSpan;
+          end else if (lead != '0) begin
+            mul_a     <= MulWidth'(lead);
+            mul_start <= 1'b1;
+            state     <= StLead;
+          end else begin
             valid_o <= 1'b1;
             done_o  <= 1'b1;
             state   <= StIdle;
-          end else begin
-            mul_a     <= MulWidth'(span);
-            mul_b     <= MulWidth'(ratio_o);
-            mul_start <= 1'b1;
-            state     <= StSpan;
           end
         end
 
@@ -466,9 +480,42 @@ module eu_doppler_est
           if (add_b[FrameIdxWidth-1:0] > claim_end_o) begin
             claim_end_o <= add_b[FrameIdxWidth-1:0];
           end
+          if (lead != '0) begin
+            mul_a     <= MulWidth'(lead);
+            mul_start <= 1'b1;
+            state     <= StLead;
+          end else begin
+            valid_o <= 1'b1;
+            done_o  <= 1'b1;
+            state   <= StIdle;
+          end
+        end
+
+        // Start of the preamble span, t_pre - lead ratio. A result below frame 0 wraps, and
+        // the caller reads the top bit as negative.
+        StLead: begin
+          if (mul_done) begin
+            add_a        <= {t_pre_o, 24'd0};
+            add_b        <= ~mul_prod;
+            add_carry_in <= 1'b1;
+            state        <= StLeadLow;
+          end
+        end
+
+        StLeadLow: begin
+          {add_carry, add_low} <= {1'b0, add_a[HalfWidth-1:0]} + {1'b0, add_b[HalfWidth-1:0]}
+                                  + (HalfWidth + 1)'(add_carry_in);
+          state <= StLeadHigh;
+        end
+
+        StLeadHigh: begin
+          lead_start_o <= {
+            add_a[WideWidth-1:HalfWidth] + add_b[WideWidth-1:HalfWidth] + HalfWidth'(add_carry),
+            add_low[HalfWidth-1:32]
+          };
           valid_o <= 1'b1;
-          done_o  <= 1'b1;
-          state   <= StIdle;
+          done_o <= 1'b1;
+          state <= StIdle;
         end
 
         default: state <= StIdle;

@@ -10,6 +10,7 @@ module eu_job_queue
     input  eu_job_t                            job_i,
     input  logic       [                 63:0] blk_step_i,
     input  logic                               span_low_i,          // preamble span below frame 0
+    input  logic                               start_low_i,         // first block below frame 0
     input  logic                               pop_i,
     input  logic                               running_i,           // the head job has started
     input  logic                               ring_drop_i,
@@ -29,6 +30,7 @@ module eu_job_queue
     output frame_idx_t                         head_claim_o,
     output logic       [                 63:0] head_blk_step_o,
     output logic                               head_span_low_o,
+    output logic                               head_start_low_o,
     output logic       [Cfg.JobQueueDepth-1:0] claim_valid_o,
     output frame_idx_t [Cfg.JobQueueDepth-1:0] claim_start_o,
     output bank_use_t                          bank_use_o
@@ -49,6 +51,7 @@ module eu_job_queue
   frame_idx_t [   Depth-1:0]       entry_claim;
   logic       [   Depth-1:0][63:0] entry_blk_step;
   logic       [   Depth-1:0]       entry_span_low;
+  logic       [   Depth-1:0]       entry_start_low;
   frame_idx_t                      drop_last;  // last frame of the dropped burst
   ptr_t                            head;
   ptr_t                            tail;
@@ -66,6 +69,7 @@ module eu_job_queue
       entry_claim       <= '0;
       entry_blk_step    <= '0;
       entry_span_low    <= '0;
+      entry_start_low   <= '0;
       head              <= '0;
       tail              <= '0;
       count             <= '0;
@@ -102,6 +106,7 @@ module eu_job_queue
         entry_claim[tail]       <= job_i.claim_start;
         entry_blk_step[tail]    <= blk_step_i;
         entry_span_low[tail]    <= span_low_i;
+        entry_start_low[tail]   <= start_low_i;
         tail                    <= tail + 1'b1;
       end
 
@@ -124,6 +129,7 @@ module eu_job_queue
   assign head_claim_o       = entry_claim[head];
   assign head_blk_step_o    = entry_blk_step[head];
   assign head_span_low_o    = entry_span_low[head];
+  assign head_start_low_o   = entry_start_low[head];
 
   // CLAIMS AND BANKS
   always_comb begin

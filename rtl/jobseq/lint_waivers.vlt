@@ -19,3 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/jobseq/eu_doppler_est.sv" -match "*'mul_
 
 // Only the rounded middle word of the shifted carrier product is kept.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/jobseq/eu_doppler_est.sv" -match "*'carrier_out_prod'*"
+
+// Testbenches probe the watchdog at the top of the sequencer.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/jobseq/eu_job_seq.sv" -match "*'watchdog_expired'*"

@@ -7,9 +7,12 @@ import sys
 CASES = 60
 
 
-def span_floor(taps, win):
-    """Lowest corrected t_pre frame that keeps the pass: W_r + ceil(W_r/64) + Taps/2 + 1."""
-    return win + -(-win // 64) + taps // 2 + 1
+WIN_MAX = 1024  # the pass's limit on the refinement window
+
+
+def read_back(taps):
+    """Frames the resampler reads below the position of its first output."""
+    return (taps - 1) // 2
 
 
 def sweep_shift(sweep, interval, ratio_base, l_nom):
@@ -33,71 +36,84 @@ def draw_carrier(rng):
     return osr_log2, cic, nco
 
 
-def edge_case(rng, rule, below, sweep, corrected_frame=None):
-    """A job whose corrected t_pre (rule 1) or refined rs_start (rule 2) lies in the frame at the
-    limit or one below it, or for rule 2 at corrected_frame. The value is kept near the middle of
-    the frame, so that the quantized values of the design fall in the same frame as the exact
-    ones. The sweep sign is chosen so that both peak times stay at or above zero."""
+def edge_case(rng, target, below, sweep, enable=1, scale=(-0.01, 0.01), status=0,
+              offset_sign=1, refined_below=None, refined_frame=None):
+    """A job whose preamble span start (target "span") or coarse block start (target "start")
+    lies in the frame of the read limit or one below it. The refined block start of a pass that
+    answers RefineOk lies one frame below its limit (refined_below True), exactly at it (False),
+    well above it (None) or in refined_frame. Every value is kept near the middle of its frame,
+    so that the quantized values of the design fall in the same frame as the exact ones. The
+    sweep sign is chosen so that both peak times stay at or above zero, and a negative
+    offset_sign puts the first block ahead of t_pre (d0 below OSR Lpc)."""
     while True:
         osr_log2, cic, nco = draw_carrier(rng)
         osr = 1 << osr_log2
-        l_nom = rng.randint(4000, 50000 if corrected_frame is not None else 200000)
-        interval = round(256 * l_nom * (1 + rng.uniform(-0.01, 0.01)))
+        l_nom = rng.randint(4000, 50000)
+        interval = round(256 * l_nom * (1 + rng.uniform(*scale)))
         taps = rng.randint(2, 64)
-        win = rng.randint(16, 1024)
-        n_log2, lg, lpc = 7, 16, 4
-        # The refined t_pre of a rule 2 case at the limit stays above frame 0.
-        d0 = osr * lpc
-        if rule == 2 and corrected_frame is None:
-            d0 += rng.randint(0, max(0, taps // 2 - 2))
+        back = read_back(taps)
+        n_log2 = 7
+        if offset_sign < 0:
+            # the span start stays at least 10 outputs above the first block
+            win = rng.randint(16, 200)
+            lg, lpc = 127, 126
+            d0 = osr * lpc - rng.randint(win + 10, osr * lpc)
+        else:
+            win = rng.randint(16, WIN_MAX)
+            lg, lpc = 16, 15
+            d0 = osr * lpc + rng.randint(0, back)
         offset = d0 - osr * lpc
         if sweep_shift(sweep, interval, 1, l_nom) < 0:
             sweep = -sweep
         shift = sweep_shift(sweep, interval, 1, l_nom)
+        ratio = F(interval, 256 * l_nom)
 
-        floor = span_floor(taps, win)
-        if rule == 1:
-            frame = floor - 1 if below else floor
+        frame = back - 1 if below else back
+        middle = frame + F(1, 2) + F(rng.randint(-50, 50), 256)
+        if target == "span":
+            pre = middle + min(win, WIN_MAX) * ratio
         else:
-            frame = floor + rng.randint(0, 200)
-        t_pre = round(256 * (frame + F(1, 2) + F(rng.randint(-50, 50), 256) + shift))
+            pre = middle - offset * ratio
+        t_pre = round(256 * (pre + shift))
         t_post = t_pre + interval
 
         # refined interval a little off the coarse one, as the pass would find it
-        ratio = F(interval, 256 * l_nom)
-        if rule == 1:
-            refined_interval = interval + rng.randint(-256, 256)
-        else:
-            refined_interval = interval + (1 if sweep >= 0 else -1) * rng.randint(32, 64) * 256
+        refined_interval = interval + rng.randint(-256, 256)
         refined_shift = sweep_shift(sweep, refined_interval, ratio, l_nom)
         refined_ratio = F(refined_interval, 256 * l_nom)
-        if rule == 2:
-            start = taps // 2 - 1 if below else taps // 2
-            if corrected_frame is not None:
-                start = corrected_frame
-            r_pre = round(256 * (start + F(1, 2) + F(rng.randint(-50, 50), 256) + refined_shift
-                                 - offset * refined_ratio))
+        if refined_frame is not None:
+            refined_start = refined_frame
+        elif refined_below is None:
+            refined_start = back + rng.randint(8, 200)
         else:
-            r_pre = round(256 * (frame + F(1, 2) + refined_shift)) + rng.randint(-512, 512)
+            refined_start = back - 1 if refined_below else back
+        refined_start += F(1, 2) + F(rng.randint(-50, 50), 256)
+        r_pre = round(256 * (refined_start + refined_shift - offset * refined_ratio))
         r_post = r_pre + refined_interval
         if t_pre >= 0 and r_pre >= 0:
             return [t_pre, t_post, l_nom, osr_log2, n_log2, lg, lpc, d0, rng.randint(1, 4), nco,
-                    cic, sweep & 0xFFFFFFFF, taps, rng.randint(64, 4096), win, 1, 0, r_pre, r_post]
+                    cic, sweep & 0xFFFFFFFF, taps, rng.randint(64, 4096), win, enable, status,
+                    r_pre, r_post]
 
 
 def flags(fields):
-    """Skip of the pass (rule 1) and coarse values kept after RefineOk (rule 2), exactly."""
+    """Skip of the pass, coarse values kept after RefineOk, and a job that ends OVERRUN with no
+    block because its first block would read below frame 0, all exactly."""
     (t_pre, t_post, l_nom, osr_log2, n_log2, lg, lpc, d0, nblk, nco, cic, sweep, taps,
      post_len, win, enable, status, r_pre, r_post) = fields
     sweep = sweep - (1 << 32) if sweep >> 31 else sweep
-    shift = sweep_shift(sweep, t_post - t_pre, 1, l_nom)
-    skip = enable and math.floor(F(t_pre, 256) - shift) < span_floor(taps, win)
+    back = read_back(taps)
+    offset = d0 - (lpc << osr_log2)
     ratio = F(t_post - t_pre, 256 * l_nom)
+    pre = F(t_pre, 256) - sweep_shift(sweep, t_post - t_pre, 1, l_nom)
+    skip = enable and math.floor(pre - min(win, WIN_MAX) * ratio) < back
+    coarse_low = math.floor(pre + offset * ratio) < back
     refined_ratio = F(r_post - r_pre, 256 * l_nom)
     start = (F(r_pre, 256) - sweep_shift(sweep, r_post - r_pre, ratio, l_nom)
-             + (d0 - (lpc << osr_log2)) * refined_ratio)
-    low = enable and not skip and status == 0 and math.floor(start) < taps // 2
-    return [int(skip), int(low)]
+             + offset * refined_ratio)
+    low = enable and not skip and status == 0 and math.floor(start) < back
+    kept = not enable or skip or status == 1 or low
+    return [int(skip), int(low), int(coarse_low and kept)]
 
 
 def main():
@@ -134,15 +150,45 @@ def main():
         lines.append(" ".join(f"{v:x}" for v in fields + flags(fields)))
 
     # NEAR FRAME 0
-    # Both rules one frame below the limit and exactly at it, without and with a sweep
-    # correction of up to about 2,600 frames. The refined start also goes below frame 0 once.
-    for rule in (1, 2):
-        for sweep in (0, rng.randint(-(1 << 26), 1 << 26)):
-            for below in (True, False):
-                fields = edge_case(rng, rule, below, sweep)
-                lines.append(" ".join(f"{v:x}" for v in fields + flags(fields)))
+    # Each read limit one frame below and exactly at it, without and with a sweep correction of
+    # up to about 2,600 frames, at scales near zero and up to the estimator's range of 1/2 to 2.
+    # The refined start also goes below frame 0 once.
+    edges = []
+    for sweep in (0, rng.randint(-(1 << 26), 1 << 26)):
+        for below in (True, False):
+            edges.append(dict(target="span", below=below, sweep=sweep))
+            edges.append(dict(target="span", below=False, sweep=sweep, refined_below=below))
+            edges.append(dict(target="start", below=below, sweep=sweep, enable=0))
+    for below in (True, False):
+        sweep = rng.randint(-(1 << 24), 1 << 24)
+        edges.append(dict(target="span", below=below, sweep=sweep, scale=(0.02, 0.99)))
+        edges.append(dict(target="span", below=below, sweep=sweep, scale=(-0.5, -0.02)))
+        edges.append(dict(target="start", below=below, sweep=sweep, enable=0,
+                          scale=(0.02, 0.99)))
+        # With the pass enabled, a first block below frame 0 also puts the span there.
+        edges.append(dict(target="start", below=below, sweep=sweep, scale=(0.02, 0.99)))
+        # A first block ahead of t_pre can lie below frame 0 while the span does not. The pass
+        # then runs, and the job ends OVERRUN when it keeps its coarse values.
+        edges.append(dict(target="start", below=below, sweep=sweep, offset_sign=-1, status=1))
+        edges.append(dict(target="start", below=below, sweep=sweep, offset_sign=-1,
+                          refined_below=below))
+    edges.append(dict(target="start", below=True, sweep=0, offset_sign=-1))
+    for edge in edges:
+        fields = edge_case(rng, **edge)
+        lines.append(" ".join(f"{v:x}" for v in fields + flags(fields)))
     big_sweep = rng.randint(1 << 25, 1 << 26)
-    fields = edge_case(rng, 2, True, big_sweep, corrected_frame=-rng.randint(1, 5))
+    fields = edge_case(rng, "span", False, big_sweep, refined_frame=-rng.randint(1, 5))
+    lines.append(" ".join(f"{v:x}" for v in fields + flags(fields)))
+
+    # REFINED INTERVAL EQUAL TO THE COARSE ONE
+    # Both refined peaks one step after the corrected coarse ones, so the scale stays while the
+    # times and the start move. Peaks, L_nom, sweep_delay and W_r are those of a short packet at
+    # a = 0 in the Doppler scale test.
+    osr_log2, cic, nco = draw_carrier(rng)
+    t_pre, t_post, l_nom, sweep = 0xA854, 0x29051, 488, 1104556
+    corrected = round(256 * (F(t_pre, 256) - sweep_shift(sweep, t_post - t_pre, 1, l_nom)))
+    fields = [t_pre, t_post, l_nom, osr_log2, 7, 16, 4, 4 << osr_log2, 1, nco, cic, sweep,
+              rng.randint(2, 64), 488, 96, 1, 0, corrected + 1, corrected + 1 + t_post - t_pre]
     lines.append(" ".join(f"{v:x}" for v in fields + flags(fields)))
 
     with open("cases.hex", "w") as f:

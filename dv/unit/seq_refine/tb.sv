@@ -6,6 +6,7 @@ module tb;
 
   // FIRST BLOCK OF EACH JOB
   eu_job_t     first_cmd_job;
+  eu_job_t     cpl_job;
   bit          first_cmd_seen = 1'b0;
   int unsigned responses_seen = 0;
   int unsigned responses_at_first_cmd = 0;
@@ -29,6 +30,7 @@ module tb;
     if (rst_n) begin
       if (refine_rsp_valid) responses_seen <= responses_seen + 1;
       if (refine_no_peak) no_peak_pulses <= no_peak_pulses + 1;
+      if (cpl_valid && cpl_ready) cpl_job <= job;
       if (cmd_valid[0] && cmd_ready[0] && !first_cmd_seen) begin
         first_cmd_seen <= 1'b1;
         first_cmd_job <= job;
@@ -44,7 +46,7 @@ module tb;
     int unsigned cases;
     longint unsigned t_pre, t_post, r_pre, r_post;
     int unsigned l_nom, osr_log2, n_log2, lg, lpc, d0, nblk, nco, cic, sweep, taps;
-    int unsigned post_len, win, enable, status, skip, low;
+    int unsigned post_len, win, enable, status, skip, low, held;
     bit pass_expected;
     eu_job_t started;
     int unsigned requests_before;
@@ -69,7 +71,7 @@ module tb;
     )) begin
       fields = $fscanf(
           file_in,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           t_pre,
           t_post,
           l_nom,
@@ -90,9 +92,10 @@ module tb;
           r_pre,
           r_post,
           skip,
-          low
+          low,
+          held
       );
-      if (fields != 21) break;
+      if (fields != 22) break;
       pass_expected      = enable != 0 && skip == 0;
 
       mode               = default_mode();
@@ -134,13 +137,20 @@ module tb;
       @(posedge clk);
       started = job;
 
-      // the first block command ends the pass
+      // The first block command ends the pass. A job whose first block would read below
+      // frame 0 completes with no block instead.
       wait_count = 0;
-      while (!first_cmd_seen && wait_count < 5000) begin
+      while (!first_cmd_seen && cpl_done_count == cases && wait_count < 5000) begin
         @(posedge clk);
         wait_count++;
       end
-      if (!first_cmd_seen) fail($sformatf("case %0d issued no block", cases));
+      if (held != 0) begin
+        wait_completions(cases + 1, 20_000);
+        if (first_cmd_seen) fail($sformatf("case %0d issued a block", cases));
+        first_cmd_job = cpl_job;
+      end else if (!first_cmd_seen) begin
+        fail($sformatf("case %0d issued no block", cases));
+      end
 
       if (pass_expected) begin
         if (u_refine.accepted != requests_before + 1)
@@ -148,34 +158,42 @@ module tb;
                ));
         else if (u_refine.requests[$] != started)
           fail($sformatf("case %0d: the pass saw another job record", cases));
-        if (responses_at_first_cmd != 1)
+        if (held == 0 && responses_at_first_cmd != 1)
           fail($sformatf("case %0d: first block before the pass answered", cases));
+        else if (held != 0 && responses_seen != 1)
+          fail($sformatf("case %0d: completion before the pass answered", cases));
       end else if (u_refine.accepted != requests_before) begin
         fail($sformatf("case %0d: pass requested while disabled or skipped", cases));
       end
       if ((no_peak_pulses - no_peak_before)
-          != ((enable != 0 && (status == 1 || skip != 0 || low != 0)) ? 1 : 0))
+          != ((enable != 0 && !(held != 0 && skip != 0)
+               && (status == 1 || skip != 0 || low != 0)) ? 1 : 0))
         fail($sformatf("case %0d: %0d no-peak reports", cases, no_peak_pulses - no_peak_before));
       if (first_cmd_job.mode != mode) fail($sformatf("case %0d: mode snapshot differs", cases));
 
-      host_abort <= 1'b1;
-      @(posedge clk);
-      host_abort <= 1'b0;
+      if (held == 0) begin
+        host_abort <= 1'b1;
+        @(posedge clk);
+        host_abort <= 1'b0;
+      end
       cases++;
       wait_completions(cases, 20_000);
-      if (cpl_log.size() != cases || cpl_log[$].status != StatusAborted)
-        fail($sformatf("case %0d: aborted completion missing", cases - 1));
+      if (cpl_log.size() != cases
+          || cpl_log[$].status != ((held != 0) ? StatusOverrun : StatusAborted))
+        fail($sformatf(
+             "case %0d: %s completion missing", cases - 1, (held != 0) ? "overrun" : "aborted"));
       else if (cpl_log[$].ratio != first_cmd_job.ratio || cpl_log[$].t_pre != first_cmd_job.t_pre)
         fail($sformatf("case %0d: completion does not report the refined values", cases - 1));
 
-      $fwrite(file_out, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+      $fwrite(file_out, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
               started.status, started.ratio, started.rs_step, started.cd_step_in,
               started.cd_step_out, started.t_pre, started.t_post, started.rs_start,
               started.claim_end, first_cmd_job.status, first_cmd_job.ratio, first_cmd_job.rs_step,
               first_cmd_job.cd_step_in, first_cmd_job.cd_step_out, first_cmd_job.t_pre,
               first_cmd_job.t_post, first_cmd_job.rs_start, first_cmd_job.claim_end,
-              u_refine.accepted - requests_before, no_peak_pulses - no_peak_before);
+              u_refine.accepted - requests_before, no_peak_pulses - no_peak_before, first_cmd_seen);
       wait_cycles(8);
+      if (claims_held) fail($sformatf("case %0d: claim held after the completion", cases - 1));
     end
     $fclose(file_in);
     $fclose(file_out);

@@ -29,16 +29,18 @@ module tb;
       fail($sformatf("%s: protection pointer %0d, expected %0d", what, protect_ptr, value));
   endtask
 
-  task automatic expect_start_at(input longint claim_end, input string what);
-    commit_ptr = FrameIdxWidth'(claim_end);
+  // A job with the pass starts once the commit passes its postamble frame and the filter
+  // margin. The postamble span beyond is read while the writer commits it.
+  task automatic expect_start_at(input longint data_end, input string what);
+    commit_ptr = FrameIdxWidth'(data_end);
     for (int i = 0; i < 400; i++) begin
       @(posedge clk);
       if (job_active) begin
-        fail($sformatf("%s: job started with the commit at its claim end", what));
+        fail($sformatf("%s: job started with the commit at its data end", what));
         break;
       end
     end
-    commit_ptr = FrameIdxWidth'(claim_end + 1);
+    commit_ptr = FrameIdxWidth'(data_end + 1);
     wait_cycles(5);
     if (!job_active) fail($sformatf("%s: job did not start once the commit covered it", what));
   endtask
@@ -55,6 +57,8 @@ module tb;
     longint start_c;
     longint end_a;
     longint end_b;
+    longint data_a;
+    longint data_b;
     longint margin;
 
     start_test();
@@ -105,9 +109,12 @@ module tb;
     margin = (longint'(mode_a.rs_taps) + 1) / 2 + 4;
     end_a = longint'(frame_a) + longint'(mode_a.l_nom) + longint'(mode_a.post_len)
             + longint'(mode_a.refine_win) + margin + 1;
-    expect_start_at(end_a, "first job");
+    data_a = longint'(frame_a) + longint'(mode_a.l_nom) + margin + 1;
+    expect_start_at(data_a, "first job");
     if (longint'(job.claim_start) != start_a)
       fail($sformatf("first job claim start %0d, expected %0d", job.claim_start, start_a));
+    if (longint'(job.claim_end) != end_a)
+      fail($sformatf("first job claim end %0d, expected %0d", job.claim_end, end_a));
 
     wait_completions(1, 50_000);
     expect_protect(start_b, "first job complete, second queued");
@@ -115,7 +122,10 @@ module tb;
     // 1,012 outputs at 1.005 reach 1,017.06 frames past the postamble.
     margin = (longint'(mode_b.rs_taps) + 1) / 2 + 4;
     end_b  = longint'(frame_b) + longint'(mode_b.l_nom) * 1005 / 1000 + 1017 + margin + 1;
-    expect_start_at(end_b, "second job");
+    data_b = longint'(frame_b) + longint'(mode_b.l_nom) * 257_280 / 1000 / 256 + margin + 1;
+    expect_start_at(data_b, "second job");
+    if (longint'(job.claim_end) != end_b)
+      fail($sformatf("second job claim end %0d, expected %0d", job.claim_end, end_b));
     wait_completions(2, 50_000);
     wait_cycles(10);
     if (protect_valid || claims_held) fail("claim held after both completions");

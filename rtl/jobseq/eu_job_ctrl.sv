@@ -1,0 +1,389 @@
+// Job control: descriptor binding, refinement pass, run, drain and completion of the head job.
+module eu_job_ctrl
+  import eu_pkg::*;
+  import eu_job_seq_pkg::*;
+#(
+    parameter eu_cfg_t Cfg = EuCfgDefault,
+    parameter int unsigned FilterGuard = 4  // frames kept beyond half the resampler taps
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  head_valid_i,
+    input  eu_job_t               head_job_i,
+    input  status_e               head_status_i,
+    input  logic                  head_span_low_i,
+    input  logic                  head_start_low_i,
+    input  frame_idx_t            commit_ptr_i,
+    input  logic                  desc_valid_i,
+    input  eu_desc_t              desc_i,
+    input  logic                  desc_error_i,
+    output logic                  desc_take_o,
+    input  logic                  host_abort_i,
+    output job_state_e            state_o,
+    output logic                  watchdog_expired_o,
+    output logic                  job_start_o,
+    output logic                  pop_o,
+    output eu_job_t               job_o,
+    output logic                  job_active_o,
+    output logic                  job_abort_o,
+    output logic                  no_desc_o,
+    output logic                  refine_req_valid_o,
+    input  logic                  refine_req_ready_i,
+    input  logic                  refine_rsp_valid_i,
+    input  eu_refine_rsp_t        refine_rsp_i,
+    input  logic                  refine_busy_i,
+    output logic                  refine_no_peak_o,
+    output logic                  refine_update_o,
+    output eu_job_t               refined_job_o,
+    input  logic                  close_idle_i,
+    input  logic                  closing_i,
+    input  logic                  est_claimed_i,
+    input  logic                  est_for_job_i,
+    output logic                  est_start_o,
+    output time_t                 est_t_pre_o,
+    output time_t                 est_t_post_o,
+    input  logic                  est_done_i,
+    input  logic                  est_valid_i,
+    input  logic           [35:0] est_ratio_i,
+    input  logic           [35:0] est_rs_step_i,
+    input  logic signed    [31:0] est_cd_step_in_i,
+    input  logic signed    [31:0] est_cd_step_out_i,
+    input  time_t                 est_t_pre_i,
+    input  time_t                 est_t_post_i,
+    input  logic           [79:0] est_rs_start_i,
+    input  frame_idx_t            est_claim_end_i,
+    output logic                  sched_enable_o,
+    input  logic           [15:0] sched_blocks_done_i,
+    input  logic                  sched_finished_i,
+    input  logic                  sched_drained_i,
+    input  logic                  sched_axi_error_i,
+    output logic                  cpl_valid_o,
+    input  logic                  cpl_ready_i,
+    output eu_cpl_t               cpl_o,
+    input  logic                  cpl_done_i
+);
+
+  status_e           run_status;
+  addr_t             run_scratch_base;
+  logic       [31:0] run_scratch_size;
+  logic              no_desc_raised;
+  job_state_e        job_state;
+  logic       [31:0] watchdog_count;
+  logic              watchdog_expired;
+  logic              cpl_sent;
+  logic              stop_request;
+  logic              head_ready;
+
+  logic              refine_taken;  // request accepted, response still due
+  logic              rescale_started;
+  logic              rescale_done;
+  logic              rescale_start_low;  // recomputed start below half the prototype
+
+  always_comb begin
+    job_o              = head_job_i;
+    job_o.status       = run_status;
+    job_o.scratch_base = run_scratch_base;
+    job_o.scratch_size = run_scratch_size;
+  end
+
+  // The committed pointer only grows, so its registered copy can start a job a cycle late
+  // but never early. It keeps the port off the compare that drives desc_take_o.
+  frame_idx_t commit_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_ptr_q <= '0;
+    end else begin
+      commit_ptr_q <= commit_ptr_i;
+    end
+  end
+
+  // A job with the pass starts once the blocks' samples are in the ring. Its postamble span
+  // reaches W_r samples further, and the resampler waits on the committed pointer for those
+  // frames, so the preamble span is worked on while they arrive. The compare is registered,
+  // and a pop clears it, so it always belongs to the present head.
+  frame_idx_t head_data_end;
+  logic       head_data_in;
+
+  assign head_data_end = head_job_i.t_post[TimeWidth-1:TimeFracWidth] + filter_margin(
+      head_job_i.mode, FilterGuard
+  ) + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_data_in <= 1'b0;
+    end else begin
+      head_data_in <= head_valid_i && !pop_o && (commit_ptr_q > head_data_end);
+    end
+  end
+
+  assign head_ready = head_valid_i && (head_status_i != StatusOk
+      || (head_job_i.mode.refine_enable ? head_data_in : commit_ptr_q > head_job_i.claim_end));
+  assign job_start_o = (job_state == JobIdle) && head_ready && desc_valid_i && !desc_error_i;
+  assign pop_o = (job_state == JobWait) && cpl_done_i;
+
+  // The descriptor is taken in the cycle its fields are copied.
+  assign desc_take_o = job_start_o;
+
+  assign no_desc_o = (job_state == JobIdle) && head_ready && !desc_valid_i && !desc_error_i
+                     && !no_desc_raised;
+
+  assign watchdog_expired = (head_job_i.mode.job_watchdog != '0)
+                            && (watchdog_count >= head_job_i.mode.job_watchdog);
+
+  // REFINEMENT PASS
+  assign refine_req_valid_o = (job_state == JobRefine) && !refine_taken && !stop_request;
+  assign rescale_done = (job_state == JobRescale) && rescale_started && est_done_i && est_for_job_i;
+  assign refine_update_o = rescale_done && est_valid_i && !rescale_start_low && !stop_request;
+
+  // A recomputed rs_start whose first block read falls below frame 0 leaves the coarse values
+  // in place. rs_start is final several cycles before the estimator's done.
+  frame_idx_t rescale_start_frame;
+
+  assign rescale_start_frame = est_rs_start_i[79:32];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rescale_start_low <= 1'b0;
+    end else begin
+      rescale_start_low <= read_below_zero(rescale_start_frame, read_back(head_job_i.mode));
+    end
+  end
+
+  // Refined times replace the coarse ones. They still carry the sweep bias of the
+  // scale left over after the coarse pass, which the estimator removes.
+  always_comb begin
+    refined_job_o             = head_job_i;
+    refined_job_o.t_pre       = est_t_pre_i;
+    refined_job_o.t_post      = est_t_post_i;
+    refined_job_o.ratio       = est_ratio_i;
+    refined_job_o.rs_step     = est_rs_step_i;
+    refined_job_o.rs_start    = est_rs_start_i;
+    refined_job_o.cd_step_in  = est_cd_step_in_i;
+    refined_job_o.cd_step_out = est_cd_step_out_i;
+    refined_job_o.claim_end   = est_claim_end_i;
+  end
+
+  // JOB STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_state        <= JobIdle;
+      run_status       <= StatusOk;
+      run_scratch_base <= '0;
+      run_scratch_size <= '0;
+      no_desc_raised   <= 1'b0;
+      watchdog_count   <= '0;
+      cpl_sent         <= 1'b0;
+      refine_taken     <= 1'b0;
+      rescale_started  <= 1'b0;
+      est_start_o      <= 1'b0;
+      est_t_pre_o      <= '0;
+      est_t_post_o     <= '0;
+      refine_no_peak_o <= 1'b0;
+    end else begin
+      est_start_o      <= 1'b0;
+      refine_no_peak_o <= 1'b0;
+
+      unique case (job_state)
+        JobIdle: begin
+          if (job_start_o) begin
+            run_status       <= head_status_i;
+            run_scratch_base <= desc_i.scratch_addr;
+            run_scratch_size <= desc_i.scratch_size;
+            no_desc_raised   <= 1'b0;
+            watchdog_count   <= '0;
+            cpl_sent         <= 1'b0;
+            refine_taken     <= 1'b0;
+            rescale_started  <= 1'b0;
+            if (head_status_i != StatusOk) begin
+              job_state <= JobCpl;
+            end else if (head_job_i.mode.refine_enable && head_span_low_i) begin
+              // A span read below frame 0 would wrap to a frame near 2^48 and wait on the
+              // committed pointer for ever, so the job skips the pass.
+              refine_no_peak_o <= 1'b1;
+              job_state        <= JobRun;
+            end else if (head_job_i.mode.refine_enable) begin
+              job_state <= JobRefine;
+            end else begin
+              job_state <= JobRun;
+            end
+          end else if (head_ready && !desc_valid_i && !desc_error_i) begin
+            no_desc_raised <= 1'b1;
+          end
+        end
+
+        // A stop before the request is taken withdraws it. Once taken, the pass
+        // answers exactly once, and the drain waits for that answer.
+        JobRefine: begin
+          watchdog_count <= watchdog_count + 1'b1;
+          if (refine_req_valid_o && refine_req_ready_i) begin
+            refine_taken <= 1'b1;
+          end
+          if (refine_rsp_valid_i) begin
+            refine_taken <= 1'b0;
+            est_t_pre_o  <= refine_rsp_i.t_pre;
+            est_t_post_o <= refine_rsp_i.t_post;
+            if (refine_rsp_i.status == RefineAxiError) begin
+              run_status <= StatusAxiError;
+              job_state  <= JobCpl;
+            end else if (refine_rsp_i.status == RefineAborted || host_abort_i) begin
+              run_status <= StatusAborted;
+              job_state  <= JobCpl;
+            end else if (watchdog_expired) begin
+              run_status <= StatusTimeout;
+              job_state  <= JobCpl;
+            end else if (refine_rsp_i.status == RefineOk) begin
+              job_state <= JobRescale;
+            end else begin
+              refine_no_peak_o <= 1'b1;
+              job_state        <= head_start_low_i ? JobCpl : JobRun;
+              if (head_start_low_i) begin
+                run_status <= StatusOverrun;
+              end
+            end
+          end else if (host_abort_i) begin
+            run_status <= StatusAborted;
+            job_state  <= JobDrain;
+          end else if (watchdog_expired) begin
+            run_status <= StatusTimeout;
+            job_state  <= JobDrain;
+          end
+        end
+
+        // M, the scale, the start and the carrier steps again from the refined times
+        JobRescale: begin
+          watchdog_count <= watchdog_count + 1'b1;
+          if (host_abort_i) begin
+            run_status <= StatusAborted;
+            job_state  <= JobCpl;
+          end else if (watchdog_expired) begin
+            run_status <= StatusTimeout;
+            job_state  <= JobCpl;
+          end else if (rescale_done && est_valid_i && !rescale_start_low) begin
+            job_state <= JobRun;
+          end else if (rescale_done) begin
+            // The coarse values stay, and with them a first block that may read below frame 0.
+            refine_no_peak_o <= 1'b1;
+            job_state        <= head_start_low_i ? JobCpl : JobRun;
+            if (head_start_low_i) begin
+              run_status <= StatusOverrun;
+            end
+          end else if (!rescale_started && close_idle_i && !closing_i && !est_claimed_i) begin
+            est_start_o     <= 1'b1;
+            rescale_started <= 1'b1;
+          end
+        end
+
+        JobRun: begin
+          watchdog_count <= watchdog_count + 1'b1;
+          if (sched_finished_i && sched_drained_i) begin
+            job_state <= JobCpl;
+          end else if (host_abort_i) begin
+            run_status <= StatusAborted;
+            job_state  <= JobDrain;
+          end else if (sched_axi_error_i) begin
+            run_status <= StatusAxiError;
+            job_state  <= JobDrain;
+          end else if (watchdog_expired) begin
+            run_status <= StatusTimeout;
+            job_state  <= JobDrain;
+          end
+        end
+
+        // Units see job_abort_o until every command they took has its done.
+        JobDrain: begin
+          if (refine_rsp_valid_i) begin
+            refine_taken <= 1'b0;
+          end
+          if (sched_drained_i && !refine_taken && !refine_busy_i) begin
+            job_state <= JobCpl;
+          end
+        end
+
+        JobCpl: begin
+          if (cpl_ready_i) begin
+            cpl_sent  <= 1'b1;
+            job_state <= JobWait;
+          end
+        end
+
+        JobWait: begin
+          if (cpl_done_i) begin
+            job_state <= JobIdle;
+          end
+        end
+
+        default: job_state <= JobIdle;
+      endcase
+    end
+  end
+
+  // COMPLETION RECORD
+  always_comb begin
+    cpl_o            = '0;
+    cpl_o.tag        = job_o.tag;
+    cpl_o.status     = run_status;
+    cpl_o.ratio      = job_o.ratio;
+    cpl_o.t_pre      = job_o.t_pre;
+    cpl_o.t_post     = job_o.t_post;
+    cpl_o.blocks     = sched_blocks_done_i;
+    cpl_o.post_cycle = job_o.post_cycle;
+    cpl_o.chan_mask  = job_o.chan_mask;
+  end
+
+  // Issue nothing in the cycle that a stop is seen.
+  assign stop_request       = host_abort_i || sched_axi_error_i || watchdog_expired;
+  assign sched_enable_o     = (job_state == JobRun) && !stop_request;
+
+  assign state_o            = job_state;
+  assign watchdog_expired_o = watchdog_expired;
+  assign job_active_o       = (job_state != JobIdle);
+  assign job_abort_o        = (job_state == JobDrain);
+  assign cpl_valid_o        = (job_state == JobCpl);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  cpl_after_last_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_valid_o && run_status == StatusOk |-> sched_finished_i && sched_drained_i);
+  cpl_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> sched_drained_i);
+  cpl_once_per_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> !cpl_sent);
+  cpl_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(
+      cpl_o
+  ));
+  start_after_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_o && head_status_i == StatusOk |->
+      commit_ptr_i > (head_job_i.mode.refine_enable ? head_data_end : head_job_i.claim_end));
+  pass_only_when_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    refine_req_valid_o |-> head_job_i.mode.refine_enable && run_status == StatusOk);
+  request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    refine_req_valid_o && !refine_req_ready_i |=> refine_req_valid_o || stop_request);
+  response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    refine_rsp_valid_i |-> refine_taken && job_state inside {JobRefine, JobDrain});
+  no_completion_before_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> !refine_taken);
+  no_pass_below_frame_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refine_req_valid_o |-> !head_span_low_i);
+  low_span_skipped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_o && head_status_i == StatusOk && head_job_i.mode.refine_enable && head_span_low_i
+    |=> job_state == JobRun && refine_no_peak_o);
+  no_update_below_frame_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refine_update_o |-> !read_below_zero(
+      rescale_start_frame, read_back(head_job_i.mode)
+  ));
+  low_start_ends_at_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_o && head_status_i == StatusOk
+    |-> !(head_start_low_i && (!head_job_i.mode.refine_enable || head_span_low_i)));
+`endif
+
+endmodule
