@@ -7,7 +7,7 @@ BUILD      := build
 PYTHON     ?= python3
 TEST_JOBS  ?= 4
 
-.PHONY: coverage formal all ci lint lint-verilator lint-slang lint-format lint-verible elab test mutants mutants-draw synth pnr sweep doppler doppler-refine fft-sweep top-long top-doppler clean
+.PHONY: coverage formal all ci lint lint-verilator lint-slang lint-format lint-verible elab test mutants mutants-draw synth pnr sweep doppler doppler-refine fft-sweep top-long top-doppler top-refine-worst clean
 
 all: ci
 
@@ -79,6 +79,9 @@ top-long:
 
 top-doppler:
 	$(PYTHON) dv/top/dop_scale/long/run.py
+
+top-refine-worst:
+	$(PYTHON) dv/top/refine_worst/run.py
 
 # SYNTHESIS AND LAYOUT (outside CI)
 PNR_UNITS  ?= eu_ring_wr

@@ -76,7 +76,9 @@ FILE_TESTS = {
     "eu_rs_fetch.sv": "rs_ring", "eu_rs_store.sv": "rs_poly", "eu_rs_core.sv": "rs_scale",
     "eu_resampler.sv": "rs_scale",
     "eu_dr_mac.sv": "dr_basic", "eu_dr_isqrt.sv": "dr_basic", "eu_dr_profile.sv": "dr_basic",
-    "eu_dr_fine.sv": "dr_basic", "eu_dop_refine.sv": "dr_abort",
+    "eu_dr_fine.sv": "dr_basic", "eu_dop_refine.sv": "dr_abort", "eu_dr_snap.sv": "dr_basic",
+    "eu_dr_xcorr.sv": "dr_xcorr", "eu_dr_xrd.sv": "dr_xcorr", "eu_dr_xwr.sv": "dr_xcorr",
+    "eu_dr_xmul.sv": "dr_xcorr", "eu_dr_xpow.sv": "dr_xcorr", "eu_regs_count.sv": "regs_drop",
     "eu_fft.sv": "fft_clients",
 }
 UNIT_TESTS = {

@@ -24,7 +24,7 @@ import refine          # noqa: E402
 import transmitter     # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
-TEST_DIR = ROOT / "dv" / "unit" / "doppler_trials"
+TEST_DIR = ROOT / "dv" / "unit" / "doppler_coarse"
 TARGET = 2e-5
 PACKET_FB = 4000            # 0.5 s at fb = 8 kS/s
 REF_LEN = 512

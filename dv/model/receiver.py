@@ -128,6 +128,17 @@ def corrected_time(mode, t, scale):
     return t - mode.sweep_delay * scale
 
 
+def block_start(mode, t_pre_job, scale):
+    """Input position of the job's first output, rs_start, from the corrected t_pre."""
+    return t_pre_job + (mode.d0 - mode.osr * mode.lpc) * (1 + scale)
+
+
+def first_read(mode, position):
+    """First ring frame that the resampler reads for an output at position, negative when it
+    would lie below frame 0."""
+    return int(np.floor(position)) - (mode.rs_taps - 1) // 2
+
+
 # RESAMPLING
 def proto_value(mode, offset):
     """Continuous prototype at offset input samples, by linear interpolation between phases."""
@@ -307,19 +318,35 @@ class PacketResult:
     omp_energy: list = field(default_factory=list)
     # Refinement pass. t_pre and t_post above stay before the sweep correction, so that
     # corrected_time(t_pre, scale) is the block start's time also for a refined packet.
-    refine: str = ""                   # "ok" or "no_peak" with the pass enabled
+    refine: str = ""                   # "ok", "no_peak" (one REFINE_NO_PEAK count), or no pass
     coarse_scale: float = float("nan")
     job_t_pre: float = float("nan")    # the job record's times, as the completion reports them
     job_t_post: float = float("nan")
 
 
-def process_packet(mode, bb, t_pre, t_post, chan_mask, tx_symbols=None, scale=None):
-    """Packet half: resample, CFO, FFT, OMP, MMSE combining and LLRs."""
+def overrun_packet(mode, t_pre, t_post, chan_mask, scale):
+    """A job whose first block would read below frame 0. It completes OVERRUN with its record
+    and no block, so it has no LLRs."""
+    result = PacketResult(t_pre, t_post, scale, "overrun", chan_mask)
+    result.coarse_scale = scale
+    result.job_t_pre = corrected_time(mode, t_pre, scale)
+    result.job_t_post = corrected_time(mode, t_post, scale)
+    return result
+
+
+def process_packet(mode, bb, t_pre, t_post, chan_mask, tx_symbols=None, scale=None, start_rule=True):
+    """Packet half: resample, CFO, FFT, OMP, MMSE combining and LLRs.
+
+    With start_rule a job whose first block would read below frame 0 ends OVERRUN. The caller
+    turns it off when it has already decided the rule on the job record."""
     if scale is None:
         scale = doppler_scale(mode, t_pre, t_post)
+    job_t_pre = corrected_time(mode, t_pre, scale)
+    if start_rule and first_read(mode, block_start(mode, job_t_pre, scale)) < 0:
+        return overrun_packet(mode, t_pre, t_post, chan_mask, scale)
     result = PacketResult(t_pre, t_post, scale, "ok", chan_mask)
     channels = [c for c in range(bb.shape[1]) if (chan_mask >> c) & 1]
-    resampled = resample_job(mode, bb[:, channels], corrected_time(mode, t_pre, scale), scale)
+    resampled = resample_job(mode, bb[:, channels], job_t_pre, scale)
     nulls = mode.null_bins()
     data = mode.data_bins()
     pilots = mode.pilot_bins()
@@ -357,7 +384,7 @@ def process_packet(mode, bb, t_pre, t_post, chan_mask, tx_symbols=None, scale=No
     if tx_symbols is not None and err_power > 0:
         result.post_snr_db = 10 * np.log10(sig_power / err_power)
     result.coarse_scale = scale
-    result.job_t_pre = corrected_time(mode, t_pre, scale)
+    result.job_t_pre = job_t_pre
     result.job_t_post = corrected_time(mode, t_post, scale)
     return result
 
@@ -369,9 +396,12 @@ def refined_packet(mode, bb, det, chan_mask, tx_symbols=None):
         return process_packet(mode, bb, det.t_pre, det.t_post, chan_mask, tx_symbols)
     times = refine.sequencer_pass(mode, bb, det.t_pre, det.t_post, chan_mask)
     shift = mode.sweep_delay * times.scale
-    result = process_packet(mode, bb, times.t_pre + shift, times.t_post + shift, chan_mask, tx_symbols,
-                            scale=times.scale)
-    result.refine = times.status
+    if times.overrun:
+        result = overrun_packet(mode, times.t_pre + shift, times.t_post + shift, chan_mask, times.scale)
+    else:
+        result = process_packet(mode, bb, times.t_pre + shift, times.t_post + shift, chan_mask,
+                                tx_symbols, scale=times.scale, start_rule=False)
+    result.refine = "" if times.status == "none" else times.status
     result.coarse_scale = times.coarse_scale
     result.job_t_pre, result.job_t_post = times.t_pre, times.t_post
     return result

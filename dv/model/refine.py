@@ -189,48 +189,54 @@ def refine_job(mode, bb, t_pre, t_post, scale, w_r, chan_mask=0xFF, **options):
     # not in the block start, so the preamble time is corrected for it as for the coarse pass.
     new_pre -= mode.sweep_delay * (refined - scale)
     new_post -= mode.sweep_delay * (refined - scale)
-    rs_start = new_pre + (mode.d0 - mode.osr * mode.lpc) * (1 + refined)
+    rs_start = receiver.block_start(mode, new_pre, refined)
     return RefinedJob(refined, new_pre, new_post, rs_start, found, raw_pre, raw_post)
 
 
 # THE SEQUENCER'S USE OF THE PASS
 @dataclass
 class JobTimes:
-    status: str                # "ok", or "no_peak" when the coarse values stay
+    status: str                # "ok" refined, "no_peak" coarse with one pulse, "none" no pass
     coarse_scale: float
     scale: float
     t_pre: float               # job record times, sweep bias removed
     t_post: float
     job: RefinedJob = None
+    overrun: bool = False      # the job ends OVERRUN with no block
 
 
-def span_room(mode, t_pre_job):
-    """Frames between frame 0 and the first frame that the preamble span can read, from the job
-    record's t_pre. The sequencer skips the pass when this is negative."""
-    window = mode.refine_win
-    return (int(np.floor(t_pre_job)) - window - (window + 63) // 64 - mode.rs_taps // 2 - 1)
+def pass_window(mode):
+    return min(mode.refine_win, modes.REFINE_WIN_MAX)
+
+
+def span_room(mode, t_pre_job, scale=0.0):
+    """First frame that the preamble span reads, from the job record's t_pre and scale. The
+    sequencer skips the pass when this is negative. A scale left out counts as ratio 1."""
+    return receiver.first_read(mode, t_pre_job - pass_window(mode) * (1 + scale))
 
 
 def sequencer_pass(mode, bb, t_pre_raw, t_post_raw, chan_mask, start_rule=True):
     """Coarse estimate from the detector's peaks, then the pass and the recomputed job record.
 
     A pass without a usable peak, or a refined interval outside 1/2 to 2 of L_nom, keeps the
-    coarse values. A window above RefineWinMax is used as RefineWinMax. A job whose preamble span
-    would start below frame 0, or whose refined block start would lie below half the prototype,
-    keeps its coarse values too (start_rule off leaves both out, for diagnosis only)."""
+    coarse values. A window above RefineWinMax is used as RefineWinMax. With start_rule, the
+    rules for the start of capture apply as well. A preamble span that would read below frame 0
+    skips the pass, a refined block start that would read there keeps the coarse values, and a
+    job whose first block would read there ends OVERRUN. A skipped pass leaves no pulse when the
+    job ends OVERRUN at the close. start_rule off leaves all three out, for diagnosis only."""
     coarse = receiver.doppler_scale(mode, t_pre_raw, t_post_raw)
     t_pre = receiver.corrected_time(mode, t_pre_raw, coarse)
     t_post = receiver.corrected_time(mode, t_post_raw, coarse)
-    kept = JobTimes("no_peak", coarse, coarse, t_pre, t_post)
-    if start_rule and span_room(mode, t_pre) < 0:
-        return kept
+    overrun = start_rule and receiver.first_read(mode, receiver.block_start(mode, t_pre, coarse)) < 0
+    kept = JobTimes("no_peak", coarse, coarse, t_pre, t_post, overrun=overrun)
+    if start_rule and span_room(mode, t_pre, coarse) < 0:
+        return JobTimes("none", coarse, coarse, t_pre, t_post, overrun=True) if overrun else kept
     try:
-        job = refine_job(mode, bb, t_pre, t_post, coarse, min(mode.refine_win, modes.REFINE_WIN_MAX),
-                         chan_mask)
+        job = refine_job(mode, bb, t_pre, t_post, coarse, pass_window(mode), chan_mask)
     except NoPeak:
         return kept
     if not 0.5 <= 1 + job.scale < 2:
         return kept
-    if start_rule and np.floor(job.rs_start) < mode.rs_taps // 2:
+    if start_rule and receiver.first_read(mode, job.rs_start) < 0:
         return kept
     return JobTimes("ok", coarse, job.scale, job.t_pre, job.t_post, job)

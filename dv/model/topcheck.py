@@ -21,6 +21,8 @@ CFO_TO_MODEL = 4           # 1/256 subcarrier
 NOISE_LOG2_OFFSET = 30.0
 STATS_FLAG_BIT = 6
 SNAP_FLAG_BIT = 7
+STATUS_CODES = {"ok": 0, "no_postamble": 1, "overrun": 2}
+OUTPUT_FIELDS = ("blocks", "llr_count", "llr_bytes", "cir_bytes", "stats_bytes", "snap_bytes")
 
 
 def unpack_stats(raw):
@@ -110,6 +112,9 @@ class Checker:
         cpl = descriptor.unpack_completion(raw)
         tag = f"packet {index}"
 
+        if info["status"] == "overrun":
+            self.check_overrun(index, desc_slot)
+            return
         if status_ok and cpl["status"] != 0:
             self.fail(f"{tag}: completion status {cpl['status']}, expected OK")
             return
@@ -177,6 +182,27 @@ class Checker:
         self.rows.append((tag, "latency", f"{cycles} cycles", f"air time {air:.0f} cycles"))
         if not 0 < cycles <= air:
             self.fail(f"{tag}: {cycles} cycles from postamble to completion, air time {air:.0f}")
+
+    def check_overrun(self, index, desc_slot):
+        """A job that the model ends OVERRUN because its first block would read below frame 0.
+        The completion carries the coarse ratio and no output, and no buffer is written."""
+        info = self.meta["packets"][index]
+        tag = f"packet {index}"
+        cpl = descriptor.unpack_completion(descriptor.read_dump(self.build / f"desc_{desc_slot}.hex"))
+        scale = cpl["ratio"] / 2 ** 32 - 1
+        self.rows.append((tag, "status", f"{cpl['status']} with {cpl['blocks']} blocks",
+                          f"expected {STATUS_CODES['overrun']} (first block below frame 0), scale "
+                          f"{scale:+.6f} model {info['scale']:+.6f}"))
+        if cpl["status"] != STATUS_CODES["overrun"]:
+            self.fail(f"{tag}: completion status {cpl['status']}, the model expects OVERRUN")
+        for name in OUTPUT_FIELDS:
+            if cpl[name] != 0:
+                self.fail(f"{tag}: completion field {name} is {cpl[name]} for an OVERRUN job")
+        for name in ("llr", "cir"):
+            if any(descriptor.read_dump(self.build / f"{name}_{desc_slot}.hex")):
+                self.fail(f"{tag}: the {name.upper()} buffer of descriptor {desc_slot} was written")
+        if abs(scale - info["scale"]) > SCALE_TO_MODEL:
+            self.fail(f"{tag}: scale {scale:+.6f} is {scale - info['scale']:+.2e} from the model")
 
     def check_times(self, indices_slots):
         """Peak times against the model. The completion reports the job record's times, which
@@ -332,17 +358,27 @@ def write_model_dumps(setup, out, post_cycle=1000, done_cycle=500_000, flip_ever
             for i in range(0, len(raw), 16):
                 target.write(f"{int.from_bytes(raw[i:i + 16], 'little'):032x}\n")
 
+    def record(**fields):
+        raw = bytearray(descriptor.DESC_BYTES)
+        for name, value in fields.items():
+            offset, fmt = descriptor.CPL_FIELDS[name]
+            struct.pack_into("<" + fmt, raw, offset, value)
+        return raw
+
     for i, result in enumerate(setup.results):
+        ratio = int(round((1 + result.scale) * 2 ** 32))
+        if result.status == "overrun":
+            dump(f"desc_{i}.hex", record(flags=STATUS_CODES["overrun"], chan_mask=result.chan_mask,
+                                         ratio=ratio, post_cycle=post_cycle, done_cycle=done_cycle))
+            dump(f"llr_{i}.hex", bytes(16))
+            dump(f"cir_{i}.hex", bytes(16))
+            continue
         if result.status != "ok":
             continue
         mode = setup.modes[i] if setup.modes else setup.mode
-        record = bytearray(descriptor.DESC_BYTES)
-        fields = dict(flags=0, chan_mask=result.chan_mask, blocks=mode.nblk,
-                      ratio=int(round((1 + result.scale) * 2 ** 32)), llr_count=len(result.llr),
-                      llr_bytes=len(result.llr), post_cycle=post_cycle, done_cycle=done_cycle)
-        for name, value in fields.items():
-            offset, fmt = descriptor.CPL_FIELDS[name]
-            struct.pack_into("<" + fmt, record, offset, value)
+        desc = record(flags=0, chan_mask=result.chan_mask, blocks=mode.nblk, ratio=ratio,
+                      llr_count=len(result.llr), llr_bytes=len(result.llr), post_cycle=post_cycle,
+                      done_cycle=done_cycle)
         llr = result.llr.copy()
         if flip_every:
             llr[::flip_every] *= -1
@@ -355,6 +391,6 @@ def write_model_dumps(setup, out, post_cycle=1000, done_cycle=500_000, flip_ever
                     cir += struct.pack("<ffHBBI", gain.real, gain.imag, int(round(delay * mode.omp_o)), ch,
                                        int(j == len(delays) - 1), 0)
         cir = cir[:toptest.cir_bytes(mode)]
-        struct.pack_into("<I", record, descriptor.CPL_FIELDS["cir_bytes"][0], len(cir))
-        dump(f"desc_{i}.hex", record)
+        struct.pack_into("<I", desc, descriptor.CPL_FIELDS["cir_bytes"][0], len(cir))
+        dump(f"desc_{i}.hex", desc)
         dump(f"cir_{i}.hex", cir)

@@ -21,11 +21,15 @@ def model_llr_gain(mode, plants, seed, lead_fb, gap_fb, tail_fb):
 
 def reference_run(out, mode):
     """The reference receiver, refinement included, on the testbench's noisy and noise-free
-    samples. Returns the setup and a list of problems with the scenario itself."""
+    samples. Returns the setup and a list of problems with the scenario itself, among them a
+    packet that the model ends OVERRUN because its first block would read below frame 0."""
     setup = toptest.Setup(mode, [])
     problems = benchtest.reference(out, setup)
     problems += benchtest.decoded(setup)
     for i, r in enumerate(setup.results):
+        if r.status == "overrun":
+            print(f"packet {i}: model OVERRUN at job t_pre {r.job_t_pre:.3f}, coarse {r.coarse_scale:+.7f} "
+                  f"({r.refine or 'no pass'})")
         if r.status != "ok":
             continue
         print(f"packet {i}: model coarse {r.coarse_scale:+.7f}, refined {r.scale:+.7f} ({r.refine}), "

@@ -22,6 +22,7 @@ SCRATCH_BASE = 0x0500_0000
 STATS_BASE = 0x0600_0000
 SNAP_BASE = 0x0700_0000
 SLOT_STRIDE = 0x10_0000
+REGION_SPACING = 0x100_0000
 DESC_COUNT = 4
 STATS_RECORD_BYTES = 64
 SNAP_SYMBOL_BYTES = 8
@@ -62,12 +63,25 @@ def short_mode():
     return mode
 
 
+def align256(count):
+    return (count + 255) & ~255
+
+
+def refine_scratch_bytes(mode):
+    """Spans of the eight channels and the reference spectrum that the refinement pass keeps in
+    the scratch area ahead of the first block."""
+    longest = max(mode.pre_len, mode.post_len)
+    span = align256(4 * (longest + 2 * mode.refine_win))
+    points = 1 << (longest + 2 * mode.refine_win - 1).bit_length()
+    return 512 + 8 * span + 4 * points
+
+
 def scratch_bytes(mode):
-    align = lambda b: (b + 255) & ~255                                        # noqa: E731
-    rs = align((mode.n + mode.lg) * 4)
-    y = align(mode.n * 4)
-    pilots = align(mode.pilot_count * 4)
-    return 512 + (rs + 2 * y + pilots) * 2 * 8
+    rs = align256((mode.n + mode.lg) * 4)
+    y = align256(mode.n * 4)
+    pilots = align256(mode.pilot_count * 4)
+    blocks = 512 + (rs + 2 * y + pilots) * 2 * 8
+    return max(blocks, refine_scratch_bytes(mode)) if mode.refine_enable else blocks
 
 
 def llr_bytes(mode):
@@ -192,6 +206,19 @@ def buffer_sizes(setup):
             max(scratch_bytes(m) for m in every))
 
 
+def slot_stride(setup):
+    """Distance between the buffers of two descriptors. It doubles from SLOT_STRIDE until the
+    largest buffer fits, so the areas of two jobs never overlap, and every region must still hold
+    DESC_COUNT slots before the next region starts."""
+    largest = max(*buffer_sizes(setup), *record_sizes(setup))
+    stride = SLOT_STRIDE
+    while stride < largest:
+        stride *= 2
+    if stride * DESC_COUNT > REGION_SPACING:
+        raise ValueError(f"buffers of {largest} bytes do not fit {DESC_COUNT} slots in a region")
+    return stride
+
+
 def record_sizes(setup):
     """Statistics and snapshot bytes that fit every packet's mode, zero where disabled."""
     every = setup.modes or [setup.mode]
@@ -216,6 +243,7 @@ def host_config(setup, regs, descriptors=2, capture=True):
     mode = setup.mode
     llr_size, cir_size, scratch_size = buffer_sizes(setup)
     stats_size, snap_size = record_sizes(setup)
+    stride = slot_stride(setup)
     cfg = ConfigFile(regs)
     cfg.table(TABLE_PREAMBLE, HOST_BANK, reference_words(mode.tables["pre"]))
     cfg.table(TABLE_POSTAMBLE, HOST_BANK, reference_words(mode.tables["post"]))
@@ -228,19 +256,19 @@ def host_config(setup, regs, descriptors=2, capture=True):
 
     for i in range(DESC_COUNT):
         raw = descriptor.pack_descriptor(
-            llr_addr=LLR_BASE + i * SLOT_STRIDE, llr_size=llr_size,
-            cir_addr=CIR_BASE + i * SLOT_STRIDE, cir_size=cir_size,
-            stats_addr=STATS_BASE + i * SLOT_STRIDE if stats_size else 0, stats_size=stats_size,
-            snap_addr=SNAP_BASE + i * SLOT_STRIDE if snap_size else 0, snap_size=snap_size,
-            scratch_addr=SCRATCH_BASE + i * SLOT_STRIDE, scratch_size=scratch_size)
+            llr_addr=LLR_BASE + i * stride, llr_size=llr_size,
+            cir_addr=CIR_BASE + i * stride, cir_size=cir_size,
+            stats_addr=STATS_BASE + i * stride if stats_size else 0, stats_size=stats_size,
+            snap_addr=SNAP_BASE + i * stride if snap_size else 0, snap_size=snap_size,
+            scratch_addr=SCRATCH_BASE + i * stride, scratch_size=scratch_size)
         cfg.memory(DESC_BASE + i * descriptor.DESC_BYTES, raw)
         cfg.descriptor_region(i, DESC_BASE + i * descriptor.DESC_BYTES, descriptor.DESC_BYTES)
-        cfg.output_region(i, LLR_BASE + i * SLOT_STRIDE, llr_size)
-        cfg.output_region(i, CIR_BASE + i * SLOT_STRIDE, cir_size)
+        cfg.output_region(i, LLR_BASE + i * stride, llr_size)
+        cfg.output_region(i, CIR_BASE + i * stride, cir_size)
         if stats_size:
-            cfg.output_region(i, STATS_BASE + i * SLOT_STRIDE, stats_size)
+            cfg.output_region(i, STATS_BASE + i * stride, stats_size)
         if snap_size:
-            cfg.output_region(i, SNAP_BASE + i * SLOT_STRIDE, snap_size)
+            cfg.output_region(i, SNAP_BASE + i * stride, snap_size)
     cfg.ring(RING_BASE, mode.ring_log2)
 
     cfg.write_reg("DescBaseLo", Addr=DESC_BASE & 0xFFFFFFFF)
@@ -256,17 +284,18 @@ def host_config(setup, regs, descriptors=2, capture=True):
 def dump_list(setup, count):
     llr_size, cir_size, scratch_size = buffer_sizes(setup)
     stats_size, snap_size = record_sizes(setup)
+    stride = slot_stride(setup)
     lines = []
     for i in range(count):
         if stats_size:
-            lines.append(f"{STATS_BASE + i * SLOT_STRIDE:010x} {stats_size} stats_{i}.hex")
+            lines.append(f"{STATS_BASE + i * stride:010x} {stats_size} stats_{i}.hex")
         if snap_size:
-            lines.append(f"{SNAP_BASE + i * SLOT_STRIDE:010x} {snap_size} snap_{i}.hex")
+            lines.append(f"{SNAP_BASE + i * stride:010x} {snap_size} snap_{i}.hex")
         lines.append(f"{DESC_BASE + i * descriptor.DESC_BYTES:010x} {descriptor.DESC_BYTES} desc_{i}.hex")
-        lines.append(f"{LLR_BASE + i * SLOT_STRIDE:010x} {llr_size} llr_{i}.hex")
-        lines.append(f"{CIR_BASE + i * SLOT_STRIDE:010x} {cir_size} cir_{i}.hex")
+        lines.append(f"{LLR_BASE + i * stride:010x} {llr_size} llr_{i}.hex")
+        lines.append(f"{CIR_BASE + i * stride:010x} {cir_size} cir_{i}.hex")
         # scratch is not checked, it is kept for debugging a failing packet
-        lines.append(f"{SCRATCH_BASE + i * SLOT_STRIDE:010x} {scratch_size} scratch_{i}.hex")
+        lines.append(f"{SCRATCH_BASE + i * stride:010x} {scratch_size} scratch_{i}.hex")
     return "\n".join(lines) + "\n"
 
 

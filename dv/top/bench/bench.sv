@@ -4,6 +4,8 @@ module tb;
 
   eu_tb_env #(.WatchdogCycles(12_000_000)) env ();
 
+  localparam realtime RealBitPeriod = 40.690ns;  // 24.576 MHz
+
   /* verilator lint_off UNUSEDPARAM */
   `include "eu_reg_map.svh"
   /* verilator lint_on UNUSEDPARAM */
@@ -52,6 +54,7 @@ module tb;
   bit watch_job;  // log the first job's start and the end of its refinement pass
   real adc_level_dbfs;  // signal level at the ADC, lower for ambient noise far below the band
   longint abort_in_pass;  // abort the first job this many cycles after it starts, -1 for none
+  longint real_bclk_frame;  // bit clock at its real rate from this many frames on, -1 for never
 
   task automatic read_scene(input string file_name);
     int    fd;
@@ -71,6 +74,7 @@ module tb;
     watch_job        = 1'b0;
     adc_level_dbfs   = -30.0;
     abort_in_pass    = -1;
+    real_bclk_frame  = -1;
     foreach (level[h]) level[h] = 1.0;
     fd = $fopen(file_name, "r");
     if (fd == 0) $fatal(1, "tb: cannot open %s", file_name);
@@ -78,22 +82,23 @@ module tb;
         fd, "%s", key
     ) == 1) begin
       case (key)
-        "tx_seed":        void'($fscanf(fd, "%d", tx_seed));
-        "plant_seed":     void'($fscanf(fd, "%d", plant_seed));
-        "packets":        void'($fscanf(fd, "%d", packets));
-        "lead_fb":        void'($fscanf(fd, "%d", lead_fb));
-        "gap_fb":         void'($fscanf(fd, "%d", gap_fb));
-        "tail_fb":        void'($fscanf(fd, "%d", tail_fb));
-        "snr_db":         void'($fscanf(fd, "%f", snr_db));
-        "pinned":         void'($fscanf(fd, "%d", pinned));
-        "wait_cycles":    void'($fscanf(fd, "%d", wait_cycles));
-        "next_mode_from": void'($fscanf(fd, "%d", next_mode_from));
-        "change_frame":   void'($fscanf(fd, "%d", change_frame));
-        "settle":         void'($fscanf(fd, "%d", settle));
-        "final_config":   void'($fscanf(fd, "%s", final_config));
-        "watch_job":      void'($fscanf(fd, "%d", watch_job));
-        "adc_level_dbfs": void'($fscanf(fd, "%f", adc_level_dbfs));
-        "abort_in_pass":  void'($fscanf(fd, "%d", abort_in_pass));
+        "tx_seed":         void'($fscanf(fd, "%d", tx_seed));
+        "plant_seed":      void'($fscanf(fd, "%d", plant_seed));
+        "packets":         void'($fscanf(fd, "%d", packets));
+        "lead_fb":         void'($fscanf(fd, "%d", lead_fb));
+        "gap_fb":          void'($fscanf(fd, "%d", gap_fb));
+        "tail_fb":         void'($fscanf(fd, "%d", tail_fb));
+        "snr_db":          void'($fscanf(fd, "%f", snr_db));
+        "pinned":          void'($fscanf(fd, "%d", pinned));
+        "wait_cycles":     void'($fscanf(fd, "%d", wait_cycles));
+        "next_mode_from":  void'($fscanf(fd, "%d", next_mode_from));
+        "change_frame":    void'($fscanf(fd, "%d", change_frame));
+        "settle":          void'($fscanf(fd, "%d", settle));
+        "final_config":    void'($fscanf(fd, "%s", final_config));
+        "watch_job":       void'($fscanf(fd, "%d", watch_job));
+        "adc_level_dbfs":  void'($fscanf(fd, "%f", adc_level_dbfs));
+        "abort_in_pass":   void'($fscanf(fd, "%d", abort_in_pass));
+        "real_bclk_frame": void'($fscanf(fd, "%d", real_bclk_frame));
         "tdm_reset": begin
           if ($fscanf(fd, "%d %d", tdm_reset_frame, tdm_reset_held) != 2) begin
             $fatal(1, "tb: bad tdm_reset line");
@@ -108,7 +113,7 @@ module tb;
           if ($fscanf(fd, "%d", number) != 1) $fatal(1, "tb: bad missing_post line");
           missing_post.push_back(number);
         end
-        "jobs":           void'($fscanf(fd, "%d", jobs));
+        "jobs":            void'($fscanf(fd, "%d", jobs));
         "gap_after": begin
           int gap;
           if ($fscanf(fd, "%d %d", number, gap) != 2) $fatal(1, "tb: bad gap_after line");
@@ -174,7 +179,7 @@ module tb;
           path_fade_hz.push_back(value[4]);
           path_fade_depth.push_back(value[5]);
         end
-        default:          $fatal(1, "tb: unknown scene line %s", key);
+        default:           $fatal(1, "tb: unknown scene line %s", key);
       endcase
     end
     $fclose(fd);
@@ -225,6 +230,14 @@ module tb;
     end
     foreach (gap_after_fb[i]) span_fb += gap_after_fb[i] - gap_fb;
     return longint'($ceil(span_fb * 2 * mode.cic_ratio));
+  endfunction
+
+  // Core cycles to play that many frames, at the slower of the two bit clocks when the rate
+  // changes during the run.
+  function automatic longint play_cycles(input longint frames);
+    realtime half_period = env.adc.half_period;
+    if (real_bclk_frame >= 0 && RealBitPeriod / 2 > half_period) half_period = RealBitPeriod / 2;
+    return longint'(real'(frames) * 128.0 * half_period / 3.0ns);
   endfunction
 
   // EVENTS
@@ -372,19 +385,46 @@ module tb;
     end
   endtask
 
-  // Interrupt causes seen over the run and the final STATUS, for the test's checks
+  // RING BURSTS ON AXI
+  // The ring writer's AW and B handshakes, so that a test can count the lost frames itself.
+  int ring_fd = 0;
+
+  always @(posedge env.clk) begin
+    if (ring_fd == 0) begin
+      ring_fd = $fopen("ring_bursts.txt", "w");
+      if (ring_fd == 0) $fatal(1, "tb: cannot open ring_bursts.txt");
+    end
+    if (env.rst_n && env.axi_req.aw_valid && env.axi_rsp.aw_ready &&
+        env.axi_req.aw.id == eu_pkg::id_t'(eu_pkg::MemRingWr)) begin
+      $fdisplay(ring_fd, "aw %0d %0d %010h", env.cycle, env.adc.frames_total, env.axi_req.aw.addr);
+    end
+    if (env.rst_n && env.axi_rsp.b_valid && env.axi_req.b_ready &&
+        env.axi_rsp.b.id == eu_pkg::id_t'(eu_pkg::MemRingWr)) begin
+      $fdisplay(ring_fd, "b %0d %0d", env.cycle, env.axi_rsp.b.resp);
+    end
+  end
+
+  // Interrupt causes, the final STATUS and the drop counters, for the test's checks
   task automatic write_irq_log(input string path);
     logic [31:0] causes;
     logic [31:0] status;
+    logic [31:0] drop_frames;
+    logic [31:0] drop_packets;
+    logic [63:0] read_cycle;
     int          fd;
     env.service_irq(causes);
     env.irq_causes |= causes;
     env.host.read_ok(EuRegStatus, status);
+    read_cycle = env.cycle;
+    env.host.read_ok(EuRegDropFrames, drop_frames);
+    env.host.read_ok(EuRegDropPackets, drop_packets);
+    $fflush(ring_fd);
     fd = $fopen(path, "w");
     if (fd == 0) $fatal(1, "tb: cannot open %s", path);
     $fdisplay(fd, "irq_causes %08h", env.irq_causes);
     $fdisplay(fd, "status %08h", status);
     $fdisplay(fd, "mem_err_bursts %0d %0d", env.mem.rd_err_bursts, env.mem.wr_err_bursts);
+    $fdisplay(fd, "drop_counts %0d %0d %0d", read_cycle, drop_frames, drop_packets);
     $fclose(fd);
   endtask
 
@@ -526,6 +566,18 @@ module tb;
     $display("tb: %0d ADC frames planned, %0d packets, %0d paths, SNR %.1f dB", frames, packets,
              path_delay.size(), snr_db);
 
+    // A latency test lets the frames that follow a packet arrive at the real rate.
+    if (real_bclk_frame >= 0) begin
+      fork
+        begin
+          while (longint'(env.adc.frames_sent) < real_bclk_frame) @(posedge env.clk);
+          env.adc.set_rate(RealBitPeriod);
+          $display("tb: real bit clock from frame %0d at cycle %0d", env.adc.frames_sent,
+                   env.cycle);
+        end
+      join_none
+    end
+
     // next mode, left pending until the open packet closes
     if (change_frame >= 0) begin
       while (env.adc.frames_sent < change_frame) @(posedge env.clk);
@@ -535,11 +587,10 @@ module tb;
     if (tdm_reset_frame >= 0) tdm_reset_event(event_ok);
     if (core_reset_frame >= 0) core_reset_event(event_ok);
     if (watch_job || abort_in_pass >= 0) begin
-      watch_first_job(longint'(real'(frames) * 128.0 * env.adc.half_period / 3.0ns) + wait_cycles);
+      watch_first_job(play_cycles(frames) + wait_cycles);
     end
 
-    wait_with_events(longint'(real'(frames) * 128.0 * env.adc.half_period / 3.0ns) + wait_cycles,
-                     reached);
+    wait_with_events(play_cycles(frames) + wait_cycles, reached);
     if (!reached) $display("tb: only part of the %0d jobs completed", jobs);
     if (events_played != event_frame.size()) begin
       $display("tb: %0d of %0d events played", events_played, event_frame.size());

@@ -5,6 +5,7 @@ import os
 for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
     os.environ.setdefault(_name, "1")
 
+import importlib.util
 import sys
 from pathlib import Path
 
@@ -81,6 +82,16 @@ def check_ring(checker, mode, events):
                                               topscene.IRQ_OVERRUN: True}, "before the post")
 
 
+def drop_counter_checks():
+    """The drop counter checks of status_queue, which count the lost frames from the ring
+    writer's bursts on AXI."""
+    path = Path(__file__).resolve().parents[1] / "status_queue" / "check.py"
+    spec = importlib.util.spec_from_file_location("status_queue_check", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module.check_drop_counters
+
+
 def main():
     out = Path(sys.argv[1])
     mode = setting.test_mode()
@@ -113,6 +124,9 @@ def main():
         offsets += [(f"packet {packet} t_pre", packet, "t_pre", r.job_t_pre),
                     (f"packet {packet} t_post", packet, "t_post", r.job_t_post)]
     topscene.check_time_offsets(checker, offsets, TIME_SPREAD)
+    # every packet gets its job, and the writer loses frames while the job waits
+    if drop_counter_checks()(checker, out, setting.RING_LOG2, mode.cic_ratio, 0) == 0:
+        checker.fail("no frame was lost, the writer never reached the held claim")
     return checker.verdict()
 
 

@@ -19,6 +19,12 @@ import toprefine  # noqa: E402
 import toptest  # noqa: E402
 
 
+def real_bclk_frame(mode):
+    """ADC frame a tenth of L_nom before the postamble, from which the bench plays frames at the
+    real bit clock, so that the wait for the postamble span runs at its real length."""
+    return int((setting.LEAD_FB + 0.9 * mode.l_nom) * 2 * mode.cic_ratio)
+
+
 def main():
     out, seed = Path(sys.argv[1]), int(sys.argv[2])
     rng = np.random.default_rng(seed)
@@ -30,7 +36,10 @@ def main():
     mode.llr_gain = toprefine.model_llr_gain(mode, [channel], seed, setting.LEAD_FB, setting.GAP_FB,
                                              setting.TAIL_FB)
     scene.write(out / "scene.txt", tx_seed, plant_seed, channel, 1, setting.LEAD_FB, setting.GAP_FB,
-                setting.TAIL_FB, setting.SNR_DB, extra=[("watch_job", 1), ("wait_cycles", 8_000_000)])
+                setting.TAIL_FB, setting.SNR_DB,
+                extra=[("watch_job", 1), ("wait_cycles", 8_000_000)]
+                + ([("real_bclk_frame", real_bclk_frame(mode))] if seed in setting.REAL_CLOCK_SEEDS
+                   else []))
     (out / "gain.txt").write_text(f"{mode.llr_gain * 256:.0f}\n")
 
     setup = toptest.Setup(mode, [channel])

@@ -9,11 +9,13 @@ TAIL_FB = 1300         # covers the postamble span of W_r and the claim margin
 REF_LEN = 512
 REFINE_WIN = 1024      # RefineWinMax
 BCLK_RATIO = 2         # core cycles per bit clock in the simulation, see plusargs
-REAL_BCLK_RATIO = 333e6 / 24.576e6
 # The fast bit clock fills the ring about seven times faster against the pass than the real one.
 # Seed 1 takes a ring that the writer does not wrap during the pass, seed 2 the usual 2^14 frames,
 # which it wraps, so the writer must then stop at the job's claim.
 RING_LOG2_OF_SEED = {1: 17, 2: 14}
+# Seed 1 plays the frames from shortly before the postamble at the real bit clock and measures
+# the latency target. Seed 2 stays at the fast clock, which makes the writer wrap onto the claim.
+REAL_CLOCK_SEEDS = {1}
 
 
 def test_mode():

@@ -23,6 +23,66 @@ from topcheck import Checker  # noqa: E402
 
 STATUS_OVERRUN = 2
 OVERRUN_PACKET = 3
+BURST_FRAMES = 8
+FRAME_BYTES = 32
+
+
+def ring_frames_lost(build, ring_log2, cic_ratio, until):
+    """Frames lost by the ring writer before cycle until, from its bursts on AXI alone.
+
+    A burst names only its ring slot, so the bursts skipped between two written ones are the
+    difference of their slots, plus the whole rings that the ADC frames between them span. The
+    first burst of the run is burst 0. A burst answered with an error is lost as well."""
+    ring_bursts = (1 << ring_log2) // BURST_FRAMES
+    adc_frames_per_burst = BURST_FRAMES * 2 * cic_ratio
+    written = []
+    errors = 0
+    for line in (build / "ring_bursts.txt").read_text().splitlines():
+        kind, cycle, *fields = line.split()
+        if int(cycle) >= until:
+            continue
+        if kind == "aw":
+            written.append((int(fields[0]), int(fields[1], 16)))
+        elif kind == "b":
+            errors += int(fields[0]) != 0
+        else:
+            raise RuntimeError(f"ring_bursts.txt: unknown line {line!r}")
+    if not written:
+        raise RuntimeError("ring_bursts.txt holds no ring burst")
+    lost = 0
+    index = None
+    last_adc = 0
+    for adc, addr in written:
+        offset = addr - toptest.RING_BASE
+        if offset % (BURST_FRAMES * FRAME_BYTES) or not 0 <= offset < FRAME_BYTES << ring_log2:
+            raise RuntimeError(f"ring burst at {addr:#x} is off the burst grid of the ring")
+        slot = offset // (BURST_FRAMES * FRAME_BYTES)
+        if index is None:
+            step = slot + 1
+        else:
+            step = (slot - index) % ring_bursts or ring_bursts
+            rings = round(((adc - last_adc) / adc_frames_per_burst - step) / ring_bursts)
+            step += max(rings, 0) * ring_bursts
+        lost += step - 1
+        index = slot if index is None else index + step
+        last_adc = adc
+    return BURST_FRAMES * (lost + errors), len(written), errors
+
+
+def check_drop_counters(checker, build, ring_log2, cic_ratio, packets_lost):
+    """DROP_FRAMES against the frames missing from the ring writer's bursts, DROP_PACKETS
+    against the packets that the scene sends and that get no job."""
+    read_cycle, frames, packets = (int(v) for v in read_log(build / "irq.txt")["drop_counts"])
+    lost, bursts, errors = ring_frames_lost(build, ring_log2, cic_ratio, read_cycle)
+    checker.rows.append(("drop counters", "DROP_FRAMES", str(frames),
+                         f"{lost} lost in {bursts} ring bursts written, {errors} with an error"))
+    checker.rows.append(("drop counters", "DROP_PACKETS", str(packets),
+                         f"{packets_lost} planned"))
+    if frames != lost:
+        checker.fail(f"DROP_FRAMES {frames}, but {lost} frames never reached the ring")
+    if packets != packets_lost:
+        checker.fail(f"DROP_PACKETS {packets}, the scene drops {packets_lost} packets")
+    return lost
 
 
 def check_before_posting(checker, regs, build):
@@ -82,6 +142,9 @@ def main():
     check_interrupts(checker, regs, read_log(out / "irq.txt"),
                      ("JobDone", "JobError", "NoDesc", "QueueFull", "Overrun"),
                      ("RingError", "DescError", "NoPost", "CaptureGap"))
+    # packet 4 closes with four jobs held and is the only packet without a job
+    if check_drop_counters(checker, out, RING_LOG2, mode.cic_ratio, PACKETS - len(SLOTS)) == 0:
+        checker.fail("no frame was lost, the ring never reached packet 0's claim")
     return checker.verdict()
 
 

@@ -1,27 +1,46 @@
 import json
+import math
 import pathlib
 import sys
 
-sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
-import doppler_trials  # noqa: E402
+import gen
 
-out = pathlib.Path(sys.argv[1])
-results = out / "results.txt"
-if not results.exists():
-    print("results.txt missing")
-    sys.exit(1)
+TARGET = gen.doppler_trials.TARGET
+FRACTION = 0.95
 
-truth = json.loads((out / "truth.json").read_text())
-table = doppler_trials.score(truth, doppler_trials.read_results(results))
 
-names = doppler_trials.ESTIMATORS
-print(f"{'trial':>5} {'scale':>10} {'status':>8} " + " ".join(f"{name:>9}" for name in names) + "  paths")
-for row in table:
-    print(f"{row['trial']:>5} {row['scale']:>+10.6f} {row['status']:>8} "
-          + " ".join(f"{row[name + '_error']:>+9.1e}" for name in names) + f"  {row['paths']}")
+def main(out):
+    out = pathlib.Path(out)
+    refine_check = gen.harness("check")
+    rows, failures, lines = refine_check.score(out)
+    print("\n".join(lines))
 
-fractions = {name: doppler_trials.fraction_within([row[name + "_error"] for row in table]) for name in names}
-print(f"within {doppler_trials.TARGET:.0e} over {len(table)} trials: "
-      + ", ".join(f"{name} {value:.3f}" for name, value in fractions.items()))
-design = fractions["design"]
-sys.exit(0 if design == 1.0 else 1)
+    # The target is a fraction of trials per sweep point, so a single trial off the plant is
+    # counted there and is not a failure of its own. Every other check of the harness is.
+    failures = [f for f in failures if "off the plant" not in f]
+    truth = json.loads((out / "truth.json").read_text())
+    fc_hz = truth[0]["fc_hz"]
+    error_of = {row["trial"]: row["error"] for row in rows}
+    for scale in gen.SCALES:
+        trials = [entry["trial"] for entry in truth if entry["scale"] == scale]
+        errors = [error_of.get(trial, math.nan) for trial in trials]
+        within = sum(1 for e in errors if abs(e) <= TARGET)
+        needed = math.ceil(FRACTION * len(trials))
+        largest = max(abs(e) for e in errors)
+        print(f"fc {fc_hz / 1e3:.0f} kHz, a {scale:+.2%}: {within} of {len(trials)} within "
+              f"{TARGET:.0e}, largest {largest:.1e}, {needed} needed")
+        if not trials or within < needed:
+            failures.append(f"fc {fc_hz / 1e3:.0f} kHz, a {scale:+.2%}: {within} of {len(trials)} "
+                            f"trials within {TARGET:.0e}")
+    if rows:
+        print(f"pass {min(r['cycles'] for r in rows)} to {max(r['cycles'] for r in rows)} cycles, "
+              f"largest design-model difference {max(abs(r['versus_model']) for r in rows):.1e}")
+
+    for failure in failures:
+        print("FAIL:", failure)
+    print("CHECK PASSED" if not failures else "CHECK FAILED")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1]))

@@ -1,5 +1,10 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/macros/macros.f
+-F ../../../rtl/fft/fft.f
 -F ../../../rtl/detector/detector.f
 -F ../../../rtl/jobseq/jobseq.f
-tb.sv
+-F ../../../rtl/ring/ring.f
+-F ../../../rtl/resampler/resampler.f
+-F ../../../rtl/doprefine/doprefine.f
+../../tb/eu_tb_mem_port.sv
+../doppler_refine/tb.sv

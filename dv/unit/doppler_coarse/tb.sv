@@ -1,4 +1,4 @@
-// Doppler scale trials on the detector and job sequencer with baseband injected directly.
+// Coarse Doppler scale alone, from the detector and job sequencer with baseband injected directly.
 module tb;
   import eu_pkg::*;
 
