@@ -102,6 +102,8 @@ Each job's descriptor gives a scratch area. With N subcarriers, guard Lg and P p
 
 The offset of array X for slot s and channel c is its region start plus the stride times (8 s + c). The regions start at 512 (resampled), 512 + 16 S_rs (Y), 512 + 16 (S_rs + S_y) (pilots) and 512 + 16 (S_rs + S_y + S_p) (H), and the whole area is 512 + 16 (S_rs + 2 S_y + S_p) bytes. A complex sample is 32 bits with I in bits 15:0 and Q in bits 31:16. The scratch area is the block's own working memory while the job runs, and the host must not touch it until the completion is written.
 
+When the mode enables the refinement pass, the pass uses the same area before the first block, overlapping the block arrays. With W the refinement window, L_max the longer of the two reference lengths and Nf = 2^ceil(log2(L + 2 W)) for the longer reference, it holds the span of each of the eight channels, L + 2 W samples in steps of S_span = round256(4 (L_max + 2 W)), channel c at 512 + c S_span, and then the reference spectrum of Nf samples at 512 + 8 S_span. Such a mode needs max(512 + 16 (S_rs + 2 S_y + S_p), 512 + 8 S_span + 4 Nf) bytes. A descriptor's ``scratch_size`` is not checked by the block, so a smaller area is overwritten past its end.
+
 TDM interface
 -------------
 
@@ -348,6 +350,16 @@ Reset values of the status registers assume idle inputs.
      - RO
      - 0x00000000
      - jobs with the refinement pass enabled that kept their coarse times (no usable peak, a refined result out of range, or a preamble span below frame 0), bits 31:0, wrapping, cleared by a core reset
+   * - 0x058
+     - DROP_FRAMES
+     - RO
+     - 0x00000000
+     - baseband frames lost by the ring writer, eight for each burst it refused, found no buffer for or had answered with an error, bits 31:0, saturating at 0xFFFFFFFF, cleared by a core reset
+   * - 0x05C
+     - DROP_PACKETS
+     - RO
+     - 0x00000000
+     - packets lost for want of room (closed with the job queue full, a DetDrop event, or a preamble refused because its slot was still busy), one per IrqQueueFull event, bits 31:0, saturating at 0xFFFFFFFF, cleared by a core reset
    * - 0x060
      - TBL_SEL
      - RW

@@ -198,7 +198,7 @@ Each channel counts samples near full scale and measures the energy of a window 
 Ring writer
 ~~~~~~~~~~~
 
-Frame i is written at ring_base + 32 (i mod 2^k), eight frames to an aligned 16-beat burst, so no burst crosses the ring end or a 4 KB line. The committed pointer advances on B responses only. The writer compares each burst with the protection pointer from the job sequencer and drops every burst that would overwrite a claimed frame. Dropped frames are counted, raise the overrun interrupt, and mark every open packet or queued job whose claim they touch with status OVERRUN.
+Frame i is written at ring_base + 32 (i mod 2^k), eight frames to an aligned 16-beat burst, so no burst crosses the ring end or a 4 KB line. The committed pointer advances on B responses only. The writer compares each burst with the protection pointer from the job sequencer and drops every burst that would overwrite a claimed frame. Dropped frames raise the overrun interrupt and mark every open packet or queued job whose claim they touch with status OVERRUN. A burst is always lost whole, so DROP_FRAMES adds eight frames for each burst that the writer refuses, finds no buffer for or has answered with an error.
 
 Detector
 ~~~~~~~~
@@ -219,9 +219,9 @@ At the postamble peak the sequencer computes M = t_post - t_pre in 1/256 samples
 - the corrected peak times t - sweep_delay a, where sweep_delay is the host-set peak shift per unit scale of a reference whose correlation peak moves with a frequency offset (a chirp). It is zero for references without that bias;
 - the input position of output 0, t_pre + (d0 - OSR Lpc)(1 + a).
 
-A job record holds these values, t_pre, t_post, the active channel mask, the status and a copy of every active configuration field and table bank select. Processing units read only the job record. The queue is four deep. A timeout, an overrun or a capture gap still creates a job, with its status and no processing, so the host sees it in the descriptor ring. A packet that closes while the queue is full is dropped, counted and reported, and its claim is released.
+A job record holds these values, t_pre, t_post, the active channel mask, the status and a copy of every active configuration field and table bank select. Processing units read only the job record. The queue is four deep. A timeout, an overrun or a capture gap still creates a job, with its status and no processing, so the host sees it in the descriptor ring. A packet that closes while the queue is full is dropped, counted in DROP_PACKETS and reported, and its claim is released.
 
-Jobs run one at a time in arrival order. A job starts when the head of the queue has a prefetched descriptor and the committed pointer covers every frame the job will read. Each open packet and queued job holds a ring claim, from its preamble minus the filter margin. The protection pointer is the oldest claim, and it advances block by block as the resampler finishes with the samples. A claim is released at abort, timeout, drop and completion.
+Jobs run one at a time in arrival order. A job starts when the head of the queue has a prefetched descriptor and the committed pointer covers every frame that its blocks will read. A job with the refinement pass also reads the postamble span, which ends about W_r samples after the postamble. It starts without waiting for that span, and the resampler waits on the committed pointer for those frames while the preamble span is processed. Each open packet and queued job holds a ring claim, from its preamble minus the filter margin. The protection pointer is the oldest claim, and it advances block by block as the resampler finishes with the samples. A claim is released at abort, timeout, drop and completion.
 
 Refinement pass
 ~~~~~~~~~~~~~~~
@@ -409,13 +409,13 @@ Errors and abort
    * - postamble not found in its window
      - job with NO_POSTAMBLE, no output, claim released, interrupt
    * - ring overrun
-     - frames dropped and counted, packets they touch complete with OVERRUN, interrupt
+     - frames dropped and counted in DROP_FRAMES, packets they touch complete with OVERRUN, interrupt
    * - framing error, FIFO overflow or TDM reset
      - gap counted, open packets complete with CAPTURE_GAP, interrupt
    * - AXI error on a job's traffic
      - the job stops issuing, drains what is outstanding, completes with AXI_ERROR
    * - AXI error on a ring write
-     - ring error interrupt, the frames count as dropped
+     - ring error interrupt, the frames count as dropped in DROP_FRAMES
    * - AXI error on a descriptor fetch
      - the sequencer halts with a global error until the host clears it, interrupt
    * - no descriptor when a job reaches the head
@@ -425,7 +425,7 @@ Errors and abort
    * - job watchdog expires
      - as abort, with TIMEOUT
    * - packet closes while the job queue is full
-     - packet dropped and counted, claim released, interrupt
+     - packet dropped and counted in DROP_PACKETS, claim released, interrupt
    * - refinement pass finds no usable peak, or a span or block read would start below frame 0
      - the job runs with its coarse times, counted in REFINE_NO_PEAK
    * - commit breaks a range rule
@@ -438,7 +438,7 @@ Known limits of this release
 
 Jobs run one at a time, so a short packet queued behind a long one waits for it, and its latency can exceed its own air time. Decoding two packets concurrently is later work.
 
-At the largest window and references the refinement pass takes longer than the air time of a short packet, so the latency target can be missed there. A correlation by transforms on eu_fft would be far faster and is described with eu_dop_refine.
+With the refinement pass, a job cannot complete before the last W_r fb samples of its postamble span have arrived, so a window set far above the commit rule's lower bound of OSR·Lg + 32 can make a short packet miss the latency target. At the lower bound the wait is shorter than the air time of one block, which is OSR·(N + Lg) samples.
 
 Unit details
 ------------
@@ -1037,7 +1037,7 @@ and disable and core reset in the middle of a packet (det_disable, det_reset).
 Job sequencer
 ~~~~~~~~~~~~~
 
-eu_job_seq turns detector events into jobs and runs them. It tracks the packets that the detector has open, estimates the Doppler scale when a postamble is found, keeps a four-entry job queue with a configuration snapshot per job, owns the ring claims that form the protection pointer, binds each job to a descriptor, runs the refinement pass on eu_dop_refine when the mode enables it, and schedules the blocks of the running job through the resampler, eu_cfo, eu_omp and the combiner. The sub-modules are eu_doppler_est (estimator), eu_mul_serial (its multiplier), eu_job_queue (records), eu_claims (protection pointer) and eu_blk_sched (block scheduler).
+eu_job_seq turns detector events into jobs and runs them. It tracks the packets that the detector has open, estimates the Doppler scale when a postamble is found, keeps a four-entry job queue with a configuration snapshot per job, owns the ring claims that form the protection pointer, binds each job to a descriptor, runs the refinement pass on eu_dop_refine when the mode enables it, and schedules the blocks of the running job through the resampler, eu_cfo, eu_omp and the combiner. The sub-modules are eu_pkt_track (open packets and their close), eu_doppler_est (estimator), eu_mul_serial (its multiplier), eu_job_queue (records), eu_job_ctrl (job control and completion), eu_claim_adv (claim advance), eu_claims (protection pointer) and eu_blk_sched (block scheduler).
 
 Packets
 ^^^^^^^
@@ -1060,12 +1060,12 @@ While a packet is open it collects the following:
 - ``health_i.gap``, which gives status CAPTURE_GAP;
 - a ring drop at or after its claim start, or any ``ring_error_i``, which gives status OVERRUN.
 
-DetPostamble closes the record with t_post and the value of ``cycle_i`` in the event's cycle (post_cycle). DetTimeout closes it with status NO_POSTAMBLE. DetDrop raises IrqQueueFull. A DetPreamble for a slot that is still open, or still closing, is refused and also raises IrqQueueFull. Closing takes 154 cycles at most, and the detector's events are at least one baseband sample (over a thousand cycles) apart, so this does not happen in normal operation.
+DetPostamble closes the record with t_post and the value of ``cycle_i`` in the event's cycle (post_cycle). DetTimeout closes it with status NO_POSTAMBLE. DetDrop raises IrqQueueFull. A DetPreamble for a slot that is still open, or still closing, is refused and also raises IrqQueueFull. Closing takes 154 cycles without the pass and 176 with it, and the detector's events are at least one baseband sample (over a thousand cycles) apart, so this does not happen in normal operation.
 
 Doppler estimate
 ^^^^^^^^^^^^^^^^
 
-At the close we run the estimator on the record's t_pre, t_post and snapshot. It uses the eu_div sequential divider twice (36 quotient bits each) and a digit-serial 40 by 40 bit multiplier (8-bit digits, registered partial products, 48-bit accumulator) eight times, and once more for the end of the postamble span when the pass is enabled. From the postamble event to the job being ready takes 154 cycles in simulation without the pass.
+At the close we run the estimator on the record's t_pre, t_post and snapshot. It uses the eu_div sequential divider twice (36 quotient bits each) and a digit-serial 40 by 40 bit multiplier (8-bit digits, registered partial products, 48-bit accumulator) eight times, and twice more when the pass is enabled, for the end of the postamble span and the start of the preamble span. From the postamble event to the job being ready takes 154 cycles in simulation without the pass and 22 more with it.
 
 .. list-table::
    :header-rows: 1
@@ -1103,10 +1103,13 @@ At the close we run the estimator on the record's t_pre, t_post and snapshot. It
    * - claim_end
      - floor(rs_start + (nblk·(N + Lg) - 1) · rs_step) + margin + 1, or with the pass enabled floor(t_post + (post_len + W_r) · ratio) + margin + 1 if that is later
      - frame index
+   * - preamble span start
+     - floor(t_pre - W_r · ratio), with the pass enabled
+     - frame index
 
 Both carrier steps describe the turn of the received carrier after mixing, which arrives at fc / (1 + a). The input step comes from the second division, so no 1/(1 + a) term is approximated. The steps wrap modulo one cycle. A step of 0.6 cycles is therefore held as -0.4 cycles, which is the same rotation. The margin in claim_end is ``ceil(rs_taps / 2) + 4`` frames, so claim_end is one past the last frame that the job reads. The job record carries the corrected t_pre and t_post, and the completion reports them.
 
-With the pass enabled, the claim end of a new job also covers the postamble span, computed from the sweep-corrected coarse t_post and ratio. The job starts only when the committed pointer is past it, so the pass never waits for the ring writer. Because the detector finds the postamble only after its last sample, this holds the start back by about W_r fb samples more than for a job without the pass, and the latency figure must count it. After the recomputation claim_end describes the block reads again.
+With the pass enabled, the claim end of a new job also covers the postamble span, computed from the sweep-corrected coarse t_post and ratio, so the writer cannot overwrite a frame of the span before the pass reads it. The job does not wait for the committed pointer to pass that end (see "Job start" below). After the recomputation claim_end describes the block reads again.
 
 The interval is usable when M < 2^31 and 128·L_nom <= M < 512·L_nom, that is, when the ratio lies between 1/2 and 2. Otherwise the job gets status NO_POSTAMBLE and no estimate. The detector's postamble window keeps M within about 1% of 256·L_nom, so this only catches a corrupted event.
 
@@ -1133,13 +1136,15 @@ Against exact rational arithmetic the results are within these bounds (2^-33 is 
      - the t_pre bound + \|d0 - OSR·Lpc\| · 2^-33 samples
    * - claim_end
      - floor of the last input position within the rs_start bound + OSR · (nblk·(N + Lg) - 1) · 2^-33
+   * - preamble span start
+     - exact for the t_pre and ratio of the record
 
 Note that the design needs d0 >= OSR·Lpc. With a smaller d0 the first block window opens before the claim start, and the first frames of the window are not protected.
 
 Job record and queue
 ^^^^^^^^^^^^^^^^^^^^
 
-A closed packet becomes an ``eu_job_t`` record with the next tag. Its status is decided in this order: NO_POSTAMBLE (timeout or unusable interval), OVERRUN, CAPTURE_GAP, OK. The queue holds four records, and the running job stays at its head until its completion is acknowledged. A packet that closes while four jobs are held is dropped, raises IrqQueueFull and releases its claim. eu_regs can count these pulses.
+A closed packet becomes an ``eu_job_t`` record with the next tag. Its status is decided in this order: NO_POSTAMBLE (timeout or unusable interval), OVERRUN (also for a first block that would read below frame 0 without a pass, see "Start of capture"), CAPTURE_GAP, OK. The queue holds four records, and the running job stays at its head until its completion is acknowledged. A packet that closes while four jobs are held is dropped, raises IrqQueueFull and releases its claim. eu_regs counts the IrqQueueFull pulses in DROP_PACKETS, so a DetDrop and a refused preamble count there as well. The three causes leave the sequencer as one pulse, and a packet dropped for a full queue in the same cycle as one of the other two counts once.
 
 The record fields that differ from a plain copy are:
 
@@ -1187,9 +1192,11 @@ Job start
 The head job starts when all of these hold:
 
 - ``desc_valid_i`` is set and ``desc_error_i`` is clear;
-- its status is not OK, or ``commit_ptr_i > claim_end`` held in the cycle before.
+- its status is not OK, or, without the pass, ``commit_ptr_i > claim_end`` held in the cycle before, or, with the pass, ``commit_ptr_i > floor(t_post) + ceil(rs_taps / 2) + 5`` held in the cycle before (the block reads' end, without the postamble span).
 
-The sequencer compares a registered copy of ``commit_ptr_i``, so the port never reaches ``desc_take_o`` through the compare. The pointer only grows, so the copy can delay a start by one cycle but never allow an early one. In the start cycle ``desc_take_o`` is asserted and the descriptor's scratch address and size are copied into the record. ``job_active_o`` is set from the next cycle until the job leaves the queue. A head job that is ready except for a descriptor raises IrqNoDesc once and keeps its claim. A job whose status is not OK goes straight to completion and issues no block command. A job with the pass whose preamble span would start below frame 0 goes to its first block at the start (see below).
+A job with the pass therefore starts about W_r fb samples earlier than its claim end would allow. Its preamble span is read and correlated while the writer commits the rest of the postamble span, and the resampler's reads of that span wait on the committed pointer. The latency from the postamble event is then about the time for the last W_r samples to arrive plus the work on the postamble span, the peak search, the snapshots and the blocks.
+
+The sequencer compares a registered copy of ``commit_ptr_i``, so the port never reaches ``desc_take_o`` through the compare. The pointer only grows, so the copy can delay a start by one cycle but never allow an early one. In the start cycle ``desc_take_o`` is asserted and the descriptor's scratch address and size are copied into the record. ``job_active_o`` is set from the next cycle until the job leaves the queue. A head job that is ready except for a descriptor raises IrqNoDesc once and keeps its claim. A job whose status is not OK goes straight to completion and issues no block command. A job with the pass whose preamble span would read below frame 0 skips the pass, and a job whose first block would read below frame 0 completes with OVERRUN (see "Start of capture" below).
 
 Refinement pass
 ^^^^^^^^^^^^^^^
@@ -1199,7 +1206,7 @@ When the snapshot of the head job has ``refine_enable`` set, the job does not go
 - We offer ``refine_req_valid_o`` from the cycle after the start and hold it until ``refine_req_ready_i``. The pass reads the job record on ``job_o``, which still carries the coarse values and does not change until the pass answers.
 - The pass answers exactly once on ``refine_rsp_valid_i`` for every request it took, also after an abort.
 - On RefineOk we run the estimator again on the refined t_pre and t_post and write its results into the head record: t_pre, t_post, ratio, rs_step, rs_start, both carrier steps, claim_end and the block step. The claim advance restarts from the new rs_start, and the job goes to its first block.
-- On RefineNoPeak the coarse values stay and the job goes to its first block. ``refine_no_peak_o`` pulses once, and eu_regs counts the pulses in REFINE_NO_PEAK. A recomputed interval outside 1/2 to 2 of L_nom, or a recomputed rs_start below half the prototype (see below), is treated in the same way.
+- On RefineNoPeak the coarse values stay and the job goes to its first block. ``refine_no_peak_o`` pulses once, and eu_regs counts the pulses in REFINE_NO_PEAK. A recomputed interval outside 1/2 to 2 of L_nom, or a recomputed rs_start whose first block would read below frame 0 (see below), is treated in the same way.
 - On RefineAxiError the job completes with AXI_ERROR and no block. On RefineAborted it completes with ABORTED.
 
 No block command is offered while the pass or the recomputation runs.
@@ -1208,16 +1215,17 @@ The refined times come from spans that the resampler reads with the coarse scale
 
 The closing packets and the recomputation share the estimator. A closing packet has priority, and the recomputation starts when no slot is closing and the estimator is free. Without a closing packet, the recomputation takes 151 cycles from the answer of the pass until the block schedule starts.
 
-**Start of capture.** Span and block positions are unsigned, so a read that would start below frame 0 wraps to a frame near 2^48, and the resampler then waits for ever on the committed pointer. The resampler's first read for a position p is floor(p) - floor((T - 1) / 2) with a prototype of T taps, and the preamble span starts at p = t_pre - W_r·ratio. Two rules keep a job with the pass out of that wait. They use the sweep-corrected coarse t_pre of the job record, which is also the time the pass reads, and the snapshot's ``refine_win`` (W) and ``rs_taps`` (T):
+**Start of capture.** Span and block positions are unsigned, so a read that would start below frame 0 wraps to a frame near 2^48, and the resampler would then wait for ever on the committed pointer. The resampler's first read for a position p is floor(p) - floor((T - 1) / 2) with a prototype of T taps. Three rules keep every job out of that wait. They use the job record, which holds the values that the pass and the blocks read, with W the snapshot's ``refine_win`` limited to RefineWinMax and T its ``rs_taps``:
 
-- The job skips the pass when ``floor(t_pre) - W - ceil(W/64) - floor(T/2) - 1 < 0``. It issues no request, keeps its coarse values, pulses ``refine_no_peak_o`` once and goes to its first block.
-- After RefineOk, the refined values are dropped when the recomputed rs_start has ``floor(rs_start) < floor(T/2)``. The job then continues as on RefineNoPeak.
+- The job skips the pass when the preamble span would read below frame 0, that is when floor(t_pre - W·ratio) - floor((T - 1) / 2) < 0 for the sweep-corrected coarse t_pre and ratio. It issues no request, keeps its coarse values, pulses ``refine_no_peak_o`` once and goes to its first block.
+- After RefineOk, the refined values are dropped when floor(rs_start) - floor((T - 1) / 2) < 0 for the recomputed rs_start. The job then continues as on RefineNoPeak.
+- A job whose first block would read below frame 0, floor(rs_start) - floor((T - 1) / 2) < 0 for the rs_start it runs with, completes with status OVERRUN and no block, because the ring does not hold those samples. Without the pass, or with the pass skipped, the status is set when the packet closes, so the claim goes at the close and ``refine_no_peak_o`` does not pulse. With the pass, the rule is applied when the pass leaves the coarse values, after the pulse.
 
-W + ceil(W/64) bounds W·ratio for coarse scales up to 1/64, and the last frame covers the rounding of the span start. For example, with W = 160 and T = 64 the pass runs when the corrected preamble lies at frame 196 or later. The watchdog, the claim and the block schedule of a job that keeps its coarse values are as for any other job.
+The estimator computes t_pre - W·ratio with its multiplier when it closes a packet with the pass enabled, so the first rule is exact for every ratio from 1/2 to 2. For example, with W = 160, T = 64 and a ratio of 1, the pass runs when the corrected preamble lies at frame 191 or later. With d0 >= OSR·Lpc the first block starts after the preamble span, so a first block below frame 0 implies a skipped pass, and the OVERRUN after a pass needs a smaller d0.
 
-A frame index with the top bit set counts as below frame 0 in both rules, because real indices stay below 2^47 and such a value comes from a sweep correction that went below zero. The first flag is registered from the estimator's corrected t_pre when the packet closes and is queued with the record. The second is registered from the recomputed rs_start, which is settled several cycles before the estimator finishes, so neither rule adds a cycle.
+A frame index with the top bit set counts as below frame 0 in every rule, because real indices stay below 2^47 and such a value comes from a sweep correction that went below zero. The flags of the first and the third rule are registered from the estimator's outputs when the packet closes and are queued with the record. The second is registered from the recomputed rs_start, which is settled several cycles before the estimator finishes, so no rule adds a cycle. The resampler asserts in simulation that no read starts below frame 0.
 
-The first rule holds only for coarse scales up to 1/64, the same bound that the widened claim relies on. The detector's postamble window admits \|a\| up to about 0.01 + post_margin / L_nom, so with ``post_margin`` above about 0.56% of L_nom a span can still start below frame 0. The resampler asserts in simulation that no read starts below frame 0. In silicon such a job waits in the pass until the watchdog or a host abort ends it, and with ``job_watchdog`` at 0 it waits for ever.
+The widened claim (see Packets) covers W·ratio only for coarse scales up to 1/64. The detector's postamble window admits \|a\| up to about 0.01 + post_margin / L_nom, so with ``post_margin`` above about 0.56% of L_nom the first frames of a preamble span can lie below the claim start, where the ring writer does not protect them.
 
 .. list-table::
    :header-rows: 1
@@ -1362,11 +1370,11 @@ The unit tests drive eu_job_seq at its ports with four stub stages that answer a
    * - seq_reset
      - core reset in mid-job, nothing offered across reset, a preamble in the first cycle after it
    * - seq_refine
-     - 60 random jobs per seed, two thirds with the pass. The coarse record and the record at the first block are checked against exact rationals, including the residual sweep correction, the postamble span in claim_end and a refined interval of exactly 256·L_nom giving a zero scale. No block before the answer, one request per job with the pass and none without, RefineNoPeak keeps the coarse record and pulses once, and the completion reports the refined values. Nine more jobs per seed sit at the start of capture, one frame below and exactly at the limit of each rule, without and with a sweep correction of up to about 2,600 frames, and once with a refined rs_start below frame 0. The test decides both rules from its own exact values and refuses a case whose rounding bound crosses a frame edge. Below the first limit the job makes no request, keeps the coarse record and pulses once, and below the second it keeps the coarse record after RefineOk and pulses once.
+     - 60 random jobs per seed, two thirds with the pass. The coarse record and the record at the first block are checked against exact rationals, including the residual sweep correction, the postamble span in claim_end and a refined interval of exactly 256·L_nom giving a zero scale. No block before the answer, one request per job with the pass and none without, RefineNoPeak keeps the coarse record and pulses once, and the completion reports the refined values. 26 more jobs per seed sit at the start of capture, one frame below and exactly at the limit of each rule. They are taken without and with a sweep correction of up to about 2,600 frames, at ratios near 1 and from 1/2 to 2, with the first block after t_pre and ahead of it, and once with a refined rs_start below frame 0. The test decides every rule from its own exact values and refuses a case whose rounding bound crosses a frame edge. Below the span limit the job makes no request, keeps the coarse record and pulses once. Below the refined start limit it keeps the coarse record after RefineOk and pulses once. Below the block start limit it completes OVERRUN with no block and no claim left, with the status in the queued record when it cannot refine and after the pass otherwise.
    * - seq_refine_stop
      - host abort while the pass runs and before it takes the request, watchdog during the pass, AXI error from the pass, abort while an AXI error answer is on its way, watchdog and abort during the recomputation. Each ends with the expected status, no block, no claim and an idle pass, and the next job completes with every block.
    * - seq_refine_claims
-     - burst-aligned widened claim of open and queued packets against the claim formula, job start held until the committed pointer passes the postamble span at scale 1 and 1.005, the claim moving to the next widened claim at completion, and no widening without the pass
+     - burst-aligned widened claim of open and queued packets against the claim formula, claim end covering the postamble span at scale 1 and 1.005, job start held until the committed pointer passes the block reads' end and not longer, the claim moving to the next widened claim at completion, and no widening without the pass
    * - regs_refine
      - the W_r commit rule at OSR·Lg + 32 and one below at OSR 2 and 4, at 1,024 and 1,025, the ring-fit limit and one frame over, the sweep term, the rule ignored while the pass is disabled, shadow and active read-back, and the REFINE_NO_PEAK counter
 
@@ -1425,7 +1433,7 @@ Ports
      - span request of the refinement pass (``eu_rs_span_t``)
    * - ``point_valid_o``, ``point_ready_i``, ``point_o``
      - out, in, out
-     - resampled points of the open span, in order (``eu_rs_point_t``)
+     - resampled points of the open span when it is streamed, in order (``eu_rs_point_t``)
    * - ``span_done_o``, ``span_error_o``
      - out
      - one pulse per span, with the span's AXI error flag
@@ -1540,9 +1548,13 @@ group's writes and B responses at the end.
 Refinement spans
 ^^^^^^^^^^^^^^^^
 
-Besides block commands, the resampler takes span requests (``eu_rs_span_t``) from eu_dop_refine. A span is processed like a block, with the request's ``start``, ``step`` and ``count`` in place of the job's ``rs_start``, ``rs_step`` and N + Lg, the request's ``cd_step_in`` for the carrier ramp and its ``rot_origin`` in place of t_pre >> 8 as the ramp origin. The ring reads, the window, the rotation ahead of the filter, the prototype bank and the taps are those of the block pass. The outputs do not go to scratch. Each output position of all eight channels becomes one ``eu_rs_point_t`` in a queue of four, and a credit per place keeps the filter from starting an output that the queue could not hold. The last point carries ``last``, and ``span_done_o`` follows once every point has been taken and every ring read has returned, with ``span_error_o`` set if one of the reads answered with an error.
+Besides block commands, the resampler takes span requests (``eu_rs_span_t``) from eu_dop_refine. A span is processed like a block, with the request's ``start``, ``step`` and ``count`` in place of the job's ``rs_start``, ``rs_step`` and N + Lg, the request's ``cd_step_in`` for the carrier ramp and its ``rot_origin`` in place of t_pre >> 8 as the ramp origin. The ring reads, the window, the rotation ahead of the filter, the prototype bank and the taps are those of the block pass. The request's ``to_scratch`` chooses where the outputs go.
 
-A span does not touch the job's position register, so a span between two blocks leaves the next block where the previous one ended. The positions inside a span are exact, as in a block. A block command takes precedence when both arrive together, and ``span_ready_o`` is low while anything runs and while ``abort_i`` is high. An abort during a span drops the queued points and drains the reads as in a block. A span must have 1 to 16,384 points.
+With ``to_scratch`` clear, the outputs are streamed. Each output position of all eight channels becomes one ``eu_rs_point_t`` in a queue of four, and a credit per place keeps the filter from starting an output that the queue could not hold. The last point carries ``last``, and ``span_done_o`` follows once every point has been taken and every ring read has returned, with ``span_error_o`` set if one of the reads answered with an error.
+
+With ``to_scratch`` set, no point is produced and the store unit writes the span as it writes a block. Output j of channel h goes to ``base + h stride + 4 j`` for every channel h in the request's ``chan_mask``, in the sample format, rounding and saturation of the block outputs. The writes follow the burst rules of the block pass, one 16-beat burst per channel and group of 64 outputs, with the strobes of the last beat limited to the span. ``base`` and ``stride`` must be multiples of 256 bytes, so no burst crosses a 4 KB line, and this is asserted in simulation. The refinement arrays of the scratch layout (channel c at 512 + c S_span) meet it whenever the scratch area is aligned to 256 bytes, which the block arrays need for the same reason. ``span_done_o`` follows once every ring read has returned and every write has its B response, and ``span_error_o`` is set with it if a read or a write answered with an error. A write that answered with an error does not stop the span.
+
+A span of either kind does not touch the job's position register, so a span between two blocks leaves the next block where the previous one ended. The positions inside a span are exact, as in a block. A block command takes precedence when both arrive together, and ``span_ready_o`` is low while anything runs and while ``abort_i`` is high. An abort during a span drops the queued points, or for a span written to scratch finishes only the burst already started, and then drains the reads and writes as in a block before ``span_done_o``. A span must have 1 to 16,384 outputs, and the store's output and group counters are sized for that limit.
 
 Abort
 ^^^^^
@@ -1691,13 +1703,14 @@ reuses the bench that the ``rs_poly`` test builds.
 Doppler refinement
 ~~~~~~~~~~~~~~~~~~
 
-eu_dop_refine runs the refinement pass of a job (see "Refinement pass" under "Jobs and the Doppler scale"). eu_job_seq starts it with the job at the head of the queue and takes back the refined preamble and postamble times. The unit asks the resampler for spans of the ring at step 1 + a, correlates every active hydrophone against the stored 8-bit reference on eight complex MAC lanes, keeps the hydrophone-summed profile of each span, finds the same-path peaks and interpolates them to 1/256 sample. It reads the references through a port of the detector's reference banks and has no memory port of its own.
+eu_dop_refine runs the refinement pass of a job (see "Refinement pass" under "Jobs and the Doppler scale"). eu_job_seq starts it with the job at the head of the queue and takes back the refined preamble and postamble times. For each span the unit has the resampler write the span of every active hydrophone to the job's scratch area, at step 1 + a, and correlates each hydrophone against the stored 8-bit reference by forward and inverse transforms on eu_fft. It sums the powers of the hydrophones into one profile per span, finds the same-path peaks, correlates the nine lags around each peak again on MAC lanes, exactly, and interpolates the peaks to 1/256 sample. It reads the references through a port of the detector's reference banks, uses port A of eu_fft and has a read and a write port to scratch.
 
-The unit is built from four modules:
+The unit is built from these modules:
 
-- ``eu_dr_mac``, the correlator, with eight lanes (one per hydrophone) over a chunk of up to 128 lags;
-- ``eu_dr_profile``, the power stage, the two profile memories and the peak search (alignment, path choice and the two ±2 neighbourhoods);
+- ``eu_dr_xcorr``, the correlation by transforms, with ``eu_dr_xrd``, ``eu_dr_xwr``, ``eu_dr_xmul`` and ``eu_dr_xpow`` (see Correlation by transforms);
+- ``eu_dr_profile``, the channel sum, the two profile memories and the peak search (alignment, path choice and the two ±2 neighbourhoods);
 - ``eu_dr_isqrt``, the pipelined square root that turns profile powers into amplitudes for the alignment;
+- ``eu_dr_snap``, the snapshot correlator: ``eu_dr_mac`` with eight lanes (one per hydrophone) over a chunk of up to 16 lags, and the prefetch of the reference;
 - ``eu_dr_fine``, the fine timing over the hydrophones. Its grid and parabola are ``eu_fine_grid``, the module that the detector's ``eu_det_fine`` also uses, with the fractional-delay table (``eu_det_fd_rom``) and an ``eu_div`` divider.
 
 Ports
@@ -1711,7 +1724,7 @@ Ports
      - Description
    * - ``job_i``
      - in
-     - job record of the head job. The unit takes ``t_pre``, ``t_post`` (coarse, sweep bias removed), ``ratio``, ``cd_step_in``, ``chan_mask`` and the mode fields ``pre_len``, ``post_len``, ``pre_bank``, ``post_bank`` and ``refine_win`` at the start.
+     - job record of the head job. The unit takes ``t_pre``, ``t_post`` (coarse, sweep bias removed), ``ratio``, ``cd_step_in``, ``chan_mask``, ``scratch_base`` and the mode fields ``pre_len``, ``post_len``, ``pre_bank``, ``post_bank`` and ``refine_win`` at the start. The record must not change until the response.
    * - ``start_valid_i``, ``start_ready_o``
      - in, out
      - start of a pass, ready only while the unit is idle
@@ -1729,18 +1742,35 @@ Ports
      - span request to the resampler (``eu_rs_span_t``)
    * - ``point_valid_i``, ``point_ready_o``, ``point_i``
      - in, out, in
-     - resampled points of the open span (``eu_rs_point_t``), all eight hydrophones
+     - resampled points of an open snapshot span (``eu_rs_point_t``), all eight hydrophones
    * - ``span_done_i``, ``span_error_i``
      - in
-     - end of the open span after its last ring read has returned, with its AXI error flag
+     - end of the open span after its last ring read and, for a span to scratch, its last B response, with its AXI error flag
    * - ``ref_req_o``, ``ref_rsp_i``
      - out, in
      - reads of the detector's reference banks (``eu_ref_rd_req_t``, ``eu_ref_rd_rsp_t``)
+   * - ``fft_req_o``, ``fft_rsp_i``
+     - out, in
+     - client port of eu_fft (``eu_fft_req_t``, ``eu_fft_rsp_t``), port A in the block
+   * - ``rd_req_o``, ``rd_rsp_i``
+     - out, in
+     - scratch reads of the correlation (``eu_mem_req_t``, ``eu_mem_rsp_t``), AXI port MemDrRd
+   * - ``wr_req_o``, ``wr_rsp_i``
+     - out, in
+     - scratch writes of the correlation, AXI port MemDrWr
+
+Every request, response and memory type is a type parameter, with the types above as defaults.
 
 Sequence and status
 ^^^^^^^^^^^^^^^^^^^
 
-The unit works through the preamble chunks, the postamble chunks, the peak search, the preamble snapshot and its fine timing, and then the postamble snapshot and its fine timing. A snapshot is a chunk of nine lags that starts four lags before the chosen peak. Every span request carries the chunk's start, the coarse ratio as its step, ``cd_step_in``, the integer part of the whole span's start as the rotation origin, and the channel mask. Masked hydrophones enter the lanes as zero.
+At the start the unit takes W = min(``refine_win``, RefineWinMax) and the scratch arrays from ``scratch_base`` with the layout functions of ``eu_pkg`` (``eu_off_refine_span``, ``eu_refine_span_stride``, ``eu_off_refine_spec``, ``eu_refine_nf_log2``). It then works through these steps:
+
+1. For the preamble and then the postamble span, it gives ``eu_dr_xcorr`` one command (``nf_log2`` = eu_refine_nf_log2(L, W), the span array and the spectrum array) and the resampler one span request with ``to_scratch`` set: the whole span from t_c - W (1 + a), L + 2 W outputs, ``base`` the array of channel 0 and ``stride`` the span stride. The correlation computes the reference spectrum while the span is written. Once ``span_done_i`` comes without an error, the unit tells the correlation that the span is ready, and it waits for the correlation's done. The powers of every channel and lag go to ``eu_dr_profile`` as they come.
+2. The peak search on both profiles.
+3. The preamble snapshot and its fine timing, then the postamble snapshot and its fine timing. A snapshot is a span request without ``to_scratch`` for L + 8 points that start four lags before the chosen peak. The points stream to the lanes, which give the exact correlation of the nine lags.
+
+Every span request carries the coarse ratio as its step, ``cd_step_in``, the integer part of the whole span's start as the rotation origin, and the channel mask. Masked hydrophones are not written and enter the lanes as zero. The reference port belongs to the correlation from its command to its done, and to the snapshot lanes otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1752,35 +1782,185 @@ The unit works through the preamble chunks, the postamble chunks, the peak searc
      - both peaks found
      - refined
    * - ``RefineNoPeak``
-     - W_r below 4, an empty channel mask, or an alignment that leaves no candidate lag
+     - W below 4, an empty channel mask, or an alignment that leaves no candidate lag
      - coarse
    * - ``RefineAborted``
      - ``abort_i`` during the pass
      - coarse
    * - ``RefineAxiError``
-     - a span ends with ``span_error_i``
+     - a span ends with ``span_error_i``, or the correlation ends with its error flag
      - coarse
 
-After an abort or an error the unit requests no further span, drops the points of the open span, waits for its ``span_done_i`` and then responds. A window above RefineWinMax is used as RefineWinMax. The unit does not remove the residual sweep bias, which eu_job_seq takes out when it recomputes the scale.
+After an abort or an error the unit requests no further span, stops the correlation, drops the points of an open snapshot span, and responds once the open span has its ``span_done_i`` and the correlation its done. The unit does not remove the residual sweep bias, which eu_job_seq takes out when it recomputes the scale.
 
 Correlation engine
 ^^^^^^^^^^^^^^^^^^
 
-We correlate on MAC lanes and process the lags in chunks of K = 128. A whole span of eight channels (up to 6,144 points of 256 bits, 1.5 Mbit) does not fit the RAM budget, and neither do complex accumulators for every lag of every channel (2,049 × 8 × 74 bits, 1.2 Mbit). A chunk needs accumulators for its own lags only, so the resampler replays the span once per chunk.
+The lag profile comes from the correlation by transforms below, which reads every span from scratch once and needs no memory for the lags in the unit. The MAC lanes are kept for the snapshots only, because the fine timing interpolates between the complex correlations of neighbouring lags, and the lanes give them exactly for given lags. With the fine timing on exact values, the refined times follow exactly from the chosen lags, and the transform rounding can move only a lag choice between candidates that are closer than its error.
 
-For a chunk whose first lag is l0 (span index, 0 is lag -W_r) the unit requests L + K' - 1 points from span index l0 on, where K' is the number of lags in the chunk. Point n meets chunk lag k with reference sample j = n - k, and only 0 <= j < L adds. Each point is held while the lanes step through the chunk's lags, one lag a cycle, all eight hydrophones at once. The last K reference samples sit in a small ring that is written once per point, so the detector's port is read once per point. A lag is finished at j = L - 1 and goes to the power stage, so at most one lag finishes per point. A point takes max(K', 24) cycles of the lanes.
+``eu_dr_profile`` sums the channel powers by a read, modify and write of the profile memory. The first channel's power of a lag is written, and each later channel's power is added to the stored word. The memory has one port, so a power is not taken in the cycle in which a sum is written back, and the stream runs at one power per two cycles. The add pipeline never holds the same lag twice, because the stream gives the lags of one channel in order and the next channel's lags start over from 0 only after 2 W + 1 of them.
 
-Every chunk reads L + K' - 1 + T frames of the ring at T taps. At W_r = 1,024 and L = 4,096 the span is therefore read 17 times, about 73,000 frames (2.3 MB) per span instead of 6,200 frames. At one point per 128 cycles that is 0.25 bytes a cycle, far below the capacity of the port. The claim of the job covers the spans for the whole pass.
+The snapshot lanes (``eu_dr_mac``) hold a point while they step through the nine lags, one lag a cycle and all eight hydrophones at once. Point n meets lag k with reference sample j = n - k, and only 0 <= j < L adds. The last 16 reference samples sit in a small ring that is written once per point, so the detector's port is read once per point, and a lag is finished at j = L - 1. A point takes nine cycles of the lanes, which the resampler's rate of one point per 2T cycles hides.
+
+Correlation by transforms
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``eu_dr_xcorr`` computes the lag correlations of one span with transforms on eu_fft instead of MAC lanes. The resampler writes the span of every active channel to the job's scratch area, the unit reads each channel back once, and for every channel it runs one forward and one inverse transform of Nf = 2^nf_log2 points. The reference spectrum is computed once per span and kept in scratch. The unit uses port A of eu_fft while the pass runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
+     - in, out, in
+     - one span (``eu_dr_xcorr_cmd_t``), ready only while the unit is idle
+   * - ``span_ready_i``
+     - in
+     - level, the span array is in scratch and every write to it has its B response
+   * - ``abort_i``
+     - in
+     - job abort
+   * - ``power_valid_o``, ``power_ready_i``, ``power_o``
+     - out, in, out
+     - one power per channel and lag (``eu_dr_power_t``)
+   * - ``done_o``, ``error_o``
+     - out
+     - one pulse per command, after the last power is taken and every transform and burst of the command has finished, with ``error_o`` when a read or write was answered SLVERR or DECERR
+   * - ``fft_req_o``, ``fft_rsp_i``
+     - out, in
+     - client port of eu_fft
+   * - ``rd_req_o``, ``rd_rsp_i``
+     - out, in
+     - read-only burst port (AR and R only)
+   * - ``wr_req_o``, ``wr_rsp_i``
+     - out, in
+     - write-only burst port (AW, W and B only)
+   * - ``ref_req_o``, ``ref_rsp_i``
+     - out, in
+     - reads of the detector's reference banks
+
+The steps for one span are:
+
+- The reference r(k), k = 0 to L - 1, is read from the detector's table, zero-padded to Nf and transformed. The result R is rounded to the scratch sample format and written to the spectrum array. This step does not need the span, so it runs while the resampler still writes.
+- After ``span_ready_i``, the span y_h(j), j = 0 to L + 2 W - 1, of each active channel is read, zero-padded to Nf and transformed forward. Words past the span in its last beat are replaced by zeros.
+- Each bin Y(k) of the forward result is multiplied by conj(R(k)), with R read back from scratch in bin order, and the rounded product is the input of the inverse transform.
+- Inverse point m, m = 0 to 2 W, is c_h(m - W). Because Nf >= L + 2 W, the circular correlation does not wrap into these points. The unit emits \|c_h\|^2 with ``lag = m``, ``first`` on the lowest channel of the mask and ``last`` on m = 2 W of the highest channel. The points above 2 W are taken at full rate and dropped.
+
+Channels are processed in ascending order and in pairs, with the commands forward h, forward h', inverse h, inverse h'. The engine loads each transform while it unloads the transform granted two before it, so the input of inverse h is formed from the output of forward h as that output streams out, and the butterfly never waits for a load. A last unpaired channel runs forward and inverse back to back. The order relies on eu_fft granting no other client while a command runs, which holds in the block because eu_cfo, the other user of port A, and eu_omp on port B are both idle until the job's first block. A transform of the other port granted between a forward and its inverse could leave the inverse waiting for a grant that needs the forward result to drain first. The product stage holds a queue entry for every point it has accepted, so it takes the forward output without regard to the engine's input handshake. The engine accepts every queued product, because those points have already been read out of the buffer that the inverse loads into.
+
+Number formats
+""""""""""""""
+
+Every exponent is tracked, so that a power comes out in units of the exact integer correlation (16-bit samples times 8-bit references).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Value
+   * - reference input
+     - 8-bit I and Q, sign-extended to the 18-bit input
+     - r(k)
+   * - span input
+     - 16-bit I and Q, sign-extended to the 18-bit input
+     - y_h(j)
+   * - reference spectrum in scratch
+     - 16-bit I and Q, the 18-bit result rounded by 2 bits (halves up) and clamped
+     - R = word · 2^(e_R + 2)
+   * - product
+     - 18 x 16-bit products summed in 35 bits, rounded by 15 bits (halves up) and clamped to 18 bits
+     - Y conj(R) = input · 2^(e_Y + e_R + 17)
+   * - inverse result
+     - 18-bit I and Q
+     - c_h(m - W) = point · 2^E with E = e_X + e_Y + e_R + 17 - nf_log2
+   * - power
+     - exponent p + 2E with p the leading one of I^2 + Q^2, 24-bit mantissa truncated
+     - mant · 2^(exp - 23)
+
+Here e_R, e_Y and e_X are the ``out_exp`` values of the reference, forward and inverse transforms. The product shift of 15 bits keeps every product inside 18 bits, because the engine keeps its results below 2^17 and the stored spectrum is below 2^15. A power below 1 is given as zero (``exp`` = PowZeroExp), and so is an all-zero point.
+
+Scratch and memory traffic
+""""""""""""""""""""""""""
+
+The unit uses the refinement arrays of the scratch area as given in the interface specification (Scratch layout): the span of channel h at ``span_base + h span_stride`` and the spectrum of Nf words at ``spec_base``. Both are 256-byte aligned, so every burst is an INCR burst of up to 16 beats that starts on a 256-byte boundary and never crosses 4 KB.
+
+- Reads go through a 64-beat queue (an ``eu_ram_1r1w`` behind ``eu_fifo``), and a read burst is requested only when the queue has room for all its beats, so up to four bursts are in flight. The reads follow the engine's load order: the spans of both channels of a pair, then the spectrum twice.
+- The spectrum is written through a 32-beat queue, and a write burst is requested only when all its beats are queued.
+- The spectrum is read back only after every write to it has its B response, because the read and write ports give no order between them.
+
+For n active channels a span costs 4 (L + 2 W) n bytes of span reads, 4 Nf n bytes of spectrum reads and 4 Nf bytes of spectrum writes. At Nf = 8,192 with eight channels that is 0.5 MB in about 0.25 M cycles, well within the port's capacity.
+
+Abort and errors
+""""""""""""""""
+
+After ``abort_i``, or once a read or write is answered SLVERR or DECERR, the unit requests no new burst, transform or reference read and emits no more powers. A transform command that is already raised is kept until it is granted. Every granted transform is then fed zeros for its remaining input, and every result is taken and dropped. The unit waits for the R beats and B responses of every burst in flight, sends the W beats of every write burst whose AW was accepted, and then pulses ``done_o``. Beats of a write burst that was never requested are dropped at the next command.
+
+Cycle cost
+""""""""""
+
+With n active channels and T the cycles of one back-to-back transform (1.75 Nf + 100, see FFT engine, Measured figures), the unit needs about ::
+
+   Nf + 2 n T + Nf
+
+cycles after ``span_ready_i``: the first forward load, the 2 n transforms on the butterfly and the unload of the last inverse. An odd n adds about Nf, because the last inverse loads while the butterfly has nothing to compute. The reference spectrum adds nothing to this when the span is ready at least Nf + T cycles after the command, because it then runs while the resampler writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles after span ready
+     - Measured by
+   * - L = 4,096, W = 1,024, Nf = 8,192, eight channels
+     - 246,948 (formula 247,360)
+     - ``dr_xcorr``, seed 1
+   * - L = 64, W = 4, Nf = 128, one channel
+     - 946
+     - ``dr_xcorr``, seed 1
+
+Against the 9.17 M cycles of the MAC lanes per span at this size, the transforms are 37 times faster.
+
+The test ``dr_xcorr`` compares every power with the exact integer correlation and allows an error of 2^-10 of the channel's largest power, plus 1e-3 of the power itself, plus 1. The largest error over its three seeds is 5.1e-4 of the channel's largest power, found on a noise-only channel at Nf = 8,192, where the profile has no dominant peak.
+
+Storage
+"""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Shape
+     - Bits
+     - Wrapper
+   * - read queue
+     - 64 × 128 bits
+     - 8,192
+     - ``eu_ram_1r1w`` in ``eu_fifo``
+   * - write queue
+     - 32 × 128 bits
+     - 4,096
+     - flops
+   * - reference, product and power queues
+     - 8 × 16, 8 × 36 and 8 × 45 bits
+     - 776
+     - flops
+
+The modules are ``eu_dr_xcorr`` (commands, engine port, exponents and completion), ``eu_dr_xrd`` (span and spectrum reads), ``eu_dr_xwr`` (spectrum writes), ``eu_dr_xmul`` (spectrum product) and ``eu_dr_xpow`` (powers).
 
 Number formats
 ^^^^^^^^^^^^^^
 
-- The correlation is exact: 16-bit samples times 8-bit references, summed over up to 4,096 terms in 37 bits.
-- The power of a lag is the exact sum of 16 squares (78 bits), kept as a 7-bit exponent (the position of the leading one) and a 24-bit mantissa with the leading one at bit 23, truncated. A word compares as its value. The profile RAM leaves the leading one implicit (see Storage).
+- A channel power comes from ``eu_dr_xcorr`` as a 7-bit exponent and a 24-bit mantissa with the leading one at bit 23, in units of the exact integer correlation, and zero as the exponent code PowZeroExp (127). A word compares as its value.
+- The channel sum aligns the smaller of two words to the larger exponent (mantissa bits shifted out are dropped), adds the mantissas, shifts the sum right by one place with the exponent raised by one when it carries, and truncates. Over eight channels the truncation moves a profile entry by less than 8 · 2^-23 of its value. The profile RAM leaves the leading one implicit (see Storage).
 - For the alignment each profile is scaled to a 48-bit fraction of its own largest entry, and a 24-bit integer square root gives the amplitude. Scores are exact sums of 48-bit products in 60 bits. Shifts are taken in increasing order, and a score must be strictly larger to win.
 - For the path choice both profiles are scaled to 24-bit fractions of the larger of their two largest entries and added.
+- The snapshot correlation is exact: 16-bit samples times 8-bit references, summed over up to 4,096 terms in 37 bits.
 - The fine stage shifts the nine snapshot values of all hydrophones right by one common amount, so that the largest part fits 18 bits, and then uses the detector's arithmetic: 2.14 taps, 19-bit interpolated values, their squares summed over hydrophones in 42 bits, and the parabola vertex from a 6-bit quotient rounded to the nearest half step with halves away from zero.
-- The refined time is t_c - W_r (1 + a) + (p + u/256)(1 + a), with p the span index of the peak and u the fine offset. It is computed with 40 fractional bits and rounded to the 8 of the time stamp, halves up.
+- The refined time is t_c - W (1 + a) + (p + u/256)(1 + a), with p the span index of the peak and u the fine offset. It is computed with 40 fractional bits and rounded to the 8 of the time stamp, halves up.
+
+The transforms leave an error in the profile, which we bound by 2^-10 of the profile's largest entry: eu_fft rounds each part to 2^-18 of its block's largest part in each of the seven passes of the forward and of the inverse transform, the stored spectrum is rounded to 2^-16 and the product to 2^-18, which adds up to 1.0e-4 of the largest correlation amplitude, and the largest spectrum bin is at most four times the average for the references we use, so a power moves by at most 8.2e-4 of the largest. The unit tests hold the profiles to this bound and accept a lag other than the model's only where the model's own candidates are closer than such an error can move them. The largest error measured is 2.5e-5 of the largest entry.
 
 Storage
 ^^^^^^^
@@ -1792,19 +1972,23 @@ Storage
      - Shape
      - Bits
      - Wrapper
-   * - chunk accumulators (``eu_dr_mac``)
-     - 128 × 8 hydrophones × 2 × 37 bits
-     - 75,776
-     - ``eu_ram_1r1w``
-   * - reference ring (``eu_dr_mac``)
-     - 128 × 16 bits
-     - 2,048
-     - ``eu_ram_1r1w``
    * - profiles (``eu_dr_profile``)
      - 2 × (2·RefineWinMax + 1) × 30 bits
      - 122,940
      - ``eu_ram_sp``, one each
-   * - snapshot (``eu_dop_refine``)
+   * - correlation queues (``eu_dr_xcorr``, see Correlation by transforms)
+     - read, write, reference, product and power queues
+     - 13,064
+     - ``eu_ram_1r1w`` and flops
+   * - snapshot accumulators (``eu_dr_mac``)
+     - 16 × 8 hydrophones × 2 × 37 bits
+     - 9,472
+     - ``eu_ram_1r1w``
+   * - reference ring (``eu_dr_mac``)
+     - 16 × 16 bits
+     - 256
+     - ``eu_ram_1r1w`` (flops)
+   * - snapshot (``eu_dr_snap``)
      - 9 lags × 8 hydrophones × 2 × 37 bits
      - 5,328
      - flops
@@ -1813,20 +1997,23 @@ Storage
      - 1,028
      - flops
 
-The total is 207 kbit with RefineWinMax = 1,024, against about 70 kbit in the memory budget. A profile word is stored without the leading one of its mantissa, and zero takes the exponent code 127, which no power reaches, so the RAM holds 30 bits a lag and returns exactly the 31-bit word.
+The total is 152 kbit with RefineWinMax = 1,024, against about 70 kbit in the memory budget, and the profiles are most of it. A profile word is stored without the leading one of its mantissa, and zero takes the exponent code 127, which no power reaches, so the RAM holds 30 bits a lag and returns exactly the 31-bit word. At W = 512 the profiles would take 61 kbit.
 
-We found no other saving that keeps the results exact:
+The spans and the reference spectrum are kept in the job's scratch area (see the interface specification, Scratch layout), 8 S_span + 4 Nf bytes after the info slots, 229,376 bytes at W = 1,024 and L = 4,096.
 
-- The accumulators need 37 bits for L = 4,096 at full scale, and a chunk shorter than K = 128 lags would double the profile cycles at T = 64, because the resampler delivers one point per 2T cycles.
-- The alignment scales every power to a 48-bit fraction of its profile's largest entry and so uses all 24 mantissa bits of entries up to 24 binades below the top. A narrower mantissa or a per-span exponent therefore changes the amplitudes and the scores.
-- The alignment correlates the whole postamble profile against the whole preamble profile, so neither can be cut to the candidate region before the alignment is known.
-
-At W_r = 512 the profiles would take 61 kbit, inside the budget, with the accumulators on top.
+The alignment correlates the whole postamble profile against the whole preamble profile, and it scales every power to a 48-bit fraction of its profile's largest entry, so it uses all 24 mantissa bits of entries up to 24 binades below the top. Neither profile can therefore be cut to the candidate region or narrowed without changing the scores.
 
 Cycle cost
 ^^^^^^^^^^
 
-The table gives the cost at the largest window and references (W_r = 1,024, L = 4,096 at both ends, T = 64, one point per 128 cycles from the resampler). Chunks 0 to 15 hold 128 lags and chunk 16 holds one.
+With n active hydrophones, T prototype taps (one span output per 2T cycles from the resampler), Nf = 2^eu_refine_nf_log2(L, W) and the engine's 1.75 Nf + 100 cycles per transform (see FFT engine), the pass takes at most about ::
+
+   C = 2 [ (L + 2W) 2T + 2n (1.75 Nf + 100) + 2n (2W + 1) ]
+       + ceil((2W + 1) / 8) (2W + 37) + 2 (L + 8) max(2T, 9) + 2 · 33 · n · 8
+
+per pass: for each span the resampler's writes, the 2n transforms after the span is ready and the channel sum at two cycles a power, then the alignment, the two snapshots and the fine timing. The reference spectrum is left out because it is computed while the span is written, and the channel sum mostly overlaps the inverse transforms. The pass must stay within 1.1 C.
+
+The table gives the terms at the largest window and references (W = 1,024, L = 4,096 at both ends, Nf = 8,192, T = 64, eight hydrophones).
 
 .. list-table::
    :header-rows: 1
@@ -1834,33 +2021,37 @@ The table gives the cost at the largest window and references (W_r = 1,024, L = 
    * - Step
      - Count
      - Cycles
-   * - profile chunks, per span
-     - 16 × 4,223 points + 4,096 points, 128 cycles each
-     - 9.17 M
-   * - both spans
-     -
-     - 18.35 M
+   * - span writes
+     - 2 × 6,144 outputs, 128 cycles each
+     - 1.57 M
+   * - transforms after the span is ready
+     - 2 × 16 transforms of 8,192 points at 14,436 cycles
+     - 0.46 M
+   * - channel sum
+     - 2 × 8 × 2,049 powers, 2 cycles each
+     - 0.07 M
    * - alignment
      - 257 groups of 8 shifts, 2,049 + 36 cycles each
      - 0.54 M
    * - snapshot chunks (9 lags at the chosen peaks)
-     - 2 × 4,104 points
+     - 2 × 4,104 points, 128 cycles each
      - 1.05 M
    * - fine timing
      - 2 × 33 points × 8 hydrophones × 8 taps
-     - 4.5 k
+     - 4.2 k
+   * - formula C
+     -
+     - 3.69 M
    * - whole pass, measured by ``dr_cycles``
      -
-     - 19.94 M (60 ms)
+     - 3.66 M (11.0 ms)
 
-The pass must stay within 20.5 M cycles in this mode. In general the profile chunks take about 2·(2·W_r + 1)·(L + K)·max(1, 2·T / K) cycles, so the cost grows with the product of window and reference length. At W_r = 160 and L = 512 the pass takes about 0.5 M cycles.
-
-We also costed a correlation by transforms on eu_fft and did not build it. Per span it needs the reference spectrum and a forward and an inverse 8,192-point transform per hydrophone, 17 transforms or 0.25 M cycles at the measured cost of an 8,192-point transform, about 37 times faster at the largest window. It needs a third client on eu_fft and either an 8,192 × 36-bit store for the reference spectrum (295 kbit) or a fresh reference transform per hydrophone (25 transforms), and its block floating point leaves an error near 1e-4 in the profile where the MAC lanes give the exact integer correlation. If the latency of the first block becomes the limit at large W_r and L, the transform engine is the way to reduce it.
+The budget of ``dr_cycles`` is 1.1 C, 4.06 M cycles. The resampler's span writes and snapshots now take most of the pass, and the correlation itself takes 0.46 M cycles where the MAC lanes took 18.35 M.
 
 FFT engine
 ~~~~~~~~~~
 
-eu_fft is one memory-based FFT engine shared by two clients, eu_cfo on port A and eu_omp on port B.
+eu_fft is one memory-based FFT engine shared by two clients, eu_cfo on port A and eu_omp on port B. While the refinement pass runs (``busy_o`` of eu_dop_refine), the top gives port A to eu_dop_refine. The pass runs between jobs, so eu_cfo and eu_omp have no transform in flight then, and an assertion in the top checks that neither requests one.
 It computes transforms of 32 to 8,192 points one at a time, with one radix-4 butterfly per cycle in
 18-bit block floating point, and returns each result in natural order to the client that issued it.
 While one transform computes, the engine returns the previous result and takes in the next input, so
@@ -2064,7 +2255,7 @@ Residual CFO and demodulation
 
 eu_cfo takes one block command at a time. For every active channel of the block it rotates the resampled window by a set of candidate offsets, transforms each on port A of eu_fft and measures the energy left in the null bins. The candidate with the least energy summed over the channels is refined, and a last pass with the chosen offset writes the spectrum Y, the pilot array and the info word of each channel to scratch. Nothing reaches the combiner or OMP before the block's done.
 
-The unit has six parts.
+The unit has seven parts.
 
 .. list-table::
    :header-rows: 1
@@ -2080,7 +2271,9 @@ The unit has six parts.
    * - eu_cfo_feed
      - window reads, phase of each sample, CORDIC rotation, ZP fold or CP removal, FFT command and input
    * - eu_cfo_spectrum
-     - FFT results, map lookup, null energy per channel and per candidate, Y scaling, pilots, comb check, noise
+     - FFT results, map lookup, null power sums, Y scaling, pilots, comb check
+   * - eu_cfo_noise
+     - null energy per channel and per candidate in floating point, noise estimate, info words
    * - eu_cfo_writer
      - packs Y, pilots and info words into bursts on the write port
 
@@ -2395,6 +2588,7 @@ eu_omp_arrays   y and r arrays of both contexts
 eu_omp_corr     stream of r into the inverse transform, with eu_omp_argmax on its output
 eu_omp_mac      MAC lanes for the Gram, projection, residual and H passes, with eu_omp_phasor
 eu_omp_qr       incremental QR, back substitution and E for both contexts
+eu_omp_qr_seq   sweeps and operations of one context's QR, with the issue ages of its sweeps
 eu_omp_cir      CIR entries of both contexts in channel order
 eu_omp_wr       H bursts and info beats
 ==============  ===========================================================================
@@ -2729,6 +2923,12 @@ more than the 175 kbit that the architecture's RAM budget holds for it. R is sto
 context down to 179,200 bits, at the cost of a computed row offset. The per-context QR register
 files (Gram column and gains, projections, inverse squared diagonal) are 5,120 flip-flops a
 context, and the fixed-point gains and atom list another 1,600.
+
+The QR register files stay in flops. Over both contexts the Gram column and gains and the
+projections hold 4,096 bits each and the inverse squared diagonal 2,048 bits, so none of them is
+above the 4,096 bits past which an array is placed behind a RAM wrapper. The Gram column and
+gains are also read by two operands of one operation and by both gain outputs in the same cycle,
+more than the one read port of a RAM wrapper gives.
 
 Known limits
 ^^^^^^^^^^^^

@@ -254,6 +254,9 @@ Tests
    * - ``dv/top/refine_latency``
      - the ``lat_n256`` mode (N 256, Dp 2, P 128, O 2, S_max 32 with eta 1/256, Lg 48, B 96 kHz at R 1, fc 60 kHz, two blocks, 8 hydrophones at 20 dB, 8 paths at 0.5%) with hyperbolic references of 512 samples and W_r 1,024, in a ring of 2^17 frames (seed 1) and 2^14 frames (seed 2)
      - as ``dop_scale``, and the cycles from the postamble event to the completion against the packet's air time (3.996 M cycles), as measured and with the wait for the ring writer scaled to the real bit clock. Seed 1 fails the latency, as the specification's known limit has it: 4.40 M cycles measured (1.10 of the air time) and 5.88 M at the real bit clock (1.47). Of these, 257 k cycles (1.74 M at the real clock) pass before the job starts and 4.14 M go to the pass and both blocks. The two blocks took 0.74 M without the pass in ``lat_n256``, which leaves about 3.4 M for the pass against 3.42 M from the cycle formula. Every other check holds: refined scale +0.0049983 against the model's +0.0049962 (0.0038 samples), sign agreement 1.000 on 225 LLRs, 0.10 LSB, OMP 16 of 16. The refined ratio equalled the coarse one, so the host saw only the job's end. Seed 2 (ring of 2^14 frames) once stopped on the top-level assertion that no ring burst lands on a claimed frame, the same fault as in ``status_queue``. With the writer's burst rule it completes and fails only its latency checks, like seed 1.
+   * - ``dv/top/refine_worst`` (``make top-refine-worst``, not in CI)
+     - the largest cost of the pass on the shortest packet it allows: fb 192 kS/s (B 96 kHz at R 1, OSR 2), fc 60 kHz, hyperbolic references of 4,096 samples at both ends (sweep_delay 5,298.8), W_r 1,024, gaps of 65 samples, one block of N 128 with Lg 16, Lpc 4, Dp 2, no band-edge nulls, P 64, O 2 and S_max 16, a packet of 8,610 samples (air time 14.93 M cycles), 8 hydrophones at 20 dB, 5 paths at +1%, ring of 2^17 frames, scratch area of 229,888 bytes. The bench runs the real bit clock, because the detector needs 1,024 cycles per sample with these references and the faster clock of the other tests overflowed its input FIFO
+     - as ``dop_scale``, and the cycles from the postamble event to the completion against the air time, with the wait for the ring writer, the pass and the block printed apart. With the pass on eu_fft seed 1 passes: 5.52 M cycles (0.37 of the air time), of which 1.76 M pass before the job starts, 3.67 M go to the pass and 0.10 M to the block. The refined scale is +0.0100062 against the model's +0.0100057 (0.0023 samples of L_nom) and 6.2e-6 from the plant, sign agreement 1.000 on 67 strong bits, 0.20 LSB, OMP 8 of 8. It simulates 22.9 M cycles in 48 minutes, 53 with the build and the check. That run was made on a tree in which the eu_fft pass was still being changed. The design with the pass on the MAC lanes gave the same scale, times, LLRs and OMP figures and failed the latency alone, 21.81 M cycles (1.46 of the air time) with 19.95 M in the pass (19.94 M from the cycle formula), in 39.2 M simulated cycles and 53 minutes
 
 After a core reset every register is back at reset, so the first AXI transfer after it can only come
 once the host has set up a descriptor. The reset tests therefore check the first-cycle access on APB
@@ -268,6 +271,14 @@ refined ratio equal to the coarse one leaves JOB_RATIO unchanged, and then only 
 seen. ``abort_in_pass`` writes ABORT a set number of cycles after the start and follows the job
 and CLAIMS_HELD until both clear.
 
+Each descriptor gets the scratch area of the interface specification's scratch layout
+(``toptest.scratch_bytes``). With the pass enabled that is the larger of the block arrays and the
+pass's spans and reference spectrum, 98,816 bytes in the ``refine_latency`` mode and 229,888 at
+W_r 1,024 with references of 4,096. The buffers of descriptor i start i slot strides from their
+region's base. The stride is 1 MB and doubles until the largest buffer fits, so the areas of two
+jobs never overlap, and the model refuses a mode whose four slots would run into the next region
+(16 MB on).
+
 The limit of 0.025 samples on the refined interval comes from the model itself. Moving the model's
 coarse peaks by up to 0.2 samples, the bias seen between the device's and the model's detectors,
 moved its refined interval by up to 0.0145 samples in the ``dop_scale`` mode, 0.0144 in the
@@ -281,8 +292,8 @@ under ``dv/run_tests.py``, which stops at the first failing seed. ``dop_scale`` 
 ``refine_latency`` seed 2 ran by hand on an earlier build of the same bench, with
 their ``gen.py``, the simulator and ``check.py`` called as the runner calls them.
 
-The latency target cannot hold at the largest window and references. From the cycle formula of
-eu_dop_refine, W_r 1,024 and references of 4,096 samples at fb = 192 kS/s cost 19.94 M cycles in
+With the pass on the MAC lanes the latency target cannot hold at the largest window and
+references. From the cycle formula of that eu_dop_refine, W_r 1,024 and references of 4,096 samples at fb = 192 kS/s cost 19.94 M cycles in
 the pass (18.35 M of profile chunks, 0.54 M of alignment, 1.05 M of snapshots). The job also
 waits for the ring writer to pass the postamble span, about 1,021 samples or 1.77 M cycles, and
 two blocks of the ``refine_latency`` mode take about 0.74 M. The packet, with hyperbolic
@@ -290,6 +301,10 @@ references (sweep_delay 5,298.8 at fc 60 kHz), gaps of 65 samples and two blocks
 samples or 16.54 M cycles long, so the last LLR comes 22.45 M cycles after the postamble, 1.36
 times the air time. Each further block adds 1.05 M cycles of air time and about 0.37 M of work,
 so the target would be met from about eleven blocks.
+``refine_worst`` measures the one-block form of this case. With the pass on the MAC lanes the
+pass took 19.95 M cycles, as the formula gives, and the last LLR came 1.46 times the air time after
+the postamble. With the pass on eu_fft it took 3.67 M cycles and the last LLR came at 0.37 of the
+air time.
 
 ``make top-doppler`` runs ``dv/top/dop_scale/long`` with ``dv/top/dop_scale/long/run.py`` into
 ``build/top_doppler``: the ``dop_scale`` test with a packet of 0.5 s at 5 dB per hydrophone (the
@@ -694,6 +709,9 @@ Make targets
      - no
    * - ``make fft-sweep``
      - ``dv/unit/fft_common/sweep.py``, the FFT SNR sweep
+     - no
+   * - ``make top-refine-worst``
+     - ``dv/top/refine_worst/run.py``, the ``refine_worst`` test on the shared bench at the largest cost of the refinement pass, into ``build/refine_worst``
      - no
    * - ``make synth``, ``make pnr``
      - the OpenROAD flow on ASAP7
@@ -1179,10 +1197,14 @@ Preamble near the capture start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``refine_early`` covers the sequencer's rule for a job with the pass whose preamble span would
-start below frame 0, that is ``floor(t_pre) - W_r - ceil(W_r/64) - floor(T/2) - 1 < 0`` on the
-job record's t_pre. Such a job skips the pass, keeps its coarse values and counts once in
-REFINE_NO_PEAK. The reference receiver applies the same rule, and the one for a refined block
-start below half the prototype, in ``refine.sequencer_pass`` for every refinement test.
+read below frame 0, that is ``floor(t_pre - W·ratio) - floor((T - 1)/2) < 0`` on the job
+record's t_pre and ratio, with W the window limited to RefineWinMax. Such a job skips the pass,
+keeps its coarse values and counts once in REFINE_NO_PEAK. The reference receiver applies this
+rule in ``refine.sequencer_pass`` for every refinement test, together with the two rules on the
+block start. It drops refined values whose block start would read below frame 0, and it ends a
+job whose first block would read there with OVERRUN and no LLRs, also without the pass
+(``receiver.process_packet``). Such a job does not count in REFINE_NO_PEAK when its pass was
+skipped, and ``Checker.check_packet`` expects status OVERRUN, the coarse ratio and no output.
 
 The stimulus is the ``e2e_sv`` mode (two blocks, 15 dB, four paths, scale 0.002) with the pass at
 W_r 512 and a gap of 608 fb samples on both sides of the blocks, on a ring of 2^14 frames. With
@@ -1609,9 +1631,11 @@ The target is a scale estimate within 2e-5 of the plant's scale in 95% of trials
 coarse estimate, so the trials run the floating-point form of the whole specified method: the
 detector's peak rules on the hydrophone sum, the sequencer's sweep-bias correction and the
 refinement pass on every hydrophone. The figures below are for the reference model, and the
-trials on the RTL with the refinement pass follow them. The CI test ``doppler_trials`` still runs the
-detector and the sequencer in RTL on 12 trials and reports the floating-point refinement of the
-same trials beside them.
+trials on the RTL with the refinement pass follow them. The CI test ``doppler_trials`` runs the
+test plan's points on the RTL streaming and refinement path (see "Trials on the RTL with the
+refinement pass"). The CI test ``doppler_coarse`` runs the detector and the sequencer alone in RTL
+on 12 trials, so it measures the coarse scale only, and reports the floating-point refinement of
+the same trials beside it.
 
 Mode and references
 ~~~~~~~~~~~~~~~~~~~
@@ -1802,10 +1826,11 @@ interpolator does no better than the specified 8-tap grid in either pass, so the
 the limit. The refined preamble time lies within 0.46 sample of the true start at 140 kHz
 (standard deviation 0.15) and within 0.15 sample at 10 kHz.
 
-``doppler_trials`` (CI, 12 trials at 140 kHz on seed 1, the detector and the sequencer in RTL)
+``doppler_coarse`` (CI, 12 trials at 140 kHz on seed 1, the detector and the sequencer in RTL)
 gives 9 of 12 for the RTL coarse estimate, the same 9 as the floating-point coarse estimate (the
-two agree within 2.8e-6), and 12 of 12 for the floating-point refinement of the same trials. The
-test stays a known issue until eu_dop_refine is in its harness.
+two agree within 2.8e-6), and 12 of 12 for the floating-point refinement of the same trials. It
+has no refinement pass, so it stays a known issue. The target is checked on the RTL by
+``doppler_trials``.
 
 Two-path case
 ~~~~~~~~~~~~~
@@ -1887,8 +1912,9 @@ refinement pass in RTL. Baseband frames from the model's plant are injected at t
 output and go both to the detector and to the ring writer. The ring lives in the memory port
 model, and the refinement pass reads its spans back through the resampler. We check the job
 record that the sequencer recomputes from the refined times against the plant's scale and
-against the floating-point refinement of the same trials. The test ``doppler_trials`` is kept
-as it is and still measures the coarse estimate alone.
+against the floating-point refinement of the same trials. The CI test ``doppler_trials`` runs
+the same testbench on the points of the test plan, and ``doppler_coarse`` measures the coarse
+estimate alone.
 
 Testbench
 ^^^^^^^^^
@@ -1914,7 +1940,7 @@ Testbench
    * - ``eu_tb_mem_port``
      - three ports, random latency of 2 to 24 cycles and 70% ready
 
-The block stages are stubbed as in ``doppler_trials``. Each stub takes one block command at a
+The block stages are stubbed as in ``doppler_coarse``. Each stub takes one block command at a
 time and answers it after 2 to 8 cycles, so every job completes and releases its claim. The
 resampler's own block command port stays idle, because the stub stands in for it on the
 sequencer side.
@@ -1938,7 +1964,7 @@ The mode is that of the Doppler trials (hyperbolic sweeps of 512 samples, L_nom 
    * - ``job_watchdog``
      - 0 (off)
 
-Frames are injected at one every 136 cycles, the pace that ``doppler_trials`` uses for the
+Frames are injected at one every 136 cycles, the pace that ``doppler_coarse`` uses for the
 detector's correlator. ``gen.py`` builds the stream with ``doppler_trials.build_case``, which also
 stores the model's coarse and refined estimates of every trial in ``truth.json``.
 
@@ -2094,6 +2120,70 @@ spread of about 130 cycles from the memory latency. This is above the 0.5 M cycl
 refinement unit's notes give as their rough figure for this mode, and within the 0.65 M of the
 Doppler notes.
 
+Trials of the test plan in CI
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``doppler_trials`` builds the ``doppler_refine`` testbench from the same RTL files and runs the
+points of the test plan on it: fc 140 kHz (seed 1) and 10 kHz (seed 2) at B 4 kHz and OSR 2,
+0.5 s packets, the multipath plant at 5 dB per hydrophone, and a = -1%, 0 and +1% in a random
+order, ``TRIALS_PER_SCALE`` trials at each. ``gen.py`` calls the generator of ``doppler_refine``
+with that list in place of its drawn scales, so the stream, the tables and the expected values
+come from ``doppler_trials.build_case`` in both tests.
+
+``check.py`` keeps every check of ``doppler_refine`` except the bound of each trial against the
+plant, which becomes the target itself. At every point, a carrier and a scale, at least 95% of the
+trials must be within 2e-5 of the plant, which with one or two trials means all of them. A trial
+without a refined job counts as a miss.
+
+With the pass on the MAC lanes a trial took about 17 s on the shared machine (15 s of simulation,
+2 s of stimulus and check). With the pass on eu_fft the testbench simulates about 2.7 times
+slower, 43 to 45 s a trial, so CI runs one trial a point, six in all, in about 5 minutes plus the
+build (80 s). The table gives both runs. Each pair of columns is one run of both seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - MAC lanes, 2 a point: within 2e-5
+     - Largest \|error\|
+     - eu_fft, 1 a point (CI): within 2e-5
+     - \|error\|
+   * - 140 kHz, -1%
+     - 2 of 2
+     - 2.6e-6
+     - 1 of 1
+     - 3.1e-7
+   * - 140 kHz, 0
+     - 2 of 2
+     - 6.7e-6
+     - 1 of 1
+     - 1.1e-6
+   * - 140 kHz, +1%
+     - 2 of 2
+     - 4.2e-6
+     - 1 of 1
+     - 4.8e-6
+   * - 10 kHz, -1%
+     - 2 of 2
+     - 1.9e-6
+     - 1 of 1
+     - 5.3e-6
+   * - 10 kHz, 0
+     - 2 of 2
+     - 1.1e-6
+     - 1 of 1
+     - 7.8e-6
+   * - 10 kHz, +1%
+     - 2 of 2
+     - 7.0e-6
+     - 1 of 1
+     - 5.9e-6
+
+The design stayed within 1.7e-6 of the model's refinement in every run. The pass took 629,527
+to 629,593 cycles on the MAC lanes and 414,484 to 414,559 on eu_fft. The eu_fft design was also
+run with two trials a point and gave the same refined errors as the MAC lanes, to the two
+digits printed, on all twelve trials. Its figures come from a tree in which that design was still being changed.
+
 Long run
 ^^^^^^^^
 
@@ -2118,8 +2208,9 @@ Weak points
   mask of the pass is covered by the unit tests of eu_dop_refine only.
 - Packets are 1,100 frames apart, so a second packet never waits in the queue while the pass
   runs, and neither an abort nor the job watchdog is exercised here.
-- The CI run has 4 trials at one carrier and one seed. 10 kHz and the two-path case are in the
-  long run only.
+- In CI, ``doppler_refine`` has 4 trials at one carrier and ``doppler_trials`` one trial at each
+  of the six points, so the 95% rule is not measured as a fraction there. The two-path case is in
+  the long run only.
 - The bound against the model (4e-6) is a little over twice the largest difference seen
   (1.7e-6), so a design error of a few 1/256 sample at one end would still pass.
 
