@@ -360,6 +360,7 @@ module tb;
   localparam int unsigned TrafficCycles = 20000;
   localparam int unsigned WatchdogCycles = 100000;
   localparam int unsigned ThroughputCycles = 2000;
+  localparam int unsigned LimitCycles = 3000;
 
   logic clk;
   logic rst_n;
@@ -530,6 +531,12 @@ module tb;
     if (!(mem_req[3].aw_valid && mem_req[3].ar_valid)) fail("first-cycle access not presented");
     run <= 1'b1;
     repeat (TrafficCycles) @(posedge clk);
+
+    // Every port at its limit: with twelve ports the random traffic alone does not always fill
+    // each one, so all clients issue back to back against a memory that answers late.
+    u_mem.set_timing(300, 400, 100, 100);
+    hot <= 1'b1;
+    repeat (LimitCycles) @(posedge clk);
 
     // throughput with every port busy and a memory that never waits
     u_mem.set_timing(1, 4, 100, 100);
