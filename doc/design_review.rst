@@ -125,24 +125,24 @@ Review of the Doppler refinement pass and two-channel OMP
      - fc = 140 kHz, B = 4 kHz, a = +1%: the refinement as first planned removed the carrier Doppler after the resampler's filter, which cuts 35% of the shifted sweep, and 2,870 of 8,192 subcarriers in the block pass.
      - high
      - The resampler turns the ring samples by the carrier Doppler ahead of its filter in both passes, and a span request carries the job's carrier step and its own rotation origin. The capture passband rule covers B/2 + 0.01 fc.
-     - rs_span and dr_resampled (span mode, rotation ahead of the filter against the model), rs_doppler (block pass); doppler_refine (the pass at fc/B = 35 and a = ±1% in RTL); a top-level run at those values is not yet covered
+     - rs_span, rs_span_scratch and dr_resampled (span mode, rotation ahead of the filter against the model), rs_doppler (block pass); doppler_refine and doppler_trials (the pass at fc/B = 35 and a = ±1% in RTL); dop_scale (top level at fc/B = 35, a = -1%, 0, +1%; seeds 1 and 2 miss one OMP pair and are listed)
    * - 12
      - B = 96 kHz, N = 1,024, Lg = 256, a surface path 192 samples after the direct path and the direct path faded at the postamble: the coarse peaks sit on different paths, and a refinement window of ±64 samples shares no path between the two ends, so a stays 2e-3 off. The cost estimate also counted only the resampler's cycles.
      - high
-     - The pass has its own window W_r, which a commit rule holds at or above OSR·Lg plus the coarse peak error. The hydrophone-summed profiles are aligned as amplitudes over the whole window, and per-channel complex values are needed only at the chosen lags. The cycles of the MAC lanes are counted in the latency of the first block.
-     - regs_refine and regs_rules (W_r commit rule), dr_basic (alignment on one path, seed 4 being a case where powers would take the wrong path), dr_cycles (cost of the pass); a top-level run with the faded direct path at B = 96 kHz and the top-level latency with the pass enabled are not yet covered
+     - The pass has its own window W_r, which a commit rule holds at or above OSR·Lg plus the coarse peak error. The hydrophone-summed profiles are aligned as amplitudes over the whole window, and per-channel complex values are needed only at the chosen lags. The profiles are correlated by transforms on the FFT engine, whose cost does not grow with W_r, and the pass's cycles are counted in the latency of the first block.
+     - regs_refine and regs_rules (W_r commit rule), dr_basic (alignment on one path, seed 4 being a case where powers would take the wrong path), dr_cycles (cost of the pass), faded_direct (top level, B = 96 kHz, N = 1,024, Lg = 256, direct path faded at the postamble), refine_latency (latency with the pass at the real bit clock) and refine_worst (largest window and references, make top-refine-worst)
    * - 13
      - T = 64, W_r = 64, a = +1%, job waiting for a descriptor: the claim starts at t_pre - 32 while the refinement reads from t_pre - 97, and the writer overwrites the frames in between before the pass reads them.
      - high
      - With the pass enabled, the claim starts at t_pre less the filter margin, W_r with room for the coarse scale, the largest sweep-bias correction and half the prototype, rounded down to a burst, and a queued job keeps it until it starts. The claim end covers the postamble span, so the pass never waits for the writer.
-     - seq_refine_claims (the claim covers the widened spans of open and queued packets, start held until the postamble span is written); a top-level run that holds a job without a descriptor while the ring wraps onto its claim, with the refined scale and the LLRs checked, is not yet covered
+     - seq_refine_claims (the claim covers the widened spans of open and queued packets, including the postamble span), held_wrap (top level: a job held without a descriptor while the ring wraps onto its claim, refined scale and LLRs checked)
    * - 14
      - The Doppler trials injected baseband into the detector only, so they measured the coarse estimate (50% within 2e-5 at 5 dB) and never the refined one.
      - high
      - The trials run on the detector, ring writer, memory model, eu_job_seq, resampler and eu_dop_refine, with baseband injected at the capture output.
-     - doppler_refine (the trials on that path in RTL, four in CI) and make doppler-refine (the longer runs); make doppler (the same method in the floating-point model); doppler_trials still measures the coarse estimate alone
+     - doppler_trials (the test plan's trials on that path in RTL, six in CI), doppler_refine and make doppler-refine (the longer runs); make doppler (the same method in the floating-point model); doppler_coarse keeps measuring the coarse estimate alone
    * - 15
      - N = 4,096, Dp = 2, P = 2,048: a second OMP channel in flight needs another 147 kbit of y and r and 26 kbit of R, and the refinement profiles about 70 kbit, so the planned 1.9 Mbit of RAM was 15% short.
      - medium
      - RAM budget raised to about 2.2 Mbit, with the new arrays in the macro list.
-     - elaboration for synthesis: the second OMP channel takes 18 macros and 212,992 bits, above the estimate because R is kept as a full 32 by 32 square, and the storage table of eu_dop_refine in the specification is above its estimate because of the chunk accumulators; the macro area of the whole block is not yet covered, because block synthesis has not finished
+     - elaboration for synthesis: the second OMP channel takes 18 macros and 212,992 bits, above the estimate because R is kept as a full 32 by 32 square, and eu_dop_refine holds 152 kbit, above the estimate because its profiles are sized for W_r up to 1,024 (case 12 needs more than 512); make synth of the whole block by parts gave 354 macros on the previous release's RTL

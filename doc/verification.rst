@@ -252,8 +252,8 @@ Tests
      - the e2e mode with one block and hyperbolic references of 128 samples, W_r 96 (OSR Lg + 32), two packets 240 samples apart at a scale of 0.5%, 8 hydrophones at 15 dB. The host polls STATUS until the first job is active and writes ABORT 34,329 cycles later, 30% into the pass by the cycle formula
      - just before the abort the job is active with status OK and JOB_RATIO still holds the coarse ratio, packet 0 completes with ABORTED, no block and no output, the job leaves within 2,000 cycles of the abort, CLAIMS_HELD clears before packet 1 opens, REFINE_NO_PEAK stays 0, no AXI transaction is left open, and packet 1 is checked as in ``dop_scale``. Seed 1 passes: the job ended 78 cycles after the abort with every claim released, packet 1's refined scale +0.0049795 against the model's +0.0049849 (0.0042 samples over L_nom 768), sign agreement 1.000 on 191 LLRs, 0.05 LSB mean difference, OMP 8 of 8
    * - ``dv/top/refine_latency``
-     - the ``lat_n256`` mode (N 256, Dp 2, P 128, O 2, S_max 32 with eta 1/256, Lg 48, B 96 kHz at R 1, fc 60 kHz, two blocks, 8 hydrophones at 20 dB, 8 paths at 0.5%) with hyperbolic references of 512 samples and W_r 1,024, in a ring of 2^17 frames (seed 1) and 2^14 frames (seed 2)
-     - as ``dop_scale``, and the cycles from the postamble event to the completion against the packet's air time (3.996 M cycles), as measured and with the wait for the ring writer scaled to the real bit clock. Seed 1 fails the latency, as the specification's known limit has it: 4.40 M cycles measured (1.10 of the air time) and 5.88 M at the real bit clock (1.47). Of these, 257 k cycles (1.74 M at the real clock) pass before the job starts and 4.14 M go to the pass and both blocks. The two blocks took 0.74 M without the pass in ``lat_n256``, which leaves about 3.4 M for the pass against 3.42 M from the cycle formula. Every other check holds: refined scale +0.0049983 against the model's +0.0049962 (0.0038 samples), sign agreement 1.000 on 225 LLRs, 0.10 LSB, OMP 16 of 16. The refined ratio equalled the coarse one, so the host saw only the job's end. Seed 2 (ring of 2^14 frames) once stopped on the top-level assertion that no ring burst lands on a claimed frame, the same fault as in ``status_queue``. With the writer's burst rule it completes and fails only its latency checks, like seed 1.
+     - the ``lat_n256`` mode (N 256, Dp 2, P 128, O 2, S_max 32 with eta 1/256, Lg 48, B 96 kHz at R 1, fc 60 kHz, two blocks, 8 hydrophones at 20 dB, 8 paths at 0.5%) with hyperbolic references of 512 samples and W_r 1,024, in a ring of 2^17 frames (seed 1) and 2^14 frames (seed 2). Seed 1 plays the frames from a tenth of L_nom before the postamble on at the real bit clock (scene key ``real_bclk_frame``), so the wait for the postamble span, the pass and the blocks run at their real lengths. Seed 2 stays at the fast clock, at which the writer wraps its ring onto the job's claim during the pass
+     - as ``dop_scale``, and on seed 1 the cycles from the postamble event to the completion against the packet's air time (3.996 M cycles), as measured, with the wait to the job's start, the pass and the blocks printed apart. Seed 1 passes: 3.27 M cycles (0.82 of the air time). The job starts 424 cycles after the postamble event and works on the preamble span while the writer commits the postamble span. Before the job started ahead of the postamble span the same seed took 4.05 M cycles (1.01), 1.77 M of them before the start, and with the pass on the MAC lanes 4.40 M at the fast clock. Its refined scale is +0.0049983 against the model's +0.0049962 (0.0038 samples). Seed 2 passes, with the refined scale +0.0050027 against +0.0050022 and its latency (2.28 M cycles at the fast clock) printed but not compared. Seed 1 simulates 6.1 M cycles in about 14 minutes
    * - ``dv/top/refine_worst`` (``make top-refine-worst``, not in CI)
      - the largest cost of the pass on the shortest packet it allows: fb 192 kS/s (B 96 kHz at R 1, OSR 2), fc 60 kHz, hyperbolic references of 4,096 samples at both ends (sweep_delay 5,298.8), W_r 1,024, gaps of 65 samples, one block of N 128 with Lg 16, Lpc 4, Dp 2, no band-edge nulls, P 64, O 2 and S_max 16, a packet of 8,610 samples (air time 14.93 M cycles), 8 hydrophones at 20 dB, 5 paths at +1%, ring of 2^17 frames, scratch area of 229,888 bytes. The bench runs the real bit clock, because the detector needs 1,024 cycles per sample with these references and the faster clock of the other tests overflowed its input FIFO
      - as ``dop_scale``, and the cycles from the postamble event to the completion against the air time, with the wait for the ring writer, the pass and the block printed apart. With the pass on eu_fft seed 1 passes: 5.52 M cycles (0.37 of the air time), of which 1.76 M pass before the job starts, 3.67 M go to the pass and 0.10 M to the block. The refined scale is +0.0100062 against the model's +0.0100057 (0.0023 samples of L_nom) and 6.2e-6 from the plant, sign agreement 1.000 on 67 strong bits, 0.20 LSB, OMP 8 of 8. It simulates 22.9 M cycles in 48 minutes, 53 with the build and the check. That run was made on a tree in which the eu_fft pass was still being changed. The design with the pass on the MAC lanes gave the same scale, times, LLRs and OMP figures and failed the latency alone, 21.81 M cycles (1.46 of the air time) with 19.95 M in the pass (19.94 M from the cycle formula), in 39.2 M simulated cycles and 53 minutes
@@ -292,19 +292,14 @@ under ``dv/run_tests.py``, which stops at the first failing seed. ``dop_scale`` 
 ``refine_latency`` seed 2 ran by hand on an earlier build of the same bench, with
 their ``gen.py``, the simulator and ``check.py`` called as the runner calls them.
 
-With the pass on the MAC lanes the latency target cannot hold at the largest window and
-references. From the cycle formula of that eu_dop_refine, W_r 1,024 and references of 4,096 samples at fb = 192 kS/s cost 19.94 M cycles in
-the pass (18.35 M of profile chunks, 0.54 M of alignment, 1.05 M of snapshots). The job also
-waits for the ring writer to pass the postamble span, about 1,021 samples or 1.77 M cycles, and
-two blocks of the ``refine_latency`` mode take about 0.74 M. The packet, with hyperbolic
-references (sweep_delay 5,298.8 at fc 60 kHz), gaps of 65 samples and two blocks, is 9,538
-samples or 16.54 M cycles long, so the last LLR comes 22.45 M cycles after the postamble, 1.36
-times the air time. Each further block adds 1.05 M cycles of air time and about 0.37 M of work,
-so the target would be met from about eleven blocks.
-``refine_worst`` measures the one-block form of this case. With the pass on the MAC lanes the
-pass took 19.95 M cycles, as the formula gives, and the last LLR came 1.46 times the air time after
-the postamble. With the pass on eu_fft it took 3.67 M cycles and the last LLR came at 0.37 of the
-air time.
+With the pass on the MAC lanes the latency target could not hold at the largest window and
+references: W_r 1,024 and references of 4,096 samples at fb = 192 kS/s cost 19.94 M cycles in
+the pass, against a packet of about 16.5 M cycles of air time. With the correlation by transforms
+the pass takes 3.66 M cycles there (``dr_cycles``). ``refine_worst`` measures the one-block form
+of this case at the real bit clock. On a tree in which the job still waited for the postamble span
+before it started, the last LLR came 5.52 M cycles after the postamble (0.37 of the air time):
+1.76 M before the job's start, 3.67 M in the pass and 0.10 M in the block. With the pass on the
+MAC lanes it came at 1.46 of the air time, with 19.95 M in the pass.
 
 ``make top-doppler`` runs ``dv/top/dop_scale/long`` with ``dv/top/dop_scale/long/run.py`` into
 ``build/top_doppler``: the ``dop_scale`` test with a packet of 0.5 s at 5 dB per hydrophone (the
@@ -2199,7 +2194,8 @@ Weak points
 ^^^^^^^^^^^
 
 - The capture chain is bypassed, so the DDC and the capture-enable phase are not part of these
-  trials. The top-level tests run the pass only with the reset value of REFINE (disabled).
+  trials. The top-level tests with the pass (``dop_scale``, ``refine_*``, ``faded_direct``,
+  ``held_wrap``) use short packets, and 0.5 s packets run only in ``make top-doppler``.
 - The memory port model stands in for ``eu_axi_mgr``, so the span reads never compete with the
   block stages, the DMA or a slow ring writer for the AXI port.
 - The block stages are stubs and the resampler's block pass is not run, so rs_start and the
@@ -2217,8 +2213,12 @@ Weak points
 Refinement unit tests
 ---------------------
 
-The dr_* tests drive eu_dop_refine alone. The bench plays the resampler and the detector's
-reference port. gen.py builds span samples of eight hydrophones with the model's HFM or
+The dr_* tests drive eu_dop_refine alone, with the real eu_fft on its transform port (port B
+idle) and a scratch memory model with random latency and ready on its two memory ports. The bench
+plays the resampler and the detector's reference port. A span request with ``to_scratch`` set is
+answered by writing the span's samples into the memory model at the request's base and stride,
+and every scratch read and write of the pass must stay inside the area that the interface
+specification's scratch layout gives the mode. gen.py builds span samples of eight hydrophones with the model's HFM or
 random-phase references, two paths, fading between the ends and noise, and runs
 ``refine.refine_profile`` on the same integer samples. The bench serves every span request from
 those samples and checks that the request is a whole number of steps into one of the two spans,
@@ -2232,9 +2232,10 @@ check.py compares the design with the model.
    * - Quantity
      - Rule
    * - profiles
-     - every entry of both, relative error at most 2^-22
+     - every entry of both within 2^-10 of the profile's largest entry, the rounding of the
+       transforms (1e-3 + 2^-10 in ``dr_resampled``)
    * - alignment, chosen lags
-     - equal
+     - equal, or within the same bound of the model's best score, which no case needed
    * - fine grids
      - normalized to their maxima, within 1e-3
    * - fine offsets
@@ -2256,12 +2257,24 @@ check.py compares the design with the model.
        random-phase references, ratio below 1; seed 4: two paths 7 samples apart that swap by
        9 dB between the ends, where an alignment on powers takes the wrong path
    * - ``dr_abort``
-     - aborts in the preamble chunk, the postamble chunk, the preamble fine timing and the
-       postamble snapshot, AXI errors on the postamble chunk and on the preamble snapshot, each
+     - aborts in the preamble span, the postamble span, the preamble correlation, the preamble
+       fine timing and the postamble snapshot, AXI errors on a span and on the preamble snapshot,
+       and SLVERR on the spectrum writes and on the span reads of the scratch memory, each
        followed by a clean pass
    * - ``dr_cycles``
      - W_r 1,024, L 4,096, eight hydrophones, one point per 128 cycles (64 taps); the pass must
-       take at most 20.5 M cycles and match the model
+       take at most 4.06 M cycles (the specification's cost formula plus 10%) and match the model
+   * - ``dr_xcorr``
+     - eu_dr_xcorr alone with the real eu_fft, memory and reference-port models with random
+       ready and latency: (L, W) from (64, 4) to (4,096, 1,024), masks of one, eight and random
+       channels, small sample amplitudes, slow power ready, aborts before the span is ready and
+       in mid-stream, SLVERR on a read and on a write, an empty mask. Every power is compared with
+       the exact integer correlation in NumPy within 2^-10 of the channel's largest power plus
+       1e-3 of itself plus 1, and the lag, first and last order is checked
+   * - ``rs_span_scratch``
+     - spans written to scratch (counts of 1 to 16,384, masks with gaps, 16 and 64 taps, random
+       memory latency and ready, a read error, a write error, an abort) against the resampler
+       model, and no write outside the span arrays of the masked channels
    * - ``dr_resampled``
      - the pass on the real resampler, which reads a ring of two arrivals per reference with the
        carrier Doppler put on from the memory model (W_r 20 and 70, 16 taps, eight and six
@@ -2286,8 +2299,11 @@ Results
      - Result
      - Measured by
    * - profile error against the model
-     - at most 1.2e-7 relative (mantissa truncation)
+     - at most 2.45e-5 of the peak (``dr_basic``), 1.04e-5 (``dr_cycles``)
      - ``dr_basic``, ``dr_cycles``
+   * - powers by transforms against the exact correlation
+     - at most 5.05e-4 of the channel's largest power, on a noise-only channel at Nf 8,192
+     - ``dr_xcorr``
    * - alignment and lags
      - equal in every case
      - ``dr_basic``, ``dr_abort``, ``dr_cycles``, ``dr_resampled``
@@ -2295,14 +2311,17 @@ Results
      - equal to the model in every case
      - ``dr_basic``, ``dr_abort``, ``dr_cycles``, ``dr_resampled``
    * - profile error with the resampler in the loop
-     - at most 1.2e-5 of the peak
+     - at most 2.1e-5 of the peak
      - ``dr_resampled``
    * - reference reads granted beside the busiest correlator case
      - 86% of offered reads, detector events unchanged
      - ``det_throughput``
    * - pass at W_r 1,024 and L 4,096
-     - 19.94 M cycles, 36 span requests, 151,536 points
+     - 3.66 M cycles (19.94 M with the profiles on MAC lanes)
      - ``dr_cycles``
+   * - correlation of one span by transforms, Nf 8,192, eight channels
+     - 246,948 cycles after the span is in scratch
+     - ``dr_xcorr``
    * - span output against the resampler model
      - largest error 1.03 LSB, rms 0.35 LSB
      - ``rs_span``

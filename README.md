@@ -44,15 +44,15 @@ Everything below is built, wired into `eu_uam_rx` and exercised by the tests nam
 - Ring writer: aligned 16-beat bursts, committed pointer on B responses, protection against overwriting claimed frames.
 - Detector: channel sum, cumulative-energy history, eight-lane correlator over two reference banks, normalized threshold, hold-window peak, 1/16-sample fine timing, postamble window with both references interleaved, equal-reference rule, same-path alignment of the postamble peak, two open packets.
 - Job sequencer: Doppler ratio and carrier steps from two divisions, sweep-bias correction, four-deep job queue with configuration snapshots, ring claims (widened for the refinement spans), descriptor binding, the refinement pass ahead of the first block with a recomputed scale, block scheduler with slot credits, abort, watchdog and error status.
-- Doppler refinement: preamble and postamble spans read back at step 1 + a with the carrier Doppler removed, eight-lane correlation of every hydrophone against the stored references over a host-set window of up to ±1,024 lags, hydrophone-summed profiles aligned on amplitudes so both ends take one path, fine timing to 1/256 sample.
-- Resampler: carrier Doppler removal ahead of the filter, 65-phase prototype with linear coefficient interpolation, phase accumulator with 32 fractional bits running across a job, four MAC lanes, and a span mode at rate fb for the refinement pass.
-- FFT: 32 to 8,192 points, radix-4 with a radix-2 pass, three buffers of four one-port banks, block floating point, two clients.
+- Doppler refinement: preamble and postamble spans read back at step 1 + a with the carrier Doppler removed and written to the job's scratch area, correlation of every hydrophone against the stored references by forward and inverse transforms on the shared FFT engine over a host-set window of up to ±1,024 lags, hydrophone-summed profiles aligned on amplitudes so both ends take one path, exact nine-lag snapshots on eight MAC lanes and fine timing to 1/256 sample.
+- Resampler: carrier Doppler removal ahead of the filter, 65-phase prototype with linear coefficient interpolation, phase accumulator with 32 fractional bits running across a job, four MAC lanes, and a span mode at rate fb for the refinement pass, streamed or written to scratch.
+- FFT: 32 to 8,192 points, radix-4 with a radix-2 pass, three buffers of four one-port banks, block floating point, two client ports, port A lent to the refinement pass while it runs.
 - Residual CFO: candidate grid and Fibonacci refinement to 1/256 subcarrier, ZP overlap-add or CP removal, demodulation with pilot array and noise estimate, map check against the comb.
 - OMP: IFFT correlation on the shared engine, floating-point incremental QR, MAC lanes with a phasor generator, residual and stop rule, CIR and H.
 - Combiner: MMSE over up to eight hydrophones, max-log LLRs for BPSK, QPSK, 16-QAM and 64-QAM, statistics and equalized-symbol snapshot.
 - DMA: descriptor ring with prefetch, LLR, CIR, statistics and snapshot writers, completion written only after every output B response.
-- AXI manager: ten client ports with their own IDs, ring writer first, W in AW order, four bursts in flight per port.
-- Registers: shadow set, commit with range checks (the refinement window among them), apply at a packet boundary, double-banked tables with protection, subcarrier map, interrupt.
+- AXI manager: twelve client ports with their own IDs, ring writer first, W in AW order, four bursts in flight per port.
+- Registers: shadow set, commit with range checks (the refinement window among them), apply at a packet boundary, double-banked tables with protection, subcarrier map, interrupt, counters of dropped ring frames and dropped packets.
 
 ## Measured results
 
@@ -61,14 +61,17 @@ Targets are the requirements' figures. Each result names the test or make target
 | quantity | target | measured | measured by |
 |---|---|---|---|
 | Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2, multipath | 95% of trials | RTL streaming and refinement path: 60 of 60 at fc = 140 kHz and 20 of 20 at fc = 10 kHz, a drawn in ±1%, largest error 1.7e-5 | `dv/unit/doppler_refine/sweep.py` (`make doppler-refine`) with 20 and 40 trials a point |
+| same, the test plan's trials in CI on the RTL, fc = 140 and 10 kHz, a = -1%, 0, +1% | 95% of trials a point | 6 of 6 (one trial a point), largest error 7.8e-6, within 7.7e-7 of the floating-point refinement | `doppler_trials` |
 | same, CI run on the RTL at fc = 140 kHz (a = 0, +0.0002, ±1%) | every trial | 4 of 4, within 7.6e-7 of the floating-point refinement | `doppler_refine` |
 | same on the floating-point model, a = -1%, 0, +1% | 95% of trials | 600 of 600 at fc = 140 kHz and 600 of 600 at fc = 10 kHz | `make doppler` |
-| coarse estimate alone, CI run at fc = 140 kHz | | RTL 9 of 12 within 2e-5; floating-point refinement of the same trials 12 of 12 | `doppler_trials` |
-| refinement lags, alignment and fine offsets against the floating-point refinement on the same span samples | lags equal, fine timing to 1/256 sample | equal in every case, profiles within 1.2e-7 | `dr_basic`, `dr_abort`, `dr_cycles`, `dr_resampled` |
-| refinement pass at W_r 1,024 and references of 4,096 (64 taps) | | 19.94 M cycles (60 ms) | `dr_cycles` |
-| refined scale at the top level, fc = 140 kHz, B = 4 kHz (fc/B = 35), HFM references of 96, W_r 96, short packets, a = -1%, 0, +1% | model's refined interval within 0.025 samples | -1%: 0.0014 samples from the model (scale -0.0099657, plant -0.01); 0: the device kept its coarse ratio (-2.40e-5, model refined -3.56e-5, 0.0057 samples), see known issues; +1%: 0.0044 samples in an earlier build | `dop_scale` |
+| coarse estimate alone, CI run at fc = 140 kHz | | RTL 9 of 12 within 2e-5; floating-point refinement of the same trials 12 of 12 | `doppler_coarse` |
+| refinement lags, alignment and fine offsets against the floating-point refinement on the same span samples | lags equal, fine timing to 1/256 sample | equal in every case, profiles within 2.45e-5 of their peak | `dr_basic`, `dr_abort`, `dr_cycles`, `dr_resampled` |
+| refinement powers by transforms against the exact integer correlation | 2^-10 of the channel's peak plus 1e-3 | worst 5.05e-4 of the channel's peak | `dr_xcorr` |
+| refinement pass at W_r 1,024 and references of 4,096 (64 taps, eight hydrophones) | 4.06 M cycles (cost formula plus 10%) | 3.66 M cycles (11.0 ms), was 19.94 M on MAC lanes | `dr_cycles` |
+| refined scale at the top level, fc = 140 kHz, B = 4 kHz (fc/B = 35), HFM references of 96, W_r 96, short packets, a = -1%, 0, +1% | model's refined interval within 0.025 samples | -1%: 0.0014 samples from the model (scale -0.0099657, plant -0.01); 0: the refined interval equals the coarse one on the 1/256-sample grid, so the device reports -2.40e-5 (model refined -3.56e-5, 0.0056 samples); +1%: 0.0044 samples in an earlier build | `dop_scale` |
 | same, 0.5 s packets at 5 dB per hydrophone | within 2e-5 of the plant | +1%: 5.9e-6, -1%: 1.5e-5 (seed 2 not run) | `make top-doppler` |
-| last LLR after the postamble with the pass enabled, N 256, S 32, HFM references of 512, W_r 1,024 | packet air time, 4.00 M cycles | 4.40 M cycles (missed), 5.88 M at the real bit clock | `refine_latency` |
+| last LLR after the postamble with the pass enabled, N 256, S 32, HFM references of 512, W_r 1,024, frames after the packet at the real bit clock | packet air time, 4.00 M cycles | 3.27 M cycles (was 4.05 M, missed, before the job started ahead of the postamble span) | `refine_latency` seed 1 |
+| same at the largest cost of the pass, references of 4,096 at fb 192 kS/s, W_r 1,024, one block of N 128, real bit clock | packet air time, 14.93 M cycles | 5.52 M cycles (1.76 M before the job started, 3.67 M in the pass), on a tree before the job's earlier start; 21.81 M with the pass on MAC lanes | `make top-refine-worst` |
 | OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit); 539 of 546 block-channel pairs (98.7%) over the top-level tests in CI | `omp_behav`; the top-level tests |
 | LLRs against the reference receiver | sign agreement 0.98, mean difference 6 LSB | 1.000 in every top-level test, worst mean difference 1.23 LSB | top-level tests |
 | Doppler estimate in the e2e mode (plant +0.005005) | | +0.005011 and +0.004995 | `e2e_qpsk` |
@@ -98,7 +101,7 @@ Targets are the requirements' figures. Each result names the test or make target
 
 The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make synth`). Each unit is synthesized on its own, two at a time, the top is synthesized with the units as empty boxes, and the fourteen netlists are linked and timed as one design at 333 MHz at the slow corner, data pins only, with ideal clocks and no wires. One Yosys run over the whole block had been stopped after 48 minutes, still in Yosys' own passes ahead of ABC. Synthesis uses the flow's ABC area script and Booth multipliers, because the speed script took 80 to 87% of every unit's run time. A unit's ports carry 1,200 ps of external delay on each side when it is timed alone, so the last column gives the worst path between two registers or macros of the unit.
 
-The table was measured by `make synth` on the RTL of the previous release (before this release's input registers in eu_omp, eu_cfo, eu_detector and eu_job_seq, the new RAM tiling rule and the refinement and ring writer changes). The whole run took about 1 h 35 min on a shared eight-core machine, and a rerun on unchanged sources reuses the unit netlists.
+The table was measured by `make synth` on the RTL of an earlier release (before the input registers in eu_omp, eu_cfo, eu_detector and eu_job_seq, the new RAM tiling rule and the refinement and ring writer changes). The whole run took about 1 h 35 min on a shared eight-core machine, and a rerun on unchanged sources reuses the unit netlists.
 
 | unit | cells | area (um², without macros) | macros | setup WS (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
@@ -118,9 +121,9 @@ The table was measured by `make synth` on the RTL of the previous release (befor
 | top (glue) | 543 | 68 | | | |
 | block, linked netlist | 1,984,326 | 251,713 | 354 (12 fakeram7_2048x39, 34 fakeram7_256x32, 36 fakeram_256x64, 64 fakeram_512x8, 130 fakeram_64x20, 78 fakeregfile_128x64) | -99,836.8 | |
 
-The block's worst paths before placement are fan-out, not logic depth. The synchronized core reset is one cell driving 37,480 pins (-99,837 ps as measured). With the reset synchronizers cut, each table-write bit of eu_regs drives 179 loads across units (-4,592 ps, `u_regs/tbl_wr_o` to `u_capture/u_ddc/taps_q`). With that bus also cut, in a separate OpenSTA run outside `make synth`, the worst path was -372 ps from the job queue's head pointer to OMP's threshold multiplier, which is the `job_i` path that this release registers. Both nets need the buffering of the floorplan and placement steps, which were not run.
+The block's worst paths before placement are fan-out, not logic depth. The synchronized core reset is one cell driving 37,480 pins (-99,837 ps as measured). With the reset synchronizers cut, each table-write bit of eu_regs drives 179 loads across units (-4,592 ps, `u_regs/tbl_wr_o` to `u_capture/u_ddc/taps_q`). With that bus also cut, in a separate OpenSTA run outside `make synth`, the worst path was -372 ps from the job queue's head pointer to OMP's threshold multiplier, which is the `job_i` path that is now registered. Both nets need the buffering of the floorplan and placement steps, which were not run.
 
-The units whose input-port paths failed were synthesized again alone on this release's RTL (`DESIGN=<unit> bash syn/run_flow.sh synth`), with these results at 333 MHz, slow corner:
+The units whose input-port paths failed were synthesized again alone after those registers were added (`DESIGN=<unit> bash syn/run_flow.sh synth`), with these results at 333 MHz, slow corner:
 
 | unit | cells | setup WS (ps) | was (ps) | worst path now |
 |---|---|---|---|---|
@@ -134,17 +137,19 @@ The units whose input-port paths failed were synthesized again alone on this rel
 Each failing test below stays in the suite and is listed, with its reason, in `dv/known_issues.txt`, so it does not fail CI.
 
 Doppler and the refinement pass:
-- `doppler_trials`: this CI harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refined scale, measured by `doppler_refine`, `dop_scale` and `make top-doppler`, meets it. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 13 of 20 RTL trials and 0.585 of the model's.
-- The refinement pass misses the latency target at large windows and references, because every lag is a multiply-accumulate per sample. `refine_latency` (N 256, two blocks, HFM references of 512, W_r 1,024) completes 4.40 M cycles after its postamble against 4.00 M of air time (1.47 of it at the real bit clock). At W_r 1,024 with references of 4,096 at fb 192 kS/s the pass alone is 19.94 M cycles and the last LLR would come about 22.45 M cycles after the postamble against 16.54 M of air time. A correlation by transforms on the FFT engine, with the per-channel values at the chosen lags from a short second read on the MAC lanes, would take about 0.5 M cycles; it is not built.
-- The refinement unit holds 207 kbit at the largest window (profiles 123 kbit, lag accumulators 76 kbit) against about 70 kbit in the memory budget.
-- The pass is skipped when its preamble span would start below frame 0. The bound on the span start holds for coarse scales up to 1/64. With a postamble margin above about 0.56% of L_nom a coarse scale past that can still put a span below frame 0, and the job then waits until the job watchdog ends it (for ever with the watchdog off). A job kept on its coarse values whose own block start lies below half the prototype (a preamble within a few frames of the capture start) has the same exposure.
+- `doppler_coarse`: this CI harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refined scale, measured by `doppler_trials`, `doppler_refine`, `dop_scale` and `make top-doppler`, meets it. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 13 of 20 RTL trials and 0.585 of the model's.
+- `doppler_trials` runs one trial a point in CI, so its 95% rule there only means that every trial passes. The longer runs are `make doppler-refine` (RTL) and `make doppler` (model).
+- The refinement unit holds 152 kbit at the largest window, most of it the two profiles of 2,049 lags, against about 70 kbit in the memory budget, which assumed W_r up to 512. The design review's faded-direct-path case needs W_r of at least 544.
+- With the pass, a job cannot complete before the last W_r samples of its postamble span have arrived. A host that sets W_r far above the commit rule's lower bound (OSR·Lg + 32) can therefore make a short packet miss the latency target.
+- The ring claim of an open packet covers W_r·(1 + a) ahead of the preamble for coarse scales up to 1/64. A packet whose coarse scale is larger, which takes a postamble found near the edge of a window widened by a margin above about 0.56% of L_nom, can have the first frames of its preamble span overwritten before the pass reads them. The pass then works on newer samples for those frames. It does not hang and touches no other packet.
+- `refine_worst` was run once, on a tree in which the job still waited for its postamble span before starting, so its figure includes that wait. It is outside CI (53 minutes).
+- The transform-based correlation needs eu_cfo and eu_omp to be idle while the pass runs, which holds because jobs run one at a time; an assertion in the top checks it.
 
 OMP and accuracy:
-- `dop_scale` seed 2 (a = 0): the completion carries the coarse ratio although the pass ran, with no count in REFINE_NO_PEAK, so either the pass returned the coarse times exactly or its result was not applied. An earlier build refined the same stimulus. This is not yet explained.
 - OMP response at the stop threshold: several top-level packets miss the 1 dB rule on one block-channel pair where the device stops one atom before or after the double-precision OMP, and a packet of 8 or 16 pairs allows no miss under the 95% rule. The tests and their figures are in `dv/known_issues.txt`.
 - `omp_dense`: in the 33-atom dictionary the device stops at the same atom as a double-precision reference with the same dependent-atom rule, with H within 1 dB everywhere, but 12 of 24 channel blocks have gains further than 2e-3 from the reference, because the chosen atoms are badly conditioned (up to 68).
 - `omp_budget` seed 4: OMP takes 8.03 M cycles at N 8,192, Dp 4, O 4, S 32 against a 7.17 M share, because OMP's FFT client port carries one transform at a time from first input to last output.
-- OMP's second channel adds 213 kbit of arrays against about 175 kbit in the memory budget, and eu_omp_qr keeps its R and row arrays outside the RAM wrappers.
+- OMP's second channel adds 213 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its small arrays (none above 4,096 bits) in flops.
 - `bclk_real`: on its fading channel the device's scale is 8.8e-5 from the model's and 3.5e-4 from the plant's. The model's own estimate is 2.6e-4 from the plant there.
 - `lat_long_short`: a one-block packet queued at once behind a four-block packet completes 1.24 M cycles after its postamble against 0.83 M of air time, because jobs run one at a time. Decoding two packets at once is later work. Its scale is also 1.22e-4 from the model's.
 - RTL sweep (`make sweep`): the two points at fc = 140 kHz with short linear chirps and no refinement pass miss. At OSR 4, 64-QAM, CP the device's noise estimates are 6.9 dB above the model's and its post-equalization SNR is 0.48 dB against 9.72 dB. At OSR 2, QPSK, CP the model itself fails (5.76 dB) and the scales are 5.8e-5 apart. Over the sweep 20 of 33 OMP pairs are within 1 dB. Only seed 1 was run, one packet a point, and N 8,192 only at B 96 kHz.
@@ -156,15 +161,15 @@ Verification:
 - Most top-level tests run one seed. A full CI run took 46 to 56 minutes, above the half hour aimed at.
 
 Synthesis and style:
-- The block netlist was synthesized and timed on the RTL of the previous release. Before placement its worst paths are the unbuffered core reset and table-write nets. The changed units were synthesized again alone, and the block was not.
+- The block netlist was synthesized and timed on the RTL of an earlier release. Before placement its worst paths are the unbuffered core reset and table-write nets. The units changed since were synthesized again alone, except eu_dop_refine with its transform correlation, the resampler's span writer, the split eu_job_seq, eu_detector, eu_cfo and eu_omp, and eu_regs with its counters, which were not synthesized again.
 - The largest contributors to the 1.98 M cells are thirteen CORDIC copies (263 k cells, eight of them in OMP's phasor generator where a sine table would do), arrays of up to 4,096 bits held in flops (about 270 k cells, among them the DDC's FIR histories, the DMA write buffers and the combiner's output FIFOs), OMP's 32 MAC multipliers, the CIC state of sixteen streams in flops, and Booth multipliers, which grew eu_fft by 23% over rows of adders. eu_cfo_feed keeps a 64 x 36-bit ZP tail buffer in flops.
 - Hold times at the best corner, with ideal clocks and before any repair, are -1.5 to -2.0 ps at macro data pins in eu_cfo, eu_detector and eu_omp.
-- Modules without an assertion block, ROMs, macro models and pure arithmetic aside: the macro adapters `eu_ram_sp_macro` and `eu_ram_1r1w_macro`, and `eu_omp_arrays`, whose RAM wrappers carry the address checks.
-- Files past about 600 lines of logic: eu_job_seq (about 930 lines), eu_detector (860), eu_cfo_spectrum (670) and eu_omp_qr (635).
+- Files over 600 lines, counting comments and assertions (the package and the generated twiddle ROM aside): eu_regs (828), eu_omp (703), eu_dr_profile (686), eu_combiner (684), eu_dop_refine (660) and eu_uam_rx (614).
 - Layout was run for `eu_ring_wr` only, before its burst protection changed, and the gate-level run of a synthesized netlist is not done.
 
 Specification gaps and other notes:
-- The specification says that dropped ring frames and packets dropped on a full queue are counted, but the register map has no counter for either. The host sees the interrupts and the OVERRUN statuses.
+- DROP_PACKETS counts queue-full interrupt pulses, which also come from the detector's dropped preambles, and two drops in one cycle count once, because eu_job_seq has no drop output of its own. No test makes the detector drop a preamble or gives a ring write an error response, so those parts of the counts are not run at the top level. Saturation of the 32-bit counters is checked on narrow copies and by assertions.
+- A span or block aborted before its setup ends can carry the previous command's AXI error flag in its done, because the resampler's fetch and store are not started for it.
 - A job that ends with AXI_ERROR after every LLR write was refused still reports the LLR bytes it issued, and the t_pre reported for a NO_POSTAMBLE job is the detector's raw time. The specification does not define either field for those statuses.
 - The first APB access after a core reset completes with up to two wait states while the reset synchronizer releases the block.
-- The `doppler_refine` testbench repeats the stimulus and stub code of `doppler_trials`, and test scripts repeat their start-up lines and parts of the bench helpers (`benchtest.py`, `topscene.py`, `toprefine.py` each read the transmitted bits and plant records).
+- Test scripts repeat their start-up lines and parts of the bench helpers (`benchtest.py`, `topscene.py`, `toprefine.py` each read the transmitted bits and plant records).
