@@ -51,7 +51,9 @@ def run_proof(sby_file, task, build_dir, timeout):
 def main():
     parser = argparse.ArgumentParser(description="Run the SymbiYosys proofs.")
     parser.add_argument("pattern", nargs="?", default="", help="run proofs whose name matches")
-    parser.add_argument("--timeout", type=int, default=240, help="seconds per proof")
+    # The blk_sched proof takes about 140 s while the tests and mutants run beside it, and it
+    # passed 240 s on a machine shared by two CI runs, so the limit leaves room for the load.
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per proof")
     parser.add_argument("--build", default=str(REPO / "build" / "formal"), help="work folder")
     args = parser.parse_args()
 
