@@ -716,7 +716,7 @@ Status
 ------
 
 - ``model_selftest`` passes its 24 checks.
-- Twenty-five top-level tests run in CI, all but ``smoke_regs`` on the shared bench. In the last full run ``smoke_regs``, ``e2e_qpsk``, ``e2e_sv``, ``reset_tdm``, ``reset_core``, ``faults``, ``lat_n256``, ``guard_edge``, ``stats_snap``, ``cp_modes`` (all three seeds), ``omp_dense_dict``, ``post_equal``, ``faded_direct``, ``held_wrap``, ``refine_abort``, ``refine_early``, ``status_errors`` and ``status_queue`` passed. ``mode_change``, ``ring_wrap``, ``post_missing`` and ``dop_scale`` (seed 1) each miss one OMP pair, ``lat_long_short`` misses its latency and scale, ``refine_latency`` its latency and ``bclk_real`` its scale, all listed in ``dv/known_issues.txt`` with their figures.
+- Twenty-five top-level tests run in CI, all but ``smoke_regs`` on the shared bench. In the last full run ``smoke_regs``, ``e2e_qpsk``, ``e2e_sv``, ``reset_tdm``, ``reset_core``, ``faults``, ``lat_n256``, ``guard_edge``, ``stats_snap``, ``cp_modes`` (all three seeds), ``omp_dense_dict``, ``post_equal``, ``faded_direct``, ``held_wrap``, ``refine_abort``, ``refine_early``, ``status_errors`` and ``status_queue`` passed. ``mode_change``, ``ring_wrap``, ``post_missing`` and ``dop_scale`` (seeds 1 and 2) miss OMP pairs, ``lat_long_short`` misses its latency and scale and ``bclk_real`` its scale, all listed in ``dv/known_issues.txt`` with their figures. ``refine_latency``, ``refine_worst`` (outside CI) and ``doppler_trials`` now pass.
 - In ``e2e_qpsk`` the LLR signs agree with the model on every strong bit, the scale estimates are +0.005011 and +0.004995 against a plant of +0.005005, and the last LLR lands 234 k and 232 k cycles after the postamble event against 7.10 M cycles of air time.
 - The top-level tests pin the capture start, so the model decimates on the device's grid, and ``check_times`` compares t_pre and t_post with the model's job times (which carry the sweep-bias correction, as the completion does) to within a quarter of an ADC frame. With the DDC's phase taken from the frame count since the core reset, every pinned test lies on the grid.
 - Every top-level test with signal stimulus takes it from the SystemVerilog signal models on the shared bench. Only the tests under ``dv/top/long`` still play ADC files written by the reference model.
@@ -1239,12 +1239,13 @@ were -183 and 3,147.
      - coarse scale kept, +0.0020079 against the model's coarse +0.0020066 (the model's pass
        without the rule would give +0.0020050), 158,602 cycles from the job's start to its end,
        REFINE_NO_PEAK 1, LLR signs 1.000 on 444, mean difference 0.13 LSB, OMP 16 of 16 pairs
-       (worst +0.02 dB), 413,146 cycles from the postamble to the completion
+       (worst +0.02 dB), 158,600 cycles from the postamble to the completion (413,146 before the
+       job started ahead of its postamble span)
    * - 1
      - refined scale +0.0019969 against the model's +0.0019977 (interval 0.0019 samples apart)
        and the plant's +0.0020047, LLR signs 1.000 on 446, mean difference 0.10 LSB, OMP 16 of
-       16 pairs (worst +0.01 dB), 1,153,792 cycles from the postamble to the completion, 740,646
-       more than packet 0
+       16 pairs (worst +0.01 dB), 745,513 cycles from the postamble to the completion (1,153,792
+       before the job started ahead of its postamble span)
    * - both
      - times at +0.739 to +0.750 samples from the model's, REFINE_NO_PEAK 1 at the end
 
@@ -2326,11 +2327,11 @@ Results
      - largest error 1.03 LSB, rms 0.35 LSB
      - ``rs_span``
    * - line and branch coverage of the refinement unit
-     - 97.4% of 738 lines, 94.1% of 287 branches
-     - ``dr_basic`` and ``dr_abort`` with ``--coverage``, then ``dv/coverage/report.py``
+     - 96.6% of 1,104 lines, 93.9% of 442 branches
+     - every test with ``--coverage`` in ``make ci``, then ``dv/coverage/report.py``
    * - line and branch coverage of the resampler with spans
-     - 98.1% of 485 lines, 95.5% of 179 branches
-     - ``rs_*`` with ``--coverage``, then ``dv/coverage/report.py``
+     - 98.2% of 488 lines, 95.7% of 185 branches
+     - every test with ``--coverage`` in ``make ci``, then ``dv/coverage/report.py``
 
 Sequencer tests of the pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2552,45 +2553,40 @@ written as ``assign`` is measured through its conditional arms alone.
 Results
 ~~~~~~~
 
-The figures below come from one ``make ci`` run on a clean clone (46 minutes). Top-level builds
-count the test plan's cover points (``dv/coverage/eu_cov_points.sv``, bound into ``eu_uam_rx``),
-and the shared bench, which carries a ``coverage_lines`` marker, also counts the lines and
-branches of ``rtl/top`` alone, because line coverage of the whole block in every top-level build
-would take too long for CI.
+The figures below come from one ``make ci`` run on a clean clone of this release's RTL, whose
+tests differed from the final ones only in ``axi_mgr`` and one added ``dr_basic`` case. Top-level
+builds count the test plan's cover points (``dv/coverage/eu_cov_points.sv``, bound into
+``eu_uam_rx``), and the shared bench, which carries a ``coverage_lines`` marker, also counts the
+lines and branches of ``rtl/top`` alone, because line coverage of the whole block in every
+top-level build would take too long for CI.
 
 =========  =================  =================  =====  ===  ======
 Unit       Lines              Branches           Excl.  ret  Result
 =========  =================  =================  =====  ===  ======
-common     445/451 (98.7%)    152/157 (96.8%)    95     2    pass
-regs       497/504 (98.6%)    153/160 (95.6%)    0      6    pass
+common     445/451 (98.7%)    152/157 (96.8%)    3      2    pass
+regs       504/511 (98.6%)    160/167 (95.8%)    0      6    pass
 axi        98/98 (100%)       27/27 (100%)       0      0    pass
 dma        288/290 (99.3%)    122/125 (97.6%)    0      0    pass
 capture    558/579 (96.4%)    380/403 (94.3%)    1      0    pass
 ring       141/144 (97.9%)    60/62 (96.8%)      0      0    pass
-detector   1111/1131 (98.2%)  505/521 (96.9%)    0      0    pass
-jobseq     759/773 (98.2%)    252/259 (97.3%)    4      0    pass
-resampler  476/485 (98.1%)    171/179 (95.5%)    0      0    pass
-doprefine  647/668 (96.9%)    249/266 (93.6%)    0      2    pass
-fft        1526/1540 (99.1%)  1201/1210 (99.3%)  24     1    pass
+detector   1119/1137 (98.4%)  507/522 (97.1%)    0      0    pass
+jobseq     793/815 (97.3%)    274/281 (97.5%)    4      0    pass
+resampler  479/488 (98.2%)    177/185 (95.7%)    0      0    pass
+doprefine  1067/1104 (96.6%)  415/442 (93.9%)    0      2    pass
+fft        1526/1540 (99.1%)  1202/1210 (99.3%)  24     0    pass
 cfo        796/808 (98.5%)    355/365 (97.3%)    2      4    pass
-omp        1059/1093 (96.9%)  454/480 (94.6%)    13     11   pass
+omp        1045/1079 (96.8%)  454/480 (94.6%)    13     11   pass
 combiner   647/670 (96.6%)    285/317 (89.9%)    4      21   known
-top        14/14 (100%)       5/5 (100%)         0      0    pass
-total      9062/9248 (98.0%)  4371/4536 (96.4%)  143    47
+top        26/26 (100%)       9/9 (100%)         0      0    pass
+total      9532/9740 (97.9%)  4579/4752 (96.4%)  51     46
 =========  =================  =================  =====  ===  ======
 
-The ``Excl.`` column counts excluded points. ``pkg`` holds only the shared package and is not
-scored (see the limits below). 261 of 269 simulations wrote a coverage file. The runner then
-stopped a test at its first failing seed, so ``omp_dense``, ``dop_scale`` and ``refine_latency``
-left later seeds without one, and ``common_fifo`` stopped on a RAM wrapper assertion that fired at
-the first clock edge, before the reset had taken hold. That check now starts at the second edge,
-and the runner runs every seed of a test whatever the earlier seeds gave. The same run reported
-one exclusion that matched no point, which has been removed.
-
-Of the 44 cover points, 41 were hit in that run. N = 8,192 and OSR 4 are not run by a top-level
-test in CI and are listed in ``dv/known_issues.txt``. A scale of exactly 0 is run by ``dop_scale``
-seed 2, which did not run in that build because seed 1 came first and failed. In the final run,
-with every seed running, 42 of 44 points were hit and all 269 simulations wrote coverage.
+The ``Excl.`` column counts excluded points. ``pkg`` holds only the shared
+package and is not scored (see the limits below), and the packages of the units
+(``eu_ram_shape_pkg``, ``eu_det_pkg``, ``eu_job_seq_pkg``, ``eu_dr_pkg``, ``eu_cfo_pkg``,
+``eu_omp_pkg``, ``eu_omp_qr_pkg``) are not instrumented. All 282 simulations wrote a coverage file.
+Of the 44 cover points, 42 were hit. N = 8,192 and OSR 4 are not run by a top-level test in CI and
+are listed in ``dv/known_issues.txt``.
 
 The ``ret`` column counts missed arms whose statement is a ``return``. Verilator 5.052 never
 increments such a point: a function whose ``case`` items each return a value shows every item at

@@ -91,7 +91,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | OMP cycles per block in the other budget rows, 8 channels | 80 k (N 128), 1.18 M (N 1,024), 4.65 M (N 4,096), 7.17 M (N 8,192) | 70.8 k, 1.00 M, 3.89 M, 8.03 M (N 8,192 missed) | `omp_budget` |
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,390 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.08 | `comb_rate` |
-| line and branch coverage per unit | 90% each | line 96.4% or more in every unit; branch 93.6% or more except the combiner at 89.9%; rtl/top 14 of 14 lines and 5 of 5 branches | `make coverage` |
+| line and branch coverage per unit | 90% each | line 96.4% or more in every unit; branch 93.9% or more except the combiner at 89.9%; rtl/top 26 of 26 lines and 9 of 9 branches | `make coverage` |
 | cover points of the test plan in the top-level tests | every point | 42 of 44 hit; N 8,192 and OSR 4 are not run by a top-level test in CI and are listed | `make coverage` |
 | formal proofs | | 8 of 8 (7 unbounded, the AXI manager bounded at 15 cycles) | `make formal` |
 | mutants | 30 killed, at most 2 waived | 29 killed by their tests, 2 proved equivalent by eqy, 1 waived | `make mutants` |
@@ -158,7 +158,7 @@ Verification:
 - Cover points: no top-level test in CI runs N = 8,192 (only `make top-long`) or OSR 4 (two RTL sweep points and the resampler's unit tests). Both are listed in `dv/known_issues.txt`.
 - `coverage_combiner`: branch coverage is 89.8%. Some abort states and saturation arms are not reached, and 21 missed arms are return statements that Verilator 5.052 never counts.
 - The long top-level benches of `make top-long` still play ADC files from the Python transmitter and plant. The float-only studies (`make doppler`, the model half of `make sweep`) use them too.
-- Most top-level tests run one seed. A full CI run took 46 to 56 minutes, above the half hour aimed at.
+- Most top-level tests run one seed. The full CI runs of this release took about 97 minutes each on the shared eight-core machine, with a second run or a long simulation beside them (the previous release's run alone took 54 minutes), well above the half hour aimed at. `refine_latency` seed 1 alone simulates for about 14 minutes, because it plays the frames after the packet at the real bit clock.
 
 Synthesis and style:
 - The block netlist was synthesized and timed on the RTL of an earlier release. Before placement its worst paths are the unbuffered core reset and table-write nets. The units changed since were synthesized again alone, except eu_dop_refine with its transform correlation, the resampler's span writer, the split eu_job_seq, eu_detector, eu_cfo and eu_omp, and eu_regs with its counters, which were not synthesized again.
