@@ -172,4 +172,4 @@ Specification gaps and other notes:
 - A span or block aborted before its setup ends can carry the previous command's AXI error flag in its done, because the resampler's fetch and store are not started for it.
 - A job that ends with AXI_ERROR after every LLR write was refused still reports the LLR bytes it issued, and the t_pre reported for a NO_POSTAMBLE job is the detector's raw time. The specification does not define either field for those statuses.
 - The first APB access after a core reset completes with up to two wait states while the reset synchronizer releases the block.
-- Test scripts repeat their start-up lines and parts of the bench helpers (`benchtest.py`, `topscene.py`, `toprefine.py` each read the transmitted bits and plant records).
+- The `doppler_coarse` testbench repeats about 50 lines of the stimulus code of the `doppler_refine` testbench, which `doppler_trials` now shares, and `eu_dr_xmul` and `eu_dr_xpow` end in the same output-queue code. Test scripts repeat their start-up lines and parts of the bench helpers (`benchtest.py`, `topscene.py`, `toprefine.py` each read the transmitted bits and plant records).
