@@ -1,6 +1,7 @@
 eu_det_pkg.sv
 eu_det_fd_rom.sv
 eu_det_front.sv
+eu_det_ref.sv
 eu_det_corr.sv
 eu_det_metric.sv
 eu_det_track.sv

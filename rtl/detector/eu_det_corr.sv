@@ -134,77 +134,23 @@ module eu_det_corr
 
   // REFERENCE BANKS
   logic [1:0][1:0][Lanes-1:0][15:0] ref_rdata;
-  logic                             tbl_hit;
-  logic                             side_take;
-  logic                             side_conflict;
 
-  assign tbl_hit = tbl_wr_i.valid && (tbl_wr_i.addr[13:HistLog2] == '0)
-                   && (tbl_wr_i.table_id == TblPreamble || tbl_wr_i.table_id == TblPostamble);
-
-  // A refinement read waits while the correlator or a table write holds its bank.
-  assign side_conflict = (issue_read && post_q == ref_req_i.post && bank_q == ref_req_i.bank)
-      || (tbl_hit && (tbl_wr_i.table_id == TblPostamble) == ref_req_i.post
-          && tbl_wr_i.bank == ref_req_i.bank && tbl_wr_i.addr[2:0] == ref_req_i.addr[2:0]);
-  assign side_take = ref_req_i.valid && !side_conflict;
-
-  for (genvar which = 0; which < 2; which++) begin : g_ref
-    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-      for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-        logic write;
-        logic read;
-        logic side_read;
-
-        assign write = tbl_hit && (tbl_wr_i.table_id == (which == 0 ? TblPreamble : TblPostamble))
-                       && (tbl_wr_i.bank == 1'(bank)) && (tbl_wr_i.addr[2:0] == 3'(lane));
-        assign read = issue_read && (post_q == 1'(which)) && (bank_q == 1'(bank));
-        assign side_read = side_take && ref_req_i.post == 1'(which) && ref_req_i.bank == 1'(bank)
-                           && ref_req_i.addr[2:0] == 3'(lane);
-
-        eu_ram_sp #(
-            .Depth(1 << RowLog2),
-            .Width(16)
-        ) u_ref (
-            .clk_i(clk_i),
-            .ce_i(write || read || side_read),
-            .we_i(write),
-            .addr_i (write ? tbl_wr_i.addr[HistLog2-1:3]
-                     : read ? group_q[RowLog2-1:0] : ref_req_i.addr[HistLog2-1:3]),
-            .wdata_i(tbl_wr_i.data[15:0]),
-            .rdata_o(ref_rdata[which][bank][lane])
-        );
-      end
-    end
-  end
-
-  // REFINEMENT READ RESPONSE
-  logic        side_valid_q;
-  logic        side_data_valid_q;
-  logic [ 4:0] side_sel_q;  // table, bank and lane of the read
-  logic [15:0] side_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      side_valid_q      <= 1'b0;
-      side_data_valid_q <= 1'b0;
-      side_sel_q        <= '0;
-      side_data_q       <= '0;
-    end else begin
-      side_valid_q      <= side_take;
-      side_data_valid_q <= side_valid_q;
-      side_sel_q        <= {ref_req_i.post, ref_req_i.bank, ref_req_i.addr[2:0]};
-      if (side_valid_q) begin
-        side_data_q <= ref_rdata[side_sel_q[4]][side_sel_q[3]][side_sel_q[2:0]];
-      end
-    end
-  end
-
-  always_comb begin
-    ref_rsp_o       = '0;
-    ref_rsp_o.ready = side_take;
-    ref_rsp_o.valid = side_data_valid_q;
-    ref_rsp_o.re    = side_data_q[7:0];
-    ref_rsp_o.im    = side_data_q[15:8];
-  end
+  eu_det_ref #(
+      .Cfg      (Cfg),
+      .ref_req_t(ref_req_t),
+      .ref_rsp_t(ref_rsp_t)
+  ) u_ref (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .tbl_wr_i   (tbl_wr_i),
+      .corr_read_i(issue_read),
+      .corr_post_i(post_q),
+      .corr_bank_i(bank_q),
+      .corr_row_i (group_q[RowLog2-1:0]),
+      .rdata_o    (ref_rdata),
+      .ref_req_i  (ref_req_i),
+      .ref_rsp_o  (ref_rsp_o)
+  );
 
   // PIPELINE FLAGS
   // Stage 1 has the RAM data, 2 the lane operands, 3 the products,
@@ -372,11 +318,6 @@ module eu_det_corr
   assign res_valid_o = tree_valid_q[2];
 
   // ASSERTIONS
-  side_read_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      side_take |-> !(issue_read && post_q == ref_req_i.post && bank_q == ref_req_i.bank))
-  else $error("refinement read granted against the correlator");
-
 `ifndef SYNTHESIS
   start_len_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -73,6 +73,7 @@ module eu_resampler
   logic        [         31:0] stride_q;
   addr_t                       array_base_q;
   logic        [          5:0] half_span;  // taps below the output position
+  logic                        accept;  // block or span taken
   logic                        start;
   logic                        stop;
   logic                        span_mode_q;  // span for eu_dop_refine, not a block
@@ -97,6 +98,7 @@ module eu_resampler
   assign step         = span_mode_q ? span_req_q.step : job_i.rs_step;
   assign rot_origin   = span_mode_q ? span_req_q.rot_origin[31:0] : job_i.t_pre[TimeFracWidth+:32];
   assign cd_step      = span_mode_q ? span_req_q.cd_step_in : job_i.cd_step_in;
+  assign accept       = (cmd_valid_i && cmd_ready_o) || (span_valid_i && span_ready_o);
   assign start        = state_q == StSetup && setup_q == 3'd5 && !stop;
   assign stop         = abort_q || abort_i;
   assign half_span    = 6'((taps_q - 7'd1) >> 1);
@@ -269,6 +271,7 @@ module eu_resampler
       .rst_ni          (rst_ni),
       .start_i         (start),
       .stop_i          (stop),
+      .clear_i         (accept),
       .ring_base_i     (job_i.mode.ring_base),
       .ring_log2_i     (job_i.mode.ring_log2),
       .first_frame_i   (first_frame_q),
@@ -347,6 +350,7 @@ module eu_resampler
       .rst_ni      (rst_ni),
       .start_i     (start && !points_mode),
       .stop_i      (stop),
+      .clear_i     (accept),
       .array_base_i(array_base_q),
       .stride_i    (stride_q),
       .chan_mask_i (chan_mask_q),

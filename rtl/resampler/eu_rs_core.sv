@@ -58,29 +58,20 @@ module eu_rs_core
   // Host writes take the port, and the table rules keep them off the bank a job reads.
   logic                      read_en;
   logic [ProtoAddrWidth-1:0] read_addr;
-  logic [               1:0] bank_write;
-  logic [     CoefWidth-1:0] bank_rdata  [2];
+  logic [     CoefWidth-1:0] proto_rdata;
   logic                      bank_q;
-  logic                      table_write;
 
-  assign table_write = tbl_wr_i.valid && tbl_wr_i.table_id == TblRsProto
-                       && 32'(tbl_wr_i.addr) < ProtoDepth;
-
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    assign bank_write[bank] = table_write && tbl_wr_i.bank == 1'(bank);
-
-    eu_ram_sp #(
-        .Depth(ProtoDepth),
-        .Width(CoefWidth)
-    ) u_proto (
-        .clk_i  (clk_i),
-        .ce_i   (bank_write[bank] || (read_en && bank_q == 1'(bank))),
-        .we_i   (bank_write[bank]),
-        .addr_i (bank_write[bank] ? ProtoAddrWidth'(tbl_wr_i.addr) : read_addr),
-        .wdata_i(tbl_wr_i.data[CoefWidth-1:0]),
-        .rdata_o(bank_rdata[bank])
-    );
-  end
+  eu_rs_proto #(
+      .Cfg(Cfg)
+  ) u_proto (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .tbl_wr_i   (tbl_wr_i),
+      .read_en_i  (read_en),
+      .read_bank_i(bank_q),
+      .read_addr_i(read_addr),
+      .read_data_o(proto_rdata)
+  );
 
   // OUTPUT POSITIONS
   // Position n is frac_first + n step relative to the block's first frame. The lowest
@@ -211,7 +202,7 @@ module eu_rs_core
   logic signed [CoefWidth+WeightWidth+1:0] slope_q;
   coef_t                                   coef_q;
 
-  assign coef_rdata = bank_rdata[bank_q];
+  assign coef_rdata = proto_rdata;
 
   always_ff @(posedge clk_i) begin
     if (tag_q[0].valid && !tag_q[0].half) begin
@@ -347,10 +338,6 @@ module eu_rs_core
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !issuing_q || 7'(tap_q) < taps_i)
   else $error("%m: tap index past the prototype length");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(table_write && tbl_wr_i.bank == bank_q && issuing_q))
-  else $error("%m: prototype bank written while it is read");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && busy_o))
   else $error("%m: block started while the previous one runs");

@@ -13,6 +13,7 @@ module eu_rs_fetch
     input logic rst_ni,
     input logic start_i,
     input logic stop_i,
+    input logic clear_i,  // command accepted, drop the last error
     input addr_t ring_base_i,
     input logic [4:0] ring_log2_i,
     input frame_idx_t first_frame_i,
@@ -185,21 +186,28 @@ module eu_rs_fetch
       rx_rel_q    <= '0;
       rx_half_q   <= 1'b0;
       rx_offset_q <= '0;
-      error_q     <= 1'b0;
     end else if (start_i) begin
       rx_rel_q    <= '0;
       rx_half_q   <= 1'b0;
       rx_offset_q <= phase_base_i;
-      error_q     <= 1'b0;
     end else if (r_fire) begin
       rx_half_q <= !rx_half_q;
       if (rx_half_q) begin
         rx_rel_q    <= rx_rel_q + 1'b1;
         rx_offset_q <= rx_offset_q + 32'd1;
       end
-      if (rd_rsp_i.r_resp != AxiRespOkay) begin
-        error_q <= 1'b1;
-      end
+    end
+  end
+
+  // Cleared at the accept rather than the start, which a command aborted in its setup never
+  // reaches.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= 1'b0;
+    end else if (clear_i) begin
+      error_q <= 1'b0;
+    end else if (r_fire && rd_rsp_i.r_resp != AxiRespOkay) begin
+      error_q <= 1'b1;
     end
   end
 
@@ -304,6 +312,9 @@ module eu_rs_fetch
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !r_fire || outstanding_q != '0)
   else $error("%m: read beat with no burst outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i || idle_o)
+  else $error("%m: command accepted with reads outstanding");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       outstanding_q <= OutstandingWidth'(Cfg.MemOutstanding))

@@ -11,6 +11,7 @@ module eu_rs_store
     input  logic                 rst_ni,
     input  logic                 start_i,
     input  logic                 stop_i,
+    input  logic                 clear_i,       // command accepted, drop the last error
     input  addr_t                array_base_i,  // channel 0 of the slot
     input  logic     [     31:0] stride_i,      // bytes between channels
     input  ch_mask_t             chan_mask_i,
@@ -357,7 +358,7 @@ module eu_rs_store
       end else if (b_fire && !aw_fire) begin
         b_owed_q <= b_owed_q - 1'b1;
       end
-      if (start_i) begin
+      if (clear_i) begin
         error_o <= 1'b0;
       end else if (b_fire && wr_rsp_i.b_resp != AxiRespOkay) begin
         error_o <= 1'b1;
@@ -399,6 +400,9 @@ module eu_rs_store
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !b_fire || b_owed_q != '0)
   else $error("%m: write response with no burst outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i || idle_o)
+  else $error("%m: command accepted with writes outstanding");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       res_valid_i && res_half_i && stored_q == '1 |-> res_final_i)

@@ -1,0 +1,259 @@
+// Reference banks of eight lanes per word with read-modify-write of host table writes.
+module eu_det_ref
+  import eu_pkg::*;
+  import eu_det_pkg::*;
+#(
+    parameter eu_cfg_t Cfg       = EuCfgDefault,
+    parameter type     ref_req_t = eu_ref_rd_req_t,
+    parameter type     ref_rsp_t = eu_ref_rd_rsp_t
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  eu_tbl_wr_t                                     tbl_wr_i,
+    // correlator read, one group of eight samples
+    input  logic                                           corr_read_i,
+    input  logic                                           corr_post_i,
+    input  logic                                           corr_bank_i,
+    input  logic       [RowLog2-1:0]                       corr_row_i,
+    output logic       [        1:0][1:0][Lanes-1:0][15:0] rdata_o,      // by table and bank
+    // read port of the refinement pass
+    input  ref_req_t                                       ref_req_i,
+    output ref_rsp_t                                       ref_rsp_o
+);
+
+  // SIZES
+  localparam int unsigned LaneWidth = 16;
+  localparam int unsigned LaneLog2 = $clog2(Lanes);
+  localparam int unsigned Rams = 4;  // two tables of two banks
+
+  typedef logic [RowLog2-1:0] row_t;
+  typedef logic [$clog2(Rams)-1:0] ram_t;  // table, then bank
+  typedef logic [Lanes-1:0][LaneWidth-1:0] word_t;
+
+  typedef enum logic [1:0] {
+    LineEmpty,
+    LineWait,   // writes held, the old word not yet read
+    LineLoad,   // old word on the RAM's read data
+    LineClean   // line equals the word in its RAM
+  } line_e;
+
+  // TABLE WRITE
+  logic                 table_write;
+  ram_t                 write_ram;
+  row_t                 write_row;
+  logic  [LaneLog2-1:0] write_lane;
+  logic                 same_line;
+  word_t                ram_rdata                                               [Rams];
+  word_t                merged;
+
+  line_e                line_state_q;
+  ram_t                 line_ram_q;
+  row_t                 line_row_q;
+  word_t                line_data_q;
+  logic  [   Lanes-1:0] line_mask_q;  // lanes written since the line was opened
+
+  assign table_write = tbl_wr_i.valid && (tbl_wr_i.addr[13:HistLog2] == '0)
+                       && (tbl_wr_i.table_id == TblPreamble || tbl_wr_i.table_id == TblPostamble);
+  assign write_ram = {tbl_wr_i.table_id == TblPostamble, tbl_wr_i.bank};
+  assign write_row = tbl_wr_i.addr[HistLog2-1:LaneLog2];
+  assign write_lane = tbl_wr_i.addr[LaneLog2-1:0];
+  assign same_line = line_state_q != LineEmpty && write_ram == line_ram_q
+                     && write_row == line_row_q;
+
+  // The old word fills only the lanes that no write has touched since the line opened.
+  always_comb begin
+    merged = line_data_q;
+    if (line_state_q == LineLoad) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (!line_mask_q[lane]) begin
+          merged[lane] = ram_rdata[line_ram_q][lane];
+        end
+      end
+    end
+    if (table_write && same_line) begin
+      merged[write_lane] = tbl_wr_i.data[LaneWidth-1:0];
+    end
+  end
+
+  // MERGE PORT
+  // A line is read once and then written through on every write that hits it. A write to
+  // another word in the cycle that writes a line back waits one cycle in the line for its read.
+  logic port_en;
+  logic port_we;
+  ram_t port_ram;
+  row_t port_row;
+
+  always_comb begin
+    port_en  = 1'b0;
+    port_we  = 1'b0;
+    port_ram = line_ram_q;
+    port_row = line_row_q;
+    case (line_state_q)
+      LineWait: begin
+        port_en = 1'b1;
+      end
+      LineLoad: begin
+        port_en = 1'b1;
+        port_we = 1'b1;
+      end
+      default: begin
+        if (table_write) begin
+          port_en = 1'b1;
+          port_we = same_line;
+          if (!same_line) begin
+            port_ram = write_ram;
+            port_row = write_row;
+          end
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_state_q <= LineEmpty;
+      line_ram_q   <= '0;
+      line_row_q   <= '0;
+      line_mask_q  <= '0;
+    end else begin
+      case (line_state_q)
+        LineWait: begin
+          line_state_q <= LineLoad;
+          if (table_write && same_line) begin
+            line_mask_q[write_lane] <= 1'b1;
+          end
+        end
+        LineLoad: begin
+          if (table_write && !same_line) begin
+            line_state_q            <= LineWait;
+            line_ram_q              <= write_ram;
+            line_row_q              <= write_row;
+            line_mask_q             <= '0;
+            line_mask_q[write_lane] <= 1'b1;
+          end else begin
+            line_state_q <= LineClean;
+            line_mask_q  <= '0;
+          end
+        end
+        default: begin
+          if (table_write && !same_line) begin
+            line_state_q            <= LineLoad;
+            line_ram_q              <= write_ram;
+            line_row_q              <= write_row;
+            line_mask_q             <= '0;
+            line_mask_q[write_lane] <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    case (line_state_q)
+      LineWait: begin
+        if (table_write && same_line) begin
+          line_data_q[write_lane] <= tbl_wr_i.data[LaneWidth-1:0];
+        end
+      end
+      LineLoad: begin
+        if (table_write && !same_line) begin
+          line_data_q[write_lane] <= tbl_wr_i.data[LaneWidth-1:0];
+        end else begin
+          line_data_q <= merged;
+        end
+      end
+      default: begin
+        if (table_write && same_line) begin
+          line_data_q <= merged;
+        end else if (table_write) begin
+          line_data_q[write_lane] <= tbl_wr_i.data[LaneWidth-1:0];
+        end
+      end
+    endcase
+  end
+
+  // REFINEMENT READ ARBITRATION
+  // A refinement read waits while the correlator or the merge port holds its RAM.
+  ram_t corr_ram;
+  ram_t side_ram;
+  logic side_take;
+
+  assign corr_ram = {corr_post_i, corr_bank_i};
+  assign side_ram = {ref_req_i.post, ref_req_i.bank};
+  assign side_take = ref_req_i.valid && !(corr_read_i && corr_ram == side_ram)
+                     && !(port_en && port_ram == side_ram);
+
+  // RAMS
+  for (genvar ram = 0; ram < Rams; ram++) begin : g_ram
+    logic port_here;
+    logic corr_here;
+    logic side_here;
+    row_t addr;
+
+    assign port_here = port_en && port_ram == ram_t'(ram);
+    assign corr_here = corr_read_i && corr_ram == ram_t'(ram);
+    assign side_here = side_take && side_ram == ram_t'(ram);
+    assign addr = port_here ? port_row : corr_here ? corr_row_i
+                : ref_req_i.addr[HistLog2-1:LaneLog2];
+
+    eu_ram_sp #(
+        .Depth(1 << RowLog2),
+        .Width(Lanes * LaneWidth)
+    ) u_ref (
+        .clk_i  (clk_i),
+        .ce_i   (port_here || corr_here || side_here),
+        .we_i   (port_here && port_we),
+        .addr_i (addr),
+        .wdata_i(merged),
+        .rdata_o(ram_rdata[ram])
+    );
+
+    assign rdata_o[ram/2][ram%2] = ram_rdata[ram];
+  end
+
+  // REFINEMENT READ RESPONSE
+  logic                 side_valid_q;
+  logic                 side_data_valid_q;
+  ram_t                 side_ram_q;
+  logic [ LaneLog2-1:0] side_lane_q;
+  logic [LaneWidth-1:0] side_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_valid_q      <= 1'b0;
+      side_data_valid_q <= 1'b0;
+      side_ram_q        <= '0;
+      side_lane_q       <= '0;
+      side_data_q       <= '0;
+    end else begin
+      side_valid_q      <= side_take;
+      side_data_valid_q <= side_valid_q;
+      side_ram_q        <= side_ram;
+      side_lane_q       <= ref_req_i.addr[LaneLog2-1:0];
+      if (side_valid_q) begin
+        side_data_q <= ram_rdata[side_ram_q][side_lane_q];
+      end
+    end
+  end
+
+  always_comb begin
+    ref_rsp_o       = '0;
+    ref_rsp_o.ready = side_take;
+    ref_rsp_o.valid = side_data_valid_q;
+    ref_rsp_o.re    = side_data_q[7:0];
+    ref_rsp_o.im    = side_data_q[15:8];
+  end
+
+  // ASSERTIONS
+  // Register writes come at most every other cycle, so only a bench can break this.
+  three_words_in_a_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_write && line_state_q == LineWait |-> same_line)
+  else $error("three reference writes to three words in consecutive cycles");
+
+  side_read_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      side_take |-> !(corr_read_i && corr_ram == side_ram) && !(port_en && port_ram == side_ram))
+  else $error("refinement read granted against the correlator or a table write");
+
+endmodule
