@@ -476,6 +476,7 @@
 #define EU_RULE_RESAMPLER 14u
 #define EU_RULE_DETECTOR 15u
 #define EU_RULE_REFINE 16u
+#define EU_RULE_WINDOW 17u
 
 /* Job and completion status codes */
 #define EU_STATUS_OK 0u

@@ -169,6 +169,12 @@ module eu_doppler_est
   assign carrier_out_mag  = carrier_out_prod[63:32] + 32'(carrier_out_prod[31]);
 
   // SEQUENCE
+  // The claim end goes on to the lead of the preamble span or to the done, straight away
+  // without a postamble span and after the span maximum with one.
+  logic lead_next;
+
+  assign lead_next = (state == StClaimEnd && span == '0) || state == StSpanMax;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state              <= StIdle;
@@ -436,14 +442,6 @@ module eu_doppler_est
             mul_a     <= MulWidth'(span);
             mul_start <= 1'b1;
             state     <= StSpan;
-          end else if (lead != '0) begin
-            mul_a     <= MulWidth'(lead);
-            mul_start <= 1'b1;
-            state     <= StLead;
-          end else begin
-            valid_o <= 1'b1;
-            done_o  <= 1'b1;
-            state   <= StIdle;
           end
         end
 
@@ -480,15 +478,6 @@ module eu_doppler_est
           if (add_b[FrameIdxWidth-1:0] > claim_end_o) begin
             claim_end_o <= add_b[FrameIdxWidth-1:0];
           end
-          if (lead != '0) begin
-            mul_a     <= MulWidth'(lead);
-            mul_start <= 1'b1;
-            state     <= StLead;
-          end else begin
-            valid_o <= 1'b1;
-            done_o  <= 1'b1;
-            state   <= StIdle;
-          end
         end
 
         // Start of the preamble span, t_pre - lead ratio. A result below frame 0 wraps, and
@@ -520,6 +509,19 @@ module eu_doppler_est
 
         default: state <= StIdle;
       endcase
+
+      // LEAD OR FINISH
+      if (lead_next) begin
+        if (lead != '0) begin
+          mul_a     <= MulWidth'(lead);
+          mul_start <= 1'b1;
+          state     <= StLead;
+        end else begin
+          valid_o <= 1'b1;
+          done_o  <= 1'b1;
+          state   <= StIdle;
+        end
+      end
     end
   end
 

@@ -58,7 +58,8 @@ module eu_job_seq
     output eu_cpl_t               cpl_o,
     input  logic                  cpl_done_i,
     input  logic                  desc_error_i,
-    output irq_vec_t              irq_events_o
+    output irq_vec_t              irq_events_o,
+    output logic           [ 1:0] drop_o               // packets lost in the cycle, 0 to 2
 );
 
   localparam int unsigned NumSlots = 2;  // one per detector packet slot
@@ -456,9 +457,18 @@ module eu_job_seq
   end
 
   // INTERRUPT CAUSES
-  irq_vec_t irq_next;
-  ch_mask_t health_flags_seen;
-  logic     gap_seen;
+  // A packet can close into a full queue in the cycle that a DetDrop or a refused preamble
+  // arrives, so the drop count reaches two while the interrupt stays one pulse.
+  irq_vec_t       irq_next;
+  ch_mask_t       health_flags_seen;
+  logic           gap_seen;
+  logic           queue_drop;
+  logic           entry_drop;
+  logic     [1:0] drop_next;
+
+  assign queue_drop = slot_release && queue_full;
+  assign entry_drop = evt_rejected || (det_evt_i.valid && det_evt_i.kind == DetDrop);
+  assign drop_next  = 2'(queue_drop) + 2'(entry_drop);
 
   always_comb begin
     irq_next = '0;
@@ -469,17 +479,18 @@ module eu_job_seq
     irq_next[IrqOverrun] = ring_drop_i;
     irq_next[IrqCaptureGap] = health_i.gap && !gap_seen;
     irq_next[IrqHealth] = |((health_i.dead | health_i.clip) & ~health_flags_seen);
-    irq_next[IrqQueueFull]  = (slot_release && queue_full) || evt_rejected
-                              || (det_evt_i.valid && det_evt_i.kind == DetDrop);
+    irq_next[IrqQueueFull] = queue_drop || entry_drop;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_events_o      <= '0;
+      drop_o            <= '0;
       health_flags_seen <= '0;
       gap_seen          <= 1'b0;
     end else begin
       irq_events_o      <= irq_next;
+      drop_o            <= drop_next;
       health_flags_seen <= health_i.dead | health_i.clip;
       gap_seen          <= health_i.gap;
     end
@@ -499,6 +510,9 @@ module eu_job_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni) est_start |-> !est_busy);
   one_estimator_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(close_est_start && rescale_est_start));
+  drops_raise_queue_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (drop_o != '0) == irq_events_o[IrqQueueFull]);
   no_block_below_frame_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rs_cmd_valid_o && rs_cmd_o.first |-> !read_below_zero(

@@ -18,9 +18,12 @@ package eu_job_seq_pkg;
     return ((FrameIdxWidth'(mode.rs_taps) + 1'b1) >> 1) + FrameIdxWidth'(guard);
   endfunction
 
-  // Outputs the postamble span reads from t_post on.
+  // Lags that fine timing reads on either side of a peak at the window edge.
+  localparam int unsigned FineLags = 4;
+
+  // Outputs the postamble span reads from t_post on, with the fine-timing lags.
   function automatic logic [15:0] post_span(input eu_mode_t mode);
-    return mode.refine_enable ? 16'(mode.post_len) + 16'(mode.refine_win) : '0;
+    return mode.refine_enable ? 16'(mode.post_len) + 16'(mode.refine_win) + 16'(FineLags) : '0;
   endfunction
 
   // Frames the resampler reads below the position of its first output.

@@ -52,29 +52,14 @@ module eu_pkt_track
 
   localparam int unsigned BurstFrames = 8;
 
-  // Room for the sweep correction, which moves t_pre by up to 1% of sweep_delay.
-  // The refinement pass also reads W_r outputs ahead of t_pre at step 1 + a, and
-  // W_r/64 covers a coarse scale up to 1.5%.
-  function automatic frame_idx_t open_margin(input eu_mode_t mode);
-    logic [31:0] sweep_magnitude;
-    logic [15:0] refine_extra;
-    frame_idx_t margin;
-    sweep_magnitude = mode.sweep_delay[31] ? -mode.sweep_delay : mode.sweep_delay;
-    refine_extra = 16'(mode.refine_win) + 16'(mode.refine_win >> 6);
-    refine_extra = refine_extra + ((16'(mode.rs_taps) + 16'd1) >> 1);
-    margin = filter_margin(mode, FilterGuard) + FrameIdxWidth'(sweep_magnitude >> 14);
-    if (mode.refine_enable) begin
-      margin = margin + FrameIdxWidth'(refine_extra);
-    end
-    return margin;
-  endfunction
-
   // OPEN PACKETS
   logic       [NumSlots-1:0]       slot_open;
   logic       [NumSlots-1:0]       slot_closing;
   logic       [NumSlots-1:0]       slot_timeout;
   logic       [NumSlots-1:0]       slot_gap;
   logic       [NumSlots-1:0]       slot_overrun;
+  logic       [NumSlots-1:0]       slot_early_drop;  // a drop came before the claim was set
+  frame_idx_t [NumSlots-1:0]       slot_early_last;  // newest frame of those drops
   logic       [NumSlots-1:0]       slot_claim_ready;
   ch_mask_t   [NumSlots-1:0]       slot_flagged;
   time_t      [NumSlots-1:0]       slot_t_pre;
@@ -94,46 +79,226 @@ module eu_pkt_track
                           && !(slot_release && close_sel == det_evt_i.pkt);
   assign preamble_taken = det_evt_i.valid && det_evt_i.kind == DetPreamble && !evt_rejected;
 
-  // The claim of a new packet is set three cycles after its preamble: margin
-  // from the snapshot, saturating subtract, then the clamp to the pointer.
-  logic       [            2:0] open_stage;
-  logic                         open_pkt;
-  logic                         open_round;
-  frame_idx_t                   open_margin_q;
-  frame_idx_t                   open_base;
-  frame_idx_t                   clamped_base;
-  logic       [FrameIdxWidth:0] open_difference;
-
-  assign open_difference = {1'b0, slot_t_pre[open_pkt][TimeWidth-1:TimeFracWidth]}
-                           - {1'b0, open_margin_q};
-  assign clamped_base = (protect_valid_i && open_base < protect_ptr_i) ? protect_ptr_i : open_base;
-
   // A dropped burst touches a claim that starts anywhere inside it.
   assign drop_last = {ring_drop_index_i[FrameIdxWidth-1:3], 3'd7};
 
+  // CLAIM REACH
+  // The scale is unknown while a packet is open, so its claim takes every term at the worst
+  // scale that the postamble window can produce, which costs one division per packet. A slot
+  // that closes first waits for its claim, and a slot released meanwhile drops the result.
+  localparam int unsigned ScaleWidth = 19;  // E_hi and E_lo, samples
+  localparam int unsigned LagWidth = 13;  // W_r plus the fine-timing lags
+  localparam int unsigned SweepWidth = 32;
+  localparam int unsigned ReachNumWidth = 52;
+  localparam int unsigned ReachDenWidth = 32;
+  // Legal modes keep the reach below 2^22 frames, and a larger one saturates.
+  localparam int unsigned ReachWidth = 24;
+  // Samples by which a postamble peak can lie beyond d + m on either side: after its crossing
+  // by det_hold + 4 and a merged peak's 2, and one sample of fine timing at each end.
+  localparam int unsigned LateReach = 8;
+  localparam int unsigned EarlyReach = 4;
+  localparam int unsigned SpreadWidth = 38;
+  localparam logic [SpreadWidth-1:0] SpreadFactor = SpreadWidth'(10486);  // 0.01 in 2^-20
+
+  typedef enum logic [2:0] {
+    ReachIdle,
+    ReachBounds,
+    ReachProduct,
+    ReachSum,
+    ReachDivide,
+    ReachBack,
+    ReachWrite
+  } reach_state_e;
+
+  reach_state_e                             reach_state;
+  logic         [             NumSlots-1:0] claim_pending;
+  logic                                     reach_slot;
+  logic                                     reach_cancel;
+  logic                                     reach_round;
+  logic                                     product_wait;
+  logic         [           ScaleWidth-1:0] spread_q;  // d, half the window without its margin
+  logic         [           ScaleWidth-1:0] hold_reach_q;  // m + det_hold + 8
+  logic         [           ScaleWidth-1:0] early_reach_q;  // m + 4
+  logic         [           ScaleWidth-1:0] scale_high_q;  // E_hi
+  logic         [           ScaleWidth-1:0] scale_sweep_q;  // E_hi or E_lo by the sweep sign
+  logic         [             LagWidth-1:0] lags_q;
+  logic         [           SweepWidth-1:0] sweep_magnitude_q;
+  logic                                     sweep_negative_q;
+  logic         [        ReachDenWidth-1:0] reach_den_q;  // 256 L_nom
+  logic         [        FrameIdxWidth-1:0] fixed_back_q;  // filter margin, half prototype and lags
+  logic         [        ReachNumWidth-1:0] reach_num_q;
+  logic         [        FrameIdxWidth-1:0] back_q;
+  frame_idx_t                               claim_base_q;
+  logic         [  LagWidth+ScaleWidth-1:0] lag_product;
+  logic         [SweepWidth+ScaleWidth-1:0] sweep_product;
+  logic                                     div_start;
+  logic                                     claim_write;
+  logic                                     div_busy;
+  logic                                     div_done;
+  logic         [           ReachWidth-1:0] div_quo;
+  logic         [        ReachDenWidth-1:0] div_rem;
+  logic                                     div_zero;
+  logic                                     reach_sel;
+  eu_mode_t                                 reach_mode;
+  logic         [          SpreadWidth-1:0] spread_product;
+  logic         [             LagWidth-1:0] window;
+  logic         [          FrameIdxWidth:0] claim_difference;
+  frame_idx_t                               clamped_base;
+
+  assign reach_sel = !claim_pending[0];
+  assign reach_mode = slot_mode[reach_sel];
+  assign spread_product = SpreadWidth'(reach_mode.l_nom) * SpreadFactor;
+  assign window = LagWidth'((reach_mode.refine_win > 12'(Cfg.RefineWinMax)) ? 12'(Cfg.RefineWinMax)
+                                                                           : reach_mode.refine_win);
+
+  eu_umul #(
+      .AWidth(LagWidth),
+      .BWidth(ScaleWidth)
+  ) u_lag_mul (
+      .clk_i    (clk_i),
+      .a_i      (lags_q),
+      .b_i      (scale_high_q),
+      .product_o(lag_product)
+  );
+
+  eu_umul #(
+      .AWidth(SweepWidth),
+      .BWidth(ScaleWidth)
+  ) u_sweep_mul (
+      .clk_i    (clk_i),
+      .a_i      (sweep_magnitude_q),
+      .b_i      (scale_sweep_q),
+      .product_o(sweep_product)
+  );
+
+  eu_div #(
+      .NumWidth(ReachNumWidth),
+      .DenWidth(ReachDenWidth),
+      .QuoWidth(ReachWidth)
+  ) u_reach_div (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (div_start),
+      .num_i     (reach_num_q),
+      .den_i     (reach_den_q),
+      .busy_o    (div_busy),
+      .done_o    (div_done),
+      .quo_o     (div_quo),
+      .rem_o     (div_rem),
+      .div_zero_o(div_zero)
+  );
+
+  assign claim_difference = {1'b0, slot_t_pre[reach_slot][TimeWidth-1:TimeFracWidth]}
+                            - {1'b0, back_q};
+  assign clamped_base = (protect_valid_i && claim_base_q < protect_ptr_i) ? protect_ptr_i
+                                                                          : claim_base_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_stage    <= '0;
-      open_pkt      <= 1'b0;
-      open_margin_q <= '0;
-      open_round    <= 1'b0;
-      open_base     <= '0;
+      reach_state       <= ReachIdle;
+      reach_slot        <= 1'b0;
+      reach_cancel      <= 1'b0;
+      reach_round       <= 1'b0;
+      product_wait      <= 1'b0;
+      spread_q          <= '0;
+      hold_reach_q      <= '0;
+      early_reach_q     <= '0;
+      scale_high_q      <= '0;
+      scale_sweep_q     <= '0;
+      lags_q            <= '0;
+      sweep_magnitude_q <= '0;
+      sweep_negative_q  <= 1'b0;
+      reach_den_q       <= '0;
+      fixed_back_q      <= '0;
+      reach_num_q       <= '0;
+      back_q            <= '0;
+      claim_base_q      <= '0;
+      div_start         <= 1'b0;
     end else begin
-      open_stage <= {open_stage[1:0], preamble_taken};
-      if (preamble_taken) begin
-        open_pkt <= det_evt_i.pkt;
+      div_start <= 1'b0;
+      if (slot_release && close_sel == reach_slot && reach_state != ReachIdle) begin
+        reach_cancel <= 1'b1;
       end
-      open_margin_q <= open_margin(slot_mode[open_pkt]);
-      open_round    <= slot_mode[open_pkt].refine_enable;
-      if (open_difference[FrameIdxWidth]) begin
-        open_base <= '0;
-      end else if (open_round) begin
-        open_base <= open_difference[FrameIdxWidth-1:0] & ~FrameIdxWidth'(BurstFrames - 1);
-      end else begin
-        open_base <= open_difference[FrameIdxWidth-1:0];
-      end
+
+      unique case (reach_state)
+        ReachIdle: begin
+          reach_cancel <= 1'b0;
+          if (|claim_pending) begin
+            reach_slot <= reach_sel;
+            reach_round <= reach_mode.refine_enable;
+            spread_q <= ScaleWidth'(spread_product >> 20) + 1'b1;
+            hold_reach_q <= ScaleWidth'(reach_mode.post_margin) + ScaleWidth'(reach_mode.det_hold)
+                            + ScaleWidth'(LateReach);
+            early_reach_q <= ScaleWidth'(reach_mode.post_margin) + ScaleWidth'(EarlyReach);
+            lags_q <= reach_mode.refine_enable ? window + LagWidth'(FineLags) : '0;
+            sweep_magnitude_q <= reach_mode.sweep_delay[31] ? -reach_mode.sweep_delay
+                                                            : reach_mode.sweep_delay;
+            sweep_negative_q <= reach_mode.sweep_delay[31];
+            reach_den_q <= {reach_mode.l_nom, 8'd0};
+            fixed_back_q <= filter_margin(reach_mode, FilterGuard);
+            if (reach_mode.refine_enable) begin
+              fixed_back_q <= filter_margin(reach_mode, FilterGuard) +
+                  ((FrameIdxWidth'(reach_mode.rs_taps) + 1'b1) >> 1) + FrameIdxWidth'(window) +
+                  FrameIdxWidth'(FineLags);
+            end
+            reach_state <= ReachBounds;
+          end
+        end
+
+        ReachBounds: begin
+          scale_high_q  <= spread_q + hold_reach_q;
+          scale_sweep_q <= sweep_negative_q ? spread_q + early_reach_q : spread_q + hold_reach_q;
+          product_wait  <= 1'b0;
+          reach_state   <= ReachProduct;
+        end
+
+        // Two cycles through the multipliers.
+        ReachProduct: begin
+          product_wait <= 1'b1;
+          if (product_wait) begin
+            reach_state <= ReachSum;
+          end
+        end
+
+        // R = ceil((256 V E_hi + s E_s) / (256 L_nom))
+        ReachSum: begin
+          reach_num_q <= (ReachNumWidth'(lag_product) << 8) + ReachNumWidth'(sweep_product)
+                         + ReachNumWidth'(reach_den_q) - 1'b1;
+          div_start <= 1'b1;
+          reach_state <= ReachDivide;
+        end
+
+        ReachDivide: begin
+          if (div_done) begin
+            back_q      <= fixed_back_q + FrameIdxWidth'(div_quo);
+            reach_state <= ReachBack;
+          end
+        end
+
+        ReachBack: begin
+          if (claim_difference[FrameIdxWidth]) begin
+            claim_base_q <= '0;
+          end else if (reach_round) begin
+            claim_base_q <= claim_difference[FrameIdxWidth-1:0] & ~FrameIdxWidth'(BurstFrames - 1);
+          end else begin
+            claim_base_q <= claim_difference[FrameIdxWidth-1:0];
+          end
+          reach_state <= ReachWrite;
+        end
+
+        ReachWrite: reach_state <= ReachIdle;
+
+        default: reach_state <= ReachIdle;
+      endcase
     end
   end
+
+  assign claim_write = (reach_state == ReachWrite) && !reach_cancel
+                       && !(slot_release && close_sel == reach_slot);
+
+  // The remainder only rounds, and a zero divisor saturates like an overflow.
+  logic unused_division;
+  assign unused_division = ^{div_busy, div_rem, div_zero};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,6 +307,8 @@ module eu_pkt_track
       slot_timeout     <= '0;
       slot_gap         <= '0;
       slot_overrun     <= '0;
+      slot_early_drop  <= '0;
+      slot_early_last  <= '0;
       slot_claim_ready <= '0;
       slot_flagged     <= '0;
       slot_t_pre       <= '0;
@@ -149,6 +316,7 @@ module eu_pkt_track
       slot_post_cycle  <= '0;
       slot_claim       <= '0;
       slot_mode        <= '0;
+      claim_pending    <= '0;
     end else begin
       // flags gathered between preamble and postamble
       for (int s = 0; s < NumSlots; s++) begin
@@ -157,17 +325,29 @@ module eu_pkt_track
           if (health_i.gap) begin
             slot_gap[s] <= 1'b1;
           end
-          if (ring_error_i
-              || (ring_drop_i
-                  && (!slot_claim_ready[s] || drop_last >= slot_claim[s]))) begin
+          if (ring_error_i || (ring_drop_i && slot_claim_ready[s] && drop_last >= slot_claim[s]))
+          begin
             slot_overrun[s] <= 1'b1;
+          end
+          if (ring_drop_i && !slot_claim_ready[s]) begin
+            slot_early_drop[s] <= 1'b1;
+            if (!slot_early_drop[s] || drop_last > slot_early_last[s]) begin
+              slot_early_last[s] <= drop_last;
+            end
           end
         end
       end
 
-      if (open_stage[2]) begin
-        slot_claim[open_pkt]       <= clamped_base;
-        slot_claim_ready[open_pkt] <= 1'b1;
+      // Drops before the claim count once it is known. A drop in the write cycle itself is
+      // taken here, because the slot is not yet ready for the check above.
+      if (claim_write) begin
+        slot_claim[reach_slot]       <= clamped_base;
+        slot_claim_ready[reach_slot] <= 1'b1;
+        claim_pending[reach_slot]    <= 1'b0;
+        if ((slot_early_drop[reach_slot] && slot_early_last[reach_slot] >= clamped_base)
+            || (ring_drop_i && drop_last >= clamped_base)) begin
+          slot_overrun[reach_slot] <= 1'b1;
+        end
       end
 
       if (slot_release) begin
@@ -175,6 +355,7 @@ module eu_pkt_track
         slot_closing[close_sel]     <= 1'b0;
         slot_timeout[close_sel]     <= 1'b0;
         slot_claim_ready[close_sel] <= 1'b0;
+        claim_pending[close_sel]    <= 1'b0;
       end
 
       if (det_evt_i.valid) begin
@@ -183,11 +364,13 @@ module eu_pkt_track
             if (preamble_taken) begin
               slot_open[det_evt_i.pkt]        <= 1'b1;
               slot_claim_ready[det_evt_i.pkt] <= 1'b0;
+              claim_pending[det_evt_i.pkt]    <= 1'b1;
               slot_t_pre[det_evt_i.pkt]       <= det_evt_i.t;
               slot_mode[det_evt_i.pkt]        <= mode_i;
               slot_flagged[det_evt_i.pkt]     <= '0;
               slot_gap[det_evt_i.pkt]         <= 1'b0;
               slot_overrun[det_evt_i.pkt]     <= 1'b0;
+              slot_early_drop[det_evt_i.pkt]  <= 1'b0;
             end
           end
           DetPostamble, DetTimeout: begin
@@ -220,7 +403,7 @@ module eu_pkt_track
     end
   end
 
-  assign claim_added_o = open_stage[2];
+  assign claim_added_o = claim_write;
 
   // START OF CAPTURE
   // Both flags follow the estimator's outputs, which are final by its done, and the slot's
@@ -249,9 +432,12 @@ module eu_pkt_track
     ClosePush
   } close_state_e;
 
-  close_state_e close_state;
-  job_tag_t     next_tag;
-  logic         estimate_used;
+  close_state_e                close_state;
+  job_tag_t                    next_tag;
+  logic                        estimate_used;
+  logic         [NumSlots-1:0] close_ready;  // closing, with its claim set
+
+  assign close_ready = slot_closing & ~claim_pending;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -262,10 +448,10 @@ module eu_pkt_track
       est_start_o <= 1'b0;
       unique case (close_state)
         CloseIdle: begin
-          if (|slot_closing && !est_claimed_i) begin
-            close_sel   <= !slot_closing[0];
+          if (|close_ready && !est_claimed_i) begin
+            close_sel   <= !close_ready[0];
             close_state <= CloseEstimate;
-            est_start_o <= slot_closing[0] ? !slot_timeout[0] : !slot_timeout[1];
+            est_start_o <= close_ready[0] ? !slot_timeout[0] : !slot_timeout[1];
           end
         end
         CloseEstimate: begin
@@ -298,12 +484,15 @@ module eu_pkt_track
     job_o             = '0;
     job_o.tag         = next_tag;
     job_o.t_pre       = slot_t_pre[close_sel];
-    job_o.t_post      = slot_t_post[close_sel];
     job_o.chan_mask   = slot_mode[close_sel].hydro_mask & ~slot_flagged[close_sel];
     job_o.claim_start = slot_claim[close_sel];
     job_o.claim_end   = post_frame + filter_margin(slot_mode[close_sel], FilterGuard) + 1'b1;
     job_o.post_cycle  = slot_post_cycle[close_sel];
     job_o.mode        = slot_mode[close_sel];
+
+    // A job with no scale keeps the detector's preamble time, because the sweep correction
+    // needs the scale, and reports no postamble time.
+    job_o.t_post      = '0;
 
     // status in order of precedence
     if (!estimate_used) begin
@@ -343,6 +532,9 @@ module eu_pkt_track
   estimate_for_closing_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     est_start_o |-> slot_closing[close_sel] && !slot_timeout[close_sel]);
+  claim_before_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_release |-> slot_claim_ready[close_sel] || reach_cancel);
   release_of_closing_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_release |-> slot_closing[close_sel]);
 `endif

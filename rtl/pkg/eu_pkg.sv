@@ -259,7 +259,8 @@ package eu_pkg;
     RuleCfoGrid     = 5'd13,  // 1 to 32 candidates, step at most 1/2, refine at most 12
     RuleResampler   = 5'd14,  // taps per phase 1 to 64
     RuleDetector    = 5'd15,  // hold window, threshold, channel selection
-    RuleRefine      = 5'd16   // refinement window and spans against guard and ring
+    RuleRefine      = 5'd16,  // refinement window and spans against guard and ring
+    RuleWindow      = 5'd17   // postamble window keeps every coarse scale within 1/4
   } rule_e;
 
   // TABLES

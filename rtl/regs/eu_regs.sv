@@ -34,7 +34,7 @@ module eu_regs
     input  eu_job_t            job_i,
     input  logic               refine_no_peak_i,
     input  logic               ring_drop_i,       // a ring burst of eight frames was lost
-    input  logic               packet_drop_i,
+    input  logic        [ 1:0] packet_drop_i,     // packets lost in the cycle, 0 to 2
     input  irq_vec_t           irq_events_i,
     output logic               irq_o
 );
@@ -742,8 +742,9 @@ module eu_regs
   );
 
   eu_regs_count #(
-      .Width(32),
-      .Step (1)
+      .Width     (32),
+      .Step      (1),
+      .EventWidth(2)
   ) u_drop_packets (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

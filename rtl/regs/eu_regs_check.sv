@@ -32,7 +32,16 @@ module eu_regs_check
   localparam logic [15:0] RefineCoarseError = 16'd32;
   localparam logic [15:0] RefineWinMax = 16'(Cfg.RefineWinMax);
   // Burst rounding, filter guard and the ends of the two spans.
-  localparam logic [25:0] RefineRingSlack = 26'd32;
+  localparam logic [8:0] RefineRingSlack = 9'd32;
+  // Fine-timing lags beyond the window at both spans.
+  localparam logic [25:0] RefineSpanLags = 26'd8;
+  // d = floor(0.01 L_nom) + 1 as the detector computes it, 0.01 in 2^-20.
+  localparam logic [37:0] SpreadFactor = 38'd10486;
+  // Samples past d + m + det_hold that a postamble peak can reach: four of the same-path
+  // choice, two of a merged peak and one of fine timing at each end. Before d + m it is two
+  // and one at each end.
+  localparam logic [19:0] LateReach = 20'd8;
+  localparam logic [19:0] EarlyReach = 20'd4;
 
   typedef logic [NumRules-1:0] rule_vec_t;
 
@@ -59,13 +68,21 @@ module eu_regs_check
   logic        [16:0] refine_min;  // OSR Lg plus the coarse error
   logic        [31:0] sweep_magnitude;
   logic        [25:0] refine_span;
-  logic        [25:0] refine_slack;
+  logic        [ 8:0] refine_slack;
+  logic        [37:0] spread_product;
+  logic        [19:0] spread;  // d, half the postamble window without its margin
+  logic        [19:0] late_reach;  // m + det_hold + 8
+  logic        [19:0] early_reach;  // m + 4
 
   logic        [38:0] nco_ratio_q;  // nco * R
   logic        [16:0] block_len_q;  // N + Lg
   logic        [24:0] packet_len_q;  // L_nom + post_len
-  logic        [25:0] refine_span_q;  // L_nom + post_len + 2 W_r
-  logic        [25:0] refine_slack_q;  // 2 taps, sweep-bias room and guard
+  logic        [25:0] refine_span_q;  // L_nom + post_len + 2 W_r + 8
+  logic        [ 8:0] refine_slack_q;  // 2 taps and guard
+  logic        [31:0] sweep_magnitude_q;
+  logic        [19:0] scale_high_q;  // E_hi
+  logic        [24:0] scale_span_q;  // L_nom + E_hi
+  logic        [20:0] scale_both_q;  // E_hi + E_lo
 
   always_comb begin
     subcarriers = 32'd1 << mode_i.n_log2;
@@ -80,8 +97,13 @@ module eu_regs_check
                   || (mode_i.ring_log2 != active_i.ring_log2);
     refine_min = (17'(mode_i.lg) << mode_i.osr_log2) + 17'(RefineCoarseError);
     sweep_magnitude = mode_i.sweep_delay[31] ? -mode_i.sweep_delay : mode_i.sweep_delay;
-    refine_span = 26'(mode_i.l_nom) + 26'(mode_i.post_len) + (26'(mode_i.refine_win) << 1);
-    refine_slack = (26'(mode_i.rs_taps) << 1) + 26'(sweep_magnitude >> 13) + RefineRingSlack;
+    refine_span = 26'(mode_i.l_nom) + 26'(mode_i.post_len) + (26'(mode_i.refine_win) << 1)
+                + RefineSpanLags;
+    refine_slack = (9'(mode_i.rs_taps) << 1) + RefineRingSlack;
+    spread_product = 38'(mode_i.l_nom) * SpreadFactor;
+    spread = 20'(spread_product >> 20) + 20'd1;
+    late_reach = 20'(mode_i.post_margin) + 20'(mode_i.det_hold) + LateReach;
+    early_reach = 20'(mode_i.post_margin) + EarlyReach;
 
     broken1 = '0;
     broken1[RuleDecimation] = (mode_i.cic_ratio == '0) || (32'(mode_i.cic_ratio) > Cfg.CicMaxRatio);
@@ -124,24 +146,32 @@ module eu_regs_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage1_valid_q  <= 1'b0;
-      broken1_q       <= '0;
-      ring_changed1_q <= 1'b0;
-      nco_ratio_q     <= '0;
-      block_len_q     <= '0;
-      packet_len_q    <= '0;
-      refine_span_q   <= '0;
-      refine_slack_q  <= '0;
+      stage1_valid_q    <= 1'b0;
+      broken1_q         <= '0;
+      ring_changed1_q   <= 1'b0;
+      nco_ratio_q       <= '0;
+      block_len_q       <= '0;
+      packet_len_q      <= '0;
+      refine_span_q     <= '0;
+      refine_slack_q    <= '0;
+      sweep_magnitude_q <= '0;
+      scale_high_q      <= '0;
+      scale_span_q      <= '0;
+      scale_both_q      <= '0;
     end else begin
       stage1_valid_q <= start_i;
       if (start_i) begin
-        broken1_q       <= broken1;
-        ring_changed1_q <= ring_changed;
-        nco_ratio_q     <= 39'(mode_i.nco_word) * 39'(mode_i.cic_ratio);
-        block_len_q     <= 17'(subcarriers) + 17'(mode_i.lg);
-        packet_len_q    <= 25'(mode_i.l_nom) + 25'(mode_i.post_len);
-        refine_span_q   <= refine_span;
-        refine_slack_q  <= refine_slack;
+        broken1_q         <= broken1;
+        ring_changed1_q   <= ring_changed;
+        nco_ratio_q       <= 39'(mode_i.nco_word) * 39'(mode_i.cic_ratio);
+        block_len_q       <= 17'(subcarriers) + 17'(mode_i.lg);
+        packet_len_q      <= 25'(mode_i.l_nom) + 25'(mode_i.post_len);
+        refine_span_q     <= refine_span;
+        refine_slack_q    <= refine_slack;
+        sweep_magnitude_q <= sweep_magnitude;
+        scale_high_q      <= spread + late_reach;
+        scale_span_q      <= 25'(mode_i.l_nom) + 25'(spread) + 25'(late_reach);
+        scale_both_q      <= (21'(spread) << 1) + 21'(late_reach) + 21'(early_reach);
       end
     end
   end
@@ -157,8 +187,11 @@ module eu_regs_check
   logic [         15:0] carrier_limit_q;  // 45 D
   logic [         32:0] blocks_len_q;  // Nblk (N + Lg)
   logic [         31:0] packet_span_q;  // (L_nom + post_len) R
-  logic [         25:0] refine_need_q;  // ring frames held while the pass waits
   logic [          9:0] decimation_total;
+  logic [         50:0] span_need_q;  // (S + 8) (L_nom + E_hi)
+  logic [         52:0] sweep_need_q;  // |sweep_delay| (E_hi + E_lo)
+  logic [         31:0] slack_need_q;  // (2 taps + 32) L_nom
+  logic                 window_wide_q;
 
   always_comb begin
     carrier_scaled   = WideWidth'(nco_ratio_q) << (32'(mode_i.osr_log2) + 1);
@@ -174,7 +207,10 @@ module eu_regs_check
       carrier_limit_q <= '0;
       blocks_len_q    <= '0;
       packet_span_q   <= '0;
-      refine_need_q   <= '0;
+      span_need_q     <= '0;
+      sweep_need_q    <= '0;
+      slack_need_q    <= '0;
+      window_wide_q   <= 1'b0;
     end else begin
       stage2_valid_q <= stage1_valid_q;
       if (stage1_valid_q) begin
@@ -186,7 +222,10 @@ module eu_regs_check
         carrier_limit_q <= 16'(decimation_total) * 16'd45;
         blocks_len_q <= 33'(mode_i.nblk) * 33'(block_len_q);
         packet_span_q <= 32'(packet_len_q) * 32'(mode_i.cic_ratio);
-        refine_need_q <= refine_span_q + (refine_span_q >> 6) + refine_slack_q;
+        span_need_q <= 51'(refine_span_q) * 51'(scale_span_q);
+        sweep_need_q <= 53'(sweep_magnitude_q) * 53'(scale_both_q);
+        slack_need_q <= 32'(refine_slack_q) * 32'(mode_i.l_nom);
+        window_wide_q <= (22'(scale_high_q) << 2) > 22'(mode_i.l_nom);
       end
     end
   end
@@ -194,9 +233,16 @@ module eu_regs_check
   // STAGE 3: COMPARES
   rule_vec_t broken3;
   logic [39:0] data_end;
+  logic [63:0] refine_need;  // ring frames held while the pass waits, times 256 L_nom
+  logic [63:0] ring_room;  // ring frames, times 256 L_nom
 
+  // The claim of one packet spans (S + 8) (1 + a) frames at the largest scale E_hi / L_nom,
+  // the sweep correction at both ends of the scale range and the filter and burst slack. Both
+  // sides are scaled by 256 L_nom, so the compare needs no division.
   always_comb begin
     data_end = 40'(mode_i.d0) + (40'(blocks_len_q) << mode_i.osr_log2);
+    refine_need = ((64'(span_need_q) + 64'(slack_need_q)) << 8) + 64'(sweep_need_q);
+    ring_room = 64'(mode_i.l_nom) << (32'(mode_i.ring_log2) + 8);
 
     broken3 = broken1_q;
     broken3[RuleCarrier] = (carrier_low_q <= CarrierHalf)
@@ -207,7 +253,8 @@ module eu_regs_check
     // A refinement claim that does not fit the ring would stop the writer for good.
     broken3[RuleRefine] = broken1_q[RuleRefine]
                         || (mode_i.refine_enable
-                            && (refine_need_q > (26'd1 << mode_i.ring_log2)));
+                            && (refine_need > ring_room));
+    broken3[RuleWindow] = window_wide_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

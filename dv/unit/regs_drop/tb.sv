@@ -1,4 +1,4 @@
-// Drop counters: random and simultaneous events, read-only access, reset and saturation.
+// Drop counters: random and simultaneous events, two packets in a cycle, read-only access, reset and saturation.
 module tb;
 
   `include "regs_env.svh"
@@ -12,9 +12,12 @@ module tb;
   localparam int unsigned OddStep = 3;
 
   logic                   narrow_event = 1'b0;
+  logic [            1:0] narrow_count = 2'd0;
   logic [NarrowWidth-1:0] narrow_frames;
   logic [NarrowWidth-1:0] narrow_packets;
+  logic [NarrowWidth-1:0] narrow_counted;
   logic [   OddWidth-1:0] odd_count;
+  logic [   OddWidth-1:0] odd_counted;
 
   eu_regs_count #(
       .Width(NarrowWidth),
@@ -46,11 +49,35 @@ module tb;
       .count_o(odd_count)
   );
 
+  // Counters that take up to three events a cycle, as DROP_PACKETS takes two.
+  eu_regs_count #(
+      .Width     (NarrowWidth),
+      .Step      (1),
+      .EventWidth(2)
+  ) u_narrow_counted (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .event_i(narrow_count),
+      .count_o(narrow_counted)
+  );
+
+  eu_regs_count #(
+      .Width     (OddWidth),
+      .Step      (OddStep),
+      .EventWidth(2)
+  ) u_odd_counted (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .event_i(narrow_count),
+      .count_o(odd_counted)
+  );
+
   // EVENT MODEL
-  // Every cycle out of reset with an input high adds eight frames or one packet.
+  // Every cycle out of reset adds eight frames for a ring drop and one for each packet lost.
   longint frames_model = 0;
   longint packets_model = 0;
   int both_cycles = 0;
+  int double_cycles = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -58,20 +85,25 @@ module tb;
       packets_model <= 0;
     end else begin
       if (ring_drop) frames_model <= frames_model + 8;
-      if (packet_drop) packets_model <= packets_model + 1;
-      if (ring_drop && packet_drop) both_cycles <= both_cycles + 1;
+      packets_model <= packets_model + packet_drop;
+      if (ring_drop && packet_drop != 0) both_cycles <= both_cycles + 1;
+      if (packet_drop == 2) double_cycles <= double_cycles + 1;
     end
   end
 
+  // A packet drop is one packet or, in a third of the cycles, two.
   task automatic drive_events(input int cycles, input int ring_percent, input int packet_percent);
     for (int i = 0; i < cycles; i++) begin
       @(negedge clk);
       ring_drop   = $urandom_range(0, 99) < ring_percent;
-      packet_drop = $urandom_range(0, 99) < packet_percent;
+      packet_drop = 2'd0;
+      if ($urandom_range(0, 99) < packet_percent) begin
+        packet_drop = ($urandom_range(0, 2) == 0) ? 2'd2 : 2'd1;
+      end
     end
     @(negedge clk);
     ring_drop   = 1'b0;
-    packet_drop = 1'b0;
+    packet_drop = 2'd0;
   endtask
 
   task automatic expect_counts(input string what);
@@ -88,10 +120,10 @@ module tb;
         @(negedge clk);
         @(negedge clk);
         ring_drop   = 1'b1;
-        packet_drop = 1'b1;
+        packet_drop = 2'd2;
         @(negedge clk);
         ring_drop   = 1'b0;
-        packet_drop = 1'b0;
+        packet_drop = 2'd0;
       end
     join
     expect_eq({what, " write refused"}, err_flag, 1);
@@ -102,6 +134,8 @@ module tb;
   int          step_model;
   int          packet_step_model;
   int          odd_model;
+  int          counted_model;
+  int          odd_counted_model;
 
   initial begin
     read_seed();
@@ -124,6 +158,26 @@ module tb;
     drive_events($urandom_range(50, 150), 0, 70);
     expect_counts("packet drops alone");
     expect_eq("cycles with both events", both_cycles > 20, 1);
+    expect_eq("cycles with two packet drops", double_cycles > 20, 1);
+
+    // TWO DROPS IN ONE CYCLE
+    // A packet closed into a full queue and a DetDrop in the same cycle count as two.
+    begin
+      logic [31:0] start_count;
+      read_ok(EuRegDropPackets, start_count);
+      @(negedge clk);
+      packet_drop = 2'd2;
+      @(negedge clk);
+      packet_drop = 2'd0;
+      read_expect("two drops in one cycle", EuRegDropPackets, start_count + 32'd2);
+      @(negedge clk);
+      packet_drop = 2'd1;
+      @(negedge clk);
+      packet_drop = 2'd2;
+      @(negedge clk);
+      packet_drop = 2'd0;
+      read_expect("one drop, then two", EuRegDropPackets, start_count + 32'd5);
+    end
 
     // READ-ONLY ACCESS
     apb_write(EuRegDropFrames, 32'hFFFF_FFFF, err_flag);
@@ -182,9 +236,12 @@ module tb;
     step_model = 0;
     packet_step_model = 0;
     odd_model = 0;
+    counted_model = 0;
+    odd_counted_model = 0;
     for (int i = 0; i < 2 * NarrowMax + 8; i++) begin
       @(negedge clk);
       narrow_event = $urandom_range(0, 3) != 0;
+      narrow_count = 2'($urandom_range(0, 3));
       @(negedge clk);
       if (narrow_event) begin
         step_model = (step_model + 8 > NarrowMax) ? NarrowMax : step_model + 8;
@@ -192,16 +249,46 @@ module tb;
         odd_model = (odd_model + OddStep > (1 << OddWidth) - 1) ? (1 << OddWidth) - 1
                                                               : odd_model + OddStep;
       end
+      counted_model = (counted_model + narrow_count > NarrowMax) ? NarrowMax
+                                                                  : counted_model + narrow_count;
+      odd_counted_model = (odd_counted_model + OddStep * narrow_count > (1 << OddWidth) - 1)
+                        ? (1 << OddWidth) - 1 : odd_counted_model + OddStep * narrow_count;
       narrow_event = 1'b0;
+      narrow_count = 2'd0;
       expect_eq($sformatf("step 8 counter at event %0d", i), narrow_frames, step_model);
       expect_eq($sformatf("step 1 counter at event %0d", i), narrow_packets, packet_step_model);
       expect_eq($sformatf("step 3 counter at event %0d", i), odd_count, odd_model);
+      expect_eq($sformatf("counter of 0 to 3 events at %0d", i), narrow_counted, counted_model);
+      expect_eq($sformatf("step 3 counter of 0 to 3 events at %0d", i), odd_counted,
+                odd_counted_model);
     end
     expect_eq("step 8 counter saturated", narrow_frames, NarrowMax);
     expect_eq("step 1 counter saturated", narrow_packets, NarrowMax);
     expect_eq("step 3 counter saturated", odd_count, (1 << OddWidth) - 1);
+    expect_eq("counter of 0 to 3 events saturated", narrow_counted, NarrowMax);
+    expect_eq("step 3 counter of 0 to 3 events saturated", odd_counted, (1 << OddWidth) - 1);
+
+    // Two events one short of the top saturate, and one event still adds.
     reset_dut();
-    expect_eq("narrow counters after reset", {narrow_frames, narrow_packets, odd_count}, 0);
+    repeat ((NarrowMax - 1) / 3) begin
+      @(negedge clk);
+      narrow_count = 2'd3;
+    end
+    @(negedge clk);
+    narrow_count = 2'd0;
+    @(negedge clk);
+    expect_eq("counter at 252", narrow_counted, NarrowMax - 3);
+    narrow_count = 2'd2;
+    @(negedge clk);
+    narrow_count = 2'd0;
+    expect_eq("two events to 254", narrow_counted, NarrowMax - 1);
+    narrow_count = 2'd2;
+    @(negedge clk);
+    narrow_count = 2'd0;
+    expect_eq("two events saturate from 254", narrow_counted, NarrowMax);
+    reset_dut();
+    expect_eq("narrow counters after reset", {
+              narrow_frames, narrow_packets, odd_count, narrow_counted, odd_counted}, 0);
 
     finish();
   end

@@ -35,7 +35,7 @@ logic               job_active = 1'b0;
 eu_job_t            job = '0;
 logic               refine_no_peak = 1'b0;
 logic               ring_drop = 1'b0;
-logic               packet_drop = 1'b0;
+logic        [ 1:0] packet_drop = 2'd0;  // packets lost in the cycle
 irq_vec_t           irq_events = '0;
 logic               irq;
 
@@ -78,14 +78,10 @@ int errors = 0;
 int checks = 0;
 int unsigned seed = 1;
 longint cycle = 0;
-longint watchdog_limit = 2000000;
 
-always @(posedge clk) begin
-  cycle <= cycle + 1;
-  if (cycle > watchdog_limit) begin
-    $fatal(1, "watchdog: %0d cycles", cycle);
-  end
-end
+always @(posedge clk) cycle <= cycle + 1;
+
+eu_tb_watchdog #(.DefaultLimit(2_000_000)) u_watchdog (.clk_i(clk));
 
 task automatic expect_eq(input string what, input longint got, input longint want);
   checks++;
@@ -423,6 +419,7 @@ function automatic int expected_rule(input tb_mode_t m, input tb_mode_t active,
   real fc, b;
   longint data_end, span, ring_bytes;
   longint sweep, refine_span, refine_need;
+  longint spread, scale_high, scale_low;
 
   n   = 1 << m.n_log2;
   dp  = 1 << m.pilot_dp_log2;
@@ -460,18 +457,26 @@ function automatic int expected_rule(input tb_mode_t m, input tb_mode_t active,
   if (m.cfo_count < 1 || m.cfo_count > 32 || m.cfo_step > 128 || m.cfo_refine > 12) broken[13] = 1;
   if (m.rs_taps < 1 || m.rs_taps > 64) broken[14] = 1;
   if (m.det_mask == 0 || m.det_theta == 0 || m.det_hold == 0) broken[15] = 1;
+  // The postamble window's largest excess E_hi over L_nom and its largest shortfall E_lo.
+  spread = longint'(m.l_nom) * 10486 / (64'd1 << 20) + 1;
+  scale_high = spread + m.post_margin + m.det_hold + 8;
+  scale_low = spread + m.post_margin + 4;
   // The refinement window covers OSR Lg plus a coarse error of 32 samples, and the claim of a
-  // packet widened by the window on both sides fits the ring.
+  // packet widened by the window and four lags on both sides fits the ring at the largest
+  // scale, with the sweep correction at both ends of the scale range. Both sides are compared
+  // as multiples of 1 / (256 L_nom).
   if (m.refine_enable) begin
     if (m.refine_win > 1024 || m.refine_win < m.lg * osr + 32) broken[16] = 1;
     sweep = m.sweep_delay & 64'hFFFF_FFFF;
     if (sweep >= 64'h8000_0000) sweep = 64'h1_0000_0000 - sweep;
-    refine_span = longint'(m.l_nom) + m.post_len + 2 * m.refine_win;
-    refine_need = refine_span + refine_span / 64 + 2 * m.rs_taps + sweep / 8192 + 32;
-    if (refine_need > (64'd1 << m.ring_log2)) broken[16] = 1;
+    refine_span = longint'(m.l_nom) + m.post_len + 2 * m.refine_win + 8;
+    refine_need = 256 * refine_span * (longint'(m.l_nom) + scale_high)
+                + sweep * (scale_high + scale_low) + 256 * (2 * m.rs_taps + 32) * longint'(m.l_nom);
+    if (refine_need > 256 * (longint'(m.l_nom) << m.ring_log2)) broken[16] = 1;
   end
+  if (4 * scale_high > longint'(m.l_nom)) broken[17] = 1;
 
-  for (int rule = 1; rule < 17; rule++) begin
+  for (int rule = 1; rule < 18; rule++) begin
     if (broken.exists(rule)) return rule;
   end
   return 0;

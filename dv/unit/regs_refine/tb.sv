@@ -106,23 +106,48 @@ module tb;
     expect_refine_words("disabled", m, m);
 
     // CLAIM INSIDE A RING OF 2^14 FRAMES
-    // L_nom + post_len + 2 W_r, plus 1/64 of it, 2 taps and 32 frames, is 16,384 at L_nom 14,438.
+    // The claim needs S (L_nom + E_hi) / L_nom frames, S = L_nom + post_len + 2 W_r + 8, and 2
+    // taps and 32 more. With post_margin 16 and det_hold 32, E_hi = d + 56 = 201, and the claim
+    // needs 16,383.36 frames at L_nom 14,456 and 16,384.36 at 14,457.
     m = base;
     m.ring_log2 = 14;
-    m.l_nom = 14438;
+    m.post_margin = 16;
+    m.det_hold = 32;
+    m.l_nom = 14456;
     m.refine_enable = 1;
     m.refine_win = 288;
     try_mode("refinement claim fills the ring", m, RuleNone);
-    m.l_nom = 14439;
+    m.l_nom = 14457;
     try_mode("refinement claim one frame over the ring", m, RuleRefine);
-    m.l_nom = 14438;
-    m.sweep_delay = -8192;
+    // The sweep correction adds |sweep_delay| (E_hi + E_lo) / (256 L_nom) with E_lo = 165. At
+    // L_nom 14,416, 40.58 frames are left, which 409,180 fills and 409,181 exceeds.
+    m.l_nom = 14416;
+    m.sweep_delay = -409181;
     try_mode("sweep-bias room pushes the claim over", m, RuleRefine);
-    m.sweep_delay = 8191;
-    try_mode("sweep-bias room below one frame", m, RuleNone);
+    m.sweep_delay = 409180;
+    try_mode("sweep-bias room fills the ring", m, RuleNone);
+    m.sweep_delay = 409181;
+    try_mode("positive sweep-bias room pushes the claim over", m, RuleRefine);
     m.refine_enable = 0;
-    m.l_nom = 14439;
+    m.l_nom = 14457;
     try_mode("same packet without the pass", m, RuleNone);
+
+    // A wider window. With post_margin 256 and det_hold 64, E_hi = d + 328 = 470 at L_nom
+    // 14,156, the claim needs 16,383.39 frames there and 16,384.38 at 14,157. At 14,116 the
+    // sweep room ends between 167,675 and 167,676.
+    m = base;
+    m.ring_log2 = 14;
+    m.l_nom = 14156;
+    m.refine_enable = 1;
+    m.refine_win = 288;
+    try_mode("claim at the wider window's scale fills the ring", m, RuleNone);
+    m.l_nom = 14157;
+    try_mode("claim at the wider window's scale one frame over", m, RuleRefine);
+    m.l_nom = 14116;
+    m.sweep_delay = -167675;
+    try_mode("wider window with sweep room fills the ring", m, RuleNone);
+    m.sweep_delay = -167676;
+    try_mode("wider window with sweep room over the ring", m, RuleRefine);
 
     // NO-PEAK COUNTER
     read_expect("no-peak count after reset", EuRegRefineNoPeak, 0);

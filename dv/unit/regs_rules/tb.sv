@@ -29,18 +29,18 @@ module tb;
 
   task automatic random_field(inout tb_mode_t m);
     case ($urandom_range(
-        0, 26
+        0, 27
     ))
-      0:  m.cic_ratio = $urandom_range(0, 70);
-      1:  m.osr_log2 = $urandom_range(0, 3);
-      2:  m.nco_word = {$urandom_range(0, 1), 31'($urandom)};
-      3:  m.n_log2 = $urandom_range(6, 14);
-      4:  m.lg = $urandom_range(0, 600);
-      5:  m.lpc = $urandom_range(0, 200);
-      6:  m.pilot_count = $urandom_range(0, 8191);
-      7:  m.pilot_count = $urandom_range(28, 300);
-      8:  m.pilot_dp_log2 = $urandom_range(0, 13);
-      9:  m.pilot_k0 = int'($urandom_range(0, 1300)) - 650;
+      0: m.cic_ratio = $urandom_range(0, 70);
+      1: m.osr_log2 = $urandom_range(0, 3);
+      2: m.nco_word = {$urandom_range(0, 1), 31'($urandom)};
+      3: m.n_log2 = $urandom_range(6, 14);
+      4: m.lg = $urandom_range(0, 600);
+      5: m.lpc = $urandom_range(0, 200);
+      6: m.pilot_count = $urandom_range(0, 8191);
+      7: m.pilot_count = $urandom_range(28, 300);
+      8: m.pilot_dp_log2 = $urandom_range(0, 13);
+      9: m.pilot_k0 = int'($urandom_range(0, 1300)) - 650;
       10: m.s_max = $urandom_range(0, 40);
       11: m.omp_o_log2 = $urandom_range(0, 3);
       12: m.pre_len = $urandom_range(60, 4100);
@@ -62,6 +62,9 @@ module tb;
         if ($urandom_range(0, 3) == 0) m.refine_win = $urandom_range(900, 1100);
         m.refine_win = m.refine_win % 4096;
       end
+      26:
+      m.post_margin = ($urandom_range(0, 1) == 0) ? $urandom_range(0, 65535) :
+          m.l_nom / 4 - m.l_nom / 100 - m.det_hold - $urandom_range(0, 20);
       default: begin
         m.det_theta = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 65535);
         m.det_hold  = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 4095);
@@ -349,6 +352,26 @@ module tb;
     try_mode("W_r ignored while disabled", m, RuleNone);
     base = m;
 
+    // POSTAMBLE WINDOW, L_nom 12,288 AND det_hold 64
+    // d = floor(12,288 * 10,486 / 2^20) + 1 = 123, so E_hi = 195 + post_margin reaches
+    // L_nom / 4 = 3,072 at a margin of 2,877.
+    m = base;
+    m.post_margin = 2877;
+    try_mode("window scale at 1/4", m, RuleNone);
+    m.post_margin = 2878;
+    try_mode("window scale one sample past 1/4", m, RuleWindow);
+    m.post_margin = 2877;
+    m.det_hold = 65;
+    try_mode("hold window one sample past 1/4", m, RuleWindow);
+    m.det_hold = 64;
+    m.l_nom = 12287;
+    try_mode("L_nom one below the window's bound", m, RuleWindow);
+    m = base;
+    m.post_margin = 2878;
+    m.refine_enable = 1;
+    m.refine_win = 288;
+    try_mode("window rule with the pass", m, RuleWindow);
+
     // LOWEST RULE WINS
     m = base;
     m.rs_taps = 0;
@@ -356,7 +379,7 @@ module tb;
     m.osr_log2 = 0;
     try_mode("three rules", m, RuleOsr);
 
-    for (int rule_code = 1; rule_code < 17; rule_code++) begin
+    for (int rule_code = 1; rule_code < 18; rule_code++) begin
       expect_eq($sformatf("rule %0d refused at least once", rule_code), refusals.exists(rule_code),
                 1);
     end

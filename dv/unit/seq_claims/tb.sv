@@ -4,6 +4,9 @@ module tb;
 
   `include "seq_harness.svh"
 
+  // A new claim needs its reach division before the pointer takes it.
+  localparam int ClaimLatency = 50;
+
   longint unsigned frame_a = 64'd3_000_000;
   longint unsigned frame_b = 64'd3_010_000;
   longint margin;
@@ -69,7 +72,7 @@ module tb;
     longint end_b;
 
     start_test();
-    max_cycles   = 600_000;
+    u_watchdog.set_limit(15_000);
     mode.nblk    = 16'd6;
     mode.rs_taps = 7'(2 * $urandom_range(30, 4));
     margin       = (longint'(mode.rs_taps) + 1) / 2 + 4;
@@ -82,8 +85,10 @@ module tb;
     desc_avail = 1'b1;
     commit_ptr = '0;
     send_event(DetPreamble, 1'b0, TimeWidth'({frame_a, 8'h00}));
+    wait_cycles(ClaimLatency);
     expect_protect(longint'(frame_a) - margin, "first packet open");
     send_event(DetPreamble, 1'b1, TimeWidth'({frame_b, 8'h00}));
+    wait_cycles(ClaimLatency);
     expect_protect(longint'(frame_a) - margin, "second packet open");
     send_event(DetPostamble, 1'b0, TimeWidth'({frame_a + 64'(mode.l_nom), 8'h00}));
     wait_cycles(300);

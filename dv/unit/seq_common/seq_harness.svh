@@ -1,20 +1,15 @@
 // CLOCK, RESET AND WATCHDOG
-logic                   clk = 1'b0;
-logic                   rst_n = 1'b0;
-logic            [63:0] cycle = '0;
-int unsigned            seed = 1;
-int unsigned            errors = 0;
-longint unsigned        max_cycles = 2_000_000;
+logic               clk = 1'b0;
+logic               rst_n = 1'b0;
+logic        [63:0] cycle = '0;
+int unsigned        seed = 1;
+int unsigned        errors = 0;
 
 always #1 clk = !clk;
 
-always @(posedge clk) begin
-  cycle <= cycle + 1;
-  if (cycle > max_cycles) begin
-    $display("TEST FAILED: cycle watchdog at %0d", cycle);
-    $fatal(1, "cycle watchdog");
-  end
-end
+always @(posedge clk) cycle <= cycle + 1;
+
+eu_tb_watchdog #(.DefaultLimit(2_000_000)) u_watchdog (.clk_i(clk));
 
 function automatic void fail(input string message);
   errors++;
@@ -55,6 +50,7 @@ eu_cpl_t              cpl;
 logic                 cpl_done;
 logic                 desc_error = 1'b0;
 irq_vec_t             irq;
+logic           [1:0] drops;
 
 logic           [3:0] cmd_valid;
 logic           [3:0] cmd_ready;
@@ -123,7 +119,8 @@ eu_job_seq u_dut (
     .cpl_o             (cpl),
     .cpl_done_i        (cpl_done),
     .desc_error_i      (desc_error),
-    .irq_events_o      (irq)
+    .irq_events_o      (irq),
+    .drop_o            (drops)
 );
 
 // STAGE STUBS

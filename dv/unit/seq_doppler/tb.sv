@@ -27,8 +27,8 @@ module tb;
     int              latency_max;
 
     start_test();
-    max_cycles = 400_000;
-    file_in = $fopen("cases.hex", "r");
+    u_watchdog.set_limit(90_000);
+    file_in  = $fopen("cases.hex", "r");
     file_out = $fopen("results.txt", "w");
     if (file_in == 0 || file_out == 0) begin
       fail("cannot open the case or result file");

@@ -26,7 +26,7 @@ module tb;
     int unsigned taken;
 
     start_test();
-    max_cycles = 300_000;
+    u_watchdog.set_limit(12_000);
     set_stub_delays(1, 8);
 
     // FIRST JOB WAITS

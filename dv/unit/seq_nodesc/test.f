@@ -3,4 +3,5 @@
 +incdir+../seq_common
 ../seq_common/seq_stage_stub.sv
 ../seq_common/seq_refine_stub.sv
+../../tb/eu_tb_watchdog.sv
 tb.sv

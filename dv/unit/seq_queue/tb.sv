@@ -1,4 +1,4 @@
-// Job queue, packet status marking, channel exclusion, claims at drop and timeout, bank use.
+// Job queue, packet status marking, channel exclusion, claims at drop and timeout, bank use, drop count.
 module tb;
   import eu_pkg::*;
 
@@ -21,6 +21,45 @@ module tb;
     ring_drop <= 1'b0;
   endtask
 
+  // A new claim needs its reach division before the pointer takes it.
+  localparam int ClaimLatency = 50;
+
+  // DROP COUNT
+  // Every lost packet counts, and a cycle with a drop also raises IrqQueueFull once.
+  int unsigned drop_total = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      drop_total <= drop_total + drops;
+      if ((drops != 0) != irq[IrqQueueFull]) fail("drop count and IrqQueueFull disagree");
+    end
+  end
+
+  task automatic check_drops(input int unsigned count);
+    if (drop_total != count)
+      fail($sformatf("%0d packets dropped, expected %0d", drop_total, count));
+  endtask
+
+  // The fifth packet of a full queue closes in the cycle of a DetDrop, so two packets are lost
+  // in one cycle. The close ends one cycle after the estimator's done.
+  task automatic close_with_detector_drop(input logic pkt, input longint unsigned start_frame);
+    send_event(DetPreamble, pkt, TimeWidth'({start_frame, 8'h00}));
+    wait_cycles(2);
+    send_event(DetPostamble, pkt, TimeWidth'({start_frame + longint'(mode.l_nom), 8'h00}));
+    do
+      @(negedge clk);
+    while (!(u_dut.u_pkt_track.close_state == 2'd1 && u_dut.est_done && !u_dut.est_for_job));
+    @(posedge clk);
+    det_evt       <= '0;
+    det_evt.valid <= 1'b1;
+    det_evt.kind  <= DetDrop;
+    @(posedge clk);
+    det_evt.valid <= 1'b0;
+    @(negedge clk);
+    if (drops != 2'd2) fail($sformatf("full-queue close beside a DetDrop counted %0d", drops));
+    wait_cycles(300);
+  endtask
+
   task automatic check_irq(input irq_bit_e cause, input int unsigned count);
     if (irq_count[cause] != count) begin
       fail($sformatf("%s interrupts %0d, expected %0d", cause.name(), irq_count[cause], count));
@@ -31,14 +70,15 @@ module tb;
     bank_use_t banks;
 
     start_test();
-    max_cycles = 400_000;
+    u_watchdog.set_limit(20_000);
     margin = (int'(mode.rs_taps) + 1) / 2 + 4;
 
     // FOUR JOBS QUEUED, FIFTH DROPPED
     desc_avail = 1'b0;
     for (int i = 0; i < 5; i++) begin
       mode.rs_bank = i[0];
-      send_packet(i[0], frame);
+      if (i < 4) send_packet(i[0], frame);
+      else close_with_detector_drop(i[0], frame);
       if (i < 4) begin
         expected.push_back(StatusOk);
         expected_mask.push_back(8'hff);
@@ -47,6 +87,7 @@ module tb;
     end
     wait_cycles(10);
     check_irq(IrqQueueFull, 1);
+    check_drops(2);
     check_irq(IrqNoDesc, 1);
     if (!protect_valid || !claims_held) fail("no claim held with four jobs queued");
     if (protect_ptr != FrameIdxWidth'(64'd1_000_000 - margin)) begin
@@ -70,7 +111,7 @@ module tb;
     // TIMEOUT: JOB WITHOUT PROCESSING, CLAIM RELEASED AT ONCE
     desc_avail = 1'b0;
     send_event(DetPreamble, 1'b0, TimeWidth'({frame, 8'h00}));
-    wait_cycles(20);
+    wait_cycles(ClaimLatency);
     if (!protect_valid) fail("open packet holds no claim");
     send_event(DetTimeout, 1'b0, TimeWidth'({frame + 64'd20_300, 8'h00}));
     wait_cycles(20);
@@ -179,6 +220,7 @@ module tb;
     send_event(DetDrop, 1'b0, '0);
     wait_cycles(5);
     check_irq(IrqQueueFull, 2);
+    check_drops(3);
 
     // PREAMBLE ON A BUSY SLOT REFUSED
     send_event(DetPreamble, 1'b0, TimeWidth'({frame, 8'h00}));
@@ -186,6 +228,7 @@ module tb;
     send_event(DetPreamble, 1'b0, TimeWidth'({frame + 64'd900, 8'h00}));
     wait_cycles(5);
     check_irq(IrqQueueFull, 3);
+    check_drops(4);
 
     // DESCRIPTOR ERROR HALTS THE START
     desc_error = 1'b1;

@@ -4,6 +4,7 @@ import math
 import sys
 
 FILTER_GUARD = 4
+FINE_LAGS = 4
 HALF_LSB = F(1, 2**33)
 WIN_MAX = 1024
 STATUS_OVERRUN = 2
@@ -97,7 +98,8 @@ def main():
         sweep = F(signed(sweep, 32), 256)
         mode = (l_nom, osr, F(nco * 2 * cic, 2**32), sweep, d0 - osr * lpc, (1 << n_log2) + lg,
                 nblk, (taps + 1) // 2 + FILTER_GUARD)
-        span = post_len + win if enable else 0
+        # the postamble span and the four fine-timing lags beyond its window
+        span = post_len + win + FINE_LAGS if enable else 0
 
         # coarse pass: detector peaks, sweep bias of the whole scale
         want = expected(t_pre, t_post, F(1), mode, span)

@@ -54,7 +54,7 @@ module tb;
     int wait_count;
 
     start_test();
-    max_cycles = 1_500_000;
+    u_watchdog.set_limit(120_000);
     set_stub_delays(2, 10);
     u_refine.min_delay = 5;
     u_refine.max_delay = 60;

@@ -4,22 +4,38 @@ module tb;
 
   `include "seq_harness.svh"
 
-  // Claim start written from the claim rule: the preamble frame less the filter margin, the
-  // largest sweep-bias correction, W_r scaled for a 1.5% coarse scale and half the prototype,
-  // rounded down to a burst of 8 frames.
+  // A new claim needs its reach division before the pointer takes it.
+  localparam int ClaimLatency = 50;
+
+  // Claim start written from the claim rule of the specification: the preamble frame less the
+  // filter margin and the reach R, and with the pass also less half the prototype and W_r + 4
+  // lags, rounded down to a burst. R takes W_r + 4 lags at the largest 1 + a and the sweep
+  // correction at the end of the window's scale range where it reaches back, rounded up.
   function automatic longint claim_start_model(input longint unsigned frame, input eu_mode_t m);
     longint half_taps;
     longint sweep;
-    longint margin;
+    longint spread;
+    longint scale_high;
+    longint scale_sweep;
+    longint lags;
+    longint reach_num;
+    longint reach_den;
+    longint back;
     half_taps = (longint'(m.rs_taps) + 1) / 2;
     sweep = m.sweep_delay;
     if (sweep < 0) sweep = -sweep;
-    margin = half_taps + 4 + sweep / 16384;
+    spread = longint'(m.l_nom) * 10486 / (longint'(1) << 20) + 1;
+    scale_high = spread + longint'(m.post_margin) + longint'(m.det_hold) + 8;
+    scale_sweep = (m.sweep_delay < 0) ? spread + longint'(m.post_margin) + 4 : scale_high;
+    lags = m.refine_enable ? longint'(m.refine_win) + 4 : 0;
+    reach_num = 256 * lags * scale_high + sweep * scale_sweep;
+    reach_den = 256 * longint'(m.l_nom);
+    back = half_taps + 4 + (reach_num + reach_den - 1) / reach_den;
     if (m.refine_enable) begin
-      margin += longint'(m.refine_win) + longint'(m.refine_win) / 64 + half_taps;
-      return ((longint'(frame) - margin) / 8) * 8;
+      back += half_taps + lags;
+      return ((longint'(frame) - back) / 8) * 8;
     end
-    return longint'(frame) - margin;
+    return longint'(frame) - back;
   endfunction
 
   task automatic expect_protect(input longint value, input string what);
@@ -62,14 +78,14 @@ module tb;
     longint margin;
 
     start_test();
-    max_cycles = 600_000;
+    u_watchdog.set_limit(15_000);
     set_stub_delays(20, 60);
     commit_ptr = '0;
     frame_a = 64'd5_000_000 + 64'($urandom_range(0, 7));
     frame_b = frame_a + 64'd9_000 + 64'($urandom_range(0, 7));
     frame_c = frame_b + 64'd40_000;
 
-    // The sweep-bias room alone moves the claim by about 180 frames.
+    // The sweep-bias room alone moves the claim by about 120 frames.
     mode_a = default_mode();
     mode_a.rs_taps = 7'(2 * $urandom_range(30, 4) + $urandom_range(1, 0));
     mode_a.sweep_delay = -32'sd3_000_000;
@@ -88,11 +104,13 @@ module tb;
     mode = mode_a;
     start_a = claim_start_model(frame_a, mode_a);
     send_event(DetPreamble, 1'b0, TimeWidth'({frame_a, 8'h00}));
+    wait_cycles(ClaimLatency);
     expect_protect(start_a, "first packet open");
     if (start_a % 8 != 0) fail("model claim not burst aligned");
     mode = mode_b;
     start_b = claim_start_model(frame_b, mode_b);
     send_event(DetPreamble, 1'b1, TimeWidth'({frame_b, 8'h00}));
+    wait_cycles(ClaimLatency);
     expect_protect(start_a, "second packet open");
 
     // QUEUED JOBS KEEP IT
@@ -105,10 +123,11 @@ module tb;
     wait_cycles(400);
     expect_protect(start_a, "both queued");
 
-    // The claim end covers the postamble span, post_len + W_r outputs at step 1 + a.
+    // The claim end covers the postamble span and four lags, post_len + W_r + 4 outputs at
+    // step 1 + a.
     margin = (longint'(mode_a.rs_taps) + 1) / 2 + 4;
     end_a = longint'(frame_a) + longint'(mode_a.l_nom) + longint'(mode_a.post_len)
-            + longint'(mode_a.refine_win) + margin + 1;
+            + longint'(mode_a.refine_win) + 4 + margin + 1;
     data_a = longint'(frame_a) + longint'(mode_a.l_nom) + margin + 1;
     expect_start_at(data_a, "first job");
     if (longint'(job.claim_start) != start_a)
@@ -119,9 +138,9 @@ module tb;
     wait_completions(1, 50_000);
     expect_protect(start_b, "first job complete, second queued");
 
-    // 1,012 outputs at 1.005 reach 1,017.06 frames past the postamble.
+    // 1,016 outputs at 1.005 reach 1,021.08 frames past the postamble.
     margin = (longint'(mode_b.rs_taps) + 1) / 2 + 4;
-    end_b  = longint'(frame_b) + longint'(mode_b.l_nom) * 1005 / 1000 + 1017 + margin + 1;
+    end_b  = longint'(frame_b) + longint'(mode_b.l_nom) * 1005 / 1000 + 1021 + margin + 1;
     data_b = longint'(frame_b) + longint'(mode_b.l_nom) * 257_280 / 1000 / 256 + margin + 1;
     expect_start_at(data_b, "second job");
     if (longint'(job.claim_end) != end_b)
@@ -135,6 +154,7 @@ module tb;
     mode = mode_c;
     start_c = claim_start_model(frame_c, mode_c);
     send_event(DetPreamble, 1'b0, TimeWidth'({frame_c, 8'h00}));
+    wait_cycles(ClaimLatency);
     expect_protect(start_c, "packet without the pass");
     send_event(DetPostamble, 1'b0, TimeWidth'({frame_c + 64'(mode_c.l_nom), 8'h00}));
     wait_completions(3, 50_000);

@@ -77,7 +77,7 @@ module tb;
     int unsigned errors_before;
 
     start_test();
-    max_cycles = 1_000_000;
+    u_watchdog.set_limit(30_000);
     set_stub_delays(2, 12);
     mode.refine_enable = 1'b1;
     mode.refine_win    = 12'd288;

@@ -20,7 +20,7 @@ module tb;
     int unsigned comb_before;
 
     start_test();
-    max_cycles = 300_000;
+    u_watchdog.set_limit(9_000);
     frame = 64'd500_000;
 
     // JOB IN FLIGHT WITH A SECOND ONE QUEUED
@@ -53,7 +53,8 @@ module tb;
       completions_at_reset = cpl_done_count;
       // a later mode change must not reach the open packet
       mode.nblk = 16'd5;
-      wait_cycles(20);
+      // the claim follows the reach division
+      wait_cycles(50);
       if (!protect_valid) fail("packet opened right after reset holds no claim");
       send_event(DetPostamble, 1'b1, TimeWidth'({frame + 64'd60_000 + 64'(mode.l_nom), 8'h00}));
       wait_completions(completions_at_reset + 1, 50_000);

@@ -40,7 +40,7 @@ module tb;
     int unsigned comb_before;
 
     start_test();
-    max_cycles = 1_500_000;
+    u_watchdog.set_limit(20_000);
     jobs = 0;
 
     // NORMAL JOBS
@@ -128,6 +128,8 @@ module tb;
     if (irq_count[IrqJobDone] != expected.size()) fail("job done interrupt count");
     if (irq_count[IrqJobError] != 3)
       fail($sformatf("job error interrupts %0d, expected 3", irq_count[IrqJobError]));
+    // the pointer follows a release three cycles late
+    wait_cycles(5);
     if (protect_valid) fail("claims still held after the last job");
     if (desc_taken != expected.size()) fail("descriptor count");
     if (irq_count[IrqNoDesc] != 0) fail("no-descriptor interrupt with descriptors offered");
