@@ -38,6 +38,28 @@ module eu_blk_sched_props
   logic        [NumStages-1:0][16:0] done_q;  // done pulses seen
   logic        [NumStages-1:0][16:0] blk;
 
+  // SLOT CREDITS
+  // Each array has two slots. Its writer holds one from the command it takes until the reader is
+  // done with that block, so two minus the blocks in between are left, and an offered command
+  // must already have one.
+  localparam int unsigned NumArrays = 4;
+  localparam int unsigned SlotCount = 2;
+  localparam int unsigned ArrayX = 0;
+  localparam int unsigned ArrayY = 1;
+  localparam int unsigned ArrayPilot = 2;
+  localparam int unsigned ArrayH = 3;
+
+  logic [NumStages-1:0] cmd_valid;
+  logic signed [18:0] credit[NumArrays];  // unpacked, so each element stays signed
+  logic [NumArrays-1:0] credit_floor_ok;
+  logic [NumArrays-1:0] credit_ceiling_ok;
+  logic [NumArrays-1:0] credit_for_offer_ok;
+
+  function automatic logic signed [18:0] slots_left(input logic [16:0] writer_taken,
+                                                    input logic [16:0] reader_done);
+    return $signed(19'(SlotCount)) - $signed({2'b00, writer_taken}) + $signed({2'b00, reader_done});
+  endfunction
+
   assign cmd = {comb_cmd_o, omp_cmd_o, cfo_cmd_o, rs_cmd_o};
   assign taken = {
     comb_cmd_valid_o && comb_cmd_ready_i,
@@ -46,6 +68,7 @@ module eu_blk_sched_props
     rs_cmd_valid_o && rs_cmd_ready_i
   };
   assign done_valid = {comb_done_valid_i, omp_done_valid_i, cfo_done_valid_i, rs_done_valid_i};
+  assign cmd_valid = {comb_cmd_valid_o, omp_cmd_valid_o, cfo_cmd_valid_o, rs_cmd_valid_o};
 
   // REFERENCE COUNTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -68,6 +91,19 @@ module eu_blk_sched_props
     assign blk[s] = 17'(cmd[s].blk);
     assign order_ok[s] = !taken[s] || (blk[s] == issued_q[s] && blk[s] < 17'(nblk_i)
         && cmd[s].slot == cmd[s].blk[0] && issued_q[s] == done_q[s]);
+  end
+
+  // Writer and reader of each array
+  assign credit[ArrayX] = slots_left(issued_q[Rs], done_q[Cfo]);
+  assign credit[ArrayY] = slots_left(issued_q[Cfo], done_q[Comb]);
+  assign credit[ArrayPilot] = slots_left(issued_q[Cfo], done_q[Omp]);
+  assign credit[ArrayH] = slots_left(issued_q[Omp], done_q[Comb]);
+
+  for (genvar a = 0; a < NumArrays; a++) begin : g_credit
+    localparam int unsigned Writer = (a == ArrayX) ? Rs : (a == ArrayH) ? Omp : Cfo;
+    assign credit_floor_ok[a] = credit[a] >= 19'sd0;
+    assign credit_ceiling_ok[a] = credit[a] <= $signed(19'(SlotCount));
+    assign credit_for_offer_ok[a] = !cmd_valid[Writer] || credit[a] >= 19'sd1;
   end
 
   // PROPERTIES
@@ -94,6 +130,12 @@ module eu_blk_sched_props
   comb_input_ready :
   assert property (@(posedge clk_i)
       !rst_ni || clear_i || !taken[Comb] || (blk[Comb] < done_q[Omp] && blk[Comb] < done_q[Cfo]));
+  credit_floor :
+  assert property (@(posedge clk_i) !rst_ni || clear_i || credit_floor_ok == '1);
+  credit_ceiling :
+  assert property (@(posedge clk_i) !rst_ni || clear_i || credit_ceiling_ok == '1);
+  credit_for_offer :
+  assert property (@(posedge clk_i) !rst_ni || clear_i || credit_for_offer_ok == '1);
 `else
   in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) order_ok == '1)
@@ -126,6 +168,15 @@ module eu_blk_sched_props
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
       taken[Comb] |-> blk[Comb] < done_q[Omp] && blk[Comb] < done_q[Cfo])
   else $error("eu_blk_sched combiner block %0d before its inputs", blk[Comb]);
+  credit_floor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) credit_floor_ok == '1)
+  else $error("eu_blk_sched slot credit below zero, arrays %b", ~credit_floor_ok);
+  credit_ceiling :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) credit_ceiling_ok == '1)
+  else $error("eu_blk_sched slot credit above %0d, arrays %b", SlotCount, ~credit_ceiling_ok);
+  credit_for_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) credit_for_offer_ok == '1)
+  else $error("eu_blk_sched command offered with no free slot, arrays %b", ~credit_for_offer_ok);
 `endif
 
 endmodule

@@ -11,3 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/formal/eu_axi_mgr_fv.sv" -match "*axi_req
 
 // The scheduler proof checks commands and slots, so its status outputs are left unread.
 lint_off -rule UNUSEDSIGNAL -file "*dv/formal/eu_blk_sched_fv.sv"
+
+// The ring writer proof checks its AWs, so its pointer, drop and error outputs are left unread.
+lint_off -rule UNUSEDSIGNAL -file "*dv/formal/eu_ring_wr_fv.sv"

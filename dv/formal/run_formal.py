@@ -21,6 +21,7 @@ PROOFS = [
     ("skid.sby", None),
     ("axi_mgr.sby", None),
     ("blk_sched.sby", None),
+    ("ring_wr.sby", None),
 ]
 
 

@@ -363,6 +363,53 @@ module eu_dma
       .wr_rsp_i   (wr_rsp_i)
   );
 
+  // LLR BYTES IN MEMORY
+  // LLR bursts are answered in the order they were taken, so a queue of their lengths names the
+  // burst of each B response. The count stops at the first refused LLR burst, and every byte
+  // below it is then known to be in memory.
+  logic [            3:0] llr_b_len;
+  logic                   llr_b;
+  logic                   llr_len_full;
+  logic                   llr_len_empty;
+  logic [FlightWidth-1:0] llr_len_count;
+  logic [           31:0] llr_acked_q;  // buffer offset past the last LLR burst answered OKAY
+  logic                   llr_refused_q;
+  logic [           31:0] llr_in_memory;
+
+  assign llr_b = b_valid && (b_source == 3'(SrcLlr));
+
+  eu_fifo #(
+      .Width(4),
+      .Depth(RespDepth)
+  ) u_llr_len (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (src_take[SrcLlr]),
+      .data_i (src_len[SrcLlr]),
+      .full_o (llr_len_full),
+      .pop_i  (llr_b),
+      .data_o (llr_b_len),
+      .empty_o(llr_len_empty),
+      .count_o(llr_len_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      llr_acked_q   <= '0;
+      llr_refused_q <= 1'b0;
+    end else if (start) begin
+      llr_acked_q   <= '0;
+      llr_refused_q <= 1'b0;
+    end else if (llr_b && !llr_refused_q) begin
+      if (b_error) llr_refused_q <= 1'b1;
+      else llr_acked_q <= llr_acked_q + ((32'(llr_b_len) + 32'd1) << 4);
+    end
+  end
+
+  // Only the last LLR burst can end in a partial word.
+  assign llr_in_memory = (llr_acked_q < llr_kept) ? llr_acked_q : llr_kept;
+
   // COMPLETION
   eu_cpl_t       cpl_q;
   data_t   [3:0] cpl_words_q;
@@ -391,7 +438,9 @@ module eu_dma
     cpl_words[0][63:32] = snap_size_q - snap_room_q;
     cpl_words[0][127:64] = 64'(cpl_q.ratio);
     cpl_words[1] = {64'(cpl_q.t_post), 64'(cpl_q.t_pre)};
-    cpl_words[2] = {stats_size_q - stats_room_q, cir_size_q - cir_room_q, llr_kept, llr_offered};
+    cpl_words[2] = {
+      stats_size_q - stats_room_q, cir_size_q - cir_room_q, llr_in_memory, llr_offered
+    };
     cpl_words[3] = {cycle_i, cpl_q.post_cycle};
   end
 
@@ -509,6 +558,18 @@ module eu_dma
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !cpl_done_o || (in_flight == '0 && buf_idle == '1))
   else $error("eu_dma cpl_done_o with output writes outstanding");
+  llr_len_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !src_take[SrcLlr] || !llr_len_full)
+  else $error("eu_dma LLR burst queue overflow");
+  llr_b_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !llr_b || !llr_len_empty)
+  else $error("eu_dma LLR response with no LLR burst outstanding");
+  llr_len_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) llr_len_count <= in_flight)
+  else $error("eu_dma more LLR bursts owed than bursts in flight");
+  llr_len_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !start || llr_len_empty)
+  else $error("eu_dma job started with LLR bursts outstanding");
   ring_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !rd_req_o.ar_valid || ((desc_count_i & index_mask) == '0 && desc_count_i != 16'd1))

@@ -241,30 +241,41 @@ module eu_ring_wr
   // W FEEDER AND AW
   // The feeder reads a burst's beats into the output FIFO and raises aw_valid
   // only after two beats are on their way, so W never stalls once AW is taken.
-  logic                            issue_empty;
-  logic                            issue_pop;
-  slot_t                           feed_slot;
-  addr_t                           feed_addr;
-  logic                            feeding_q;
-  slot_t                           feeding_slot_q;
-  logic  [           BeatBits-1:0] feed_beat_q;
-  logic                            aw_pending_q;
-  addr_t                           aw_addr_q;
-  logic                            read_valid_q;
-  logic                            read_last_q;
-  slot_t                           read_slot_q;
-  logic                            beat_full;
-  logic                            beat_empty;
-  logic  [$clog2(BeatDepth+1)-1:0] beat_count;
-  logic  [          BeatWidth-1:0] beat_data;
-  slot_t                           beat_slot;
-  logic                            w_fire;
-  logic                            aw_fire;
-  logic                            b_fire;
-  logic                            feed_go;
+  // Beats wait for their own AW, because a voided burst must not have shown one.
+  logic                             issue_empty;
+  logic                             issue_pop;
+  slot_t                            feed_slot;
+  addr_t                            feed_addr;
+  logic                             feeding_q;
+  slot_t                            feeding_slot_q;
+  logic   [           BeatBits-1:0] feed_beat_q;
+  logic                             aw_pending_q;
+  addr_t                            aw_addr_q;
+  logic                             read_valid_q;
+  logic                             read_last_q;
+  slot_t                            read_slot_q;
+  logic                             beat_full;
+  logic                             beat_empty;
+  logic   [$clog2(BeatDepth+1)-1:0] beat_count;
+  logic   [          BeatWidth-1:0] beat_data;
+  slot_t                            beat_slot;
+  logic                             w_fire;
+  logic                             aw_fire;
+  logic                             b_fire;
+  logic                             feed_go;
+  logic                             aw_valid;
+  logic                             aw_offered_q;  // AW shown and not yet taken
+  burst_t                           feeding_burst_q;
+  logic                             beat_void;
+  logic                             beat_pop;
+  logic                             gate_refuse;
+  logic                             feed_issued_q;  // AW of the feeding burst taken
+  logic                             beat_held;
 
-  assign aw_fire   = mem_req_o.aw_valid && mem_rsp_i.aw_ready;
+  assign aw_fire   = aw_valid && mem_rsp_i.aw_ready;
   assign w_fire    = mem_req_o.w_valid && mem_rsp_i.w_ready;
+  assign beat_pop  = w_fire || beat_void;
+  assign beat_held = (beat_slot == feeding_slot_q) && !feed_issued_q;
   assign b_fire    = mem_rsp_i.b_valid && mem_req_o.b_ready;
   assign issue_pop = !feeding_q && !aw_pending_q && !issue_empty;
   assign beat_slot = beat_data[BeatWidth-1-:SlotBits];
@@ -296,9 +307,13 @@ module eu_ring_wr
       aw_pending_q   <= 1'b0;
       aw_addr_q      <= '0;
       read_valid_q   <= 1'b0;
+      aw_offered_q   <= 1'b0;
+      feed_issued_q  <= 1'b0;
     end else begin
       read_valid_q <= feed_go;
+      aw_offered_q <= aw_valid && !mem_rsp_i.aw_ready;
       if (issue_pop) begin
+        feed_issued_q  <= 1'b0;
         feeding_q      <= 1'b1;
         feeding_slot_q <= feed_slot;
         feed_beat_q    <= '0;
@@ -312,9 +327,18 @@ module eu_ring_wr
           feeding_q <= 1'b0;
         end
       end
-      if (aw_fire) begin
+      if (aw_fire || gate_refuse) begin
         aw_pending_q <= 1'b0;
       end
+      if (aw_fire) begin
+        feed_issued_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_pop) begin
+      feeding_burst_q <= burst_q[feed_slot];
     end
   end
 
@@ -333,11 +357,58 @@ module eu_ring_wr
       .push_i (read_valid_q),
       .data_i ({read_slot_q, read_last_q, ram_rdata}),
       .full_o (beat_full),
-      .pop_i  (w_fire),
+      .pop_i  (beat_pop),
       .data_o (beat_data),
       .empty_o(beat_empty),
       .count_o(beat_count)
   );
+
+  // AW GATE
+  // A burst may have passed the check before the current claim appeared, so every burst is
+  // compared again while its AW waits, and its AW is shown only once the claim has been held for
+  // the two cycles of that compare. A burst that fails is voided: its beats are dropped from the
+  // output FIFO and it is reported like a refused burst. An AW already shown must stay up until
+  // taken, so a claim that appears under it cannot stop it, and the burst is reported lost.
+  localparam int unsigned LimitWidth = FrameIdxWidth + 1;
+
+  logic [           1:0] claim_age_q;  // protect_valid_i one and two cycles back
+  logic [LimitWidth-1:0] gate_limit_q;
+  logic                  gate_limit_valid_q;
+  logic                  gate_fits_q;
+  logic                  claim_settled;
+  logic                  discarding_q;  // beats of a voided burst still in the FIFO
+  logic [     Slots-1:0] void_q;
+  logic                  void_last;
+  logic                  aw_unchecked;
+
+  assign claim_settled = protect_valid_i && (claim_age_q == 2'b11);
+  assign gate_refuse = aw_pending_q && !aw_offered_q && !discarding_q && claim_settled
+                       && !gate_fits_q;
+  assign aw_valid = aw_pending_q && (aw_offered_q || (!discarding_q
+                    && (!protect_valid_i || (claim_settled && gate_fits_q))));
+  assign aw_unchecked = protect_valid_i && !(claim_settled && gate_fits_q);
+  assign beat_void = !beat_empty && void_q[beat_slot];
+  assign void_last = beat_void && beat_data[DataWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_age_q        <= '0;
+      gate_limit_q       <= '0;
+      gate_limit_valid_q <= 1'b0;
+      gate_fits_q        <= 1'b0;
+      discarding_q       <= 1'b0;
+    end else begin
+      claim_age_q        <= {claim_age_q[0], protect_valid_i};
+      gate_limit_q       <= {1'b0, protect_ptr_i} + (LimitWidth'(1) << mode_i.ring_log2);
+      gate_limit_valid_q <= protect_valid_i;
+      gate_fits_q        <= !gate_limit_valid_q || ({1'b0, feeding_burst_q, 3'd7} < gate_limit_q);
+      if (gate_refuse) begin
+        discarding_q <= 1'b1;
+      end else if (void_last) begin
+        discarding_q <= 1'b0;
+      end
+    end
+  end
 
   // B RESPONSES
   logic  response_full;
@@ -366,6 +437,7 @@ module eu_ring_wr
       burst_q <= '0;
       done_q  <= '0;
       lost_q  <= '0;
+      void_q  <= '0;
       error_o <= 1'b0;
     end else begin
       error_o <= b_fire && (mem_rsp_i.b_resp != AxiRespOkay);
@@ -373,10 +445,21 @@ module eu_ring_wr
         burst_q[alloc_ptr_q[SlotBits-1:0]] <= frame_burst;
         done_q[alloc_ptr_q[SlotBits-1:0]]  <= 1'b0;
         lost_q[alloc_ptr_q[SlotBits-1:0]]  <= 1'b0;
+        void_q[alloc_ptr_q[SlotBits-1:0]]  <= 1'b0;
       end
       if (check_skip) begin
         done_q[check_slot] <= 1'b1;
         lost_q[check_slot] <= 1'b1;
+      end
+      if (gate_refuse) begin
+        void_q[feeding_slot_q] <= 1'b1;
+      end
+      if (void_last) begin
+        done_q[beat_slot] <= 1'b1;
+        lost_q[beat_slot] <= 1'b1;
+      end
+      if (aw_fire && aw_unchecked) begin
+        lost_q[feeding_slot_q] <= 1'b1;
       end
       if (b_fire) begin
         done_q[response_slot] <= 1'b1;
@@ -416,10 +499,10 @@ module eu_ring_wr
   // MEMORY PORT
   always_comb begin
     mem_req_o          = '0;
-    mem_req_o.aw_valid = aw_pending_q;
+    mem_req_o.aw_valid = aw_valid;
     mem_req_o.aw_addr  = aw_addr_q;
     mem_req_o.aw_len   = 4'(BeatsPerBurst - 1);
-    mem_req_o.w_valid  = !beat_empty;
+    mem_req_o.w_valid  = !beat_empty && !beat_void && !beat_held;
     mem_req_o.w_data   = beat_data[DataWidth-1:0];
     mem_req_o.w_strb   = '1;
     mem_req_o.w_last   = beat_data[DataWidth];
@@ -456,13 +539,19 @@ module eu_ring_wr
   commit_monotonic :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_ptr_o <= commit_next)
   else $error("eu_ring_wr committed pointer moved back");
-  // No burst reaches a claimed slot
+  aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_offered_q |-> aw_valid)
+  else $error("eu_ring_wr withdrew an AW");
+  void_unissued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_refuse |-> !aw_valid)
+  else $error("eu_ring_wr voided a burst whose AW is shown");
+  // No AW shown under a claim reaches a claimed slot
   ring_invariant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    w_fire && protect_valid_i
-    |-> {1'b0, burst_q[beat_slot], 3'd7} < {1'b0, protect_ptr_i}
-        + (FrameIdxWidth + 1)'(64'd1 << mode_i.ring_log2))
-  else $error("eu_ring_wr burst %0d reaches a claimed frame", burst_q[beat_slot]);
+    aw_fire && protect_valid_i && !aw_offered_q
+    |-> {1'b0, feeding_burst_q, 3'd7} < {1'b0, protect_ptr_i}
+        + LimitWidth'(64'd1 << mode_i.ring_log2))
+  else $error("eu_ring_wr burst %0d reaches a claimed frame", feeding_burst_q);
 `endif
 
 endmodule

@@ -46,6 +46,7 @@ module eu_uam_rx
   logic                host_abort;
   irq_vec_t            irq_events;
   irq_vec_t            seq_irq;
+  logic         [ 1:0] seq_drops;  // packets lost in the cycle
 
   logic                bb_valid;
   eu_bb_frame_t        bb_frame;
@@ -169,7 +170,7 @@ module eu_uam_rx
       .job_i           (job),
       .refine_no_peak_i(refine_no_peak),
       .ring_drop_i     (ring_drop),
-      .packet_drop_i   (seq_irq[IrqQueueFull]),
+      .packet_drop_i   (seq_drops),
       .irq_events_i    (irq_events),
       .irq_o           (irq_o)
   );
@@ -284,7 +285,8 @@ module eu_uam_rx
       .cpl_o             (cpl),
       .cpl_done_i        (cpl_done),
       .desc_error_i      (desc_error),
-      .irq_events_o      (seq_irq)
+      .irq_events_o      (seq_irq),
+      .drop_o            (seq_drops)
   );
 
   // Ring and descriptor errors join the sequencer's causes.

@@ -4,5 +4,6 @@
 -F ../../../rtl/axi/axi.f
 -F ../../../rtl/dma/dma.f
 ../../tb/eu_tb_axi_mem.sv
+../../tb/eu_tb_watchdog.sv
 ../dma_common/dma_harness.sv
 tb.sv

@@ -5,7 +5,8 @@ module dma_harness
     parameter bit          FetchError = 1'b0,  // fail one descriptor fetch, then clear it
     parameter int unsigned NumJobs    = 10,
     parameter int unsigned RingCount  = 4,
-    parameter int          ResetJob   = -1     // core reset in the middle of this job
+    parameter int          ResetJob   = -1,    // core reset in the middle of this job
+    parameter bit          LlrErrors  = 1'b0   // refuse LLR words in most jobs, not only job 3
 ) ();
 
   localparam addr_t RingBase = 40'h00_0010_0000;
@@ -40,11 +41,7 @@ module dma_harness
     else cycle <= cycle + 1;
   end
 
-  int ticks = 0;
-  always @(posedge clk) begin
-    ticks++;
-    if (ticks > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", ticks);
-  end
+  eu_tb_watchdog #(.DefaultLimit(WatchdogCycles)) u_watchdog (.clk_i(clk));
 
   // DESIGN AND MEMORY
   logic          [15:0] desc_tail;
@@ -188,7 +185,6 @@ module dma_harness
 
   // JOBS
   host_desc_t jobs[NumJobs];
-  logic [1:0] job_resp_err[NumJobs];  // output error range placed in the LLR buffer
   byte unsigned llr_bytes[NumJobs][$];
   int llr_beat_counts[NumJobs][$];
   logic [63:0] snap_words[NumJobs][$];
@@ -196,7 +192,9 @@ module dma_harness
   eu_cir_entry_t cir_records[NumJobs][$];
   logic [2:0] job_enables[NumJobs];
   eu_cpl_t job_cpl[NumJobs];
-  addr_t err_chunk[NumJobs];
+  addr_t err_low[NumJobs][$];  // write error ranges in the LLR buffer
+  addr_t err_high[NumJobs][$];
+  logic [1:0] err_resp[NumJobs][$];
 
   task automatic make_job(input int k);
     host_desc_t    d;
@@ -287,12 +285,30 @@ module dma_harness
     job_cpl[k].post_cycle = {$urandom, $urandom};
     job_cpl[k].chan_mask = 8'($urandom);
 
-    // One job sees SLVERR on one 256-byte chunk of its LLR buffer.
-    err_chunk[k] = '0;
+    // Job 3 sees SLVERR on one 256-byte chunk of its LLR buffer.
+    err_low[k].delete();
+    err_high[k].delete();
+    err_resp[k].delete();
     if (!FetchError && k == 3 && d.llr_size > 600) begin
-      err_chunk[k] = ((d.llr_addr + 40'h100) & ~addr_t'(40'hff));
+      region = (d.llr_addr + 40'h100) & ~addr_t'(40'hff);
+      err_low[k].push_back(region);
+      err_high[k].push_back(region + 40'hff);
+      err_resp[k].push_back(AxiRespSlvErr);
       job_cpl[k].status = StatusOk;
-      u_mem.add_error_range(err_chunk[k], err_chunk[k] + 40'hff, AxiRespSlvErr);
+    end
+
+    // With LlrErrors most other jobs also lose one word in the middle of their LLRs, and some
+    // a second one anywhere in the buffer.
+    total = (llr_bytes[k].size() < int'(d.llr_size)) ? llr_bytes[k].size() : int'(d.llr_size);
+    if (LlrErrors && k != 3 && total >= 600 && ($urandom % 4) != 0) begin
+      count = 1 + int'(($urandom % 3) == 0);
+      for (int i = 0; i < count; i++) begin
+        if (i == 0) region = d.llr_addr + addr_t'(16 * (16 + $urandom % ((total - 512) / 16)));
+        else region = d.llr_addr + addr_t'(16 * ($urandom % (total / 16)));
+        err_low[k].push_back(region);
+        err_high[k].push_back(region + 40'hf);
+        err_resp[k].push_back((($urandom % 2) == 0) ? AxiRespSlvErr : AxiRespDecErr);
+      end
     end
 
     fill_pattern(d.llr_addr, int'(d.llr_size) + Slack);
@@ -322,22 +338,40 @@ module dma_harness
   endtask
 
   // MEMORY TRAFFIC MONITOR
-  int          out_in_flight;
-  int          wb_in_flight;
-  int          wb_b_count;
-  logic [63:0] wb_b_cycle;
-  logic [63:0] wb_aw_cycle;
-  logic [63:0] last_out_b_cycle;
-  int          fetch_in_flight;
-  int          fetches_started;
-  int          fetches_done;
-  int          fetches_failed;
-  bit          fetch_bad;
-  int          takes;
-  int          done_count;
-  int          llr_offered_cycles;
-  int          llr_taken;
-  bit          resp_kind          [$];  // 1 for a write-back
+  int           out_in_flight;
+  int           wb_in_flight;
+  int           wb_b_count;
+  logic  [63:0] wb_b_cycle;
+  logic  [63:0] wb_aw_cycle;
+  logic  [63:0] last_out_b_cycle;
+  int           fetch_in_flight;
+  int           fetches_started;
+  int           fetches_done;
+  int           fetches_failed;
+  bit           fetch_bad;
+  int           takes;
+  int           done_count;
+  int           llr_offered_cycles;
+  int           llr_taken;
+  bit           resp_kind          [      $];  // 1 for a write-back
+  addr_t        resp_addr          [      $];
+  int           resp_beats         [      $];
+
+  // LLR bursts of each job in B order, with their responses
+  addr_t        llr_log_addr       [NumJobs]                        [$];
+  int           llr_log_beats      [NumJobs]                        [$];
+  logic  [ 1:0] llr_log_resp       [NumJobs]                        [$];
+
+  task automatic log_llr_response(input addr_t addr, input int beats, input logic [1:0] resp);
+    for (int j = 0; j < NumJobs; j++) begin
+      if (addr >= jobs[j].llr_addr && addr < jobs[j].llr_addr + addr_t'(jobs[j].llr_size + Slack))
+      begin
+        llr_log_addr[j].push_back(addr);
+        llr_log_beats[j].push_back(beats);
+        llr_log_resp[j].push_back(resp);
+      end
+    end
+  endtask
 
   function automatic bit in_ring(input addr_t addr);
     return addr >= RingBase && addr < RingBase + addr_t'(RingCount) * 128;
@@ -352,8 +386,12 @@ module dma_harness
       fetches_started = takes + fetches_failed;
       wb_b_count      = done_count;
       resp_kind.delete();
+      resp_addr.delete();
+      resp_beats.delete();
     end else begin
       if (mem_req[1].aw_valid && mem_rsp[1].aw_ready) begin
+        resp_addr.push_back(mem_req[1].aw_addr);
+        resp_beats.push_back(int'(mem_req[1].aw_len) + 1);
         if (in_ring(mem_req[1].aw_addr)) begin
           if (mem_req[1].aw_addr[6:0] != 7'h40 || mem_req[1].aw_len != 4'd3)
             fail("write-back burst not at offset 0x40 or not four beats");
@@ -371,10 +409,13 @@ module dma_harness
         if (resp_kind.size() == 0) begin
           fail("B with nothing outstanding");
         end else if (resp_kind.pop_front()) begin
+          void'(resp_addr.pop_front());
+          void'(resp_beats.pop_front());
           wb_in_flight--;
           wb_b_count++;
           wb_b_cycle = cycle;
         end else begin
+          log_llr_response(resp_addr.pop_front(), resp_beats.pop_front(), mem_rsp[1].b_resp);
           out_in_flight--;
           last_out_b_cycle = cycle;
         end
@@ -487,7 +528,7 @@ module dma_harness
 
   task automatic check_job(input int k);
     host_desc_t          d;
-    byte unsigned        want       [$];
+    byte unsigned        want          [$];
     int                  kept;
     int                  records;
     logic         [ 7:0] flags;
@@ -497,6 +538,9 @@ module dma_harness
     addr_t               a;
     bit                  out_error;
     int                  llr_total;
+    int                  llr_in_memory;
+    int                  offset;
+    bit                  refused;
     int                  cir_kept;
     int                  stats_kept;
     int                  snap_kept;
@@ -505,18 +549,46 @@ module dma_harness
     flags = '0;
     out_error = 1'b0;
 
-    // LLRs, cut at the buffer size, one chunk lost to the error response
+    // LLRs, cut at the buffer size
     llr_total = llr_bytes[k].size();
     kept = (llr_total < int'(d.llr_size)) ? llr_total : int'(d.llr_size);
     if (llr_total > int'(d.llr_size)) flags[4] = 1'b1;
+
+    // LLR bursts in B order must tile the buffer from its start. The bytes of a refused burst
+    // keep their old contents, and the count in memory stops at the first refused burst.
+    llr_in_memory = 0;
+    offset = 0;
+    refused = 1'b0;
+    foreach (llr_log_addr[k][i]) begin
+      if (llr_log_addr[k][i] != d.llr_addr + addr_t'(offset))
+        fail($sformatf(
+             "job %0d LLR burst %0d at %h, expected %h",
+             k,
+             i,
+             llr_log_addr[k][i],
+             d.llr_addr + addr_t'(offset)
+             ));
+      offset += 16 * llr_log_beats[k][i];
+      if (llr_log_resp[k][i] != AxiRespOkay) begin
+        out_error = 1'b1;
+        refused   = 1'b1;
+      end else if (!refused) begin
+        llr_in_memory = (offset < kept) ? offset : kept;
+      end
+    end
+    if (offset < kept)
+      fail($sformatf("job %0d LLR bursts cover %0d of %0d bytes", k, offset, kept));
+    if (llr_in_memory < kept) llr_cut_jobs++;
+    if (err_low[k].size() != 0)
+      $display(
+          "job %0d: %0d of %0d LLR bytes ahead of the first refused burst", k, llr_in_memory, kept
+      );
+
     want.delete();
     for (int i = 0; i < int'(d.llr_size) + Slack; i++) begin
       a = d.llr_addr + addr_t'(i);
-      if (i < kept && !(err_chunk[k] != '0 && a >= err_chunk[k] && a <= err_chunk[k] + 40'hff))
-        want.push_back(llr_bytes[k][i]);
+      if (i < kept && !in_refused_llr_burst(k, a)) want.push_back(llr_bytes[k][i]);
       else want.push_back(pattern(a));
-      if (i < kept && err_chunk[k] != '0 && a >= err_chunk[k] && a <= err_chunk[k] + 40'hff)
-        out_error = 1'b1;
     end
     check_bytes($sformatf("job %0d LLR", k), d.llr_addr, want);
     if (flags[4]) overflow_jobs++;
@@ -583,7 +655,9 @@ module dma_harness
     if (read_le(a + 16, 8) != 64'(job_cpl[k].t_pre)) fail($sformatf("job %0d t_pre", k));
     if (read_le(a + 24, 8) != 64'(job_cpl[k].t_post)) fail($sformatf("job %0d t_post", k));
     if (read_le(a + 32, 4) != 64'(llr_total)) fail($sformatf("job %0d LLR count", k));
-    if (read_le(a + 36, 4) != 64'(kept)) fail($sformatf("job %0d LLR bytes", k));
+    value = read_le(a + 36, 4);
+    if (value != 64'(llr_in_memory))
+      fail($sformatf("job %0d LLR bytes %0d, expected %0d", k, value, llr_in_memory));
     if (read_le(a + 40, 4) != 64'(cir_kept * 16)) fail($sformatf("job %0d CIR bytes", k));
     if (read_le(a + 44, 4) != 64'(stats_kept * 64)) fail($sformatf("job %0d statistics bytes", k));
     if (read_le(a + 48, 8) != job_cpl[k].post_cycle) fail($sformatf("job %0d post cycle", k));
@@ -599,6 +673,15 @@ module dma_harness
     if (read_le(desc_addr(ring_index[k]) + 40'h3c, 4) != 64'hdead_beef)
       fail($sformatf("job %0d host half of the descriptor overwritten", k));
   endtask
+
+  function automatic bit in_refused_llr_burst(input int k, input addr_t a);
+    foreach (llr_log_addr[k][i]) begin
+      if (llr_log_resp[k][i] != AxiRespOkay && a >= llr_log_addr[k][i]
+          && a < llr_log_addr[k][i] + addr_t'(16 * llr_log_beats[k][i]))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic logic [7:0] cir_byte(input eu_cir_entry_t e, input int i);
     logic [127:0] rec = '0;
@@ -628,6 +711,7 @@ module dma_harness
   int posted;
   int overflow_jobs;
   int error_jobs;
+  int llr_cut_jobs;
   int aborted_jobs;
   int tail_during_fetch;
   int prefetch_seen;
@@ -706,6 +790,7 @@ module dma_harness
           || desc.scratch_addr != jobs[k].scratch_addr
           || desc.scratch_size != jobs[k].scratch_size)
         fail($sformatf("job %0d descriptor fields differ from the ring", k));
+      foreach (err_low[k][i]) u_mem.add_error_range(err_low[k][i], err_high[k][i], err_resp[k][i]);
       @(negedge clk);
       desc_take             = 1'b1;
       job                   = '0;
@@ -737,7 +822,7 @@ module dma_harness
       if (desc_valid) prefetch_seen++;
       check_job(k);
       jobs_checked++;
-      if (k == 3) u_mem.clear_error_ranges();
+      if (err_low[k].size() != 0) u_mem.clear_error_ranges();
       $display("job %0d done at cycle %0d", k, cycle);
       if (FetchError && k == 1) fetch_error_phase();
     end
@@ -808,6 +893,7 @@ module dma_harness
     // After a core reset in mid-job the ring starts again at index 0, and the first
     // descriptor is already posted in the first cycle after the reset.
     if (reset_done) begin
+      if (err_low[ResetJob].size() != 0) u_mem.clear_error_ranges();
       desc_take   = 1'b0;
       job_active  = 1'b0;
       llr         = '0;
@@ -841,9 +927,11 @@ module dma_harness
     if (!FetchError && prefetch_seen == 0) fail("no descriptor was prefetched while a job ran");
     if (overflow_jobs == 0) fail("no job overflowed its LLR buffer");
     if (!FetchError && error_jobs == 0) fail("no job saw an output write error");
+    if (!FetchError && llr_cut_jobs == 0) fail("no LLR count stopped at a refused burst");
     $display("LLR beats taken in %0d of %0d offered cycles", llr_taken, llr_offered_cycles);
     $display("%0d jobs overflowed LLRs, %0d saw a write error, %0d aborted", overflow_jobs,
              error_jobs, aborted_jobs);
+    $display("%0d jobs with an LLR count cut at a refused burst", llr_cut_jobs);
     if (FetchError && !error_phase_done) fail("fetch error phase did not run");
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d failures", failures);

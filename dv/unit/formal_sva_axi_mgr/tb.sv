@@ -23,7 +23,7 @@ module tb;
 
   always #5 clk = !clk;
 
-  eu_tb_watchdog #(.DefaultLimit(200_000)) u_watchdog (.clk_i(clk));
+  eu_tb_watchdog #(.DefaultLimit(250_000)) u_watchdog (.clk_i(clk));
 
   eu_axi_mgr_fv_clients #(
       .LenWidth(LenWidth)

@@ -26,7 +26,7 @@ module tb;
 
   always #5 clk = !clk;
 
-  eu_tb_watchdog #(.DefaultLimit(400_000)) u_watchdog (.clk_i(clk));
+  eu_tb_watchdog #(.DefaultLimit(80_000)) u_watchdog (.clk_i(clk));
 
   eu_blk_sched dut (
       .clk_i            (clk),
@@ -119,6 +119,20 @@ module tb;
     end
   end
 
+  // SLOT CREDITS
+  // Every array must run out of free slots at some point, or the credit floor is never tested.
+  int unsigned credit_empty[4];
+
+  initial foreach (credit_empty[a]) credit_empty[a] = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !clear) begin
+      for (int a = 0; a < 4; a++) begin
+        if (u_props.credit[a] == 0) credit_empty[a]++;
+      end
+    end
+  end
+
   // JOBS
   task automatic run_job(input int blocks);
     @(negedge clk);
@@ -157,8 +171,13 @@ module tb;
     for (int j = 0; j < 30; j++) run_job($urandom_range(1, 24));
 
     $display("jobs finished %0d", jobs);
+    $display("cycles with no free slot: X %0d, Y %0d, pilot %0d, H %0d", credit_empty[0],
+             credit_empty[1], credit_empty[2], credit_empty[3]);
     if (jobs != 60) begin
       $display("TEST FAILED: not every job finished");
+    end else if (credit_empty[0] == 0 || credit_empty[1] == 0 || credit_empty[2] == 0
+                 || credit_empty[3] == 0) begin
+      $display("TEST FAILED: an array never ran out of free slots");
     end else begin
       $display("TEST PASSED");
     end

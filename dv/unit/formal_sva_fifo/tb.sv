@@ -121,7 +121,7 @@ module tb;
 
   always #5 clk = !clk;
 
-  eu_tb_watchdog #(.DefaultLimit(200_000)) u_watchdog (.clk_i(clk));
+  eu_tb_watchdog #(.DefaultLimit(150_000)) u_watchdog (.clk_i(clk));
 
   fifo_lane #(
       .Depth (5),

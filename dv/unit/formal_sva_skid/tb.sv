@@ -24,7 +24,7 @@ module tb;
 
   always #5 clk = !clk;
 
-  eu_tb_watchdog #(.DefaultLimit(100_000)) u_watchdog (.clk_i(clk));
+  eu_tb_watchdog #(.DefaultLimit(150_000)) u_watchdog (.clk_i(clk));
 
   eu_skid #(
       .data_t(word_t)

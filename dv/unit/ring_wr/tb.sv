@@ -8,7 +8,6 @@ module tb;
   localparam int unsigned RingLog2 = 7;
   localparam int unsigned RingFrames = 1 << RingLog2;
   localparam int unsigned MaxFrames = 4096;
-  localparam int unsigned Watchdog = 2_000_000;
   localparam addr_t RingBase = 40'h00_4000_0000;
 
   logic                    clk;
@@ -42,10 +41,9 @@ module tb;
     forever #(CorePeriod / 2) clk = ~clk;
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > Watchdog) $fatal(1, "watchdog expired");
-  end
+  always @(posedge clk) cycle <= cycle + 1;
+
+  eu_tb_watchdog #(.DefaultLimit(450_000)) u_watchdog (.clk_i(clk));
 
   // DUT AND MEMORY
   eu_ring_wr u_dut (

@@ -2,4 +2,5 @@
 -F ../../../rtl/macros/macros.f
 -F ../../../rtl/ring/ring.f
 ../../tb/eu_tb_mem_port.sv
+../../tb/eu_tb_watchdog.sv
 tb.sv
