@@ -154,7 +154,7 @@ module eu_comb_demap
   function automatic round_t add_half(input prod_t product, input logic [7:0] exponent);
     int signed shift;
     shift = llr_shift(exponent);
-    if (shift < 1 || shift > ProdWidth) return round_t'(product);
+    if (shift < 1 || shift > int'(ProdWidth)) return round_t'(product);
     return round_t'(product) + (round_t'(1) <<< (shift - 1));
   endfunction
 
@@ -163,7 +163,7 @@ module eu_comb_demap
     int signed shift;
     round_t    shifted;
     shift = llr_shift(exponent);
-    if (exponent == '0 || zero || shift > ProdWidth) return '0;
+    if (exponent == '0 || zero || shift > int'(ProdWidth)) return '0;
     if (shift <= 0) return value < 0 ? -8'sd127 : 8'sd127;
     shifted = value >>> shift;
     if (shifted > 127) return 8'sd127;

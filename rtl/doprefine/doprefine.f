@@ -1,5 +1,6 @@
 eu_dr_pkg.sv
 eu_dr_xrd.sv
+eu_dr_xqueue.sv
 eu_dr_xmul.sv
 eu_dr_xwr.sv
 eu_dr_xpow.sv

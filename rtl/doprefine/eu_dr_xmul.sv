@@ -24,7 +24,6 @@ module eu_dr_xmul
 
   localparam int unsigned ProdWidth = FftDataWidth + SampleWidth;
   localparam int unsigned SumWidth = ProdWidth + 1;
-  localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam logic signed [SumWidth-1:0] Half = SumWidth'(1) <<< (Shift - 1);
   localparam logic signed [SumWidth-Shift-1:0] Top = (SumWidth - Shift)'((1 << 17) - 1);
 
@@ -42,17 +41,12 @@ module eu_dr_xmul
     return FftDataWidth'(shifted);
   endfunction
 
-  logic [CountWidth-1:0] fifo_count;
-  logic                  fifo_full;
-  logic                  fifo_empty;
-  logic [           2:0] stage_valid_q;
-  logic                  room;
-  logic                  take;
+  logic [1:0] stage_valid;
+  logic       room;
+  logic       take;
 
-  // Every product in the pipeline has a queue entry reserved, so the forward result is taken
-  // without regard to the transform input.
-  assign room = 32'(fifo_count) + 32'(stage_valid_q[0]) + 32'(stage_valid_q[1])
-                + 32'(stage_valid_q[2]) < Depth;
+  // The queue reserves an entry for every product in the pipeline, so the forward result is
+  // taken without regard to the transform input.
   assign y_ready_o = r_valid_i && room;
   assign r_ready_o = y_valid_i && room;
   assign take = y_valid_i && r_valid_i && room;
@@ -66,16 +60,6 @@ module eu_dr_xmul
   sum_t im_q;
   cplx18_t rounded_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= '0;
-    end else if (flush_i) begin
-      stage_valid_q <= '0;
-    end else begin
-      stage_valid_q <= {stage_valid_q[1:0], take};
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (take) begin
       ac_q <= y_i.re * $signed(r_i[15:0]);
@@ -85,40 +69,35 @@ module eu_dr_xmul
     end
 
     // sum
-    if (stage_valid_q[0]) begin
+    if (stage_valid[0]) begin
       re_q <= sum_t'(ac_q) + sum_t'(bd_q);
       im_q <= sum_t'(bc_q) - sum_t'(ad_q);
     end
 
     // round
-    if (stage_valid_q[1]) begin
+    if (stage_valid[1]) begin
       rounded_q.re <= round_part(re_q);
       rounded_q.im <= round_part(im_q);
     end
   end
 
-  eu_fifo #(
-      .Width(2 * FftDataWidth),
-      .Depth(Depth)
-  ) u_products (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .push_i (stage_valid_q[2]),
-      .data_i (rounded_q),
-      .full_o (fifo_full),
-      .pop_i  (p_valid_o && p_ready_i),
-      .data_o (p_o),
-      .empty_o(fifo_empty),
-      .count_o(fifo_count)
+  // QUEUE
+  eu_dr_xqueue #(
+      .data_t(cplx18_t),
+      .Stages(3),
+      .Depth (Depth)
+  ) u_queue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .take_i       (take),
+      .room_o       (room),
+      .stage_valid_o(stage_valid),
+      .data_i       (rounded_q),
+      .valid_o      (p_valid_o),
+      .ready_i      (p_ready_i),
+      .data_o       (p_o),
+      .empty_o      (empty_o)
   );
-
-  assign p_valid_o = !fifo_empty;
-  assign empty_o   = fifo_empty && (stage_valid_q == '0);
-
-  // ASSERTIONS
-  no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(stage_valid_q[2] && fifo_full))
-  else $error("eu_dr_xmul product queue overflow");
 
 endmodule

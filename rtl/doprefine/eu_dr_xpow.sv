@@ -24,7 +24,6 @@ module eu_dr_xpow
 
   localparam int unsigned SquareWidth = 2 * FftDataWidth;
   localparam int unsigned PosWidth = $clog2(SquareWidth);
-  localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned MantTop = PowManWidth - 1;
 
   typedef struct packed {
@@ -34,27 +33,12 @@ module eu_dr_xpow
     logic signed [9:0] exp_base;  // twice the scale
   } meta_t;
 
-  logic [CountWidth-1:0] fifo_count;
-  logic                  fifo_full;
-  logic                  fifo_empty;
-  logic [           3:0] stage_valid_q;
-  logic                  room;
-  logic                  take;
+  logic [2:0] stage_valid;
+  logic       room;
+  logic       take;
 
-  assign room = 32'(fifo_count) + 32'(stage_valid_q[0]) + 32'(stage_valid_q[1])
-                + 32'(stage_valid_q[2]) + 32'(stage_valid_q[3]) < Depth;
   assign in_ready_o = room;
   assign take = in_valid_i && room;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= '0;
-    end else if (flush_i) begin
-      stage_valid_q <= '0;
-    end else begin
-      stage_valid_q <= {stage_valid_q[2:0], take};
-    end
-  end
 
   // SQUARES
   logic        [SquareWidth-1:0] re_square_q;
@@ -90,13 +74,13 @@ module eu_dr_xpow
     end
 
     // sum
-    if (stage_valid_q[0]) begin
+    if (stage_valid[0]) begin
       sum_q     <= re_square_q + im_square_q;
       meta_q[1] <= meta_q[0];
     end
 
     // leading one
-    if (stage_valid_q[1]) begin
+    if (stage_valid[1]) begin
       lead_q     <= lead;
       zero_q     <= (sum_q == '0);
       sum_norm_q <= sum_q;
@@ -104,7 +88,7 @@ module eu_dr_xpow
     end
 
     // values below 1 as zero
-    if (stage_valid_q[2]) begin
+    if (stage_valid[2]) begin
       power_q.lag   <= meta_q[2].lag;
       power_q.first <= meta_q[2].first;
       power_q.last  <= meta_q[2].last;
@@ -122,32 +106,29 @@ module eu_dr_xpow
     end
   end
 
-  eu_fifo #(
-      .Width($bits(power_t)),
-      .Depth(Depth)
-  ) u_powers (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .push_i (stage_valid_q[3]),
-      .data_i (power_q),
-      .full_o (fifo_full),
-      .pop_i  (power_valid_o && power_ready_i),
-      .data_o (power_o),
-      .empty_o(fifo_empty),
-      .count_o(fifo_count)
+  // QUEUE
+  eu_dr_xqueue #(
+      .data_t(power_t),
+      .Stages(4),
+      .Depth (Depth)
+  ) u_queue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .take_i       (take),
+      .room_o       (room),
+      .stage_valid_o(stage_valid),
+      .data_i       (power_q),
+      .valid_o      (power_valid_o),
+      .ready_i      (power_ready_i),
+      .data_o       (power_o),
+      .empty_o      (empty_o)
   );
 
-  assign power_valid_o = !fifo_empty;
-  assign empty_o       = fifo_empty && (stage_valid_q == '0);
-
   // ASSERTIONS
-  no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(stage_valid_q[3] && fifo_full))
-  else $error("eu_dr_xpow power queue overflow");
   exponent_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_valid_q[2] && !zero_q |-> exponent < $signed(
+      stage_valid[2] && !zero_q |-> exponent < $signed(
       11'(PowZeroExp)
   ))
   else $error("eu_dr_xpow power exponent out of range");

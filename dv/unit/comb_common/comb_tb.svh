@@ -74,11 +74,13 @@ module tb;
   int              job_index = -1;
   logic            aborting = 1'b0;
   longint unsigned cycle = 0;
+  string           abort_watch = "";  // state whose first cycle raises abort
+  logic            abort_fired = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
   // SUBCARRIER MAP
-  localparam int MaxJobs = 8;
+  localparam int MaxJobs = 16;
 
   logic [3:0] map_mem[MaxJobs*2*8192];
 
@@ -136,6 +138,18 @@ module tb;
   end
 
 
+  // ABORT IN A NAMED STATE
+  // Single-cycle states are caught on the falling edge, so abort is seen on the next rising edge
+  // while the combiner is still in that state.
+  always @(negedge clk) begin
+    if (rst_n && abort_watch != "" && u_dut.state_q.name() == abort_watch) begin
+      abort       = 1'b1;
+      aborting    = 1'b1;
+      abort_fired = 1'b1;
+      abort_watch = "";
+    end
+  end
+
   // SCRATCH CONTENTS PER BLOCK
   typedef struct {
     addr_t addr;
@@ -169,9 +183,20 @@ module tb;
   // ONE BLOCK
   task automatic run_block(input int unsigned blk, input logic slot, input ch_mask_t mask,
                            input logic first, input logic last, input int abort_delay,
-                           input logic error_expected);
+                           input string abort_state, input logic error_expected);
     longint unsigned start;
     int              waited;
+    // StIdle offers the command while abort is already asserted. Abort rises a cycle after the
+    // last done, because in the step of the release there the release was seen to win.
+    abort_fired = 1'b0;
+    if (abort_state == "StIdle") begin
+      @(posedge clk);
+      abort    <= 1'b1;
+      aborting <= 1'b1;
+      repeat (2) @(posedge clk);
+    end else if (abort_state != "-") begin
+      abort_watch = abort_state;
+    end
     cmd_valid     <= 1'b1;
     cmd.tag       <= job.tag;
     cmd.blk       <= 16'(blk);
@@ -181,6 +206,7 @@ module tb;
     cmd.chan_mask <= mask;
     @(posedge clk);
     while (!cmd_ready) @(posedge clk);
+    if (abort_state == "StIdle") abort_fired = abort;
     start = cycle;
     cmd_valid <= 1'b0;
     waited = 0;
@@ -201,6 +227,11 @@ module tb;
       $error("done with %0d reads outstanding", u_mem.rd_outstanding[0]);
       errors++;
     end
+    if (abort_state != "-" && !abort_fired) begin
+      $error("block %0d done without reaching %s for its abort", blk, abort_state);
+      errors++;
+    end
+    abort_watch = "";
     $fwrite(done_fd, "%0d %0d %0d %0d\n", job_index, blk, $countones(mask), cycle - start);
     abort <= 1'b0;
     // a negative delay aborts after the done, while the unit is idle
@@ -217,6 +248,7 @@ module tb;
   initial begin
     int fd;
     string kind;
+    string abort_state;
     int n_log2, lg, pilots, modulation, gain, stats_en, snap_en, map_bank, cfo_start;
     addr_t scratch;
     int cfo_step, nblk, abort_block, abort_delay, error_block;
@@ -251,7 +283,7 @@ module tb;
     ) == 1 && kind != "end") begin
       void'($fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %h %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %s",
           n_log2,
           lg,
           pilots,
@@ -266,7 +298,8 @@ module tb;
           nblk,
           abort_block,
           abort_delay,
-          error_block
+          error_block,
+          abort_state
       ));
       job_index++;
       job                   = '0;
@@ -289,7 +322,7 @@ module tb;
         // every read of the failing block's scratch area answers SLVERR
         if (b == error_block) u_mem.add_error_range(scratch, scratch + 40'h0f_ffff, AxiRespSlvErr);
         run_block(blk, slot[0], mask, b == 0, b == nblk - 1, (b == abort_block) ? abort_delay : -1,
-                  b == error_block);
+                  (b == abort_block) ? abort_state : "-", b == error_block);
         u_mem.clear_error_ranges();
       end
       if (abort_block >= 0) begin

@@ -6,6 +6,7 @@ import numpy as np
 
 NUM_CH = 8
 INFO_BYTES = 512
+MAX_PATHS = 63
 
 MODULATIONS = {"bpsk": 0, "qpsk": 1, "16qam": 2, "64qam": 3}
 BITS = {0: 1, 1: 2, 2: 4, 3: 6}
@@ -140,7 +141,24 @@ def make_block(rng, job, blk, slot):
         b.h_re[c], b.h_im[c], b.h_exp[c] = quantize(h, int(rng.integers(12, 15)))
         b.y_re[c], b.y_im[c], b.y_exp[c] = quantize(y, int(rng.integers(12, 15)))
         b.noise[c] = from_f32(f32(sigma2))
+    apply_edits(job, b)
     return b
+
+
+def apply_edits(job, b):
+    """Edits of the job's blocks, each (block, channel, field, value). The field is paths, noise
+    or noise_pow2, which scales the noise variance by 2^value."""
+    for blk, channel, field, value in job.get("edits", ()):
+        if blk != b.blk:
+            continue
+        if field == "paths":
+            b.paths[channel] = value
+        elif field == "noise_pow2":
+            b.noise[channel] *= 2.0 ** value
+        elif field == "noise":
+            b.noise[channel] = value
+        else:
+            raise ValueError(f"unknown block edit {field}")
 
 
 def reference(job, b):
@@ -154,8 +172,10 @@ def reference(job, b):
             continue
         y = (b.y_re[c][data] + 1j * b.y_im[c][data]) * 2.0 ** b.y_exp[c]
         h = (b.h_re[c][data] + 1j * b.h_im[c][data]) * 2.0 ** b.h_exp[c]
-        num += np.conj(h) * y / b.noise[c]
-        den += np.abs(h) ** 2 / b.noise[c]
+        # zero noise is taken as 2^-127
+        noise = b.noise[c] if b.noise[c] > 0 else 2.0 ** -127
+        num += np.conj(h) * y / noise
+        den += np.abs(h) ** 2 / noise
     with np.errstate(invalid="ignore", divide="ignore"):
         x = np.where(den > 0, num / np.where(den > 0, den, 1), 0)
     points, labels = constellation(job["mod"])
@@ -221,18 +241,20 @@ def write_case(builddir, seed, jobs_spec):
         job["stats"] = spec.get("stats", 1)
         job["snap"] = spec.get("snap", 1)
         job["abort_block"] = spec.get("abort_block", -1)
-        job["abort_delay"] = spec.get("abort_delay", 0)
+        job["abort_delay"] = spec.get("abort_delay", -1 if "abort_state" in spec else 0)
         job["error_block"] = spec.get("error_block", -1)
+        job["abort_state"] = spec.get("abort_state", "-")
         blocks = []
         for blk in range(spec["nblk"]):
             blocks.append(make_block(rng, job, blk, blk % 2))
         job["gain"] = spec.get("gain", choose_gain(job, blocks))
         job["blocks"] = blocks
         jobs.append(job)
-        lines.append("job %d %d %d %d %d %d %d %d %d %x %d %d %d %d %d" % (
+        lines.append("job %d %d %d %d %d %d %d %d %d %x %d %d %d %d %d %s" % (
             n.bit_length() - 1, job["lg"], job["pilots"], job["mod"], job["gain"], job["stats"],
             job["snap"], job["map_bank"], job["cfo_start"] & 0xFFFF, job["scratch"], job["cfo_step"],
-            spec["nblk"], job["abort_block"], job["abort_delay"], job["error_block"]))
+            spec["nblk"], job["abort_block"], job["abort_delay"], job["error_block"],
+            job["abort_state"]))
         for b in blocks:
             lines.append("blk %d %d %x %d" % (b.blk, b.slot, b.mask, block_id))
             for addr, word in sorted(memory_words(job, b).items()):
@@ -378,17 +400,21 @@ def check_stats(chk, j, job, b, ref, st):
     if mismatch != int(any(b.mismatch[c] and mask[c] for c in range(NUM_CH))):
         chk.fail("job %d block %d: map mismatch %d" % (j, b.blk, mismatch))
     for c in range(NUM_CH):
-        want_paths = int(b.paths[c]) if mask[c] else 0
+        # Counts above 63 in the 16-bit info field read as 63 in the record.
+        want_paths = min(int(b.paths[c]), MAX_PATHS) if mask[c] else 0
         if paths[c] != want_paths:
             chk.fail("job %d block %d: paths[%d] %d, expected %d" % (j, b.blk, c, paths[c], want_paths))
         if mask[c]:
-            want = np.log2(b.noise[c]) * 256
+            # Zero noise counts as 2^-127, and an infinite one saturates the signed 8.8 field.
+            variance = b.noise[c] if b.noise[c] > 0 else 2.0 ** -127
+            want = min(np.log2(variance) * 256, 32767)
             got = noise[c] - 65536 if noise[c] >= 32768 else noise[c]
             if abs(got - want) > 2:
                 chk.fail("job %d block %d: noise[%d] %d, expected %.1f" % (j, b.blk, c, got, want))
         elif noise[c] != 0:
             chk.fail("job %d block %d: noise of masked channel %d is %d" % (j, b.blk, c, noise[c]))
-    want_snr = float(np.sum(ref[1]))
+    # The sum saturates at the largest float value, as the specification's special cases say.
+    want_snr = min(float(np.sum(ref[1])), float(np.finfo(np.float32).max))
     if abs(post_snr - want_snr) > 1e-3 * want_snr:
         chk.fail("job %d block %d: post_snr %g, expected %g" % (j, b.blk, post_snr, want_snr))
 

@@ -8,9 +8,5 @@ import dr_case  # noqa: E402
 # Profiles and the tie tolerance of the lag choices: 2^-10 of each profile's largest entry, the
 # rounding bound of the correlation by transforms (dr_case.TRANSFORM_BOUND). The fine offsets
 # are the model's at the design's lags, to 1/256 sample.
-failures = dr_case.compare(sys.argv[1], profile_bound=dr_case.TRANSFORM_BOUND, normalized=True,
-                           tie_bound=dr_case.TRANSFORM_BOUND)
-for failure in failures:
-    print("FAIL:", failure)
-print("CHECK PASSED" if not failures else "CHECK FAILED")
-sys.exit(1 if failures else 0)
+sys.exit(dr_case.check(sys.argv[1], profile_bound=dr_case.TRANSFORM_BOUND, normalized=True,
+                       tie_bound=dr_case.TRANSFORM_BOUND))

@@ -353,3 +353,12 @@ def compare(builddir, profile_bound=2.0 ** -22, normalized=False, fine_bound=1, 
         if abs(diff) > Fraction(1, 512):
             failures.append(f"{key}: rounding error {float(diff) * 256:.3f}/256")
     return failures
+
+
+def check(builddir, **bounds):
+    """compare() with its failures printed; the exit status."""
+    failures = compare(builddir, **bounds)
+    for failure in failures:
+        print("FAIL:", failure)
+    print("CHECK PASSED" if not failures else "CHECK FAILED")
+    return 1 if failures else 0

@@ -10,9 +10,5 @@ import dr_case  # noqa: E402
 # correlation by transforms adds its own rounding bound, dr_case.TRANSFORM_BOUND, to the
 # profiles and to the tie tolerance of the lag choices.
 bound = 1e-3 + dr_case.TRANSFORM_BOUND
-failures = dr_case.compare(sys.argv[1], profile_bound=bound, normalized=True, fine_bound=2,
-                           tie_bound=bound)
-for failure in failures:
-    print("FAIL:", failure)
-print("CHECK PASSED" if not failures else "CHECK FAILED")
-sys.exit(1 if failures else 0)
+sys.exit(dr_case.check(sys.argv[1], profile_bound=bound, normalized=True, fine_bound=2,
+                       tie_bound=bound))

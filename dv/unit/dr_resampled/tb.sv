@@ -70,7 +70,7 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  eu_tb_watchdog #(.DefaultLimit(5_000_000)) u_watchdog (.clk_i(clk));
+  eu_tb_watchdog #(.DefaultLimit(200_000)) u_watchdog (.clk_i(clk));
 
   eu_resampler u_rs (
       .clk_i        (clk),

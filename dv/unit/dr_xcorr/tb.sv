@@ -86,7 +86,7 @@ module tb;
       .mem_rsp_o(mem_rsp)
   );
 
-  eu_tb_watchdog #(.DefaultLimit(3_000_000)) u_watchdog (.clk_i(clk));
+  eu_tb_watchdog #(.DefaultLimit(1_200_000)) u_watchdog (.clk_i(clk));
 
   assign fft_req_b = '0;
 

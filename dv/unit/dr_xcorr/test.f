@@ -4,6 +4,7 @@
 ../../../rtl/doprefine/eu_dr_pkg.sv
 ../../../rtl/doprefine/eu_dr_xrd.sv
 ../../../rtl/doprefine/eu_dr_xwr.sv
+../../../rtl/doprefine/eu_dr_xqueue.sv
 ../../../rtl/doprefine/eu_dr_xmul.sv
 ../../../rtl/doprefine/eu_dr_xpow.sv
 ../../../rtl/doprefine/eu_dr_xcorr.sv

@@ -7,5 +7,5 @@
 -F ../../../rtl/doprefine/doprefine.f
 ../../tb/eu_tb_watchdog.sv
 ../../tb/eu_tb_mem_port.sv
-+incdir+../dr_common
-tb.sv
++incdir+.
+bench.sv

@@ -1,0 +1,2 @@
+// Combiner unit bench, shared by the comb_ tests.
+`include "comb_tb.svh"

@@ -1,1 +1,0 @@
-`include "comb_tb.svh"

@@ -1,2 +1,0 @@
-// Job abort and ring read errors during the pass.
-`include "dr_bench.svh"

@@ -1,2 +1,0 @@
-// Cycles of the pass at the largest window and reference length.
-`include "dr_bench.svh"
