@@ -5,14 +5,18 @@ RTL_F      := rtl/eu_uam_rx.f
 SIM_F      := rtl/macros/macros.f
 BUILD      := build
 PYTHON     ?= python3
-TEST_JOBS  ?= 4
+TEST_JOBS  ?= $(shell nproc)
 
-.PHONY: coverage formal all ci lint lint-verilator lint-slang lint-format lint-verible elab test mutants mutants-draw synth pnr sweep doppler doppler-refine fft-sweep top-long top-doppler top-refine-worst clean
+.PHONY: coverage formal all ci regress lint lint-verilator lint-slang lint-format lint-verible elab test mutants mutants-draw synth pnr sweep doppler doppler-refine fft-sweep top-long top-doppler top-refine-worst clean
 
 all: ci
 
 ci:
-	TEST_JOBS=$(TEST_JOBS) bash scripts/ci.sh
+	bash scripts/ci.sh
+
+# Everything CI leaves out as well: the tests and seeds of dv/regress_only.txt and the long benches.
+regress:
+	bash scripts/regress.sh
 
 # LINT
 lint: lint-verilator lint-slang lint-format lint-verible

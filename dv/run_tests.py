@@ -5,6 +5,7 @@ import concurrent.futures
 import os
 import pathlib
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -48,17 +49,50 @@ def top_lines_only(out):
     return config
 
 
-def find_tests(selected):
-    """Test folders: those with a testbench of their own, and those that name a shared bench."""
+def read_listing(name):
+    """A listing of dv/ with one test a line, its name and then its reason."""
+    listed = {}
+    path = ROOT / "dv" / name
+    for line in path.read_text().splitlines() if path.exists() else []:
+        line = line.strip()
+        if line and not line.startswith("#"):
+            test, _, reason = line.partition(" ")
+            listed[test] = reason.strip()
+    return listed
+
+
+def read_regress_only():
+    """Tests that only make regress runs, each with the reason it stays out of CI."""
+    return read_listing("regress_only.txt")
+
+
+def find_tests(selected, regress=False):
+    """Test folders: those with a testbench of their own, and those that name a shared bench.
+    Without regress, the tests listed in dv/regress_only.txt are left out."""
+    skipped = {} if regress else read_regress_only()
     tests = []
     for group in ("unit", "top"):
         folders = {p.parent for pattern in ("*/tb.sv", "*/bench")
                    for p in (ROOT / "dv" / group).glob(pattern)}
         for folder in sorted(folders):
+            if folder.name in skipped:
+                continue
             if selected and not any(re.search(s, folder.name) for s in selected):
                 continue
             tests.append(folder)
     return tests
+
+
+def seeds_of(test_dir, regress=False):
+    """CI runs the seeds in seeds; make regress adds those in regress_seeds."""
+    seeds = []
+    for name in ("seeds", "regress_seeds") if regress else ("seeds",):
+        path = test_dir / name
+        if path.exists():
+            seeds += path.read_text().split()
+    if not (test_dir / "seeds").exists():
+        seeds = ["1"] + seeds
+    return list(dict.fromkeys(seeds))
 
 
 # Unit tests that run while the shared benches build, before the tests that wait for them.
@@ -101,27 +135,45 @@ LOCKS_GUARD = threading.Lock()
 
 
 def read_known_issues():
-    known = {}
-    path = ROOT / "dv" / "known_issues.txt"
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
-    return known
+    return read_listing("known_issues.txt")
+
+
+# Processor seconds of every command, by test name, so the suite's cost is known in core-minutes
+# whatever else the machine is doing.
+CPU_SECONDS = {}
+CPU_GUARD = threading.Lock()
+
+
+# The Verilator run-time library and the unchanged parts of a mutant's model compile once per
+# cache, so builds go through ccache where it is installed.
+BUILD_ENV = dict(os.environ)
+if shutil.which("ccache"):
+    BUILD_ENV["OBJCACHE"] = "ccache"
+    BUILD_ENV.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
 
 def run(cmd, cwd, log, timeout):
     with open(log, "a") as out:
         out.write("$ " + " ".join(str(c) for c in cmd) + "\n")
         out.flush()
-        try:
-            proc = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
-        except subprocess.TimeoutExpired:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, env=BUILD_ENV)
+        timer = threading.Timer(timeout, proc.kill)
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        expired = not timer.is_alive()
+        timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        with CPU_GUARD:
+            key = log.parent.name
+            CPU_SECONDS[key] = CPU_SECONDS.get(key, 0.0) + usage.ru_utime + usage.ru_stime
+        if expired:
             out.write("TIMEOUT\n")
             return 124
     return proc.returncode
+
+
+def relative(path):
+    return os.path.relpath(path, ROOT)
 
 
 def build_model(bench, build, extra_defines, timeout, coverage, log):
@@ -131,8 +183,10 @@ def build_model(bench, build, extra_defines, timeout, coverage, log):
         log = build / bench.name / "build.log"
         log.parent.mkdir(parents=True, exist_ok=True)
         log.write_text("")
+    # Sources are named relative to the tree, so a mutant's copy of the tree generates the same
+    # C++ for every unchanged part and its build hits the cache.
     cmd = ["verilator", *VERILATOR_FLAGS, "-Mdir", str(obj), "-o", "Vtb",
-           "-F", str(bench / "test.f"), *extra_defines]
+           "-F", relative(bench / "test.f"), *extra_defines]
     if coverage and bench.parent.name == "unit":
         cmd += COVERAGE_FLAGS
         timeout *= COVERAGE_TIMEOUT_SCALE
@@ -140,14 +194,15 @@ def build_model(bench, build, extra_defines, timeout, coverage, log):
         # Line coverage of the whole block is too slow for CI, so top-level builds count the
         # test plan's cover points, and a bench marked coverage_lines also counts the lines of
         # the top-level file alone.
-        cmd += ["--coverage-user", str(COVER_POINTS)]
+        cmd += ["--coverage-user", relative(COVER_POINTS)]
         if (bench / "coverage_lines").exists():
-            cmd += ["--coverage-line", str(top_lines_only(obj.parent))]
+            cmd += ["--coverage-line", relative(top_lines_only(obj.parent))]
         timeout *= COVERAGE_TIMEOUT_SCALE
     return obj / "Vtb", run(cmd, ROOT, log, timeout) == 0
 
 
-def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD):
+def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD, regress=False,
+             first_failure=False):
     name = test_dir.name
     out = build / name
     out.mkdir(parents=True, exist_ok=True)
@@ -155,8 +210,7 @@ def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD):
     log.write_text("")
     for stale in out.glob("coverage*.dat"):
         stale.unlink()
-    seeds_file = test_dir / "seeds"
-    seeds = seeds_file.read_text().split() if seeds_file.exists() else ["1"]
+    seeds = seeds_of(test_dir, regress)
     plusargs_file = test_dir / "plusargs"
     plusargs = plusargs_file.read_text().split() if plusargs_file.exists() else []
 
@@ -173,9 +227,14 @@ def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD):
         timeout *= COVERAGE_TIMEOUT_SCALE
 
     # Every seed runs even after one fails, so a listed failure cannot hide the cover points and
-    # results of the seeds after it.
-    failures = [why for seed in seeds
-                if (why := run_seed(test_dir, out, log, model, seed, plusargs, coverage, timeout))]
+    # results of the seeds after it. A mutant run needs only the first failure.
+    failures = []
+    for seed in seeds:
+        why = run_seed(test_dir, out, log, model, seed, plusargs, coverage, timeout)
+        if why:
+            failures.append(why)
+            if first_failure:
+                break
     if failures:
         return name, False, "; ".join(failures)
     return name, True, ""
@@ -184,8 +243,9 @@ def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD):
 def run_seed(test_dir, out, log, model, seed, plusargs, coverage, timeout):
     """Generate, simulate and check one seed; the reason it failed, or an empty string."""
     if (test_dir / "gen.py").exists():
-        if run([sys.executable, str(test_dir / "gen.py"), str(out), seed], out, log, timeout) != 0:
-            return f"gen.py failed, seed {seed}"
+        rc = run([sys.executable, str(test_dir / "gen.py"), str(out), seed], out, log, timeout)
+        if rc != 0:
+            return f"gen.py exit {rc}, seed {seed}"
     sim_log = out / f"sim_{seed}.log"
     sim_log.write_text("")
     sim = [str(model), f"+seed={seed}", "+verilator+rand+reset+2",
@@ -201,8 +261,9 @@ def run_seed(test_dir, out, log, model, seed, plusargs, coverage, timeout):
     if "TEST FAILED" in text or "%Error" in text or "TEST PASSED" not in text:
         return f"no pass line or a failure reported, seed {seed}"
     if (test_dir / "check.py").exists():
-        if run([sys.executable, str(test_dir / "check.py"), str(out), seed], out, log, timeout) != 0:
-            return f"check.py failed, seed {seed}"
+        rc = run([sys.executable, str(test_dir / "check.py"), str(out), seed], out, log, timeout)
+        if rc != 0:
+            return f"check.py exit {rc}, seed {seed}"
     return ""
 
 
@@ -216,9 +277,19 @@ def main():
                         help="build with line and user coverage, one coverage_<seed>.dat per simulation")
     parser.add_argument("--build-dir", type=pathlib.Path, default=BUILD,
                         help="folder that holds one build folder per test")
+    parser.add_argument("--first-failure", action="store_true",
+                        help="stop a test's seeds at its first failing seed")
+    parser.add_argument("--regress", action="store_true",
+                        help="also the tests of dv/regress_only.txt and every test's regress_seeds")
     args = parser.parse_args()
 
-    tests = schedule(find_tests(args.select))
+    every = {t.name for t in find_tests([], regress=True)}
+    stale = sorted(set(read_regress_only()) - every)
+    if stale:
+        print(f"dv/regress_only.txt names no test folder: {' '.join(stale)}")
+        print("0 passed, 1 failed")
+        return 1
+    tests = schedule(find_tests(args.select, args.regress))
     known = read_known_issues()
     defines = [f"+define+{d}" for d in args.define]
     if not tests:
@@ -230,7 +301,8 @@ def main():
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_test, t, defines, args.timeout, args.coverage,
-                               args.build_dir.resolve()) for t in tests]
+                               args.build_dir.resolve(), args.regress, args.first_failure)
+                   for t in tests]
         for fut in concurrent.futures.as_completed(futures):
             name, ok, why = fut.result()
             tag = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
@@ -246,6 +318,10 @@ def main():
     for n in stale:
         print(f"listed as a known issue but passed: {n}")
     print(f"elapsed {time.time() - start:.0f} s")
+    cost = args.build_dir.resolve() / "cpu_seconds.tsv"
+    rows = sorted(CPU_SECONDS.items(), key=lambda item: -item[1])
+    cost.write_text("".join(f"{name}\t{seconds:.1f}\n" for name, seconds in rows))
+    print(f"processor time {sum(CPU_SECONDS.values()) / 60:.1f} core-minutes, by test in {cost}")
     print(f"{len(known_failed)} known issues failed as listed in dv/known_issues.txt")
     print(f"{passed} passed, {len(failed)} failed")
     return 1 if failed else 0

@@ -68,14 +68,18 @@ step lint-slang make --no-print-directory lint-slang
 step lint-format make --no-print-directory lint-format
 step lint-verible make --no-print-directory lint-verible
 step elab make --no-print-directory elab
-# The proofs and the mutants need no test result, so they run beside the tests on the cores
-# that the test pool leaves free.
+# The proofs need no test result, so they run beside the tests. The mutants run after them,
+# because each mutant's build reuses the compiled parts of its test's build through ccache. Every
+# pool takes its size from the machine, so the run needs the same processor time on two cores as
+# on eight.
+cores=$(nproc)
+start=$SECONDS
 background formal python3 dv/formal/run_formal.py
-background mutants python3 scripts/mutants.py run -j "${MUTANT_JOBS:-2}"
-suite test python3 dv/run_tests.py --coverage -j "${TEST_JOBS:-4}"
+suite test python3 dv/run_tests.py --coverage -j "${TEST_JOBS:-$cores}"
 suite coverage python3 dv/coverage/report.py
+suite mutants python3 scripts/mutants.py run -j "${MUTANT_JOBS:-$cores}"
 finish_background formal
-finish_background mutants
 
+echo "wall time $((SECONDS - start)) s on $cores cores after lint and elaboration"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

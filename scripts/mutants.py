@@ -3,6 +3,8 @@
 import argparse
 import concurrent.futures
 import csv
+import fnmatch
+import os
 import pathlib
 import re
 import shutil
@@ -79,7 +81,10 @@ FILE_TESTS = {
     "eu_dr_fine.sv": "dr_basic", "eu_dop_refine.sv": "dr_abort", "eu_dr_snap.sv": "dr_basic",
     "eu_dr_xcorr.sv": "dr_xcorr", "eu_dr_xrd.sv": "dr_xcorr", "eu_dr_xwr.sv": "dr_xcorr",
     "eu_dr_xmul.sv": "dr_xcorr", "eu_dr_xpow.sv": "dr_xcorr", "eu_regs_count.sv": "regs_drop",
-    "eu_fft.sv": "fft_clients",
+    "eu_fft.sv": "fft_clients", "eu_dr_xqueue.sv": "dr_xcorr",
+    "eu_det_issue.sv": "det_slots", "eu_det_decide.sv": "det_slots", "eu_det_event.sv": "det_slots",
+    "eu_det_front.sv": "det_slots", "eu_det_metric.sv": "det_slots", "eu_det_fine.sv": "det_slots",
+    "eu_det_pkg.sv": "det_slots",
 }
 UNIT_TESTS = {
     "common": "common_fifo", "regs": "regs_commit", "axi": "axi_mgr", "dma": "dma_ring",
@@ -93,10 +98,12 @@ def test_for(unit, path):
     return FILE_TESTS.get(pathlib.Path(path).name, UNIT_TESTS[unit])
 
 
-def candidate_lines(unit):
+def candidate_lines(unit, files=None):
     folder = ROOT / UNITS[unit][0]
     lines = []
     for path in sorted(folder.glob("*.sv")):
+        if files and not any(fnmatch.fnmatch(path.name, pattern) for pattern in files):
+            continue
         in_assert = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             if "ASSERTIONS" in text:
@@ -165,12 +172,19 @@ def draw(args):
     extra = args.count - share * len(units)
     for i, unit in enumerate(units):
         per_unit[unit] = share + (1 if i < extra else 0)
+    # Without --control every unit rounds its control half up.
+    control_share = {unit: (per_unit[unit] + 1) // 2 for unit in units}
+    if args.control is not None:
+        left = args.control
+        for i, unit in enumerate(units):
+            control_share[unit] = min(per_unit[unit], -(-left // (len(units) - i)))
+            left -= control_share[unit]
     for unit in units:
-        lines = [c for c in candidate_lines(unit) if (c[0], c[1]) not in taken]
+        lines = [c for c in candidate_lines(unit, args.files) if (c[0], c[1]) not in taken]
         control = [c for c in lines if c[2] == "control"]
         data = [c for c in lines if c[2] == "data"]
         want = per_unit[unit]
-        picked = shuf(control, (want + 1) // 2, f"{args.seed}-{unit}-c")
+        picked = shuf(control, control_share[unit], f"{args.seed}-{unit}-c")
         picked += shuf(data, want - len(picked), f"{args.seed}-{unit}-d")
         if len(picked) < want:
             picked += shuf([c for c in control if c not in picked], want - len(picked), f"{args.seed}-{unit}-x")
@@ -210,12 +224,21 @@ def run_one(row, timeout):
     dest = apply_copy(row)
     if dest is None:
         return row, "gone", "line no longer matches"
+    # The copy compiles through the main tree's cache, so only the mutated parts are rebuilt.
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    # The copy builds with the flags of the CI tests, coverage included, so it shares their cache.
     proc = subprocess.run([sys.executable, str(dest / "dv" / "run_tests.py"), "-j", "1",
-                           "--timeout", str(timeout), row["test"]],
-                          capture_output=True, text=True)
+                           "--coverage", "--first-failure", "--timeout", str(timeout), row["test"]],
+                          capture_output=True, text=True, env=env)
     out = proc.stdout
+    (dest / "run.log").write_text(out + proc.stderr)
     if "build failed" in out:
         return row, "nobuild", "mutant does not build"
+    # A wall-clock time-out decides nothing: only the testbench's own checks, its cycle watchdog
+    # among them, can kill a mutant.
+    if re.search(r"exit 124|TIMEOUT", out):
+        return row, "undecided", "wall-clock time-out"
     if proc.returncode != 0:
         return row, "killed", ""
     return row, "survived", ""
@@ -238,7 +261,7 @@ def run(args):
             print(f"{result:9} m{row['id']} {row['unit']} {row['file']}:{row['line']} {why}".rstrip(), flush=True)
             if result == "killed":
                 killed += 1
-            elif result == "survived":
+            elif result in ("survived", "undecided"):
                 survived.append(row["id"])
             else:
                 print(f"m{row['id']} must leave the table: {why}")
@@ -256,9 +279,12 @@ def main():
     d = sub.add_parser("draw")
     d.add_argument("--count", type=int, default=30)
     d.add_argument("--seed", default="eu")
+    d.add_argument("--control", type=int, help="control rows in the whole draw")
+    d.add_argument("--files", type=lambda text: text.split(","), metavar="NAME,...",
+                   help="draw only in files whose name matches one of these patterns")
     d.add_argument("units", nargs="*")
     r = sub.add_parser("run")
-    r.add_argument("-j", "--jobs", type=int, default=4)
+    r.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     r.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)

@@ -9,7 +9,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import read_known_issues  # noqa: E402
+from run_tests import find_tests, read_known_issues, seeds_of  # noqa: E402
 RTL = ROOT / "rtl"
 FILE_LIST = RTL / "eu_uam_rx.f"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
@@ -41,16 +41,13 @@ def unit_of(path):
     return path.relative_to(RTL).parts[0]
 
 
-def expected_runs(build):
+def expected_runs(build, selected=()):
+    """Every simulation of the CI test set, which is the set that make coverage runs, or of the
+    tests whose names match one of the selected patterns."""
     runs = []
-    for group in ("unit", "top"):
-        folders = {p.parent for pattern in ("*/tb.sv", "*/bench")
-                   for p in (ROOT / "dv" / group).glob(pattern)}
-        for folder in sorted(folders):
-            seeds_file = folder / "seeds"
-            seeds = seeds_file.read_text().split() if seeds_file.exists() else ["1"]
-            for seed in seeds:
-                runs.append((folder.name, seed, build / folder.name / f"coverage_{seed}.dat"))
+    for folder in find_tests(list(selected)):
+        for seed in seeds_of(folder):
+            runs.append((folder.name, seed, build / folder.name / f"coverage_{seed}.dat"))
     return runs
 
 
@@ -73,7 +70,8 @@ def read_points(merged):
         if not match:
             continue
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
-        path = pathlib.Path(os.path.realpath(fields.get("f", "")))
+        # Builds name their sources relative to the tree.
+        path = pathlib.Path(os.path.realpath(ROOT / fields.get("f", "")))
         # The span lists the statement lines of the point, as "50-52,55". An implicit else has none.
         lines = []
         for part in filter(None, fields.get("S", "").split(",")):
@@ -220,6 +218,10 @@ def main():
     parser.add_argument("--exclusions", type=pathlib.Path, default=EXCLUSIONS)
     parser.add_argument("--gaps", type=int, default=5, help="uncovered areas listed per unit")
     parser.add_argument("--annotate", action="store_true", help="also write annotated sources")
+    parser.add_argument("select", nargs="*",
+                        help="regular expressions on test names, as for run_tests.py; all by default")
+    parser.add_argument("--unit", action="append", default=[],
+                        help="score only this unit (a folder under rtl/), repeatable")
     args = parser.parse_args()
     build = args.build_dir.resolve()
     out = args.out.resolve()
@@ -227,7 +229,7 @@ def main():
     failed = 0
 
     # COVERAGE FILES
-    runs = expected_runs(build)
+    runs = expected_runs(build, args.select)
     present = [path for _, _, path in runs if path.exists()]
     known = read_known_issues()
     missing = [(name, seed) for name, seed, path in runs if not path.exists()]
@@ -255,6 +257,9 @@ def main():
     shipped = shipped_files(FILE_LIST)
     shipped_set = set(shipped)
     rules, problems = read_exclusions(args.exclusions)
+    # Rules of units left out of the score cannot match, because their tests were not selected.
+    if args.unit:
+        rules = [rule for rule in rules if unit_of(rule["file"]) in args.unit]
     for problem in problems:
         print(f"FAIL  {problem}")
     failed += len(problems)
@@ -287,6 +292,8 @@ def main():
     files = measure(rtl_points)
     units = collections.OrderedDict()
     for path in shipped:
+        if args.unit and unit_of(path) not in args.unit:
+            continue
         units.setdefault(unit_of(path), []).append(path)
 
     # PER UNIT
@@ -383,7 +390,10 @@ def main():
     print()
     # A cover point is named by its label, and a missed one listed in the known issues under that
     # label is reported as known instead of failing.
-    if user_points:
+    top_selected = any(folder.parent.name == "top" for folder in find_tests(args.select))
+    if not top_selected:
+        print("cover points not checked: only top-level builds count them, and none was selected")
+    elif user_points:
         for point, count in sorted(user_points.items(), key=lambda item: item[0].kind):
             ok = count > 0
             listed = not ok and point.kind in known

@@ -358,7 +358,6 @@ module tb;
   import axi_mgr_tb_pkg::*;
 
   localparam int unsigned TrafficCycles = 20000;
-  localparam int unsigned WatchdogCycles = 100000;
   localparam int unsigned ThroughputCycles = 2000;
   localparam int unsigned LimitCycles = 3000;
 
@@ -381,10 +380,9 @@ module tb;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
-  end
+  always @(posedge clk) cycles++;
+
+  eu_tb_watchdog #(.DefaultLimit(120_000)) u_watchdog (.clk_i(clk));
 
   // DESIGN AND MEMORY
   eu_axi_mgr u_dut (

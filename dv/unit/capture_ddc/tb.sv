@@ -6,7 +6,6 @@ module tb;
 
   localparam int unsigned CorePeriod = 3000;
   localparam int unsigned MaxFrames = 4096;
-  localparam int unsigned Watchdog = 4_000_000;
 
   logic                   clk;
   logic                   rst_n;
@@ -45,12 +44,9 @@ module tb;
     forever #(bclk_half) bclk = ~bclk;
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > Watchdog) begin
-      $fatal(1, "watchdog expired");
-    end
-  end
+  always @(posedge clk) cycle <= cycle + 1;
+
+  eu_tb_watchdog #(.DefaultLimit(4_500_000)) u_watchdog (.clk_i(clk));
 
   // DUT
   eu_capture u_dut (

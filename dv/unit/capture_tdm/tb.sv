@@ -5,7 +5,6 @@ module tb;
   import eu_pkg::*;
 
   localparam int unsigned CorePeriod = 3000;
-  localparam int unsigned Watchdog = 1_000_000;
   localparam int unsigned DeadChan = 2;
   localparam int unsigned ClipChan = 5;
 
@@ -43,10 +42,9 @@ module tb;
     forever #(bclk_half) bclk = ~bclk;
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > Watchdog) $fatal(1, "watchdog expired");
-  end
+  always @(posedge clk) cycle <= cycle + 1;
+
+  eu_tb_watchdog #(.DefaultLimit(250_000)) u_watchdog (.clk_i(clk));
 
   // DUT
   eu_capture u_dut (

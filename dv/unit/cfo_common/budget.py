@@ -30,10 +30,10 @@ def main():
     subprocess.run(["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                     "-Wno-style", "-CFLAGS", "-O1", "--build-jobs", "1", "--top-module", "tb",
                     "-Mdir", str(BUILD / "obj"), "-o", "Vtb",
-                    "-F", str(ROOT / "dv" / "unit" / "cfo_zp" / "test.f")],
+                    "-F", str(ROOT / "dv" / "unit" / "cfo_common" / "test.f")],
                    cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
     cfocase.make_case(BUILD, args.seed, case)
-    subprocess.run([str(BUILD / "obj" / "Vtb"), f"+seed={args.seed}", "+watchdog=20000000"],
+    subprocess.run([str(BUILD / "obj" / "Vtb"), f"+seed={args.seed}", "+watchdog_cycles=20000000"],
                    cwd=BUILD, check=True)
     status = cfocase.check(BUILD, args.seed)
     n = 1 << CASE["n_log2"]

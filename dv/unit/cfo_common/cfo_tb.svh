@@ -28,7 +28,6 @@ module tb;
   logic [31:0] window[NumCh][MaxWindow];
 
   int unsigned seed;
-  int unsigned watchdog;
   bit error_test;  // slot 0 answers with SLVERR on its info words and first window burst
   int errors;
   longint cycle;
@@ -119,12 +118,9 @@ module tb;
     forever #Half clk = !clk;
   end
 
-  always_ff @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (watchdog != 0 && cycle > longint'(watchdog)) begin
-      $fatal(1, "watchdog expired at cycle %0d", cycle);
-    end
-  end
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  eu_tb_watchdog #(.DefaultLimit(3_000_000)) u_watchdog (.clk_i(clk));
 
   // CASE FILE
   task automatic read_case();
@@ -360,7 +356,6 @@ module tb;
     accept_count = 0;
     done_count   = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3000000;
     void'($urandom(seed));
     read_case();
     set_job();

@@ -96,10 +96,7 @@ module tb;
   end
 
   // WATCHDOG
-  initial begin
-    #100_000_000;
-    $fatal(1, "watchdog expired");
-  end
+  eu_tb_watchdog #(.DefaultLimit(100_000)) u_watchdog (.clk_i(wclk));
 
   task automatic traffic(int cycles);
     for (int phase = 0; phase < 3; phase++) begin

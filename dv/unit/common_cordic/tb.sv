@@ -164,10 +164,7 @@ module tb;
       .*
   );
 
-  initial begin
-    #2ms;
-    $fatal(1, "watchdog expired");
-  end
+  eu_tb_watchdog #(.DefaultLimit(80_000)) u_watchdog (.clk_i(clk));
 
   initial begin
     void'($value$plusargs("seed=%d", seed));

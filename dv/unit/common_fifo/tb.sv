@@ -104,7 +104,6 @@ module tb;
   int   push_pct = 50;
   int   pop_pct = 50;
   int   seed = 1;
-  int   cycle = 0;
 
   always #5 clk = !clk;
 
@@ -138,12 +137,7 @@ module tb;
   );
 
   // WATCHDOG
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > 200000) begin
-      $fatal(1, "watchdog expired");
-    end
-  end
+  eu_tb_watchdog #(.DefaultLimit(120_000)) u_watchdog (.clk_i(clk));
 
   initial begin
     void'($value$plusargs("seed=%d", seed));

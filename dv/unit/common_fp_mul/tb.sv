@@ -36,10 +36,7 @@ module tb;
       .tag_o   (tag_out)
   );
 
-  initial begin
-    #5ms;
-    $fatal(1, "watchdog expired");
-  end
+  eu_tb_watchdog #(.DefaultLimit(200_000)) u_watchdog (.clk_i(clk));
 
   always @(negedge clk) begin
     if (rst_n && !done && $urandom_range(4) != 0) begin

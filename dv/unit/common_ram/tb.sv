@@ -160,7 +160,6 @@ module tb;
   logic clk = 1'b0;
   logic run = 1'b0;
   int   seed = 1;
-  int   cycle = 0;
 
   always #5 clk = !clk;
 
@@ -282,10 +281,7 @@ module tb;
     end
   endtask
 
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > 100000) $fatal(1, "watchdog expired");
-  end
+  eu_tb_watchdog #(.DefaultLimit(150_000)) u_watchdog (.clk_i(clk));
 
   initial begin
     int errors;

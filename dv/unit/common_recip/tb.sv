@@ -104,10 +104,7 @@ module tb;
       .*
   );
 
-  initial begin
-    #5ms;
-    $fatal(1, "watchdog expired");
-  end
+  eu_tb_watchdog #(.DefaultLimit(700_000)) u_watchdog (.clk_i(clk));
 
   initial begin
     void'($value$plusargs("seed=%d", seed));

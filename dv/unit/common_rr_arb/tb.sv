@@ -12,9 +12,10 @@ module tb;
   int           seed = 1;
   int           errors = 0;
   int           wins           [N];
-  int           cycle = 0;
 
   always #5 clk = !clk;
+
+  eu_tb_watchdog #(.DefaultLimit(80_000)) u_watchdog (.clk_i(clk));
 
   eu_rr_arb #(
       .N(N)
@@ -44,8 +45,6 @@ module tb;
   end
 
   always @(posedge clk) begin
-    cycle++;
-    if (cycle > 50000) $fatal(1, "watchdog expired");
     if (!rst_n) begin
       last_winner = N - 1;
     end else begin

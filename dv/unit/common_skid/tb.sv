@@ -18,11 +18,12 @@ module tb;
   int    out_pct = 50;
   int    errors = 0;
   int    received = 0;
-  int    cycle = 0;
   int    full_rate_beats = 0;
   logic  taken = 1'b0;
 
   always #5 clk = !clk;
+
+  eu_tb_watchdog #(.DefaultLimit(70_000)) u_watchdog (.clk_i(clk));
 
   eu_skid #(
       .data_t(word_t)
@@ -51,8 +52,6 @@ module tb;
 
   // CHECK
   always @(posedge clk) begin
-    cycle++;
-    if (cycle > 100000) $fatal(1, "watchdog expired");
     taken <= in_valid && in_ready;
     if (!rst_n) begin
       model.delete();

@@ -37,10 +37,7 @@ module tb;
       .q_o(q3)
   );
 
-  initial begin
-    #200_000_000;
-    $fatal(1, "watchdog expired");
-  end
+  eu_tb_watchdog #(.DefaultLimit(15_000)) u_watchdog (.clk_i(clk));
 
   // The synchronized reset must fall with no clock edge, and rise on exactly
   // the second edge after the release.

@@ -72,12 +72,9 @@ module det_harness
     mode.post_margin = 16'(m.margin);
   endfunction
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > longint'(MaxCycles)) begin
-      $fatal(1, "watchdog: %0d cycles", cycle);
-    end
-  end
+  always @(posedge clk) cycle <= cycle + 1;
+
+  eu_tb_watchdog #(.DefaultLimit(MaxCycles)) u_watchdog (.clk_i(clk));
 
   // EVENT LOG AND BOUNDARY CHECK
   // A packet is open from the cycle after its preamble event until its closing

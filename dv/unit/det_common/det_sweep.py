@@ -21,7 +21,7 @@ def build(out):
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
            "--x-initial", "unique", "--x-assign", "unique", "-CFLAGS", "-O1", "--build-jobs", "2",
            "--top-module", "tb", "-Mdir", str(out / "obj"), "-o", "Vtb",
-           "-F", str(ROOT / "dv" / "unit" / "det_chirp" / "test.f")]
+           "-F", str(ROOT / "dv" / "unit" / "det_common" / "test.f")]
     subprocess.run(cmd, cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
 
 

@@ -7,4 +7,5 @@
 -F ../../../rtl/resampler/resampler.f
 -F ../../../rtl/doprefine/doprefine.f
 ../../tb/eu_tb_mem_port.sv
++incdir+../doppler_common
 tb.sv

@@ -13,7 +13,6 @@ module tb;
   int unsigned cmd_gap;  // idle cycles before a command, at most
   int unsigned reset_at;  // cycle of a mid-run reset, 0 for none
   int unsigned reset_jitter;  // random extra cycles before that reset
-  int unsigned watchdog;
   bit          check_period;
   int unsigned min_contested;  // grants that both clients competed for
 
@@ -202,12 +201,9 @@ module tb;
   int last_grant;
   int contested;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (watchdog != 0 && cycle > longint'(watchdog)) begin
-      $fatal(1, "watchdog expired at cycle %0d", cycle);
-    end
-  end
+  always @(posedge clk) cycle <= cycle + 1;
+
+  eu_tb_watchdog #(.DefaultLimit(2_000_000)) u_watchdog (.clk_i(clk));
 
   // When both clients ask, the one granted less recently must win. Reset clears the history.
   initial begin
@@ -274,7 +270,6 @@ module tb;
     if (!$value$plusargs("cmd_gap=%d", cmd_gap)) cmd_gap = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("reset_jitter=%d", reset_jitter)) reset_jitter = 0;
-    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2000000;
     if (!$value$plusargs("min_contested=%d", min_contested)) min_contested = 0;
     check_period = $test$plusargs("check_period");
     void'($urandom(seed));

@@ -20,7 +20,7 @@ def main():
              "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
              "-CFLAGS", "-O1", "--build-jobs", "2", "--top-module", "tb",
              "-Mdir", str(BUILD / "obj"), "-o", "Vtb",
-             "-F", str(HERE.parent / "fft_snr" / "test.f")]
+             "-F", str(HERE / "test.f")]
     subprocess.run(build, cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
 
     failed = 0
@@ -29,7 +29,7 @@ def main():
                 for log2n in range(5, 14) for inverse in (0, 1) for level in LEVELS_DB]
         fftcase.write_case(BUILD, seed, jobs)
         sim = subprocess.run([str(BUILD / "obj" / "Vtb"), f"+seed={seed}",
-                              "+verilator+rand+reset+2", "+watchdog=2000000"],
+                              "+verilator+rand+reset+2", "+watchdog_cycles=2000000"],
                              cwd=BUILD, capture_output=True, text=True)
         if sim.returncode != 0 or "TEST PASSED" not in sim.stdout:
             print(sim.stdout[-2000:])

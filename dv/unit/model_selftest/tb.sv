@@ -8,7 +8,7 @@ module tb;
     forever #5 clk = ~clk;
   end
 
-  eu_tb_watchdog #(.DefaultLimit(1000)) watchdog (.clk_i(clk));
+  eu_tb_watchdog #(.DefaultLimit(35)) watchdog (.clk_i(clk));
 
   initial begin
     seed = 1;

@@ -3,15 +3,12 @@ import pathlib
 import sys
 from fractions import Fraction
 
-import numpy as np
-
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "rs_common"))
 import rs_model  # noqa: E402
 
 builddir = sys.argv[1]
-case = rs_model.load_case(builddir)
-expect = np.load(pathlib.Path(builddir) / "case.npz")["expect"]
-dump = rs_model.read_outputs(builddir, case)
+case, data, dump = rs_model.load_run(builddir)
+expect = data["expect"]
 labels = list(range(case.nblk))
 failures = rs_model.compare(case, expect, dump, labels)
 failures += rs_model.check_positions(builddir, case, labels)

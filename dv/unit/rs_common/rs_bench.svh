@@ -69,6 +69,7 @@ module tb;
   longint unsigned         abort_cycle;
   bit                      block_done;
   bit                      axi_errors;
+  bit                      abort_in_setup;
   int unsigned             reset_at;
 
   initial begin
@@ -250,6 +251,35 @@ module tb;
     end
   end
 
+  // TRAFFIC OF THE OPEN COMMAND
+  // Bursts and error responses from the accept of a block or span to its done. An aborted
+  // command must report exactly the errors that its own traffic met.
+  int unsigned cmd_bursts;
+  int unsigned cmd_error_responses;
+
+  always @(posedge clk) begin
+    if (!rst_n || (cmd_valid && cmd_ready) || (span_valid && span_ready)) begin
+      cmd_bursts          <= 0;
+      cmd_error_responses <= 0;
+    end else begin
+      cmd_bursts <= cmd_bursts + int'(port_req[0].ar_valid && port_rsp[0].ar_ready)
+                  + int'(port_req[1].aw_valid && port_rsp[1].aw_ready);
+      cmd_error_responses <= cmd_error_responses
+          + int'(port_rsp[0].r_valid && port_req[0].r_ready && port_rsp[0].r_resp != AxiRespOkay)
+          + int'(port_rsp[1].b_valid && port_req[1].b_ready && port_rsp[1].b_resp != AxiRespOkay);
+    end
+  end
+
+  task automatic check_abort_traffic(input string kind, input int unsigned blk);
+    $display("%s %0d aborted with %0d bursts and %0d error responses", kind, blk, cmd_bursts,
+             cmd_error_responses);
+    if (abort_in_setup && cmd_bursts != 0) begin
+      $display("ERROR: %s %0d issued %0d bursts after an abort in its setup", kind, blk,
+               cmd_bursts);
+      errors++;
+    end
+  endtask
+
   // SCRATCH DUMP
   int out_fd;
   int pos_fd;
@@ -345,6 +375,10 @@ module tb;
     do @(posedge clk); while (!done_valid);
     block_done = 1'b1;
     cycles = cycle - start_cycle;
+    if (expect_abort) begin
+      check_abort_traffic("block", blk);
+      expect_error = cmd_error_responses != 0;
+    end
     if (done.tag != job.tag || done.blk != 16'(blk) || done.slot != 1'(blk % 2)) begin
       $display("ERROR: done names tag %0d block %0d slot %0d", done.tag, done.blk, done.slot);
       errors++;
@@ -468,6 +502,10 @@ module tb;
     end
     do @(posedge clk); while (!span_done);
     block_done = 1'b1;
+    if (expect_abort) begin
+      check_abort_traffic("span", blk);
+      expect_error = cmd_error_responses != 0;
+    end
     if (span_error != expect_error) begin
       $display("ERROR: span %0d reports an AXI error %0b, expected %0b", blk, span_error,
                expect_error);
@@ -535,8 +573,9 @@ module tb;
   endtask
 
   initial begin
-    errors     = 0;
-    axi_errors = $test$plusargs("rs_axi_errors");
+    errors         = 0;
+    axi_errors     = $test$plusargs("rs_axi_errors");
+    abort_in_setup = $test$plusargs("rs_abort_in_setup");
     if (!$value$plusargs("rs_reset_at=%d", reset_at)) reset_at = 0;
     cycle       = 0;
     rst_n       = 1'b0;

@@ -253,6 +253,32 @@ def check_positions(builddir, case, labels, blocks=None):
     return failures
 
 
+def load_run(builddir):
+    """The case, the arrays of case.npz and the design's outputs."""
+    case = load_case(builddir)
+    return case, np.load(pathlib.Path(builddir) / "case.npz"), read_outputs(builddir, case)
+
+
+def check_blocks(builddir):
+    """Outputs and accumulator of every block against the model; the exit status."""
+    case, data, dump = load_run(builddir)
+    labels = list(range(case.nblk))
+    failures = compare(case, data["expect"], dump, labels)
+    failures += check_positions(builddir, case, labels)
+    return finish(failures)
+
+
+def check_rerun(builddir, unfinished):
+    """Block 0 runs before the cut (label 0) and again as a fresh job after it (label 100).
+    Block 1, which the cut ends, must not be reported finished. The exit status."""
+    case, data, dump = load_run(builddir)
+    failures = compare(case, data["expect"], dump, [0, 100], [0, 0])
+    failures += check_positions(builddir, case, [0, 100], [0, 0])
+    if 1 in dump:
+        failures.append(unfinished)
+    return finish(failures)
+
+
 def exact_ratio_step(osr, ratio):
     """Step in 2^-32 units for an exact rational OSR (1 + a), and whether it is exact."""
     value = Fraction(osr) * ratio * ONE

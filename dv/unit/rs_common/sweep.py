@@ -8,9 +8,9 @@ import numpy as np
 import rs_model
 
 ROOT = rs_model.ROOT
-# Every rs_* test builds the same bench, so the binary of rs_poly serves here. Run that
+# Every rs_* test runs on this bench, so the binary that the tests built serves here. Run one
 # test first.
-BENCH = ROOT / "build" / "tests" / "rs_poly" / "obj" / "Vtb"
+BENCH = ROOT / "build" / "tests" / "rs_common" / "obj" / "Vtb"
 OUT = ROOT / "build" / "resampler" / "sweep"
 ONE = rs_model.ONE
 
@@ -50,7 +50,7 @@ def run(name, fields):
 
 def main():
     if not BENCH.exists():
-        print(f"{BENCH} missing, run the rs_poly test first")
+        print(f"{BENCH} missing, run an rs_ test first")
         return 1
     selected = sys.argv[1:] or list(CASES)
     failures = []

@@ -8,9 +8,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "rs_comm
 import rs_model  # noqa: E402
 
 builddir = sys.argv[1]
-case = rs_model.load_case(builddir)
-data = np.load(pathlib.Path(builddir) / "case.npz")
-dump = rs_model.read_outputs(builddir, case)
+case, data, dump = rs_model.load_run(builddir)
 labels = list(range(case.nblk))
 failures = rs_model.compare(case, data["expect"], dump, labels)
 

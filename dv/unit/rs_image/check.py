@@ -10,9 +10,7 @@ import rs_model  # noqa: E402
 REJECTION_DB = 60.0
 
 builddir = sys.argv[1]
-case = rs_model.load_case(builddir)
-data = np.load(pathlib.Path(builddir) / "case.npz")
-dump = rs_model.read_outputs(builddir, case)
+case, data, dump = rs_model.load_run(builddir)
 labels = list(range(case.nblk))
 failures = rs_model.compare(case, data["expect"], dump, labels)
 

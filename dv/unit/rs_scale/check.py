@@ -2,16 +2,7 @@
 import pathlib
 import sys
 
-import numpy as np
-
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "rs_common"))
 import rs_model  # noqa: E402
 
-builddir = sys.argv[1]
-case = rs_model.load_case(builddir)
-expect = np.load(pathlib.Path(builddir) / "case.npz")["expect"]
-dump = rs_model.read_outputs(builddir, case)
-labels = list(range(case.nblk))
-failures = rs_model.compare(case, expect, dump, labels)
-failures += rs_model.check_positions(builddir, case, labels)
-sys.exit(rs_model.finish(failures))
+sys.exit(rs_model.check_blocks(sys.argv[1]))

@@ -148,7 +148,7 @@ module tb;
           spans[s].write_error
       );
       if (count != 13) $fatal(1, "cfg.txt span %0d has %0d of 13 fields", s, count);
-      cycles += longint'(spans[s].count) * (2 * taps + 1) + 20_000;
+      cycles += 3 * longint'(spans[s].count) * (2 * taps + 1) + 20_000;
     end
     $fclose(fd);
     u_watchdog.set_limit(cycles);

@@ -1,17 +1,11 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
-import numpy as np
-
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import testscript  # noqa: E402
+import numpy as np  # noqa: E402
 import receiver  # noqa: E402
 import stimulus  # noqa: E402
 import toptest  # noqa: E402
@@ -22,7 +16,7 @@ BIT_ERROR_LIMIT = 0.01
 
 
 def main():
-    out = Path(sys.argv[1])
+    out = testscript.folder()
     scenario = dict(line.split() for line in (out / "scenario.txt").read_text().splitlines())
     scale, packets = float(scenario["scale"]), int(scenario["packets"])
     mode = toptest.e2e_mode()

@@ -17,6 +17,8 @@ module tb;
       .data_o (data)
   );
 
+  eu_tb_watchdog #(.DefaultLimit(6_000_000)) u_watchdog (.clk_i(bclk));
+
   // DESERIALIZER
   // Slot s of line l is channel 2 l + s, the sample in the top 24 bits of its 32-bit slot.
   initial begin

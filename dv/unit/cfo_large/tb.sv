@@ -1,1 +1,0 @@
-`include "cfo_tb.svh"

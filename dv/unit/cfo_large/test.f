@@ -1,7 +1,0 @@
-+incdir+../cfo_common
--F ../../../rtl/macros/macros.f
--F ../../../rtl/common/common.f
--F ../../../rtl/fft/fft.f
--F ../../../rtl/cfo/cfo.f
-../../tb/eu_tb_mem_port.sv
-tb.sv

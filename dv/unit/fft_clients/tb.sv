@@ -1,1 +1,0 @@
-`include "fft_tb.svh"

@@ -1,1 +1,0 @@
-`include "omp_tb.svh"

@@ -1,0 +1,2 @@
+// OMP unit bench with the FFT model.
+`include "omp_tb.svh"

@@ -1,2 +1,0 @@
-`define OMP_EU_FFT
-`include "omp_tb.svh"

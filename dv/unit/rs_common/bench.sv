@@ -1,0 +1,2 @@
+// Resampler unit bench, shared by the rs_ tests.
+`include "rs_bench.svh"

@@ -1,2 +1,0 @@
-// Cycles per block against the MAC-lane budget.
-`include "rs_bench.svh"

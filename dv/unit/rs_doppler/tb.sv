@@ -1,2 +1,0 @@
-// Carrier Doppler rotation ahead of the filter keeps a shifted band.
-`include "rs_bench.svh"

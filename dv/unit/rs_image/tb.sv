@@ -1,2 +1,0 @@
-// Image rejection of the prototype and of the resampled output.
-`include "rs_bench.svh"

@@ -1,2 +1,0 @@
-// Core reset in the middle of a block, then a fresh job from the first cycle after it.
-`include "rs_bench.svh"

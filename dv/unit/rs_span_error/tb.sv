@@ -1,2 +1,0 @@
-// A ring read error inside a refinement span.
-`include "rs_bench.svh"
