@@ -45,10 +45,14 @@ def write(out, rng, setup, packets, lead_fb=400, gap_fb=96, tail=None, pinned=Tr
     (out / "dumps.txt").write_text(toptest.dump_list(setup, descriptors))
     every = setup.modes or [setup.mode]
     (out / "modes.json").write_text(json.dumps([toptest.mode_params(m) for m in every], indent=1))
+    print_paths(channel)
+    return regs
+
+
+def print_paths(channel):
     for i, p in enumerate(channel.paths):
         print(f"path {i}: delay {p.delay * 1e6:6.1f} us, gain {abs(p.gain):.3f}, "
               f"scale {p.scale:+.6f}, fading {p.fading_hz:.1f} Hz depth {p.fading_depth:.2f}")
-    return regs
 
 
 def load(out):
@@ -84,6 +88,19 @@ def scene_plant(setting):
     return plant.Plant(paths=paths, snr_db=np.full(8, setting["snr_db"]))
 
 
+def read_stream(out, setting, modes=None, mode=None):
+    """The bench's noisy and noise-free ADC frames, the packets it sent and its plant.
+
+    Packets take their modes from the list modes, or all take mode."""
+    out = Path(out)
+    if modes is None:
+        modes = [mode] * len((out / "tx_bits.txt").read_text().split())
+    return SimpleNamespace(adc=stimulus.read_adc_hex(out / "adc.hex"),
+                           clean=stimulus.read_adc_hex(out / "adc_clean.hex"),
+                           packets=read_packets(out / "tx_bits.txt", modes),
+                           plant=scene_plant(setting))
+
+
 def clean_run(mode, clean_bb, result):
     if result.status != "ok":
         return None
@@ -100,10 +117,9 @@ def reference(out, setup, chan_mask=None):
     setting = scene.read(out / "scene.txt")
     count = int(setting["packets"])
     modes = setup.modes or [setup.mode] * count
-    adc = stimulus.read_adc_hex(out / "adc.hex")
-    clean = stimulus.read_adc_hex(out / "adc_clean.hex")
-    packets = read_packets(out / "tx_bits.txt", modes)
-    setup.plants = [scene_plant(setting)] * count
+    stream = read_stream(out, setting, modes)
+    adc, clean, packets = stream.adc, stream.clean, stream.packets
+    setup.plants = [stream.plant] * count
     setup.scene = stimulus.Scenario(adc, packets, [], setup.plants, modes)
     problems = []
     if len(adc) != len(clean):
@@ -185,3 +201,16 @@ def checker(out, expected_jobs, setup=None, chan_mask=None, expect_ok=None, extr
         return None
     toptest.save_expected(setup, out, {"expected_jobs": expected_jobs, **(extra or {})})
     return Checker(out)
+
+
+def check_packets(out, packets, times=False, **options):
+    """checker(), then every packet against the descriptor of its own index, and their peak
+    times when times is set. Returns the exit status."""
+    device = checker(out, packets, **options)
+    if device is None:
+        return 1
+    for packet in range(packets):
+        device.check_packet(packet, packet)
+    if times:
+        device.check_times([(packet, packet) for packet in range(packets)])
+    return device.verdict()

@@ -1,4 +1,5 @@
 from dataclasses import dataclass, field
+from fractions import Fraction
 
 import numpy as np
 from scipy import signal
@@ -185,13 +186,23 @@ class Mode:
             errors.append("dictionary")
         if not (64 <= self.pre_len <= 4096 and 64 <= self.post_len <= 4096):
             errors.append("reference")
+        # The postamble window's largest excess over L_nom (its half width, the hold window and
+        # eight samples of peak choice and fine timing) and its largest shortfall. Claims are
+        # sized at those scales, the sweep correction at both ends of the range.
+        spread = self.l_nom * 10486 // 2 ** 20 + 1
+        scale_high = spread + self.post_margin + self.det_hold + 8
+        scale_low = spread + self.post_margin + 4
         if self.refine_enable:
-            span = self.l_nom + self.post_len + 2 * self.refine_win
+            span = self.l_nom + self.post_len + 2 * self.refine_win + 8
             sweep_raw = abs(int(round(self.sweep_delay * 256)))
-            claim = span + span // 64 + 2 * self.rs_taps + sweep_raw // 2 ** 13 + 32
+            claim = (Fraction(span * (self.l_nom + scale_high), self.l_nom)
+                     + Fraction(sweep_raw * (scale_high + scale_low), 256 * self.l_nom)
+                     + 2 * self.rs_taps + 32)
             if not self.osr * self.lg + REFINE_COARSE_ERROR <= self.refine_win <= REFINE_WIN_MAX \
                     or claim > 2 ** self.ring_log2:
                 errors.append("refine")
+        if 4 * scale_high > self.l_nom:
+            errors.append("window")
         return errors
 
 

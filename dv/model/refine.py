@@ -215,6 +215,35 @@ def span_room(mode, t_pre_job, scale=0.0):
     return receiver.first_read(mode, t_pre_job - pass_window(mode) * (1 + scale))
 
 
+def window_scales(mode):
+    """Largest excess E_hi and shortfall E_lo of a coarse interval over L_nom, in samples, that
+    the detector's postamble window can produce."""
+    spread = mode.l_nom * 10486 // 2 ** 20 + 1
+    return spread + mode.post_margin + mode.det_hold + 8, spread + mode.post_margin + 4
+
+
+def claim_start(mode, t_pre_raw):
+    """Ring claim of an open packet in frames, from the detector's preamble time, with every
+    term at the worst scale of the postamble window. The protection pointer can still raise it."""
+    scale_high, scale_low = window_scales(mode)
+    half_taps = (mode.rs_taps + 1) // 2
+    sweep_raw = int(round(mode.sweep_delay * 256))
+    lags = pass_window(mode) + SNAPSHOT if mode.refine_enable else 0
+    scale_sweep = scale_low if sweep_raw < 0 else scale_high
+    reach = -(-(256 * lags * scale_high + abs(sweep_raw) * scale_sweep) // (256 * mode.l_nom))
+    back = half_taps + 4 + reach
+    if not mode.refine_enable:
+        return max(int(np.floor(t_pre_raw)) - back, 0)
+    return max(8 * ((int(np.floor(t_pre_raw)) - back - half_taps - lags) // 8), 0)
+
+
+def postamble_span_end(mode, t_post_job, scale):
+    """One past the last frame the postamble span and its fine-timing lags can read, from the
+    job record's t_post and the coarse scale."""
+    outputs = mode.post_len + mode.refine_win + SNAPSHOT
+    return int(np.floor(t_post_job + outputs * (1 + scale))) + (mode.rs_taps + 1) // 2 + 5
+
+
 def sequencer_pass(mode, bb, t_pre_raw, t_post_raw, chan_mask, start_rule=True):
     """Coarse estimate from the detector's peaks, then the pass and the recomputed job record.
 

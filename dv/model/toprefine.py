@@ -1,11 +1,10 @@
 """Reference runs and checks of the top-level tests of the refinement pass."""
 import benchtest
-import descriptor
 import receiver
 import stimulus
 import toptest
+from topscene import TIME_MASK, completion
 
-TIME_MASK = (1 << 56) - 1
 STATUS_ABORTED = 5
 
 
@@ -65,10 +64,6 @@ def first(rows, name):
 
 
 # CHECKS
-def completion(checker, slot):
-    return descriptor.unpack_completion(descriptor.read_dump(checker.build / f"desc_{slot}.hex"))
-
-
 def check_refined(checker, index, slot, m_limit, plant_limit, offset_limit=2.0):
     """Refined scale and peak times of the completion against the model's pass.
 

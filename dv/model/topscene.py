@@ -7,8 +7,10 @@ import benchtest
 import descriptor
 import mode as modes
 import receiver
+import scene
 import stimulus
 import toptest
+from topcheck import Checker
 
 STATUS_NO_POSTAMBLE = 1
 
@@ -60,6 +62,44 @@ def window_half(mode):
     return mode.l_nom * 10486 // 2 ** 20 + 1 + mode.post_margin
 
 
+# STREAM
+def stream_seeds(rng):
+    """Seeds of the bench's transmitter and plant."""
+    return tuple(int(s) for s in rng.integers(1, 2 ** 31, 2))
+
+
+def draw_channel(mode, rng, setting, scale):
+    """One plant of the test's path count and SNR for the whole stream, and the bench's seeds."""
+    channel = toptest.standard_plants(mode, 1, rng, scale=scale, snr_db=setting.SNR_DB,
+                                      paths=setting.PATHS)[0]
+    return channel, stream_seeds(rng)
+
+
+def draw_stream(seed, setting, scale=None):
+    """The test's mode and one plant within 2e-4 of the scale (the test's SCALE by default),
+    with the random generator that drew them and the bench's seeds."""
+    rng = np.random.default_rng(seed)
+    mode = setting.test_mode()
+    scale = (setting.SCALE if scale is None else scale) + rng.uniform(-2e-4, 2e-4)
+    channel, seeds = draw_channel(mode, rng, setting, scale)
+    return SimpleNamespace(rng=rng, mode=mode, scale=scale, channel=channel, seeds=seeds)
+
+
+def write_stream(out, setting, mode, channel, seeds, packets, extra=(), descriptors=None):
+    """scene.txt, config.txt and dumps.txt of packets laid out by the test's setting.
+
+    The bench plant is one channel over the whole stream, so every packet shares it. Returns the
+    register map of the configuration."""
+    scene.write(out / "scene.txt", *seeds, channel, packets, setting.LEAD_FB, setting.GAP_FB,
+                setting.TAIL_FB, setting.SNR_DB, extra)
+    setup = toptest.Setup(mode, [channel] * packets)
+    regs = toptest.load_regs()
+    descriptors = packets if descriptors is None else descriptors
+    toptest.host_config(setup, regs, descriptors=descriptors).save(out / "config.txt")
+    (out / "dumps.txt").write_text(toptest.dump_list(setup, packets))
+    return regs
+
+
 # REFERENCE RUN
 def receive(mode, bb, packets):
     """receiver.receive on baseband, with a preamble inside a closed window still found."""
@@ -79,24 +119,16 @@ def reference_run(out, mode, setting):
 
     Result i belongs to detection i, which need not be transmitted packet i, so the bits of
     a result are matched by the caller."""
-    adc = stimulus.read_adc_hex(out / "adc.hex")
-    clean = stimulus.read_adc_hex(out / "adc_clean.hex")
-    lines = (out / "tx_bits.txt").read_text().split()
-    packets = benchtest.read_packets(out / "tx_bits.txt", [mode] * len(lines))
-    channel = benchtest.scene_plant(setting)
-    bb = receiver.ddc(mode, adc)
+    stream = benchtest.read_stream(out, setting, mode=mode)
+    packets = stream.packets
+    bb = receiver.ddc(mode, stream.adc)
     results = receive(mode, bb, packets)
-    setup = toptest.Setup(mode, [channel] * max(len(results), 1))
-    setup.scene = stimulus.Scenario(adc, packets, [], setup.plants, [mode] * len(packets))
+    setup = toptest.Setup(mode, [stream.plant] * max(len(results), 1))
+    setup.scene = stimulus.Scenario(stream.adc, packets, [], setup.plants, [mode] * len(packets))
     setup.bb, setup.results = bb, results
-    clean_bb = receiver.ddc(mode, clean)
-    for r in results:
-        if r.status != "ok":
-            setup.clean_results.append(None)
-            continue
-        setup.clean_results.append(receiver.process_packet(mode, clean_bb, r.t_pre, r.t_post,
-                                                           r.chan_mask, scale=r.scale))
-    return setup, len(adc) == len(clean)
+    clean_bb = receiver.ddc(mode, stream.clean)
+    setup.clean_results = [benchtest.clean_run(mode, clean_bb, r) for r in results]
+    return setup, len(stream.adc) == len(stream.clean)
 
 
 def model_quality(result, bits, median_range=benchtest.MEDIAN_LLR,
@@ -167,7 +199,7 @@ def check_no_postamble(checker, slot, tag, model_t_pre=None):
     if cpl["status"] != STATUS_NO_POSTAMBLE:
         checker.fail(f"{tag}: completion status {cpl['status']}, expected NO_POSTAMBLE")
     for name in ("blocks", "llr_count", "llr_bytes", "cir_bytes", "stats_bytes", "snap_bytes",
-                 "ratio"):
+                 "ratio", "t_post"):
         if cpl[name] != 0:
             checker.fail(f"{tag}: completion field {name} is {cpl[name]}, expected 0")
     for name in ("llr", "cir"):
@@ -202,3 +234,67 @@ def check_time_offsets(checker, pairs, limit):
     if spread > limit:
         checker.fail(f"device times spread {spread:.4f} samples against the model, limit {limit}")
     return values[0]
+
+
+# MISSING POSTAMBLE
+def write_missing_post(out, seed, setting, next_start):
+    """Two packets on one plant, packet 0 without its postamble and packet 1 starting
+    next_start(mode, rng) fb samples after packet 0."""
+    stream = draw_stream(seed, setting)
+    mode = stream.mode
+    start = next_start(mode, stream.rng)
+
+    # Packet 0 keeps no postamble, so packet 1 may start inside its slot.
+    extra = [("missing_post", 0), ("gap_after", f"0 {start - mode.packet_fb}")]
+    write_stream(out, setting, mode, stream.channel, stream.seeds, setting.PACKETS, extra)
+    print(f"packet 1 starts {start} fb samples after packet 0, L_nom {mode.l_nom}, "
+          f"window +-{window_half(mode)}")
+    benchtest.print_paths(stream.channel)
+
+
+def missing_post_checker(out, mode, decoded, describe, timed_out_tag, timed_out_t_pre=False):
+    """Model and device checks of the two packets of write_missing_post, of which packet decoded
+    decodes and the other times out. describe(setup) prints how the model found them. With
+    timed_out_t_pre, the timed-out job's t_pre is held to the model's detector time as well.
+
+    Returns the checker, or None when the scenario itself is broken."""
+    timed_out = 1 - decoded
+    setup, same_length = reference_run(out, mode, scene.read(out / "scene.txt"))
+    problems = [] if same_length else ["noisy and noise-free captures differ in length"]
+    statuses = [r.status for r in setup.results]
+    expected = ["no_postamble" if i == timed_out else "ok" for i in range(2)]
+    print(f"model: {len(statuses)} packets, {statuses}")
+    if statuses != expected:
+        problems.append(f"model packets {statuses}, expected {' then '.join(expected)}")
+    else:
+        describe(setup)
+        problems += model_quality(setup.results[decoded], setup.scene.packets[decoded].bits)
+    if benchtest.report(problems):
+        return None
+
+    # The plant scale of a result is read from the plant list, which is one channel here.
+    toptest.save_expected(setup, out, {"expected_jobs": 2})
+    checker = Checker(out)
+    model = setup.results
+    for slot in range(2):
+        if slot == timed_out:
+            check_no_postamble(checker, slot, timed_out_tag, model[slot].t_pre)
+        else:
+            checker.check_packet(slot, slot)
+    irq = read_irq(out)
+    check_irq(checker, irq["irq_causes"],
+              {IRQ_JOB_DONE: True, IRQ_NO_POST: True, IRQ_JOB_ERROR: True, IRQ_NO_DESC: False,
+               IRQ_OVERRUN: False})
+    if (irq["status"] >> STATUS_CLAIMS_HELD) & 1:
+        checker.fail(f"a claim is still held after both jobs, STATUS {irq['status']:08x}")
+
+    # peak times on one offset to the model, within half an ADC frame
+    times = [
+        (f"packet {decoded} t_pre", decoded, "t_pre", model[decoded].job_t_pre),
+        (f"packet {decoded} t_post", decoded, "t_post", model[decoded].job_t_post),
+    ]
+    # A NO_POSTAMBLE job reports the detector's preamble time without sweep-bias correction.
+    if timed_out_t_pre:
+        times.append((f"packet {timed_out} t_pre", timed_out, "t_pre", model[timed_out].t_pre))
+    check_time_offsets(checker, times, 1 / (4 * mode.cic_ratio))
+    return checker

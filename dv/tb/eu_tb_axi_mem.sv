@@ -143,6 +143,177 @@ module eu_tb_axi_mem #(
     return AxiRespOkay;
   endfunction
 
+  // RING FRAME TAGS
+  // Every 16-byte word of the ring carries the frame index last written into it. The writer's
+  // index is not on the port, so each ring burst is placed by the writer's order and by the ADC
+  // frames captured since its last burst (source_frames, kept up by the environment). Every beat
+  // that the resampler reads is kept with the tag it carried, and at the job's completion the
+  // frame it asked for is worked out from the job's t_pre alone, without the claim logic.
+  localparam longint FrameWords = longint'(FrameBytes / 16);
+  localparam logic [63:0] TimeMask = (64'd1 << 56) - 1;
+
+  addr_t ring_base;
+  int unsigned ring_log2;
+  bit ring_set;
+  longint ring_tag[longint];  // by word offset in the ring
+  longint unsigned source_frames;  // ADC frames captured, kept up by the environment
+  longint aw_frame[$];  // first frame of each AW in aw_wait, -1 off the ring
+  longint writer_next;  // frame after the last ring burst
+  longint unsigned writer_source;  // source_frames at that burst
+  longint stretch_frame;  // start of the current run of back-to-back bursts
+  longint unsigned stretch_source;
+  int unsigned source_per_frame;  // ADC frames per baseband frame, 0 until measured
+  bit writer_seen;
+  longint job_word[$];  // resampler beats since the last completion
+  longint job_tag[$];
+  addr_t cpl_addr[$];  // completion half of every descriptor
+  longint r_word_next;
+  longint r_word_out;
+  longint r_tag_next;
+  longint r_tag_out;
+
+  int unsigned ring_errors;
+  int unsigned ring_jobs_checked;
+  longint unsigned ring_beats_checked;
+
+  initial begin
+    ring_set           = 1'b0;
+    source_frames      = 0;
+    ring_errors        = 0;
+    ring_jobs_checked  = 0;
+    ring_beats_checked = 0;
+    r_word_next        = -1;
+    r_word_out         = -1;
+    forget_ring_writer();
+  end
+
+  function automatic void set_ring(input addr_t base, input int unsigned log2_frames);
+    ring_base = base;
+    ring_log2 = log2_frames;
+    ring_set  = 1'b1;
+  endfunction
+
+  function automatic void watch_completion(input addr_t desc_addr);
+    cpl_addr.push_back(desc_addr + addr_t'(64));
+  endfunction
+
+  function automatic bit is_completion(input addr_t addr);
+    foreach (cpl_addr[i]) if (cpl_addr[i] == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A core reset restarts the frame index at 0, so tags of the old index are dropped.
+  function automatic void forget_ring_writer();
+    ring_tag.delete();
+    job_word.delete();
+    job_tag.delete();
+    writer_next      = 0;
+    writer_source    = 0;
+    stretch_frame    = 0;
+    stretch_source   = 0;
+    source_per_frame = 0;
+    writer_seen      = 1'b0;
+  endfunction
+
+  function automatic longint ring_frames();
+    return longint'(1) << ring_log2;
+  endfunction
+
+  function automatic longint ring_word(input addr_t addr);
+    if (!ring_set || addr < ring_base) return -1;
+    if (longint'(addr - ring_base) >= ring_frames() * longint'(FrameBytes)) return -1;
+    return longint'(addr - ring_base) >> 4;
+  endfunction
+
+  // value congruent to slot modulo the ring, nearest to target
+  function automatic longint nearest_frame(input longint slot, input longint target);
+    longint size = ring_frames();
+    longint offset = (slot - target) % size;
+    if (offset < 0) offset += size;
+    if (offset >= size / 2) offset -= size;
+    return target + offset;
+  endfunction
+
+  // Frame index of a ring burst at issue. A run of back-to-back bursts gives the ADC frames per
+  // baseband frame, rounded to the even integer 2R. After a gap the burst is the one nearest to
+  // the frames captured since the last burst, which holds while the writer issues within half a
+  // ring of its newest frame.
+  function automatic longint ring_burst_frame(input addr_t addr);
+    longint slot = ring_word(addr) / FrameWords;
+    longint size = ring_frames();
+    longint frame;
+    real    ratio;
+    real    rounded;
+    if (!writer_seen) begin
+      frame = slot;
+      writer_seen = 1'b1;
+      stretch_frame = frame;
+      stretch_source = source_frames;
+    end else if (source_per_frame == 0) begin
+      frame = writer_next + ((slot - writer_next) % size + size) % size;
+    end else begin
+      frame = nearest_frame(
+          slot, writer_next - 8 + longint'((source_frames - writer_source) / source_per_frame));
+      while (frame < writer_next) frame += size;
+    end
+    if (frame != writer_next) begin
+      stretch_frame  = frame;
+      stretch_source = source_frames;
+    end else if (frame + 8 - stretch_frame >= 64 && source_frames > stretch_source) begin
+      ratio   = real'(source_frames - stretch_source) / real'(frame + 8 - stretch_frame);
+      rounded = 2.0 * $floor(ratio / 2.0 + 0.5);
+      if (rounded >= 2.0 && ratio > rounded - 0.25 && ratio < rounded + 0.25) begin
+        source_per_frame = int'(rounded);
+      end
+    end
+    writer_next   = frame + 8;
+    writer_source = source_frames;
+    return frame;
+  endfunction
+
+  // The job's first beat is the lowest frame it reads: the preamble span with the refinement
+  // pass, block 0 without it. It is placed nearest to t_pre, and every other beat within the
+  // ring that starts four frames below it.
+  function automatic void check_job_reads(input addr_t cpl);
+    logic        [63:0] t_pre;
+    longint             first;
+    longint             low;
+    longint             size = ring_frames();
+    longint             frame;
+    longint             wanted;
+    longint             highest;
+    int unsigned        bad = 0;
+    if (job_word.size() == 0) return;
+    for (int i = 0; i < 8; i++) t_pre[8*i+:8] = read_byte(cpl + addr_t'(16 + i));
+    first   = nearest_frame(job_word[0] / FrameWords, longint'((t_pre & TimeMask) >> 8));
+    low     = first - 4;
+    highest = low;
+    foreach (job_word[i]) begin
+      frame  = job_word[i] / FrameWords;
+      wanted = low + ((frame - low) % size + size) % size;
+      if (wanted > highest) highest = wanted;
+      if (job_tag[i] != wanted) begin
+        if (bad < 8) begin
+          $error("%m: ring slot %0d read for frame %0d holds frame %0d (job at %h)", frame, wanted,
+                 job_tag[i], cpl - addr_t'(64));
+        end
+        bad++;
+      end
+    end
+    $display("%m: job at %h read frames %0d to %0d, %0d beats, %0d with another frame's data",
+             cpl - addr_t'(64), first, highest, job_word.size(), bad);
+    if (bad != 0) ring_errors++;
+    ring_beats_checked += longint'(job_word.size());
+    ring_jobs_checked++;
+    job_word.delete();
+    job_tag.delete();
+  endfunction
+
+  // Beats that no completion has claimed yet, reported by the environment at the end.
+  function automatic int unsigned ring_beats_pending();
+    return job_word.size();
+  endfunction
+
   // CHANNEL ENGINE
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,6 +332,8 @@ module eu_tb_axi_mem #(
       r_id     = '0;
       r_locked = 1'b0;
       rsp_next = '0;
+      aw_frame.delete();
+      forget_ring_writer();
     end else begin
       burst_t        burst;
       beat_t         beat;
@@ -180,6 +353,9 @@ module eu_tb_axi_mem #(
         burst.due  = '0;
         if (burst.resp != AxiRespOkay) wr_err_bursts++;
         aw_wait.push_back(burst);
+        if (ring_word(burst.addr) < 0) aw_frame.push_back(-1);
+        else if (burst.id == id_t'(MemRingWr)) aw_frame.push_back(ring_burst_frame(burst.addr));
+        else aw_frame.push_back(-2);
         wr_outstanding[burst.id]++;
         if (wr_outstanding[burst.id] > wr_outstanding_max[burst.id])
           wr_outstanding_max[burst.id] = wr_outstanding[burst.id];
@@ -209,11 +385,23 @@ module eu_tb_axi_mem #(
 
       // accepted responses
       if (axi_rsp_o.b_valid && axi_req_i.b_ready) begin
-        void'(b_pend[b_id].pop_front());
+        burst = b_pend[b_id].pop_front();
+        if (burst.id == id_t'(MemDmaWr) && is_completion(burst.addr)) begin
+          if (burst.resp == AxiRespOkay) check_job_reads(burst.addr);
+          else if (job_word.size() != 0) begin
+            $error("%m: completion at %h failed, its job's ring reads cannot be checked",
+                   burst.addr);
+            ring_errors++;
+          end
+        end
         wr_outstanding[b_id]--;
         b_busy = 1'b0;
       end
       if (axi_rsp_o.r_valid && axi_req_i.r_ready) begin
+        if (r_id == id_t'(MemRsRd) && r_word_out >= 0) begin
+          job_word.push_back(r_word_out);
+          job_tag.push_back(r_tag_out);
+        end
         r_pend[r_id][0].beat++;
         rd_beats++;
         r_locked = 1'b1;
@@ -234,8 +422,13 @@ module eu_tb_axi_mem #(
         end
         if (aw_wait[0].resp == AxiRespOkay) begin
           write_word(aw_wait[0].addr + (addr_t'(aw_wait[0].beat) << 4), beat.data, beat.strb);
+          if (aw_frame[0] != -1) begin
+            ring_tag[ring_word(aw_wait[0].addr)+longint'(aw_wait[0].beat)] = aw_frame[0] < 0 ?
+                aw_frame[0] : aw_frame[0] + longint'(aw_wait[0].beat) / FrameWords;
+          end
         end
         if (aw_wait[0].beat == aw_wait[0].len) begin
+          void'(aw_frame.pop_front());
           burst     = aw_wait.pop_front();
           burst.due = cycle + 64'(pick_latency());
           b_pend[burst.id].push_back(burst);
@@ -297,6 +490,9 @@ module eu_tb_axi_mem #(
         rsp_next.r.last = burst.beat == burst.len;
         rsp_next.r.data = (burst.resp == AxiRespOkay) ?
             read_word(burst.addr + (addr_t'(burst.beat) << 4)) : '0;
+        r_word_next = ring_word(burst.addr + (addr_t'(burst.beat) << 4));
+        r_tag_next = (r_word_next >= 0 && ring_tag.exists(r_word_next)) ? ring_tag[r_word_next] :
+            -3;
       end
     end
   end
@@ -304,8 +500,14 @@ module eu_tb_axi_mem #(
   // Outputs change on the falling edge, so that no sampling order at the rising edge can see
   // a response before the cycle in which it is offered.
   always @(negedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) axi_rsp_o <= '0;
-    else axi_rsp_o <= rsp_next;
+    if (!rst_ni) begin
+      axi_rsp_o  <= '0;
+      r_word_out <= -1;
+    end else begin
+      axi_rsp_o  <= rsp_next;
+      r_word_out <= r_word_next;
+      r_tag_out  <= r_tag_next;
+    end
   end
 
   // PROTOCOL CHECKS

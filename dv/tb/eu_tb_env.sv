@@ -120,6 +120,22 @@ module eu_tb_env #(
 
   eu_tb_watchdog #(.DefaultLimit(WatchdogCycles)) watchdog (.clk_i(clk));
 
+  // CAPTURED FRAMES
+  // ADC frames sent while CTRL.CAPTURE_EN is set, the time base of the memory model's ring tags.
+  logic            capture_on;
+  longint unsigned frames_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      capture_on = 1'b0;
+    end else if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready &&
+                 !apb_rsp.pslverr && apb_req.paddr == EuRegCtrl) begin
+      capture_on = apb_req.pwdata[EuCtrlCaptureEnLsb];
+    end
+    if (capture_on) mem.source_frames += adc.frames_total - frames_before;
+    frames_before = adc.frames_total;
+  end
+
   // RESETS
   task automatic start_up(input int unsigned cycles = 20);
     rst_n     = 1'b0;
@@ -232,11 +248,13 @@ module eu_tb_env #(
           code = $fscanf(fd, "%d %h %d", index, addr, bytes);
           if (code != 3) $fatal(1, "env: bad P line in %s", path);
           cpl.add_descriptor(int'(index), addr, bytes);
+          mem.watch_completion(addr);
         end
         "G": begin
           code = $fscanf(fd, "%h %d", addr, index);
           if (code != 2) $fatal(1, "env: bad G line in %s", path);
           cpl.set_ring(addr, index);
+          mem.set_ring(addr, index);
         end
         default: $fatal(1, "env: unknown configuration line %s", op);
       endcase
@@ -318,13 +336,17 @@ module eu_tb_env #(
     $display(
         "env: errors host %0d protocol %0d ordering %0d, %0d write-backs, %0d ring frames read",
         host.errors, proto.errors, cpl.errors, cpl.writebacks_done, cpl.ring_frames_read);
+    $display(
+        "env: ring tags %0d jobs with %0d beats checked, %0d jobs failed, %0d beats unchecked",
+        mem.ring_jobs_checked, mem.ring_beats_checked, mem.ring_errors, mem.ring_beats_pending());
+    if (mem.ring_beats_pending() != 0) checks_held = 1'b0;
     if (checks_held && error_count() == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   endtask
 
   function automatic int unsigned error_count();
-    return host.errors + proto.errors + cpl.errors;
+    return host.errors + proto.errors + cpl.errors + mem.ring_errors;
   endfunction
 
 endmodule

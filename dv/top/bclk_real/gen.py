@@ -1,17 +1,11 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
-import numpy as np
-
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import testscript  # noqa: E402
+import numpy as np  # noqa: E402
 import benchtest  # noqa: E402
 import toptest  # noqa: E402
 
@@ -19,7 +13,7 @@ LLR_GAIN = 15 / 256
 
 
 def main():
-    out, seed = Path(sys.argv[1]), int(sys.argv[2])
+    out, seed = testscript.arguments()
     rng = np.random.default_rng(seed + 1100)
     mode = toptest.short_mode()
     mode.llr_gain = LLR_GAIN

@@ -1,17 +1,11 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
-import numpy as np
-
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import testscript  # noqa: E402
+import numpy as np  # noqa: E402
 import benchtest  # noqa: E402
 import mode as modes  # noqa: E402
 import receiver  # noqa: E402
@@ -31,7 +25,7 @@ def cp_mode(modulation):
 
 
 def main():
-    out, seed = Path(sys.argv[1]), int(sys.argv[2])
+    out, seed = testscript.arguments()
     rng = np.random.default_rng(seed + 900)
     modulation, snr_db, gain = SETTINGS[(seed - 1) % 3 + 1]
     mode = cp_mode(modulation)

@@ -1,16 +1,11 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import testscript  # noqa: E402
 import setting  # noqa: E402
 import toprefine  # noqa: E402
 import toptest  # noqa: E402
@@ -26,7 +21,7 @@ PLANT_LIMIT = {"short": 1e-4, "long": 2e-5}
 
 
 def main():
-    out = Path(sys.argv[1])
+    out = testscript.folder()
     variant, gain = (out / "variant.txt").read_text().split()
     mode = setting.test_mode(variant)
     mode.llr_gain = int(gain) / 256

@@ -1,18 +1,12 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
-
-import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import testscript  # noqa: E402
+import numpy as np  # noqa: E402
 import scene  # noqa: E402
 import setting  # noqa: E402
 import toprefine  # noqa: E402
@@ -20,7 +14,7 @@ import toptest  # noqa: E402
 
 
 def main(variant="short"):
-    out, seed = Path(sys.argv[1]), int(sys.argv[2])
+    out, seed = testscript.arguments()
     rng = np.random.default_rng(seed)
     scale = setting.SCALE_OF_SEED.get(seed, float(rng.choice(list(setting.SCALE_OF_SEED.values()))))
     mode = setting.test_mode(variant)

@@ -1,15 +1,10 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import testscript  # noqa: E402
 import receiver  # noqa: E402
 import refine  # noqa: E402
 import scene  # noqa: E402
@@ -39,7 +34,7 @@ def model_pass(mode, bb):
 
 
 def main():
-    out = Path(sys.argv[1])
+    out = testscript.folder()
     mode = setting.test_mode()
     setup, same_length = topscene.reference_run(out, mode, scene.read(out / "scene.txt"))
     plant_scale = setup.plants[0].paths[0].scale

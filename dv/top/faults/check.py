@@ -1,15 +1,10 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import testscript  # noqa: E402
 import benchtest  # noqa: E402
 
 
@@ -24,9 +19,10 @@ def postamble_missed(setup):
 
 
 def main():
-    setup = benchtest.load(sys.argv[1])
+    out = testscript.folder()
+    setup = benchtest.load(out)
     mask = setup.mode.hydro_mask & ~((1 << DEAD) | (1 << CLIPPING))
-    checker = benchtest.checker(sys.argv[1], 2, setup=setup, chan_mask=mask, expect_ok={1},
+    checker = benchtest.checker(out, 2, setup=setup, chan_mask=mask, expect_ok={1},
                                 extra={"chan_mask": mask}, scenario=postamble_missed)
     if checker is None:
         return 1

@@ -1,18 +1,12 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import importlib.util
 import sys
 from pathlib import Path
 
-import numpy as np
-
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import testscript  # noqa: E402
+import numpy as np  # noqa: E402
 import descriptor  # noqa: E402
 import scene  # noqa: E402
 import setting  # noqa: E402
@@ -93,7 +87,7 @@ def drop_counter_checks():
 
 
 def main():
-    out = Path(sys.argv[1])
+    out = testscript.folder()
     mode = setting.test_mode()
     setup, same_length = topscene.reference_run(out, mode, scene.read(out / "scene.txt"))
 

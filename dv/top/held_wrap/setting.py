@@ -1,5 +1,6 @@
 import numpy as np
 
+import refine
 import topscene
 import toptest
 
@@ -11,7 +12,7 @@ NBLK = 2
 SNR_DB = 15.0
 PATHS = 4
 SCALE = 0.002
-LEAD_FB = 400              # the claim reaches 169 frames ahead of the preamble
+LEAD_FB = 400              # the claim reaches 192 frames ahead of the preamble
 GAP_FB = 160
 TAIL_FB = 1100
 REFINE_WIN = 96            # OSR Lg + 32, the least the commit takes
@@ -30,19 +31,10 @@ def test_mode():
     return mode
 
 
-def claim_margin(mode):
-    """Frames that the widened claim reaches ahead of the preamble peak."""
-    half_taps = (mode.rs_taps + 1) // 2
-    sweep_raw = abs(int(round(mode.sweep_delay * 256)))
-    return 2 * half_taps + 4 + sweep_raw // 2 ** 14 + mode.refine_win + mode.refine_win // 64
-
-
 def claim(mode, t_pre, t_post, ratio):
-    """Widened claim [start, end) of a job with the pass, in frames, from its peak times."""
-    start = 8 * ((int(np.floor(t_pre)) - claim_margin(mode)) // 8)
-    margin = (mode.rs_taps + 1) // 2 + 4
-    end = int(np.floor(t_post + (mode.post_len + mode.refine_win) * ratio)) + margin + 1
-    return start, end
+    """Widened claim [start, end) of a job with the pass, in frames, by the specification's rule
+    at the worst scale of the postamble window."""
+    return refine.claim_start(mode, t_pre), refine.postamble_span_end(mode, t_post, ratio - 1)
 
 
 def ring_dump_line(name):

@@ -1,30 +1,19 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import testscript  # noqa: E402
 import benchtest  # noqa: E402
 
 
 def main():
-    setup = benchtest.load(sys.argv[1])
+    setup = benchtest.load(testscript.folder())
     first, second = setup.modes
     second.tables["rs_proto"] = first.tables["rs_proto"]
     second.tables["fir"] = first.tables["fir"]
-    checker = benchtest.checker(sys.argv[1], 2, setup=setup)
-    if checker is None:
-        return 1
-    checker.check_packet(0, 0)
-    checker.check_packet(1, 1)
-    checker.check_times([(0, 0), (1, 1)])
-    return checker.verdict()
+    return benchtest.check_packets(testscript.folder(), 2, times=True, setup=setup)
 
 
 if __name__ == "__main__":

@@ -1,63 +1,27 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-import scene  # noqa: E402
+import testscript  # noqa: E402
 import setting  # noqa: E402
-import toptest  # noqa: E402
 import topscene  # noqa: E402
-from topcheck import Checker  # noqa: E402
 
-# half an ADC frame at R 2, in samples
-TIME_SPREAD = 0.125
+
+def describe(setup):
+    first, second = setup.results
+    print(f"model: packet 0 closed {first.t_post - first.t_pre:.2f} samples after its "
+          f"preamble, the timed-out packet opened {second.t_pre - first.t_pre:.2f} after it")
 
 
 def main():
-    out = Path(sys.argv[1])
-    mode = setting.test_mode()
-    setup, same_length = topscene.reference_run(out, mode, scene.read(out / "scene.txt"))
-
     # The equal-reference rule merges packet 1's preamble with packet 0's postamble search, so
     # packet 0 closes on it and packet 1's postamble opens a packet that times out.
-    problems = [] if same_length else ["noisy and noise-free captures differ in length"]
-    statuses = [r.status for r in setup.results]
-    print(f"model: {len(statuses)} packets, {statuses}")
-    if statuses != ["ok", "no_postamble"]:
-        problems.append(f"model packets {statuses}, expected ok then no_postamble")
-    else:
-        first, second = setup.results
-        print(f"model: packet 0 closed {first.t_post - first.t_pre:.2f} samples after its "
-              f"preamble, the timed-out packet opened {second.t_pre - first.t_pre:.2f} after it")
-        problems += topscene.model_quality(first, setup.scene.packets[0].bits)
-    for text in problems:
-        print("FAIL scenario: " + text)
-    if problems:
+    checker = topscene.missing_post_checker(testscript.folder(), setting.test_mode(), 0, describe,
+                                            "packet 1 postamble")
+    if checker is None:
         return 1
-
-    toptest.save_expected(setup, out, {"expected_jobs": 2})
-    checker = Checker(out)
-    model = setup.results
-    checker.check_packet(0, 0)
-    topscene.check_no_postamble(checker, 1, "packet 1 postamble", model[1].t_pre)
-    irq = topscene.read_irq(out)
-    topscene.check_irq(checker, irq["irq_causes"],
-                       {topscene.IRQ_JOB_DONE: True, topscene.IRQ_NO_POST: True,
-                        topscene.IRQ_JOB_ERROR: True, topscene.IRQ_NO_DESC: False,
-                        topscene.IRQ_OVERRUN: False})
-    if (irq["status"] >> topscene.STATUS_CLAIMS_HELD) & 1:
-        checker.fail(f"a claim is still held after both jobs, STATUS {irq['status']:08x}")
-    topscene.check_time_offsets(checker, [
-        ("packet 0 t_pre", 0, "t_pre", model[0].job_t_pre),
-        ("packet 0 t_post", 0, "t_post", model[0].job_t_post),
-    ], TIME_SPREAD)
     return checker.verdict()
 
 

@@ -16,3 +16,9 @@ def test_mode():
     mode = topscene.sv_mode(nblk=NBLK)
     assert (mode.tables["pre"] == mode.tables["post"]).all()
     return mode
+
+
+def next_start(mode, rng):
+    """Packet 1 starts where packet 0's postamble would have, so packet 0 still has an interval
+    of the plant's scale if packet 1's preamble closes it."""
+    return mode.l_nom

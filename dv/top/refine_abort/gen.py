@@ -1,41 +1,28 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
-
-import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-import scene  # noqa: E402
+import testscript  # noqa: E402
+import numpy as np  # noqa: E402
 import setting  # noqa: E402
 import toprefine  # noqa: E402
-import toptest  # noqa: E402
+import topscene  # noqa: E402
 
 
 def main():
-    out, seed = Path(sys.argv[1]), int(sys.argv[2])
+    out, seed = testscript.arguments()
     rng = np.random.default_rng(seed)
     mode = setting.test_mode()
-    channel = toptest.standard_plants(mode, 1, rng, scale=setting.SCALE, snr_db=setting.SNR_DB,
-                                      paths=setting.PATHS)[0]
-    tx_seed, plant_seed = (int(s) for s in rng.integers(1, 2 ** 31, 2))
+    channel, seeds = topscene.draw_channel(mode, rng, setting, setting.SCALE)
     mode.llr_gain = toprefine.model_llr_gain(mode, [channel] * setting.PACKETS, seed, setting.LEAD_FB,
                                              setting.GAP_FB, setting.TAIL_FB)
     abort_after = int(setting.ABORT_SHARE * setting.pass_cycles(mode))
-    scene.write(out / "scene.txt", tx_seed, plant_seed, channel, setting.PACKETS, setting.LEAD_FB,
-                setting.GAP_FB, setting.TAIL_FB, setting.SNR_DB, extra=[("abort_in_pass", abort_after)])
+    topscene.write_stream(out, setting, mode, channel, seeds, setting.PACKETS,
+                          [("abort_in_pass", abort_after)])
     (out / "gain.txt").write_text(f"{mode.llr_gain * 256:.0f}\n")
-
-    setup = toptest.Setup(mode, [channel] * setting.PACKETS)
-    toptest.host_config(setup, toptest.load_regs(), descriptors=setting.PACKETS).save(out / "config.txt")
-    (out / "dumps.txt").write_text(toptest.dump_list(setup, setting.PACKETS))
     print(f"W_r {mode.refine_win}, sweep_delay {mode.sweep_delay:.2f}, pass about "
           f"{setting.pass_cycles(mode)} cycles, abort {abort_after} cycles after the start, "
           f"LLR gain {mode.llr_gain * 256:.0f}/256")

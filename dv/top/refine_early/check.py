@@ -1,15 +1,10 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import testscript  # noqa: E402
 import benchtest  # noqa: E402
 import receiver  # noqa: E402
 import refine  # noqa: E402
@@ -78,7 +73,7 @@ def check_pass_time(checker):
 
 
 def main():
-    out = Path(sys.argv[1])
+    out = testscript.folder()
     mode = setting.test_mode()
     setup = toptest.Setup(mode, [])
     problems = benchtest.reference(out, setup)

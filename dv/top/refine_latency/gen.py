@@ -1,22 +1,15 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
-
-import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-import scene  # noqa: E402
+import testscript  # noqa: E402
+import numpy as np  # noqa: E402
 import setting  # noqa: E402
 import toprefine  # noqa: E402
-import toptest  # noqa: E402
+import topscene  # noqa: E402
 
 
 def real_bclk_frame(mode):
@@ -26,25 +19,18 @@ def real_bclk_frame(mode):
 
 
 def main():
-    out, seed = Path(sys.argv[1]), int(sys.argv[2])
+    out, seed = testscript.arguments()
     rng = np.random.default_rng(seed)
     mode = setting.test_mode()
     mode.ring_log2 = setting.RING_LOG2_OF_SEED.get(seed, 17)
-    channel = toptest.standard_plants(mode, 1, rng, scale=setting.SCALE, snr_db=setting.SNR_DB,
-                                      paths=setting.PATHS)[0]
-    tx_seed, plant_seed = (int(s) for s in rng.integers(1, 2 ** 31, 2))
+    channel, seeds = topscene.draw_channel(mode, rng, setting, setting.SCALE)
     mode.llr_gain = toprefine.model_llr_gain(mode, [channel], seed, setting.LEAD_FB, setting.GAP_FB,
                                              setting.TAIL_FB)
-    scene.write(out / "scene.txt", tx_seed, plant_seed, channel, 1, setting.LEAD_FB, setting.GAP_FB,
-                setting.TAIL_FB, setting.SNR_DB,
-                extra=[("watch_job", 1), ("wait_cycles", 8_000_000)]
-                + ([("real_bclk_frame", real_bclk_frame(mode))] if seed in setting.REAL_CLOCK_SEEDS
-                   else []))
+    extra = [("watch_job", 1), ("wait_cycles", 8_000_000)]
+    if seed in setting.REAL_CLOCK_SEEDS:
+        extra.append(("real_bclk_frame", real_bclk_frame(mode)))
+    topscene.write_stream(out, setting, mode, channel, seeds, 1, extra)
     (out / "gain.txt").write_text(f"{mode.llr_gain * 256:.0f}\n")
-
-    setup = toptest.Setup(mode, [channel])
-    toptest.host_config(setup, toptest.load_regs(), descriptors=1).save(out / "config.txt")
-    (out / "dumps.txt").write_text(toptest.dump_list(setup, 1))
     print(f"ring 2^{mode.ring_log2} frames, L_nom {mode.l_nom}, references {mode.pre_len}, "
           f"W_r {mode.refine_win}, sweep_delay {mode.sweep_delay:.2f}, "
           f"air time {mode.packet_fb / mode.fb * 333e6:.0f} cycles, "

@@ -1,15 +1,10 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import testscript  # noqa: E402
 import benchtest  # noqa: E402
 
 
@@ -17,7 +12,7 @@ STATUS_CAPTURE_GAP = 3
 
 
 def main():
-    out = Path(sys.argv[1])
+    out = testscript.folder()
     lost = [int(v) for v in (out / "lost.txt").read_text().split()]
     setup = benchtest.load(out)
     extra = {"lost_frames": lost, "frames_per_sample": 2 * setup.mode.cic_ratio}

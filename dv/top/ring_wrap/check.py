@@ -1,29 +1,15 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import testscript  # noqa: E402
 import benchtest  # noqa: E402
 
 
 PACKETS = 1
 
 
-def main():
-    checker = benchtest.checker(sys.argv[1], PACKETS)
-    if checker is None:
-        return 1
-    for packet in range(PACKETS):
-        checker.check_packet(packet, packet)
-    return checker.verdict()
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(benchtest.check_packets(testscript.folder(), PACKETS))

@@ -1,15 +1,10 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import testscript  # noqa: E402
 import mode as modes                                          # noqa: E402
 import receiver                                               # noqa: E402
 from hostfile import ConfigFile                               # noqa: E402
@@ -20,7 +15,7 @@ RING_BASE = 0x0100_0000
 
 
 def main():
-    out = Path(sys.argv[1])
+    out = testscript.folder()
     regs = RegisterMap()
     cfg = ConfigFile(regs)
     p = regs.params

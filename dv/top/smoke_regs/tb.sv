@@ -1,6 +1,6 @@
 // Register smoke test through the top level.
 module tb;
-  eu_tb_env #(.WatchdogCycles(2_000_000)) env ();
+  eu_tb_env #(.WatchdogCycles(3_500)) env ();
 
   int unsigned seed;
 

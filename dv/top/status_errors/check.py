@@ -62,6 +62,11 @@ def main():
         checker.rows.append((f"packet {slot}", "stopped job",
                              f"{cpl['blocks']} blocks, {cpl['llr_bytes']} LLR bytes",
                              f"{cpl['done_cycle'] - cpl['post_cycle']} cycles after the postamble"))
+    # Every LLR write of descriptor 1 is refused, so no byte precedes the first refused burst.
+    cpl = descriptor.unpack_completion(descriptor.read_dump(out / "desc_1.hex"))
+    if cpl["llr_bytes"] != 0:
+        checker.fail(f"packet 1: {cpl['llr_bytes']} LLR bytes reported, its first LLR burst "
+                     f"was refused")
     cpl = descriptor.unpack_completion(descriptor.read_dump(out / "desc_2.hex"))
     if cpl["blocks"] >= mode.nblk:
         checker.fail(f"packet 2: {cpl['blocks']} blocks finished although the watchdog expired")

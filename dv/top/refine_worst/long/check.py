@@ -1,16 +1,11 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import testscript  # noqa: E402
 import setting  # noqa: E402
 import toprefine  # noqa: E402
 import toptest  # noqa: E402
@@ -46,7 +41,7 @@ def check_latency(checker, rows):
 
 
 def main():
-    out = Path(sys.argv[1])
+    out = testscript.folder()
     mode = setting.test_mode()
     mode.llr_gain = int((out / "gain.txt").read_text()) / 256
     setup, problems = toprefine.reference_run(out, mode)
