@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan, done the same way, added six cases. A third review, of the revised plan, worked cases through the Doppler refinement pass and the two-channel OMP schedule and added five more, numbered on from the first review. Each row below gives the failing case, its severity, the fix in the design or the reason for none, and the test or run that covers it. "Not yet covered" means that no test exists yet, and the row is also in the known-issues list of the README.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan, done the same way, added six cases. A third review, of the revised plan, worked cases through the Doppler refinement pass and the two-channel OMP schedule and added five more, numbered on from the first review. A fourth review read the plan's rules for area, layout and CI and the widened claim rule, and added four. Each row below gives the failing case, its severity, the fix in the design or the reason for none, and the test or run that covers it. "Not yet covered" means that no test exists yet, and the row is also in the known-issues list of the README.
 
 First review
 ------------
@@ -146,3 +146,36 @@ Review of the Doppler refinement pass and two-channel OMP
      - medium
      - RAM budget raised to about 2.2 Mbit, with the new arrays in the macro list.
      - elaboration for synthesis: the second OMP channel takes 18 macros and 212,992 bits, above the estimate because R is kept as a full 32 by 32 square, and eu_dop_refine holds 152 kbit, above the estimate because its profiles are sized for W_r up to 1,024 (case 12 needs more than 512); make synth of the whole block by parts gave 354 macros on the previous release's RTL
+
+Fourth review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 16
+     - A layout of every full-size unit cannot finish here. eu_omp alone is about 467 k cells, which at about 0.3 GB per thousand cells needs some 90 GB and days of routing, and ten of the thirteen units are above 60 k cells.
+     - high
+     - The full-size block is synthesized and timed. eu_ring_wr, eu_axi_mgr and eu_regs are laid out at full size, and the block is laid out at a reduced size that changes only the configuration struct, every unit at most about 40 k cells, hardened unit by unit and assembled from their abstracts. The reduced netlist passes one top-level test and leaves reset from X in Icarus.
+     - Not yet covered. The reduced configuration, the layout runs and the gate-level runs are not built, and the README's layout table still holds the one eu_ring_wr run of an earlier release.
+   * - 17
+     - A budget of 1.2 M cells from 1.98 M is not reachable with today's lanes. Removing the CORDIC copies and the flop-held arrays leaves about 1.5 to 1.6 M cells, and halving OMP's lanes to go further takes the N 256, Dp 2, S 32 mode from 58% to 73% of its air time.
+     - medium
+     - The budget is 1.6 M cells and 80 macros, with each unit's lanes still sized by the budget table.
+     - Partly covered. The resampler (42 to 12 macros) and the detector (102 to 46 macros) were packed and synthesized alone, and their figures are in the specification. The whole block was not synthesized again on this RTL, so the per-unit table of the README is not yet complete.
+   * - 18
+     - Moving coverage and mutants out of CI lets a landing drop coverage below 90% or leave a mutant alive and still pass. A suite of 30 minutes on eight cores is 240 core-minutes, which is over two hours on two cores.
+     - medium
+     - CI keeps lint, test, elab, coverage, formal and mutants within 160 core-minutes. The tests run once with coverage on, each mutant runs against its own unit's test on a build that shares the test's compiled parts, and the long seeds and benches run in ``make regress``.
+     - The CI run's processor time and wall time in the README, taken from ``dv/run_tests.py``'s count of processor seconds for every build and simulation
+   * - 19
+     - W_r at its commit minimum and the chosen path at lag -W_r. Fine timing reads four lags further, about five frames before a claim rounded down to a burst, so in about five alignments of eight a writer pressed against the claim overwrites them with no OVERRUN status. A down-sweep's bias reaches furthest back at the most negative scale.
+     - medium
+     - The claim covers the window and the four fine-timing lags at the largest scale that the postamble window and its margin allow, and the sweep-bias term by its magnitude at the end of the range that reaches further back. The WINDOW commit rule bounds the margin, and the postamble span's far end is widened the same way.
+     - seq_claim_edge (the claim against the specification's formula with the peak at both window edges, up-sweep and down-sweep), regs_rules (WINDOW rule at and one past its bound), claim_edge_up and claim_edge_down (top level, ring pressed against the claim), and the memory model's frame tags, which check every ring read of every top-level test

@@ -359,7 +359,7 @@ Reset values of the status registers assume idle inputs.
      - DROP_PACKETS
      - RO
      - 0x00000000
-     - packets lost for want of room (closed with the job queue full, a DetDrop event, or a preamble refused because its slot was still busy), one per IrqQueueFull event, bits 31:0, saturating at 0xFFFFFFFF, cleared by a core reset
+     - packets lost for want of room (closed with the job queue full, a DetDrop event, or a preamble refused because its slot was still busy), one for every lost packet, also when two are lost in the same cycle, bits 31:0, saturating at 0xFFFFFFFF, cleared by a core reset
    * - 0x060
      - TBL_SEL
      - RW
@@ -680,7 +680,10 @@ evaluates it exactly with integer products (99·D·nco > 50·2^32 and
      - ``det_mask``, ``det_theta`` or ``det_hold`` is zero
    * - 16
      - REFINE
-     - ``refine_enable`` is set and W_r > 1,024 (RefineWinMax), W_r < OSR·Lg + 32, or S + floor(S / 64) + 2·``rs_taps`` + floor(\|sweep_delay\| / 2^13) + 32 > 2^k, with S = L_nom + post_len + 2·W_r and k = ``ring_log2``
+     - ``refine_enable`` is set and W_r > 1,024 (RefineWinMax), W_r < OSR·Lg + 32, or S·(L_nom + E_hi) / L_nom + \|sweep_delay\|·(E_hi + E_lo) / (256·L_nom) + 2·``rs_taps`` + 32 > 2^k, with S = L_nom + post_len + 2·W_r + 8, k = ``ring_log2``, and E_hi and E_lo as in rule 17
+   * - 17
+     - WINDOW
+     - 4·E_hi > L_nom, with E_hi = d + ``post_margin`` + ``det_hold`` + 8, E_lo = d + ``post_margin`` + 4 and d = floor(L_nom·10,486 / 2^20) + 1
 
 The packet rule keeps the blocks inside L_nom and the packet, from preamble start to postamble
 end, within 4 s. The limit 768,000 is 4 s of fb samples times R at fs = 384 kS/s.
@@ -690,7 +693,18 @@ carried the coarse peak at one end inside the window at the other end. Paths spr
 OSR·Lg fb samples, and 32 fb samples are allowed for the error of the coarse peak
 (RefineCoarseError, a build constant of ``eu_regs_check``). The last condition keeps the widened
 claim of one packet inside the ring, because a claim larger than the ring would stop the ring
-writer for good. sweep_delay is taken as its raw signed 24.8 value.
+writer for good. It takes the spans at the largest scale E_hi / L_nom that the postamble window
+can produce and the sweep correction at both ends of the scale range, because the claim start
+and the claim end can each take their own worst case. The checker multiplies both sides by
+256·L_nom, so the compare is exact and needs no division. sweep_delay is taken as its raw
+signed 24.8 value.
+
+The window rule bounds the postamble margin. E_hi is the largest number of samples by which a
+packet's coarse interval can exceed L_nom (the window's half width d + m, the hold window, four
+positions of the same-path choice, two of a merged peak and one sample of fine timing at each
+end), and E_lo the largest by which it can fall short, so the rule keeps every coarse scale that
+the detector can report at or below 1/4. Each ring claim is taken at the worst scale of the
+window, and the rule keeps that claim bounded. It applies with and without the refinement pass.
 
 A ring move is refused while capture runs or a claim is held because the writer would then
 overwrite frames that a packet still needs. The same test is repeated when a pending set is about
@@ -973,7 +987,7 @@ Output buffer addresses must be aligned to 16 bytes, and their low four bits are
      - LLRs delivered by the combiner, dropped ones included
    * - 0x64
      - 4
-     - LLR bytes written
+     - LLR bytes in memory from the start of the LLR buffer, see Completion
    * - 0x68
      - 4
      - CIR bytes written
@@ -991,6 +1005,10 @@ The whole completion half is written as one 4-beat burst, and the host half is n
 The status codes are those of the job (OK 0, NO_POSTAMBLE 1, OVERRUN 2, CAPTURE_GAP 3,
 AXI_ERROR 4, ABORTED 5, TIMEOUT 6). The write-back time is taken after the last output B
 response and before the write-back's AW.
+
+A NO_POSTAMBLE job has no scale. Its t_pre is the detector's fine-timed preamble time in 1/256
+samples with no sweep-bias correction, because the correction needs the scale, which is unknown.
+Its t_post, 1 + a, blocks processed, LLRs delivered and LLR bytes written are 0.
 
 Output buffers
 ~~~~~~~~~~~~~~
@@ -1102,6 +1120,13 @@ same cycle. A write error on any output burst turns the status into AXI_ERROR if
 leaves any other status as it was. The bytes of the failed burst are undefined and the other
 bursts are still written.
 
+The LLR byte count at 0x64 is taken from the B responses of the LLR bursts, which arrive in the
+order the bursts were issued. It is the number of LLR bytes from the start of the LLR buffer up to
+the first LLR burst that was answered with an error, so the host knows that bytes 0 to count - 1
+of the buffer hold the job's first LLRs. With no error on an LLR burst it equals the LLR bytes
+written. Bursts after the failed one are still written, but they are not counted, and an error on
+a CIR, statistics or snapshot burst does not change the LLR count.
+
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1131,6 +1156,36 @@ Where requests meet
    * - core reset in mid-traffic
      - every transaction in flight is dropped on both sides of the AXI port, and the head and
        the fetch index return to 0 as DESC_TAIL does
+
+Unit tests
+~~~~~~~~~~
+
+The DMA tests share one testbench. It posts descriptors, drives the four output streams and the
+completion, and checks every byte of the output buffers (with 48 bytes past each one), the
+completion half and the host half of each descriptor against its own record of what it sent.
+The expected LLR byte count is taken from the LLR bursts that its memory monitor sees answered, in
+B order. The bursts must tile the buffer from its start, and the count stops at the first one that
+was refused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``dma_ring``
+     - ten jobs on a ring of four, tail writes during fetches, LLR overflows, aborted jobs, and
+       SLVERR on one 256-byte chunk of job 3's LLR buffer
+   * - ``dma_axi``
+     - as ``dma_ring``, through ``eu_axi_mgr`` and the AXI memory model, with a core reset in job 6
+   * - ``dma_reset``
+     - core reset with output writes in flight, then a fetch in the first cycle after it
+   * - ``dma_fetch_error``
+     - a failed descriptor read holds ``desc_error_o`` until ``desc_clear_i``
+   * - ``dma_llr_error``
+     - twelve jobs, of which three in four with at least 600 LLR bytes get one refused 16-byte
+       word (SLVERR or DECERR) 256 bytes or more into the buffer, and one in three of those a
+       second one anywhere in it. On four seeds, 5 to 7 jobs a seed end with an LLR count below
+       the bytes they wrote, from 16 to 1,024 bytes
 
 Ring layout
 -----------

@@ -124,6 +124,9 @@ All rates are ratios to the ADC frame rate fs. One frame is 64 bit clocks, so fs
    * - refinement window
      - with the refinement pass enabled, W_r covers the path spread and the coarse peak error, stays within the build maximum, and the widened claim of one packet fits in the ring
      - REFINE
+   * - postamble window
+     - the scales that the window with its margin can produce stay within ±1/4, so the worst-case claim stays bounded
+     - WINDOW
 
 The carrier rule includes the ±1% carrier Doppler, because the host must design the DDC FIR to pass B/2 + 0.01 fc. The dictionary rule keeps the correlation IFFT at F = O N / Dp <= N points and keeps any two atoms from aliasing onto one delay on the comb. The ring-change rule exists because a resize at a packet boundary would let the writer compute slots with the new size while a queued job still reads with the old one.
 
@@ -198,7 +201,7 @@ Each channel counts samples near full scale and measures the energy of a window 
 Ring writer
 ~~~~~~~~~~~
 
-Frame i is written at ring_base + 32 (i mod 2^k), eight frames to an aligned 16-beat burst, so no burst crosses the ring end or a 4 KB line. The committed pointer advances on B responses only. The writer compares each burst with the protection pointer from the job sequencer and drops every burst that would overwrite a claimed frame. Dropped frames raise the overrun interrupt and mark every open packet or queued job whose claim they touch with status OVERRUN. A burst is always lost whole, so DROP_FRAMES adds eight frames for each burst that the writer refuses, finds no buffer for or has answered with an error.
+Frame i is written at ring_base + 32 (i mod 2^k), eight frames to an aligned 16-beat burst, so no burst crosses the ring end or a 4 KB line. The committed pointer advances on B responses only. The writer compares each burst with the protection pointer from the job sequencer and drops every burst that would overwrite a claimed frame. Each burst is compared again while it waits for its AW, so a claim that appears after the first compare still stops it. Dropped frames raise the overrun interrupt and mark every open packet or queued job whose claim they touch with status OVERRUN. A burst is always lost whole, so DROP_FRAMES adds eight frames for each burst that the writer refuses, finds no buffer for or has answered with an error.
 
 Detector
 ~~~~~~~~
@@ -221,7 +224,7 @@ At the postamble peak the sequencer computes M = t_post - t_pre in 1/256 samples
 
 A job record holds these values, t_pre, t_post, the active channel mask, the status and a copy of every active configuration field and table bank select. Processing units read only the job record. The queue is four deep. A timeout, an overrun or a capture gap still creates a job, with its status and no processing, so the host sees it in the descriptor ring. A packet that closes while the queue is full is dropped, counted in DROP_PACKETS and reported, and its claim is released.
 
-Jobs run one at a time in arrival order. A job starts when the head of the queue has a prefetched descriptor and the committed pointer covers every frame that its blocks will read. A job with the refinement pass also reads the postamble span, which ends about W_r samples after the postamble. It starts without waiting for that span, and the resampler waits on the committed pointer for those frames while the preamble span is processed. Each open packet and queued job holds a ring claim, from its preamble minus the filter margin. The protection pointer is the oldest claim, and it advances block by block as the resampler finishes with the samples. A claim is released at abort, timeout, drop and completion.
+Jobs run one at a time in arrival order. A job starts when the head of the queue has a prefetched descriptor and the committed pointer covers every frame that its blocks will read. A job with the refinement pass also reads the postamble span, which ends about W_r samples after the postamble. It starts without waiting for that span, and the resampler waits on the committed pointer for those frames while the preamble span is processed. Each open packet and queued job holds a ring claim. It starts at the preamble minus the filter margin and the largest sweep-bias correction, and with the refinement pass also minus W_r and the four fine-timing lags at the largest 1 + a and half the prototype, rounded down to a burst. The scale is not known while the packet is open, so every term is taken at its worst case over the scales that the postamble window with its margin can produce, and a commit rule bounds that margin (see Packets under the job sequencer). The postamble span's far end is widened by the same four lags. The protection pointer is the oldest claim, and it advances block by block as the resampler finishes with the samples. A claim is released at abort, timeout, drop and completion.
 
 Refinement pass
 ~~~~~~~~~~~~~~~
@@ -735,19 +738,39 @@ While ``protect_valid_i`` is high, frame ``f`` is never written if
 ``f >= protect_ptr_i + 2^ring_log2``, because its slot still holds a claimed frame. The rule must
 hold for any alignment of the pointer, because claims start on any frame (only the widened claims
 of the refinement pass are rounded down to a burst) and the running job's claim advances by
-blocks. The writer therefore checks the burst's last frame just before the burst is issued, and a
-burst that fails is not issued at all. Up to seven frames below the limit are lost with it, which
-costs nothing, because a drop is reported for the whole burst anyway. Every beat that is written
-has all its strobes set. The check relies on the protection pointer never moving back while it is
-valid.
+blocks. The writer therefore compares the burst's last frame with the limit, and a burst that
+fails is not issued at all. Up to seven frames below the limit are lost with it, which costs
+nothing, because a drop is reported for the whole burst anyway. Every beat that is written has all
+its strobes set. The check relies on the protection pointer never moving back while it is valid.
+
+A burst is compared twice. The first compare is made once the burst is complete, and a burst
+refused there never reaches the AW stage. A claim can appear after that compare, so the burst is
+compared again while it waits for its AW, and ``aw_valid`` is raised only in one of two cases:
+
+- ``protect_valid_i`` is low, or
+- ``protect_valid_i`` has been high for the last two cycles and the burst's last frame is below
+  the limit taken two cycles earlier.
+
+A claim that appears, either from no claim or after a release, therefore holds a waiting AW for two
+cycles. A burst that fails this second compare is voided. Its AW is never raised, its beats are
+discarded from the output FIFO without being shown on W, and it is reported like a refused burst,
+so it adds eight frames to DROP_FRAMES, raises the overrun interrupt and marks the open packets and
+queued jobs whose claim it touches. W beats are shown only after their own AW has been taken. The
+next AW waits until the voided beats have left the FIFO, so W stays back to back after every AW.
+
+An AW that is already raised must stay raised until it is taken, so a claim that appears under it
+cannot stop it. If the claim is still high when that AW is taken and the burst has not passed the
+second compare against it, the burst is reported lost although it is written. A burst whose AW was
+taken before the claim appeared is written and reported as usual.
 
 Drops and errors
 """"""""""""""""
 
 ``drop_o`` pulses once per burst that lost its frames, with ``drop_index_o`` set to the index of
 the burst's first frame (a multiple of 8). A burst loses all eight frames when the protection
-check refuses it, when its B response is not OKAY, or when its first frame arrives while every
-buffer is busy. Protection and B-error reports come in burst order as the committed pointer
+check refuses it or voids it at its AW, when a claim appears under its raised AW as described
+above, when its B response is not OKAY, or when its first frame arrives while every buffer is
+busy. Protection and B-error reports come in burst order as the committed pointer
 passes the burst. A B response other than OKAY also pulses
 ``error_o`` once.
 
@@ -802,6 +825,11 @@ Measured results
    * - B errors, then a core reset with bursts in flight
      - one ``error_o`` pulse per error, frames reported dropped, clean restart from frame 0
      - ``ring_wr``
+   * - claims that appear from 48 frames below to 24 above the oldest frame in the ring, three
+       seeds
+     - no AW past the limit, 28 to 33 bursts voided at the AW, and 3 to 6 AWs already raised when
+       a claim appeared, two of them past its limit, all of these bursts reported dropped
+     - ``formal_sva_ring_wr``
 
 Preamble detector
 ~~~~~~~~~~~~~~~~~
@@ -962,7 +990,8 @@ use. A write into the bank in use while it is being correlated corrupts that cor
 must write only the other bank.
 
 Reset. A core reset returns every control state to idle, closes nothing by event, and forgets the
-history and E_ref. The reference tables are RAM and are not cleared.
+history and E_ref. The reference tables are RAM and are not cleared, but a table write in the two
+cycles before the reset can be lost, because the reset also clears the write merge.
 
 Throughput
 ^^^^^^^^^^
@@ -978,7 +1007,7 @@ correlator and never stall it.
 Reference read port
 ^^^^^^^^^^^^^^^^^^^
 
-The detector gives eu_dop_refine a read port into its four reference banks. A request names the table (``post``), the bank and the sample address. It is taken (``ready``) in any cycle in which neither the correlator nor a table write uses that bank's RAM of the addressed lane, so the correlator never waits for it. The data comes back two cycles after the request was taken, in order, with I in ``re`` and Q in ``im``. The port works whether the detector is enabled or not.
+The detector gives eu_dop_refine a read port into its four reference banks. A request names the table (``post``), the bank and the sample address. It is taken (``ready``) in any cycle in which neither the correlator nor the table-write merge uses that bank's RAM, so the correlator never waits for it. The merge holds a RAM for up to three cycles from a host write (see Storage). The data comes back two cycles after the request was taken, in order, with I in ``re`` and Q in ``im``. The port works whether the detector is enabled or not.
 
 Formats
 ^^^^^^^
@@ -1001,9 +1030,41 @@ Storage
 
 The history is eight eu_ram_1r1w banks of 512 x 32 bits, with the new sample written while the
 previous sample's passes still read. The cumulative energy is one eu_ram_sp of 4,096 x 44 bits.
-Each reference has two banks of eight eu_ram_sp lanes of 512 x 16 bits, 32 RAMs in all. The
-postamble tracker writes its correlations into a circular eu_ram_1r1w of 128 x 74 bits, and the
-five profiles of 64 entries (two trackers, two packet slots and the alignment copy) are flops.
+Each reference has two banks, and each bank is one eu_ram_sp of 512 x 128 bits, four RAMs in all.
+Word r of a bank holds the eight samples 8r to 8r + 7 that the correlator reads in one cycle, sample
+8r + l in bits 16l + 15 to 16l. A host write fills one 16-bit lane and is merged into its word by
+read-modify-write, in the same way and at the same rate as a write into the resampler's prototype
+banks (Resampler, Prototype and tap alignment). The register block refuses a write into a bank
+that the active set, a pending set or a job selects, so the merge never competes with the
+correlator for a RAM.
+
+The postamble tracker writes its correlations into a circular eu_ram_1r1w of 128 x 74 bits, and
+the five profiles of 64 entries (two trackers, two packet slots and the alignment copy) are flops.
+
+Synthesized alone with ``DESIGN=eu_detector NUM_CORES=1 bash syn/run_flow.sh synth`` and timed at
+WC with ideal clocks, the unit has 253,026 cells and 32,176 um² of logic. The worst setup slack at
+333 MHz is +296 ps, from ``tbl_wr_i`` through the merge's port choice to ``ref_rsp_o.ready``
+(+1,047 ps between flops).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Count
+     - Use
+   * - fakeram_256x128
+     - 8
+     - reference banks, two per bank
+   * - fakeram7_2048x39
+     - 4
+     - cumulative energy
+   * - fakeregfile_128x64
+     - 34
+     - history (four per bank) and the postamble tracker's correlation store (two)
+
+The macros take 33,779 um². The largest contributors of logic are eu_det_corr (68,018 cells), the
+two hold trackers (50,136 cells) and the profile alignment (33,504 cells). The reference banks'
+merge and read ports (eu_det_ref) take 5,703 cells.
 
 Measured results
 ^^^^^^^^^^^^^^^^
@@ -1034,6 +1095,14 @@ packets (det_equal), 1,024-sample references followed by 4,096-sample references
 detection (det_mode), the same-path rule with either path the stronger at the preamble (det_paths),
 and disable and core reset in the middle of a packet (det_disable, det_reset).
 
+det_tables has its own testbench on eu_det_corr. It writes one bank of both references while the
+correlator runs passes of random length on the other bank, in order, in random order, row by row
+with the lanes shuffled, and as rewrites of a random quarter of the words, which the merge must
+combine with the lanes left in place. Every pass is compared exactly with a correlation computed
+from a model of the tables, random reads through the reference read port are compared with the
+model during the writes, and at the end every word of the four banks is read back through that
+port.
+
 Job sequencer
 ~~~~~~~~~~~~~
 
@@ -1042,17 +1111,47 @@ eu_job_seq turns detector events into jobs and runs them. It tracks the packets 
 Packets
 ^^^^^^^
 
-We keep one packet record for each of the detector's two packet slots. A DetPreamble event opens the record of its slot. It stores t_pre, a copy of the active mode (the configuration snapshot) and a ring claim. The claim starts at
+We keep one packet record for each of the detector's two packet slots. A DetPreamble event opens the record of its slot. It stores t_pre, a copy of the active mode (the configuration snapshot) and a ring claim.
 
-``floor(t_pre) - (ceil(rs_taps / 2) + 4 + floor(\|sweep_delay\| / 2^14))``
+The claim must hold every frame that the job can read ahead of t_pre, before the scale of the packet is known. The blocks start at or after the sweep-corrected t_pre, and the refinement pass reads W_r outputs ahead of it at step 1 + a. Both therefore reach furthest back at the worst scale that the postamble window can produce. With p the integer position of the preamble peak, the detector takes a postamble crossing only in [p + L_nom - d - m, p + L_nom + d + m] (see Preamble detector). The postamble peak lies at most det_hold + 4 positions after its crossing (the hold window, or the same-path choice, which stays within the profile positions taken until the peak is final), a peak merged with a preamble peak moves by two more positions, and every fine time lies within one sample of its position. The coarse interval is therefore bounded by
 
-frames, where sweep_delay is taken as its raw signed 24.8 value. The first two terms are the resampler filter margin. The last term covers the sweep correction below, which can move t_pre back by up to 1.56% of sweep_delay. The claim is set three cycles after the event, limited below by zero and by the current protection pointer, so the pointer never moves back. A ring drop in those three cycles marks the packet, because a dropped frame is always newer than a preamble that has already been found.
+``L_nom - E_lo <= M / 256 <= L_nom + E_hi``, with ``E_lo = d + m + 4`` and ``E_hi = d + m + det_hold + 8``
 
-With ``refine_enable`` set in the snapshot, the claim starts earlier, at
+and the coarse scale a lies in [-E_lo / L_nom, E_hi / L_nom]. The commit rule WINDOW (rule 17 in the interface specification) refuses a set with 4·E_hi > L_nom, so the worst scale is at most 1/4.
 
-``8 · floor((floor(t_pre) - m) / 8)``, with ``m = 2·ceil(rs_taps / 2) + 4 + floor(\|sweep_delay\| / 2^14) + W_r + floor(W_r / 64)``
+Every term of the claim is taken at its worst case over that range. The sweep correction t - sweep_delay·a moves t_pre back furthest at the largest a for sweep_delay >= 0 and at the most negative a for sweep_delay < 0. With the pass, the window and the four fine-timing lags beyond its edge take the largest 1 + a. The path choice of the pass keeps its peaks within W_r - 4 lags, so the four lags add spare frames to the claim. In frames, with T = ``rs_taps``, W = ``refine_win`` limited to RefineWinMax, s = \|sweep_delay\| as its raw 24.8 value and L = L_nom:
 
-frames. On top of the filter margin and the room for the sweep correction, it covers the W_r outputs that the pass reads ahead of t_pre at step 1 + a, with W_r / 64 for a coarse scale up to 1/64 and half the prototype again, and it is rounded down to a burst of 8 frames. A queued job keeps this claim until it starts, so no frame that the pass reads can be overwritten while the job waits for a descriptor or for the job ahead of it.
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+     - Rounding
+   * - lags read ahead of t_pre
+     - V = W + 4 with ``refine_enable``, 0 without
+     - exact
+   * - scale bound of the sweep term
+     - E_s = E_hi for sweep_delay >= 0, E_lo for sweep_delay < 0
+     - exact
+   * - reach
+     - R = ceil((256·V·E_hi + s·E_s) / (256·L)), the scale part of V·(1 + a) and the sweep correction
+     - up
+   * - filter margin
+     - ceil(T / 2) + 4
+     - up
+   * - half the prototype, with the pass
+     - ceil(T / 2)
+     - up
+   * - claim start without the pass
+     - floor(t_pre) - (ceil(T / 2) + 4 + R)
+     - t_pre down
+   * - claim start with the pass
+     - 8·floor((floor(t_pre) - (2·ceil(T / 2) + 4 + V + R)) / 8)
+     - t_pre down, then down to a burst of 8 frames
+
+Every rounding moves the claim start back, so the claim covers every frame from the first that the filter reads for the lowest span or block position up to t_pre. The estimator's own rounding (2^-33 on the ratio and the bounds under Doppler estimate) stays far inside the four guard frames of the filter margin. For example, with T = 64, W = 160, L = 4,000, m = 80, det_hold = 128 and a sweep_delay of -26,400 samples, d = 41, E_hi = 257, E_lo = 125, R = ceil((256·164·257 + 6,758,400·125) / 1,024,000) = 836, and the claim with the pass starts 8·floor((floor(t_pre) - 1,068) / 8).
+
+The reach is computed by a sequential division from the snapshot, so the claim is written 33 cycles after the event, limited below by zero and by the current protection pointer, so the pointer never moves back. The newest frame of the ring drops that arrive before the claim is set is kept, and the packet is marked when that frame lies at or after the claim start, as for a drop while the claim is held. A slot whose packet closes before its claim is set waits for the claim before it closes. A queued job keeps this claim until it starts, so no frame that the pass reads can be overwritten while the job waits for a descriptor or for the job ahead of it.
 
 While a packet is open it collects the following:
 
@@ -1101,7 +1200,7 @@ At the close we run the estimator on the record's t_pre, t_post and snapshot. It
      - t_pre + (d0 - OSR·Lpc) · ratio
      - unsigned 48.32
    * - claim_end
-     - floor(rs_start + (nblk·(N + Lg) - 1) · rs_step) + margin + 1, or with the pass enabled floor(t_post + (post_len + W_r) · ratio) + margin + 1 if that is later
+     - floor(rs_start + (nblk·(N + Lg) - 1) · rs_step) + margin + 1, or with the pass enabled floor(t_post + (post_len + W_r + 4) · ratio) + margin + 1 if that is later
      - frame index
    * - preamble span start
      - floor(t_pre - W_r · ratio), with the pass enabled
@@ -1109,7 +1208,7 @@ At the close we run the estimator on the record's t_pre, t_post and snapshot. It
 
 Both carrier steps describe the turn of the received carrier after mixing, which arrives at fc / (1 + a). The input step comes from the second division, so no 1/(1 + a) term is approximated. The steps wrap modulo one cycle. A step of 0.6 cycles is therefore held as -0.4 cycles, which is the same rotation. The margin in claim_end is ``ceil(rs_taps / 2) + 4`` frames, so claim_end is one past the last frame that the job reads. The job record carries the corrected t_pre and t_post, and the completion reports them.
 
-With the pass enabled, the claim end of a new job also covers the postamble span, computed from the sweep-corrected coarse t_post and ratio, so the writer cannot overwrite a frame of the span before the pass reads it. The job does not wait for the committed pointer to pass that end (see "Job start" below). After the recomputation claim_end describes the block reads again.
+With the pass enabled, the claim end of a new job also covers the postamble span and four lags beyond its window, computed from the sweep-corrected coarse t_post and ratio, so the writer cannot overwrite a frame of the span before the pass reads it. The scale is known once the packet closes, so the far end needs no worst case. Its rounding is down on the position and up by the margin, whose four guard frames cover the estimator's rounding. The job does not wait for the committed pointer to pass that end (see "Job start" below). After the recomputation claim_end describes the block reads again.
 
 The interval is usable when M < 2^31 and 128·L_nom <= M < 512·L_nom, that is, when the ratio lies between 1/2 and 2. Otherwise the job gets status NO_POSTAMBLE and no estimate. The detector's postamble window keeps M within about 1% of 256·L_nom, so this only catches a corrupted event.
 
@@ -1144,7 +1243,7 @@ Note that the design needs d0 >= OSR·Lpc. With a smaller d0 the first block win
 Job record and queue
 ^^^^^^^^^^^^^^^^^^^^
 
-A closed packet becomes an ``eu_job_t`` record with the next tag. Its status is decided in this order: NO_POSTAMBLE (timeout or unusable interval), OVERRUN (also for a first block that would read below frame 0 without a pass, see "Start of capture"), CAPTURE_GAP, OK. The queue holds four records, and the running job stays at its head until its completion is acknowledged. A packet that closes while four jobs are held is dropped, raises IrqQueueFull and releases its claim. eu_regs counts the IrqQueueFull pulses in DROP_PACKETS, so a DetDrop and a refused preamble count there as well. The three causes leave the sequencer as one pulse, and a packet dropped for a full queue in the same cycle as one of the other two counts once.
+A closed packet becomes an ``eu_job_t`` record with the next tag. Its status is decided in this order: NO_POSTAMBLE (timeout or unusable interval), OVERRUN (also for a first block that would read below frame 0 without a pass, see "Start of capture"), CAPTURE_GAP, OK. The queue holds four records, and the running job stays at its head until its completion is acknowledged. A packet that closes while four jobs are held is dropped, raises IrqQueueFull and releases its claim. The sequencer's ``drop_o`` gives the number of packets lost in the cycle, 0 to 2: a packet dropped for a full queue, and a DetDrop or a preamble refused for a busy slot, which can arrive in the same cycle. eu_regs adds it to DROP_PACKETS, so two drops in one cycle count as two. IrqQueueFull stays one pulse for any of the three causes.
 
 The record fields that differ from a plain copy are:
 
@@ -1163,6 +1262,8 @@ The record fields that differ from a plain copy are:
      - ``scratch_addr`` and ``scratch_size`` of the descriptor taken at the start
    * - ratio and every derived field
      - zero for a job with status NO_POSTAMBLE
+   * - t_pre, t_post with status NO_POSTAMBLE
+     - t_pre is the detector's fine-timed preamble time without the sweep-bias correction, because the correction needs the scale, and t_post is zero. This holds for a timeout and for an unusable interval.
 
 A queued job that has not started is marked OVERRUN when a ring drop falls in [claim_start, claim_end) or a ring error arrives while claim_end is beyond the committed pointer.
 
@@ -1225,8 +1326,6 @@ The estimator computes t_pre - W·ratio with its multiplier when it closes a pac
 
 A frame index with the top bit set counts as below frame 0 in every rule, because real indices stay below 2^47 and such a value comes from a sweep correction that went below zero. The flags of the first and the third rule are registered from the estimator's outputs when the packet closes and are queued with the record. The second is registered from the recomputed rs_start, which is settled several cycles before the estimator finishes, so no rule adds a cycle. The resampler asserts in simulation that no read starts below frame 0.
 
-The widened claim (see Packets) covers W·ratio only for coarse scales up to 1/64. The detector's postamble window admits \|a\| up to about 0.01 + post_margin / L_nom, so with ``post_margin`` above about 0.56% of L_nom the first frames of a preamble span can lie below the claim start, where the ring writer does not protect them.
-
 .. list-table::
    :header-rows: 1
 
@@ -1258,8 +1357,12 @@ The widened claim (see Packets) covers W·ratio only for coarse scales up to 1/6
      - out
      - logic
      - one-cycle pulse for a job that kept its coarse times
+   * - ``drop_o``
+     - out
+     - logic [1:0]
+     - packets lost in the cycle, 0 to 2, registered with ``irq_events_o``
 
-Inside the sequencer, eu_doppler_est takes ``ratio_base_i`` (unsigned 4.32) and ``span_i`` (outputs read from t_post on, 0 for none), and eu_job_queue takes ``update_i``, ``update_job_i`` and ``update_blk_step_i``, which rewrite the record of the running head job. eu_regs takes ``refine_no_peak_i``.
+Inside the sequencer, eu_doppler_est takes ``ratio_base_i`` (unsigned 4.32) and ``span_i`` (outputs read from t_post on, 0 for none), and eu_job_queue takes ``update_i``, ``update_job_i`` and ``update_blk_step_i``, which rewrite the record of the running head job. eu_regs takes ``refine_no_peak_i``, and ``packet_drop_i`` (2 bits) from ``drop_o``.
 
 The watchdog counts from the start of the job, through the pass and the recomputation. A stop during the pass is handled as below.
 
@@ -1362,7 +1465,7 @@ The unit tests drive eu_job_seq at its ports with four stub stages that answer a
    * - seq_doppler
      - 120 random cases per seed within the range rules, including scale 0 and ±1%, against exact rational arithmetic with the bounds above
    * - seq_queue
-     - four jobs queued and a fifth dropped with its claim released, timeout job with no block command, overrun inside and outside the claim, ring error, capture gap, flagged channel, snapshot at the preamble, queued job marked by a drop, bank use
+     - four jobs queued and a fifth dropped with its claim released, in the cycle of a DetDrop so that ``drop_o`` counts two and IrqQueueFull pulses once, timeout job with no block command, overrun inside and outside the claim, ring error, capture gap, flagged channel, snapshot at the preamble, queued job marked by a drop, bank use, a drop count equal to the lost packets throughout
    * - seq_sched
      - credit rules and slot use, completion after the last combiner done and after the write-back, abort in mid-job with the next job going on, watchdog, AXI error
    * - seq_claims
@@ -1374,9 +1477,13 @@ The unit tests drive eu_job_seq at its ports with four stub stages that answer a
    * - seq_refine_stop
      - host abort while the pass runs and before it takes the request, watchdog during the pass, AXI error from the pass, abort while an AXI error answer is on its way, watchdog and abort during the recomputation. Each ends with the expected status, no block, no claim and an idle pass, and the next job completes with every block.
    * - seq_refine_claims
-     - burst-aligned widened claim of open and queued packets against the claim formula, claim end covering the postamble span at scale 1 and 1.005, job start held until the committed pointer passes the block reads' end and not longer, the claim moving to the next widened claim at completion, and no widening without the pass
+     - burst-aligned widened claim of open and queued packets against the claim formula, claim end covering the postamble span and four lags at scale 1 and 1.005, job start held until the committed pointer passes the block reads' end and not longer, the claim moving to the next widened claim at completion, and no widening without the pass
+   * - seq_claim_edge
+     - L_nom 4,096, post_margin 80, det_hold 128, W_r at its commit minimum OSR·Lg + 32 and sweep_delay of ±26,400 samples, with the postamble at the largest and at the smallest interval the window admits (256·(L_nom + E_hi) and 256·(L_nom - E_lo)). The claim of the open and the queued packet, the record's claim start, claim end, t_pre and ratio and the job start on the committed pointer are checked against values that the test computes from the formulas above. The claim must lie at or below the first frame read for lag -W_r - 4, and at the worst end of each sweep sign that frame must lie below a claim sized for scales up to 1/64 (W_r / 64 and 1/64 of sweep_delay), so the case needs the worst-case terms. The claim is written 33 cycles after the preamble.
+   * - seq_nopost
+     - a timeout, a timeout with the pass enabled and two postambles whose intervals give a ratio below 1/2 and of 2, all with a sweep_delay. Each record and completion has the detector's t_pre, t_post and ratio 0 and no block, and no block command, pass request or claim is left.
    * - regs_refine
-     - the W_r commit rule at OSR·Lg + 32 and one below at OSR 2 and 4, at 1,024 and 1,025, the ring-fit limit and one frame over, the sweep term, the rule ignored while the pass is disabled, shadow and active read-back, and the REFINE_NO_PEAK counter
+     - the W_r commit rule at OSR·Lg + 32 and one below at OSR 2 and 4, at 1,024 and 1,025, the ring-fit limit and one frame over at post_margin 16 and 256, the sweep term of either sign at the limit and one over, the rule ignored while the pass is disabled, shadow and active read-back, and the REFINE_NO_PEAK counter
 
 The Doppler accuracy target (2e-5 in 95% of trials at B = 4 kHz, OSR 2, 0.5 s packets, 5 dB per hydrophone) depends on the peak times of the detector and of the refinement pass. It is measured by the Doppler scale trials of the verification plan.
 
@@ -1507,9 +1614,26 @@ output, which is g at its own offset: a symmetric g gives a zero-phase filter, a
 centre tap lands exactly on frame i. ``c_k`` is rounded to Q1.17 once per output and shared by all
 eight channels.
 
-Two banks of 4,160 words are placed in two one-port RAMs, and ``mode.rs_bank`` of the job selects
-the bank that is read. A table write takes the port of its bank at once, so the host must not write
-the bank of a running job (the register rules refuse it).
+Each bank is one one-port RAM of 2,080 words, and a word holds taps 2j and 2j + 1 of one phase, so
+entry 64 ph + k sits in word floor((64 ph + k) / 2), in the low half for even k. ``mode.rs_bank``
+of the job selects the bank that is read, and the tap's half of the word is selected after the
+read.
+
+A host table write fills half a word, so it is merged into the bank by read-modify-write. The
+merge keeps a copy of the word it last wrote, so a write into the other half of that word goes to
+the RAM at once. A write into any other word reads that word and writes the merged word in the
+next cycle. A write into yet another word that arrives in that next cycle is held while the port
+writes, and its word is read one cycle later, a cycle in which only a write into the held word can
+be taken. The merge therefore takes one write per cycle while the writes run through the table in
+order, and one write every other cycle in any order. The register block sends at most one table
+write every other cycle, because an APB transfer takes two cycles, and an assertion flags a stream
+that the merge cannot take.
+
+The merge holds the port of the written bank for up to three cycles from a write, and a job's
+reads of its own bank cannot wait. The host must therefore write only a bank that no job uses.
+The register block enforces this, because it refuses with PSLVERR a TBL_DATA write into a bank of
+the active set, of a pending set or of a queued or running job (interface specification, Tables).
+An assertion checks that the merge never takes the port of the bank being read.
 
 Gain rule
 ^^^^^^^^^
@@ -1564,7 +1688,9 @@ new read is issued. A write burst whose first beats are already queued still goe
 beats, and nothing else is written. The unit then waits for every R beat and B response still owed,
 reports done for the block and goes idle. A block aborted before its setup ends issues no traffic.
 An R or B response other than OKAY sets ``axi_error`` in the done of the block, and the block runs
-to its end.
+to its end. The error flags of the fetch and store units are cleared when a block or span is
+accepted, so a command aborted before its setup ends reports no error, whatever the command
+before it met.
 
 Reset
 ^^^^^
@@ -1572,7 +1698,8 @@ Reset
 A core reset drops the block in progress, and ``cmd_ready_o`` stays low until the reset ends. The
 memory port is reset with the core, so no burst is left half done. The prototype banks keep their
 contents, and the next command must start a job (``first`` set), because the position register
-is cleared.
+is cleared. A table write in the two cycles before a core reset can be lost, because the reset
+also clears the write merge.
 
 Storage
 ^^^^^^^
@@ -1583,8 +1710,8 @@ Storage
    * - Array
      - Shape
      - Wrapper
-   * - prototype, one per bank
-     - 4,160 x 18
+   * - prototype, one per bank, two taps per word
+     - 2,080 x 36
      - ``eu_ram_sp``
    * - input window, 128 frames of two beats
      - 256 x 128
@@ -1595,6 +1722,27 @@ Storage
    * - span point queue, four points of eight channels
      - 4 x 257
      - ``eu_fifo``, flops
+
+Synthesized alone with ``DESIGN=eu_resampler NUM_CORES=1 bash syn/run_flow.sh synth`` and timed at
+WC with ideal clocks, the unit has 153,405 cells and 19,289 um² of logic, and the worst setup slack
+at 333 MHz is +411 ps, from ``abort_i`` to ``span_ready_o`` (+1,534 ps between flops).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Count
+     - Use
+   * - fakeram7_2048x39
+     - 4
+     - prototype, two per bank, the second holding words 2,048 to 2,079
+   * - fakeregfile_128x64
+     - 8
+     - input window and burst buffer, four each
+
+The macros take 15,617 um². The largest contributors of logic are the four CORDIC lanes of the
+fetch unit (72,065 cells), eu_rs_core (32,361 cells) and the two eu_umul multipliers of the span
+and the rotation phase (17,626 cells). The merge of the prototype writes takes 1,323 cells.
 
 Host prototype design
 ^^^^^^^^^^^^^^^^^^^^^
@@ -1681,9 +1829,20 @@ latency of 2 to 24 cycles and backpressure unless noted.
      - ``axi_error`` set for those two blocks only, blocks 0 and 3 within 1.00 LSB, accumulator
        exact through all four
      - ``rs_axi_error``
+   * - SLVERR on eight ring frames of block 1, then block 2 aborted 0, 3 and 7 cycles into its
+       setup, then a fresh job; the same with spans
+     - no burst issued by the aborted command and no AXI error in its done, block 0 of both jobs
+       within 0.99 LSB
+     - ``rs_abort_error``, ``rs_span_abort_error``
    * - core reset 2,500 cycles into block 1, command in the first cycle after it
      - fresh job accepted at once, its block within 0.99 LSB
      - ``rs_reset``
+   * - prototype writes into one bank while the other is read, in order, in random order, by
+       words with the halves swapped, as a random quarter of the entries and as interleaved word
+       pairs, two seeds
+     - every read during the writes and a read-back of every entry equal to a model of the
+       tables (56,272 and 56,330 reads)
+     - ``rs_proto_tables``
    * - cycles per block, N = 256, Lg = 32, OSR 4, fast memory
      - 37,161 at T = 64 (budget 36,864 plus 297), 4,795 at T = 8 (4,608 plus 187)
      - ``rs_cycles``
@@ -3082,6 +3241,8 @@ Special cases
 - A data bin whose power sum DEN is zero gives x = 0 and LLRs of 0.
 - A block with no active channel still sends one group of zero LLRs per data bin.
 - A noise variance of zero is taken as 2^-127 and gives that channel all the weight.
+- A post_snr sum above the largest eu_float_t value saturates to that value (exponent 254, all
+  fraction bits set, about 3.403e38). It does not become infinite.
 - An error response on any read sets axi_error in the done of the block. The block still runs to
   its end with the data as returned, so the LLR count of the job is kept.
 
@@ -3180,8 +3341,8 @@ macros in width and depth, and the tile that serves a read is registered for the
 multiplexer. At elaboration the wrapper takes, among the macro shapes whose total footprint
 (with a 2 um halo around each macro) lies within 10% of the smallest, the one with the fewest
 tiles, and the smaller footprint on a tie. Every tile adds a read multiplexer input and a halo,
-so a few percent of area buys far fewer macros. The resampler's 4,160 by 20 prototype, for
-example, takes 17 tiles of 256x32 (5% above the smallest footprint) instead of 65 of 64x20.
+so a few percent of area buys far fewer macros. An array of 4,160 by 18 bits, for example,
+takes 17 tiles of 256x32 (5% above the smallest footprint) instead of 65 of 64x20.
 An address at or past ``Depth`` must not be used.
 
 - One-port arrays use the fakeram macros 2048x39, 256x256, 256x32, 256x34, 128x64, 64x256,

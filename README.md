@@ -32,27 +32,29 @@ Eutin-UAM is an eight-hydrophone OFDM receiver baseband for underwater acoustic 
 make ci
 ```
 
-It runs Verilator lint (`-Wall`, waivers with reasons in `rtl/lint_waivers.vlt` and the unit folders), slang, the Yosys elaboration check (no latch, loop, undriven or multiply driven net), every self-checking test under `dv/unit` and `dv/top`, and the mutants whose units pass their tests, and ends with one line `N passed, N failed`. It needs Verilator 5.052, slang, Yosys with `read_slang`, gcc, Python 3 with NumPy and SciPy. `.ci/run` installs SciPy and runs it.
+It runs Verilator lint (`-Wall`, waivers with reasons in `rtl/lint_waivers.vlt` and the unit folders), slang, Verible, the Yosys elaboration check (no latch, loop, undriven or multiply driven net), the CI set of self-checking unit and top-level tests with coverage on, the coverage report, the proofs and the mutants, and ends with one line `N passed, N failed`. It needs Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys, gcc, Python 3 with NumPy and SciPy, and uses ccache where it is installed. `.ci/run` installs SciPy and ccache and runs it. Every pool takes its size from `nproc`, and the run is held to 160 core-minutes so that it also fits two hours on two cores.
 
-Other targets: `make lint`, `make elab`, `make test`, `make mutants`, `make synth` and `make pnr` (the OpenROAD flow, outside CI), and the long sweeps listed in `doc/verification.rst`.
+`make regress` runs everything CI leaves out as well: the tests of `dv/regress_only.txt` (each with its reason), the extra seeds of the `regress_seeds` files and the long benches (`make top-long`, `top-doppler`, `top-refine-worst`, `doppler-refine`, `doppler`, `fft-sweep`, `sweep`). It ends with its own `N passed, N failed` and is meant to run before a landing.
+
+Other targets: `make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make mutants`, `make synth` and `make pnr` (the OpenROAD flow, outside CI).
 
 ## Features
 
 Everything below is built, wired into `eu_uam_rx` and exercised by the tests named in `doc/verification.rst`.
 
 - Capture: TDM deserializer with framing-error detection, asynchronous FIFO flushed from either reset, one shared 32-bit NCO, fifth-order CIC with any ratio from 1 to 64, 32-tap host-loaded compensating FIR decimating by 2, channel health (clip count and window energy).
-- Ring writer: aligned 16-beat bursts, committed pointer on B responses, protection against overwriting claimed frames.
+- Ring writer: aligned 16-beat bursts, committed pointer on B responses, protection against overwriting claimed frames, with every queued burst checked again against a claim that appears before its AW.
 - Detector: channel sum, cumulative-energy history, eight-lane correlator over two reference banks, normalized threshold, hold-window peak, 1/16-sample fine timing, postamble window with both references interleaved, equal-reference rule, same-path alignment of the postamble peak, two open packets.
-- Job sequencer: Doppler ratio and carrier steps from two divisions, sweep-bias correction, four-deep job queue with configuration snapshots, ring claims (widened for the refinement spans), descriptor binding, the refinement pass ahead of the first block with a recomputed scale, block scheduler with slot credits, abort, watchdog and error status.
+- Job sequencer: Doppler ratio and carrier steps from two divisions, sweep-bias correction, four-deep job queue with configuration snapshots, ring claims with every term at the worst scale of the postamble window (the refinement window and fine-timing lags, the sweep-bias correction, the far end of the postamble span), descriptor binding, the refinement pass ahead of the first block with a recomputed scale, block scheduler with slot credits, abort, watchdog and error status.
 - Doppler refinement: preamble and postamble spans read back at step 1 + a with the carrier Doppler removed and written to the job's scratch area, correlation of every hydrophone against the stored references by forward and inverse transforms on the shared FFT engine over a host-set window of up to ±1,024 lags, hydrophone-summed profiles aligned on amplitudes so both ends take one path, exact nine-lag snapshots on eight MAC lanes and fine timing to 1/256 sample.
 - Resampler: carrier Doppler removal ahead of the filter, 65-phase prototype with linear coefficient interpolation, phase accumulator with 32 fractional bits running across a job, four MAC lanes, and a span mode at rate fb for the refinement pass, streamed or written to scratch.
 - FFT: 32 to 8,192 points, radix-4 with a radix-2 pass, three buffers of four one-port banks, block floating point, two client ports, port A lent to the refinement pass while it runs.
 - Residual CFO: candidate grid and Fibonacci refinement to 1/256 subcarrier, ZP overlap-add or CP removal, demodulation with pilot array and noise estimate, map check against the comb.
 - OMP: IFFT correlation on the shared engine, floating-point incremental QR, MAC lanes with a phasor generator, residual and stop rule, CIR and H.
 - Combiner: MMSE over up to eight hydrophones, max-log LLRs for BPSK, QPSK, 16-QAM and 64-QAM, statistics and equalized-symbol snapshot.
-- DMA: descriptor ring with prefetch, LLR, CIR, statistics and snapshot writers, completion written only after every output B response.
+- DMA: descriptor ring with prefetch, LLR, CIR, statistics and snapshot writers, completion written only after every output B response, and an LLR byte count that ends at the first refused LLR burst.
 - AXI manager: twelve client ports with their own IDs, ring writer first, W in AW order, four bursts in flight per port.
-- Registers: shadow set, commit with range checks (the refinement window among them), apply at a packet boundary, double-banked tables with protection, subcarrier map, interrupt, counters of dropped ring frames and dropped packets.
+- Registers: shadow set, commit with range checks (the refinement window and the postamble window margin among them), apply at a packet boundary, double-banked tables with protection, subcarrier map, interrupt, counters of dropped ring frames and of every dropped packet.
 
 ## Measured results
 
@@ -61,7 +63,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | quantity | target | measured | measured by |
 |---|---|---|---|
 | Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2, multipath | 95% of trials | RTL streaming and refinement path: 60 of 60 at fc = 140 kHz and 20 of 20 at fc = 10 kHz, a drawn in ±1%, largest error 1.7e-5 | `dv/unit/doppler_refine/sweep.py` (`make doppler-refine`) with 20 and 40 trials a point |
-| same, the test plan's trials in CI on the RTL, fc = 140 and 10 kHz, a = -1%, 0, +1% | 95% of trials a point | 6 of 6 (one trial a point), largest error 7.8e-6, within 7.7e-7 of the floating-point refinement | `doppler_trials` |
+| same, the test plan's trials on the RTL, fc = 140 and 10 kHz, a = -1%, 0, +1% | 95% of trials a point | 6 of 6 (one trial a point), largest error 7.8e-6, within 7.7e-7 of the floating-point refinement, in the previous release's CI. CI now runs the three trials at fc = 140 kHz (seed 1), and `make regress` adds those at 10 kHz (seed 2) | `doppler_trials` |
 | same, CI run on the RTL at fc = 140 kHz (a = 0, +0.0002, ±1%) | every trial | 4 of 4, within 7.6e-7 of the floating-point refinement | `doppler_refine` |
 | same on the floating-point model, a = -1%, 0, +1% | 95% of trials | 600 of 600 at fc = 140 kHz and 600 of 600 at fc = 10 kHz | `make doppler` |
 | coarse estimate alone, CI run at fc = 140 kHz | | RTL 9 of 12 within 2e-5; floating-point refinement of the same trials 12 of 12 | `doppler_coarse` |
@@ -72,7 +74,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | same, 0.5 s packets at 5 dB per hydrophone | within 2e-5 of the plant | +1%: 5.9e-6, -1%: 1.5e-5 (seed 2 not run) | `make top-doppler` |
 | last LLR after the postamble with the pass enabled, N 256, S 32, HFM references of 512, W_r 1,024, frames after the packet at the real bit clock | packet air time, 4.00 M cycles | 3.27 M cycles (was 4.05 M, missed, before the job started ahead of the postamble span) | `refine_latency` seed 1 |
 | same at the largest cost of the pass, references of 4,096 at fb 192 kS/s, W_r 1,024, one block of N 128, real bit clock | packet air time, 14.93 M cycles | 5.52 M cycles (1.76 M before the job started, 3.67 M in the pass), on a tree before the job's earlier start; 21.81 M with the pass on MAC lanes | `make top-refine-worst` |
-| OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit); 539 of 546 block-channel pairs (98.7%) over the top-level tests in CI | `omp_behav`; the top-level tests |
+| OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit); 539 of 546 block-channel pairs (98.7%) over the top-level tests of the previous release's CI set | `omp_behav`; the top-level tests |
 | LLRs against the reference receiver | sign agreement 0.98, mean difference 6 LSB | 1.000 in every top-level test, worst mean difference 1.23 LSB | top-level tests |
 | Doppler estimate in the e2e mode (plant +0.005005) | | +0.005011 and +0.004995 | `e2e_qpsk` |
 | last LLR after the postamble, e2e mode with 8 hydrophones and S_max 14 | packet air time, 7.10 M cycles | 234 k and 232 k cycles | `e2e_qpsk` |
@@ -81,6 +83,10 @@ Targets are the requirements' figures. Each result names the test or make target
 | same, a one-block N 128 packet queued at once behind the four-block packet above | packet air time, 0.83 M cycles | 1.24 M cycles (missed, jobs run one at a time) | `lat_long_short` |
 | SystemVerilog signal models against simple expectations | | dilation exact to 1e-9, noise slope -16.6 to -16.7 dB per decade against -17, fading statistics within 0.033 of J0, transmitter within 1.7e-15 of the reference model | `tbm_plant`, `tbm_noise`, `tbm_fading`, `tbm_tx`, `tbm_link` |
 | post-equalization SNR within 0.5 dB of the double-precision model | every sweep point | 17.29 dB against 17.34 dB in one ZP QPSK mode; RTL sweep within 0.5 dB at 4 of 6 points, both fc = 140 kHz points missed (see known issues) | `stats_snap`; `make sweep` |
+| no ring sample overwritten before its job has read it | every ring read carries its own frame | 0 wrong beats in every top-level test run; a planted move of a scratch area onto the ring gave 802 of 2,556 beats from other frames | the memory model's frame tags, in every top-level test |
+| ring claim at the worst scale of the postamble window | claim at or below the lowest read, fine-timing lags included | 18 frames below the lowest fine-timing read at W_r 64, L_nom 4,096, sweep delay ±26,400, peak at both window edges (the 1/64 claim sat about 1,240 frames above it) | `seq_claim_edge` |
+| writer pressed against a claim, postamble near the window edge | status, scale, LLRs | `claim_edge_up` passes: 184 frames dropped before the descriptor came, refined scale +0.0098572 against the model's +0.0098566, sign agreement 1.000; `claim_edge_down` misses one OMP pair (listed) | `claim_edge_up`, `claim_edge_down` |
+| ring write error, AXI error on LLR writes | statuses and counts of the interface specification | packet 0 OVERRUN with DROP_FRAMES 8, RingError and Overrun raised, packet 1 AXI_ERROR with the LLR count ending at its first refused burst | `ring_error`, `status_errors`, `dma_llr_error` |
 | FFT cycles per back-to-back transform | 1.75 N + 100 | 171 (N 128), 1,333 (N 1,024), 14,409 (N 8,192) | `fft_cycles` |
 | FFT SNR against numpy.fft, full-scale random input | | 81 dB or better at every size | `fft_snr`, `make fft-sweep` |
 | detector cycles per baseband sample, both references 4,096 long | 1,024 | 1,024 | `det_throughput` |
@@ -91,85 +97,85 @@ Targets are the requirements' figures. Each result names the test or make target
 | OMP cycles per block in the other budget rows, 8 channels | 80 k (N 128), 1.18 M (N 1,024), 4.65 M (N 4,096), 7.17 M (N 8,192) | 70.8 k, 1.00 M, 3.89 M, 8.03 M (N 8,192 missed) | `omp_budget` |
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,390 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.08 | `comb_rate` |
-| line and branch coverage per unit | 90% each | line 96.4% or more in every unit; branch 93.9% or more except the combiner at 89.9%; rtl/top 26 of 26 lines and 9 of 9 branches | `make coverage` |
-| cover points of the test plan in the top-level tests | every point | 42 of 44 hit; N 8,192 and OSR 4 are not run by a top-level test in CI and are listed | `make coverage` |
-| formal proofs | | 8 of 8 (7 unbounded, the AXI manager bounded at 15 cycles) | `make formal` |
-| mutants | 30 killed, at most 2 waived | 29 killed by their tests, 2 proved equivalent by eqy, 1 waived | `make mutants` |
+| line and branch coverage per unit | 90% each | line 96.1% or more and branch 92.9% or more in every unit (combiner 97.2% and 93.7%, was 89.9% branch); rtl/top 26 of 26 lines and 9 of 9 branches in every top-level test. 274 of 284 simulations wrote coverage; the other 10 are the seeds of `dma_llr_error`, `seq_claim_edge` and `seq_nopost`, whose builds failed in that run for a missing watchdog file (fixed since, and those three pass alone with coverage) | `make ci` of this release |
+| cover points of the test plan in the top-level tests | every point | 26 of 30 hit in CI; N 8,192, OSR 4 and scales of ±1% at the top level are reached only in `make regress` and are listed | `make ci` of this release |
+| formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots), blk_sched the longest at 232 s | `make formal`, in `make ci` of this release |
+| mutants | 30 killed, at most 2 waived | 44 rows: 40 killed, 3 proved equivalent by eqy, 1 waived. In the CI run 38 were killed and rows 6 and 23 had moved with their code; with their line numbers moved they were run again alone and both were killed | `make mutants`, in `make ci` of this release |
+| CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | 46.6 minutes on eight cores and 227 core-minutes (13,608 processor seconds), of which the tests took 198 core-minutes, on a machine with a synthesis run beside it; missed. Moving two seeds out of CI after that run (doppler_trials seed 2, omp_budget seed 4) saves an estimated 15 core-minutes or more, not measured apart. Not run on two cores | `time bash .ci/run` |
+| `make regress` | every test and bench passes or is listed | not run in full in this release; its tests and seeds were run one by one as listed in the verification plan | `make regress` |
 | layout of `eu_ring_wr` on ASAP7 at 333 MHz, before its burst protection changed | routed, no DRC, no negative slack | 13,853 nets routed, 0 DRC, setup +891 ps and hold +9.9 ps (WC), hold +2.0 ps (BC) | `make pnr` |
 
 ## Synthesis
 
 The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make synth`). Each unit is synthesized on its own, two at a time, the top is synthesized with the units as empty boxes, and the fourteen netlists are linked and timed as one design at 333 MHz at the slow corner, data pins only, with ideal clocks and no wires. One Yosys run over the whole block had been stopped after 48 minutes, still in Yosys' own passes ahead of ABC. Synthesis uses the flow's ABC area script and Booth multipliers, because the speed script took 80 to 87% of every unit's run time. A unit's ports carry 1,200 ps of external delay on each side when it is timed alone, so the last column gives the worst path between two registers or macros of the unit.
 
-The table was measured by `make synth` on the RTL of an earlier release (before the input registers in eu_omp, eu_cfo, eu_detector and eu_job_seq, the new RAM tiling rule and the refinement and ring writer changes). The whole run took about 1 h 35 min on a shared eight-core machine, and a rerun on unchanged sources reuses the unit netlists.
+The table below was measured by `make synth` on the RTL at the start of this release (before the resampler and detector packing, the widened claims, the ring writer's second check and the DMA count), on a machine shared with the test runs, with `SYNTH_JOBS=2`. The units took 155 s (eu_axi_mgr) to 7,335 s (eu_omp). The two packed units were then synthesized alone on this release's RTL (`DESIGN=<unit> bash syn/run_flow.sh synth`), and their rows give both figures.
 
 | unit | cells | area (um², without macros) | macros | setup WS (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
-| eu_omp | 530,103 | 65,347 | 20 fakeram_256x64, 16 fakeregfile_128x64 | -1,252.2 | +528.4 |
-| eu_detector | 248,179 | 31,380 | 16 fakeram_256x64, 64 fakeram_512x8, 34 fakeregfile_128x64 | +353.2 | +1,034.5 |
-| eu_capture | 231,417 | 31,180 | | +426.3 | +1,699.4 |
-| eu_combiner | 209,918 | 25,747 | 8 fakeregfile_128x64 | +35.3 | +1,288.5 |
-| eu_dop_refine | 206,437 | 25,959 | 18 fakeram7_256x32, 10 fakeregfile_128x64 | +364.7 | +1,261.9 |
-| eu_resampler | 156,296 | 19,540 | 130 fakeram_64x20, 8 fakeregfile_128x64 | -1,920.0 | +678.8 |
-| eu_cfo | 136,314 | 19,107 | | -715.7 | +1,496.0 |
+| eu_omp | 538,205 | 65,470 | 20 fakeram_256x64, 16 fakeregfile_128x64, 6 fakeregfile_32x46 | +675.7 | +937.5 |
+| eu_detector, before packing | 244,627 | 31,126 | 64 fakeram_512x8, 4 fakeram7_2048x39, 34 fakeregfile_128x64 | +343.6 | +1,047.1 |
+| eu_detector, this release | 253,026 | 32,176 | 8 fakeram_256x128, 4 fakeram7_2048x39, 34 fakeregfile_128x64 | +295.8 | +1,047.1 |
+| eu_dop_refine | 231,623 | 29,395 | 18 fakeram7_256x32, 13 fakeregfile_32x46, 2 fakeregfile_64x64 | +371.6 | +924.3 |
+| eu_combiner | 168,188 | 19,809 | 8 fakeregfile_128x64, 2 fakeregfile_64x64 | +91.6 | +1,326.0 |
+| eu_resampler, before packing | 152,803 | 19,237 | 34 fakeram7_256x32, 8 fakeregfile_128x64 | +411.3 | +1,533.8 |
+| eu_resampler, this release | 153,405 | 19,289 | 4 fakeram7_2048x39, 8 fakeregfile_128x64 | +411.3 | +1,533.8 |
+| eu_capture | 131,864 | 17,031 | 8 fakeregfile_128x64 | +611.3 | +1,731.0 |
+| eu_cfo | 88,449 | 11,651 | 11 fakeregfile_32x46 | +521.7 | +1,835.2 |
+| eu_job_seq | 80,841 | 10,018 | | +375.5 | +1,665.3 |
 | eu_fft | 78,559 | 8,749 | 12 fakeram7_2048x39 | +458.1 | +1,842.8 |
-| eu_job_seq | 75,970 | 9,525 | | +79.4 | +1,584.2 |
 | eu_dma | 63,231 | 9,227 | | +316.0 | +1,839.8 |
-| eu_regs | 26,693 | 3,220 | 16 fakeram7_256x32 | +113.2 | +1,831.2 |
-| eu_ring_wr | 11,869 | 1,617 | 2 fakeregfile_128x64 | +1,188.6 | +2,145.5 |
-| eu_axi_mgr | 8,797 | 1,046 | | +139.9 | +2,238.7 |
-| top (glue) | 543 | 68 | | | |
-| block, linked netlist | 1,984,326 | 251,713 | 354 (12 fakeram7_2048x39, 34 fakeram7_256x32, 36 fakeram_256x64, 64 fakeram_512x8, 130 fakeram_64x20, 78 fakeregfile_128x64) | -99,836.8 | |
+| eu_regs | 27,132 | 3,266 | 16 fakeram7_256x32 | +71.9 | +1,855.6 |
+| eu_ring_wr | 11,788 | 1,562 | 2 fakeregfile_128x64 | +1,150.3 | +2,174.4 |
+| eu_axi_mgr | 9,732 | 1,166 | | +135.9 | +2,228.2 |
 
-The block's worst paths before placement are fan-out, not logic depth. The synchronized core reset is one cell driving 37,480 pins (-99,837 ps as measured). With the reset synchronizers cut, each table-write bit of eu_regs drives 179 loads across units (-4,592 ps, `u_regs/tbl_wr_o` to `u_capture/u_ddc/taps_q`). With that bus also cut, in a separate OpenSTA run outside `make synth`, the worst path was -372 ps from the job queue's head pointer to OMP's threshold multiplier, which is the `job_i` path that is now registered. Both nets need the buffering of the floorplan and placement steps, which were not run.
-
-The units whose input-port paths failed were synthesized again alone after those registers were added (`DESIGN=<unit> bash syn/run_flow.sh synth`), with these results at 333 MHz, slow corner:
-
-| unit | cells | setup WS (ps) | was (ps) | worst path now |
-|---|---|---|---|---|
-| eu_omp | 467,481 | +135.8 | -1,252.2 | context state through the loader's address add to `rd_req_o` |
-| eu_cfo | | +519.1 | -715.7 | port to port through gates only |
-| eu_detector | | +328.4 | +353.2 (-190.7 in the earlier unit run) | `ref_req_i` to `ref_rsp_o` inside eu_det_corr |
-| eu_job_seq | | +263.2 | +79.4 (-113.3 in the earlier unit run) | `desc_error_i` to `desc_take_o` |
+The units of the start-of-release RTL add up to 1,827,042 cells and 278 macros. With the two packed units of this release in place of their earlier rows the sum is 1,836,043 cells and 192 macros, against a budget of 1.6 M cells and 80 macros. The linked block was not timed again for this table. The previous release's linked netlist gave 1.98 M cells and 354 macros, and its worst paths before placement were the unbuffered core reset (one cell driving 37,480 pins, -99,837 ps) and the table-write bus of eu_regs (-4,592 ps with the reset cut), which need the buffering of placement and the register slices that are not built yet.
 
 ## Known issues
 
-Each failing test below stays in the suite and is listed, with its reason, in `dv/known_issues.txt`, so it does not fail CI.
+Each failing test below stays in the suite and is listed, with its reason, in `dv/known_issues.txt`, so it does not fail CI. Tests that run only in `make regress` are listed with their reasons in `dv/regress_only.txt`.
 
 Doppler and the refinement pass:
-- `doppler_coarse`: this CI harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refined scale, measured by `doppler_trials`, `doppler_refine`, `dop_scale` and `make top-doppler`, meets it. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 13 of 20 RTL trials and 0.585 of the model's.
-- `doppler_trials` runs one trial a point in CI, so its 95% rule there only means that every trial passes. The longer runs are `make doppler-refine` (RTL) and `make doppler` (model).
+- `doppler_coarse` (in `make regress`): this harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refined scale, measured by `doppler_trials`, `doppler_refine`, `dop_scale` and `make top-doppler`, meets it. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 13 of 20 RTL trials and 0.585 of the model's.
+- `doppler_trials` runs one trial a point in CI, and only at fc = 140 kHz (the 10 kHz trials run in `make regress`), so its 95% rule there only means that every trial passes. The longer runs are `make doppler-refine` (RTL) and `make doppler` (model).
 - The refinement unit holds 152 kbit at the largest window, most of it the two profiles of 2,049 lags, against about 70 kbit in the memory budget, which assumed W_r up to 512. The design review's faded-direct-path case needs W_r of at least 544.
 - With the pass, a job cannot complete before the last W_r samples of its postamble span have arrived. A host that sets W_r far above the commit rule's lower bound (OSR·Lg + 32) can therefore make a short packet miss the latency target.
-- The ring claim of an open packet covers W_r·(1 + a) ahead of the preamble for coarse scales up to 1/64. A packet whose coarse scale is larger, which takes a postamble found near the edge of a window widened by a margin above about 0.56% of L_nom, can have the first frames of its preamble span overwritten before the pass reads them. The pass then works on newer samples for those frames. It does not hang and touches no other packet.
+- The claim's bound on the coarse interval (L_nom - E_lo to L_nom + E_hi) was derived from the detector's design and is checked by `seq_claim_edge` against the specification's formula, not measured against the detector. The four fine-timing lags in the claim are spare today, because the pass only picks peaks within W_r - 4. `claim_edge_up` and `claim_edge_down` put the postamble about 2.4 samples inside the widened window's edge, short of the worst case that the claim is sized for.
+- `claim_edge_down` (in `make regress`): the job completes OK with the writer pressed against its claim and every frame it read is its own, but 7 of 8 block-channel pairs lie within 1 dB of the double-precision OMP (worst +2.38 dB).
 - `refine_worst` was run once, on a tree in which the job still waited for its postamble span before starting, so its figure includes that wait. It is outside CI (53 minutes).
 - The transform-based correlation needs eu_cfo and eu_omp to be idle while the pass runs, which holds because jobs run one at a time; an assertion in the top checks it.
 
+Ring writer and drops:
+- An AW that the writer has raised must stay raised until taken, so a claim that appears under a raised ring AW cannot stop that burst. The writer reports the burst as dropped, which marks its packets OVERRUN, but the frames are written, and the top-level assertion that no ring burst lands on a claimed frame can fire. A claim can only start that far below the writer when it starts more than a ring length back, which the ring-fit commit rule is meant to prevent. The proof covers every burst except such a raised AW.
+- `det_drop` (in `make regress`): its mode is refused at commit by the WINDOW rule, which holds the postamble window margin to about L_nom/4. With that rule a third preamble cannot meet two open packets (that needs a window half-width above L_nom/3), so no legal mode makes the detector drop a preamble at the top level. The detector's unit tests reach the drop. An earlier run of `det_drop` on a tree without the rule read DROP_PACKETS 1 against the bench's count of 1.
+- `ring_error` covers one failed ring burst, on a packet that is only open. A queued job or a running job's postamble span is not covered.
+
 OMP and accuracy:
-- OMP response at the stop threshold: several top-level packets miss the 1 dB rule on one block-channel pair where the device stops one atom before or after the double-precision OMP, and a packet of 8 or 16 pairs allows no miss under the 95% rule. The tests and their figures are in `dv/known_issues.txt`.
+- OMP response at the stop threshold: several top-level packets miss the 1 dB rule on one block-channel pair where the device stops one atom before or after the double-precision OMP, and a packet of 8 or 16 pairs allows no miss under the 95% rule. The tests and their figures are in `dv/known_issues.txt`. The cause was not investigated further in this release.
 - `omp_dense`: in the 33-atom dictionary the device stops at the same atom as a double-precision reference with the same dependent-atom rule, with H within 1 dB everywhere, but 12 of 24 channel blocks have gains further than 2e-3 from the reference, because the chosen atoms are badly conditioned (up to 68).
 - `omp_budget` seed 4: OMP takes 8.03 M cycles at N 8,192, Dp 4, O 4, S 32 against a 7.17 M share, because OMP's FFT client port carries one transform at a time from first input to last output.
 - OMP's second channel adds 213 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its small arrays (none above 4,096 bits) in flops.
 - `bclk_real`: on its fading channel the device's scale is 8.8e-5 from the model's and 3.5e-4 from the plant's. The model's own estimate is 2.6e-4 from the plant there.
 - `lat_long_short`: a one-block packet queued at once behind a four-block packet completes 1.24 M cycles after its postamble against 0.83 M of air time, because jobs run one at a time. Decoding two packets at once is later work. Its scale is also 1.22e-4 from the model's.
-- RTL sweep (`make sweep`): the two points at fc = 140 kHz with short linear chirps and no refinement pass miss. At OSR 4, 64-QAM, CP the device's noise estimates are 6.9 dB above the model's and its post-equalization SNR is 0.48 dB against 9.72 dB. At OSR 2, QPSK, CP the model itself fails (5.76 dB) and the scales are 5.8e-5 apart. Over the sweep 20 of 33 OMP pairs are within 1 dB. Only seed 1 was run, one packet a point, and N 8,192 only at B 96 kHz.
+- RTL sweep (`make sweep`): the two points at fc = 140 kHz with short linear chirps and no refinement pass miss. At OSR 4, 64-QAM, CP the device's noise estimates are 6.9 dB above the model's and its post-equalization SNR is 0.48 dB against 9.72 dB. At OSR 2, QPSK, CP the model itself fails (5.76 dB) and the scales are 5.8e-5 apart. Over the sweep 20 of 33 OMP pairs are within 1 dB. Only seed 1 was run, one packet a point, and N 8,192 only at B 96 kHz. The sweep was not run again in this release.
 
 Verification:
-- Cover points: no top-level test in CI runs N = 8,192 (only `make top-long`) or OSR 4 (two RTL sweep points and the resampler's unit tests). Both are listed in `dv/known_issues.txt`.
-- `coverage_combiner`: branch coverage is 89.8%. Some abort states and saturation arms are not reached, and 21 missed arms are return statements that Verilator 5.052 never counts.
+- Cover points left out of CI for its budget: N = 8,192 and OSR 4 (reached only by `n8192_osr4`, about 25 core-minutes), and scales of +1% and -1% at the top level (`dop_scale` seeds 1 and 3 and `faded_direct`). All run in `make regress`, and the units' tests run OSR 4 and ±1% in CI. They are listed in `dv/known_issues.txt`.
+- `make regress` was not run in full for this release (see Measured results for what was run).
+- Watchdogs were sized to about 3.5 times each test's run for the tests that existed at the start of this release. The tests added in this release keep their benches' default limits.
+- Mutant row 37 survived its first test, `det_slots`, and is run against `det_paths`, which kills it, rather than against a new case.
 - The long top-level benches of `make top-long` still play ADC files from the Python transmitter and plant. The float-only studies (`make doppler`, the model half of `make sweep`) use them too.
-- Most top-level tests run one seed. The full CI runs of this release took about 97 minutes each on the shared eight-core machine, with a second run or a long simulation beside them (the previous release's run alone took 54 minutes), well above the half hour aimed at. `refine_latency` seed 1 alone simulates for about 14 minutes, because it plays the frames after the packet at the real bit clock.
+- Most top-level tests run one seed.
+- The combiner's 22 missed branch arms are the 21 return statements that Verilator 5.052 never counts and one rounding overflow in `eu_comb_pkg` that needs an equalized symbol within 2^-15 of 512.
 
 Synthesis and style:
-- The block netlist was synthesized and timed on the RTL of an earlier release. Before placement its worst paths are the unbuffered core reset and table-write nets. The units changed since were synthesized again alone, except eu_dop_refine with its transform correlation, the resampler's span writer, the split eu_job_seq, eu_detector, eu_cfo and eu_omp, and eu_regs with its counters, which were not synthesized again.
-- The largest contributors to the 1.98 M cells are thirteen CORDIC copies (263 k cells, eight of them in OMP's phasor generator where a sine table would do), arrays of up to 4,096 bits held in flops (about 270 k cells, among them the DDC's FIR histories, the DMA write buffers and the combiner's output FIFOs), OMP's 32 MAC multipliers, the CIC state of sixteen streams in flops, and Booth multipliers, which grew eu_fft by 23% over rows of adders. eu_cfo_feed keeps a 64 x 36-bit ZP tail buffer in flops.
-- Hold times at the best corner, with ideal clocks and before any repair, are -1.5 to -2.0 ps at macro data pins in eu_cfo, eu_detector and eu_omp.
-- Files over 600 lines, counting comments and assertions (the package and the generated twiddle ROM aside): eu_regs (828), eu_omp (703), eu_dr_profile (686), eu_combiner (684), eu_dop_refine (660) and eu_uam_rx (614).
-- Layout was run for `eu_ring_wr` only, before its burst protection changed, and the gate-level run of a synthesized netlist is not done.
+- The whole block was not synthesized or timed on this release's RTL. `make synth` ran on the RTL at the start of this release, before the resampler and detector packing and the sequencer, ring writer and DMA changes (see Synthesis).
+- The block is above its budget of 1.6 M cells and 80 macros. Of the rules for area, only the packing of the resampler's prototype banks and the detector's reference lanes is built. The CORDIC copies in OMP's phasor generator, the arrays held in flops, the per-unit multiplier lanes and the CIC widths are unchanged. The register-slice and reset-release rules for the timing of the joined units are not built either.
+- The merge of host table writes is written twice, in `eu_rs_proto` and `eu_det_ref`. The resampler's packed banks use a second 2048x39 macro each for the 32 words of phase 64.
+- The new multipliers and the division of the widened claim and the WINDOW rule were not synthesized.
+- Files over 600 lines, counting comments and assertions (the package and the generated twiddle ROM aside): eu_regs, eu_omp, eu_dr_profile, eu_combiner, eu_dop_refine and eu_uam_rx.
+- Layout was run for `eu_ring_wr` only, before its burst protection changed, and the reduced configuration, the layout runs of the block and the gate-level runs are not built.
 
-Specification gaps and other notes:
-- DROP_PACKETS counts queue-full interrupt pulses, which also come from the detector's dropped preambles, and two drops in one cycle count once, because eu_job_seq has no drop output of its own. No test makes the detector drop a preamble or gives a ring write an error response, so those parts of the counts are not run at the top level. Saturation of the 32-bit counters is checked on narrow copies and by assertions.
-- A span or block aborted before its setup ends can carry the previous command's AXI error flag in its done, because the resampler's fetch and store are not started for it.
-- A job that ends with AXI_ERROR after every LLR write was refused still reports the LLR bytes it issued, and the t_pre reported for a NO_POSTAMBLE job is the detector's raw time. The specification does not define either field for those statuses.
+Other notes:
 - The first APB access after a core reset completes with up to two wait states while the reset synchronizer releases the block.
-- The `doppler_coarse` testbench repeats about 50 lines of the stimulus code of the `doppler_refine` testbench, which `doppler_trials` now shares, and `eu_dr_xmul` and `eu_dr_xpow` end in the same output-queue code. Test scripts repeat their start-up lines and parts of the bench helpers (`benchtest.py`, `topscene.py`, `toprefine.py` each read the transmitted bits and plant records).
+- Repeated code remains in a few test scripts (the two `dv/top/long` check scripts, check fragments of the refinement tests, the `post_*` settings, the common_fp check pair) and in the two ring loaders of `status_errors` and `status_queue`.
