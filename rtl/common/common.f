@@ -10,6 +10,7 @@ eu_fifo.sv
 eu_skid.sv
 eu_rr_arb.sv
 eu_async_fifo.sv
+eu_valid_pipe.sv
 eu_div.sv
 eu_umul.sv
 eu_cordic.sv

@@ -50,15 +50,13 @@ module eu_cordic #(
   // QUADRANT PRE-ROTATION
   // The nearest multiple of a quarter cycle is taken out exactly, which
   // leaves a residual within +-1/8 cycle for the micro-rotations.
-  inner_t               x_q      [Stages+1];
-  inner_t               y_q      [Stages+1];
-  angle_t               z_q      [Stages+1];
-  logic   [Latency-1:0] valid_q;
-  tag_t                 tag_q    [ Latency];
-  logic   [        1:0] quadrant;
-  angle_t               residual;
-  inner_t               x_wide;
-  inner_t               y_wide;
+  inner_t       x_q      [Stages+1];
+  inner_t       y_q      [Stages+1];
+  angle_t       z_q      [Stages+1];
+  logic   [1:0] quadrant;
+  angle_t       residual;
+  inner_t       x_wide;
+  inner_t       y_wide;
 
   assign quadrant = 2'((phase_i + 32'h2000_0000) >> 30);
   assign residual = angle_t'(phase_i - {quadrant, 30'd0});
@@ -131,28 +129,16 @@ module eu_cordic #(
   end
 
   // VALID AND TAG
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[Latency-2:0], valid_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    tag_q[0] <= tag_i;
-    for (int i = 1; i < Latency; i++) begin
-      tag_q[i] <= tag_q[i-1];
-    end
-  end
-
-  assign valid_o = valid_q[Latency-1];
-  assign tag_o   = tag_q[Latency-1];
-
-  // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o)
-  else $error("%m: result lost in the pipeline");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, Latency))
-  else $error("%m: result without an operand");
+  eu_valid_pipe #(
+      .Latency(Latency),
+      .tag_t  (tag_t)
+  ) u_valid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_i),
+      .tag_i  (tag_i),
+      .valid_o(valid_o),
+      .tag_o  (tag_o)
+  );
 
 endmodule

@@ -49,9 +49,6 @@ module eu_recip #(
     end
     return '0;
   endfunction
-
-  logic  [        Latency-1:0] valid_q;
-  tag_t                        tag_q                                                   [Latency];
   logic  [          Width-1:0] x_q;
   logic  [        LzWidth-1:0] lz_q;
   logic  [                3:0] zero_q;
@@ -61,9 +58,9 @@ module eu_recip #(
   logic  [      NormWidth-1:0] norm;
   logic  [      NormWidth-1:0] norm_q;
   logic  [                3:0] pow2_q;
-  logic  [     ShiftWidth-1:0] shift_q                                                 [      4];
+  logic  [     ShiftWidth-1:0] shift_q                                                 [4];
   logic  [      NormWidth-1:0] norm_top_q;
-  seed_t                       seed_q                                                  [      2];
+  seed_t                       seed_q                                                  [2];
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [      ProdWidth-1:0] prod;  // low bits fall below the 1.23 cut
   /* verilator lint_on UNUSEDSIGNAL */
@@ -143,28 +140,16 @@ module eu_recip #(
   end
 
   // VALID AND TAG
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[Latency-2:0], valid_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    tag_q[0] <= tag_i;
-    for (int i = 1; i < Latency; i++) begin
-      tag_q[i] <= tag_q[i-1];
-    end
-  end
-
-  assign valid_o = valid_q[Latency-1];
-  assign tag_o   = tag_q[Latency-1];
-
-  // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o)
-  else $error("%m: result lost in the pipeline");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, Latency))
-  else $error("%m: result without an operand");
+  eu_valid_pipe #(
+      .Latency(Latency),
+      .tag_t  (tag_t)
+  ) u_valid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_i),
+      .tag_i  (tag_i),
+      .valid_o(valid_o),
+      .tag_o  (tag_o)
+  );
 
 endmodule

@@ -6,5 +6,4 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/*"
 
 // The pipeline assertions look back the whole latency of the CORDIC and the
 // reciprocal square root, a shift register of about 20 bits in simulation only.
-lint_off -rule TICKCOUNT -file "*rtl/common/eu_cordic.sv"
-lint_off -rule TICKCOUNT -file "*rtl/common/eu_fp_rsqrt.sv"
+lint_off -rule TICKCOUNT -file "*rtl/common/eu_valid_pipe.sv"
