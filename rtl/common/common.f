@@ -6,6 +6,7 @@ eu_ram_sp_macro.sv
 eu_ram_1r1w_macro.sv
 eu_ram_sp.sv
 eu_ram_1r1w.sv
+eu_tbl_merge.sv
 eu_fifo.sv
 eu_skid.sv
 eu_rr_arb.sv

@@ -30,147 +30,44 @@ module eu_det_ref
   typedef logic [$clog2(Rams)-1:0] ram_t;  // table, then bank
   typedef logic [Lanes-1:0][LaneWidth-1:0] word_t;
 
-  typedef enum logic [1:0] {
-    LineEmpty,
-    LineWait,   // writes held, the old word not yet read
-    LineLoad,   // old word on the RAM's read data
-    LineClean   // line equals the word in its RAM
-  } line_e;
-
   // TABLE WRITE
   logic                 table_write;
   ram_t                 write_ram;
   row_t                 write_row;
   logic  [LaneLog2-1:0] write_lane;
-  logic                 same_line;
-  word_t                ram_rdata                                               [Rams];
+  word_t [    Rams-1:0] ram_rdata;
   word_t                merged;
-
-  line_e                line_state_q;
-  ram_t                 line_ram_q;
-  row_t                 line_row_q;
-  word_t                line_data_q;
-  logic  [   Lanes-1:0] line_mask_q;  // lanes written since the line was opened
+  logic                 port_en;
+  logic                 port_we;
+  ram_t                 port_ram;
+  row_t                 port_row;
 
   assign table_write = tbl_wr_i.valid && (tbl_wr_i.addr[13:HistLog2] == '0)
                        && (tbl_wr_i.table_id == TblPreamble || tbl_wr_i.table_id == TblPostamble);
   assign write_ram = {tbl_wr_i.table_id == TblPostamble, tbl_wr_i.bank};
   assign write_row = tbl_wr_i.addr[HistLog2-1:LaneLog2];
   assign write_lane = tbl_wr_i.addr[LaneLog2-1:0];
-  assign same_line = line_state_q != LineEmpty && write_ram == line_ram_q
-                     && write_row == line_row_q;
 
-  // The old word fills only the lanes that no write has touched since the line opened.
-  always_comb begin
-    merged = line_data_q;
-    if (line_state_q == LineLoad) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (!line_mask_q[lane]) begin
-          merged[lane] = ram_rdata[line_ram_q][lane];
-        end
-      end
-    end
-    if (table_write && same_line) begin
-      merged[write_lane] = tbl_wr_i.data[LaneWidth-1:0];
-    end
-  end
-
-  // MERGE PORT
-  // A line is read once and then written through on every write that hits it. A write to
-  // another word in the cycle that writes a line back waits one cycle in the line for its read.
-  logic port_en;
-  logic port_we;
-  ram_t port_ram;
-  row_t port_row;
-
-  always_comb begin
-    port_en  = 1'b0;
-    port_we  = 1'b0;
-    port_ram = line_ram_q;
-    port_row = line_row_q;
-    case (line_state_q)
-      LineWait: begin
-        port_en = 1'b1;
-      end
-      LineLoad: begin
-        port_en = 1'b1;
-        port_we = 1'b1;
-      end
-      default: begin
-        if (table_write) begin
-          port_en = 1'b1;
-          port_we = same_line;
-          if (!same_line) begin
-            port_ram = write_ram;
-            port_row = write_row;
-          end
-        end
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_state_q <= LineEmpty;
-      line_ram_q   <= '0;
-      line_row_q   <= '0;
-      line_mask_q  <= '0;
-    end else begin
-      case (line_state_q)
-        LineWait: begin
-          line_state_q <= LineLoad;
-          if (table_write && same_line) begin
-            line_mask_q[write_lane] <= 1'b1;
-          end
-        end
-        LineLoad: begin
-          if (table_write && !same_line) begin
-            line_state_q            <= LineWait;
-            line_ram_q              <= write_ram;
-            line_row_q              <= write_row;
-            line_mask_q             <= '0;
-            line_mask_q[write_lane] <= 1'b1;
-          end else begin
-            line_state_q <= LineClean;
-            line_mask_q  <= '0;
-          end
-        end
-        default: begin
-          if (table_write && !same_line) begin
-            line_state_q            <= LineLoad;
-            line_ram_q              <= write_ram;
-            line_row_q              <= write_row;
-            line_mask_q             <= '0;
-            line_mask_q[write_lane] <= 1'b1;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    case (line_state_q)
-      LineWait: begin
-        if (table_write && same_line) begin
-          line_data_q[write_lane] <= tbl_wr_i.data[LaneWidth-1:0];
-        end
-      end
-      LineLoad: begin
-        if (table_write && !same_line) begin
-          line_data_q[write_lane] <= tbl_wr_i.data[LaneWidth-1:0];
-        end else begin
-          line_data_q <= merged;
-        end
-      end
-      default: begin
-        if (table_write && same_line) begin
-          line_data_q <= merged;
-        end else if (table_write) begin
-          line_data_q[write_lane] <= tbl_wr_i.data[LaneWidth-1:0];
-        end
-      end
-    endcase
-  end
+  eu_tbl_merge #(
+      .Rams     (Rams),
+      .Lanes    (Lanes),
+      .LaneWidth(LaneWidth),
+      .RowWidth (RowLog2)
+  ) u_merge (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (table_write),
+      .write_ram_i (write_ram),
+      .write_row_i (write_row),
+      .write_lane_i(write_lane),
+      .write_data_i(tbl_wr_i.data[LaneWidth-1:0]),
+      .ram_rdata_i (ram_rdata),
+      .port_en_o   (port_en),
+      .port_we_o   (port_we),
+      .port_ram_o  (port_ram),
+      .port_row_o  (port_row),
+      .port_wdata_o(merged)
+  );
 
   // REFINEMENT READ ARBITRATION
   // A refinement read waits while the correlator or the merge port holds its RAM.
@@ -245,12 +142,6 @@ module eu_det_ref
   end
 
   // ASSERTIONS
-  // Register writes come at most every other cycle, so only a bench can break this.
-  three_words_in_a_row :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_write && line_state_q == LineWait |-> same_line)
-  else $error("three reference writes to three words in consecutive cycles");
-
   side_read_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       side_take |-> !(corr_read_i && corr_ram == side_ram) && !(port_en && port_ram == side_ram))
