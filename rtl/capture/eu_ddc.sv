@@ -488,41 +488,53 @@ module eu_ddc
     end
   end
 
-  // FIR LANES
-  logic    [    RamAddr-1:0] ram_waddr;
-  logic    [    RamAddr-1:0] ram_raddr;
-  logic                      clearing;
-  logic    [ChannelBits-1:0] fir_input_channel;
-  cplx16_t [   Channels-1:0] result_q;
+  // FIR HISTORY RAM
+  // The eight lanes share one RAM word, so the I and Q inputs of channels 0 to 6 wait in
+  // registers and each word is written with the input of channel 7.
+  logic    [    RamAddr-1:0]               ram_waddr;
+  logic    [    RamAddr-1:0]               ram_raddr;
+  logic                                    ram_write;
+  fir_t    [   Channels-1:0]               ram_wdata;
+  fir_t    [   Channels-1:0]               history_rdata;
+  fir_t    [            1:0][Channels-2:0] held_q;  // by I or Q, then channel
+  logic                                    clearing;
+  logic    [ StreamBits-1:0]               fir_input_stream;
+  logic    [ChannelBits-1:0]               fir_input_channel;
+  cplx16_t [   Channels-1:0]               result_q;
 
-  assign clearing          = (state_q == DdcClear);
+  assign clearing = (state_q == DdcClear);
+  assign fir_input_stream = fir_input_tag_q[StreamBits-1:0];
   assign fir_input_channel = fir_input_tag_q[StreamBits-1:1];
-  assign ram_waddr         = clearing ? clear_q : {fir_input_tag_q[0], write_slot_q};
-  assign ram_raddr         = {fir_quadrature, read_slot};
+  assign ram_waddr = clearing ? clear_q : {fir_input_tag_q[0], write_slot_q};
+  assign ram_raddr = {fir_quadrature, read_slot};
+  assign ram_write = clearing || (fir_input_valid_q && fir_input_channel == '1);
+  assign ram_wdata = clearing ? '0 : {fir_input_q, held_q[fir_input_tag_q[0]]};
 
+  always_ff @(posedge clk_i) begin
+    if (fir_input_valid_q && fir_input_channel != '1) begin
+      held_q[fir_input_tag_q[0]][fir_input_channel] <= fir_input_q;
+    end
+  end
+
+  eu_ram_1r1w #(
+      .Depth(RamDepth),
+      .Width(Channels * FirWidth)
+  ) u_history (
+      .clk_i  (clk_i),
+      .we_i   (ram_write),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .re_i   (fir_busy_q),
+      .raddr_i(ram_raddr),
+      .rdata_o(history_rdata)
+  );
+
+  // FIR LANES
   for (genvar lane = 0; lane < Channels; lane++) begin : g_lane
-    fir_t                          history_rdata;
     logic signed [           35:0] product;
     sum_t                          sum_q;
     sum_t                          sum_round;
-    logic                          lane_write;
     logic signed [SampleWidth-1:0] rounded;
-
-    assign lane_write = clearing
-                        || (fir_input_valid_q && (fir_input_channel == ChannelBits'(lane)));
-
-    eu_ram_1r1w #(
-        .Depth(RamDepth),
-        .Width(FirWidth)
-    ) u_history (
-        .clk_i  (clk_i),
-        .we_i   (lane_write),
-        .waddr_i(ram_waddr),
-        .wdata_i(clearing ? '0 : fir_input_q),
-        .re_i   (fir_busy_q),
-        .raddr_i(ram_raddr),
-        .rdata_o(history_rdata)
-    );
 
     assign sum_round = sum_q + sum_t'(1 << (OutShift - 1));
 
@@ -537,7 +549,7 @@ module eu_ddc
     end
 
     always_ff @(posedge clk_i) begin
-      product <= 36'(history_rdata) * 36'(read_tap_q);
+      product <= 36'(history_rdata[lane]) * 36'(read_tap_q);
       if (multiply_valid_q) begin
         sum_q <= multiply_first_q ? sum_t'(product) : sum_q + sum_t'(product);
       end
@@ -572,6 +584,12 @@ module eu_ddc
   // ASSERTIONS
   // Yosys reads no implications, so synthesis skips them.
 `ifndef SYNTHESIS
+  logic [StreamBits-1:0] previous_stream_q;  // stream of the last FIR input, all ones if none
+
+  always_ff @(posedge clk_i) begin
+    previous_stream_q <= fir_input_valid_q ? fir_input_stream : '1;
+  end
+
   no_fir_overlap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fir_start |-> !fir_busy_q)
   else $error("eu_ddc FIR job started while busy");
@@ -582,6 +600,10 @@ module eu_ddc
   slot_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_q <= slot_last)
   else $error("eu_ddc decimation slot past 2R - 1");
+  streams_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fir_input_valid_q && fir_input_stream != '0 |-> previous_stream_q == fir_input_stream - 1'b1)
+  else $error("eu_ddc FIR input streams out of order");
   history_not_overwritten :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fir_busy_q && fir_input_valid_q |-> write_slot_q != read_slot)
