@@ -937,7 +937,7 @@ and those rows were not run again for the later draw.
      - ``cfo_zp``
      - proved equivalent by eqy
    * - 26
-     - ``eu_cfo_feed.sv`` 487
+     - ``eu_cfo_feed.sv`` 520
      - data
      - ``cfo_zp``
      - killed

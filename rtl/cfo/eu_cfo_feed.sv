@@ -411,40 +411,73 @@ module eu_cfo_feed #(
       .tag_o  (rot_tag)
   );
 
+  // GUARD FOLD
+  // A ZP tail burst always reaches the rotator ahead of the head burst of its chunk, so the tail
+  // buffer holds v[m + N] when v[m] arrives. The head sample waits one register for the buffer's
+  // read, and the in-flight counts include that register.
+  logic                           fold_valid_q;
+  logic                           fold_tail_q;
+  logic                           fold_add_q;
+  logic                           fold_last_q;
+  logic signed [FftDataWidth-1:0] fold_x_q;
+  logic signed [FftDataWidth-1:0] fold_y_q;
+  cplx18_t                        tail_wdata;
+  cplx18_t                        tail_rdata;
+  cplx18_t                        fold_term;
+  zpoint_t                        zpoint;
+  logic                           z_push;
+  logic                           z_full;
+  logic                           z_empty;
+  logic                           z_pop;
+  zpoint_t                        z_head;
+
+  assign tail_wdata = '{re: rot_x, im: rot_y};
+
+  eu_ram_1r1w #(
+      .Depth(64),
+      .Width($bits(cplx18_t))
+  ) u_tail (
+      .clk_i  (clk_i),
+      .we_i   (rot_valid && rot_tag.tail),
+      .waddr_i(rot_tag.pos),
+      .wdata_i(tail_wdata),
+      .re_i   (rot_valid && rot_tag.fold),
+      .raddr_i(rot_tag.pos),
+      .rdata_o(tail_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fold_valid_q <= 1'b0;
+    end else begin
+      fold_valid_q <= rot_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fold_tail_q <= rot_tag.tail;
+    fold_add_q <= rot_tag.fold;
+    fold_last_q <= rot_tag.last;
+    fold_x_q <= rot_x;
+    fold_y_q <= rot_y;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_inflight_q <= '0;
       all_inflight_q  <= '0;
     end else begin
       head_inflight_q <= head_inflight_q + level_t'(sample_emit && !desc_head.tail)
-                         - level_t'(rot_valid && !rot_tag.tail);
-      all_inflight_q <= all_inflight_q + level_t'(sample_emit) - level_t'(rot_valid);
+                         - level_t'(fold_valid_q && !fold_tail_q);
+      all_inflight_q <= all_inflight_q + level_t'(sample_emit) - level_t'(fold_valid_q);
     end
   end
 
-  // GUARD FOLD
-  // A ZP tail burst always reaches the rotator ahead of the head burst of
-  // its chunk, so the tail buffer holds v[m + N] when v[m] arrives.
-  cplx18_t tail_q [64];
-  cplx18_t fold_term;
-  zpoint_t zpoint;
-  logic    z_push;
-  logic    z_full;
-  logic    z_empty;
-  logic    z_pop;
-  zpoint_t z_head;
-
-  always_ff @(posedge clk_i) begin
-    if (rot_valid && rot_tag.tail) begin
-      tail_q[rot_tag.pos] <= '{re: rot_x, im: rot_y};
-    end
-  end
-
-  assign fold_term       = rot_tag.fold ? tail_q[rot_tag.pos] : '0;
-  assign zpoint.point.re = rot_x + fold_term.re;
-  assign zpoint.point.im = rot_y + fold_term.im;
-  assign zpoint.last     = rot_tag.last;
-  assign z_push          = rot_valid && !rot_tag.tail && !drain_i;
+  assign fold_term       = fold_add_q ? tail_rdata : '0;
+  assign zpoint.point.re = fold_x_q + fold_term.re;
+  assign zpoint.point.im = fold_y_q + fold_term.im;
+  assign zpoint.last     = fold_last_q;
+  assign z_push          = fold_valid_q && !fold_tail_q && !drain_i;
 
   eu_fifo #(
       .Width ($bits(zpoint_t)),
@@ -514,6 +547,11 @@ module eu_cfo_feed #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(z_pop && (z_head.last != (in_count_q == points_end_q))))
   else $error("eu_cfo_feed: FFT input count and window end disagree");
+
+  a_tail_not_folded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(rot_valid && rot_tag.tail && rot_tag.fold))
+  else $error("eu_cfo_feed: ZP tail sample marked for a fold");
 
   a_z_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(z_push && z_full))
