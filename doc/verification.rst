@@ -872,7 +872,7 @@ and those rows were not run again for the later draw.
      - ``dma_ring``
      - killed
    * - 13
-     - ``eu_ddc.sv`` 544
+     - ``eu_ddc.sv`` 552
      - control
      - ``capture_ddc``
      - proved equivalent by eqy

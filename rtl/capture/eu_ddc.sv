@@ -409,23 +409,22 @@ module eu_ddc
 
   // FIR SCHEDULE
   // Each lane owns one channel and runs 32 taps of I, then 32 taps of Q.
-  logic [HistBits-1:0]           read_slot;
-  logic                          read_valid_q;
-  logic                          read_first_q;
-  logic                          read_last_q;
-  logic                          read_quadrature_q;
-  tap_t                          read_tap_q;
-  logic                          multiply_valid_q;
-  logic                          multiply_first_q;
-  logic                          multiply_last_q;
-  logic                          multiply_quadrature_q;
-  logic                          sum_valid_q;
-  logic                          sum_last_q;
-  logic                          sum_quadrature_q;
-  logic                          fir_done_q;
-  tap_t [         1:0][Taps-1:0] taps_q;
-  logic [ TapBits-1:0]           tap_index;
-  logic                          fir_quadrature;
+  logic [HistBits-1:0] read_slot;
+  logic                read_valid_q;
+  logic                read_first_q;
+  logic                read_last_q;
+  logic                read_quadrature_q;
+  tap_t                read_tap;
+  logic                multiply_valid_q;
+  logic                multiply_first_q;
+  logic                multiply_last_q;
+  logic                multiply_quadrature_q;
+  logic                sum_valid_q;
+  logic                sum_last_q;
+  logic                sum_quadrature_q;
+  logic                fir_done_q;
+  logic [ TapBits-1:0] tap_index;
+  logic                fir_quadrature;
 
   assign tap_index      = fir_count_q[TapBits-1:0];
   assign fir_quadrature = fir_count_q[TapBits];
@@ -459,7 +458,6 @@ module eu_ddc
     read_first_q          <= (tap_index == '0);
     read_last_q           <= (tap_index == '1);
     read_quadrature_q     <= fir_quadrature;
-    read_tap_q            <= taps_q[mode_i.fir_bank][tap_index];
     multiply_first_q      <= read_first_q;
     multiply_last_q       <= read_last_q;
     multiply_quadrature_q <= read_quadrature_q;
@@ -479,14 +477,24 @@ module eu_ddc
   assign read_slot = run_slot_q - HistBits'(tap_index);
 
   // TAP TABLE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      taps_q <= '0;
-    end else if (tbl_wr_i.valid && (tbl_wr_i.table_id == TblDdcFir)
-                 && (32'(tbl_wr_i.addr) < Taps)) begin
-      taps_q[tbl_wr_i.bank][tbl_wr_i.addr[TapBits-1:0]] <= tbl_wr_i.data[TapWidth-1:0];
-    end
-  end
+  // The taps are RAM and not cleared by a reset, so the host loads them before capture starts.
+  logic tap_write;
+
+  assign tap_write = tbl_wr_i.valid && (tbl_wr_i.table_id == TblDdcFir)
+                     && (32'(tbl_wr_i.addr) < Taps);
+
+  eu_ram_1r1w #(
+      .Depth(2 * Taps),
+      .Width(TapWidth)
+  ) u_taps (
+      .clk_i  (clk_i),
+      .we_i   (tap_write),
+      .waddr_i({tbl_wr_i.bank, tbl_wr_i.addr[TapBits-1:0]}),
+      .wdata_i(tbl_wr_i.data[TapWidth-1:0]),
+      .re_i   (fir_busy_q),
+      .raddr_i({mode_i.fir_bank, tap_index}),
+      .rdata_o(read_tap)
+  );
 
   // FIR HISTORY RAM
   // The eight lanes share one RAM word, so the I and Q inputs of channels 0 to 6 wait in
@@ -549,7 +557,7 @@ module eu_ddc
     end
 
     always_ff @(posedge clk_i) begin
-      product <= 36'(history_rdata[lane]) * 36'(read_tap_q);
+      product <= 36'(history_rdata[lane]) * 36'(read_tap);
       if (multiply_valid_q) begin
         sum_q <= multiply_first_q ? sum_t'(product) : sum_q + sum_t'(product);
       end
