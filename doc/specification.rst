@@ -664,13 +664,27 @@ baseband frame is produced and the index holds.
 Throughput
 """"""""""
 
-The sixteen real streams share one mixer multiplier and one CIC pipeline, one stream per cycle, so
-a frame takes 17 core cycles to issue. The FIR has eight lanes (one per channel, I then Q), each
-with its own 128-word history RAM, and spends 64 cycles per output. A frame that completes an FIR
-input pair waits until the previous output has started. The DDC therefore needs 17 core cycles per
-ADC frame for ``R >= 2`` and 65 cycles per pair of frames (33 per frame) for ``R = 1``, against
-about 860 core cycles per frame at the real clocks. The bit clock may run up to the core clock,
-and the limit of half the core clock comes from the event crossing, not from the DDC.
+The sixteen real streams share one mixer multiplier and one CIC pipeline, one stream per cycle, so a
+frame takes 17 core cycles to issue. The FIR has eight lanes (one per channel, I then Q) and spends
+64 cycles per output. A frame that completes an FIR input pair waits until the previous output has
+started. The DDC therefore needs 17 core cycles per ADC frame for ``R >= 2`` and 65 cycles per pair
+of frames (33 per frame) for ``R = 1``, against about 860 core cycles per frame at the real clocks.
+The bit clock may run up to the core clock, and the limit of half the core clock comes from the
+event crossing, not from the DDC.
+
+Storage
+"""""""
+
+The eight lanes share one eu_ram_1r1w history of 128 words of 144 bits, with channel c in bits
+18c + 17 to 18c. Words 0 to 63 hold the I inputs and words 64 to 127 the Q inputs. The inputs of
+channels 0 to 6 wait in registers, and each word is written in the cycle that brings the input of
+channel 7, so one write port is enough. A word is therefore complete before the FIR job that reads
+it can start.
+
+The taps of both banks are one eu_ram_1r1w of 64 x 18 bits, word 32 b + k for tap k of bank b. It
+is read in the same cycle as the history and is not cleared by a reset, so the host must load the
+taps of the selected bank before it enables capture. A tap written in the cycle it is read takes
+effect at the next read.
 
 Channel health
 ^^^^^^^^^^^^^^
@@ -1029,13 +1043,13 @@ Storage
 ^^^^^^^
 
 The history is eight eu_ram_1r1w banks of 512 x 32 bits, with the new sample written while the
-previous sample's passes still read. The cumulative energy is one eu_ram_sp of 4,096 x 44 bits.
-Each reference has two banks, and each bank is one eu_ram_sp of 512 x 128 bits, four RAMs in all.
-Word r of a bank holds the eight samples 8r to 8r + 7 that the correlator reads in one cycle, sample
-8r + l in bits 16l + 15 to 16l. A host write fills one 16-bit lane and is merged into its word by
-read-modify-write, in the same way and at the same rate as a write into the resampler's prototype
-banks (Resampler, Prototype and tap alignment). The register block refuses a write into a bank
-that the active set, a pending set or a job selects, so the merge never competes with the
+previous sample's passes still read. The cumulative energy is one eu_ram_sp of 4,096 x 44 bits. Each
+reference has two banks, and each bank is one eu_ram_sp of 512 x 128 bits, four RAMs in all. Word r
+of a bank holds the eight samples 8r to 8r + 7 that the correlator reads in one cycle, sample 8r + l
+in bits 16l + 15 to 16l. A host write fills one 16-bit lane and is merged into its word by
+read-modify-write in ``eu_tbl_merge``, the same module that merges writes into the resampler's
+prototype banks (Resampler, Prototype and tap alignment). The register block refuses a write into a
+bank that the active set, a pending set or a job selects, so the merge never competes with the
 correlator for a RAM.
 
 The postamble tracker writes its correlations into a circular eu_ram_1r1w of 128 x 74 bits, and
@@ -1619,15 +1633,15 @@ entry 64 ph + k sits in word floor((64 ph + k) / 2), in the low half for even k.
 of the job selects the bank that is read, and the tap's half of the word is selected after the
 read.
 
-A host table write fills half a word, so it is merged into the bank by read-modify-write. The
-merge keeps a copy of the word it last wrote, so a write into the other half of that word goes to
-the RAM at once. A write into any other word reads that word and writes the merged word in the
-next cycle. A write into yet another word that arrives in that next cycle is held while the port
-writes, and its word is read one cycle later, a cycle in which only a write into the held word can
-be taken. The merge therefore takes one write per cycle while the writes run through the table in
-order, and one write every other cycle in any order. The register block sends at most one table
-write every other cycle, because an APB transfer takes two cycles, and an assertion flags a stream
-that the merge cannot take.
+A host table write fills half a word, so it is merged into the bank by read-modify-write in
+``eu_tbl_merge``. The merge keeps a copy of the word it last wrote, so a write into the other half
+of that word goes to the RAM at once. A write into any other word reads that word and writes the
+merged word in the next cycle. A write into yet another word that arrives in that next cycle is held
+while the port writes, and its word is read one cycle later, a cycle in which only a write into the
+held word can be taken. The merge therefore takes one write per cycle while the writes run through
+the table in order, and one write every other cycle in any order. The register block sends at most
+one table write every other cycle, because an APB transfer takes two cycles, and an assertion flags
+a stream that the merge cannot take.
 
 The merge holds the port of the written bank for up to three cycles from a write, and a job's
 reads of its own bank cannot wait. The host must therefore write only a bank that no job uses.
@@ -2601,7 +2615,7 @@ Every evaluation reads N + Lg samples in ZP mode, rounded up to whole beats, and
 
 Each read burst is formed in registers in the cycle after the reader reaches its chunk, so AR and its credit check start from flops, and bursts leave at most every other cycle. A burst of 16 beats takes 64 cycles to unpack, so the gap never limits the reader.
 
-Four FIFOs are large enough for a register-file macro and are placed in RAM through eu_fifo's RAM option: the read beats (32 x 128 bits) and the rotated points (32 x 37 bits) in eu_cfo_feed, and the Y beats (32 x 128 bits) and pilot beats (24 x 144 bits) in eu_cfo_writer. The others hold at most 8 entries and stay in flops. The 64-entry ZP tail buffer also stays in flops, because the fold reads it in the cycle the head sample leaves the CORDIC.
+Four FIFOs are large enough for a register-file macro and are placed in RAM through eu_fifo's RAM option: the read beats (32 x 128 bits) and the rotated points (32 x 37 bits) in eu_cfo_feed, and the Y beats (32 x 128 bits) and pilot beats (24 x 144 bits) in eu_cfo_writer. The others hold at most 8 entries and stay in flops. The 64-entry ZP tail buffer (64 x 36 bits) is an eu_ram_1r1w. Its read returns one cycle after the head sample leaves the CORDIC, so the rotated sample waits in one register before the fold, and a point reaches the point FIFO one cycle later than it would from a buffer in flops. The in-flight counts that limit the reader include that register.
 
 Result bins are taken without waiting for any input or command handshake of the unit. During the demodulation pass out_ready falls only when the Y or pilot FIFO has fewer than two free beats, or the queue of pilot bursts has fewer than three free entries. Up to two pilots can still be in the pipeline when it falls, and at a run end each can close a beat and a burst.
 
@@ -3356,6 +3370,35 @@ word on a read of the address being written. The PDK's own Verilog of the 128x64
 regfiles has one-port pins, so we model them from their LEF and Liberty pins (``raddr_in``,
 ``ren_in``, ``rdata_out``, ``waddr_in``, ``wen_in``, ``wdata_in``, ``wmask_in``, ``rclk``,
 ``wclk``).
+
+``eu_tbl_merge`` merges host table writes of one lane into the wide words of one-port RAMs by
+read-modify-write, for the detector's reference banks and the resampler's prototype banks. It keeps
+the word it last wrote, so a write into another lane of that word goes to the RAM at once, and a
+write into any other word first reads it and writes the merged word in the next cycle. Its port
+takes precedence over every other client of the chosen RAM. The parameters are ``Rams``,
+``Lanes``, ``LaneWidth`` and ``RowWidth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``write_i``, ``write_ram_i``, ``write_row_i``, ``write_lane_i``, ``write_data_i``
+     - in
+     - one lane written by the host
+   * - ``ram_rdata_i``
+     - in
+     - read data of every RAM, one cycle after its access
+   * - ``port_en_o``, ``port_we_o``, ``port_ram_o``, ``port_row_o``
+     - out
+     - access of the merge port
+   * - ``port_wdata_o``
+     - out
+     - merged word to write
+
+Writes into three different words in consecutive cycles cannot be taken, and an assertion flags
+them.
 
 Queues and handshakes
 ^^^^^^^^^^^^^^^^^^^^^

@@ -129,6 +129,17 @@ The table below was measured by `make synth` on the RTL at the start of this rel
 | eu_ring_wr | 11,788 | 1,562 | 2 fakeregfile_128x64 | +1,150.3 | +2,174.4 |
 | eu_axi_mgr | 9,732 | 1,166 | | +135.9 | +2,228.2 |
 
+The modules whose arrays or table merge changed after that were synthesized alone, before and after the change, with `DESIGN=<module> NUM_CORES=1 bash syn/run_flow.sh synth` on a machine shared with test runs. The setup figure is the worst path at WC including the 1,200 ps port delays, and the flop-to-flop figure is the worst path between registers or macros.
+
+| module | cells before | cells after | macros before | macros after | setup WS before, after (ps) | flop to flop before, after (ps) |
+|---|---|---|---|---|---|---|
+| eu_ddc | 114,432 | 108,542 | 8 fakeregfile_128x64 | 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +181.8, +166.7 | +1,820.6, +1,746.7 |
+| eu_cfo_feed | 40,366 | 31,109 | 4 fakeregfile_32x46 | 4 fakeregfile_32x46, 1 fakeregfile_64x64 | +431.7, +418.4 | +1,926.6, +1,850.8 |
+| eu_det_ref | 5,839 | 6,032 | 8 fakeram_256x128 | 8 fakeram_256x128 | +274.7, +18.0 | +2,191.4, +2,155.9 |
+| eu_rs_proto | 1,405 | 1,324 | 4 fakeram7_2048x39 | 4 fakeram7_2048x39 | +1,297.7, +1,303.1 | +2,386.4, +2,381.9 |
+
+In eu_ddc the eight histories now share one RAM and the taps moved from flops into a RAM. In eu_cfo_feed the ZP tail buffer moved from flops into a RAM. eu_det_ref and eu_rs_proto take their merge from the shared `eu_tbl_merge`, which synthesis keeps as its own module. In eu_det_ref this lengthens the path from `tbl_wr_i` through the merge's port choice to `ref_rsp_o.ready`, which is timed with 1,200 ps of port delay on each side.
+
 The units of the start-of-release RTL add up to 1,827,042 cells and 278 macros. With the two packed units of this release in place of their earlier rows the sum is 1,836,043 cells and 192 macros, against a budget of 1.6 M cells and 80 macros. The linked block was not timed again for this table. The previous release's linked netlist gave 1.98 M cells and 354 macros, and its worst paths before placement were the unbuffered core reset (one cell driving 37,480 pins, -99,837 ps) and the table-write bus of eu_regs (-4,592 ps with the reset cut), which need the buffering of placement and the register slices that are not built yet.
 
 ## Known issues
@@ -170,8 +181,8 @@ Verification:
 
 Synthesis and style:
 - The whole block was not synthesized or timed on this release's RTL. `make synth` ran on the RTL at the start of this release, before the resampler and detector packing and the sequencer, ring writer and DMA changes (see Synthesis).
-- The block is above its budget of 1.6 M cells and 80 macros. Of the rules for area, only the packing of the resampler's prototype banks and the detector's reference lanes is built. The CORDIC copies in OMP's phasor generator, the arrays held in flops, the per-unit multiplier lanes and the CIC widths are unchanged. The register-slice and reset-release rules for the timing of the joined units are not built either.
-- The merge of host table writes is written twice, in `eu_rs_proto` and `eu_det_ref`. The resampler's packed banks use a second 2048x39 macro each for the 32 words of phase 64.
+- The block is above its budget of 1.6 M cells and 80 macros. Of the rules for area, only the packing of the resampler's prototype banks, the detector's reference lanes and the DDC's FIR histories is built, and the DDC's taps and the CFO unit's ZP tail buffer moved from flops into RAMs. The four DMA write buffers (16 x 144 bits each) are still held in flops. The wrappers' tiling rule would put each of them on four fakeregfile_32x46 macros, which are under the 4 kbit floor, and one RAM shared by the four streams needs an arbiter on its write port that is not built. The CORDIC copies in OMP's phasor generator, the per-unit multiplier lanes and the CIC widths are unchanged. The register-slice and reset-release rules for the timing of the joined units are not built either.
+- The resampler's packed banks use a second 2048x39 macro each for the 32 words of phase 64.
 - The new multipliers and the division of the widened claim and the WINDOW rule were not synthesized.
 - Files over 600 lines, counting comments and assertions (the package and the generated twiddle ROM aside): eu_regs, eu_omp, eu_dr_profile, eu_combiner, eu_dop_refine and eu_uam_rx.
 - Layout was run for `eu_ring_wr` only, before its burst protection changed, and the reduced configuration, the layout runs of the block and the gate-level runs are not built.
