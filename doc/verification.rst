@@ -803,6 +803,11 @@ Each file's test is the cheapest test of its unit that should catch a fault ther
 in ``scripts/mutants.py``). The outcomes of rows 1 to 32 below are those recorded in the table,
 and those rows were not run again for the later draw.
 
+Rows 13 and 26 moved with their lines when the DDC's histories and taps and the CFO unit's ZP tail
+buffer moved into RAMs. Row 26 was run again on the new code and ``cfo_zp`` killed it. The eqy
+proof of row 13 was started on the new eu_ddc and stopped unfinished, after 493 of its 20,236
+partitions had been proved in about five minutes.
+
 .. list-table::
    :header-rows: 1
 
