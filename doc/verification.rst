@@ -803,6 +803,11 @@ Each file's test is the cheapest test of its unit that should catch a fault ther
 in ``scripts/mutants.py``). The outcomes of rows 1 to 32 below are those recorded in the table,
 and those rows were not run again for the later draw.
 
+Rows 13 and 26 moved with their lines when the DDC's histories and taps and the CFO unit's ZP tail
+buffer moved into RAMs. Row 26 was run again on the new code and ``cfo_zp`` killed it. The eqy
+proof of row 13 was started on the new eu_ddc and stopped unfinished, after 493 of its 20,236
+partitions had been proved in about five minutes.
+
 .. list-table::
    :header-rows: 1
 
@@ -872,7 +877,7 @@ and those rows were not run again for the later draw.
      - ``dma_ring``
      - killed
    * - 13
-     - ``eu_ddc.sv`` 532
+     - ``eu_ddc.sv`` 552
      - control
      - ``capture_ddc``
      - proved equivalent by eqy
@@ -937,7 +942,7 @@ and those rows were not run again for the later draw.
      - ``cfo_zp``
      - proved equivalent by eqy
    * - 26
-     - ``eu_cfo_feed.sv`` 487
+     - ``eu_cfo_feed.sv`` 520
      - data
      - ``cfo_zp``
      - killed
