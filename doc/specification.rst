@@ -3001,6 +3001,9 @@ omp_dense      N 256, Dp 2, P 128, O 2, Lg 16 (33 atoms), S 32, eta        Fails
                                                                            within 1 dB (worst +0.11 dB), H at most
                                                                            -60.6 dB from the reference, but 12 blocks
                                                                            with a gain error above 2e-3 (worst 2.6e-2)
+omp_stop       pilots and noise words that eu_omp read in mode_change      40 channel blocks, all atoms and stops equal,
+               packet 0 and cp_modes seed 3 (N 256, Dp 4, P 56, O 2, S     E/T within 1.6e-3 of the reference, closest
+               14, eta 1.5), eu_fft                                        reference stop margin 0.0039
 =============  ==========================================================  =================================================
 
 Where the atoms agree, the design's error against the true channel lies within 0.02 dB of the
@@ -3094,9 +3097,11 @@ Known limits
 
 - omp_budget fails on seed 4 (N 8,192, Dp 4, O 4, S 32): 8.03 M cycles against a 7.17 M share,
   because transforms on port B do not overlap, as described above.
-- mode_change misses the 1 dB rule on one channel block. A double-precision OMP on the device's
-  own pilots and noise stops where the device does, so the difference lies in the OMP input, one
-  ADC frame off the model's decimation grid.
+- mode_change misses the 1 dB rule on two channel blocks of packet 0, one stopped an atom early
+  and one with two atoms ranked the other way round (correlation ratio 0.965). A double-precision
+  OMP on the device's own pilots and noise word stops where the device does in every traced
+  block, and the noise estimate carries no bias against the model's (mean -0.00%, standard
+  deviation 0.48%), so the difference lies in the OMP input.
 - The second context needs about 213 kbit of RAM against the 175 kbit in the budget.
 - omp_dense fails its gain limit of 2e-3 in 12 of 24 channel blocks (worst 2.6e-2), while its
   atoms, stops and H agree with the reference, as described above.

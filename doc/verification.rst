@@ -2275,6 +2275,96 @@ Weak points
 - The coverage configuration of ``dv/run_tests.py`` does not leave the testbench out. Its pattern ``*/dv/tb/*`` misses the paths Verilator records (``dv/top/bench/../../tb/eu_tb_env.sv``), so the coverage files also hold line and branch points of ``dv/tb`` and of Verilator's ``verilated_std.sv``. The cost is small all the same. We ran the ``lat_n256`` scene on coverage builds of the bench in pairs, both runs of a pair at once. With the test plan's cover points alone the run took 111.1 s of CPU, and with the lines as ``dv/run_tests.py --coverage`` asks for them 112.9 s. A second pair gave 98.4 s against 103.1 s for the lines of ``rtl/top`` with the testbench files left out.
 - ``benchtest.py`` repeats the bit reading and the plant record of ``topscene.py`` and ``toprefine.py``, which other bench tests use. The three should become one.
 
+OMP stop decisions at the top level
+-----------------------------------
+
+Several top-level tests lose one block-channel pair in the OMP response check, and in most of
+them the device takes one atom more or fewer than the model. We traced the stop decisions to
+find out whether the noise estimate or the residual energy of the device is biased against the
+model's. The loop stops when E falls below T = eta P sigma^2, so both operands were compared at
+every step.
+
+Trace
+~~~~~
+
+The shared bench built with ``-D OMP_TRACE`` writes ``omp_trace.txt``. For every channel block
+it holds the noise word, y_exp, the initial energy, the threshold and the P pilots that eu_omp
+read, and the energy after every atom. The reference run now also stores the model's pilots
+(Y / s at the pilot bins), its noise estimate and its residual energies in ``expected.npz`` and
+``expected.json``. ``dv/model/omptrace.py`` compares the two, after taking the model's pilots to
+the device's mantissa units with the best complex scale, because the rotation origins differ. It
+also runs a double-precision OMP on the device's own pilots and threshold, which separates the
+estimator's arithmetic from its inputs. We ran::
+
+    python3 dv/run_tests.py -D OMP_TRACE mode_change cp_modes
+    python3 dv/model/omptrace.py RUN_FOLDER
+
+Results
+~~~~~~~
+
+The figures are from ``mode_change`` (both packets, 40 pairs) and ``cp_modes`` seed 3 (64-QAM at
+22 dB, 16 pairs). The E/T comparison at the decision is made where the atoms agree up to it.
+
+==================================================  =====================  ======================
+Quantity                                            mode_change            cp_modes seed 3
+==================================================  =====================  ======================
+pairs that stop with the model                      39 of 40               7 of 16
+pairs that stop with an OMP on the device's inputs  40 of 40               16 of 16
+E against that OMP relative to E, mean and largest +2.8e-5, 4.4e-4        +8.6e-5, 1.8e-3
+noise against the model, mean and sd                -0.00%, 0.48%          +0.46%, 3.6%
+E/T at the decision against the model's             mean -0.6%, sd 1.8%,   mean -2.6%, sd 7.6%,
+                                                    largest 4.7%           largest 12%
+pilots against the model, share of P sigma^2        0.1% to 1.4%           3% to 11%
+==================================================  =====================  ======================
+
+Findings
+~~~~~~~~
+
+- The noise estimate is not biased. Over the 40 pairs of ``mode_change`` it differs from the
+  model's by -0.00% on average with a standard deviation of 0.48%, and its truncated mantissa
+  costs at most 2^-23.
+- The residual energy follows the double-precision OMP on the device's own inputs to 4.4e-4 in
+  ``mode_change`` and 1.8e-3 in ``cp_modes``, and that OMP stops where the device does in all
+  56 pairs. The stops that differ from the model's therefore come from the OMP inputs, that is
+  the pilots and null bins out of the device's DDC, resampler and FFT.
+- Those inputs differ at random. The device's pilots lie 0.1% to 1.4% of the noise energy away
+  from the model's in ``mode_change`` and 3% to 11% in the 64-QAM seed at 22 dB, where the
+  implementation noise counts for more. E/T falls by 0.1 to 0.3 per atom near the stop, so a
+  scatter of a few percent moves the decision whenever the model's E/T lies close to 1. Of the
+  ten pairs that stop differently, eight have the model's E/T within 4% of 1, and the other two
+  (0.94 and 1.11) are in the 64-QAM seed.
+- ``mode_change`` fails on two pairs of packet 0. In block 2, channel 2 the device stops after
+  seven atoms at E/T 0.981 where the model goes on at 1.024 (+1.07 dB). In block 2, channel 4
+  both take five atoms, but the model ranks atom 36 over atom 30 by a correlation ratio of 0.965
+  and the device ranks them the other way at 0.960 (+3.49 dB).
+- ``cp_modes`` seed 3 passed in this run (16 of 16 pairs within 1 dB) although nine pairs stop
+  differently, so whether it passes depends on where the near ties fall.
+- The estimator has one bias of its own, which is far too small to matter here. The QR unit
+  takes P as the squared norm of every atom, while the CORDIC phasors have a mean squared
+  magnitude about 2.3e-6 below 1.0 (mostly the rounding of the inverse gain, 318,375 against
+  318,375.43, found with a Python copy of eu_cordic). The energy removed per atom comes out low
+  by that share, so E ends high by about 2.3e-6 of ||y||^2. That is 4e-4 of T in the unit test
+  at 25 dB and 2e-5 to 2.5e-4 of T at the top level, a hundredth of the input scatter. We left
+  it, because it lies in eu_cordic and eu_omp_qr.
+
+``omp_stop`` replays the recorded inputs of ``mode_change`` packet 0 (seed 1) and of
+``cp_modes`` seed 3 (seed 2) on eu_omp with eu_fft. Every E/T must lie within 5e-3 of the
+double-precision reference on the same inputs while the atoms agree, and the design must stop
+where the reference does unless the reference's E/T lies within 5e-3 of 1. Atoms, gains and H
+are held to the limits of the other estimator tests. Both seeds pass, with the E/T of the design
+at most 4.3e-4 and 1.6e-3 from the reference, the figures of the top-level runs. With the
+threshold of the design raised by 0.38% (23'd41943 added to the mantissa of eta P in eu_omp, on
+a copy of the tree) both seeds fail at the first step of every channel block.
+
+Weak points
+~~~~~~~~~~~
+
+- Only ``mode_change`` and one seed of ``cp_modes`` were traced. ``ring_wrap``, ``post_missing``,
+  ``dop_scale`` and ``claim_edge_down`` were not run, and their known issues are taken to have
+  the same cause without a trace.
+- The source of the input scatter inside the front end (DDC, resampler or FFT rounding) was not
+  split further.
+
 Doppler scale trials
 --------------------
 

@@ -13,6 +13,7 @@ from hostfile import ConfigFile
 from regmap import (COMMIT_APPLIED, COMMIT_PENDING, TABLE_DDC_FIR, TABLE_MAP, TABLE_POSTAMBLE,
                     TABLE_PREAMBLE, TABLE_RS_PROTO, RegisterMap, fir_words,
                     map_words, mode_registers, proto_words, reference_words)
+from transmitter import qpsk_pilot
 
 RING_BASE = 0x0100_0000
 DESC_BASE = 0x0200_0000
@@ -366,6 +367,11 @@ def save_expected(setup, out, extra=None):
             setup.scene.packets[i].symbols[:, :, None] == 0, 1, setup.scene.packets[i].symbols[:, :, None])
         own = setup.modes[i] if setup.modes else mode
         meta["packets"][-1]["packet_fb"] = own.packet_fb
+        # OMP inputs and residual energies, for the stop comparison of omptrace.py
+        pilot_ref = qpsk_pilot(own.pilot_symbols())
+        arrays[f"omp_pilots_{i}"] = np.array([y[own.pilot_bins()] / pilot_ref[:, None] for y in r.y])
+        arrays[f"omp_noise_{i}"] = np.array(r.noise)
+        meta["packets"][-1]["omp_energy"] = r.omp_energy
         if own.stats_enable:
             for name, values in block_statistics(own, setup.bb, r).items():
                 arrays[f"stats_{name}_{i}"] = values

@@ -629,5 +629,45 @@ module tb;
     env.finish(reached && stimulus_ok && event_ok && settle_ok);
   endtask
 
+`ifdef OMP_TRACE
+  // OMP STOP TRACE
+  // Every context's noise word, threshold and energies, and the pilots it read, for the stop
+  // comparison of dv/model/omptrace.py. The pilots are read back from memory once the loader is
+  // done, which is before the demodulation pass of the next block in the slot can write them.
+  int omp_trace_fd;
+
+  initial omp_trace_fd = $fopen("omp_trace.txt", "w");
+
+  for (genvar c = 0; c < 2; c++) begin : g_omp_trace
+    always @(posedge env.clk) begin
+      if (env.dut.u_omp.g_ctx[c].u_ctx.threshold_valid_i) begin
+        int y_exp;
+        y_exp = int'($signed(env.dut.u_omp.g_ctx[c].u_ctx.info_o.y_exp));
+        $fwrite(omp_trace_fd, "start %0d %0d %0d %08h %0d %08h %08h %0d", env.dut.u_omp.cmd_q.tag,
+                env.dut.u_omp.cmd_q.blk, env.dut.u_omp.g_ctx[c].u_ctx.ch_o,
+                env.dut.u_omp.g_ctx[c].u_ctx.info_o.noise, y_exp,
+                env.dut.u_omp.g_ctx[c].u_ctx.energy_init_i,
+                env.dut.u_omp.g_ctx[c].u_ctx.threshold_i, env.dut.u_omp.pilots);
+        for (int p = 0; p < int'(env.dut.u_omp.pilots); p++) begin
+          logic [ 39:0] addr;
+          logic [127:0] word;
+          addr = env.dut.u_omp.ctx_pilot_base[c] + 40'(4 * p);
+          word = env.mem.read_word(addr);
+          $fwrite(omp_trace_fd, " %08h", word[32*addr[3:2]+:32]);
+        end
+        $fwrite(omp_trace_fd, "\n");
+      end
+      if (env.dut.u_omp.g_ctx[c].u_ctx.qr_done_i) begin
+        $fwrite(omp_trace_fd, "step %0d %0d %0d %0d %08h %0d\n", env.dut.u_omp.cmd_q.tag,
+                env.dut.u_omp.cmd_q.blk, env.dut.u_omp.g_ctx[c].u_ctx.ch_o,
+                env.dut.u_omp.g_ctx[c].u_ctx.new_atom_o, env.dut.u_omp.g_ctx[c].u_ctx.energy_i,
+                env.dut.u_omp.g_ctx[c].u_ctx.qr_dependent_i);
+      end
+    end
+  end
+
+  final $fclose(omp_trace_fd);
+`endif
+
   initial run_test();
 endmodule

@@ -383,3 +383,114 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
           f"{worst_margin:.2f} dB, worst gain error {worst_gain:.2e}, worst H against reference "
           f"{pair}, near ties {ties}")
     return failures
+
+
+def write_replay(builddir, case):
+    """Write cfg.txt, blk_<b>.txt and the reference for a recorded case: the mode and, per block
+    and channel, the noise word, y_exp and pilot mantissas that eu_omp read at the top level."""
+    out = pathlib.Path(builddir)
+    cfg = case["cfg"]
+    check_comb(cfg)
+    (out / "cfg.txt").write_text(" ".join(str(cfg[k]) for k in (
+        "n_log2", "dp_log2", "o_log2", "k0", "P", "lg", "s_max", "eta", "chan_mask", "blocks",
+        "cir_enable")) + "\n")
+    reference = []
+    for blk, block in enumerate(case["blocks"]):
+        lines = []
+        for ch in range(NUM_CH):
+            if not (cfg["chan_mask"] >> ch) & 1:
+                continue
+            entry = block[str(ch)]
+            lines.append(f"{entry['y_exp']} {entry['noise']}")
+            lines.extend(f"{re} {im}" for re, im in entry["pilots"])
+            y = np.array([re + 1j * im for re, im in entry["pilots"]])
+            sigma2 = bits_float(int(entry["noise"], 16)) * 2.0 ** (-2 * entry["y_exp"])
+            chosen, x, steps = reference_omp(y, sigma2, cfg)
+            h_ref = response(chosen, x, cfg) * 2.0 ** entry["y_exp"]
+            reference.append({
+                "blk": blk, "ch": ch, "y_exp": entry["y_exp"], "chosen": chosen,
+                "gains": [[v.real * 2.0 ** entry["y_exp"], v.imag * 2.0 ** entry["y_exp"]] for v in x],
+                "steps": steps, "h_ref": [[v.real, v.imag] for v in h_ref]})
+        (out / f"blk_{blk}.txt").write_text("\n".join(lines) + "\n")
+    (out / "ref.json").write_text(json.dumps({"cfg": cfg, "blocks": reference}))
+
+
+def check_stops(builddir, margin=5e-3, near_tie=0.98, gain_tol=2e-3, h_pair_db=-40.0):
+    """Stop decisions of a recorded case against the reference on the same inputs.
+
+    Every E/T of the design must lie within margin of the reference's while the atoms agree, and
+    the design must stop where the reference does unless the reference's E/T there lies within
+    margin of 1. Returns the number of failures."""
+    out = pathlib.Path(builddir)
+    ref = json.loads((out / "ref.json").read_text())
+    cfg = ref["cfg"]
+    blocks, _, cir, _ = read_outputs(builddir)
+    energies = read_energies(builddir)
+    failures, ties, worst, closest = 0, 0, 0.0, np.inf
+    for entry in ref["blocks"]:
+        key = (entry["blk"], entry["ch"])
+        steps, chosen = entry["steps"], entry["chosen"]
+        entries = [e[1:] for e in cir if e[0] == entry["blk"] and e[1] == entry["ch"]]
+        delays = [e[1] for e in entries]
+        trace = energies.get(key, [])
+        if key not in blocks or len(trace) != len(delays) + 1:
+            print(f"FAIL block {key}: {len(trace)} energy updates for {len(delays)} paths")
+            failures += 1
+            continue
+        same = 0
+        while same < min(len(delays), len(chosen)) and delays[same] == chosen[same]:
+            same += 1
+
+        # atoms
+        if same < min(len(delays), len(chosen)):
+            corr = steps[same]["corr"]
+            ratio = corr[delays[same]] / corr[chosen[same]]
+            if ratio >= near_tie:
+                ties += 1
+                print(f"near tie in block {key}: step {same}, atom {delays[same]} against "
+                      f"{chosen[same]}, ratio {ratio:.4f}")
+            else:
+                print(f"FAIL block {key}: atoms {delays} against {chosen}")
+                failures += 1
+            continue
+
+        # energies and the stop
+        for k, energy, threshold in trace[:same + 1]:
+            error = abs(energy / threshold - steps[k]["energy"] / steps[k]["threshold"])
+            worst = max(worst, error)
+            if error > margin:
+                print(f"FAIL block {key}: E/T after {k} atoms {energy / threshold:.5f} against "
+                      f"{steps[k]['energy'] / steps[k]['threshold']:.5f}")
+                failures += 1
+        decision = steps[same]["energy"] / steps[same]["threshold"]
+        closest = min(closest, abs(decision - 1.0))
+        if len(delays) != len(chosen):
+            if abs(decision - 1.0) < margin:
+                ties += 1
+                print(f"near tie in block {key}: stop after {len(delays)} against {len(chosen)}, "
+                      f"E/T {decision:.5f}")
+            else:
+                print(f"FAIL block {key}: stop after {len(delays)} atoms against {len(chosen)}, "
+                      f"E/T {trace[same][1] / trace[same][2]:.5f} against {decision:.5f}")
+                failures += 1
+            continue
+
+        # gains and H
+        if chosen:
+            ref_gains = np.array([g[0] + 1j * g[1] for g in entry["gains"]])
+            dut_gains = np.array([e[2] + 1j * e[3] for e in entries])
+            error = np.max(np.abs(dut_gains - ref_gains)) / np.max(np.abs(ref_gains))
+            if error > gain_tol:
+                print(f"FAIL block {key}: gain error {error:.2e} of the largest gain")
+                failures += 1
+            h_dut = np.array(blocks[key]["h"]) * 2.0 ** blocks[key]["h_exp"]
+            h_ref = np.array([v[0] + 1j * v[1] for v in entry["h_ref"]])
+            error = db(np.sum(np.abs(h_dut - h_ref) ** 2), np.sum(np.abs(h_ref) ** 2))
+            if error > h_pair_db:
+                print(f"FAIL block {key}: H over all bins {error:.1f} dB from the reference")
+                failures += 1
+        print(f"block {key}: {len(delays)} atoms as the reference, E/T at the stop "
+              f"{trace[-1][1] / trace[-1][2]:.5f} against {steps[-1]['energy'] / steps[-1]['threshold']:.5f}")
+    print(f"summary: {len(ref['blocks'])} channel blocks, worst E/T difference {worst:.2e}, "
+          f"closest reference stop margin {closest:.4f}, near ties {ties}")
+    return failures
