@@ -81,9 +81,6 @@ def compare(folder):
         mode = toptest.mode_from_params(params)
         channels = [c for c in range(8) if (mode.hydro_mask >> c) & 1]
         i = channels.index(ch)
-        if not -128 <= dev["y_exp"] < 128:
-            dev["y_exp"] = int(round(0.5 * np.log2(mode.omp_eta * mode.pilot_count * dev["noise"]
-                                                   / dev["threshold"])))
         scale = 2.0 ** (2 * dev["y_exp"])
         model_noise = expected[f"omp_noise_{index}"][blk][i] * BASEBAND_SCALE
         model_energy = np.array(meta["packets"][index]["omp_energy"][blk][i]) * BASEBAND_SCALE
@@ -138,9 +135,6 @@ def replay_case(folder):
         if job != tag:
             continue
         y_exp = dev["y_exp"]
-        if not -128 <= y_exp < 128:
-            y_exp = int(round(0.5 * np.log2(mode.omp_eta * mode.pilot_count * dev["noise"]
-                                            / dev["threshold"])))
         noise = struct.unpack("<I", struct.pack("<f", dev["noise"]))[0]
         blocks.setdefault(blk, {})[ch] = {
             "y_exp": y_exp, "noise": f"{noise:08x}",
