@@ -2302,20 +2302,23 @@ estimator's arithmetic from its inputs. We ran::
 Results
 ~~~~~~~
 
-The figures are from ``mode_change`` (both packets, 40 pairs) and ``cp_modes`` seed 3 (64-QAM at
-22 dB, 16 pairs). The E/T comparison at the decision is made where the atoms agree up to it.
+The figures are from ``mode_change`` (both packets, 40 pairs) and ``cp_modes`` (16 pairs a
+seed, seeds 1 and 2 at 15 dB together, seed 3 with 64-QAM at 22 dB). The E/T comparison at the
+decision is made where the atoms agree up to it. Relative figures are against the model, or
+against the double-precision OMP on the device's inputs where the row says so.
 
-==================================================  =====================  ======================
-Quantity                                            mode_change            cp_modes seed 3
-==================================================  =====================  ======================
-pairs that stop with the model                      39 of 40               7 of 16
-pairs that stop with an OMP on the device's inputs  40 of 40               16 of 16
-E against that OMP relative to E, mean and largest +2.8e-5, 4.4e-4        +8.6e-5, 1.8e-3
-noise against the model, mean and sd                -0.00%, 0.48%          +0.46%, 3.6%
-E/T at the decision against the model's             mean -0.6%, sd 1.8%,   mean -2.6%, sd 7.6%,
-                                                    largest 4.7%           largest 12%
-pilots against the model, share of P sigma^2        0.1% to 1.4%           3% to 11%
-==================================================  =====================  ======================
+====================================  =====================  =====================  ======================
+Quantity                              mode_change            cp_modes seeds 1, 2    cp_modes seed 3
+====================================  =====================  =====================  ======================
+pairs that stop with the model        39 of 40               30 of 32               7 of 16
+pairs that stop with an OMP on the    40 of 40               32 of 32               16 of 16
+device's inputs
+E against that OMP, mean and largest  +2.8e-5, 4.4e-4        +1.3e-5, 3.1e-4        +8.6e-5, 1.8e-3
+noise, mean and sd                    -0.00%, 0.48%          +0.08%, 0.35%          +0.46%, 3.6%
+E/T at the decision, mean and sd      -0.6%, 1.8%            -0.2%, 1.3%            -2.6%, 7.6%
+E/T at the decision, largest          4.7%                   3.6%                   12%
+pilots, share of P sigma^2            0.1% to 1.4%           0.04% to 0.6%          3% to 11%
+====================================  =====================  =====================  ======================
 
 Findings
 ~~~~~~~~
@@ -2325,20 +2328,21 @@ Findings
   costs at most 2^-23.
 - The residual energy follows the double-precision OMP on the device's own inputs to 4.4e-4 in
   ``mode_change`` and 1.8e-3 in ``cp_modes``, and that OMP stops where the device does in all
-  56 pairs. The stops that differ from the model's therefore come from the OMP inputs, that is
+  88 pairs. The stops that differ from the model's therefore come from the OMP inputs, that is
   the pilots and null bins out of the device's DDC, resampler and FFT.
 - Those inputs differ at random. The device's pilots lie 0.1% to 1.4% of the noise energy away
   from the model's in ``mode_change`` and 3% to 11% in the 64-QAM seed at 22 dB, where the
   implementation noise counts for more. E/T falls by 0.1 to 0.3 per atom near the stop, so a
   scatter of a few percent moves the decision whenever the model's E/T lies close to 1. Of the
-  ten pairs that stop differently, eight have the model's E/T within 4% of 1, and the other two
-  (0.94 and 1.11) are in the 64-QAM seed.
+  twelve pairs that stop differently, ten have the model's E/T within 4% of 1 (the two at 15 dB
+  at 1.0015 and 1.0108), and the other two (0.94 and 1.11) are in the 64-QAM seed.
 - ``mode_change`` fails on two pairs of packet 0. In block 2, channel 2 the device stops after
   seven atoms at E/T 0.981 where the model goes on at 1.024 (+1.07 dB). In block 2, channel 4
   both take five atoms, but the model ranks atom 36 over atom 30 by a correlation ratio of 0.965
   and the device ranks them the other way at 0.960 (+3.49 dB).
-- ``cp_modes`` seed 3 passed in this run (16 of 16 pairs within 1 dB) although nine pairs stop
-  differently, so whether it passes depends on where the near ties fall.
+- ``cp_modes`` passed all three seeds in both runs (16 of 16 pairs within 1 dB each), although
+  nine pairs of seed 3 stop differently, so whether seed 3 passes depends on where the near ties
+  fall. It already runs 64-QAM.
 - The estimator has one bias of its own, which is far too small to matter here. The QR unit
   takes P as the squared norm of every atom, while the CORDIC phasors have a mean squared
   magnitude about 2.3e-6 below 1.0 (mostly the rounding of the inverse gain, 318,375 against
@@ -2359,7 +2363,7 @@ a copy of the tree) both seeds fail at the first step of every channel block.
 Weak points
 ~~~~~~~~~~~
 
-- Only ``mode_change`` and one seed of ``cp_modes`` were traced. ``ring_wrap``, ``post_missing``,
+- Only ``mode_change`` and ``cp_modes`` were traced. ``ring_wrap``, ``post_missing``,
   ``dop_scale`` and ``claim_edge_down`` were not run, and their known issues are taken to have
   the same cause without a trace.
 - The source of the input scatter inside the front end (DDC, resampler or FFT rounding) was not
