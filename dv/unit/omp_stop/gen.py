@@ -9,5 +9,6 @@ import ompcase  # noqa: E402
 # mode_change and seed 3 of cp_modes (64-QAM at 22 dB).
 CASES = {"1": "mode_change.json", "2": "cp_64qam.json"}
 
-case = json.loads((pathlib.Path(__file__).resolve().parent / CASES[sys.argv[2]]).read_text())
+CASE_DIR = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / "omp_stop"
+case = json.loads((CASE_DIR / CASES[sys.argv[2]]).read_text())
 ompcase.write_replay(sys.argv[1], case)
