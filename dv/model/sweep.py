@@ -50,8 +50,12 @@ def point_modes(comb):
 
 
 def rtl_point(name, fc, bw, osr, n, lg, lpc, pilot_dp, omp_o, modulation, cp_mode, hydrophones,
-              scale, snr_db, nblk=1, ref_len=128, ring_log2=14):
-    """One RTL sweep point: the mode, the hydrophones in use and the plant's scale and SNR."""
+              scale, snr_db, nblk=1, ref_len=128, ring_log2=14, cfo_reach=1):
+    """One RTL sweep point: the mode, the hydrophones in use and the plant's scale and SNR.
+
+    cfo_reach is the half-width of the CFO grid in subcarriers. Above one subcarrier the grid
+    steps by half a subcarrier, the largest spacing allowed, and the search takes one more point
+    to end on the same bracket."""
     fb = bw * osr
     edge = n // 16 if osr == 2 else n // 8
     mode = modes.Mode(fc_hz=fc, cic_ratio=int(round(modes.FS_HZ / (2 * fb))), osr=osr, n=n, lg=lg,
@@ -59,6 +63,11 @@ def rtl_point(name, fc, bw, osr, n, lg, lpc, pilot_dp, omp_o, modulation, cp_mod
                       omp_o=omp_o, modulation=modulation, pre_len=ref_len, post_len=ref_len,
                       ring_log2=ring_log2, stats_enable=True, snap_enable=True)
     mode.s_max = min(32, mode.pilot_count // 4)
+    if cfo_reach > 1:
+        mode.cfo_step = 128
+        mode.cfo_count = 4 * cfo_reach + 1
+        mode.cfo_start = -256 * cfo_reach
+        mode.cfo_refine = 9
     mask = (1 << hydrophones) - 1
     mode.hydro_mask = mask
     mode.det_mask = mask
@@ -71,14 +80,17 @@ def rtl_points():
     plan appears at least once.
 
     A block at N 8,192 and B 4 kHz lasts 2 s, far beyond what the simulator can play, so N 8,192
-    runs at B 96 kHz and the smallest N at B 4 kHz."""
+    runs at B 96 kHz and the smallest N at B 4 kHz.
+
+    At fc/B = 35 the coarse scale can lie 4e-4 off the plant without the refinement pass, which
+    is 1.8 subcarriers of carrier at N 128, so those points search three subcarriers each way."""
     return [
         rtl_point("N128_B4k_osr2_fc10k_O1_bpsk_zp_h8", 10e3, 4e3, 2, 128, 16, 4, 2, 1, "bpsk",
                   False, 8, scale=0.01, snr_db=10.0),
         rtl_point("N128_B4k_osr4_fc140k_O2_64qam_cp_h4", 140e3, 4e3, 4, 128, 16, 4, 2, 2, "64qam",
-                  True, 4, scale=-0.005, snr_db=25.0),
+                  True, 4, scale=-0.005, snr_db=25.0, cfo_reach=3),
         rtl_point("N128_B4k_osr2_fc140k_O2_qpsk_cp_h8", 140e3, 4e3, 2, 128, 16, 4, 2, 2, "qpsk",
-                  True, 8, scale=0.0, snr_db=25.0),
+                  True, 8, scale=0.0, snr_db=25.0, cfo_reach=3),
         rtl_point("N256_B48k_osr2_fc60k_O2_qpsk_cp_h2", 60.5e3, 48e3, 2, 256, 32, 8, 2, 2, "qpsk",
                   True, 2, scale=0.0, snr_db=15.0, nblk=2),
         rtl_point("N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8", 40e3, 24e3, 4, 1024, 64, 8, 4, 4, "qpsk",

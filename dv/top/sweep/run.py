@@ -239,6 +239,7 @@ def main():
     model = build / BENCH.name / "obj" / "Vtb"
     if args.rebuild or not model.exists():
         log = build / BENCH.name / "build.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
         model, ok = run_tests.build_model(BENCH, build, [], 3600, False, log)
         if not ok:
             print(f"bench build failed, see {log}")
