@@ -223,6 +223,11 @@ def cic_response(freq_norm, ratio, order=CIC_ORDER):
     return np.abs(resp) ** order
 
 
+def cic_fine_gain(mode):
+    """Gain that cic_shift leaves when R^5 is not a power of two, which the FIR takes out."""
+    return 2.0 ** mode.cic_shift / mode.cic_ratio ** CIC_ORDER
+
+
 def design_ddc_fir(mode, taps=32):
     """FIR at 2 fb that decimates by 2 and flattens the CIC droop over the signal band."""
     rate = 2 * mode.fb
@@ -238,7 +243,7 @@ def design_ddc_fir(mode, taps=32):
     else:
         droop = np.ones_like(pass_grid)
     freqs = np.concatenate([pass_grid, stop_grid])
-    want = np.concatenate([1 / droop, np.zeros(64)])
+    want = np.concatenate([cic_fine_gain(mode) / droop, np.zeros(64)])
     weights = np.concatenate([np.ones(64), 100 * np.ones(64)])
     basis = 2 * np.cos(2 * np.pi * np.outer(freqs, np.arange(taps // 2) + 0.5))
     half, *_ = np.linalg.lstsq(basis * weights[:, None], want * weights, rcond=None)

@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy import signal
 
-from mode import BITS_PER_SYMBOL, CIC_ORDER, RS_PHASES
+from mode import BITS_PER_SYMBOL, CIC_ORDER, RS_PHASES, cic_fine_gain
 from transmitter import constellation, qpsk_pilot
 
 ADC_FULL_SCALE = 2.0 ** 23
@@ -13,7 +13,8 @@ TIME_FRAC = 256
 
 # DOWNCONVERSION
 def ddc(mode, adc):
-    """NCO mix, CIC and FIR decimation to complex baseband at fb, full scale 1.0."""
+    """NCO mix, CIC and FIR decimation to complex baseband at fb, full scale 1.0. The CIC keeps
+    the gain R^5 / 2^cic_shift of the device's shift, and the host taps correct it."""
     frames = adc.shape[0]
     phase = (np.arange(frames, dtype=np.uint64) * np.uint64(mode.nco_word)) & np.uint64(0xFFFFFFFF)
     lo = np.exp(-2j * np.pi * phase.astype(float) / 2 ** 32)
@@ -26,6 +27,7 @@ def ddc(mode, adc):
         for _ in range(CIC_ORDER - 1):
             kernel = np.convolve(kernel, box)
         mixed = signal.lfilter(kernel, 1.0, mixed, axis=0)[ratio - 1::ratio]
+        mixed /= cic_fine_gain(mode)
     fir = mode.tables["fir"]
     return signal.lfilter(fir, 1.0, mixed, axis=0)[1::2]
 
