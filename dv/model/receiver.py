@@ -53,6 +53,16 @@ def band_limited(values, positions, taps=32):
 
 
 def fine_peak(c, peak):
+    """Peak time in the detector's way: c(peak - 4) to c(peak + 4), zero outside the stream,
+    through the 8-tap fractional-delay taps at 1/16 sample, and the parabola in 1/256 sample."""
+    import refine
+    index = np.arange(peak - refine.SNAPSHOT, peak + refine.SNAPSHOT + 1)
+    inside = (index >= 0) & (index < len(c))
+    snapshot = np.where(inside, c[np.clip(index, 0, len(c) - 1)], 0)
+    return peak + refine.fine_offset(refine.fine_grid(snapshot[None, :])) / TIME_FRAC
+
+
+def band_limited_peak(c, peak):
     """Peak to 1/16 sample by band-limited interpolation, then a parabola on that grid."""
     offsets = np.arange(-FINE_STEPS, FINE_STEPS + 1) / FINE_STEPS
     mag = np.abs(band_limited(c, peak + offsets)) ** 2
@@ -434,4 +444,4 @@ def sweep_delay(mode, scale=2e-3):
     c, energy = correlate(dilated, ref)
     metric = np.abs(c) ** 2 / np.maximum(energy, 1e-300)
     peak = int(np.argmax(metric[:len(pad) - len(ref)]))
-    return (fine_peak(c, peak) - 64) / scale
+    return (band_limited_peak(c, peak) - 64) / scale
