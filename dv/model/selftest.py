@@ -112,6 +112,17 @@ def check_ddc(mode):
     report("DDC gain", abs(amplitude - 0.125) < 0.01, f"amplitude {amplitude:.4f} for a 0.25 tone")
 
 
+def check_fir_gain():
+    """The device's CIC keeps R^5 / 2^cic_shift, so the host taps must take it out at DC. The
+    least-squares droop fit alone leaves up to 0.06 dB there."""
+    worst = 0.0
+    for ratio in (2, 3, 5, 12, 24):
+        mode = modes.build_tables(modes.Mode(cic_ratio=ratio, fc_hz=40e3))
+        gain = np.sum(mode.tables["fir"]) * ratio ** modes.CIC_ORDER / 2 ** mode.cic_shift
+        worst = max(worst, abs(20 * np.log10(gain)))
+    report("DDC taps correct the CIC fine gain", worst < 0.1, f"worst DC gain {worst:.3f} dB")
+
+
 # DETECTOR FRACTIONAL PEAK
 def check_peak(mode, rng):
     ref = mode.tables["pre"]
@@ -238,6 +249,7 @@ def main():
     check_omp(mode, rng)
     check_llr(rng)
     check_ddc(mode)
+    check_fir_gain()
     check_peak(mode, rng)
     check_refinement(rng)
     check_refined_receive(rng)
