@@ -43,8 +43,8 @@ The model lives in ``dv/model``. It is packet-level and block-level, not cycle-l
 
 The model follows the specification in these points, because the RTL comparison depends on them:
 
-- The DDC is the fifth-order CIC (decimation phase R - 1) and the 32-tap FIR with the quantized host taps, in floating point.
-- The detector takes the largest normalized metric in the hold window after the first crossing, interpolates the complex correlation to 1/16 sample with a band-limited kernel and fits a parabola on that grid. Times are reference start positions.
+- The DDC is the fifth-order CIC (decimation phase R - 1) and the 32-tap FIR with the quantized host taps, in floating point. The CIC keeps the gain R^5 / 2^cic_shift that the shift leaves (0.949 at R 12 and 24), and the host taps correct it together with the droop.
+- The detector takes the largest normalized metric in the hold window after the first crossing, interpolates the nine complex correlations around the peak to 1/16 sample with the specified 8-tap taps (signed 2.14) and fits the specified parabola, rounded to 1/256 sample. Times are reference start positions. The host's sweep_delay is still found with a band-limited kernel, because it describes the reference and not the detector.
 - The scale is a = M / L_nom - 1, both peak times are corrected by sweep_delay·a, and the resampler places output n at t_pre + (d0 + OSR (n - Lpc))(1 + a), with the 65-phase prototype and linear interpolation between phases.
 - The residual CFO search evaluates the host grid, then a Fibonacci search on the 1/256-subcarrier lattice that starts from the grid best and evaluates at most cfo_refine points. Rotation restarts at every block window.
 - OMP runs in double precision with atoms at delays q / O, q = 0 to Lg O, and stops at S_max atoms or when the residual energy falls below eta P sigma^2. Noise variance is the mean null-bin energy per channel.
@@ -479,6 +479,11 @@ Both points at fc 140 kHz run at 25 dB per hydrophone. The plant's noise falls w
 an in-band SNR of 15 dB at 140 kHz and B 4 kHz leaves so much noise below the band that the ADC
 clipped 471 samples in the first run of the QPSK point, and the bench refused the run.
 
+The same points also search the residual CFO from -3 to +3 subcarriers (13 candidates 1/2
+subcarrier apart, 9 refinement points), because their coarse scale can lie 4e-4 off the plant,
+which is 1.8 subcarriers at fc 140 kHz and N 128. The other points keep the default grid of -1 to
++1 subcarrier (9 candidates, 8 refinement points).
+
 .. list-table::
    :header-rows: 1
 
@@ -612,6 +617,68 @@ OMP (4 of 4), but the model itself fails there, and the scales are 7.7e-5 apart.
 the fc 140 kHz points with hyperbolic references, the refinement pass and a lower ADC level, which
 is how ``dop_scale`` runs that carrier, so the misses may come from the references as much as from
 the device.
+
+Noise estimates at fc 140 kHz
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We traced the noise gap of the 64-QAM point to the CFO search and found no fault in the noise
+measure of either side. A rerun of the point (seed 1) on this tree, before any change below, gave
+device noise fields 8.1 to 10.3 dB above the model's, with the scale at -0.005402 against the
+model's -0.005306. The model run again on the same samples at the device's scale and t_pre chose
+the device's CFO offset exactly (-157/256) and came within 0.47 dB of its noise fields. The gap
+came from three causes.
+
+- Both coarse scales lie 3e-4 to 4e-4 off the plant, which leaves 1.4 to 1.8 subcarriers of
+  carrier, and the default grid with its refinement reaches only 1.25. The model ended at the
+  grid edge (-319/256) next to the null-energy minimum near -1.35 subcarriers, while the device,
+  0.43 subcarrier further out, fell into a shallow minimum at -0.61 with about 10 dB more null
+  energy. A scale difference inside the 1/16-sample timing limit is therefore enough to split
+  the results at fc/B = 35.
+- The model's detector interpolated its peaks with a 32-tap Kaiser kernel, where the
+  specification has the 8-tap grid and parabola of Fine timing. Run on the device's own baseband
+  (the ring dumped from the bench), the specified rule gives the device's peak times to 1/256
+  sample and its scale exactly at both fc 140 kHz and 40 kHz, and the old model kernel gives a
+  scale 9.3e-5 (140 kHz) and 6.1e-5 (40 kHz) away.
+- The device's baseband equals the model's DDC output times 0.9491 (residual 0.45 LSB rms, -62
+  dB) at R 12, which is R^5 / 2^cic_shift. The specification leaves that fine gain to the FIR
+  taps, and the model's host taps did not correct it, so every device noise field at R 12 lay
+  0.45 dB below the model's, and R 24 has the same ratio. This is the offset seen in the fc 40 kHz twin (-0.43 to -0.50 dB).
+
+The model now follows the specification in both points, and the fc 140 kHz points use the wider
+grid given with the points above. ``selftest.py`` checks the DC gain of the host taps against the
+CIC fine gain at R 2, 3, 5, 12 and 24 (within 0.1 dB, where the old taps gave up to 2.3 dB).
+After the changes we reran the 64-QAM point and its fc 40 kHz twin (same mode with fc 40 kHz),
+one job each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - noise, device against model
+     - post-EQ SNR, RTL / model
+     - OMP pairs within 1 dB
+     - LLR sign agreement, mean difference
+     - scale, RTL / model
+   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
+     - -0.05 to +0.33 dB
+     - 15.26 / 15.48 dB
+     - 1 of 4, worst +2.01 dB, missed
+     - 1.000 (147), 1.02 LSB
+     - -0.005402 / -0.005361
+   * - fc 40 kHz twin
+     - -0.10 to +0.19 dB
+     - 22.86 / 23.07 dB
+     - 4 of 4, worst +0.06 dB
+     - 1.000 (127), 0.48 LSB
+     - -0.004979 / -0.004990
+
+At fc 140 kHz the two scales are still 4.1e-5 apart, which moves the device's CFO offset to
+-454/256 against the model's -408/256 (grid index 2 against 3). The model's detector on the
+device's own samples gives the device's scale, so the rest comes from the double-precision
+baseband of the model on a peak that stays within 5% of its top over ±1 sample. Run at the
+device's scale, the model's noise fields lie within 0.13 dB of the device's. The OMP miss of this
+point remains, and we have not traced it. The QPSK point at fc 140 kHz and the other four points
+were not rerun after these changes.
 
 Cover points
 ------------
@@ -1109,7 +1176,7 @@ holds.
 Status
 ------
 
-- ``model_selftest`` passes its 24 checks.
+- ``model_selftest`` passes its 26 checks.
 - Thirteen top-level tests run in CI: ``smoke_regs`` on its own bench, and ``claim_edge_up``, ``cp_modes`` (three seeds), the status tests ``status_errors``, ``status_queue`` and ``ring_error``, ``dop_scale`` (seed 2), ``faults``, ``lat_n256``, ``mode_change``, ``refine_abort`` and ``reset_tdm`` on the shared bench. The others run in ``make regress`` and are named, each with its reason, in ``dv/regress_only.txt``. Before this release every top-level test except ``refine_worst`` ran in CI. In the last full run of that suite ``smoke_regs``, ``e2e_qpsk``, ``e2e_sv``, ``reset_tdm``, ``reset_core``, ``faults``, ``lat_n256``, ``guard_edge``, ``stats_snap``, ``cp_modes`` (all three seeds), ``omp_dense_dict``, ``post_equal``, ``faded_direct``, ``held_wrap``, ``refine_abort``, ``refine_early``, ``status_errors`` and ``status_queue`` passed. ``mode_change``, ``ring_wrap``, ``post_missing`` and ``dop_scale`` (seeds 1 and 2) miss OMP pairs, ``lat_long_short`` misses its latency and scale and ``bclk_real`` its scale, all listed in ``dv/known_issues.txt`` with their figures.
 - In ``e2e_qpsk`` the LLR signs agree with the model on every strong bit, the scale estimates are +0.005011 and +0.004995 against a plant of +0.005005, and the last LLR lands 234 k and 232 k cycles after the postamble event against 7.10 M cycles of air time.
 - The top-level tests pin the capture start, so the model decimates on the device's grid, and ``check_times`` compares t_pre and t_post with the model's job times (which carry the sweep-bias correction, as the completion does) to within a quarter of an ADC frame. With the DDC's phase taken from the frame count since the core reset, every pinned test lies on the grid.
@@ -1154,6 +1221,8 @@ reset or from the enable. ``gen.py`` writes 2R into ``grid.txt``.
 model differ by a whole number of baseband frames plus a bias of up to about 0.2 samples, of
 either sign, which is about the same at both references of a packet. We take it to come from the
 model's peak interpolator (a 32-tap Kaiser kernel, where the specification has an 8-tap one).
+The model now uses the specified kernel (see Noise estimates at fc 140 kHz), and of the tests
+below only ``lat_n256`` and ``cp_modes`` have been run since.
 The check therefore resolves a slip of one ADC frame (1/2R samples) and no finer, and fails when
 a time lies more than 1/4R samples from the grid. At R = 1, enabling capture one frame later than
 ``start_pinned`` does moved both times of a packet by half a sample, as it must.
