@@ -680,6 +680,27 @@ device's scale, the model's noise fields lie within 0.13 dB of the device's. The
 point remains, and we have not traced it. The QPSK point at fc 140 kHz and the other four points
 were not rerun after these changes.
 
+Of the CI tests we reran ``model_selftest``, ``lat_n256``, ``cp_modes`` (seeds 1 to 3) and
+``dop_scale`` (seed 2) on the changed model.
+
+- ``model_selftest`` and ``lat_n256`` pass. Both times of ``lat_n256`` now lie +1.0000 samples
+  from the model's, exactly one frame of the grid.
+- ``cp_modes`` seeds 2 and 3 pass. Seed 1 fails with 15 of 16 block-channel pairs within 1 dB of
+  the double-precision OMP (worst +1.46 dB). The model's scale is now the device's +0.004118
+  exactly. On the same device output the earlier model had +0.004097 and passed all 16 pairs, so
+  the earlier pass rested on a model that was 2.1e-5 off the device's scale. The case is listed
+  in ``dv/known_issues.txt``.
+- ``dop_scale`` seed 2 still fails as listed, now with 5 of 8 pairs (worst +3.02 dB). The
+  device's coarse ratio (-2.40e-5) equals the model's coarse estimate, and the refined interval
+  lies 0.0039 samples from the model's.
+
+In ``dop_scale`` seed 2 (a = 0) the device keeps the coarse interval after the pass. The
+floating-point pass of ``refine.py`` on the bench's samples, with the quantized taps and with
+exact ones, takes lag 0 at both ends with fine offsets of 0, and its fine grids are symmetric
+about the centre to 2e-4. Its refined interval is 1/256 sample (0.0039) below the coarse one. The
+method itself therefore returns the coarse interval within one step of the 1/256 grid, and the
+device's answer (both ends moved by +1/256) is the method's answer and not a fault of the device.
+
 Cover points
 ------------
 
@@ -1182,6 +1203,7 @@ Status
 - The top-level tests pin the capture start, so the model decimates on the device's grid, and ``check_times`` compares t_pre and t_post with the model's job times (which carry the sweep-bias correction, as the completion does) to within a quarter of an ADC frame. With the DDC's phase taken from the frame count since the core reset, every pinned test lies on the grid.
 - Every top-level test with signal stimulus takes it from the SystemVerilog signal models on the shared bench. Only the tests under ``dv/top/long`` still play ADC files written by the reference model.
 - The model sweep has been run on part of its points. The RTL sweep has run on its six points, and the two at fc 140 kHz miss (see RTL sweep).
+- The full CI run named above predates the model's specified fine timing and DDC fine gain. Since then only ``model_selftest``, ``lat_n256``, ``cp_modes`` and ``dop_scale`` seed 2 have been rerun, and ``cp_modes`` seed 1 now fails its OMP check (see Noise estimates at fc 140 kHz).
 
 Findings for the specification
 ------------------------------
@@ -1492,6 +1514,9 @@ Findings
   64-sample references, and -0.18 in the second mode of ``mode_change`` if its grid is one
   frame off like the first mode's, which lets that packet pass the grid check. We expect this to vanish once the model's peak interpolator follows the
   specified 8-tap kernel and parabola, and ``check_times`` can then be held to 1/16 sample.
+  The model now does, and ``lat_n256`` (seed 1) then lies exactly on the grid, both times
+  +1.0000 samples from the model's. The other tests of the list have not been rerun, and
+  ``check_times`` keeps its limit.
 - At R = 2 the pinned start leaves the peak times of the e2e mode 0.20 to 0.26 samples off the
   model's grid (``mode_change`` packet 0, ``guard_edge``, ``stats_snap``), close to one ADC frame
   of 0.25 samples. In the same mode ``e2e_qpsk``, whose capture enable falls on an arbitrary
