@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy import signal
 
-from mode import BITS_PER_SYMBOL, CIC_ORDER, RS_PHASES
+from mode import BITS_PER_SYMBOL, CIC_ORDER, RS_PHASES, cic_fine_gain
 from transmitter import constellation, qpsk_pilot
 
 ADC_FULL_SCALE = 2.0 ** 23
@@ -13,7 +13,8 @@ TIME_FRAC = 256
 
 # DOWNCONVERSION
 def ddc(mode, adc):
-    """NCO mix, CIC and FIR decimation to complex baseband at fb, full scale 1.0."""
+    """NCO mix, CIC and FIR decimation to complex baseband at fb, full scale 1.0. The CIC keeps
+    the gain R^5 / 2^cic_shift of the device's shift, and the host taps correct it."""
     frames = adc.shape[0]
     phase = (np.arange(frames, dtype=np.uint64) * np.uint64(mode.nco_word)) & np.uint64(0xFFFFFFFF)
     lo = np.exp(-2j * np.pi * phase.astype(float) / 2 ** 32)
@@ -26,6 +27,7 @@ def ddc(mode, adc):
         for _ in range(CIC_ORDER - 1):
             kernel = np.convolve(kernel, box)
         mixed = signal.lfilter(kernel, 1.0, mixed, axis=0)[ratio - 1::ratio]
+        mixed /= cic_fine_gain(mode)
     fir = mode.tables["fir"]
     return signal.lfilter(fir, 1.0, mixed, axis=0)[1::2]
 
@@ -51,6 +53,16 @@ def band_limited(values, positions, taps=32):
 
 
 def fine_peak(c, peak):
+    """Peak time in the detector's way: c(peak - 4) to c(peak + 4), zero outside the stream,
+    through the 8-tap fractional-delay taps at 1/16 sample, and the parabola in 1/256 sample."""
+    import refine
+    index = np.arange(peak - refine.SNAPSHOT, peak + refine.SNAPSHOT + 1)
+    inside = (index >= 0) & (index < len(c))
+    snapshot = np.where(inside, c[np.clip(index, 0, len(c) - 1)], 0)
+    return peak + refine.fine_offset(refine.fine_grid(snapshot[None, :])) / TIME_FRAC
+
+
+def band_limited_peak(c, peak):
     """Peak to 1/16 sample by band-limited interpolation, then a parabola on that grid."""
     offsets = np.arange(-FINE_STEPS, FINE_STEPS + 1) / FINE_STEPS
     mag = np.abs(band_limited(c, peak + offsets)) ** 2
@@ -432,4 +444,4 @@ def sweep_delay(mode, scale=2e-3):
     c, energy = correlate(dilated, ref)
     metric = np.abs(c) ** 2 / np.maximum(energy, 1e-300)
     peak = int(np.argmax(metric[:len(pad) - len(ref)]))
-    return (fine_peak(c, peak) - 64) / scale
+    return (band_limited_peak(c, peak) - 64) / scale
