@@ -23,105 +23,273 @@ module eu_omp_phasor #(
 
   typedef logic [PhaseWidth-1:0] phase_t;
 
-  localparam logic signed [CoefWidth-1:0] Unity = CoefWidth'(1 << 16);
+  localparam int unsigned Latency = 25;  // eu_omp_mac's PhasorLatency
+  localparam int unsigned SeedLane = 3;
+  localparam int unsigned Rotations = 24;
+  localparam int unsigned PerStage = 4;
+  localparam int unsigned Stages = Rotations / PerStage;
+  localparam int unsigned InnerFrac = 24;
+  localparam int unsigned InnerWidth = InnerFrac + 2;
+  localparam int unsigned StepFrac = 20;
+  localparam int unsigned StepWidth = StepFrac + 2;
+  localparam int unsigned OutFrac = 16;
+  localparam int unsigned Pad = Latency - 2 - 1 - Stages - 3;
 
-  // PILOT INDEX
-  logic index_valid_q;
-  phase_t index_q[Lanes];
-  phase_t delay_q;
-  logic [3:0] phase_log2_q;
-  tag_t index_tag_q;
+  typedef logic signed [InnerWidth-1:0] inner_t;
+  typedef logic signed [31:0] angle_t;
+  typedef logic signed [StepWidth-1:0] step_part_t;
+  typedef logic signed [2*StepWidth:0] wide_t;
+
+  typedef struct packed {
+    inner_t x;
+    inner_t y;
+    angle_t z;
+  } vector_t;
+
+  typedef struct packed {
+    step_part_t re;
+    step_part_t im;
+  } step_t;
+
+  // CONSTANTS
+  localparam real Pi = 3.14159265358979323846;
+
+  function automatic logic [Rotations-1:0][31:0] rotation_angles();
+    logic [Rotations-1:0][31:0] angles;
+    for (int unsigned step = 0; step < Rotations; step++) begin
+      angles[step] = 32'($rtoi($atan(2.0 ** (-1.0 * step)) / (2.0 * Pi) * 4294967296.0 + 0.5));
+    end
+    return angles;
+  endfunction
+
+  // The rotations start from 1/K instead of 1.0, so no gain multiply follows them.
+  function automatic inner_t start_length();
+    real gain;
+    gain = 1.0;
+    for (int unsigned step = 0; step < Rotations; step++) begin
+      gain = gain * $sqrt(1.0 + 2.0 ** (-2.0 * step));
+    end
+    return inner_t'($rtoi(2.0 ** InnerFrac / gain + 0.5));
+  endfunction
+
+  localparam logic [Rotations-1:0][31:0] Angles = rotation_angles();
+  localparam inner_t StartLength = start_length();
+
+  // ARITHMETIC
+  function automatic step_part_t round_inner(inner_t value);
+    return step_part_t'((value + inner_t'(1 << (InnerFrac - StepFrac - 1))) >>> (InnerFrac - StepFrac));
+  endfunction
+
+  function automatic wide_t round_wide(wide_t value, int unsigned shift);
+    return (value + (wide_t'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic step_t conjugate(step_t value);
+    return '{re: value.re, im: -value.im};
+  endfunction
+
+  function automatic step_t multiply_step(step_t a, step_t b);
+    wide_t re;
+    wide_t im;
+    re = wide_t'(a.re) * wide_t'(b.re) - wide_t'(a.im) * wide_t'(b.im);
+    im = wide_t'(a.re) * wide_t'(b.im) + wide_t'(a.im) * wide_t'(b.re);
+    return
+    '{re: step_part_t'(round_wide(re, StepFrac)), im: step_part_t'(round_wide(im, StepFrac))}
+    ;
+  endfunction
+
+  function automatic cplx_coef_t multiply_lane(step_t a, step_t b);
+    wide_t re;
+    wide_t im;
+    re = wide_t'(a.re) * wide_t'(b.re) - wide_t'(a.im) * wide_t'(b.im);
+    im = wide_t'(a.re) * wide_t'(b.im) + wide_t'(a.im) * wide_t'(b.re);
+    return
+    '{
+        re: coef_t'(round_wide(re, 2 * StepFrac - OutFrac)),
+        im: coef_t'(round_wide(im, 2 * StepFrac - OutFrac))
+    }
+    ;
+  endfunction
+
+  function automatic cplx_coef_t round_lane(step_t value);
+    localparam int unsigned Shift = StepFrac - OutFrac;
+    return
+    '{
+        re: coef_t'((value.re + step_part_t'(1 << (Shift - 1))) >>> Shift),
+        im: coef_t'((value.im + step_part_t'(1 << (Shift - 1))) >>> Shift)
+    }
+    ;
+  endfunction
+
+  // VALID AND TAG
+  logic [Latency-1:0] valid_q;
+  tag_t               tag_q   [Latency];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      index_valid_q <= 1'b0;
+      valid_q <= '0;
     end else begin
-      index_valid_q <= valid_i;
+      valid_q <= {valid_q[Latency-2:0], valid_i};
     end
   end
 
-  // Base of the group
+  always_ff @(posedge clk_i) begin
+    tag_q[0] <= tag_i;
+    for (int stage = 1; stage < Latency; stage++) begin
+      tag_q[stage] <= tag_q[stage-1];
+    end
+  end
+
+  assign valid_o = valid_q[Latency-1];
+  assign tag_o   = tag_q[Latency-1];
+
+  // PILOT INDEX
+  // Only the seed lane's index is formed. The other lanes differ from it by whole lane steps.
+  phase_t index_q;
+  phase_t lane_step_q;
+  phase_t delay_q;
+  logic [3:0] phase_log2_q;
+
   phase_t group_base;
   assign group_base = (group_i >= upper_group_i) ? upper_base_i : base_i;
 
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      index_q[lane] <= group_base + (phase_t'({group_i, 3'(lane)}) << step_log2_i);
-    end
+    index_q      <= group_base + (phase_t'({group_i, 3'(SeedLane)}) << step_log2_i);
+    lane_step_q  <= delay_i << step_log2_i;
     delay_q      <= delay_i;
     phase_log2_q <= phase_log2_i;
-    index_tag_q  <= tag_i;
   end
 
   // PHASE
-  logic phase_valid_q;
-  phase_t product_q[Lanes];
-  logic [3:0] product_log2_q;
-  tag_t phase_tag_q;
+  phase_t seed_phase_q[Pad+1];
+  phase_t step_phase_q[Pad+1];
+  logic [3:0] phase_log2_pipe_q[Pad+1];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_valid_q <= 1'b0;
-    end else begin
-      phase_valid_q <= index_valid_q;
+  always_ff @(posedge clk_i) begin
+    seed_phase_q[0]      <= phase_t'(index_q * delay_q);
+    step_phase_q[0]      <= lane_step_q;
+    phase_log2_pipe_q[0] <= phase_log2_q;
+    for (int stage = 1; stage <= Pad; stage++) begin
+      seed_phase_q[stage]      <= seed_phase_q[stage-1];
+      step_phase_q[stage]      <= step_phase_q[stage-1];
+      phase_log2_pipe_q[stage] <= phase_log2_pipe_q[stage-1];
+    end
+  end
+
+  // ROTATIONS
+  // Rotator 0 gives the seed lane's phasor and rotator 1 the phasor of one lane step.
+  logic [1:0][31:0] phase;
+  assign phase[0] = {seed_phase_q[Pad], 17'd0} << (PhaseWidth - 32'(phase_log2_pipe_q[Pad]));
+  assign phase[1] = {step_phase_q[Pad], 17'd0} << (PhaseWidth - 32'(phase_log2_pipe_q[Pad]));
+
+  vector_t vector_q [2] [Stages+1];
+  step_t   rotated_q[2];
+
+  for (genvar unit = 0; unit < 2; unit++) begin : g_rotator
+    logic [1:0] quadrant;
+    angle_t residual;
+    assign quadrant = 2'((phase[unit] + 32'h2000_0000) >> 30);
+    assign residual = angle_t'(phase[unit] - {quadrant, 30'd0});
+
+    always_ff @(posedge clk_i) begin
+      unique case (quadrant)
+        2'd0: vector_q[unit][0] <= '{x: StartLength, y: '0, z: residual};
+        2'd1: vector_q[unit][0] <= '{x: '0, y: StartLength, z: residual};
+        2'd2: vector_q[unit][0] <= '{x: -StartLength, y: '0, z: residual};
+        default: vector_q[unit][0] <= '{x: '0, y: -StartLength, z: residual};
+      endcase
+    end
+
+    // Each stage chains PerStage micro-rotations between its registers.
+    for (genvar step = 0; step < Rotations; step++) begin : g_step
+      localparam angle_t Angle = angle_t'(Angles[step]);
+      vector_t from;
+      vector_t to;
+
+      if (step % PerStage == 0) begin : g_from_register
+        assign from = vector_q[unit][step/PerStage];
+      end else begin : g_from_chain
+        assign from = g_step[step-1].to;
+      end
+
+      always_comb begin
+        to = from;
+        if (!from.z[31]) begin
+          to.x = from.x - (from.y >>> step);
+          to.y = from.y + (from.x >>> step);
+          to.z = from.z - Angle;
+        end else begin
+          to.x = from.x + (from.y >>> step);
+          to.y = from.y - (from.x >>> step);
+          to.z = from.z + Angle;
+        end
+      end
+
+      if (step % PerStage == PerStage - 1) begin : g_register
+        always_ff @(posedge clk_i) begin
+          vector_q[unit][(step+1)/PerStage] <= to;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      rotated_q[unit] <= '{
+          re: round_inner(g_step[Rotations-1].to.x),
+          im: round_inner(g_step[Rotations-1].to.y)
+      };
+    end
+  end
+
+  // LANE PRODUCTS
+  // Lane l is the seed times the step phasor to the power l - 3, a negative power being the
+  // conjugate of the positive one. No lane is more than two products from a rotator output.
+  step_t      seed;
+  step_t      step;
+  step_t      seed_q        [  2];
+  step_t      step_q;
+  step_t      step_square_q;
+  step_t      step_cube_q;
+  step_t      step_fourth_q;
+  cplx_coef_t level_one_q   [2:4];
+  cplx_coef_t level_two_q   [1:5];
+
+  assign seed = rotated_q[0];
+  assign step = rotated_q[1];
+
+  always_ff @(posedge clk_i) begin
+    seed_q[0]      <= seed;
+    step_q         <= step;
+    step_square_q  <= multiply_step(step, step);
+    level_one_q[2] <= multiply_lane(seed, conjugate(step));
+    level_one_q[3] <= round_lane(seed);
+    level_one_q[4] <= multiply_lane(seed, step);
+  end
+
+  always_ff @(posedge clk_i) begin
+    seed_q[1]      <= seed_q[0];
+    step_cube_q    <= multiply_step(step_square_q, step_q);
+    step_fourth_q  <= multiply_step(step_square_q, step_square_q);
+    level_two_q[1] <= multiply_lane(seed_q[0], conjugate(step_square_q));
+    level_two_q[5] <= multiply_lane(seed_q[0], step_square_q);
+    for (int lane = 2; lane <= 4; lane++) begin
+      level_two_q[lane] <= level_one_q[lane];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      product_q[lane] <= phase_t'(index_q[lane] * delay_q);
+    phasor_o[0] <= multiply_lane(seed_q[1], conjugate(step_cube_q));
+    phasor_o[6] <= multiply_lane(seed_q[1], step_cube_q);
+    phasor_o[7] <= multiply_lane(seed_q[1], step_fourth_q);
+    for (int lane = 1; lane <= 5; lane++) begin
+      phasor_o[lane] <= level_two_q[lane];
     end
-    product_log2_q <= phase_log2_q;
-    phase_tag_q    <= index_tag_q;
-  end
-
-  // ROTATION
-  // Lane 0 carries the valid and the tag for all eight.
-  logic [31:0] phase[Lanes];
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_phase
-    assign phase[lane] = {product_q[lane], 17'd0} << (PhaseWidth - 32'(product_log2_q));
-  end
-
-  eu_cordic #(
-      .Width(CoefWidth),
-      .tag_t(tag_t)
-  ) u_cordic_lead (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(phase_valid_q),
-      .x_i    (Unity),
-      .y_i    ('0),
-      .phase_i(phase[0]),
-      .tag_i  (phase_tag_q),
-      .valid_o(valid_o),
-      .x_o    (phasor_o[0].re),
-      .y_o    (phasor_o[0].im),
-      .tag_o  (tag_o)
-  );
-
-  for (genvar lane = 1; lane < Lanes; lane++) begin : g_lane
-    eu_cordic #(
-        .Width(CoefWidth),
-        .tag_t(logic)
-    ) u_cordic (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(phase_valid_q),
-        .x_i    (Unity),
-        .y_i    ('0),
-        .phase_i(phase[lane]),
-        .tag_i  (1'b0),
-        .valid_o(),
-        .x_o    (phasor_o[lane].re),
-        .y_o    (phasor_o[lane].im),
-        .tag_o  ()
-    );
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  localparam longint Unity2 = longint'(Unity) * longint'(Unity);
+  localparam longint Unity = longint'(1) << OutFrac;
+  localparam longint Unity2 = Unity * Unity;
+  localparam longint StepUnity2 = (longint'(1) << StepFrac) * (longint'(1) << StepFrac);
 
   int unsigned inflight_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -139,6 +307,35 @@ module eu_omp_phasor #(
   a_no_stray_output :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_o || (inflight_q != 0))
   else $error("phasor group without a request");
+
+  a_fixed_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o)
+  else $error("phasor group not out after %0d cycles", Latency);
+
+  // Every rotator must leave no more than its last micro-rotation angle unresolved. The angle
+  // constants are rounded, which allows one count per rotation beyond it.
+  localparam angle_t ResidualLimit = angle_t'(Angles[Rotations-1]) + angle_t'(Rotations);
+
+  for (genvar unit = 0; unit < 2; unit++) begin : g_assert_rotator
+    angle_t residual;
+    assign residual = vector_q[unit][Stages].z;
+
+    a_rotation_converged :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !valid_q[Latency-4] || (residual <= ResidualLimit && residual >= -ResidualLimit))
+    else $error("rotator %0d left residual angle %0d", unit, residual);
+  end
+
+  // The fourth power carries the largest share of the step phasor's error.
+  longint fourth_magnitude;
+  assign fourth_magnitude = longint'(step_fourth_q.re) * longint'(step_fourth_q.re) +
+      longint'(step_fourth_q.im) * longint'(step_fourth_q.im);
+
+  a_step_unit_magnitude :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !valid_q[Latency-2] || (fourth_magnitude > StepUnity2 - StepUnity2 / 16384 &&
+                            fourth_magnitude < StepUnity2 + StepUnity2 / 16384))
+  else $error("fourth power of the lane step off unity");
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_assert
     longint magnitude;
