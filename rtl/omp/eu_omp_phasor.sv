@@ -28,9 +28,9 @@ module eu_omp_phasor #(
   localparam int unsigned Rotations = 24;
   localparam int unsigned PerStage = 4;
   localparam int unsigned Stages = Rotations / PerStage;
-  localparam int unsigned InnerFrac = 24;
+  localparam int unsigned InnerFrac = 25;
   localparam int unsigned InnerWidth = InnerFrac + 2;
-  localparam int unsigned StepFrac = 20;
+  localparam int unsigned StepFrac = 21;
   localparam int unsigned StepWidth = StepFrac + 2;
   localparam int unsigned OutFrac = 16;
   localparam int unsigned Pad = Latency - 2 - 1 - Stages - 3;

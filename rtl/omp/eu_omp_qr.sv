@@ -65,8 +65,6 @@ module eu_omp_qr #(
 
   // REGISTER FILES
   cplx_float_t v_q[Contexts][Paths];  // Gram column, then gains
-  cplx_float_t zt_q[Contexts][Paths];  // projections over the diagonal
-  eu_float_t d2_q[Contexts][Paths];  // inverse squared diagonal
   cplx_float_t c_q[Contexts];
   eu_float_t dinv_q[Contexts];
   eu_float_t m_q[Contexts];
@@ -106,6 +104,35 @@ module eu_omp_qr #(
       .rdata_o(rt_rdata)
   );
 
+  // PROJECTIONS AND DIAGONALS
+  // zt and the inverse squared diagonal share one RAM, zt in the lower half. No operation reads
+  // both, and zt is read only as the accumulator and the diagonal only as operand b.
+  localparam int unsigned SideDepth = 2 * Contexts * Paths;
+
+  op_t                                 issue_op;
+  logic                                side_we;
+  logic        [$clog2(SideDepth)-1:0] side_waddr;
+  logic        [$clog2(SideDepth)-1:0] side_raddr;
+  cplx_float_t                         side_wdata;
+  cplx_float_t                         side_rdata;
+
+  assign issue_op = op[issue_ctx];
+  assign side_raddr = (issue_op.acc_sel == SrcZt) ? {1'b0, issue_ctx, issue_op.acc_idx} :
+      {1'b1, issue_ctx, issue_op.b_idx};
+
+  eu_ram_1r1w #(
+      .Depth(SideDepth),
+      .Width($bits(cplx_float_t))
+  ) u_side (
+      .clk_i  (clk_i),
+      .we_i   (side_we),
+      .waddr_i(side_waddr),
+      .wdata_i(side_wdata),
+      .re_i   (issue),
+      .raddr_i(side_raddr),
+      .rdata_o(side_rdata)
+  );
+
   // OPERANDS
   logic op_valid_q;
   logic op_ctx_q;
@@ -137,11 +164,11 @@ module eu_omp_qr #(
       SrcRt:   value = rt_rdata;
       SrcC:    value = c_q[ctx];
       SrcDinv: value.re = dinv_q[ctx];
-      SrcD2:   value.re = d2_q[ctx][idx];
+      SrcD2:   value.re = side_rdata.re;
       SrcM:    value.re = m_q[ctx];
       SrcE:    value.re = e_q[ctx];
       SrcDd:   value.re = dd_q[ctx];
-      SrcZt:   value = zt_q[ctx][idx];
+      SrcZt:   value = side_rdata;
       default: ;
     endcase
     return value;
@@ -271,6 +298,10 @@ module eu_omp_qr #(
   assign rt_waddr = {result_dst.ctx, result_dst.rt_addr};
   assign rt_wdata = result;
 
+  assign side_we    = writeback && (result_dst.sel inside {SrcZt, SrcD2});
+  assign side_waddr = {result_dst.sel == SrcD2, result_dst.ctx, result_dst.idx};
+  assign side_wdata = result;
+
   always_comb begin
     writeback_ctx = '0;
     writeback_ctx[result_dst.ctx] = writeback;
@@ -331,8 +362,6 @@ module eu_omp_qr #(
     if (writeback) begin
       unique case (result_dst.sel)
         SrcV:    v_q[result_dst.ctx][result_dst.idx] <= result;
-        SrcZt:   zt_q[result_dst.ctx][result_dst.idx] <= result;
-        SrcD2:   d2_q[result_dst.ctx][result_dst.idx] <= result.re;
         SrcM:    m_q[result_dst.ctx] <= result.re;
         SrcE:    e_q[result_dst.ctx] <= energy_next;
         SrcDd:   dd_q[result_dst.ctx] <= result.re;
@@ -385,6 +414,25 @@ module eu_omp_qr #(
   always_ff @(posedge clk_i) begin
     if (writeback && result_dst.sel == SrcE) energy_before[result_dst.ctx] <= e_q[result_dst.ctx];
   end
+
+  a_side_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !issue || !(issue_op.acc_sel == SrcZt && issue_op.b_sel == SrcD2))
+  else $error("operation reads zt and the diagonal together");
+
+  a_side_ports :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !issue || !(issue_op.a_sel inside {SrcZt, SrcD2} || issue_op.b_sel == SrcZt ||
+                issue_op.acc_sel == SrcD2))
+  else $error("zt or the diagonal read through another operand");
+
+  // The RAM is read in the issue cycle and returns the old word on a write to the same address.
+  // Every zt and diagonal entry is written at least one drain before an operation reads it.
+  a_side_written_before_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(issue && (issue_op.acc_sel == SrcZt || issue_op.b_sel == SrcD2) && side_we &&
+      side_waddr == side_raddr))
+  else $error("zt or diagonal entry read in the cycle of its write");
 
   for (genvar c = 0; c < Contexts; c++) begin : g_assert
     a_energy_never_increases :

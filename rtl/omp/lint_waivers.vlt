@@ -20,6 +20,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp_wr.sv" -match "*'wr_rsp_i'*"
 // Pass tags carry fields that only some stages use.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp_mac.sv" -match "*'total_tag_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp_qr.sv" -match "*'op_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp_qr.sv" -match "*'issue_op'*"
 // Bits below the rounding point, and the sign of values known to be positive.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp_pkg.sv" -match "*'scaled'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/omp/eu_omp_pkg.sv" -match "*'a'*"

@@ -9,8 +9,8 @@ module tb;
 
   localparam real Pi = 3.14159265358979323846;
   localparam real Unity = 65536.0;
-  localparam real WorstLimit = 1.05;  // LSB, complex error
-  localparam real RmsLimit = 0.443;  // LSB, complex error
+  localparam real WorstLimit = 1.0;  // LSB, complex error
+  localparam real RmsLimit = 0.44;  // LSB, complex error
   localparam int unsigned Latency = 25;
   localparam int unsigned Count = 40000;
 
@@ -133,7 +133,7 @@ module tb;
         if (error > worst) worst = error;
         if (error > WorstLimit) begin
           $error("group %0d lane %0d: (%0d, %0d) is %f LSB from the rotation", checked, lane,
-                 phasor[lane].re, phasor[lane].im, error);
+                 $signed(phasor[lane].re), $signed(phasor[lane].im), error);
           errors++;
         end
       end
