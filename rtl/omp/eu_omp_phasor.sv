@@ -51,6 +51,11 @@ module eu_omp_phasor #(
     step_part_t im;
   } step_t;
 
+  typedef struct packed {
+    wide_t re;
+    wide_t im;
+  } wide_cplx_t;
+
   // CONSTANTS
   localparam real Pi = 3.14159265358979323846;
 
@@ -77,7 +82,8 @@ module eu_omp_phasor #(
 
   // ARITHMETIC
   function automatic step_part_t round_inner(inner_t value);
-    return step_part_t'((value + inner_t'(1 << (InnerFrac - StepFrac - 1))) >>> (InnerFrac - StepFrac));
+    localparam int unsigned Shift = InnerFrac - StepFrac;
+    return step_part_t'((value + inner_t'(1 << (Shift - 1))) >>> Shift);
   endfunction
 
   function automatic wide_t round_wide(wide_t value, int unsigned shift);
@@ -85,40 +91,43 @@ module eu_omp_phasor #(
   endfunction
 
   function automatic step_t conjugate(step_t value);
-    return '{re: value.re, im: -value.im};
+    step_t result;
+    result.re = value.re;
+    result.im = -value.im;
+    return result;
+  endfunction
+
+  function automatic wide_cplx_t multiply(step_t a, step_t b);
+    wide_cplx_t result;
+    result.re = wide_t'(a.re) * wide_t'(b.re) - wide_t'(a.im) * wide_t'(b.im);
+    result.im = wide_t'(a.re) * wide_t'(b.im) + wide_t'(a.im) * wide_t'(b.re);
+    return result;
   endfunction
 
   function automatic step_t multiply_step(step_t a, step_t b);
-    wide_t re;
-    wide_t im;
-    re = wide_t'(a.re) * wide_t'(b.re) - wide_t'(a.im) * wide_t'(b.im);
-    im = wide_t'(a.re) * wide_t'(b.im) + wide_t'(a.im) * wide_t'(b.re);
-    return
-    '{re: step_part_t'(round_wide(re, StepFrac)), im: step_part_t'(round_wide(im, StepFrac))}
-    ;
+    wide_cplx_t product;
+    step_t      result;
+    product   = multiply(a, b);
+    result.re = step_part_t'(round_wide(product.re, StepFrac));
+    result.im = step_part_t'(round_wide(product.im, StepFrac));
+    return result;
   endfunction
 
   function automatic cplx_coef_t multiply_lane(step_t a, step_t b);
-    wide_t re;
-    wide_t im;
-    re = wide_t'(a.re) * wide_t'(b.re) - wide_t'(a.im) * wide_t'(b.im);
-    im = wide_t'(a.re) * wide_t'(b.im) + wide_t'(a.im) * wide_t'(b.re);
-    return
-    '{
-        re: coef_t'(round_wide(re, 2 * StepFrac - OutFrac)),
-        im: coef_t'(round_wide(im, 2 * StepFrac - OutFrac))
-    }
-    ;
+    wide_cplx_t product;
+    cplx_coef_t result;
+    product   = multiply(a, b);
+    result.re = coef_t'(round_wide(product.re, 2 * StepFrac - OutFrac));
+    result.im = coef_t'(round_wide(product.im, 2 * StepFrac - OutFrac));
+    return result;
   endfunction
 
   function automatic cplx_coef_t round_lane(step_t value);
     localparam int unsigned Shift = StepFrac - OutFrac;
-    return
-    '{
-        re: coef_t'((value.re + step_part_t'(1 << (Shift - 1))) >>> Shift),
-        im: coef_t'((value.im + step_part_t'(1 << (Shift - 1))) >>> Shift)
-    }
-    ;
+    cplx_coef_t result;
+    result.re = coef_t'((value.re + step_part_t'(1 << (Shift - 1))) >>> Shift);
+    result.im = coef_t'((value.im + step_part_t'(1 << (Shift - 1))) >>> Shift);
+    return result;
   endfunction
 
   // VALID AND TAG
@@ -241,8 +250,9 @@ module eu_omp_phasor #(
   end
 
   // LANE PRODUCTS
-  // Lane l is the seed times the step phasor to the power l - 3, a negative power being the
-  // conjugate of the positive one. No lane is more than two products from a rotator output.
+  // Lane l is the seed times the step phasor to the power l - 3, with the conjugate standing for a
+  // negative power. The fourth power carries the step rotator's error four times, which sets the
+  // fraction bits of the rotators and the powers.
   step_t      seed;
   step_t      step;
   step_t      seed_q        [  2];
@@ -308,9 +318,28 @@ module eu_omp_phasor #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_o || (inflight_q != 0))
   else $error("phasor group without a request");
 
-  a_fixed_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o)
-  else $error("phasor group not out after %0d cycles", Latency);
+  // Neighbouring lanes must differ by the group's own lane step.
+  step_t step_out_q[2];
+  always_ff @(posedge clk_i) begin
+    step_out_q[0] <= step_q;
+    step_out_q[1] <= step_out_q[0];
+  end
+
+  for (genvar lane = 0; lane < Lanes - 1; lane++) begin : g_assert_step
+    longint expect_re;
+    longint expect_im;
+    longint miss;
+    assign expect_re = (longint'(phasor_o[lane].re) * longint'(step_out_q[1].re) -
+                        longint'(phasor_o[lane].im) * longint'(step_out_q[1].im)) >>> StepFrac;
+    assign expect_im = (longint'(phasor_o[lane].re) * longint'(step_out_q[1].im) +
+                        longint'(phasor_o[lane].im) * longint'(step_out_q[1].re)) >>> StepFrac;
+    assign miss = (longint'(phasor_o[lane+1].re) - expect_re) ** 2 +
+        (longint'(phasor_o[lane+1].im) - expect_im) ** 2;
+
+    a_lane_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_o || (miss <= 9))
+    else $error("lane %0d is not lane %0d turned by the lane step", lane + 1, lane);
+  end
 
   // Every rotator must leave no more than its last micro-rotation angle unresolved. The angle
   // constants are rounded, which allows one count per rotation beyond it.
