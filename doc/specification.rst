@@ -2810,13 +2810,53 @@ have the same signs.
 The loop is also skipped entirely when ``|\|y|\|^2 < T`` or s_max is zero, and the channel then has
 no paths and an all-zero H.
 
-Phasors come from a generator of eight CORDIC lanes. Lane l of group m computes
-exp(+j 2 pi ((b + (8 m + l) s) d mod 2^W) / 2^W) with W = log2(O N). The pilot passes use
-s = Dp and b = k0, where the signed k0 is sign-extended to the 15-bit phase width. The H pass
-uses s = 1 with b = 0 for groups below N/16 and b = -N from there on, so bin k carries its
-signed subcarrier f (k for k < N/2, k - N above). The delay d is q_i - q_k for a Gram entry,
-q_k for the projection and -q_i for the residual and for H. Phasors are 18-bit with 1.0 at
-2^16.
+Lane l of group m carries the phasor exp(+j 2 pi ((b + (8 m + l) s) d mod 2^W) / 2^W) with
+W = log2(O N). The pilot passes use s = Dp and b = k0, where the signed k0 is sign-extended to
+the 15-bit phase width. The H pass uses s = 1 with b = 0 for groups below N/16 and b = -N from
+there on, so bin k carries its signed subcarrier f (k for k < N/2, k - N above). The delay d is
+q_i - q_k for a Gram entry, q_k for the projection and -q_i for the residual and for H.
+Phasors are 18-bit with 1.0 at 2^16.
+
+Phasor generator
+""""""""""""""""
+
+The lanes of a group step by the fixed angle s d, so eu_omp_phasor rotates only two phases per
+group, the phase of lane 3 (the seed) and the lane step s d. Lane l is then the seed times the
+step phasor to the power l - 3, and a negative power is taken as the conjugate of the positive
+one. The atom changes from one group to the next in the residual and H passes, so every group is
+seeded afresh and no error is carried from one group to the next.
+
+- Both rotators are CORDICs of 24 micro-rotations on 27-bit x and y with 1.0 at 2^25, four
+  micro-rotations to a pipeline stage. They start from the unit vector divided by the CORDIC
+  gain, so no gain multiply follows, and round their outputs to 23 bits with 1.0 at 2^21.
+- The squared, cubed and fourth powers of the step phasor are complex products rounded to
+  1.0 at 2^21. The lane products round to 18 bits with 1.0 at 2^16, and lane 3 is the rounded
+  seed.
+- Phasors leave 25 cycles after the request, the PhasorLatency that eu_omp_mac is built for. The
+  two phases wait 13 cycles in a delay line ahead of the rotators to make up that latency.
+
+The error of the step phasor grows with its power. With e the largest error of a rotator output
+and r that of one rounding to 2^-21 (2^-22 in each part), the fourth power is within 4e + 3r of
+its exact value, and lane 7 within 5e + 3r before its own rounding. Lane 0 takes the cube and is
+within 4e + 2r. Over all 2^15 phases e is 0.044 LSB of the 2^-16 output, and r is 0.022 LSB, so
+no lane is more than 0.29 LSB from exp(j theta) before the output rounding, which adds at most
+0.71 LSB. We take the following error budget for every phasor, as a complex distance in LSBs of
+2^-16.
+
+======================================  ==========  =============
+Phasor error (LSB of 2^-16)             Largest     rms
+======================================  ==========  =============
+Budget                                  1.0         0.44
+Bound from the widths above             0.99
+eu_cordic, Width 18, all 2^15 phases    1.05        0.443
+======================================  ==========  =============
+
+omp_phasor checks the budget against double-precision rotation on 40,000 random groups per seed,
+in runs of groups with one delay and phase width and in single groups that change them.
+The bound and the rotator error come from ``scripts/phasor_error.py``, a fixed-point model of
+the generator and of eu_cordic. In a one-off comparison outside the testbench, its lanes equalled
+the RTL's bit for bit in the first 3,000 groups of each omp_phasor seed. With one fraction bit fewer in the rotators and the products
+(1.0 at 2^24 and 2^20) the same bound is 1.26 LSB, above the budget.
 
 Two channels in flight
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -2923,7 +2963,7 @@ Arithmetic
 Quantity                      Format
 ============================  =====================================================
 y, r arrays                   18-bit I and Q, r saturated to 18 bits
-Phasors                       18-bit I and Q, 1.0 at 2^16, eu_cordic with 20 stages
+Phasors                       18-bit I and Q, 1.0 at 2^16, see Phasor generator
 Lane accumulators             40 bits, lane sum 44 bits
 Gram entries, projection      eu_float_t, converted from the lane sum with rounding
 R, 1/R[j][j]^2, z, x, E, T    eu_float_t, eu_fp_mul, eu_fp_add and eu_fp_rsqrt
@@ -2954,8 +2994,10 @@ Every run checks that the residual energy never increases, that no atom is chose
 chosen-bit vector per channel) and that every chosen atom lies within 0 to Lg O. A dependent
 atom must leave E unchanged and can never be the first atom. The argmax must end each transform
 with an atom inside the guard and off the chosen list, and its largest magnitude never falls
-within a transform. Every phasor has a squared magnitude within 1/256 of 1.0, and no phasor
-group leaves the generator without a request. No channel is claimed before the job stage is
+within a transform. Every phasor has a squared magnitude within 1/256 of 1.0, neighbouring lanes
+differ by their group's lane step to within 3 LSB, both rotators leave no more than their last
+micro-rotation angle unresolved, the fourth power of the lane step has a squared magnitude within
+2^-14 of 1.0, and no phasor group leaves the generator without a request. No channel is claimed before the job stage is
 ready, no shared unit is granted while busy, and only one context sends CIR entries at a time.
 The FFT command, AR and AW stay asserted until taken, no R beat or B response arrives without a
 burst, the H buffer never overflows, and a CIR entry does not change while it waits.
@@ -2983,25 +3025,34 @@ throughout (dictionary, true channel and H). The checks are:
 Test           Cases                                                       Result of the last run
 =============  ==========================================================  =================================================
 omp_behav      8 modes (N 256, 1,024 and 4,096, Dp 2 and 4, O 1, 2 and     96 channel blocks, all atoms equal, worst gain
-               4), 3 blocks of 4 channels, behavioral IFFT in the          error 1.4e-4, all H within 1 dB, H at most
-               testbench, one mode at 3 dB SNR that stops at 0 or 1 atom,  -71.1 dB from the reference
+               4), 3 blocks of 4 channels, behavioral IFFT in the          error 1.1e-4, all H within 1 dB, H at most
+               testbench, one mode at 3 dB SNR that stops at 0 or 1 atom,  -71.2 dB from the reference
                one mode with O N = 2^14
 omp_fft        4 modes on eu_fft, 2 blocks, 1 to 8 channels, one mode      32 channel blocks, all atoms equal, worst gain
                with the CIR output off                                     error 1.1e-4, all H within 1 dB, H at most
                                                                            -72.6 dB from the reference
 omp_abort      8 seeds, abort at a random cycle of block 1, SLVERR on the  76 channel blocks checked, all atoms equal,
                pilots of block 2, CIR ready 40%                            worst gain error 4.5e-5, all H within 1 dB
-omp_reset      4 seeds on eu_fft, core reset at a random cycle of block 1  32 channel blocks, all atoms equal, worst gain
-               and the next command in the first cycle after it            error 1.4e-4, all H within 1 dB
+omp_reset      4 seeds on eu_fft, core reset at a random cycle of block 1  32 channel blocks, 1 near tie at the stop (E/T
+               and the next command in the first cycle after it            0.9964), worst gain error 1.8e-4, all H within
+                                                                           1 dB
 omp_cycles     N 256, Dp 2, P 128, O 2, S 32 on 8 channels, eu_fft         8 channel blocks, 2 near ties (0.9995, 0.9994),
-                                                                           worst gain error 1.5e-4, all H within 1 dB
+                                                                           worst gain error 1.3e-4, all H within 1 dB
 omp_dense      N 256, Dp 2, P 128, O 2, Lg 16 (33 atoms), S 32, eta        Fails. 24 channel blocks, each stopped at a
-               1/256, 3 seeds at 25, 15 and 35 dB SNR, 2 blocks of 4       dependent atom after 19 to 21 atoms where the
-               channels, behavioral IFFT                                   reference stops, 1 near tie (0.9972), all H
-                                                                           within 1 dB (worst +0.11 dB), H at most
-                                                                           -60.6 dB from the reference, but 12 blocks
-                                                                           with a gain error above 2e-3 (worst 2.6e-2)
+               1/256, 3 seeds at 25, 15 and 35 dB SNR, 2 blocks of 4       dependent atom after 19 to 21 atoms, all H
+               channels, behavioral IFFT                                   within 1 dB (worst +0.07 dB), H at most
+                                                                           -62.8 dB from the reference, but 12 blocks
+                                                                           with a gain error above 2e-3 (worst 1.4e-2),
+                                                                           one block with its last two atoms swapped
+                                                                           and one that takes a 20th atom at the
+                                                                           dependence floor (a near tie)
+omp_phasor     eu_omp_phasor alone, 3 seeds of 40,000 groups, W 7 to 15,  Worst error 0.82 LSB, rms 0.40 LSB
+               lane step 2^0 to 2^3, against double-precision rotation
 =============  ==========================================================  =================================================
+
+The omp_abort row is from all eight seeds, run before the phasor generator took its present form.
+Seeds 1 to 4 on the present generator give 40 channel blocks, all atoms equal, worst gain error
+3.0e-5 and all H within 1 dB.
 
 Where the atoms agree, the design's error against the true channel lies within 0.02 dB of the
 reference's, and the design's H differs from the reference H by -70 dB or less over all N bins
@@ -3012,8 +3063,18 @@ in their error against the true channel, in omp_budget).
 The gain errors of omp_dense come from the conditioning of the chosen atoms. When the pursuit
 stops, the chosen atoms of that test have condition numbers up to 68 (NumPy, on the reference's
 atoms), against 5.3 in omp_cycles. Gain vectors that differ along the weakest directions of such
-a set give nearly the same H. The design's H therefore agrees with the reference to -60 dB over
-all bins, while single gains differ by up to 2.6% of the largest gain and fail the 2e-3 limit.
+a set give nearly the same H. The design's H therefore agrees with the reference to -62 dB over
+all bins, while single gains differ by up to 1.4% of the largest gain and fail the 2e-3 limit.
+
+With the eight eu_cordic lanes, every omp_dense block stopped at the reference's atom, with a
+worst gain error of 2.6e-2. The present phasors round differently, and at the end of a pursuit
+in this dictionary that is enough to change a choice. In seed 2 block (0, 4) the design takes
+atoms 1 and 31 as the last two in the other order (the reference's correlation of atom 1 at step
+19 is 0.89 of the largest), and in seed 3 block (0, 2) it takes a 20th atom that the reference
+finds at an orthogonal share of 0.0020, within a factor of two of the 2^-8 floor. Both blocks
+keep H within 1 dB, and the second lies 1.8 dB closer to the true channel than the reference.
+The same tree with the earlier eu_omp_qr, whose zt and diagonals were in flops, gave the same
+omp_dense output line for line.
 
 omp_reset and the sparse tests can still miss the 95% rule through a near tie. A seed holds few
 channel blocks, so one tie that leaves H 2 to 3 dB further from the true channel fails the seed.
@@ -3069,6 +3130,7 @@ Array                                  Shape           Bits
 y, per context                         256 x 288       73,728
 r, per context                         256 x 288       73,728
 R above the diagonal, both contexts    2,048 x 64      131,072
+zt and 1/R[j][j]^2, both contexts      128 x 64        8,192
 H buffer of the writer                 16 x 256        4,096
 =====================================  ==============  ==========
 
@@ -3076,18 +3138,25 @@ The H buffer of the writer is placed in RAM through eu_fifo's RAM option, becaus
 default keeps exactly 4,096 bits in flops. The four-word buffer of eu_omp_corr (1,152 bits)
 stays in flops, since a macro of that depth would be mostly empty.
 
-The second context adds 212,992 bits of RAM: its y and r arrays and its 1,024 rows of R. This is
-more than the 175 kbit that the architecture's RAM budget holds for it. R is stored as a full 32 by
-32 array per context, and storing the 496 entries above the diagonal alone would bring the second
-context down to 179,200 bits, at the cost of a computed row offset. The per-context QR register
-files (Gram column and gains, projections, inverse squared diagonal) are 5,120 flip-flops a
-context, and the fixed-point gains and atom list another 1,600.
+The second context adds 217,088 bits of RAM: its y and r arrays, its 1,024 rows of R and its half
+of the zt and diagonal RAM. This is more than the 175 kbit that the architecture's RAM budget
+holds for it. R is stored as a full 32 by 32 array per context, and storing the 496 entries above the diagonal alone would bring the second
+context down to 183,296 bits, at the cost of a computed row offset. The per-context QR register
+files (Gram column and gains, projections, inverse squared diagonal) hold 5,120 bits a context,
+and the fixed-point gains and atom list another 1,600 flip-flops.
 
-The QR register files stay in flops. Over both contexts the Gram column and gains and the
-projections hold 4,096 bits each and the inverse squared diagonal 2,048 bits, so none of them is
-above the 4,096 bits past which an array is placed behind a RAM wrapper. The Gram column and
-gains are also read by two operands of one operation and by both gain outputs in the same cycle,
-more than the one read port of a RAM wrapper gives.
+The projections zt and the inverse squared diagonals of both contexts share one eu_ram_1r1w of
+128 by 64 bits (one fakeregfile_128x64), with zt in the lower half and the diagonals in the
+upper half, where 32 bits of each word are used. No operation reads both, zt being only an accumulator and
+the diagonal only operand b, so the one read port serves every operation. The read is made in
+the issue cycle, as for R, and returns the old word on a write to the same address. Every entry
+is written at least one drain before an operation reads it, which an assertion checks, so the
+sequencer's ages are unchanged.
+
+The Gram column and gains (4,096 bits over both contexts) stay in flops. One operation of a
+forward or back substitution reads them as operand b and as the accumulator, both gain outputs
+read them in the same cycle, and the MAC sums and the writeback can write them in the same
+cycle, which is more ports than a register-file macro has.
 
 Known limits
 ^^^^^^^^^^^^
@@ -3097,7 +3166,7 @@ Known limits
 - mode_change misses the 1 dB rule on one channel block. A double-precision OMP on the device's
   own pilots and noise stops where the device does, so the difference lies in the OMP input, one
   ADC frame off the model's decimation grid.
-- The second context needs about 213 kbit of RAM against the 175 kbit in the budget.
+- The second context needs about 217 kbit of RAM against the 175 kbit in the budget.
 - omp_dense fails its gain limit of 2e-3 in 12 of 24 channel blocks (worst 2.6e-2), while its
   atoms, stops and H agree with the reference, as described above.
 

@@ -133,7 +133,7 @@ module tb;
         if (error > worst) worst = error;
         if (error > WorstLimit) begin
           $error("group %0d lane %0d: (%0d, %0d) is %f LSB from the rotation", checked, lane,
-                 $signed(phasor[lane].re), $signed(phasor[lane].im), error);
+                 int'(phasor[lane].re), int'(phasor[lane].im), error);
           errors++;
         end
       end

@@ -152,9 +152,9 @@ Ring writer and drops:
 
 OMP and accuracy:
 - OMP response at the stop threshold: several top-level packets miss the 1 dB rule on one block-channel pair where the device stops one atom before or after the double-precision OMP, and a packet of 8 or 16 pairs allows no miss under the 95% rule. The tests and their figures are in `dv/known_issues.txt`. The cause was not investigated further in this release.
-- `omp_dense`: in the 33-atom dictionary the device stops at the same atom as a double-precision reference with the same dependent-atom rule, with H within 1 dB everywhere, but 12 of 24 channel blocks have gains further than 2e-3 from the reference, because the chosen atoms are badly conditioned (up to 68).
+- `omp_dense`: in the 33-atom dictionary 12 of 24 channel blocks have gains further than 2e-3 from a double-precision reference with the same dependent-atom rule, because the chosen atoms are badly conditioned (up to 68). With the two-rotator phasor generator two blocks also part from the reference in the last steps of the pursuit (two atoms swapped, and a 20th atom at the dependence floor), with H within 1 dB in every block.
 - `omp_budget` seed 4: OMP takes 8.03 M cycles at N 8,192, Dp 4, O 4, S 32 against a 7.17 M share, because OMP's FFT client port carries one transform at a time from first input to last output.
-- OMP's second channel adds 213 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its small arrays (none above 4,096 bits) in flops.
+- OMP's second channel adds 217 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its Gram column and gains (4,096 bits) in flops, because they need more ports than a register-file macro has.
 - `bclk_real`: on its fading channel the device's scale is 8.8e-5 from the model's and 3.5e-4 from the plant's. The model's own estimate is 2.6e-4 from the plant there.
 - `lat_long_short`: a one-block packet queued at once behind a four-block packet completes 1.24 M cycles after its postamble against 0.83 M of air time, because jobs run one at a time. Decoding two packets at once is later work. Its scale is also 1.22e-4 from the model's.
 - RTL sweep (`make sweep`): the two points at fc = 140 kHz with short linear chirps and no refinement pass miss. At OSR 4, 64-QAM, CP the device's noise estimates are 6.9 dB above the model's and its post-equalization SNR is 0.48 dB against 9.72 dB. At OSR 2, QPSK, CP the model itself fails (5.76 dB) and the scales are 5.8e-5 apart. Over the sweep 20 of 33 OMP pairs are within 1 dB. Only seed 1 was run, one packet a point, and N 8,192 only at B 96 kHz. The sweep was not run again in this release.
@@ -170,7 +170,7 @@ Verification:
 
 Synthesis and style:
 - The whole block was not synthesized or timed on this release's RTL. `make synth` ran on the RTL at the start of this release, before the resampler and detector packing and the sequencer, ring writer and DMA changes (see Synthesis).
-- The block is above its budget of 1.6 M cells and 80 macros. Of the rules for area, only the packing of the resampler's prototype banks and the detector's reference lanes is built. The CORDIC copies in OMP's phasor generator, the arrays held in flops, the per-unit multiplier lanes and the CIC widths are unchanged. The register-slice and reset-release rules for the timing of the joined units are not built either.
+- The block is above its budget of 1.6 M cells and 80 macros. Of the rules for area, the packing of the resampler's prototype banks and the detector's reference lanes, OMP's two-rotator phasor generator and the RAM for eu_omp_qr's projections and diagonals are built. The other arrays held in flops, the per-unit multiplier lanes and the CIC widths are unchanged. The register-slice and reset-release rules for the timing of the joined units are not built either.
 - The merge of host table writes is written twice, in `eu_rs_proto` and `eu_det_ref`. The resampler's packed banks use a second 2048x39 macro each for the 32 words of phase 64.
 - The new multipliers and the division of the widened claim and the WINDOW rule were not synthesized.
 - Files over 600 lines, counting comments and assertions (the package and the generated twiddle ROM aside): eu_regs, eu_omp, eu_dr_profile, eu_combiner, eu_dop_refine and eu_uam_rx.
