@@ -2796,9 +2796,10 @@ the pilot mantissas. The loop then repeats the following steps for k = 0, 1, ...
 The floor of 2^-8 keeps the decision clear of the rounding of the 18-bit Gram sums, and it lies
 far below the share of any atom that a sparse channel needs. In the sparse cases of the unit
 tests below, the smallest orthogonal share of a chosen atom in the double-precision reference is
-0.31, and in omp_dense the design stops at the same atom as a double-precision OMP with the
-same rule in every channel block. A dense dictionary
-behaves differently. With N 256, Dp 2, O 2 and Lg 16 there are 33 atoms at half-sample spacing
+0.31. In omp_dense the design stops after as many atoms as a double-precision OMP with the same
+rule in 23 of 24 channel blocks. In the other, the reference's share of the deciding atom is
+0.0020, within a factor of two of the floor, where the rounding of the Gram sums decides. A dense
+dictionary behaves differently. With N 256, Dp 2, O 2 and Lg 16 there are 33 atoms at half-sample spacing
 but only about 16.5 degrees of freedom over the comb, and after about 20 picks the chosen atoms
 span nearly all of the dictionary. Without the rule the new diagonal then fell to the rounding
 level of the Gram sums, and its reciprocal square root gave gains up to 6e7. A double-precision
@@ -3167,8 +3168,9 @@ Known limits
   own pilots and noise stops where the device does, so the difference lies in the OMP input, one
   ADC frame off the model's decimation grid.
 - The second context needs about 217 kbit of RAM against the 175 kbit in the budget.
-- omp_dense fails its gain limit of 2e-3 in 12 of 24 channel blocks (worst 2.6e-2), while its
-  atoms, stops and H agree with the reference, as described above.
+- omp_dense fails its gain limit of 2e-3 in 12 of 24 channel blocks (worst 1.4e-2), and two of
+  its blocks part from the reference in the last steps of the pursuit, while H agrees with the
+  reference in every block, as described above.
 
 
 Combiner and demapper

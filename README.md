@@ -131,6 +131,15 @@ The table below was measured by `make synth` on the RTL at the start of this rel
 
 The units of the start-of-release RTL add up to 1,827,042 cells and 278 macros. With the two packed units of this release in place of their earlier rows the sum is 1,836,043 cells and 192 macros, against a budget of 1.6 M cells and 80 macros. The linked block was not timed again for this table. The previous release's linked netlist gave 1.98 M cells and 354 macros, and its worst paths before placement were the unbuffered core reset (one cell driving 37,480 pins, -99,837 ps) and the table-write bus of eu_regs (-4,592 ps with the reset cut), which need the buffering of placement and the register slices that are not built yet.
 
+OMP's phasor generator was synthesized alone on this release's RTL, once with its eight eu_cordic lanes and once with the two rotators and lane products that replace them, both times with `DESIGN=eu_omp_phasor NUM_CORES=1 bash syn/run_flow.sh synth` on a snapshot of the tree. The default tag type of one bit is used, which leaves out the same 18 tag bits per stage in both.
+
+| eu_omp_phasor | cells | area (um²) | flip-flops | setup WS (ps) |
+|---|---|---|---|---|
+| eight eu_cordic lanes | 176,550 | 21,592 | 13,967 | +1,037.5 |
+| two rotators and lane products | 171,561 | 19,343 | 2,417 | +851.2 |
+
+The flip-flops fall by 83%, but the 40 multipliers of the ten complex products take most of what they save, so the cells fall by 3% and the area by 10%. A variant with three multipliers per complex product (bit for bit the same phasors) measured 188,118 cells and 20,275 um² with the same command and was not kept. eu_omp_qr's new RAM takes one fakeregfile_128x64 in place of 6,144 flip-flops, and eu_omp_qr was not synthesized again.
+
 ## Known issues
 
 Each failing test below stays in the suite and is listed, with its reason, in `dv/known_issues.txt`, so it does not fail CI. Tests that run only in `make regress` are listed with their reasons in `dv/regress_only.txt`.
