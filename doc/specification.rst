@@ -3047,7 +3047,7 @@ omp_dense      N 256, Dp 2, P 128, O 2, Lg 16 (33 atoms), S 32, eta        Fails
                                                                            one block with its last two atoms swapped
                                                                            and one that takes a 20th atom at the
                                                                            dependence floor (a near tie)
-omp_phasor     eu_omp_phasor alone, 3 seeds of 40,000 groups, W 7 to 15,  Worst error 0.82 LSB, rms 0.40 LSB
+omp_phasor     eu_omp_phasor alone, 3 seeds of 40,000 groups, W 7 to 15,   Worst error 0.82 LSB, rms 0.40 LSB
                lane step 2^0 to 2^3, against double-precision rotation
 =============  ==========================================================  =================================================
 
