@@ -172,6 +172,14 @@ def run(cmd, cwd, log, timeout):
     return proc.returncode
 
 
+def write_cpu_seconds(path):
+    """Rewritten after every test, so a run that is stopped still leaves its figures."""
+    with CPU_GUARD:
+        rows = sorted(CPU_SECONDS.items(), key=lambda item: -item[1])
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("".join(f"{name}\t{seconds:.1f}\n" for name, seconds in rows))
+
+
 def relative(path):
     return os.path.relpath(path, ROOT)
 
@@ -299,6 +307,7 @@ def main():
 
     start = time.time()
     results = []
+    cost = args.build_dir.resolve() / "cpu_seconds.tsv"
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_test, t, defines, args.timeout, args.coverage,
                                args.build_dir.resolve(), args.regress, args.first_failure)
@@ -308,6 +317,7 @@ def main():
             tag = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
             print(f"{tag:5} {name} {why}".rstrip(), flush=True)
             results.append((name, ok, why))
+            write_cpu_seconds(cost)
 
     passed = sum(1 for _, ok, _ in results if ok)
     known_failed = [n for n, ok, _ in results if not ok and n in known]
@@ -318,9 +328,7 @@ def main():
     for n in stale:
         print(f"listed as a known issue but passed: {n}")
     print(f"elapsed {time.time() - start:.0f} s")
-    cost = args.build_dir.resolve() / "cpu_seconds.tsv"
-    rows = sorted(CPU_SECONDS.items(), key=lambda item: -item[1])
-    cost.write_text("".join(f"{name}\t{seconds:.1f}\n" for name, seconds in rows))
+    write_cpu_seconds(cost)
     print(f"processor time {sum(CPU_SECONDS.values()) / 60:.1f} core-minutes, by test in {cost}")
     print(f"{len(known_failed)} known issues failed as listed in dv/known_issues.txt")
     print(f"{passed} passed, {len(failed)} failed")

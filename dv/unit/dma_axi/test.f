@@ -6,4 +6,4 @@
 ../../tb/eu_tb_axi_mem.sv
 ../../tb/eu_tb_watchdog.sv
 ../dma_common/dma_harness.sv
-tb.sv
+../dma_common/bench.sv

@@ -1,13 +1,23 @@
 // Host, job sequencer and output producers around eu_dma, checked byte by byte in memory.
 module dma_harness
   import eu_pkg::*;
-#(
-    parameter bit          FetchError = 1'b0,  // fail one descriptor fetch, then clear it
-    parameter int unsigned NumJobs    = 10,
-    parameter int unsigned RingCount  = 4,
-    parameter int          ResetJob   = -1,    // core reset in the middle of this job
-    parameter bit          LlrErrors  = 1'b0   // refuse LLR words in most jobs, not only job 3
-) ();
+();
+
+  localparam int MaxJobs = 16;
+
+  // CASE
+  function automatic int plusarg_or(input string name, input int fallback);
+    int value;
+    return $value$plusargs({name, "=%d"}, value) ? value : fallback;
+  endfunction
+
+  bit fetch_error = 1'(plusarg_or("fetch_error", 0));  // fail one descriptor fetch, then clear it
+  int num_jobs = plusarg_or("jobs", 10);
+  int ring_count = plusarg_or("ring_count", 4);
+  int reset_job = plusarg_or("reset_job", -1);  // core reset in the middle of this job
+  bit llr_errors = 1'(plusarg_or(
+      "llr_errors", 0
+  ));  // refuse LLR words in most jobs, not only job 3
 
   localparam addr_t RingBase = 40'h00_0010_0000;
   localparam addr_t OutBase = 40'h00_0100_0000;
@@ -75,7 +85,7 @@ module dma_harness
       .rst_ni       (rst_n),
       .cycle_i      (cycle),
       .desc_base_i  (RingBase),
-      .desc_count_i (16'(RingCount)),
+      .desc_count_i (16'(ring_count)),
       .desc_tail_i  (desc_tail),
       .desc_head_o  (desc_head),
       .desc_clear_i (desc_clear),
@@ -184,17 +194,17 @@ module dma_harness
   endtask
 
   // JOBS
-  host_desc_t jobs[NumJobs];
-  byte unsigned llr_bytes[NumJobs][$];
-  int llr_beat_counts[NumJobs][$];
-  logic [63:0] snap_words[NumJobs][$];
-  eu_blk_stats_t stats_records[NumJobs][$];
-  eu_cir_entry_t cir_records[NumJobs][$];
-  logic [2:0] job_enables[NumJobs];
-  eu_cpl_t job_cpl[NumJobs];
-  addr_t err_low[NumJobs][$];  // write error ranges in the LLR buffer
-  addr_t err_high[NumJobs][$];
-  logic [1:0] err_resp[NumJobs][$];
+  host_desc_t jobs[MaxJobs];
+  byte unsigned llr_bytes[MaxJobs][$];
+  int llr_beat_counts[MaxJobs][$];
+  logic [63:0] snap_words[MaxJobs][$];
+  eu_blk_stats_t stats_records[MaxJobs][$];
+  eu_cir_entry_t cir_records[MaxJobs][$];
+  logic [2:0] job_enables[MaxJobs];
+  eu_cpl_t job_cpl[MaxJobs];
+  addr_t err_low[MaxJobs][$];  // write error ranges in the LLR buffer
+  addr_t err_high[MaxJobs][$];
+  logic [1:0] err_resp[MaxJobs][$];
 
   task automatic make_job(input int k);
     host_desc_t    d;
@@ -289,7 +299,7 @@ module dma_harness
     err_low[k].delete();
     err_high[k].delete();
     err_resp[k].delete();
-    if (!FetchError && k == 3 && d.llr_size > 600) begin
+    if (!fetch_error && k == 3 && d.llr_size > 600) begin
       region = (d.llr_addr + 40'h100) & ~addr_t'(40'hff);
       err_low[k].push_back(region);
       err_high[k].push_back(region + 40'hff);
@@ -297,10 +307,10 @@ module dma_harness
       job_cpl[k].status = StatusOk;
     end
 
-    // With LlrErrors most other jobs also lose one word in the middle of their LLRs, and some
+    // With llr_errors most other jobs also lose one word in the middle of their LLRs, and some
     // a second one anywhere in the buffer.
     total = (llr_bytes[k].size() < int'(d.llr_size)) ? llr_bytes[k].size() : int'(d.llr_size);
-    if (LlrErrors && k != 3 && total >= 600 && ($urandom % 4) != 0) begin
+    if (llr_errors && k != 3 && total >= 600 && ($urandom % 4) != 0) begin
       count = 1 + int'(($urandom % 3) == 0);
       for (int i = 0; i < count; i++) begin
         if (i == 0) region = d.llr_addr + addr_t'(16 * (16 + $urandom % ((total - 512) / 16)));
@@ -317,7 +327,7 @@ module dma_harness
     fill_pattern(d.snap_addr, int'(d.snap_size) + Slack);
   endtask
 
-  int ring_index[NumJobs];
+  int ring_index[MaxJobs];
 
   task automatic post_desc(input int k, input int index);
     addr_t a;
@@ -358,12 +368,12 @@ module dma_harness
   int           resp_beats         [      $];
 
   // LLR bursts of each job in B order, with their responses
-  addr_t        llr_log_addr       [NumJobs]                        [$];
-  int           llr_log_beats      [NumJobs]                        [$];
-  logic  [ 1:0] llr_log_resp       [NumJobs]                        [$];
+  addr_t        llr_log_addr       [MaxJobs]                        [$];
+  int           llr_log_beats      [MaxJobs]                        [$];
+  logic  [ 1:0] llr_log_resp       [MaxJobs]                        [$];
 
   task automatic log_llr_response(input addr_t addr, input int beats, input logic [1:0] resp);
-    for (int j = 0; j < NumJobs; j++) begin
+    for (int j = 0; j < num_jobs; j++) begin
       if (addr >= jobs[j].llr_addr && addr < jobs[j].llr_addr + addr_t'(jobs[j].llr_size + Slack))
       begin
         llr_log_addr[j].push_back(addr);
@@ -374,7 +384,7 @@ module dma_harness
   endtask
 
   function automatic bit in_ring(input addr_t addr);
-    return addr >= RingBase && addr < RingBase + addr_t'(RingCount) * 128;
+    return addr >= RingBase && addr < RingBase + addr_t'(ring_count) * 128;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -736,24 +746,24 @@ module dma_harness
       desc_tail = 16'd2;
     end
 
-    while (posted < NumJobs) begin
+    while (posted < num_jobs) begin
       if (($urandom % 2) == 0) begin
         repeat (1 + ($urandom % 40)) @(posedge clk);
         while (fetch_in_flight == 0 && ($urandom % 400) != 0) @(posedge clk);
       end else begin
         repeat (1 + ($urandom % 400)) @(posedge clk);
       end
-      room = RingCount - 1 - ((int'(desc_tail) - int'(desc_head) + RingCount) % RingCount);
+      room = ring_count - 1 - ((int'(desc_tail) - int'(desc_head) + ring_count) % ring_count);
       if (room == 0) continue;
       add = 1 + ($urandom % room);
-      if (add > NumJobs - posted) add = NumJobs - posted;
+      if (add > num_jobs - posted) add = num_jobs - posted;
       for (int i = 0; i < add; i++) begin
-        post_desc(posted, (int'(desc_tail) + i) % RingCount);
+        post_desc(posted, (int'(desc_tail) + i) % ring_count);
         posted++;
       end
       @(negedge clk);
       if (fetch_in_flight != 0) tail_during_fetch++;
-      desc_tail = 16'((int'(desc_tail) + add) % RingCount);
+      desc_tail = 16'((int'(desc_tail) + add) % ring_count);
     end
   endtask
 
@@ -764,10 +774,10 @@ module dma_harness
 
   // Core reset while the job's output writes are in flight.
   task automatic reset_trigger();
-    if (ResetJob < 0) begin
+    if (reset_job < 0) begin
       forever @(posedge clk);
     end
-    while (!(next_job == ResetJob && job_active)) @(posedge clk);
+    while (!(next_job == reset_job && job_active)) @(posedge clk);
     while (out_in_flight == 0 && !cpl_valid) @(posedge clk);
     repeat ($urandom % 8) @(posedge clk);
     @(negedge clk);
@@ -777,7 +787,7 @@ module dma_harness
   endtask
 
   task automatic sequencer();
-    for (int k = next_job; k < NumJobs; k++) begin
+    for (int k = next_job; k < num_jobs; k++) begin
       next_job = k;
       while (!desc_valid) @(posedge clk);
       repeat ($urandom % 30) @(posedge clk);
@@ -816,7 +826,7 @@ module dma_harness
       cpl_valid  = 1'b0;
       job_active = 1'b0;
       while (!cpl_done) @(posedge clk);
-      if (desc_head != 16'((ring_index[k] + 1) % RingCount))
+      if (desc_head != 16'((ring_index[k] + 1) % ring_count))
         fail($sformatf("head %0d after job %0d", desc_head, k));
       @(negedge clk);
       if (desc_valid) prefetch_seen++;
@@ -824,7 +834,7 @@ module dma_harness
       jobs_checked++;
       if (err_low[k].size() != 0) u_mem.clear_error_ranges();
       $display("job %0d done at cycle %0d", k, cycle);
-      if (FetchError && k == 1) fetch_error_phase();
+      if (fetch_error && k == 1) fetch_error_phase();
     end
   endtask
 
@@ -870,9 +880,17 @@ module dma_harness
     snap_valid  = 1'b0;
     cpl         = '0;
     cpl_valid   = 1'b0;
-    for (int k = 0; k < NumJobs; k++) make_job(k);
-    if (FetchError)
-      u_mem.add_error_range(desc_addr(2 % RingCount) + 40'h20, desc_addr(2 % RingCount) + 40'h2f,
+    if (num_jobs < 1 || num_jobs > MaxJobs || ring_count < 2 || reset_job >= num_jobs)
+      $fatal(
+          1,
+          "case out of range: %0d jobs, ring of %0d, reset job %0d",
+          num_jobs,
+          ring_count,
+          reset_job
+      );
+    for (int k = 0; k < num_jobs; k++) make_job(k);
+    if (fetch_error)
+      u_mem.add_error_range(desc_addr(2 % ring_count) + 40'h20, desc_addr(2 % ring_count) + 40'h2f,
                             AxiRespSlvErr);
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -893,7 +911,7 @@ module dma_harness
     // After a core reset in mid-job the ring starts again at index 0, and the first
     // descriptor is already posted in the first cycle after the reset.
     if (reset_done) begin
-      if (err_low[ResetJob].size() != 0) u_mem.clear_error_ranges();
+      if (err_low[reset_job].size() != 0) u_mem.clear_error_ranges();
       desc_take   = 1'b0;
       job_active  = 1'b0;
       llr         = '0;
@@ -902,8 +920,8 @@ module dma_harness
       snap_valid  = 1'b0;
       cpl_valid   = 1'b0;
       desc_tail   = '0;
-      next_job    = ResetJob + 1;
-      posted      = ResetJob + 1;
+      next_job    = reset_job + 1;
+      posted      = reset_job + 1;
       post_desc(posted, 0);
       posted++;
       repeat (3) @(posedge clk);
@@ -921,18 +939,18 @@ module dma_harness
     repeat (50) @(posedge clk);
     $display("%0d jobs, %0d fetches, %0d tail updates during a fetch, %0d prefetched at completion",
              done_count, fetches_done, tail_during_fetch, prefetch_seen);
-    if (jobs_checked != NumJobs - (ResetJob >= 0 ? 1 : 0)) fail("not every job completed");
-    if (ResetJob >= 0 && !reset_done) fail("the reset was never applied");
-    if (!FetchError && tail_during_fetch == 0) fail("no tail update landed during a fetch");
-    if (!FetchError && prefetch_seen == 0) fail("no descriptor was prefetched while a job ran");
+    if (jobs_checked != num_jobs - (reset_job >= 0 ? 1 : 0)) fail("not every job completed");
+    if (reset_job >= 0 && !reset_done) fail("the reset was never applied");
+    if (!fetch_error && tail_during_fetch == 0) fail("no tail update landed during a fetch");
+    if (!fetch_error && prefetch_seen == 0) fail("no descriptor was prefetched while a job ran");
     if (overflow_jobs == 0) fail("no job overflowed its LLR buffer");
-    if (!FetchError && error_jobs == 0) fail("no job saw an output write error");
-    if (!FetchError && llr_cut_jobs == 0) fail("no LLR count stopped at a refused burst");
+    if (!fetch_error && error_jobs == 0) fail("no job saw an output write error");
+    if (!fetch_error && llr_cut_jobs == 0) fail("no LLR count stopped at a refused burst");
     $display("LLR beats taken in %0d of %0d offered cycles", llr_taken, llr_offered_cycles);
     $display("%0d jobs overflowed LLRs, %0d saw a write error, %0d aborted", overflow_jobs,
              error_jobs, aborted_jobs);
     $display("%0d jobs with an LLR count cut at a refused burst", llr_cut_jobs);
-    if (FetchError && !error_phase_done) fail("fetch error phase did not run");
+    if (fetch_error && !error_phase_done) fail("fetch error phase did not run");
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d failures", failures);
     $finish;

@@ -1,7 +1,7 @@
-+incdir+../../tb
-+incdir+../regs_lib
 -F ../../../rtl/common/common.f
 -F ../../../rtl/macros/macros.f
--F ../../../rtl/regs/regs.f
+-F ../../../rtl/dma/dma.f
+../../tb/eu_tb_mem_port.sv
 ../../tb/eu_tb_watchdog.sv
-tb.sv
+../dma_common/dma_harness.sv
+bench.sv

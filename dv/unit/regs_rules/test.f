@@ -1,7 +1,0 @@
-+incdir+../../tb
-+incdir+../regs_lib
--F ../../../rtl/common/common.f
--F ../../../rtl/macros/macros.f
--F ../../../rtl/regs/regs.f
-../../tb/eu_tb_watchdog.sv
-tb.sv
