@@ -25,6 +25,13 @@ function automatic void finish_test();
   $finish;
 endfunction
 
+// TEST SELECTION
+// Every test of the bench is compiled in, and only the one named by +test=NAME runs.
+function automatic bit selected(input string name);
+  string chosen;
+  return $value$plusargs("test=%s", chosen) && chosen == name;
+endfunction
+
 // DUT PORTS
 eu_mode_t             mode;
 eu_det_evt_t          det_evt = '0;
