@@ -6,3 +6,4 @@
 ../../tb/eu_tb_mem_port.sv
 ../../tb/eu_tb_watchdog.sv
 bench.sv
+../../coverage/fft_engine_only.vlt

@@ -9,3 +9,4 @@
 ../../tb/eu_tb_mem_port.sv
 +incdir+../doppler_common
 tb.sv
+../../coverage/fft_engine_only.vlt

@@ -9,3 +9,4 @@
 ../../tb/eu_tb_mem_port.sv
 +incdir+.
 bench.sv
+../../coverage/fft_engine_only.vlt

@@ -9,3 +9,4 @@
 ../../tb/eu_tb_watchdog.sv
 ../../tb/eu_tb_mem_port.sv
 tb.sv
+../../coverage/fft_engine_only.vlt

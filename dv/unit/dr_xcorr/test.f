@@ -11,3 +11,4 @@
 ../../tb/eu_tb_mem_port.sv
 ../../tb/eu_tb_watchdog.sv
 tb.sv
+../../coverage/fft_engine_only.vlt
