@@ -73,6 +73,13 @@ eu_regs u_dut (
     .irq_o           (irq)
 );
 
+// TEST SELECTION
+// Every test of the bench is compiled in, and only the one named by +test=NAME runs.
+function automatic bit selected(input string name);
+  string chosen;
+  return $value$plusargs("test=%s", chosen) && chosen == name;
+endfunction
+
 // CHECK BOOKKEEPING
 int errors = 0;
 int checks = 0;
