@@ -122,9 +122,9 @@ Every testbench ends a hung run on a cycle watchdog of its own (``eu_tb_watchdog
 fails the test and never waits for the runner's wall-clock limit, which the mutant runner counts
 as undecided. The limit is about three to four times the cycles that the test takes on the longest
 of its seeds (in ``seeds`` and ``regress_seeds``), rounded up to a round figure. Tests on a shared
-bench give it in their ``plusargs`` file as ``+watchdog_cycles=N``, and so do the ``dma_`` and
-``regs_`` tests, whose testbenches share one harness. Other tests with a testbench of their own
-give it in that testbench, the ``seq_`` tests through ``set_limit``. ``doppler_coarse``,
+bench give it in their ``plusargs`` file as ``+watchdog_cycles=N``, except the ``seq_`` tests,
+which set it through ``set_limit``. Other tests with a testbench of their own give it in that
+testbench. ``doppler_coarse``,
 ``doppler_refine``, ``doppler_trials`` and ``rs_span_scratch`` work it out from their case, also
 through ``set_limit``, and the plusarg overrides it. Every run that ends by ``$finish`` prints
 ``watchdog: N of M cycles``, and an expired watchdog prints the same figures in its error, so the
@@ -745,7 +745,20 @@ top-level tests is by far the largest cost (a few core-minutes for every packet 
 so CI runs a core set of them and ``make regress`` runs the rest.
 
 - The tests run once, with coverage on. Unit tests of one family share one build (a ``bench`` file in
-  the test folder names the bench folder), which saved 39 builds.
+  the test folder names the bench folder), which saved 39 builds. The ``regs_`` and ``seq_`` benches
+  (``regs_lib``, ``seq_common``) compile every test of the family in, each test's body in the
+  ``test.svh`` of its folder inside a generate block of ``bench.sv``, and the plusarg
+  ``+test=NAME`` chooses the one that runs. The ``dma_`` tests take their case from plusargs
+  (``+jobs``, ``+ring_count``, ``+reset_job``, ``+fetch_error``, ``+llr_errors``), and ``dma_axi``
+  builds the same bench with eu_axi_mgr in front of the memory.
+- Benches that only use eu_fft as an engine (``cfo_common``, ``doppler_refine``,
+  ``doppler_trials``, ``dr_common``, ``dr_resampled``, ``dr_xcorr`` and ``omp_fft_bench``) list
+  ``dv/coverage/fft_engine_only.vlt``, which turns its coverage off. The coverage code of the twiddle
+  ROM alone was about half of the slow C++ of such a build. The fft unit is scored from the ``fft_``
+  tests.
+- Verilator inlines a task at every call site, and the 75 commit cases of ``regs_rules`` made
+  three quarters of the C++ of the ``regs_`` bench. They therefore run in one server process and
+  their callers wait for it, which took the bench from 21.1 MB of C++ to 9.2 MB.
 - ``dv/run_tests.py`` counts the processor seconds of every build and simulation and writes them to
   ``cpu_seconds.tsv`` in its build folder, so the cost is known in core-minutes whatever else the
   machine runs.
@@ -769,6 +782,60 @@ OMP bench build with eu_fft (8). After the run ``doppler_trials`` seed 2 and ``o
 were moved to ``make regress``, which was not measured again. A profile of a top-level simulation
 showed about a third of its time in Verilator's run-time checks of assertion control
 (``assertOnMask`` and ``assertCtlGet``), which Verilator 5.052 does not inline.
+
+We then measured the unit tests that the shared benches and the coverage change touch, one job at a
+time on the loaded eight-core machine, each run in a fresh build folder, with
+``python3 dv/run_tests.py --coverage -j 1 --build-dir DIR PATTERN``. The figures are the sums of
+``cpu_seconds.tsv`` over the tests and benches of each row. The earlier tree was measured on a
+sample of its tests (``regs_rules``, ``regs_map``, ``seq_claims`` and ``dma_ring``), and the rows of
+a family scale that sample by the number of tests, because each of those tests built a testbench of
+its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Before (s)
+     - After (s)
+   * - nine ``regs_``
+     - 223.1 for ``regs_rules`` and 39.5 for ``regs_map``, about 540 in all
+     - 244.1
+   * - eleven ``seq_``
+     - 39.9 for ``seq_claims``, about 440 in all
+     - 75.8
+   * - ``dma_fetch_error``, ``dma_llr_error``, ``dma_reset``, ``dma_ring``
+     - 64.5 for ``dma_ring``, about 258 in all
+     - 59.4
+   * - ``dma_axi``
+     - not measured
+     - 66.2
+   * - ``doppler_trials`` (seed 1)
+     - not measured
+     - 335.1
+   * - ``omp_budget`` (seeds 1 to 3)
+     - 967, from the last CI run
+     - 131.9
+   * - ``omp_fft_bench`` build
+     - 474, from the last CI run
+     - 107.2
+   * - ``omp_fft``, ``omp_reset``, ``omp_cycles``
+     - not measured
+     - 25.0
+   * - four ``fft_``
+     - unchanged
+     - 62.3
+
+Almost all of the cost of the ``regs_`` and ``seq_`` tests is the build. A ``regs_rules`` seed
+simulates 27,056 cycles in 0.08 s. Of ``doppler_trials``, the simulation took 81.5 s, and
+``gen.py`` and ``check.py`` took 5 s and 2 s when timed alone with ``/usr/bin/time``, so the rest
+is the build. The floating-point check is no longer a large cost there.
+
+The OMP reference in ``gen.py`` of the OMP tests spent most of its time in the OpenBLAS thread
+server (82% of the samples of ``perf record`` on ``omp_budget`` seed 2), where idle BLAS threads
+spin on a loaded machine. ``dv/run_tests.py`` therefore gives every generator and check one BLAS
+thread. With one thread, the three ``omp_budget`` seeds simulate 70,822, 1,001,874 and 3,889,108
+block cycles against shares of 80,000, 1,180,000 and 4,650,000, in 1.5 s, 19.9 s and 97.1 s,
+and the simulation is now most of the test's cost.
 
 Mutants
 -------

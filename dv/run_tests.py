@@ -151,6 +151,12 @@ if shutil.which("ccache"):
     BUILD_ENV["OBJCACHE"] = "ccache"
     BUILD_ENV.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
+# Generators and checks get one BLAS thread each, because the pool already fills the cores. Idle
+# OpenBLAS threads spin, and on a loaded machine they multiplied the processor time of the OMP
+# reference in gen.py several times over.
+for variable in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    BUILD_ENV.setdefault(variable, "1")
+
 
 def run(cmd, cwd, log, timeout):
     with open(log, "a") as out:
