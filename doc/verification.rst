@@ -816,11 +816,14 @@ its own.
      - 967, from the last CI run
      - 131.9
    * - ``omp_fft_bench`` build
-     - 474, from the last CI run
+     - 367.0 (474 in the last CI run)
      - 107.2
-   * - ``omp_fft``, ``omp_reset``, ``omp_cycles``
+   * - ``omp_cycles``
+     - 16.8
+     - 8.7
+   * - ``omp_fft``, ``omp_reset``
      - not measured
-     - 25.0
+     - 16.3
    * - four ``fft_``
      - unchanged
      - 62.3
