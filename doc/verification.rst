@@ -750,12 +750,16 @@ so CI runs a core set of them and ``make regress`` runs the rest.
   ``test.svh`` of its folder inside a generate block of ``bench.sv``, and the plusarg
   ``+test=NAME`` chooses the one that runs. The ``dma_`` tests take their case from plusargs
   (``+jobs``, ``+ring_count``, ``+reset_job``, ``+fetch_error``, ``+llr_errors``), and ``dma_axi``
-  builds the same bench with eu_axi_mgr in front of the memory.
+  builds the same bench with eu_axi_mgr in front of the memory. A seed's jobs differ from those of
+  the former builds. The harness does not reseed ``$urandom``, and its arrays are now sized for 16
+  jobs, so ``+verilator+rand+reset+2`` probably draws more initial values ahead of the stimulus.
 - Benches that only use eu_fft as an engine (``cfo_common``, ``doppler_refine``,
   ``doppler_trials``, ``dr_common``, ``dr_resampled``, ``dr_xcorr`` and ``omp_fft_bench``) list
-  ``dv/coverage/fft_engine_only.vlt``, which turns its coverage off. The coverage code of the twiddle
-  ROM alone was about half of the slow C++ of such a build. The fft unit is scored from the ``fft_``
-  tests.
+  ``dv/coverage/fft_engine_only.vlt``, which turns its coverage off. In the former
+  ``doppler_trials`` build the twiddle ROM made 6,198 of the 14,390 source references of the
+  coverage setup, which is the largest slow C++ file. The fft unit is scored from the ``fft_``
+  tests, which alone reach 99.1% of its lines and 99.3% of its branches
+  (``python3 dv/coverage/report.py --build-dir DIR --unit fft '^fft_'``).
 - Verilator inlines a task at every call site, and the 75 commit cases of ``regs_rules`` made
   three quarters of the C++ of the ``regs_`` bench. They therefore run in one server process and
   their callers wait for it, which took the bench from 21.1 MB of C++ to 9.2 MB.
@@ -839,6 +843,37 @@ spin on a loaded machine. ``dv/run_tests.py`` therefore gives every generator an
 thread. With one thread, the three ``omp_budget`` seeds simulate 70,822, 1,001,874 and 3,889,108
 block cycles against shares of 80,000, 1,180,000 and 4,650,000, in 1.5 s, 19.9 s and 97.1 s,
 and the simulation is now most of the test's cost.
+
+The coverage of the units behind the changed benches was scored from those runs alone with
+``python3 dv/coverage/report.py --build-dir DIR --unit UNIT PATTERN``. The CI figure of a unit can
+only be higher, because it merges every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Tests
+     - Lines
+     - Branches
+   * - regs
+     - ``^regs_``
+     - 98.7%
+     - 95.8%
+   * - jobseq
+     - ``^seq_``
+     - 99.3%
+     - 97.7%
+   * - dma
+     - ``^dma_``
+     - 99.3%
+     - 97.7%
+   * - fft
+     - ``^fft_``
+     - 99.1%
+     - 99.3%
+
+The whole unit set was not run again after the changes, so its sum and the report over every unit
+are still to be measured.
 
 Mutants
 -------
