@@ -828,6 +828,9 @@ its own.
    * - ``omp_fft``, ``omp_reset``
      - not measured
      - 16.3
+   * - eleven ``cfo_`` and ``dr_``, with their four builds
+     - 437.2
+     - 328.0
    * - four ``fft_``
      - unchanged
      - 62.3
@@ -872,7 +875,9 @@ only be higher, because it merges every test.
      - 99.1%
      - 99.3%
 
-The whole unit set was not run again after the changes, so its sum and the report over every unit
+The ``cfo_`` and ``dr_`` runs of the earlier tree also lacked the single BLAS thread, so their
+difference mixes both changes, although their builds moved most (``dr_resampled`` 117.1 s to
+81.2 s, ``dr_xcorr`` 62.8 s to 36.1 s). The whole unit set was not run again after the changes, so its sum and the report over every unit
 are still to be measured.
 
 Mutants
