@@ -829,8 +829,8 @@ its own.
      - not measured
      - 16.3
    * - eleven ``cfo_`` and ``dr_``, with their four builds
-     - 437.2
-     - 328.0
+     - 436.9
+     - 328.7
    * - four ``fft_``
      - unchanged
      - 62.3
