@@ -21,6 +21,13 @@ VERILATOR_FLAGS = [
     "--top-module", "tb",
 ]
 
+# Verilator 5.052 keeps the assertion-control queries of its run-time library out of line, and the
+# top-level benches call them from every assertion in every cycle, about a quarter of their run
+# time. Top-level builds therefore link with link-time optimization, and constant propagation into
+# clones lets the queries inline into the model.
+TOP_BUILD_FLAGS = ["-CFLAGS", "-finline-small-functions -fipa-cp -fipa-cp-clone -flto=1",
+                   "-LDFLAGS", "-O1 -finline-small-functions -fipa-cp -fipa-cp-clone -flto=1"]
+
 # Line coverage also carries the if, else and case points that the report counts as branches.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
@@ -187,6 +194,8 @@ def build_model(bench, build, extra_defines, timeout, coverage, log):
     # C++ for every unchanged part and its build hits the cache.
     cmd = ["verilator", *VERILATOR_FLAGS, "-Mdir", str(obj), "-o", "Vtb",
            "-F", relative(bench / "test.f"), *extra_defines]
+    if bench.parent.name == "top":
+        cmd += TOP_BUILD_FLAGS
     if coverage and bench.parent.name == "unit":
         cmd += COVERAGE_FLAGS
         timeout *= COVERAGE_TIMEOUT_SCALE
