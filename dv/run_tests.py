@@ -23,10 +23,10 @@ VERILATOR_FLAGS = [
 
 # Verilator 5.052 keeps the assertion-control queries of its run-time library out of line, and the
 # top-level benches call them from every assertion in every cycle, about a quarter of their run
-# time. Top-level builds therefore link with link-time optimization, and constant propagation into
-# clones lets the queries inline into the model.
-TOP_BUILD_FLAGS = ["-CFLAGS", "-finline-small-functions -fipa-cp -fipa-cp-clone -flto=1",
-                   "-LDFLAGS", "-O1 -finline-small-functions -fipa-cp -fipa-cp-clone -flto=1"]
+# time. Top-level builds therefore link with link-time optimization, which clones the queries for
+# their constant arguments and folds the mask loop out of them. The build costs about the same.
+LTO_FLAGS = "-O1 -finline-small-functions -finline-functions -fipa-cp -fipa-cp-clone -flto=1"
+TOP_BUILD_FLAGS = ["-CFLAGS", LTO_FLAGS, "-LDFLAGS", LTO_FLAGS]
 
 # Line coverage also carries the if, else and case points that the report counts as branches.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
