@@ -758,6 +758,13 @@ so CI runs a core set of them and ``make regress`` runs the rest.
   named in ``dv/regress_only.txt`` with the CI test that runs the same case or the reason it is
   long. A test's ``regress_seeds`` file adds seeds that only ``make regress`` runs.
 - A name in ``dv/regress_only.txt`` that matches no test folder fails the run.
+- Top-level builds (the shared bench and ``smoke_regs``) add ``TOP_BUILD_FLAGS`` of
+  ``dv/run_tests.py``: link-time optimization with function inlining and constant propagation into
+  copies of functions, at ``-O1`` as before. Verilator 5.052 keeps ``VerilatedContext::assertCtlGet``
+  and ``assertOnMask`` out of line, and every concurrent assertion of the block calls them in every
+  cycle. After the change a third of the calls inline and the rest go to copies made for their
+  constant query. No assertion, check or cover point changes, and the unit builds, which the mutants
+  share through ccache, keep the old flags.
 
 The last full ``.ci/run`` of this release, on a clean clone on the eight-core machine with a
 synthesis run beside it, took 46.6 minutes and 227 core-minutes, so the budget is missed. The tests
@@ -766,9 +773,76 @@ rest. The largest costs were the top-level simulations (93 core-minutes for the 
 with their two builds, ``dop_scale``, ``cp_modes``, ``mode_change`` and ``reset_tdm`` at 10 to 13
 each), ``doppler_trials`` (19, most of it in its floating-point check), ``omp_budget`` (16) and the
 OMP bench build with eu_fft (8). After the run ``doppler_trials`` seed 2 and ``omp_budget`` seed 4
-were moved to ``make regress``, which was not measured again. A profile of a top-level simulation
-showed about a third of its time in Verilator's run-time checks of assertion control
-(``assertOnMask`` and ``assertCtlGet``), which Verilator 5.052 does not inline.
+were moved to ``make regress``, which was not measured again.
+
+We profiled ``lat_n256`` with ``perf record`` on its coverage build. The two assertion-control
+functions took 24% of the samples (``assertCtlGet`` 13.5%, ``assertOnMask`` 10.6%) and the
+receiver's own clocked and combinational processes nearly all the rest. The testbench models (the
+transmitter, the plant with its faders, the ADC and the memory model with its ring tags) took under
+2%, so computing their samples ahead would save little. With ``TOP_BUILD_FLAGS`` the assertion
+control falls to 12% of the samples, and the outputs of ``lat_n256`` (LLRs, channel response,
+interrupt log, ring bursts, ADC samples and coverage data) are byte for byte those of the old build.
+Link-time optimization at ``-O2`` was also tried. Its link ran for more than 15 minutes on the loaded
+machine and was stopped.
+
+The CI top-level set was measured again with
+``python3 dv/run_tests.py --coverage -j 2 --build-dir <folder>`` and the names of the twelve CI
+top-level tests. The old figures come from ``cpu_seconds.tsv`` of the last full ``.ci/run`` and
+from ``python3 dv/run_tests.py --coverage -j 1 lat_n256`` with the old flags.
+
+.. list-table:: Processor seconds of the CI top-level set
+   :header-rows: 1
+
+   * - Part
+     - Last ``.ci/run``
+     - Old flags, this machine
+     - ``TOP_BUILD_FLAGS``
+   * - shared bench build
+     - 257
+     - 206
+     - 176
+   * - ``claim_edge_up``
+     - 195
+     - not run
+     - 142
+   * - ``cp_modes`` (seeds 1 to 3)
+     - 678
+     - not run
+     - 499
+   * - ``dop_scale`` (seed 2)
+     - 766
+     - not run
+     - 542
+   * - ``faults``
+     - 529
+     - not run
+     - 383
+   * - ``lat_n256``
+     - 189
+     - 126 and 137
+     - 134
+   * - ``smoke_regs`` (build and run)
+     - 232
+     - not run
+     - not counted
+   * - ``mode_change``, ``refine_abort``, ``reset_tdm``, ``ring_error``, ``status_errors``,
+       ``status_queue``
+     - 2,719
+     - not run
+     - not measured
+
+The run with ``TOP_BUILD_FLAGS`` was stopped after the five tests above, so ``cpu_seconds.tsv`` was
+not written. Its simulation figures are the processor times that Verilator prints at the end of
+each ``sim_<seed>.log`` and leave out ``gen.py`` and ``check.py``. The bench build is the same
+Verilator command timed on its own, without ccache (not installed on this machine). The machine ran
+at a load of 18 to 28 on eight cores throughout, which inflates every figure. The old build of
+``lat_n256`` took 126 s (``cpu_seconds.tsv``) early in the session and 137 s when run beside the
+intermediate LTO build, which took 126 s, so the flags save about a tenth of a simulation. The
+drop from the last ``.ci/run`` column is larger than that and comes partly from the different load.
+
+The flags alone do not bring ``.ci/run`` within its budget. The remaining assertion control sits in
+the four largest functions of the model, where GCC does not inline, and shorter stimulus in the
+longest tests was not tried.
 
 Mutants
 -------

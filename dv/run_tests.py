@@ -23,8 +23,9 @@ VERILATOR_FLAGS = [
 
 # Verilator 5.052 keeps the assertion-control queries of its run-time library out of line, and the
 # top-level benches call them from every assertion in every cycle, about a quarter of their run
-# time. Top-level builds therefore link with link-time optimization, which clones the queries for
-# their constant arguments and folds the mask loop out of them. The build costs about the same.
+# time. Top-level builds therefore link with link-time optimization. A third of the calls then
+# inline, and the rest go to copies made for their constant query, which halves that share at
+# about the same build time.
 LTO_FLAGS = "-O1 -finline-small-functions -finline-functions -fipa-cp -fipa-cp-clone -flto=1"
 TOP_BUILD_FLAGS = ["-CFLAGS", LTO_FLAGS, "-LDFLAGS", LTO_FLAGS]
 
