@@ -825,13 +825,20 @@ from ``python3 dv/run_tests.py --coverage -j 1 lat_n256`` with the old flags.
      - 232
      - not run
      - not counted
-   * - ``mode_change``, ``refine_abort``, ``reset_tdm``, ``ring_error``, ``status_errors``,
-       ``status_queue``
-     - 2,719
+   * - ``mode_change``
+     - 665
+     - not run
+     - 450
+   * - ``refine_abort``
+     - 200
+     - not run
+     - 152
+   * - ``reset_tdm``, ``ring_error``, ``status_errors``, ``status_queue``
+     - 1,854
      - not run
      - not measured
 
-The run with ``TOP_BUILD_FLAGS`` was stopped after the five tests above, so ``cpu_seconds.tsv`` was
+The run with ``TOP_BUILD_FLAGS`` was stopped after the seven tests above, so ``cpu_seconds.tsv`` was
 not written. Its simulation figures are the processor times that Verilator prints at the end of
 each ``sim_<seed>.log`` and leave out ``gen.py`` and ``check.py``. The bench build is the same
 Verilator command timed on its own, without ccache (not installed on this machine). The machine ran
