@@ -5,6 +5,7 @@ from types import SimpleNamespace
 
 import numpy as np
 
+import mode as modes
 import plant
 import receiver
 import scene
@@ -47,6 +48,18 @@ def write(out, rng, setup, packets, lead_fb=400, gap_fb=96, tail=None, pinned=Tr
     (out / "modes.json").write_text(json.dumps([toptest.mode_params(m) for m in every], indent=1))
     print_paths(channel)
     return regs
+
+
+def write_largest(out, seed, osr):
+    """One packet of toptest.largest_mode on a steady plant near +0.4%, with 4 M cycles allowed
+    after the stream for the job."""
+    rng = np.random.default_rng(seed + 1300)
+    mode = toptest.largest_mode(osr)
+    mode.llr_gain = 20 / 256
+    plants = [toptest.steady_plant(mode, rng, 0.004 + rng.uniform(-2e-4, 2e-4))]
+    write(out, rng, toptest.Setup(mode, plants), 1, lead_fb=100, extra=[("wait_cycles", 4_000_000)])
+    print(f"pilots {mode.pilot_count}, S_max {mode.s_max}, packet {mode.packet_fb} fb samples, "
+          f"air time {mode.packet_fb / mode.fb * modes.CORE_HZ:.0f} cycles")
 
 
 def print_paths(channel):
@@ -205,12 +218,13 @@ def checker(out, expected_jobs, setup=None, chan_mask=None, expect_ok=None, extr
 
 def check_packets(out, packets, times=False, **options):
     """checker(), then every packet against the descriptor of its own index, and their peak
-    times when times is set. Returns the exit status."""
+    times when times is set. A chan_mask among the options is also expected in every
+    completion. Returns the exit status."""
     device = checker(out, packets, **options)
     if device is None:
         return 1
     for packet in range(packets):
-        device.check_packet(packet, packet)
+        device.check_packet(packet, packet, chan_mask=options.get("chan_mask"))
     if times:
         device.check_times([(packet, packet) for packet in range(packets)])
     return device.verdict()

@@ -63,6 +63,24 @@ def short_mode():
     return mode
 
 
+def largest_mode(osr=4):
+    """N 8,192 at R 1 (B 96 kHz at OSR 2, 48 kHz at OSR 4), one hydrophone and one block.
+
+    A pilot spacing of 128 gives the fewest pilots the rules allow once the band edges are null.
+    Shorter references than 256 let the OFDM block cross the threshold inside the postamble
+    window in the model at OSR 4, because the sweep holds few independent samples there."""
+    mode = modes.Mode(fc_hz=60e3, cic_ratio=1, osr=osr, n=8192, lg=16, lpc=4, nblk=1,
+                      edge_nulls=1024, pilot_dp=128, omp_o=2, modulation="qpsk", pre_len=256,
+                      post_len=256, ring_log2=17, hydro_mask=0x01, det_mask=0x01)
+    mode.s_max = min(32, mode.pilot_count // 4)
+    modes.build_tables(mode)
+    mode.sweep_delay = receiver.sweep_delay(mode)
+    broken = mode.rule_violations()
+    if broken:
+        raise ValueError(f"the mode breaks the range rules: {broken}")
+    return mode
+
+
 def align256(count):
     return (count + 255) & ~255
 
@@ -387,6 +405,22 @@ def standard_plants(mode, count, rng, scale=0.005, snr_db=15.0, paths=5):
     for _ in range(count):
         result.append(plant.default_plant(scale=scale, snr_db=snr_db, paths=paths, rng=rng, guard_s=guard_s))
     return result
+
+
+def steady_plant(mode, rng, scale, snr_db=20.0, paths=4, spread_samples=7):
+    """Paths that share one scale and do not fade, the later ones at 0.2 to 0.4 of the first and
+    within spread_samples of it.
+
+    At OSR 4 a guard sample is four positions of the detector, and its postamble alignment
+    reaches paths 32 positions apart, so the default spread keeps both references on the first
+    path. At N 8,192 a subcarrier is 5.9 to 11.7 Hz wide, and the Doppler spread of the standard
+    plants would put the block far into its own ICI."""
+    sample = 1 / mode.bw
+    delays = np.concatenate([[0.0], np.sort(rng.uniform(0.1, 1.0, paths - 1)) * spread_samples])
+    gains = np.concatenate([[1.0], rng.uniform(0.2, 0.4, paths - 1)])
+    result = [plant.Path(delay=d * sample, gain=g * np.exp(2j * np.pi * rng.uniform()), scale=scale,
+                         fading_hz=0.0, fading_depth=0.0) for d, g in zip(delays, gains)]
+    return plant.Plant(paths=result, snr_db=np.full(8, snr_db))
 
 
 def write_common(setup, out, regs, descriptors, capture=True):
