@@ -269,6 +269,9 @@ Tests
    * - ``dv/top/dop_scale``
      - fc 140 kHz, B 4 kHz at OSR 2 (R 24, fc/B = 35), N 128, Lg 16, Lpc 4, Dp 2, P 48, S_max 12, one block, hyperbolic references of 96 samples (sweep_delay 4,314.67), W_r 96, L_nom 488, a direct path and two surface paths (1 to 3 Hz, depth 0.5) inside the guard, every path at a plant scale of exactly -1% (seed 1), 0 (seed 2) and +1% (seed 3), 8 hydrophones at 15 dB, the signal at -45 dBFS at the ADC
      - status, the refined interval L_nom (1 + a) within 0.025 samples of the model's refined one and the scale within 1e-4 of the plant, t_pre and t_post at one offset to the model's within the same 0.025 samples, REFINE_NO_PEAK 0, JOB_RATIO after the pass equal to the completion's, LLRs, OMP response and latency with ``topcheck.Checker``. Seeds 2 and 3 pass. At a = 0 the device refined -0.0000240 to -0.0000320 (model -0.0000356, 0.0017 samples apart). At +1% it refined +0.0101979 to +0.0100618 (model +0.0102227 to +0.0100529, 0.0044 samples apart, 6.2e-5 from the plant), and both times moved by about one sample to within 0.02 samples of the model's. Seed 1 (-1%) fails the OMP response in 7 of 8 pairs: on channel 0 the device stops at three atoms and the model takes four, 1.01 dB apart, and the model run at the device's scale is no closer. Its refined scale -0.0099577 (model -0.0099628) equals its coarse one, so JOB_RATIO never changed. Every other check of seed 1 holds. Sign agreement is 1.000 in all three, with mean differences of 0.21 to 0.36 LSB. The host saw 136.7 k cycles from the job's start to the refined ratio, against about 131 k from the cycle formula, and the last LLR came 0.59 M to 1.11 M cycles after the postamble (air time 24.3 M). Each seed simulates 5.7 M cycles, 565 to 712 s on the loaded machine
+   * - ``dv/top/scale_edges``
+     - N 512, B 48 kHz at OSR 4 (R 1), fc 60 kHz, Lg 32, Lpc 8, Dp 8, P 60, O 2, S_max 15, QPSK, one block, one 256-sample up-chirp as both references (sweep_delay 462.43, L_nom 2,496), 8 hydrophones at 15 dB, four paths within 7 samples that share the plant scale and do not fade, the scale exactly +1% on seed 1 and -1% on seed 2, bit clock at two core clocks
+     - LLRs, Doppler, OMP response, peak times and latency against the model, and the cover points of OSR 4 and of ±1%. Seed 2 passes with the scale -0.010005 (model -0.010005, plant -0.010000), sign agreement 1.000 on 506 strong bits, 0.23 LSB mean difference, OMP 8 of 8 (worst +0.11 dB) and the last LLR 216 k cycles after the postamble. Seed 1 misses the OMP response with 7 of 8 pairs within 1 dB (worst +1.50 dB) and is listed in ``dv/known_issues.txt``. Its scale is +0.009996 (model +0.010001), with sign agreement 1.000 on 548 bits and 0.37 LSB. Each seed simulates about 0.99 M cycles in 89 to 103 s of processor time
    * - ``dv/top/refine_abort``
      - the e2e mode with one block and hyperbolic references of 128 samples, W_r 96 (OSR Lg + 32), two packets 240 samples apart at a scale of 0.5%, 8 hydrophones at 15 dB. The host polls STATUS until the first job is active and writes ABORT 34,329 cycles later, 30% into the pass by the cycle formula
      - just before the abort the job is active with status OK and JOB_RATIO still holds the coarse ratio, packet 0 completes with ABORTED, no block and no output, the job leaves within 2,000 cycles of the abort, CLAIMS_HELD clears before packet 1 opens, REFINE_NO_PEAK stays 0, no AXI transaction is left open, and packet 1 is checked as in ``dop_scale``. Seed 1 passes: the job ended 78 cycles after the abort with every claim released, packet 1's refined scale +0.0049795 against the model's +0.0049849 (0.0042 samples over L_nom 768), sign agreement 1.000 on 191 LLRs, 0.05 LSB mean difference, OMP 8 of 8
@@ -629,8 +632,8 @@ Cover points
      - model and RTL: packets closer than the postamble window, with equal references
      - not written
    * - scale exactly 0 and ±1%
-     - ``seq_doppler`` and ``rs_scale`` on the units, ``doppler_trials``, the model's ``selftest.py`` and the sweep
-     - units and model, not at top level
+     - ``scale_edges`` (±1%) and ``dop_scale`` seed 2 (0) at the top level, ``seq_doppler`` and ``rs_scale`` on the units, ``doppler_trials``, the model's ``selftest.py`` and the sweep
+     - written
    * - path at the edge of the guard
      - ``selftest.py`` OMP check (delay Lg); at top level the plant's paths reach Lg - Lpc - 1, and a path exactly at Lg - Lpc is not yet placed
      - model only
@@ -753,10 +756,11 @@ so CI runs a core set of them and ``make regress`` runs the rest.
   generates the same C++ for every unchanged module and its build reuses the test's compiled parts.
   The mutants therefore run after the tests, with the same flags, and each stops at its test's first
   failing seed.
-- The CI set of top-level tests reaches every completion status and every cover point but the two
-  that only ``n8192_osr4`` reaches (listed in ``dv/known_issues.txt``). Each test left out of CI is
-  named in ``dv/regress_only.txt`` with the CI test that runs the same case or the reason it is
-  long. A test's ``regress_seeds`` file adds seeds that only ``make regress`` runs.
+- The CI set of top-level tests reaches every completion status and every cover point.
+  ``n8192_osr2`` reaches N 8,192 and ``scale_edges`` reaches OSR 4 and the scales of ±1%, which
+  ``n8192_osr4`` and ``dop_scale`` seeds 1 and 3 reach only in ``make regress``. Each test left
+  out of CI is named in ``dv/regress_only.txt`` with the CI test that runs the same case or the
+  reason it is long. A test's ``regress_seeds`` file adds seeds that only ``make regress`` runs.
 - A name in ``dv/regress_only.txt`` that matches no test folder fails the run.
 
 The last full ``.ci/run`` of this release, on a clean clone on the eight-core machine with a
@@ -1110,7 +1114,7 @@ Status
 ------
 
 - ``model_selftest`` passes its 24 checks.
-- Thirteen top-level tests run in CI: ``smoke_regs`` on its own bench, and ``claim_edge_up``, ``cp_modes`` (three seeds), the status tests ``status_errors``, ``status_queue`` and ``ring_error``, ``dop_scale`` (seed 2), ``faults``, ``lat_n256``, ``mode_change``, ``refine_abort`` and ``reset_tdm`` on the shared bench. The others run in ``make regress`` and are named, each with its reason, in ``dv/regress_only.txt``. Before this release every top-level test except ``refine_worst`` ran in CI. In the last full run of that suite ``smoke_regs``, ``e2e_qpsk``, ``e2e_sv``, ``reset_tdm``, ``reset_core``, ``faults``, ``lat_n256``, ``guard_edge``, ``stats_snap``, ``cp_modes`` (all three seeds), ``omp_dense_dict``, ``post_equal``, ``faded_direct``, ``held_wrap``, ``refine_abort``, ``refine_early``, ``status_errors`` and ``status_queue`` passed. ``mode_change``, ``ring_wrap``, ``post_missing`` and ``dop_scale`` (seeds 1 and 2) miss OMP pairs, ``lat_long_short`` misses its latency and scale and ``bclk_real`` its scale, all listed in ``dv/known_issues.txt`` with their figures.
+- Fourteen top-level tests run in CI: ``smoke_regs`` on its own bench, and ``claim_edge_up``, ``cp_modes`` (three seeds), the status tests ``status_errors``, ``status_queue`` and ``ring_error``, ``dop_scale`` (seed 2), ``faults``, ``lat_n256``, ``mode_change``, ``n8192_osr2``, ``refine_abort``, ``reset_tdm`` and ``scale_edges`` (two seeds) on the shared bench. The others run in ``make regress`` and are named, each with its reason, in ``dv/regress_only.txt``. Before this release every top-level test except ``refine_worst`` ran in CI. In the last full run of that suite ``smoke_regs``, ``e2e_qpsk``, ``e2e_sv``, ``reset_tdm``, ``reset_core``, ``faults``, ``lat_n256``, ``guard_edge``, ``stats_snap``, ``cp_modes`` (all three seeds), ``omp_dense_dict``, ``post_equal``, ``faded_direct``, ``held_wrap``, ``refine_abort``, ``refine_early``, ``status_errors`` and ``status_queue`` passed. ``mode_change``, ``ring_wrap``, ``post_missing`` and ``dop_scale`` (seeds 1 and 2) miss OMP pairs, ``lat_long_short`` misses its latency and scale and ``bclk_real`` its scale, all listed in ``dv/known_issues.txt`` with their figures.
 - In ``e2e_qpsk`` the LLR signs agree with the model on every strong bit, the scale estimates are +0.005011 and +0.004995 against a plant of +0.005005, and the last LLR lands 234 k and 232 k cycles after the postamble event against 7.10 M cycles of air time.
 - The top-level tests pin the capture start, so the model decimates on the device's grid, and ``check_times`` compares t_pre and t_post with the model's job times (which carry the sweep-bias correction, as the completion does) to within a quarter of an ADC frame. With the DDC's phase taken from the frame count since the core reset, every pinned test lies on the grid.
 - Every top-level test with signal stimulus takes it from the SystemVerilog signal models on the shared bench. Only the tests under ``dv/top/long`` still play ADC files written by the reference model.
@@ -1219,6 +1223,10 @@ Tests
        without fading, 20 dB
      - LLRs, Doppler, OMP response, peak times and latency against the model, and the cover
        points of N 8,192 and OSR 4
+   * - ``n8192_osr2``
+     - the ``n8192_osr4`` mode and plant at OSR 2, so B is 96 kHz at R 1 and the packet is
+       16,992 samples at fb
+     - as ``n8192_osr4``, and the cover point of N 8,192
    * - ``long/lat_n8192`` (outside CI)
      - N 8,192, Dp 4, P 2,048, O 4, S_max 32, Lg 64, eta 1/256, B 96 kHz, 8 hydrophones at
        15 dB, one block, memory as ``lat_n256``
@@ -1247,7 +1255,19 @@ air time. The model decodes 28 of 10,668 bits wrong at a post-equalization SNR o
 run simulated 10.09 M cycles in 1,514 s of processor time and 2,568 s of wall time, on the shared
 machine at a load of about 28 on its eight cores. That is far above the few minutes a CI case
 should take, and a plain run of the same test beside it was stopped by the 1,800 s time-out of
-``dv/run_tests.py``. The test is listed in ``dv/known_issues.txt`` for its run time.
+``dv/run_tests.py``. The test therefore runs in ``make regress``.
+
+``n8192_osr2`` takes its place in CI. At OSR 2 the block is half as long, and the stream is
+36,920 ADC frames. Seed 1, run with ``--coverage``, passes. The device's scale is +0.003813
+against the model's +0.003814 and the plant's +0.003812, every LLR sign of the 4,834 strong bits
+agrees with a mean difference of 0.17 LSB, the one block-channel pair lies 0.02 dB above the
+double-precision OMP, both peak times are within 0.03 samples of the grid, and the last LLR
+comes 1.41 M cycles after the postamble event against 29.5 M cycles of air time. The model
+decodes 77 of 10,668 bits wrong at a post-equalization SNR of 14.0 dB, close to the 1% limit of
+the scenario check. The run simulated 5.86 M cycles in 546 s of processor time, at a load of
+about 19 on the eight cores. That is above the five core-minutes we aim at for a CI test, but the
+block alone takes 4.2 M cycles at the fastest bit clock, so N 8,192 cannot be much shorter on this
+bench. OSR 4 comes from ``scale_edges``, whose packet is one block of N 512.
 
 The statistics record of every block is checked field by field:
 
@@ -3311,8 +3331,10 @@ package and is not scored (see the limits below), and the packages of the units
 (``eu_ram_shape_pkg``, ``eu_det_pkg``, ``eu_job_seq_pkg``, ``eu_dr_pkg``, ``eu_cfo_pkg``,
 ``eu_omp_pkg``, ``eu_omp_qr_pkg``) are not instrumented. All 282 simulations wrote a coverage file.
 Of the 44 cover points, 42 were hit. N = 8,192 and OSR 4 were not run by a top-level test in CI
-then. ``n8192_osr4`` now runs both in CI, and its coverage run hits cover_n_largest and
-cover_osr_4 once each (``dv/coverage/report.py --build-dir BUILD --unit top '^n8192_osr4$'``).
+then. ``n8192_osr2`` and ``scale_edges`` now reach them in CI, together with the scales of ±1%.
+Their coverage runs hit cover_n_largest once, cover_osr_4 twice and cover_scale_plus_one_percent
+and cover_scale_minus_one_percent once each (``dv/coverage/report.py --build-dir BUILD --unit top
+'^n8192_osr2$' '^scale_edges$'``).
 
 The ``ret`` column counts missed arms whose statement is a ``return``. Verilator 5.052 never
 increments such a point: a function whose ``case`` items each return a value shows every item at

@@ -160,7 +160,8 @@ OMP and accuracy:
 - RTL sweep (`make sweep`): the two points at fc = 140 kHz with short linear chirps and no refinement pass miss. At OSR 4, 64-QAM, CP the device's noise estimates are 6.9 dB above the model's and its post-equalization SNR is 0.48 dB against 9.72 dB. At OSR 2, QPSK, CP the model itself fails (5.76 dB) and the scales are 5.8e-5 apart. Over the sweep 20 of 33 OMP pairs are within 1 dB. Only seed 1 was run, one packet a point, and N 8,192 only at B 96 kHz. The sweep was not run again in this release.
 
 Verification:
-- Cover points left out of CI for its budget: N = 8,192 and OSR 4 (reached only by `n8192_osr4`, about 25 core-minutes), and scales of +1% and -1% at the top level (`dop_scale` seeds 1 and 3 and `faded_direct`). All run in `make regress`, and the units' tests run OSR 4 and ±1% in CI. They are listed in `dv/known_issues.txt`.
+- N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes 546 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
+- `scale_edges` reaches the scales of +1% and -1% at the top level in CI. Its seed 1 (+1%) misses the OMP response on one of 8 block-channel pairs (+1.50 dB) and is listed in `dv/known_issues.txt`.
 - `make regress` was not run in full for this release (see Measured results for what was run).
 - Watchdogs were sized to about 3.5 times each test's run for the tests that existed at the start of this release. The tests added in this release keep their benches' default limits.
 - Mutant row 37 survived its first test, `det_slots`, and is run against `det_paths`, which kills it, rather than against a new case.
