@@ -3334,7 +3334,11 @@ Of the 44 cover points, 42 were hit. N = 8,192 and OSR 4 were not run by a top-l
 then. ``n8192_osr2`` and ``scale_edges`` now reach them in CI, together with the scales of ±1%.
 Their coverage runs hit cover_n_largest once, cover_osr_4 twice and cover_scale_plus_one_percent
 and cover_scale_minus_one_percent once each (``dv/coverage/report.py --build-dir BUILD --unit top
-'^n8192_osr2$' '^scale_edges$'``).
+'^n8192_osr2$' '^scale_edges$'``). We then ran the whole CI set of top-level tests with
+``--coverage`` into one build folder (17 simulations of 14 tests, with the two new tests run once
+before the other twelve on the same bench model). The report over those tests, with
+``--unit top``, passes all 30 cover points it counts and ends with ``31 passed, 0 failed``. The
+unit tests were not part of that run.
 
 The ``ret`` column counts missed arms whose statement is a ``return``. Verilator 5.052 never
 increments such a point: a function whose ``case`` items each return a value shows every item at
