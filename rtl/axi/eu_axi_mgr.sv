@@ -17,6 +17,17 @@ module eu_axi_mgr
     input  axi_rsp_t                   axi_rsp_i
 );
 
+  // RESET RELEASE
+  logic rst_n;
+
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned PortWidth = $clog2(NumMemPorts);
   localparam int unsigned CountWidth = $clog2(Cfg.MemOutstanding + 1);
   localparam int unsigned OrderWidth = PortWidth + 4;
@@ -59,7 +70,7 @@ module eu_axi_mgr
       .N(NumMemPorts - 1)
   ) u_aw_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .req_i    (aw_req[NumMemPorts-1:1]),
       .gnt_o    (aw_rr_gnt),
       .advance_i(aw_fire && !aw_req[MemRingWr])
@@ -90,7 +101,7 @@ module eu_axi_mgr
       .data_t(eu_axi_ax_t)
   ) u_aw_skid (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .valid_i(aw_fire),
       .ready_o(aw_skid_ready),
       .data_i (aw_next),
@@ -116,7 +127,7 @@ module eu_axi_mgr
       .Depth(WrOrderDepth)
   ) u_order_fifo (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .flush_i(1'b0),
       .push_i (aw_fire),
       .data_i ({aw_port, mem_req_i[aw_port].aw_len}),
@@ -146,8 +157,8 @@ module eu_axi_mgr
 
   assign w_fire = w_sel_valid && w_skid_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       w_beat_q <= '0;
     end else if (w_fire) begin
       w_beat_q <= w_last ? 4'd0 : w_beat_q + 4'd1;
@@ -158,7 +169,7 @@ module eu_axi_mgr
       .data_t(eu_axi_w_t)
   ) u_w_skid (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .valid_i(w_fire),
       .ready_o(w_skid_ready),
       .data_i (w_next),
@@ -187,7 +198,7 @@ module eu_axi_mgr
       .N(NumMemPorts)
   ) u_ar_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .req_i    (ar_req),
       .gnt_o    (ar_gnt),
       .advance_i(ar_fire)
@@ -215,7 +226,7 @@ module eu_axi_mgr
       .data_t(eu_axi_ax_t)
   ) u_ar_skid (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .valid_i(ar_fire),
       .ready_o(ar_skid_ready),
       .data_i (ar_next),
@@ -237,8 +248,8 @@ module eu_axi_mgr
   // otherwise show ready, so no transfer is accepted while the core is in reset.
   logic      running_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       running_q <= 1'b0;
     end else begin
       running_q <= 1'b1;
@@ -249,7 +260,7 @@ module eu_axi_mgr
       .data_t(eu_axi_b_t)
   ) u_b_skid (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .valid_i(axi_rsp_i.b_valid && running_q),
       .ready_o(b_skid_ready),
       .data_i (axi_rsp_i.b),
@@ -284,7 +295,7 @@ module eu_axi_mgr
       .data_t(eu_axi_r_t)
   ) u_r_skid (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .valid_i(axi_rsp_i.r_valid && running_q),
       .ready_o(r_skid_ready),
       .data_i (axi_rsp_i.r),
@@ -335,8 +346,8 @@ module eu_axi_mgr
   end
 
   // COUNTERS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       wr_count_q <= '0;
       rd_count_q <= '0;
     end else begin
@@ -367,17 +378,17 @@ module eu_axi_mgr
     assign ar_end = 13'(mem_req_i[p].ar_addr[11:0]) + ((13'(mem_req_i[p].ar_len) + 13'd1) << 4);
 
     aw_in_page :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         !(mem_req_i[p].aw_valid && mem_rsp_o[p].aw_ready)
         || (mem_req_i[p].aw_addr[3:0] == 4'd0 && aw_end <= 13'h1000))
     else $error("eu_axi_mgr port %0d write burst unaligned or across 4 KB", p);
     ar_in_page :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         !(mem_req_i[p].ar_valid && mem_rsp_o[p].ar_ready)
         || (mem_req_i[p].ar_addr[3:0] == 4'd0 && ar_end <= 13'h1000))
     else $error("eu_axi_mgr port %0d read burst unaligned or across 4 KB", p);
     aw_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+    assert property (@(posedge clk_i) disable iff (!rst_n) !$past(
         mem_req_i[p].aw_valid && !mem_rsp_o[p].aw_ready
     ) || (mem_req_i[p].aw_valid && mem_req_i[p].aw_addr == $past(
         mem_req_i[p].aw_addr
@@ -386,7 +397,7 @@ module eu_axi_mgr
     )))
     else $error("eu_axi_mgr port %0d withdrew or changed a write burst", p);
     ar_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+    assert property (@(posedge clk_i) disable iff (!rst_n) !$past(
         mem_req_i[p].ar_valid && !mem_rsp_o[p].ar_ready
     ) || (mem_req_i[p].ar_valid && mem_req_i[p].ar_addr == $past(
         mem_req_i[p].ar_addr
@@ -395,65 +406,65 @@ module eu_axi_mgr
     )))
     else $error("eu_axi_mgr port %0d withdrew or changed a read burst", p);
     w_back_to_back :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         !(!order_empty && w_port == port_t'(p)) || mem_req_i[p].w_valid)
     else $error("eu_axi_mgr port %0d W beats not back to back", p);
     w_last_beat :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         !(w_fire && w_port == port_t'(p)) || (w_last == (w_beat_q == w_len)))
     else $error("eu_axi_mgr port %0d w_last on the wrong beat", p);
     r_ready_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         rd_count_q[p] == '0 || mem_req_i[p].r_ready)
     else $error("eu_axi_mgr port %0d r_ready low with reads outstanding", p);
     b_ready_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         wr_count_q[p] == '0 || mem_req_i[p].b_ready)
     else $error("eu_axi_mgr port %0d b_ready low with writes outstanding", p);
     count_limit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         wr_count_q[p] <= Limit && rd_count_q[p] <= Limit)
     else $error("eu_axi_mgr port %0d over its outstanding limit", p);
   end
 
   b_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !b_fire || (wr_count_q[b_port] != '0))
+  assert property (@(posedge clk_i) disable iff (!rst_n) !b_fire || (wr_count_q[b_port] != '0))
   else $error("eu_axi_mgr write count underflow");
   r_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !(r_fire && r_out.last) || (rd_count_q[r_port] != '0))
   else $error("eu_axi_mgr read count underflow");
   b_id_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !axi_rsp_i.b_valid
       || (axi_rsp_i.b.id < id_t'(NumMemPorts) && wr_count_q[axi_rsp_i.b.id[PortWidth-1:0]] != '0))
   else $error("eu_axi_mgr B with ID %0d of no outstanding write", axi_rsp_i.b.id);
   r_id_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !axi_rsp_i.r_valid
       || (axi_rsp_i.r.id < id_t'(NumMemPorts) && rd_count_q[axi_rsp_i.r.id[PortWidth-1:0]] != '0))
   else $error("eu_axi_mgr R with ID %0d of no outstanding read", axi_rsp_i.r.id);
   order_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) order_count <= ($clog2(
+  assert property (@(posedge clk_i) disable iff (!rst_n) order_count <= ($clog2(
       WrOrderDepth + 1
   ))'(WrOrderDepth))
   else $error("eu_axi_mgr write order FIFO over its depth");
   ring_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !aw_req[MemRingWr] || (aw_gnt == NumMemPorts'(1)))
   else $error("eu_axi_mgr ring writer not served first");
   aw_grant_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (aw_gnt & (aw_gnt - 1'b1)) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_n) (aw_gnt & (aw_gnt - 1'b1)) == '0)
   else $error("eu_axi_mgr AW grant not one-hot");
   axi_aw_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$past(
       axi_req_o.aw_valid && !axi_rsp_i.aw_ready
   ) || (axi_req_o.aw_valid && axi_req_o.aw == $past(
       axi_req_o.aw
   )))
   else $error("eu_axi_mgr AW changed while stalled");
   axi_ar_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$past(
       axi_req_o.ar_valid && !axi_rsp_i.ar_ready
   ) || (axi_req_o.ar_valid && axi_req_o.ar == $past(
       axi_req_o.ar

@@ -24,11 +24,20 @@ module eu_capture
   // The deserializer and the event crossings leave reset only when both
   // domains are out of reset, like the FIFO, so a core reset alone makes the
   // deserializer wait for the next frame sync.
+  logic rst_n;
   logic both_rst_n;
   logic tdm_side_rst_n;
   logic core_side_rst_n;
 
-  assign both_rst_n = tdm_rst_ni && rst_ni;
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  assign both_rst_n = tdm_rst_ni && rst_n;
 
   eu_rst_sync u_rst_sync_tdm (
       .clk_i (tdm_bclk_i),
@@ -91,7 +100,7 @@ module eu_capture
       .data_i (tdm_frame),
       .full_o (fifo_full),
       .rclk_i (clk_i),
-      .rrst_ni(rst_ni),
+      .rrst_ni(rst_n),
       .pop_i  (frame_pop),
       .data_o (fifo_frame),
       .empty_o(fifo_empty)
@@ -129,7 +138,7 @@ module eu_capture
       .ResetValue(1'b1)
   ) u_sync_tdm_down (
       .clk_i (clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(rst_n),
       .d_i   (!core_side_rst_n),
       .q_o   (tdm_down_sync)
   );
@@ -144,8 +153,8 @@ module eu_capture
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       tdm_down_seen_q <= 1'b1;
     end else begin
       tdm_down_seen_q <= tdm_down_sync;
@@ -163,8 +172,8 @@ module eu_capture
   ch_mask_t dead;
   ch_mask_t clip;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       gap_q       <= 1'b0;
       frame_err_q <= 1'b0;
       gap_count_o <= '0;
@@ -177,15 +186,39 @@ module eu_capture
     end
   end
 
+  // TABLE WRITE REGISTER
+  logic       tbl_wr_valid_q;
+  eu_tbl_wr_t tbl_wr_data_q;
+  eu_tbl_wr_t tbl_wr;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_wr_valid_q <= 1'b0;
+    end else begin
+      tbl_wr_valid_q <= tbl_wr_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tbl_wr_i.valid) begin
+      tbl_wr_data_q <= tbl_wr_i;
+    end
+  end
+
+  always_comb begin
+    tbl_wr       = tbl_wr_data_q;
+    tbl_wr.valid = tbl_wr_valid_q;
+  end
+
   // DOWNCONVERSION
   eu_ddc #(
       .Cfg(Cfg)
   ) u_ddc (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .enable_i     (enable_i),
       .mode_i       (mode_i),
-      .tbl_wr_i     (tbl_wr_i),
+      .tbl_wr_i     (tbl_wr),
       .frame_valid_i(!fifo_empty),
       .frame_i      (fifo_frame),
       .frame_pop_o  (frame_pop),
@@ -199,7 +232,7 @@ module eu_capture
       .Cfg(Cfg)
   ) u_health (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .mode_i       (mode_i),
       .frame_valid_i(frame_take),
       .frame_i      (fifo_frame),
@@ -216,10 +249,10 @@ module eu_capture
   // Yosys reads no implications, so synthesis skips them.
 `ifndef SYNTHESIS
   no_pop_when_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_pop |-> !fifo_empty)
+  assert property (@(posedge clk_i) disable iff (!rst_n) frame_pop |-> !fifo_empty)
   else $error("eu_capture pop from an empty FIFO");
   frame_err_is_gap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_err_q |-> gap_q)
+  assert property (@(posedge clk_i) disable iff (!rst_n) frame_err_q |-> gap_q)
   else $error("eu_capture framing error without a gap");
 `endif
 

@@ -26,14 +26,25 @@ module eu_cfo #(
   import eu_pkg::*;
   import eu_cfo_pkg::*;
 
+  // RESET RELEASE
+  logic rst_n;
+
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // JOB RECORD
   // The job record is constant while the unit runs and its first use follows the setup wait,
   // so it is registered to keep the ports off the address and search arithmetic.
   eu_mode_t mode_q;
   addr_t    scratch_base_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       mode_q         <= '0;
       scratch_base_q <= '0;
     end else begin
@@ -70,7 +81,7 @@ module eu_cfo #(
 
   eu_cfo_search u_search (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .mode_i          (mode_q),
       .abort_i         (abort_i),
       .cmd_valid_i     (cmd_valid_i),
@@ -102,7 +113,7 @@ module eu_cfo #(
 
   eu_cfo_addr u_addr (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .start_i       (idle && cmd_valid_i),
       .mode_i        (mode_q),
       .scratch_base_i(scratch_base_q),
@@ -149,7 +160,7 @@ module eu_cfo #(
       .mem_rsp_t(mem_rsp_t)
   ) u_feed (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .mode_i      (mode_q),
       .rs_base_i   (rs_base),
       .drain_i     (drain),
@@ -174,7 +185,7 @@ module eu_cfo #(
       .Cfg(Cfg)
   ) u_spectrum (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .mode_i        (mode_q),
       .drain_i       (drain),
       .flush_i       (flush),
@@ -218,7 +229,7 @@ module eu_cfo #(
       .mem_rsp_t(mem_rsp_t)
   ) u_writer (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .mode_i        (mode_q),
       .scratch_base_i(scratch_base_q),
       .slot_i        (cmd_q.slot),
@@ -256,8 +267,8 @@ module eu_cfo #(
 
   assign xform_end             = fft_rsp_i.out_valid && fft_out_ready && fft_rsp_i.out_last;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       xforms_q     <= '0;
       demod_done_q <= 1'b0;
       axi_error_q  <= 1'b0;
@@ -294,11 +305,11 @@ module eu_cfo #(
 
   // ASSERTIONS
   a_transforms_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(xforms_q == 3'd7 && fft_granted))
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(xforms_q == 3'd7 && fft_granted))
   else $error("eu_cfo: too many transforms in flight");
 
   a_done_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_valid_o && $past(done_valid_o)))
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(done_valid_o && $past(done_valid_o)))
   else $error("eu_cfo: done reported twice");
 
 endmodule

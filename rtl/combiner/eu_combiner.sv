@@ -32,6 +32,17 @@ module eu_combiner
     input  mem_rsp_t             rd_rsp_i
 );
 
+  // RESET RELEASE
+  logic rst_n;
+
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned NumSlots = 16;  // Y and H burst pairs held on chip
   localparam int unsigned ChWidth = $clog2(NumCh);
   localparam int unsigned BinWidth = Cfg.FftMaxLog2 + 1;
@@ -140,8 +151,8 @@ module eu_combiner
   assign abort_idle = abort_i && state_q == StIdle && !cmd_valid_i;
   assign flush = abort_idle || (state_q == StAbort && drained);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q <= StIdle;
     end else begin
       unique case (state_q)
@@ -184,16 +195,16 @@ module eu_combiner
     if (accept) cmd_q <= cmd_i;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       info_start_q <= 1'b0;
     end else begin
       info_start_q <= accept && !abort_i;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       weights_busy_q <= 1'b0;
     end else if (state_q == StInfo && info_done && !abort_i) begin
       weights_busy_q <= 1'b1;
@@ -205,8 +216,8 @@ module eu_combiner
   // DONE
   logic axi_error;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       done_valid_o <= 1'b0;
     end else begin
       done_valid_o <= (state_q == StDone);
@@ -247,7 +258,7 @@ module eu_combiner
       .NumSlots (NumSlots)
   ) u_fetch (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (accept),
       .info_start_i(info_start_q),
       .info_addr_i (info_addr_q),
@@ -290,7 +301,7 @@ module eu_combiner
 
   eu_comb_weights u_weights (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .start_i     (state_q == StInfo && info_done && !abort_i),
       .chan_mask_i (cmd_q.chan_mask),
       .y_exp_i     (y_exp),
@@ -327,8 +338,8 @@ module eu_combiner
     map_req_o.index = map_index_q[12:0];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       map_index_q   <= '0;
       map_pending_q <= 1'b0;
     end else begin
@@ -346,7 +357,7 @@ module eu_combiner
       .Depth(MapDepth)
   ) u_map_fifo (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .flush_i(accept || flush),
       .push_i (map_pending_q && map_rsp_i.valid),
       .data_i (map_rsp_i.entry),
@@ -385,8 +396,8 @@ module eu_combiner
   assign bin_end = (step_ok && !is_data) || (issue && step_q == chan_steps_q - 1'b1);
   assign map_pop = bin_end;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       bin_q          <= '0;
       step_q         <= '0;
       pair_base_q    <= '0;
@@ -408,8 +419,8 @@ module eu_combiner
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       in_flight_q <= '0;
     end else begin
       in_flight_q <= in_flight_q + FlightWidth'(issue && step_q == '0) - FlightWidth'(llr_push);
@@ -427,8 +438,8 @@ module eu_combiner
   logic       read_last_q;
   logic       read_blank_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       read_valid_q <= 1'b0;
     end else begin
       read_valid_q <= issue;
@@ -454,8 +465,8 @@ module eu_combiner
   assign y_word = y_data[32*read_lane_q+:32];
   assign h_word = h_data[32*read_lane_q+:32];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       mac_valid_q <= 1'b0;
     end else begin
       mac_valid_q <= read_valid_q;
@@ -480,7 +491,7 @@ module eu_combiner
 
   eu_comb_mac u_mac (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .valid_i     (mac_valid_q),
       .first_i     (mac_first_q),
       .last_i      (mac_last_q),
@@ -502,7 +513,7 @@ module eu_combiner
 
   eu_comb_equalize u_equalize (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .valid_i    (sums_valid),
       .sums_i     (sums),
       .ratio_exp_i(ratio_exp),
@@ -524,8 +535,8 @@ module eu_combiner
 
   // The modulation is fixed for a job, so the demapper takes a registered copy. That keeps the
   // job queue read mux off the bit-metric paths.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       demap_modulation_q <= ModBpsk;
     end else begin
       demap_modulation_q <= job_i.mode.modulation;
@@ -534,7 +545,7 @@ module eu_combiner
 
   eu_comb_demap u_demap (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .modulation_i(demap_modulation_q),
       .valid_i     (eq_valid),
       .u_re_i      (u_re),
@@ -554,8 +565,8 @@ module eu_combiner
   assign marker_push = state_q == StWait && !marker_sent_q && !llr_fifo_full;
   assign llr_fifo_in = marker_push ? '{llr: '0, count: 3'd0, marker: 1'b1} : demap_group;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       marker_sent_q <= 1'b0;
     end else if (accept) begin
       marker_sent_q <= !cmd_i.last;
@@ -572,7 +583,7 @@ module eu_combiner
       .UseRam(1'b1)
   ) u_llr_fifo (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .flush_i(flush),
       .push_i (llr_push || marker_push),
       .data_i (llr_fifo_in),
@@ -585,7 +596,7 @@ module eu_combiner
 
   eu_comb_pack u_pack (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .flush_i    (flush),
       .valid_i    (!llr_fifo_empty),
       .group_i    (llr_fifo_out),
@@ -602,7 +613,7 @@ module eu_combiner
       .UseRam(1'b1)
   ) u_snap_fifo (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .flush_i(flush),
       .push_i (eq_valid && snap_enable),
       .data_i ({x_im, x_re}),
@@ -618,7 +629,7 @@ module eu_combiner
   // STATISTICS
   eu_comb_stats u_stats (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .clear_i      (accept),
       .flush_i      (flush),
       .sums_valid_i (sums_valid),
@@ -643,32 +654,32 @@ module eu_combiner
   assign stats_valid_o = stats_valid_q;
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(llr_push && llr_fifo_full))
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(llr_push && llr_fifo_full))
   else $error("%m: LLR queue overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     !(eq_valid && snap_enable && 32'(snap_count) == SnapDepth))
   else $error("%m: snapshot queue overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(llr_push && marker_push))
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(llr_push && marker_push))
   else $error("%m: end marker beside a bin");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(in_flight_q == '0 && llr_push))
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(in_flight_q == '0 && llr_push))
   else $error("%m: LLRs with no bin in flight");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(issue && !is_data))
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(issue && !is_data))
   else $error("%m: channel step on a bin that carries no data");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(map_pending_q && !map_rsp_i.valid))
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(map_pending_q && !map_rsp_i.valid))
   else $error("%m: map response missing");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !($past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) !($past(
       stats_valid_o && !stats_ready_i
   ) && !$past(
       flush
   ) && !stats_valid_o))
   else $error("%m: statistics withdrawn");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_valid_o && !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(done_valid_o && !$past(
       state_q == StDone
   )))
   else $error("%m: done outside its state");
 `ifndef SYNTHESIS
   always_comb begin
-    if (rst_ni && (state_q == StWeights || state_q == StRun)) begin
+    if (rst_n && (state_q == StWeights || state_q == StRun)) begin
       assert (y_base_q == job_i.scratch_base + addr_t'(eu_off_y(
           job_i.mode, cmd_q.slot, 3'd0
       )) && h_base_q == job_i.scratch_base + addr_t'(eu_off_h(

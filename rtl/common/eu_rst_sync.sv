@@ -1,25 +1,33 @@
 // Reset synchronizer, asynchronous assertion and synchronous release.
-module eu_rst_sync (
+module eu_rst_sync #(
+    parameter int unsigned Stages = 2
+) (
     input  logic clk_i,
     input  logic rst_ni,
     output logic rst_no
 );
 
-  logic [1:0] chain_q;
+  logic [Stages-1:0] chain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chain_q <= '0;
     end else begin
-      chain_q <= {chain_q[0], 1'b1};
+      chain_q <= Stages'({chain_q, 1'b1});
     end
   end
 
   // The raw reset also gates the output, so it is low from the first instant
   // of a reset even while the flops still hold random start-up values.
-  assign rst_no = chain_q[1] && rst_ni;
+  assign rst_no = chain_q[Stages-1] && rst_ni;
 
   // ASSERTIONS
+  // A single stage is only used behind another synchronizer, whose output is
+  // already released on a clock edge.
+  initial begin
+    assert (Stages >= 1)
+    else $error("eu_rst_sync needs at least one stage");
+  end
   assert property (@(posedge clk_i) !rst_ni |-> !rst_no)
   else $error("%m: reset released while the raw reset is asserted");
   // A release on a clock edge is a race in simulation, so only the edge

@@ -23,17 +23,52 @@ module eu_detector
 
   localparam int unsigned FillWidth = HistLog2 + 1;
 
+  // RESET RELEASE
+  logic rst_n;
+
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // MODE
   // A mode applies only at a packet boundary and holds until the next one, so it is
   // registered once here to keep the port off the issue compares and the correlator.
   eu_mode_t mode_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       mode_q <= '0;
     end else begin
       mode_q <= mode_i;
     end
+  end
+
+  // TABLE WRITE REGISTER
+  logic       tbl_wr_valid_q;
+  eu_tbl_wr_t tbl_wr_data_q;
+  eu_tbl_wr_t tbl_wr;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_wr_valid_q <= 1'b0;
+    end else begin
+      tbl_wr_valid_q <= tbl_wr_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tbl_wr_i.valid) begin
+      tbl_wr_data_q <= tbl_wr_i;
+    end
+  end
+
+  always_comb begin
+    tbl_wr       = tbl_wr_data_q;
+    tbl_wr.valid = tbl_wr_valid_q;
   end
 
   // FRONT END
@@ -53,7 +88,7 @@ module eu_detector
       .InputDepth(InputDepth)
   ) u_front (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .enable_i        (enable_i),
       .mode_i          (mode_q),
       .bb_valid_i      (bb_valid_i),
@@ -125,10 +160,10 @@ module eu_detector
       .Cfg(Cfg)
   ) u_issue (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .enable_i       (enable_i),
       .mode_i         (mode_q),
-      .tbl_wr_i       (tbl_wr_i),
+      .tbl_wr_i       (tbl_wr),
       .ready_valid_i  (ready_valid_q),
       .ready_take_o   (ready_take),
       .ready_index_i  (ready_index),
@@ -157,12 +192,12 @@ module eu_detector
       .ref_rsp_t(ref_rsp_t)
   ) u_corr (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .flush_i       (!enable_i),
       .hist_we_i     (ready_take),
       .hist_addr_i   (ready_addr_q),
       .hist_data_i   (ready_sample),
-      .tbl_wr_i      (tbl_wr_i),
+      .tbl_wr_i      (tbl_wr),
       .ref_req_i     (ref_req_i),
       .ref_rsp_o     (ref_rsp_o),
       .start_i       (corr_start),
@@ -194,7 +229,7 @@ module eu_detector
       .Cfg(Cfg)
   ) u_metric (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .flush_i(!enable_i),
       .theta_i(mode_q.det_theta),
       .eref_i (eref_q),
@@ -246,8 +281,8 @@ module eu_detector
 
   // Positions are registered ahead of the trackers to keep the window compares
   // off the subtraction.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       result_valid <= 1'b0;
     end else begin
       result_valid <= metric_valid && !metric_tag.token && !metric_tag.energy && enable_i;
@@ -280,7 +315,7 @@ module eu_detector
       .Cfg(Cfg)
   ) u_track_pre (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .clear_i        (!enable_i),
       .hold_i         (mode_q.det_hold),
       .valid_i        (result_valid && !result_post),
@@ -312,7 +347,7 @@ module eu_detector
       .KeepCorr(1'b1)
   ) u_track_post (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .clear_i        (!enable_i),
       .hold_i         (mode_q.det_hold),
       .valid_i        (result_valid && result_post),
@@ -372,7 +407,7 @@ module eu_detector
       .Cfg(Cfg)
   ) u_decide (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .enable_i        (enable_i),
       .mode_i          (mode_q),
       .marker_i        (metric_valid && metric_tag.last),
@@ -416,8 +451,8 @@ module eu_detector
   assign pre_offset  = peak_pre.pos - first_pre;
   assign align_start = queue_push && queue_in.src == SrcAlign;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       slot_profile_ok_q <= '0;
     end else begin
       if (queue_push && queue_in.kind == DetPreamble) begin
@@ -439,7 +474,7 @@ module eu_detector
       .Cfg(Cfg)
   ) u_align (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .start_i       (align_start),
       .pre_profile_i (slot_profile_q[queue_in.slot]),
       .pre_valid_i   (slot_profile_valid_q[queue_in.slot]),
@@ -467,7 +502,7 @@ module eu_detector
       .Cfg(Cfg)
   ) u_event (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .queue_empty_i  (queue_empty),
       .queue_data_i   (queue_out),
       .queue_pop_o    (queue_pop),
@@ -492,7 +527,7 @@ module eu_detector
   // ASSERTIONS
 `ifndef SYNTHESIS
   claim_by_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !(track_claim[0] && track_release[0]) && !(track_claim[1] && track_release[1]))
   else $error("tracker claimed and released together");
 `endif

@@ -44,6 +44,17 @@ module eu_dma
     input  mem_rsp_t             wr_rsp_i
 );
 
+  // RESET RELEASE
+  logic rst_n;
+
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned NumSources = 5;
   localparam int unsigned RespDepth = 2 * Cfg.MemOutstanding;
   localparam int unsigned FlightWidth = $clog2(RespDepth + 1);
@@ -80,7 +91,7 @@ module eu_dma
       .mem_rsp_t(mem_rsp_t)
   ) u_fetch (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .desc_base_i (desc_base_i),
       .index_mask_i(index_mask),
       .desc_tail_i (desc_tail_i),
@@ -122,8 +133,8 @@ module eu_dma
   assign open_streams = loaded_q && (cpl_state_q == CplIdle);
   assign draining     = (cpl_state_q == CplDrain);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       cir_en_q   <= 1'b0;
       stats_en_q <= 1'b0;
       snap_en_q  <= 1'b0;
@@ -157,7 +168,7 @@ module eu_dma
   for (genvar s = 0; s < NumStreams; s++) begin : g_buf
     eu_dma_wbuf u_wbuf (
         .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
+        .rst_ni       (rst_n),
         .start_i      (start),
         .base_i       (buf_base[s]),
         .flush_i      (draining),
@@ -184,7 +195,7 @@ module eu_dma
 
   eu_dma_llr u_llr (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .start_i    (start),
       .size_i     (start ? desc_o.llr_size : llr_size_q),
       .enable_i   (open_streams),
@@ -243,8 +254,8 @@ module eu_dma
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       stats_busy_q <= 1'b0;
       stats_beat_q <= '0;
     end else if (stats_accept && stats_en_q && stats_room_q >= StatsBytes) begin
@@ -276,8 +287,8 @@ module eu_dma
   assign snap_keep    = snap_accept && snap_en_q && (snap_room_q >= SnapBytes);
   assign snap_flush   = draining && snap_half_q && !buf_full[SrcSnap];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       snap_half_q <= 1'b0;
       snap_low_q  <= '0;
     end else if (start) begin
@@ -295,8 +306,8 @@ module eu_dma
   assign buf_strb[SrcSnap] = snap_flush ? strb_t'(16'h00ff) : '1;
 
   // SIZES, ROOM AND FLAGS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       llr_size_q       <= '0;
       cir_size_q       <= '0;
       cir_room_q       <= '0;
@@ -347,7 +358,7 @@ module eu_dma
       .RespDepth (RespDepth)
   ) u_wr (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .src_valid_i(src_valid),
       .src_addr_i (src_addr),
       .src_len_i  (src_len),
@@ -383,7 +394,7 @@ module eu_dma
       .Depth(RespDepth)
   ) u_llr_len (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .flush_i(1'b0),
       .push_i (src_take[SrcLlr]),
       .data_i (src_len[SrcLlr]),
@@ -394,8 +405,8 @@ module eu_dma
       .count_o(llr_len_count)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       llr_acked_q   <= '0;
       llr_refused_q <= 1'b0;
     end else if (start) begin
@@ -444,8 +455,8 @@ module eu_dma
     cpl_words[3] = {cycle_i, cpl_q.post_cycle};
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       cpl_state_q <= CplIdle;
       loaded_q    <= 1'b0;
       head_q      <= '0;
@@ -498,8 +509,8 @@ module eu_dma
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       cpl_beat_q <= '0;
     end else if (src_take[SrcCpl]) begin
       cpl_beat_q <= '0;
@@ -516,66 +527,66 @@ module eu_dma
 
   // ASSERTIONS
   desc_take_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !desc_take_i || !loaded_q)
+  assert property (@(posedge clk_i) disable iff (!rst_n) !desc_take_i || !loaded_q)
   else $error("eu_dma descriptor taken before the previous job completed");
   cpl_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$past(
       cpl_valid_i && !cpl_ready_o
   ) || (cpl_valid_i && cpl_i == $past(
       cpl_i
   )))
   else $error("eu_dma completion withdrawn before it was taken");
   cir_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$past(
       cir_i.valid && !cir_ready_o
   ) || (cir_i.valid && cir_i == $past(
       cir_i
   )))
   else $error("eu_dma CIR entry withdrawn before it was taken");
   stats_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$past(
       stats_valid_i && !stats_ready_o
   ) || (stats_valid_i && stats_i == $past(
       stats_i
   )))
   else $error("eu_dma statistics withdrawn before they were taken");
   snap_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$past(
       snap_valid_i && !snap_ready_o
   ) || (snap_valid_i && snap_data_i == $past(
       snap_data_i
   )))
   else $error("eu_dma snapshot word withdrawn before it was taken");
   writeback_after_outputs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !src_take[SrcCpl] || (in_flight == '0 && outputs_idle))
   else $error("eu_dma write-back issued with output writes outstanding");
   done_after_writeback :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !cpl_b || (cpl_state_q == CplWait && in_flight == FlightWidth'(1) && streams_idle))
   else $error("eu_dma write-back response out of order");
   done_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !cpl_done_o || (in_flight == '0 && buf_idle == '1))
   else $error("eu_dma cpl_done_o with output writes outstanding");
   llr_len_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !src_take[SrcLlr] || !llr_len_full)
+  assert property (@(posedge clk_i) disable iff (!rst_n) !src_take[SrcLlr] || !llr_len_full)
   else $error("eu_dma LLR burst queue overflow");
   llr_b_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !llr_b || !llr_len_empty)
+  assert property (@(posedge clk_i) disable iff (!rst_n) !llr_b || !llr_len_empty)
   else $error("eu_dma LLR response with no LLR burst outstanding");
   llr_len_in_flight :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) llr_len_count <= in_flight)
+  assert property (@(posedge clk_i) disable iff (!rst_n) llr_len_count <= in_flight)
   else $error("eu_dma more LLR bursts owed than bursts in flight");
   llr_len_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !start || llr_len_empty)
+  assert property (@(posedge clk_i) disable iff (!rst_n) !start || llr_len_empty)
   else $error("eu_dma job started with LLR bursts outstanding");
   ring_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !rd_req_o.ar_valid || ((desc_count_i & index_mask) == '0 && desc_count_i != 16'd1))
   else $error("eu_dma descriptor count is not a power of two from 2 to 65,536");
   base_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !rd_req_o.ar_valid || (desc_base_i[6:0] == '0))
   else $error("eu_dma descriptor ring base not aligned to 128 bytes");
 

@@ -47,6 +47,17 @@ module eu_dop_refine
     input  mem_rsp_t wr_rsp_i
 );
 
+  // RESET RELEASE
+  logic rst_n;
+
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned CorrWidth = 37;
   localparam int unsigned SnapLen = 9;
   localparam int unsigned IndexWidth = $clog2(2 * Cfg.RefineWinMax + 1);
@@ -164,7 +175,7 @@ module eu_dop_refine
       .power_t  (power_t)
   ) u_xcorr (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .cmd_valid_i  (xcorr_cmd_valid),
       .cmd_ready_o  (xcorr_cmd_ready),
       .cmd_i        (xcorr_cmd),
@@ -216,7 +227,7 @@ module eu_dop_refine
       .ChunkLog2(ChunkLog2)
   ) u_snap (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .start_i      (mac_start),
       .stop_i       (mac_stop),
       .run_i        (state_q == StChunkRun),
@@ -252,7 +263,7 @@ module eu_dop_refine
       .power_t(power_t)
   ) u_profile (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .clear_i      (start_valid_i && start_ready_o),
       .stop_i       (abort_q),
       .win_i        (win_q),
@@ -276,7 +287,7 @@ module eu_dop_refine
 
   eu_dr_fine u_fine (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .start_i     (fine_start),
       .stop_i      (abort_q),
       .snap_i      (snapshot),
@@ -322,12 +333,12 @@ module eu_dop_refine
     low_sum_q[HalfWidth-1:0]
   };
 
-  assign start_ready_o = state_q == StIdle && rst_ni;
+  assign start_ready_o = state_q == StIdle && rst_n;
   assign busy_o = state_q != StIdle;
   assign fine_start = state_q == StFine && step_q == '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q        <= StIdle;
       post_q         <= 1'b0;
       snap_q         <= 1'b0;
@@ -605,43 +616,43 @@ module eu_dop_refine
   end
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       span_valid_o && !span_ready_i && !abort_i |=> span_valid_o && $stable(
       span_o
   ))
   else $error("%m: span request changed while waiting");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) span_fire |-> !span_open_q)
+  assert property (@(posedge clk_i) disable iff (!rst_n) span_fire |-> !span_open_q)
   else $error("%m: second span requested while one is open");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       xcorr_cmd_valid && !xcorr_cmd_ready && !abort_i |=> xcorr_cmd_valid && $stable(
       xcorr_cmd
   ))
   else $error("%m: correlation command changed while waiting");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) xcorr_fire |-> !xcorr_open_q && !snap_q)
+  assert property (@(posedge clk_i) disable iff (!rst_n) xcorr_fire |-> !xcorr_open_q && !snap_q)
   else $error("%m: correlation command while one is open");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       span_fire && !snap_q |-> xcorr_open_q || xcorr_done)
   else $error("%m: scratch span without its correlation command");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       span_written_q |-> !span_open_q && !snap_q && state_q != StXcorrReq && state_q != StSpanReq)
   else $error("%m: span offered to the correlation before it is in scratch");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) xcorr_done |-> xcorr_open_q)
+  assert property (@(posedge clk_i) disable iff (!rst_n) xcorr_done |-> xcorr_open_q)
   else $error("%m: correlation done with no command open");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) power_valid |-> xcorr_open_q && !snap_q)
+  assert property (@(posedge clk_i) disable iff (!rst_n) power_valid |-> xcorr_open_q && !snap_q)
   else $error("%m: channel power outside a correlation");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       point_valid_i && point_ready_o && point_i.last && !mac_stop |-> state_q == StChunkRun)
   else $error("%m: span point outside a snapshot chunk");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       state_q == StXcorrReq |-> spec_base_q == job_i.scratch_base + addr_t'(eu_off_refine_spec(
       job_i.mode
   )) && stride_q == eu_refine_span_stride(
@@ -649,11 +660,11 @@ module eu_dop_refine
   ))
   else $error("%m: scratch arrays differ from the package layout");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ref_req_o.valid && !xcorr_open_q
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(ref_req_o.valid && !xcorr_open_q
                                                              && xcorr_ref_req.valid))
   else $error("%m: reference read from the correlation outside its command");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       rsp_valid_o |-> !span_open_q && !xcorr_open_q)
   else $error("%m: response with a span or a correlation still open");
 

@@ -14,6 +14,17 @@ module eu_fft #(
 
   import eu_pkg::cplx18_t;
 
+  // RESET RELEASE
+  logic rst_n;
+
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned AddrWidth = Cfg.FftMaxLog2;
   localparam int unsigned RowWidth = AddrWidth - 2;
   localparam int unsigned BankDepth = 1 << RowWidth;
@@ -117,7 +128,7 @@ module eu_fft #(
       .N(2)
   ) u_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .req_i    (cmd_request),
       .gnt_o    (cmd_grant),
       .advance_i(load_free)
@@ -165,8 +176,8 @@ module eu_fft #(
   assign load_accept = load_open && in_valid;
   assign loaded = load_active_q && (load_count_q == load_size) && !lw_valid_q && !lm_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       lw_valid_q <= 1'b0;
       lm_valid_q <= 1'b0;
     end else begin
@@ -223,7 +234,7 @@ module eu_fft #(
       .AddrWidth(AddrWidth)
   ) u_agu (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .start_i         (start_compute),
       .log2n_i         (load_log2n_q),
       .inverse_i       (load_inverse_q),
@@ -257,7 +268,7 @@ module eu_fft #(
       .RowWidth(RowWidth)
   ) u_bfly (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .valid_i     (agu_valid),
       .rd_bank_i   (agu_rd_bank),
       .wr_row_i    (agu_wr_row),
@@ -389,7 +400,7 @@ module eu_fft #(
       .Depth(OutDepth)
   ) u_out_fifo (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .flush_i(1'b0),
       .push_i (out_push),
       .data_i (out_wdata),
@@ -401,8 +412,8 @@ module eu_fft #(
   );
 
   // STAGE CONTROL
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       run_q          <= 1'b0;
       load_active_q  <= 1'b0;
       load_client_q  <= 1'b0;
@@ -515,45 +526,45 @@ module eu_fft #(
   for (genvar b = 0; b < NumBuffers; b++) begin : g_port_check
     for (genvar j = 0; j < Lanes; j++) begin : g_bank_check
       one_user_per_bank :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_n)
           (ram_users[b][j] & (ram_users[b][j] - 4'd1)) == 4'd0)
       else $error("eu_fft two users on buffer %0d bank %0d", b, j);
     end
   end
 
   compute_buffers_differ :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !comp_active_q || comp_src_q != comp_scratch_q)
   else $error("eu_fft compute reads and writes one buffer");
   compute_not_unloading :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !((agu_valid || bfly_wr_valid) && unl_active_q && unl_issued_q != unl_size)
       || (unl_buf_q != comp_src_q && unl_buf_q != comp_scratch_q))
   else $error("eu_fft compute touches a buffer with results still to read");
   load_not_in_compute :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !(lw_valid_q && comp_active_q)
       || (lw_buf_q != comp_src_q && lw_buf_q != comp_scratch_q))
   else $error("eu_fft load writes a buffer that compute holds");
   no_push_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(out_push && out_full && !out_pop))
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(out_push && out_full && !out_pop))
   else $error("eu_fft output queue overflow");
   out_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$past(
       a_rsp_o.out_valid && !a_req_i.out_ready
   ) || a_rsp_o.out_valid)
   else $error("eu_fft withdrew out_valid on client A");
   out_held_b :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$past(
       b_rsp_o.out_valid && !b_req_i.out_ready
   ) || b_rsp_o.out_valid)
   else $error("eu_fft withdrew out_valid on client B");
   log2n_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !cmd_accept || (32'(cmd_log2n) >= Cfg.FftMinLog2 && 32'(cmd_log2n) <= Cfg.FftMaxLog2))
   else $error("eu_fft command size outside the supported range");
   one_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(a_rsp_o.cmd_ready && b_rsp_o.cmd_ready))
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(a_rsp_o.cmd_ready && b_rsp_o.cmd_ready))
   else $error("eu_fft granted both clients");
 
 endmodule

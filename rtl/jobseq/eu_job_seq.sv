@@ -62,6 +62,17 @@ module eu_job_seq
     output logic           [ 1:0] drop_o               // packets lost in the cycle, 0 to 2
 );
 
+  // RESET RELEASE
+  logic rst_n;
+
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned NumSlots = 2;  // one per detector packet slot
   localparam int unsigned Depth = Cfg.JobQueueDepth;
   localparam int unsigned NumClaims = NumSlots + Depth;
@@ -148,7 +159,7 @@ module eu_job_seq
       .FilterGuard(FilterGuard)
   ) u_pkt_track (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .mode_i           (mode_i),
       .cycle_i          (cycle_i),
       .det_evt_i        (det_evt_i),
@@ -193,8 +204,8 @@ module eu_job_seq
   assign est_start   = close_est_start || rescale_est_start;
   assign est_claimed = est_busy || est_start;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       est_for_job <= 1'b0;
     end else if (close_est_start) begin
       est_for_job <= 1'b0;
@@ -224,7 +235,7 @@ module eu_job_seq
       .Cfg(Cfg)
   ) u_doppler_est (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .start_i      (est_start),
       .t_pre_i      (est_t_pre_in),
       .t_post_i     (est_t_post_in),
@@ -253,7 +264,7 @@ module eu_job_seq
       .Cfg(Cfg)
   ) u_job_queue (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .push_i            (push),
       .job_i             (new_job),
       .blk_step_i        (est_blk_step),
@@ -301,7 +312,7 @@ module eu_job_seq
       .FilterGuard(FilterGuard)
   ) u_job_ctrl (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (rst_n),
       .head_valid_i       (head_valid),
       .head_job_i         (head_job),
       .head_status_i      (head_status),
@@ -366,7 +377,7 @@ module eu_job_seq
       .Cfg(Cfg)
   ) u_blk_sched (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .clear_i          (sched_clear),
       .enable_i         (sched_enable),
       .tag_i            (job_o.tag),
@@ -405,7 +416,7 @@ module eu_job_seq
       .FilterGuard(FilterGuard)
   ) u_claim_adv (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .job_start_i       (job_start),
       .head_job_i        (head_job),
       .head_blk_step_i   (head_step),
@@ -437,7 +448,7 @@ module eu_job_seq
       .NumClaims(NumClaims)
   ) u_claims (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .added_i        (claim_added),
       .valid_i        (claim_valid),
       .start_i        (claim_start),
@@ -448,8 +459,8 @@ module eu_job_seq
   assign claims_held_o = protect_valid_o;
 
   // TABLE BANKS IN USE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       bank_use_o <= '0;
     end else begin
       bank_use_o <= queue_banks | slot_banks;
@@ -482,8 +493,8 @@ module eu_job_seq
     irq_next[IrqQueueFull] = queue_drop || entry_drop;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       irq_events_o      <= '0;
       drop_o            <= '0;
       health_flags_seen <= '0;
@@ -499,22 +510,22 @@ module eu_job_seq
   // ASSERTIONS
 `ifndef SYNTHESIS
   no_commands_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     job_state == JobIdle |-> !(rs_cmd_valid_o || cfo_cmd_valid_o || omp_cmd_valid_o
                                || comb_cmd_valid_o));
   no_commands_during_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     job_state inside {JobRefine, JobRescale} |-> !(rs_cmd_valid_o || cfo_cmd_valid_o
                                                   || omp_cmd_valid_o || comb_cmd_valid_o));
   estimator_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) est_start |-> !est_busy);
+  assert property (@(posedge clk_i) disable iff (!rst_n) est_start |-> !est_busy);
   one_estimator_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(close_est_start && rescale_est_start));
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(close_est_start && rescale_est_start));
   drops_raise_queue_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     (drop_o != '0) == irq_events_o[IrqQueueFull]);
   no_block_below_frame_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     rs_cmd_valid_o && rs_cmd_o.first |-> !read_below_zero(
       job_o.rs_start[79:32], read_back(job_o.mode)
   ));

@@ -26,6 +26,17 @@ module eu_omp #(
   import eu_pkg::*;
   import eu_omp_pkg::*;
 
+  // RESET RELEASE
+  logic rst_n;
+
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Paths = Cfg.MaxPaths;
   localparam int unsigned PathWidth = $clog2(Paths);
   localparam int unsigned WordWidth = Lanes * 2 * CoefWidth;
@@ -98,7 +109,7 @@ module eu_omp #(
       .Cfg(Cfg)
   ) u_job (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .load_i        (cmd_take),
       .job_i         (job_i),
       .slot_i        (cmd_i.slot),
@@ -184,7 +195,7 @@ module eu_omp #(
       .mem_rsp_t(mem_rsp_t)
   ) u_load (
       .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(rst_n),
       .start_i(load_grant),
       .abort_i(abort_q),
       .pilot_base_i(ctx_pilot_base[load_ctx]),
@@ -218,7 +229,7 @@ module eu_omp #(
       .Cfg(Cfg)
   ) u_corr (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .start_i    (corr_grant),
       .log2n_i    (fft_log2),
       .words_i    (pilot_words),
@@ -285,7 +296,7 @@ module eu_omp #(
       .Cfg(Cfg)
   ) u_mac (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .start_i      (mac_grant),
       .pass_i       (mac_pass),
       .atoms_i      (mac_atoms),
@@ -354,8 +365,8 @@ module eu_omp #(
 
   assign eta_exponent = 10'(eta_pilots.exp) - 10'(load_info.y_exp) - 10'(load_info.y_exp);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       eta_scaled_q <= FloatZero;
     end else if (loaded) begin
       eta_scaled_q <= eta_pilots;
@@ -374,7 +385,7 @@ module eu_omp #(
       .tag_t(logic)
   ) u_threshold (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (rst_n),
       .valid_i (threshold_start_q),
       .a_i     (eta_scaled_q),
       .b_i     (cfo_info_q[threshold_ctx_q].noise),
@@ -409,7 +420,7 @@ module eu_omp #(
       .Cfg(Cfg)
   ) u_qr (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .energy_load_i(threshold_valid),
       .energy_ctx_i (threshold_ctx),
       .energy_i     (energy_init),
@@ -465,7 +476,7 @@ module eu_omp #(
       .mem_rsp_t(mem_rsp_t)
   ) u_wr (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .abort_i      (abort_q),
       .start_i      (wr_start),
       .h_base_i     (h_base),
@@ -503,7 +514,7 @@ module eu_omp #(
       .Cfg(Cfg)
   ) u_cir (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .enable_i   (mode.cir_enable),
       .abort_i    (abort_q),
       .finish_i   (cir_finish),
@@ -528,8 +539,8 @@ module eu_omp #(
   logic claim_ctx;
   logic all_idle;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       live_q <= 1'b0;
     end else begin
       live_q <= 1'b1;
@@ -542,8 +553,8 @@ module eu_omp #(
   assign claim_ctx = (state_q[0] != CtxIdle);
   assign cmd_ready_o = live_q && (blk_state_q == BlkIdle);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       blk_state_q       <= BlkIdle;
       cmd_q             <= '0;
       ch_left_q         <= '0;
@@ -639,7 +650,7 @@ module eu_omp #(
         .Cfg(Cfg)
     ) u_ctx (
         .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
+        .rst_ni           (rst_n),
         .mode_i           (mode),
         .abort_i          (abort_q),
         .claim_i          (claim && claim_ctx == 1'(c)),
@@ -687,15 +698,15 @@ module eu_omp #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_done_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !done_valid_o || (rd_idle && wr_idle))
+  assert property (@(posedge clk_i) disable iff (!rst_n) !done_valid_o || (rd_idle && wr_idle))
   else $error("done with reads outstanding");
 
   a_claim_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !claim || job_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_n) !claim || job_ready)
   else $error("channel claimed before the job stage was ready");
 
   a_owners_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     !(load_grant && load_busy_q) && !(corr_grant && corr_busy_q) && !(mac_grant && mac_busy_q))
   else $error("shared unit granted while busy");
 `endif

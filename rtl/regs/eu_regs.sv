@@ -39,6 +39,17 @@ module eu_regs
     output logic               irq_o
 );
 
+  // RESET RELEASE
+  logic rst_n;
+
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // ADDRESS MAP
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegVersion = 12'h004;
@@ -385,8 +396,8 @@ module eu_regs
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       out_of_reset_q <= 1'b0;
       write_wait_q   <= 1'b0;
     end else begin
@@ -557,7 +568,7 @@ module eu_regs
       .Cfg(Cfg)
   ) u_check (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .start_i      (commit_start),
       .mode_i       (shadow_q),
       .pilot_count_i({pilot_count_top_q, shadow_q.pilot_count}),
@@ -588,8 +599,8 @@ module eu_regs
     apply = apply_due && !drop;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pending_q       <= ModeReset;
       pending_valid_q <= 1'b0;
       active_q        <= ModeReset;
@@ -623,8 +634,8 @@ module eu_regs
   end
 
   // SHADOW SET
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       shadow_q          <= ModeReset;
       pilot_count_top_q <= 1'b0;
     end else if (write_ok && (page == PageShadow)) begin
@@ -646,8 +657,8 @@ module eu_regs
     ctrl_write = write_ok && (address == RegCtrl);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       capture_en_q <= 1'b0;
       det_en_q     <= 1'b0;
       abort_q      <= 1'b0;
@@ -710,8 +721,8 @@ module eu_regs
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       irq_status_q     <= '0;
       irq_q            <= 1'b0;
       desc_error_q     <= 1'b0;
@@ -736,7 +747,7 @@ module eu_regs
       .Step (FramesPerBurst)
   ) u_drop_frames (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .event_i(ring_drop_i),
       .count_o(drop_frames)
   );
@@ -747,7 +758,7 @@ module eu_regs
       .EventWidth(2)
   ) u_drop_packets (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .event_i(packet_drop_i),
       .count_o(drop_packets)
   );
@@ -757,7 +768,7 @@ module eu_regs
       .Cfg(Cfg)
   ) u_map (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .tbl_wr_i   (tbl_wr_q),
       .map_req_a_i(map_req_a_i),
       .map_rsp_a_o(map_rsp_a_o),
@@ -787,12 +798,12 @@ module eu_regs
   assign psel    = apb_req_i.psel;
   assign penable = apb_req_i.penable;
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) psel && penable |-> $past(psel))
+  assert property (@(posedge clk_i) disable iff (!rst_n) psel && penable |-> $past(psel))
   else $error("PENABLE without a setup phase");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
                    out_of_reset_q && psel && !penable |=> psel && penable)
   else $error("setup phase not followed by an access phase");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
                    psel && penable && !apb_rsp_o.pready |=>
                    psel && penable && $stable(
       apb_req_i.paddr
@@ -804,25 +815,25 @@ module eu_regs
       apb_req_i.pstrb
   ))
   else $error("APB request changed during its access phase");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
                    access && !apb_rsp_o.pready |=> apb_rsp_o.pready)
   else $error("APB access longer than two cycles");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_rsp_o.pslverr |-> apb_rsp_o.pready);
+  assert property (@(posedge clk_i) disable iff (!rst_n) apb_rsp_o.pslverr |-> apb_rsp_o.pready);
   assert property (@(posedge clk_i) !out_of_reset_q |-> !apb_rsp_o.pready)
   else $error("APB transfer accepted in reset");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_result_q <= CommitRefused);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n) commit_result_q <= CommitRefused);
+  assert property (@(posedge clk_i) disable iff (!rst_n)
                    pending_valid_q |-> commit_result_q != CommitNone);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_q |=> !abort_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({accept, refuse}));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n) abort_q |=> !abort_q);
+  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0({accept, refuse}));
+  assert property (@(posedge clk_i) disable iff (!rst_n)
                    tbl_wr_q.valid |-> 32'(tbl_wr_q.table_id) < NumTables
                    && active_banks[tbl_wr_q.table_id] != tbl_wr_q.bank)
   else $error("table write into a bank of the active set");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
                    write_ok && (page == PageShadow) |-> !check_busy || check_done)
   else $error("shadow set written while the checker reads it");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
                    active_q.refine_enable |-> 32'(active_q.refine_win) <= Cfg.RefineWinMax)
   else $error("active refinement window above its maximum");
 

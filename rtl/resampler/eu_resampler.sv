@@ -34,6 +34,17 @@ module eu_resampler
     input  mem_rsp_t     wr_rsp_i
 );
 
+  // RESET RELEASE
+  logic rst_n;
+
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // SIZES
   localparam int unsigned RelWidth = 20;  // frames from the first one a block reads
   localparam int unsigned WinLog2 = 7;  // window of 128 frames
@@ -93,8 +104,8 @@ module eu_resampler
   logic                        store_error;
   logic                        span_fault;
 
-  assign cmd_ready_o  = state_q == StIdle && !abort_i && rst_ni;
-  assign span_ready_o = state_q == StIdle && !abort_i && rst_ni && !cmd_valid_i;
+  assign cmd_ready_o  = state_q == StIdle && !abort_i && rst_n;
+  assign span_ready_o = state_q == StIdle && !abort_i && rst_n && !cmd_valid_i;
   assign step         = span_mode_q ? span_req_q.step : job_i.rs_step;
   assign rot_origin   = span_mode_q ? span_req_q.rot_origin[31:0] : job_i.t_pre[TimeFracWidth+:32];
   assign cd_step      = span_mode_q ? span_req_q.cd_step_in : job_i.cd_step_in;
@@ -116,8 +127,8 @@ module eu_resampler
       .product_o(span_product)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q       <= StIdle;
       setup_q       <= '0;
       cmd_q         <= '0;
@@ -233,8 +244,8 @@ module eu_resampler
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       done_valid_o <= 1'b0;
       done_o       <= '0;
       span_done_o  <= 1'b0;
@@ -268,7 +279,7 @@ module eu_resampler
       .WinLog2  (WinLog2)
   ) u_fetch (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .start_i         (start),
       .stop_i          (stop),
       .clear_i         (accept),
@@ -304,6 +315,30 @@ module eu_resampler
       .rdata_o(win_rdata)
   );
 
+  // TABLE WRITE REGISTER
+  logic       tbl_wr_valid_q;
+  eu_tbl_wr_t tbl_wr_data_q;
+  eu_tbl_wr_t tbl_wr;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_wr_valid_q <= 1'b0;
+    end else begin
+      tbl_wr_valid_q <= tbl_wr_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tbl_wr_i.valid) begin
+      tbl_wr_data_q <= tbl_wr_i;
+    end
+  end
+
+  always_comb begin
+    tbl_wr       = tbl_wr_data_q;
+    tbl_wr.valid = tbl_wr_valid_q;
+  end
+
   // FILTER
   logic                take;
   logic                res_valid;
@@ -317,8 +352,8 @@ module eu_resampler
       .WinLog2 (WinLog2)
   ) u_core (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .tbl_wr_i        (tbl_wr_i),
+      .rst_ni          (rst_n),
+      .tbl_wr_i        (tbl_wr),
       .start_i         (start),
       .stop_i          (stop),
       .frac_first_i    (pos_first_q[PhaseFracWidth-1:0]),
@@ -347,7 +382,7 @@ module eu_resampler
       .mem_rsp_t(mem_rsp_t)
   ) u_store (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .start_i     (start && !points_mode),
       .stop_i      (stop),
       .clear_i     (accept),
@@ -401,7 +436,7 @@ module eu_resampler
       .Depth(PointDepth)
   ) u_points (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .flush_i(stop),
       .push_i (point_push),
       .data_i (point_in),
@@ -412,8 +447,8 @@ module eu_resampler
       .count_o()
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       credit_q <= '0;
       pushed_q <= '0;
     end else if (start) begin
@@ -426,53 +461,53 @@ module eu_resampler
   end
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(point_push && points_full))
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(point_push && points_full))
   else $error("%m: span point queue overrun");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       span_valid_i && span_ready_o |-> span_i.count != '0 && span_i.count <= 16'd16384)
   else $error("%m: span of %0d points", span_i.count);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       point_push |-> point_in.last == (pushed_q + 16'd1 == 16'(count_q)))
   else $error("%m: last flag off the final span point");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       span_done_o && !abort_q && !span_req_q.to_scratch |-> pushed_q == 16'(count_q))
   else $error("%m: span done after %0d of %0d points", pushed_q, count_q);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) points_mode |-> wr_req_o.aw_valid == 1'b0)
+  assert property (@(posedge clk_i) disable iff (!rst_n) points_mode |-> wr_req_o.aw_valid == 1'b0)
   else $error("%m: scratch write during a streamed span");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       span_mode_q && span_req_q.to_scratch |-> !point_valid_o && !point_push)
   else $error("%m: point from a span written to scratch");
 
   // Group bursts of 256 bytes start at base + 256 g + h stride, so both must be multiples of
   // 256 to keep every burst inside a 4 KB line.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       span_valid_i && span_ready_o && span_i.to_scratch |->
       span_i.base[7:0] == '0 && span_i.stride[7:0] == '0)
   else $error("%m: span array at %h with stride %h", span_i.base, span_i.stride);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       span_done_o && span_req_q.to_scratch |-> fetch_idle && store_idle && !core_busy)
   else $error("%m: span done with traffic outstanding");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !done_valid_o || (fetch_idle && store_idle && !core_busy))
   else $error("%m: block done with traffic outstanding");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_valid_i && cmd_ready_o && abort_i))
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(cmd_valid_i && cmd_ready_o && abort_i))
   else $error("%m: command taken during an abort");
 
   // Frame indices stay below 2^47 for over eleven years at the highest fb, so a set top bit is
   // a read that wrapped below frame 0. Its fetch would wait on the committed pointer for ever.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !first_frame_q[FrameIdxWidth-1])
+  assert property (@(posedge clk_i) disable iff (!rst_n) start |-> !first_frame_q[FrameIdxWidth-1])
   else $error("%m: read starts below frame 0 at frame %0d", $signed(first_frame_q));
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       state_q == StRun && !span_mode_q |-> array_base_q == job_i.scratch_base
                            + addr_t'(eu_off_rs(
       job_i.mode, cmd_q.slot, 3'd0

@@ -21,6 +21,17 @@ module eu_ring_wr
     output logic         error_o
 );
 
+  // RESET RELEASE
+  logic rst_n;
+
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // SIZES
   localparam int unsigned FramesPerBurst = 8;
   localparam int unsigned BeatsPerBurst = 2 * FramesPerBurst;
@@ -130,8 +141,8 @@ module eu_ring_wr
   // may only close after it.
   logic close_pending_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       second_q           <= 1'b0;
       filling_q          <= 1'b0;
       close_pending_q    <= 1'b0;
@@ -198,8 +209,8 @@ module eu_ring_wr
   assign check_push  = (check_state_q == CheckDecide) && !refused_q;
   assign check_skip  = (check_state_q == CheckDecide) && refused_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       check_state_q <= CheckIdle;
       check_ptr_q   <= '0;
       limit_q       <= '0;
@@ -288,7 +299,7 @@ module eu_ring_wr
       .Depth(Slots)
   ) u_issue_queue (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .flush_i(1'b0),
       .push_i (check_push),
       .data_i ({check_slot, burst_addr_q}),
@@ -299,8 +310,8 @@ module eu_ring_wr
       .count_o()
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       feeding_q      <= 1'b0;
       feeding_slot_q <= '0;
       feed_beat_q    <= '0;
@@ -352,7 +363,7 @@ module eu_ring_wr
       .Depth(BeatDepth)
   ) u_beat_fifo (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .flush_i(1'b0),
       .push_i (read_valid_q),
       .data_i ({read_slot_q, read_last_q, ram_rdata}),
@@ -390,8 +401,8 @@ module eu_ring_wr
   assign beat_void = !beat_empty && void_q[beat_slot];
   assign void_last = beat_void && beat_data[DataWidth];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       claim_age_q        <= '0;
       gate_limit_q       <= '0;
       gate_limit_valid_q <= 1'b0;
@@ -420,7 +431,7 @@ module eu_ring_wr
       .Depth(Slots)
   ) u_response_queue (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .flush_i(1'b0),
       .push_i (aw_fire),
       .data_i (feeding_slot_q),
@@ -432,8 +443,8 @@ module eu_ring_wr
   );
 
   // SLOT STATE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       burst_q <= '0;
       done_q  <= '0;
       lost_q  <= '0;
@@ -476,8 +487,8 @@ module eu_ring_wr
   assign commit_next = (head_ptr_q != alloc_ptr_q) ? {burst_q[head_slot], 3'd0}
                                                    : {next_burst_q, 3'd0};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       head_ptr_q   <= '0;
       commit_ptr_o <= '0;
       drop_o       <= 1'b0;
@@ -514,40 +525,40 @@ module eu_ring_wr
   // Yosys reads no implications, so synthesis skips them.
 `ifndef SYNTHESIS
   frame_index_steps :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     bb_valid_i && filling_q && !frame_start |-> frame_burst == burst_q[fill_slot])
   else $error("eu_ring_wr frame outside the burst being filled");
   no_stray_frame :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     bb_valid_i && !frame_start |-> filling_q || dropping_q)
   else $error("eu_ring_wr frame of a burst whose first frame never came");
   burst_starts_clean :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_start |-> !filling_q)
+  assert property (@(posedge clk_i) disable iff (!rst_n) frame_start |-> !filling_q)
   else $error("eu_ring_wr new burst while the previous one is still filling");
   frames_spaced :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) second_q |-> !bb_valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_n) second_q |-> !bb_valid_i)
   else $error("eu_ring_wr frames closer than two cycles");
   out_never_overflows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_q |-> !beat_full)
+  assert property (@(posedge clk_i) disable iff (!rst_n) read_valid_q |-> !beat_full)
   else $error("eu_ring_wr output FIFO overflow");
   b_matches_aw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> !response_empty)
+  assert property (@(posedge clk_i) disable iff (!rst_n) b_fire |-> !response_empty)
   else $error("eu_ring_wr B response without a burst");
   aw_slot_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_fire |-> !response_full)
+  assert property (@(posedge clk_i) disable iff (!rst_n) aw_fire |-> !response_full)
   else $error("eu_ring_wr more bursts in flight than slots");
   commit_monotonic :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_ptr_o <= commit_next)
+  assert property (@(posedge clk_i) disable iff (!rst_n) commit_ptr_o <= commit_next)
   else $error("eu_ring_wr committed pointer moved back");
   aw_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_offered_q |-> aw_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_n) aw_offered_q |-> aw_valid)
   else $error("eu_ring_wr withdrew an AW");
   void_unissued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_refuse |-> !aw_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_n) gate_refuse |-> !aw_valid)
   else $error("eu_ring_wr voided a burst whose AW is shown");
   // No AW shown under a claim reaches a claimed slot
   ring_invariant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     aw_fire && protect_valid_i && !aw_offered_q
     |-> {1'b0, feeding_burst_q, 3'd7} < {1'b0, protect_ptr_i}
         + LimitWidth'(64'd1 << mode_i.ring_log2))

@@ -27,12 +27,24 @@ module eu_uam_rx
 );
 
   // RESET SYNCHRONIZATION
+  // Every unit releases rst_core_n through one more flop of its own, so the
+  // net reaches one flop per unit. The top's own flops do the same to count
+  // from the same edge.
   logic rst_core_n;
+  logic rst_n;
 
   eu_rst_sync u_rst_sync_core (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_core_n)
+  );
+
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync_top (
+      .clk_i (clk_i),
+      .rst_ni(rst_core_n),
+      .rst_no(rst_n)
   );
 
   // SHARED WIRES
@@ -110,8 +122,8 @@ module eu_uam_rx
   logic          [           63:0] cycle_count;
 
   // FREE-RUNNING CYCLE COUNTER
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       cycle_count <= '0;
     end else begin
       cycle_count <= cycle_count + 64'd1;
@@ -537,8 +549,8 @@ module eu_uam_rx
 
   // A ring write names only its slot, so its burst index is recovered as the
   // newest burst seen with that slot; the writer never holds a ring's worth.
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       newest_burst_q <= '0;
     end else if (bb_valid) begin
       newest_burst_q <= bb_frame.index[FrameIdxWidth-1:3];
@@ -553,58 +565,66 @@ module eu_uam_rx
   assign ring_aw_end = {1'b0, ring_aw_burst, 3'd0} + (FrameIdxWidth + 1)'(8);
   assign protect_end = {1'b0, protect_ptr} + (FrameIdxWidth + 1)'(64'd1 << mode.ring_log2);
 
+  // Units released on the same edge as the top, one edge after rst_core_n
+  assert property (@(posedge clk_i)
+    {u_regs.rst_n, u_capture.rst_n, u_ring_wr.rst_n, u_detector.rst_n, u_job_seq.rst_n,
+     u_resampler.rst_n, u_dop_refine.rst_n, u_fft.rst_n, u_cfo.rst_n, u_omp.rst_n,
+     u_combiner.rst_n, u_dma.rst_n, u_axi_mgr.rst_n} == {13{rst_n}})
+  else $error("%m: a unit left reset on another edge");
+  assert property (@(posedge clk_i) rst_core_n && $past(rst_core_n) |-> rst_n)
+  else $error("%m: units held in reset past their release");
+
   // Nothing is accepted or issued at a port while the core is in reset.
-  assert property (@(posedge clk_i) !rst_core_n |-> !apb_rsp_o.pready)
+  assert property (@(posedge clk_i) !rst_n |-> !apb_rsp_o.pready)
   else $error("%m: APB transfer completed in reset");
   assert property (@(posedge clk_i)
-    !rst_core_n |-> !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.ar_valid)
+    !rst_n |-> !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.ar_valid)
   else $error("%m: AXI request issued in reset");
-  assert property (@(posedge clk_i) !rst_core_n |-> !axi_req_o.b_ready && !axi_req_o.r_ready)
+  assert property (@(posedge clk_i) !rst_n |-> !axi_req_o.b_ready && !axi_req_o.r_ready)
   else $error("%m: AXI response accepted in reset");
 
   // AXI payload held until accepted
-  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(
       axi_req_o.aw
   ))
   else $error("%m: AW changed before it was accepted");
-  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(
       axi_req_o.w
   ))
   else $error("%m: W changed before it was accepted");
-  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
       axi_req_o.ar
   ))
   else $error("%m: AR changed before it was accepted");
 
   // APB completion only in an access phase
-  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable)
   else $error("%m: PREADY outside an access phase");
-  assert property (@(posedge clk_i) disable iff (!rst_core_n)
-    apb_rsp_o.pslverr |-> apb_rsp_o.pready)
+  assert property (@(posedge clk_i) disable iff (!rst_n) apb_rsp_o.pslverr |-> apb_rsp_o.pready)
   else $error("%m: PSLVERR without PREADY");
 
   // Port A belongs to the pass while it runs, and eu_omp stays off the engine
-  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     refine_busy |-> !fft_req_cfo.cmd_valid && !fft_req_cfo.in_valid && !fft_req_omp.cmd_valid)
   else $error("%m: transform request from eu_cfo or eu_omp during the refinement pass");
-  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     !refine_busy |-> !fft_req_refine.cmd_valid && !fft_req_refine.in_valid)
   else $error("%m: transform request from the refinement pass while it is idle");
 
   // No ring write over a claimed frame
-  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     ring_aw_fire && protect_valid |-> ring_aw_end <= protect_end)
   else $error("%m: ring burst %0d overwrites a claimed frame", ring_aw_burst);
 
   // Interrupt follows its cause
-  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     |(irq_events & u_regs.irq_enable_q) && !apb_write_done |-> ##2 irq_o)
   else $error("%m: enabled interrupt event did not raise irq_o");
-  assert property (@(posedge clk_i) disable iff (!rst_core_n) $fell(
+  assert property (@(posedge clk_i) disable iff (!rst_n) $fell(
       irq_o
   ) |-> $past(
       apb_write_done

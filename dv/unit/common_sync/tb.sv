@@ -4,6 +4,7 @@ module tb;
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   logic rst_sync_n;
+  logic rst_unit_n;
   logic d = 1'b0;
   logic q2;
   logic q3;
@@ -18,6 +19,15 @@ module tb;
       .clk_i (clk),
       .rst_ni(rst_n),
       .rst_no(rst_sync_n)
+  );
+
+  // One stage behind the two, as inside every unit of the block
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync_unit (
+      .clk_i (clk),
+      .rst_ni(rst_sync_n),
+      .rst_no(rst_unit_n)
   );
 
   eu_sync #(
@@ -40,12 +50,12 @@ module tb;
   eu_tb_watchdog #(.DefaultLimit(15_000)) u_watchdog (.clk_i(clk));
 
   // The synchronized reset must fall with no clock edge, and rise on exactly
-  // the second edge after the release.
+  // the second edge after the release. The one-stage copy rises on the third.
   task automatic reset_pulse();
     #(1 + $urandom_range(70));
     rst_n = 1'b0;
     #1;
-    if (rst_sync_n !== 1'b0) begin
+    if (rst_sync_n !== 1'b0 || rst_unit_n !== 1'b0) begin
       $error("reset not asserted asynchronously");
       errors++;
     end
@@ -61,6 +71,16 @@ module tb;
     #10;
     if (rst_sync_n !== 1'b1) begin
       $error("reset not released after two edges");
+      errors++;
+    end
+    if (rst_unit_n !== 1'b0) begin
+      $error("one-stage reset released with its input");
+      errors++;
+    end
+    @(posedge clk);
+    #10;
+    if (rst_unit_n !== 1'b1) begin
+      $error("one-stage reset not released one edge after its input");
       errors++;
     end
     checks++;
