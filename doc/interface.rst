@@ -63,7 +63,7 @@ Every port except the TDM lines is synchronous to ``clk_i``. The APB and AXI por
 Resets
 ------
 
-- While ``rst_ni`` is low, PREADY stays low and no AXI valid is raised, so no port accepts or starts a transfer. The release of ``rst_ni`` passes a two-flop synchronizer, so the block leaves reset on the second rising edge of ``clk_i`` after it. An APB setup phase may start in the first cycle after ``rst_ni`` rises, and a transfer started before the block is out of reset completes with wait states (two extra cycles at most).
+- While ``rst_ni`` is low, PREADY stays low and no AXI valid is raised, so no port accepts or starts a transfer. The release of ``rst_ni`` passes a two-flop synchronizer and one more flop in every unit, so the block leaves reset on the third rising edge of ``clk_i`` after it, with every unit on the same edge. An APB setup phase may start in the first cycle after ``rst_ni`` rises, and a transfer started before the block is out of reset completes with wait states (three extra cycles at most).
 - The memory and interconnect behind the AXI port must reset with ``rst_ni``. A burst cut off by the reset is not resumed, and its remaining W beats are never sent.
 - A core reset returns every register to its reset value, empties the job queue and the descriptor state, and resets the frame index to 0.
 - ``tdm_rst_ni`` alone resets the deserializer and the FIFO on both sides. The core keeps running, counts one capture gap, and every open packet completes with CAPTURE_GAP.
@@ -716,7 +716,9 @@ Tables
 
 Each table has two banks, and the bank select of every table is a field of the committed set. The
 host loads a bank through TBL_SEL and TBL_DATA. Every accepted TBL_DATA write goes out on
-``tbl_wr_o`` one cycle later and advances TBL_SEL.INDEX by one.
+``tbl_wr_o`` one cycle later and advances TBL_SEL.INDEX by one. The capture, the detector and the
+resampler register ``tbl_wr_o`` once more at their inputs, and the specification (Clocks and
+resets, Table writes) shows that a commit written after a table write still takes effect after it.
 
 .. list-table::
    :header-rows: 1

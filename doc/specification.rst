@@ -67,6 +67,23 @@ There are two clock domains. The core clock (333 MHz) runs everything except the
 - The core reset is also the ARESETn of the AXI port and the PRESETn of the APB port. AXI defines its reset for both ends of the interface, so the interconnect and the memory must drop their outstanding transactions with it. A memory that did not see the reset would take the next burst's W beats as the rest of a burst cut off by it.
 - AXI and APB accept nothing while the core is in reset. The first APB access and the first AXI handshake may come in the first cycle after the reset ends.
 
+The core reset net from the top's two-flop synchronizer would otherwise reach every flop of the block, so it is released in a second step. Each unit passes it through one flop of its own (``eu_rst_sync`` with ``Stages`` = 1), and the top does the same for its cycle counter. The net then reaches one flop per unit and has a whole cycle to get there. Assertion stays asynchronous in every unit, because the raw reset also gates that flop's output.
+
+- Every unit leaves reset on the same edge, the third rising edge of ``clk_i`` after ``rst_ni`` rises. An assertion in eu_uam_rx compares the internal resets of the thirteen units with the top's own.
+- A unit leaves reset on the first rising edge after its ``rst_ni`` port rises. Every rule of a unit that counts cycles after reset counts from that edge.
+
+Table writes
+~~~~~~~~~~~~
+
+The table-write bus ``tbl_wr_o`` of eu_regs also spans the block, so eu_capture, eu_detector and eu_resampler register it at their inputs. A TBL_DATA write leaves eu_regs one cycle after its APB transfer completes and reaches the unit's table logic one cycle later. The register keeps the order and spacing of the writes, so the merge rules of the detector and the resampler (one write a cycle in table order, one every other cycle in any order) hold as before.
+
+A commit cannot overtake a table write. Counting clock edges from the one on which a TBL_DATA transfer completes:
+
+- the DDC's tap register takes the write on edge 2, and the merge of the detector or the resampler writes the RAM on edge 3 at the latest,
+- the next APB transfer completes on edge 3 at the earliest, and a set committed by it passes three checker stages and the pending register, so it becomes active on edge 7 at the earliest.
+
+The register block also refuses a write into the active or pending bank, so the later write can never meet a bank that is in use. A table write that completes less than three cycles before a core reset can be lost, because the reset clears the bus registers and the merges.
+
 Rates and ranges
 ----------------
 
@@ -990,8 +1007,9 @@ use. A write into the bank in use while it is being correlated corrupts that cor
 must write only the other bank.
 
 Reset. A core reset returns every control state to idle, closes nothing by event, and forgets the
-history and E_ref. The reference tables are RAM and are not cleared, but a table write in the two
-cycles before the reset can be lost, because the reset also clears the write merge.
+history and E_ref. The reference tables are RAM and are not cleared, but a table write in the three
+cycles before the reset can be lost, because the reset also clears the input register and the write
+merge.
 
 Throughput
 ^^^^^^^^^^
@@ -1044,7 +1062,8 @@ the five profiles of 64 entries (two trackers, two packet slots and the alignmen
 Synthesized alone with ``DESIGN=eu_detector NUM_CORES=1 bash syn/run_flow.sh synth`` and timed at
 WC with ideal clocks, the unit has 253,026 cells and 32,176 um² of logic. The worst setup slack at
 333 MHz is +296 ps, from ``tbl_wr_i`` through the merge's port choice to ``ref_rsp_o.ready``
-(+1,047 ps between flops).
+(+1,047 ps between flops). These figures were taken before the table writes were registered at the
+unit's input, which starts that path at a flop.
 
 .. list-table::
    :header-rows: 1
@@ -1698,8 +1717,8 @@ Reset
 A core reset drops the block in progress, and ``cmd_ready_o`` stays low until the reset ends. The
 memory port is reset with the core, so no burst is left half done. The prototype banks keep their
 contents, and the next command must start a job (``first`` set), because the position register
-is cleared. A table write in the two cycles before a core reset can be lost, because the reset
-also clears the write merge.
+is cleared. A table write in the three cycles before a core reset can be lost, because the reset
+also clears the input register and the write merge.
 
 Storage
 ^^^^^^^
@@ -2264,9 +2283,9 @@ The following rules apply to clients.
   holds back out_ready until its next input is taken can stall the engine for both clients.
 - cmd_log2n must lie in 5 to 13. An assertion flags any other value, and the engine clamps it into
   that range.
-- No port signals cmd_ready, in_ready or out_valid while rst_ni is low or in the first cycle after
-  it rises. A reset discards the transforms in flight on both ports. A command raised in the first
-  cycle after reset is granted in the second.
+- No port signals cmd_ready, in_ready or out_valid while the unit is in reset or in the first cycle
+  after it leaves reset, which is two cycles after rst_ni rises. A reset discards the transforms in
+  flight on both ports. A command raised in the first cycle after reset is granted in the second.
 
 Number formats and scaling
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -3382,8 +3401,9 @@ Queues and handshakes
      - Combinational one-hot grant for ``N`` requesters. ``advance_i`` with a grant moves the
        lowest priority to the granted requester.
    * - ``eu_sync``, ``eu_rst_sync``
-     - Flop chains of ``Stages`` (default 2) for one bit, and two flops for a reset that is
-       asserted asynchronously and released on the second clock edge.
+     - Flop chains of ``Stages`` (default 2) for one bit, and for a reset that is asserted
+       asynchronously and released on the ``Stages``-th clock edge. ``eu_sync`` needs two stages.
+       ``eu_rst_sync`` with one stage is used only behind another synchronizer, as in every unit.
 
 Either reset of ``eu_async_fifo`` flushes both of its sides. Each side carries the AND of the two
 resets through its own reset synchronizer, so an assertion on one side clears both pointers at

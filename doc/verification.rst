@@ -131,6 +131,11 @@ through ``set_limit``, and the plusarg overrides it. Every run that ends by ``$f
 limit of a test whose length changes is set again from that line. ``tbm_fading``, ``tbm_noise``,
 ``tbm_plant`` and ``tbm_tx`` run in zero simulated time and have no clock to count.
 
+A testbench that drives a unit's ``rst_ni`` releases it away from the rising clock edge, by a
+nonblocking assignment on the edge or a blocking one at the falling edge. Every unit releases its
+reset through one flop of its own, and a blocking release on the rising edge races that flop, which
+the release assertion of ``eu_rst_sync`` reports. The unit then leaves reset on the next rising edge.
+
 We planted hangs by hand in a copy of the tree. With the combiner's command ready held low,
 ``comb_modes`` ended on its watchdog at 35,000 cycles in 0.3 s of wall time on every seed. With
 mutant 32 (``run_q`` of ``eu_dr_mac`` held high), seven of the eleven ``dr_abort`` seeds ended

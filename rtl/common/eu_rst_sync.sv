@@ -7,7 +7,14 @@ module eu_rst_sync #(
     output logic rst_no
 );
 
+  // Simulation starts the chain high, so the first fall of rst_ni is an edge on rst_no for the
+  // flops behind it. A two-state simulator misses that edge when rst_no starts low, and those
+  // flops then keep their random start values until the first clock edge.
+`ifdef SYNTHESIS
   logic [Stages-1:0] chain_q;
+`else
+  logic [Stages-1:0] chain_q = '1;
+`endif
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -8,3 +8,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/*"
 // reciprocal square root, a shift register of about 20 bits in simulation only.
 lint_off -rule TICKCOUNT -file "*rtl/common/eu_cordic.sv"
 lint_off -rule TICKCOUNT -file "*rtl/common/eu_fp_rsqrt.sv"
+
+// The reset synchronizer's chain has a start value in simulation (see eu_rst_sync.sv).
+lint_off -rule PROCASSINIT -file "*rtl/common/eu_rst_sync.sv"

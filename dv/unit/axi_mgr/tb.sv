@@ -517,14 +517,17 @@ module tb;
     repeat (3) @(posedge clk);
 
     // access in the first cycle after reset
+    // The unit leaves reset on the first edge after rst_ni rises (specification, Clocks and
+    // resets), and its ready outputs mean nothing before that edge, so the access follows it.
+    @(negedge clk);
+    rst_n = 1'b1;
     @(negedge clk);
     g_client[3].u_client.issue_at_reset_release();
     g_client[0].u_client.issue_at_reset_release();
-    rst_n = 1'b1;
     w_beats_base = sum_w_beats();
     r_beats_base = sum_r_beats();
-    mem_w_base = u_mem.wr_beats;
-    mem_r_base = u_mem.rd_beats;
+    mem_w_base   = u_mem.wr_beats;
+    mem_r_base   = u_mem.rd_beats;
     @(posedge clk);
     if (!(mem_req[3].aw_valid && mem_req[3].ar_valid)) fail("first-cycle access not presented");
     run <= 1'b1;

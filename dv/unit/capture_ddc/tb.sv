@@ -268,7 +268,7 @@ module tb;
       mode.clip_limit  = 16'hffff;
       mode.health_log2 = 5'd8;
       repeat (5) @(posedge clk);
-      rst_n = 1'b1;
+      rst_n <= 1'b1;
       repeat (3) @(posedge bclk);
       tdm_rst_n = 1'b1;
       load_taps();

@@ -215,7 +215,7 @@ module tb;
     mode.dead_floor  = 32'd1000;
     mode.health_log2 = 5'd5;
     repeat (4) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     repeat (3) @(posedge bclk);
     tdm_rst_n = 1'b1;
     idle_bits(4);

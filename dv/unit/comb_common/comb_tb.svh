@@ -273,7 +273,7 @@ module tb;
     cmd_valid = 1'b0;
     cmd       = '0;
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
     fd = $fopen("jobs.txt", "r");

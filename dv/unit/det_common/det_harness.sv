@@ -254,7 +254,7 @@ module det_harness
     end
 
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
     // reference tables, loaded while disabled

@@ -399,7 +399,7 @@ module tb;
     side_sweep   = 1'b0;
     passes_on    = 1'b0;
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
     // history

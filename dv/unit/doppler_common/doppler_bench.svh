@@ -234,7 +234,7 @@ endtask
 
 task automatic release_reset();
   repeat (5) @(posedge clk);
-  rst_n = 1'b1;
+  rst_n <= 1'b1;
   repeat (5) @(posedge clk);
 endtask
 

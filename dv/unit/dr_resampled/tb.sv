@@ -290,7 +290,7 @@ module tb;
     grid_fd                = $fopen("grid.txt", "w");
 
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     load_memories();
 
     @(negedge clk);

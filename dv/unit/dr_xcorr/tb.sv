@@ -231,7 +231,7 @@ module tb;
     read_case();
     fd = $fopen("result.txt", "w");
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
     for (int i = 0; i < int'(num_cmds); i++) begin

@@ -622,7 +622,7 @@ module tb;
     out_fd = $fopen("out.txt", "w");
     pos_fd = $fopen("pos.txt", "w");
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     load_tables();
 
     for (int unsigned b = 0; b < nblk; b++) begin

@@ -250,7 +250,7 @@ module tb;
     sweeping     = 1'b0;
     read_en      = 1'b0;
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
     // bank 0 in order, nothing read

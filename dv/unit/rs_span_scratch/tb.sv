@@ -403,7 +403,7 @@ module tb;
 
     out_fd     = $fopen("out.txt", "w");
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     load_tables();
 
     for (int s = 0; s < int'(num_spans); s++) run_span(s);

@@ -129,7 +129,7 @@ The table below was measured by `make synth` on the RTL at the start of this rel
 | eu_ring_wr | 11,788 | 1,562 | 2 fakeregfile_128x64 | +1,150.3 | +2,174.4 |
 | eu_axi_mgr | 9,732 | 1,166 | | +135.9 | +2,228.2 |
 
-The units of the start-of-release RTL add up to 1,827,042 cells and 278 macros. With the two packed units of this release in place of their earlier rows the sum is 1,836,043 cells and 192 macros, against a budget of 1.6 M cells and 80 macros. The linked block was not timed again for this table. The previous release's linked netlist gave 1.98 M cells and 354 macros, and its worst paths before placement were the unbuffered core reset (one cell driving 37,480 pins, -99,837 ps) and the table-write bus of eu_regs (-4,592 ps with the reset cut), which need the buffering of placement and the register slices that are not built yet.
+The units of the start-of-release RTL add up to 1,827,042 cells and 278 macros. With the two packed units of this release in place of their earlier rows the sum is 1,836,043 cells and 192 macros, against a budget of 1.6 M cells and 80 macros. The linked block was not timed again for this table. The previous release's linked netlist gave 1.98 M cells and 354 macros, and its worst paths before placement were the unbuffered core reset (one cell driving 37,480 pins, -99,837 ps) and the table-write bus of eu_regs (-4,592 ps with the reset cut). Both nets now end at one flop per unit, because every unit releases the core reset through a flop of its own and the capture, the detector and the resampler register the table writes at their inputs (specification, Clocks and resets). The block has not been timed again with this change.
 
 ## Known issues
 
