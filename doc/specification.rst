@@ -82,7 +82,7 @@ A commit cannot overtake a table write. Counting clock edges from the one on whi
 - the DDC's tap register takes the write on edge 2, and the merge of the detector or the resampler writes the RAM on edge 3 at the latest,
 - the next APB transfer completes on edge 3 at the earliest, and a set committed by it passes three checker stages and the pending register, so it becomes active on edge 7 at the earliest.
 
-The register block also refuses a write into the active or pending bank, so the later write can never meet a bank that is in use. A table write that completes less than three cycles before a core reset can be lost, because the reset clears the bus registers and the merges.
+The register block also refuses a write into a bank of the active set, a pending set or a job, so a delayed write never lands in a bank in use. A table write that completes less than three cycles before a core reset can be lost, because the reset clears the bus registers and the merges.
 
 Rates and ranges
 ----------------
@@ -2284,8 +2284,9 @@ The following rules apply to clients.
 - cmd_log2n must lie in 5 to 13. An assertion flags any other value, and the engine clamps it into
   that range.
 - No port signals cmd_ready, in_ready or out_valid while the unit is in reset or in the first cycle
-  after it leaves reset, which is two cycles after rst_ni rises. A reset discards the transforms in
-  flight on both ports. A command raised in the first cycle after reset is granted in the second.
+  after it leaves reset, that is in the first two cycles after rst_ni rises. A reset discards the
+  transforms in flight on both ports. A command raised in the first cycle after reset is granted in
+  the second.
 
 Number formats and scaling
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

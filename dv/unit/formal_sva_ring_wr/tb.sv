@@ -104,10 +104,12 @@ module tb;
     bb_frame = '0;
   end
 
+  // The frames follow the writer's own reset, which is released one edge after rst_n, as the
+  // capture's frames do in the block.
   always @(negedge clk) begin
     // the writer takes a burst only from its first frame, so a reset restarts on a burst
-    if (!rst_n) next_frame = (next_frame + 7) & ~longint'(7);
-    if (bb_valid || !rst_n || $urandom_range(3) != 0) begin
+    if (!dut.rst_n) next_frame = (next_frame + 7) & ~longint'(7);
+    if (bb_valid || !dut.rst_n || $urandom_range(3) != 0) begin
       bb_valid = 1'b0;
     end else begin
       bb_valid = 1'b1;

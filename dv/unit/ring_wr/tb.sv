@@ -263,6 +263,9 @@ module tb;
     mode.ring_log2 = 5'(RingLog2);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    // The writer leaves reset on the first edge after rst_ni rises (specification, Clocks and
+    // resets), and its first cycle out of reset follows that edge.
+    @(posedge clk);
 
     // plain streaming with random latency and backpressure, several wraps,
     // the first frame in the first cycle after reset
@@ -427,6 +430,7 @@ module tb;
     drops      = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    @(posedge clk);
     send_frames(200, 16, 40);
     wait_commit(200);
     if (commit_ptr != 200 || drops != 0) begin

@@ -38,7 +38,10 @@ module tb;
     wait_cycles(2);
     in_reset_window = 1'b1;
     wait_cycles(2);
-    rst_n         <= 1'b1;
+    rst_n <= 1'b1;
+    // The sequencer leaves reset on the first edge after rst_ni rises (specification, Clocks and
+    // resets), so its first cycle out of reset follows that edge.
+    @(posedge clk);
     det_evt       <= '0;
     det_evt.valid <= 1'b1;
     det_evt.kind  <= DetPreamble;
