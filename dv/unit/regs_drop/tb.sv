@@ -74,13 +74,15 @@ module tb;
 
   // EVENT MODEL
   // Every cycle out of reset adds eight frames for a ring drop and one for each packet lost.
+  // The unit leaves reset one edge after rst_ni (specification, Clocks and resets), so the
+  // model follows the unit's own reset.
   longint frames_model = 0;
   longint packets_model = 0;
   int both_cycles = 0;
   int double_cycles = 0;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge u_dut.rst_n) begin
+    if (!u_dut.rst_n) begin
       frames_model  <= 0;
       packets_model <= 0;
     end else begin

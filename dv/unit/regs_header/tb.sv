@@ -17,6 +17,9 @@ module tb;
   initial begin
     read_seed();
     reset_dut();
+    // The unit leaves reset on the first edge after rst_ni rises (specification, Clocks and
+    // resets), and a transfer started before that edge takes wait states.
+    @(posedge clk);
 
     // RESET VALUES
     // Inputs are idle, so status registers read their documented reset value.
