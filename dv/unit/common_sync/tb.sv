@@ -2,7 +2,7 @@
 module tb;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  logic rst_n = 1'b0;  // in reset from the start, as at power-up
   logic rst_sync_n;
   logic rst_unit_n;
   logic d = 1'b0;
