@@ -140,7 +140,7 @@ The modules whose arrays or table merge changed after that were synthesized alon
 
 In eu_ddc the eight histories now share one RAM and the taps moved from flops into a RAM. In eu_cfo_feed the ZP tail buffer moved from flops into a RAM. eu_det_ref and eu_rs_proto take their merge from the shared `eu_tbl_merge`, which synthesis keeps as its own module. In eu_det_ref this lengthens the path from `tbl_wr_i` through the merge's port choice to `ref_rsp_o.ready`, which is timed with 1,200 ps of port delay on each side.
 
-The units of the start-of-release RTL add up to 1,827,042 cells and 278 macros. With the two packed units of this release in place of their earlier rows the sum is 1,836,043 cells and 192 macros, against a budget of 1.6 M cells and 80 macros. The linked block was not timed again for this table. The previous release's linked netlist gave 1.98 M cells and 354 macros, and its worst paths before placement were the unbuffered core reset (one cell driving 37,480 pins, -99,837 ps) and the table-write bus of eu_regs (-4,592 ps with the reset cut), which need the buffering of placement and the register slices that are not built yet.
+The units of the start-of-release RTL add up to 1,827,042 cells and 278 macros. With the two packed units of this release in place of their earlier rows the sum is 1,836,043 cells and 192 macros, against a budget of 1.6 M cells and 80 macros. The linked block was not timed again for this table. The previous release's linked netlist gave 1.98 M cells and 354 macros, and its worst paths before placement were the unbuffered core reset (one cell driving 37,480 pins, -99,837 ps) and the table-write bus of eu_regs (-4,592 ps with the reset cut). Both nets now end at one flop per unit, because every unit releases the core reset through a flop of its own and the capture, the detector and the resampler register the table writes at their inputs (specification, Clocks and resets). The block has not been timed again with this change.
 
 OMP's phasor generator was synthesized alone on this release's RTL, once with its eight eu_cordic lanes and once with the two rotators and lane products that replace them, both times with `DESIGN=eu_omp_phasor NUM_CORES=1 bash syn/run_flow.sh synth` on a snapshot of the tree. The default tag type of one bit is used, which leaves out the same 18 tag bits per stage in both.
 
