@@ -18,6 +18,7 @@ eu_pkg.sv
 eu_ram_shape_pkg.sv
 eu_ram_1r1w_macro.sv
 eu_ram_1r1w.sv
+eu_rst_sync.sv
 eu_fifo.sv
 eu_skid.sv
 eu_rr_arb.sv
@@ -31,6 +32,7 @@ eu_axi_mgr_fv.sv
 ../../rtl/common/eu_ram_shape_pkg.sv
 ../../rtl/common/eu_ram_1r1w_macro.sv
 ../../rtl/common/eu_ram_1r1w.sv
+../../rtl/common/eu_rst_sync.sv
 ../../rtl/common/eu_fifo.sv
 ../../rtl/common/eu_skid.sv
 ../../rtl/common/eu_rr_arb.sv

@@ -20,6 +20,7 @@ fakeregfile_64x64.sv
 fakeregfile_32x46.sv
 eu_ram_1r1w_macro.sv
 eu_ram_1r1w.sv
+eu_rst_sync.sv
 eu_fifo.sv
 eu_ring_wr.sv
 eu_ring_wr_props.sv
@@ -33,6 +34,7 @@ eu_ring_wr_fv.sv
 ../../rtl/macros/fakeregfile_32x46.sv
 ../../rtl/common/eu_ram_1r1w_macro.sv
 ../../rtl/common/eu_ram_1r1w.sv
+../../rtl/common/eu_rst_sync.sv
 ../../rtl/common/eu_fifo.sv
 ../../rtl/ring/eu_ring_wr.sv
 eu_ring_wr_props.sv

@@ -35,11 +35,21 @@ module eu_rst_sync #(
     assert (Stages >= 1)
     else $error("eu_rst_sync needs at least one stage");
   end
-  assert property (@(posedge clk_i) !rst_ni |-> !rst_no)
+  assert property (@(posedge clk_i) rst_ni || !rst_no)
   else $error("%m: reset released while the raw reset is asserted");
   // A release on a clock edge is a race in simulation, so only the edge
-  // before the rise is required to see the raw reset high.
-  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni))
+  // before the rise is required to see the raw reset high. The previous
+  // values are held in flops of their own, which synthesis drops, so the
+  // check stays a single expression that the proofs can read.
+  logic raw_q;
+  logic out_q;
+
+  always_ff @(posedge clk_i) begin
+    raw_q <= rst_ni;
+    out_q <= rst_no;
+  end
+
+  assert property (@(posedge clk_i) !rst_no || out_q || raw_q)
   else $error("%m: reset released without a clean clock edge");
 
 endmodule
