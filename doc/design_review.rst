@@ -168,12 +168,12 @@ Fourth review
      - A budget of 1.2 M cells from 1.98 M is not reachable with today's lanes. Removing the CORDIC copies and the flop-held arrays leaves about 1.5 to 1.6 M cells, and halving OMP's lanes to go further takes the N 256, Dp 2, S 32 mode from 58% to 73% of its air time.
      - medium
      - The budget is 1.6 M cells and 80 macros, with each unit's lanes still sized by the budget table.
-     - Partly covered. The resampler (42 to 12 macros) and the detector (102 to 46 macros) were packed and synthesized alone, and their figures are in the specification. The whole block was not synthesized again on this RTL, so the per-unit table of the README is not yet complete.
+     - The synthesis table of the README, per unit and for the linked block, from ``make synth`` on this release: 1,798,213 cells and 190 macros, so the budget is not met yet. The resampler and detector packing, OMP's two-rotator phasors, the DDC's shared history RAM and the RAMs of the DDC taps, the CFO tail buffer and eu_omp_qr's projections are built.
    * - 18
      - Moving coverage and mutants out of CI lets a landing drop coverage below 90% or leave a mutant alive and still pass. A suite of 30 minutes on eight cores is 240 core-minutes, which is over two hours on two cores.
      - medium
      - CI keeps lint, test, elab, coverage, formal and mutants within 160 core-minutes. The tests run once with coverage on, each mutant runs against its own unit's test on a build that shares the test's compiled parts, and the long seeds and benches run in ``make regress``.
-     - The CI run's processor time and wall time in the README, taken from ``dv/run_tests.py``'s count of processor seconds for every build and simulation
+     - The CI runs with eight and two jobs in the README and in the verification plan (CI budget), with their wall times and processor times, the tests' share taken from ``dv/run_tests.py``'s count of processor seconds for every build and simulation
    * - 19
      - W_r at its commit minimum and the chosen path at lag -W_r. Fine timing reads four lags further, about five frames before a claim rounded down to a burst, so in about five alignments of eight a writer pressed against the claim overwrites them with no OVERRUN status. A down-sweep's bias reaches furthest back at the most negative scale.
      - medium

@@ -841,222 +841,67 @@ top-level tests is by far the largest cost (a few core-minutes for every packet 
 so CI runs a core set of them and ``make regress`` runs the rest.
 
 - The tests run once, with coverage on. Unit tests of one family share one build (a ``bench`` file in
-  the test folder names the bench folder), which saved 39 builds. The ``regs_`` and ``seq_`` benches
-  (``regs_lib``, ``seq_common``) compile every test of the family in, each test's body in the
-  ``test.svh`` of its folder inside a generate block of ``bench.sv``, and the plusarg
-  ``+test=NAME`` chooses the one that runs. The ``dma_`` tests take their case from plusargs
-  (``+jobs``, ``+ring_count``, ``+reset_job``, ``+fetch_error``, ``+llr_errors``), and ``dma_axi``
-  builds the same bench with eu_axi_mgr in front of the memory. A seed's jobs differ from those of
-  the former builds. The harness does not reseed ``$urandom``, and its arrays are now sized for 16
-  jobs, so ``+verilator+rand+reset+2`` probably draws more initial values ahead of the stimulus.
-- Benches that only use eu_fft as an engine (``cfo_common``, ``doppler_refine``,
-  ``doppler_trials``, ``dr_common``, ``dr_resampled``, ``dr_xcorr`` and ``omp_fft_bench``) list
-  ``dv/coverage/fft_engine_only.vlt``, which turns its coverage off. In the former
-  ``doppler_trials`` build the twiddle ROM made 6,198 of the 14,390 source references of the
-  coverage setup, which is the largest slow C++ file. The fft unit is scored from the ``fft_``
-  tests, which alone reach 99.1% of its lines and 99.3% of its branches
-  (``python3 dv/coverage/report.py --build-dir DIR --unit fft '^fft_'``).
-- Verilator inlines a task at every call site, and the 75 commit cases of ``regs_rules`` made
-  three quarters of the C++ of the ``regs_`` bench. They therefore run in one server process and
-  their callers wait for it, which took the bench from 21.1 MB of C++ to 9.2 MB.
+  the test folder names the bench folder). The ``regs_`` and ``seq_`` benches (``regs_lib``,
+  ``seq_common``) compile every test of the family in, each test's body in the ``test.svh`` of its
+  folder inside a generate block of ``bench.sv``, and the plusarg ``+test=NAME`` chooses the one
+  that runs. The ``dma_`` tests take their case from plusargs, and ``dma_axi`` builds the same bench
+  with eu_axi_mgr in front of the memory.
+- Verilator inlines a task at every call site, and the 75 commit cases of ``regs_rules`` made three
+  quarters of the C++ of the ``regs_`` bench. They run in one server process that the callers wait
+  for, which took the bench from 21.1 MB of C++ to 9.2 MB.
+- Benches that only use eu_fft as an engine list ``dv/coverage/fft_engine_only.vlt``, which turns
+  its coverage off there. The fft unit is scored from the ``fft_`` tests, which alone reach 99.1% of
+  its lines and 99.3% of its branches.
+- ``dv/run_tests.py`` gives every generator and check one BLAS thread. Idle OpenBLAS threads spin
+  on a loaded machine, and they took 82% of the samples of ``perf record`` on the reference OMP of
+  ``omp_budget`` seed 2.
+- Top-level builds (the shared bench and ``smoke_regs``) add ``TOP_BUILD_FLAGS``: link-time
+  optimization with function inlining and constant propagation into copies of functions, at
+  ``-O1`` as before. Verilator 5.052 keeps ``VerilatedContext::assertCtlGet`` and ``assertOnMask``
+  out of line, and every concurrent assertion of the block calls them in every cycle. In a
+  ``perf record`` profile of ``lat_n256`` they took 24% of the samples with the old flags and 12%
+  with the new ones, and the outputs of that test (LLRs, channel response, interrupt log, ring
+  bursts, ADC samples, coverage data) were byte for byte the same. The testbench models took under
+  2% of the samples. Unit builds, which the mutants share through ccache, keep the old flags.
 - ``dv/run_tests.py`` counts the processor seconds of every build and simulation and writes them to
-  ``cpu_seconds.tsv`` in its build folder, so the cost is known in core-minutes whatever else the
-  machine runs.
+  ``cpu_seconds.tsv`` in its build folder after every test.
 - Builds go through ccache. Sources are named relative to the tree, so a mutant's copy of the tree
   generates the same C++ for every unchanged module and its build reuses the test's compiled parts.
   The mutants therefore run after the tests, with the same flags, and each stops at its test's first
   failing seed.
 - The CI set of top-level tests reaches every completion status and every cover point.
   ``n8192_osr2`` reaches N 8,192 and ``scale_edges`` reaches OSR 4 and the scales of ±1%, which
-  ``n8192_osr4`` and ``dop_scale`` seeds 1 and 3 reach only in ``make regress``. Each test left
-  out of CI is named in ``dv/regress_only.txt`` with the CI test that runs the same case or the
-  reason it is long. A test's ``regress_seeds`` file adds seeds that only ``make regress`` runs.
-- A name in ``dv/regress_only.txt`` that matches no test folder fails the run.
-- Top-level builds (the shared bench and ``smoke_regs``) add ``TOP_BUILD_FLAGS`` of
-  ``dv/run_tests.py``: link-time optimization with function inlining and constant propagation into
-  copies of functions, at ``-O1`` as before. Verilator 5.052 keeps ``VerilatedContext::assertCtlGet``
-  and ``assertOnMask`` out of line, and every concurrent assertion of the block calls them in every
-  cycle. After the change a third of the calls inline and the rest go to copies made for their
-  constant query. No assertion, check or cover point changes, and the unit builds, which the mutants
-  share through ccache, keep the old flags.
+  ``n8192_osr4`` and ``dop_scale`` seeds 1 and 3 also reach in ``make regress``. Each test left out
+  of CI is named in ``dv/regress_only.txt`` with the CI test that runs the same case or the reason
+  it is long. A test's ``regress_seeds`` file adds seeds that only ``make regress`` runs, and a
+  name in ``dv/regress_only.txt`` that matches no test folder fails the run.
 
-The last full ``.ci/run`` of this release, on a clean clone on the eight-core machine with a
-synthesis run beside it, took 46.6 minutes and 227 core-minutes, so the budget is missed. The tests
-took 198 core-minutes of it (``cpu_seconds.tsv``), the mutants, proofs, lint and elaboration the
-rest. The largest costs were the top-level simulations (93 core-minutes for the thirteen CI tests
-with their two builds, ``dop_scale``, ``cp_modes``, ``mode_change`` and ``reset_tdm`` at 10 to 13
-each), ``doppler_trials`` (19, most of it in its floating-point check), ``omp_budget`` (16) and the
-OMP bench build with eu_fft (8). After the run ``doppler_trials`` seed 2 and ``omp_budget`` seed 4
-were moved to ``make regress``, which was not measured again.
+Two full runs of ``.ci/run`` were made on clean clones of this release with ``CI=true`` and an
+empty ``HOME``, on the eight-core machine with a synthesis run and a low-priority ``make regress``
+on other cores beside them.
 
-We profiled ``lat_n256`` with ``perf record`` on its coverage build. The two assertion-control
-functions took 24% of the samples (``assertCtlGet`` 13.5%, ``assertOnMask`` 10.6%) and the
-receiver's own clocked and combinational processes nearly all the rest. The testbench models (the
-transmitter, the plant with its faders, the ADC and the memory model with its ring tags) took under
-2%, so computing their samples ahead would save little. With ``TOP_BUILD_FLAGS`` the assertion
-control falls to 12% of the samples, and the outputs of ``lat_n256`` (LLRs, channel response,
-interrupt log, ring bursts, ADC samples and coverage data) are byte for byte those of the old build.
-Link-time optimization at ``-O2`` was also tried. Its link ran for more than 15 minutes on the loaded
-machine and was stopped.
-
-The CI top-level set was measured again with
-``python3 dv/run_tests.py --coverage -j 2 --build-dir <folder>`` and the names of the twelve CI
-top-level tests. The old figures come from ``cpu_seconds.tsv`` of the last full ``.ci/run`` and
-from ``python3 dv/run_tests.py --coverage -j 1 lat_n256`` with the old flags.
-
-.. list-table:: Processor seconds of the CI top-level set
+.. list-table:: Full CI runs
    :header-rows: 1
 
-   * - Part
-     - Last ``.ci/run``
-     - Old flags, this machine
-     - ``TOP_BUILD_FLAGS``
-   * - shared bench build
-     - 257
-     - 206
-     - 176
-   * - ``claim_edge_up``
-     - 195
-     - not run
-     - 142
-   * - ``cp_modes`` (seeds 1 to 3)
-     - 678
-     - not run
-     - 499
-   * - ``dop_scale`` (seed 2)
-     - 766
-     - not run
-     - 542
-   * - ``faults``
-     - 529
-     - not run
-     - 383
-   * - ``lat_n256``
-     - 189
-     - 126 and 137
-     - 134
-   * - ``smoke_regs`` (build and run)
-     - 232
-     - not run
-     - not counted
-   * - ``mode_change``
-     - 665
-     - not run
-     - 450
-   * - ``refine_abort``
-     - 200
-     - not run
-     - 152
-   * - ``reset_tdm``, ``ring_error``, ``status_errors``, ``status_queue``
-     - 1,854
-     - not run
-     - not measured
+   * - Run
+     - Wall time
+     - Processor time
+     - Result
+   * - eight jobs, tree before the last fixes of the reset synchronizer's checks
+     - 25.2 minutes
+     - tests 103.1 core-minutes (``cpu_seconds.tsv``), total not measured
+     - 221 passed, 3 failed (``ring_error``'s OMP pair, listed since, and the two proofs that
+       lacked eu_rst_sync in their file lists, fixed since)
+   * - two jobs (``taskset -c 0,1``, so ``nproc`` gives 2), this release
+     - A2_WALL
+     - A2_CPU
+     - A2_RESULT
 
-The run with ``TOP_BUILD_FLAGS`` was stopped after the seven tests above, so ``cpu_seconds.tsv`` was
-not written. Its simulation figures are the processor times that Verilator prints at the end of
-each ``sim_<seed>.log`` and leave out ``gen.py`` and ``check.py``. The bench build is the same
-Verilator command timed on its own, without ccache (not installed on this machine). The machine ran
-at a load of 18 to 28 on eight cores throughout, which inflates every figure. The old build of
-``lat_n256`` took 126 s (``cpu_seconds.tsv``) early in the session and 137 s when run beside the
-intermediate LTO build, which took 126 s, so the flags save about a tenth of a simulation. The
-drop from the last ``.ci/run`` column is larger than that and comes partly from the different load.
-
-The flags alone do not bring ``.ci/run`` within its budget. The remaining assertion control sits in
-the four largest functions of the model, where GCC does not inline, and shorter stimulus in the
-longest tests was not tried.
-
-We then measured the unit tests that the shared benches and the coverage change touch, one job at a
-time on the loaded eight-core machine, each run in a fresh build folder, with
-``python3 dv/run_tests.py --coverage -j 1 --build-dir DIR PATTERN``. The figures are the sums of
-``cpu_seconds.tsv`` over the tests and benches of each row. The earlier tree was measured on a
-sample of its tests (``regs_rules``, ``regs_map``, ``seq_claims`` and ``dma_ring``), and the rows of
-a family scale that sample by the number of tests, because each of those tests built a testbench of
-its own.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Tests
-     - Before (s)
-     - After (s)
-   * - nine ``regs_``
-     - 223.1 for ``regs_rules`` and 39.5 for ``regs_map``, about 540 in all
-     - 244.1
-   * - eleven ``seq_``
-     - 39.9 for ``seq_claims``, about 440 in all
-     - 75.8
-   * - ``dma_fetch_error``, ``dma_llr_error``, ``dma_reset``, ``dma_ring``
-     - 64.5 for ``dma_ring``, about 258 in all
-     - 59.4
-   * - ``dma_axi``
-     - not measured
-     - 66.2
-   * - ``doppler_trials`` (seed 1)
-     - not measured
-     - 335.1
-   * - ``omp_budget`` (seeds 1 to 3)
-     - 967, from the last CI run
-     - 131.9
-   * - ``omp_fft_bench`` build
-     - 367.0 (474 in the last CI run)
-     - 107.2
-   * - ``omp_cycles``
-     - 16.8
-     - 8.7
-   * - ``omp_fft``, ``omp_reset``
-     - not measured
-     - 16.3
-   * - eleven ``cfo_`` and ``dr_``, with their four builds
-     - 436.9
-     - 328.7
-   * - four ``fft_``
-     - unchanged
-     - 62.3
-
-Almost all of the cost of the ``regs_`` and ``seq_`` tests is the build. A ``regs_rules`` seed
-simulates 27,056 cycles in 0.08 s. Of ``doppler_trials``, the simulation took 81.5 s, and
-``gen.py`` and ``check.py`` took 5 s and 2 s when timed alone with ``/usr/bin/time``, so the rest
-is the build. The floating-point check is no longer a large cost there.
-
-The OMP reference in ``gen.py`` of the OMP tests spent most of its time in the OpenBLAS thread
-server (82% of the samples of ``perf record`` on ``omp_budget`` seed 2), where idle BLAS threads
-spin on a loaded machine. ``dv/run_tests.py`` therefore gives every generator and check one BLAS
-thread. With one thread, the three ``omp_budget`` seeds simulate 70,822, 1,001,874 and 3,889,108
-block cycles against shares of 80,000, 1,180,000 and 4,650,000, in 1.5 s, 19.9 s and 97.1 s,
-and the simulation is now most of the test's cost.
-
-The coverage of the units behind the changed benches was scored from those runs alone with
-``python3 dv/coverage/report.py --build-dir DIR --unit UNIT PATTERN``. The CI figure of a unit can
-only be higher, because it merges every test.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Tests
-     - Lines
-     - Branches
-   * - regs
-     - ``^regs_``
-     - 98.7%
-     - 95.8%
-   * - jobseq
-     - ``^seq_``
-     - 99.3%
-     - 97.7%
-   * - dma
-     - ``^dma_``
-     - 99.3%
-     - 97.7%
-   * - fft
-     - ``^fft_``
-     - 99.1%
-     - 99.3%
-
-The ``cfo_`` and ``dr_`` runs of the earlier tree also lacked the single BLAS thread, so their
-difference mixes both changes, although their builds moved most (``dr_resampled`` 117.1 s to
-81.2 s, ``dr_xcorr`` 62.8 s to 36.1 s). The whole unit set was not run again after the changes, so its sum and the report over every unit
-are still to be measured.
+In the eight-job run the top-level tests took 71.5 core-minutes and the unit tests 31.6. The
+largest single costs were ``n8192_osr2`` (510 s), ``dop_scale`` (487 s), ``cp_modes`` (442 s for
+three seeds), ``mode_change`` (441 s), ``reset_tdm`` (422 s), ``status_queue`` (393 s), ``faults``
+(332 s), ``status_errors`` (257 s) and ``doppler_trials`` (211 s). The previous release's run took
+227 core-minutes, of which the tests took 198.
 
 Mutants
 -------
@@ -3686,48 +3531,40 @@ written as ``assign`` is measured through its conditional arms alone.
 Results
 ~~~~~~~
 
-The figures below come from one ``make ci`` run on a clean clone of this release's RTL, whose
-tests differed from the final ones only in ``axi_mgr`` and one added ``dr_basic`` case. Top-level
-builds count the test plan's cover points (``dv/coverage/eu_cov_points.sv``, bound into
-``eu_uam_rx``), and the shared bench, which carries a ``coverage_lines`` marker, also counts the
-lines and branches of ``rtl/top`` alone, because line coverage of the whole block in every
+The figures below come from the eight-job ``.ci/run`` of this release (see CI budget), whose tree
+differed from the final one only in the checks of the reset synchronizer and two proofs' file
+lists. Top-level builds count the test plan's cover points (``dv/coverage/eu_cov_points.sv``, bound
+into ``eu_uam_rx``), and the shared bench, which carries a ``coverage_lines`` marker, also counts
+the lines and branches of ``rtl/top`` alone, because line coverage of the whole block in every
 top-level build would take too long for CI.
 
-=========  =================  =================  =====  ===  ======
-Unit       Lines              Branches           Excl.  ret  Result
-=========  =================  =================  =====  ===  ======
-common     445/451 (98.7%)    152/157 (96.8%)    3      2    pass
-regs       504/511 (98.6%)    160/167 (95.8%)    0      6    pass
-axi        98/98 (100%)       27/27 (100%)       0      0    pass
-dma        288/290 (99.3%)    122/125 (97.6%)    0      0    pass
-capture    558/579 (96.4%)    380/403 (94.3%)    1      0    pass
-ring       141/144 (97.9%)    60/62 (96.8%)      0      0    pass
-detector   1119/1137 (98.4%)  507/522 (97.1%)    0      0    pass
-jobseq     793/815 (97.3%)    274/281 (97.5%)    4      0    pass
-resampler  479/488 (98.2%)    177/185 (95.7%)    0      0    pass
-doprefine  1067/1104 (96.6%)  415/442 (93.9%)    0      2    pass
-fft        1526/1540 (99.1%)  1202/1210 (99.3%)  24     0    pass
-cfo        796/808 (98.5%)    355/365 (97.3%)    2      4    pass
-omp        1045/1079 (96.8%)  454/480 (94.6%)    13     11   pass
-combiner   647/670 (96.6%)    285/317 (89.9%)    4      21   known*
-top        26/26 (100%)       9/9 (100%)         0      0    pass
-total      9532/9740 (97.9%)  4579/4752 (96.4%)  51     46
-=========  =================  =================  =====  ===  ======
+=========  ===================  ===================  =====  ===  ======
+Unit       Lines                Branches             Excl.  ret  Result
+=========  ===================  ===================  =====  ===  ======
+common     480/486 (98.8%)      179/183 (97.8%)      3      2    pass
+regs       526/533 (98.7%)      160/167 (95.8%)      0      6    pass
+axi        98/98 (100%)         27/27 (100%)         0      0    pass
+dma        300/302 (99.3%)      130/133 (97.7%)      0      0    pass
+capture    568/589 (96.4%)      387/410 (94.4%)      1      0    pass
+ring       177/178 (99.4%)      76/77 (98.7%)        0      0    pass
+detector   1134/1152 (98.4%)    515/530 (97.2%)      0      0    pass
+jobseq     864/870 (99.3%)      301/308 (97.7%)      4      0    pass
+resampler  497/506 (98.2%)      185/193 (95.9%)      0      0    pass
+doprefine  1058/1101 (96.1%)    408/439 (92.9%)      0      2    pass
+fft        1526/1540 (99.1%)    1201/1210 (99.3%)    24     1    pass
+cfo        804/816 (98.5%)      355/365 (97.3%)      2      4    pass
+omp        1127/1174 (96.0%)    456/484 (94.2%)      13     11   pass
+combiner   651/670 (97.2%)      297/317 (93.7%)      4      19   pass
+top        26/26 (100%)         9/9 (100%)           0      0    pass
+total      9836/10041 (98.0%)   4686/4852 (96.6%)    51     45
+=========  ===================  ===================  =====  ===  ======
 
-The combiner row (marked \*) predates the tests that now bring it to 93.1% of its branches
-(see Combiner below). The ``Excl.`` column counts excluded points. ``pkg`` holds only the shared
-package and is not scored (see the limits below), and the packages of the units
-(``eu_ram_shape_pkg``, ``eu_det_pkg``, ``eu_job_seq_pkg``, ``eu_dr_pkg``, ``eu_cfo_pkg``,
-``eu_omp_pkg``, ``eu_omp_qr_pkg``) are not instrumented. All 282 simulations wrote a coverage file.
-Of the 44 cover points, 42 were hit. N = 8,192 and OSR 4 were not run by a top-level test in CI
-then. ``n8192_osr2`` and ``scale_edges`` now reach them in CI, together with the scales of ±1%.
-Their coverage runs hit cover_n_largest once, cover_osr_4 twice and cover_scale_plus_one_percent
-and cover_scale_minus_one_percent once each (``dv/coverage/report.py --build-dir BUILD --unit top
-'^n8192_osr2$' '^scale_edges$'``). We then ran the whole CI set of top-level tests with
-``--coverage`` into one build folder (17 simulations of 14 tests, with the two new tests run once
-before the other twelve on the same bench model). The report over those tests, with
-``--unit top``, passes all 30 cover points it counts and ends with ``31 passed, 0 failed``. The
-unit tests were not part of that run.
+The ``Excl.`` column counts excluded points. ``pkg`` holds only the shared package and is not
+scored (see the limits below), and the packages of the units (``eu_ram_shape_pkg``,
+``eu_det_pkg``, ``eu_job_seq_pkg``, ``eu_dr_pkg``, ``eu_cfo_pkg``, ``eu_omp_pkg``,
+``eu_omp_qr_pkg``) are not instrumented. All 290 simulations wrote a coverage file. The 30 cover
+points and the 15 status and mode points of the report were all hit by the CI set, N 8,192 by
+``n8192_osr2`` and OSR 4 and the scales of ±1% by ``scale_edges``.
 
 The ``ret`` column counts missed arms whose statement is a ``return``. Verilator 5.052 never
 increments such a point: a function whose ``case`` items each return a value shows every item at

@@ -55,6 +55,7 @@ Everything below is built, wired into `eu_uam_rx` and exercised by the tests nam
 - DMA: descriptor ring with prefetch, LLR, CIR, statistics and snapshot writers, completion written only after every output B response, and an LLR byte count that ends at the first refused LLR burst.
 - AXI manager: twelve client ports with their own IDs, ring writer first, W in AW order, four bursts in flight per port.
 - Registers: shadow set, commit with range checks (the refinement window and the postamble window margin among them), apply at a packet boundary, double-banked tables with protection, subcarrier map, interrupt, counters of dropped ring frames and of every dropped packet.
+- Reset and table writes: every unit releases the core reset through a flop of its own, so all units leave reset on the same edge (an assertion in the top checks it), and the capture, detector and resampler register host table writes at their inputs.
 
 ## Measured results
 
@@ -70,11 +71,11 @@ Targets are the requirements' figures. Each result names the test or make target
 | refinement lags, alignment and fine offsets against the floating-point refinement on the same span samples | lags equal, fine timing to 1/256 sample | equal in every case, profiles within 2.45e-5 of their peak | `dr_basic`, `dr_abort`, `dr_cycles`, `dr_resampled` |
 | refinement powers by transforms against the exact integer correlation | 2^-10 of the channel's peak plus 1e-3 | worst 5.05e-4 of the channel's peak | `dr_xcorr` |
 | refinement pass at W_r 1,024 and references of 4,096 (64 taps, eight hydrophones) | 4.06 M cycles (cost formula plus 10%) | 3.66 M cycles (11.0 ms), was 19.94 M on MAC lanes | `dr_cycles` |
-| refined scale at the top level, fc = 140 kHz, B = 4 kHz (fc/B = 35), HFM references of 96, W_r 96, short packets, a = -1%, 0, +1% | model's refined interval within 0.025 samples | -1%: 0.0014 samples from the model (scale -0.0099657, plant -0.01); 0: the refined interval equals the coarse one on the 1/256-sample grid, so the device reports -2.40e-5 (model refined -3.56e-5, 0.0056 samples); +1%: 0.0044 samples in an earlier build | `dop_scale` |
+| refined scale at the top level, fc = 140 kHz, B = 4 kHz (fc/B = 35), HFM references of 96, W_r 96, short packets, a = -1%, 0, +1% | model's refined interval within 0.025 samples | -1%: 0.0014 samples from the model (scale -0.0099657, plant -0.01); 0: the refined interval equals the coarse one on the 1/256-sample grid, and the floating-point pass on the same samples also stays on the coarse lags with zero fine offsets, so the device reports the coarse ratio -2.40e-5, the model's; +1%: 0.0044 samples in an earlier build | `dop_scale` |
 | same, 0.5 s packets at 5 dB per hydrophone | within 2e-5 of the plant | +1%: 5.9e-6, -1%: 1.5e-5 (seed 2 not run) | `make top-doppler` |
 | last LLR after the postamble with the pass enabled, N 256, S 32, HFM references of 512, W_r 1,024, frames after the packet at the real bit clock | packet air time, 4.00 M cycles | 3.27 M cycles (was 4.05 M, missed, before the job started ahead of the postamble span) | `refine_latency` seed 1 |
 | same at the largest cost of the pass, references of 4,096 at fb 192 kS/s, W_r 1,024, one block of N 128, real bit clock | packet air time, 14.93 M cycles | 5.52 M cycles (1.76 M before the job started, 3.67 M in the pass), on a tree before the job's earlier start; 21.81 M with the pass on MAC lanes | `make top-refine-worst` |
-| OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit); 539 of 546 block-channel pairs (98.7%) over the top-level tests of the previous release's CI set | `omp_behav`; the top-level tests |
+| OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit); 229 of 235 block-channel pairs (97.4%) over the CI top-level set of this release; on the device's own recorded inputs every stop and atom equals a double-precision OMP's (88 pairs) | `omp_behav`; the top-level tests in `make ci`; `omp_stop` |
 | LLRs against the reference receiver | sign agreement 0.98, mean difference 6 LSB | 1.000 in every top-level test, worst mean difference 1.23 LSB | top-level tests |
 | Doppler estimate in the e2e mode (plant +0.005005) | | +0.005011 and +0.004995 | `e2e_qpsk` |
 | last LLR after the postamble, e2e mode with 8 hydrophones and S_max 14 | packet air time, 7.10 M cycles | 234 k and 232 k cycles | `e2e_qpsk` |
@@ -82,7 +83,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | same, N 8,192, Dp 4, P 2,048, O 4, S 32, 8 hydrophones, one block | packet air time | 13.83 M of 29.19 M cycles, before the two-channel OMP | the `lat_n8192` bench of `make top-long`, run with a longer watchdog |
 | same, a one-block N 128 packet queued at once behind the four-block packet above | packet air time, 0.83 M cycles | 1.24 M cycles (missed, jobs run one at a time) | `lat_long_short` |
 | SystemVerilog signal models against simple expectations | | dilation exact to 1e-9, noise slope -16.6 to -16.7 dB per decade against -17, fading statistics within 0.033 of J0, transmitter within 1.7e-15 of the reference model | `tbm_plant`, `tbm_noise`, `tbm_fading`, `tbm_tx`, `tbm_link` |
-| post-equalization SNR within 0.5 dB of the double-precision model | every sweep point | 17.29 dB against 17.34 dB in one ZP QPSK mode; RTL sweep within 0.5 dB at 4 of 6 points, both fc = 140 kHz points missed (see known issues) | `stats_snap`; `make sweep` |
+| post-equalization SNR within 0.5 dB of the double-precision model | every sweep point | 17.29 dB against 17.34 dB in one ZP QPSK mode; RTL sweep point OSR 4, 64-QAM, CP at fc = 140 kHz 15.26 dB against 15.48 dB and its fc = 40 kHz twin 22.86 against 23.07 dB after the model correction and the wide CFO grid (other points not run again) | `stats_snap`; `dv/top/sweep/run.py` on the two points |
 | no ring sample overwritten before its job has read it | every ring read carries its own frame | 0 wrong beats in every top-level test run; a planted move of a scratch area onto the ring gave 802 of 2,556 beats from other frames | the memory model's frame tags, in every top-level test |
 | ring claim at the worst scale of the postamble window | claim at or below the lowest read, fine-timing lags included | 18 frames below the lowest fine-timing read at W_r 64, L_nom 4,096, sweep delay ±26,400, peak at both window edges (the 1/64 claim sat about 1,240 frames above it) | `seq_claim_edge` |
 | writer pressed against a claim, postamble near the window edge | status, scale, LLRs | `claim_edge_up` passes: 184 frames dropped before the descriptor came, refined scale +0.0098572 against the model's +0.0098566, sign agreement 1.000; `claim_edge_down` misses one OMP pair (listed) | `claim_edge_up`, `claim_edge_down` |
@@ -97,59 +98,66 @@ Targets are the requirements' figures. Each result names the test or make target
 | OMP cycles per block in the other budget rows, 8 channels | 80 k (N 128), 1.18 M (N 1,024), 4.65 M (N 4,096), 7.17 M (N 8,192) | 70.8 k, 1.00 M, 3.89 M, 8.03 M (N 8,192 missed) | `omp_budget` |
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,390 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.08 | `comb_rate` |
-| line and branch coverage per unit | 90% each | line 96.1% or more and branch 92.9% or more in every unit (combiner 97.2% and 93.7%, was 89.9% branch); rtl/top 26 of 26 lines and 9 of 9 branches in every top-level test. 274 of 284 simulations wrote coverage; the other 10 are the seeds of `dma_llr_error`, `seq_claim_edge` and `seq_nopost`, whose builds failed in that run for a missing watchdog file (fixed since, and those three pass alone with coverage) | `make ci` of this release |
-| cover points of the test plan in the top-level tests | every point | 26 of 30 hit in CI; N 8,192, OSR 4 and scales of ±1% at the top level are reached only in `make regress` and are listed | `make ci` of this release |
-| formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots), blk_sched the longest at 232 s | `make formal`, in `make ci` of this release |
-| mutants | 30 killed, at most 2 waived | 44 rows: 40 killed, 3 proved equivalent by eqy, 1 waived. In the CI run 38 were killed and rows 6 and 23 had moved with their code; with their line numbers moved they were run again alone and both were killed | `make mutants`, in `make ci` of this release |
+| line and branch coverage per unit | 90% each | line 96.0% or more and branch 92.9% or more in every unit (combiner 97.2% and 93.7%); rtl/top 26 of 26 lines and 9 of 9 branches in every top-level test; 290 of 290 simulations wrote coverage | the eight-job `.ci/run` of this release |
+| cover points of the test plan in the top-level tests | every point | 30 of 30 hit in CI, N 8,192 by `n8192_osr2` and OSR 4 and scales of ±1% by `scale_edges`; the 15 status and mode points of the report too | the eight-job `.ci/run` of this release |
+| formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots), blk_sched the longest at about 100 s. In the eight-job CI run the AXI manager and ring writer proofs failed to elaborate, because their file lists lacked the reset synchronizer that the units now hold; with it both pass (`make formal`) | `make formal`, in `make ci` |
+| mutants | 30 killed, at most 2 waived | 44 rows: 40 killed, 3 proved equivalent by eqy, 1 waived; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | 46.6 minutes on eight cores and 227 core-minutes (13,608 processor seconds), of which the tests took 198 core-minutes, on a machine with a synthesis run beside it; missed. Moving two seeds out of CI after that run (doppler_trials seed 2, omp_budget seed 4) saves an estimated 15 core-minutes or more, not measured apart. Not run on two cores | `time bash .ci/run` |
 | `make regress` | every test and bench passes or is listed | not run in full in this release; its tests and seeds were run one by one as listed in the verification plan | `make regress` |
 | layout of `eu_ring_wr` on ASAP7 at 333 MHz, before its burst protection changed | routed, no DRC, no negative slack | 13,853 nets routed, 0 DRC, setup +891 ps and hold +9.9 ps (WC), hold +2.0 ps (BC) | `make pnr` |
 
 ## Synthesis
 
-The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make synth`). Each unit is synthesized on its own, two at a time, the top is synthesized with the units as empty boxes, and the fourteen netlists are linked and timed as one design at 333 MHz at the slow corner, data pins only, with ideal clocks and no wires. One Yosys run over the whole block had been stopped after 48 minutes, still in Yosys' own passes ahead of ABC. Synthesis uses the flow's ABC area script and Booth multipliers, because the speed script took 80 to 87% of every unit's run time. A unit's ports carry 1,200 ps of external delay on each side when it is timed alone, so the last column gives the worst path between two registers or macros of the unit.
+The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make synth`). Each unit is synthesized on its own, two at a time, the top is synthesized with the units as empty boxes, and the fourteen netlists are linked and timed as one design at 333 MHz at the slow corner (WC), data pins only, with ideal clocks and no wires. Synthesis uses the flow's ABC area script and Booth multipliers, because the speed script took 80 to 87% of every unit's run time. A unit's ports carry 1,200 ps of external delay on each side when it is timed alone.
 
-The table below was measured by `make synth` on the RTL at the start of this release (before the resampler and detector packing, the widened claims, the ring writer's second check and the DMA count), on a machine shared with the test runs, with `SYNTH_JOBS=2`. The units took 155 s (eu_axi_mgr) to 7,335 s (eu_omp). The two packed units were then synthesized alone on this release's RTL (`DESIGN=<unit> bash syn/run_flow.sh synth`), and their rows give both figures.
+The table below was measured by `make synth` with `SYNTH_JOBS=2` on this release's RTL (the tree of the eight-job CI run), on the eight-core machine with test runs beside it. The units took 107 s (eu_axi_mgr) to 1,258 s (eu_omp) and the whole run 43 minutes. Every unit now releases the core reset through a flop of its own, and before placement that flop drives the unit's reset pins with no buffer, so the setup column gives the worst path with the reset trees cut, as they will be once placement buffers them. Without the cut the resampler, the refinement unit and the capture show -6.7 to -25.4 ns on their reset trees. Hold at the fast corner (BC) before clock-tree synthesis and repair is given for reference only.
 
-| unit | cells | area (um², without macros) | macros | setup WS (ps) | flop to flop (ps) |
-|---|---|---|---|---|---|
-| eu_omp | 538,205 | 65,470 | 20 fakeram_256x64, 16 fakeregfile_128x64, 6 fakeregfile_32x46 | +675.7 | +937.5 |
-| eu_detector, before packing | 244,627 | 31,126 | 64 fakeram_512x8, 4 fakeram7_2048x39, 34 fakeregfile_128x64 | +343.6 | +1,047.1 |
-| eu_detector, this release | 253,026 | 32,176 | 8 fakeram_256x128, 4 fakeram7_2048x39, 34 fakeregfile_128x64 | +295.8 | +1,047.1 |
-| eu_dop_refine | 231,623 | 29,395 | 18 fakeram7_256x32, 13 fakeregfile_32x46, 2 fakeregfile_64x64 | +371.6 | +924.3 |
-| eu_combiner | 168,188 | 19,809 | 8 fakeregfile_128x64, 2 fakeregfile_64x64 | +91.6 | +1,326.0 |
-| eu_resampler, before packing | 152,803 | 19,237 | 34 fakeram7_256x32, 8 fakeregfile_128x64 | +411.3 | +1,533.8 |
-| eu_resampler, this release | 153,405 | 19,289 | 4 fakeram7_2048x39, 8 fakeregfile_128x64 | +411.3 | +1,533.8 |
-| eu_capture | 131,864 | 17,031 | 8 fakeregfile_128x64 | +611.3 | +1,731.0 |
-| eu_cfo | 88,449 | 11,651 | 11 fakeregfile_32x46 | +521.7 | +1,835.2 |
-| eu_job_seq | 80,841 | 10,018 | | +375.5 | +1,665.3 |
-| eu_fft | 78,559 | 8,749 | 12 fakeram7_2048x39 | +458.1 | +1,842.8 |
-| eu_dma | 63,231 | 9,227 | | +316.0 | +1,839.8 |
-| eu_regs | 27,132 | 3,266 | 16 fakeram7_256x32 | +71.9 | +1,855.6 |
-| eu_ring_wr | 11,788 | 1,562 | 2 fakeregfile_128x64 | +1,150.3 | +2,174.4 |
-| eu_axi_mgr | 9,732 | 1,166 | | +135.9 | +2,228.2 |
-
-The modules whose arrays or table merge changed after that were synthesized alone, before and after the change, with `DESIGN=<module> NUM_CORES=1 bash syn/run_flow.sh synth` on a machine shared with test runs. The setup figure is the worst path at WC including the 1,200 ps port delays, and the flop-to-flop figure is the worst path between registers or macros.
-
-| module | cells before | cells after | macros before | macros after | setup WS before, after (ps) | flop to flop before, after (ps) |
+| unit | cells | area (um², without macros) | macros | setup WS, reset trees cut (ps) | flop to flop (ps) | hold WS at BC (ps) |
 |---|---|---|---|---|---|---|
-| eu_ddc | 114,432 | 108,542 | 8 fakeregfile_128x64 | 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +181.8, +166.7 | +1,820.6, +1,746.7 |
-| eu_cfo_feed | 40,366 | 31,109 | 4 fakeregfile_32x46 | 4 fakeregfile_32x46, 1 fakeregfile_64x64 | +431.7, +418.4 | +1,926.6, +1,850.8 |
-| eu_det_ref | 5,839 | 6,032 | 8 fakeram_256x128 | 8 fakeram_256x128 | +274.7, +18.0 | +2,191.4, +2,155.9 |
-| eu_rs_proto | 1,405 | 1,324 | 4 fakeram7_2048x39 | 4 fakeram7_2048x39 | +1,297.7, +1,303.1 | +2,386.4, +2,381.9 |
+| eu_omp | 486,117 | 57,258 | 43: 20 fakeram_256x64, 17 fakeregfile_128x64, 6 fakeregfile_32x46 | +681.7 | +855.9 | -1.2 |
+| eu_detector | 255,195 | 32,174 | 46: 4 fakeram7_2048x39, 8 fakeram_256x128, 34 fakeregfile_128x64 | +402.4 | +1,057.5 | -1.7 |
+| eu_dop_refine | 232,206 | 29,447 | 33: 18 fakeram7_256x32, 13 fakeregfile_32x46, 2 fakeregfile_64x64 | +371.6 | +924.3 | +15.1 |
+| eu_combiner | 169,359 | 19,954 | 10: 8 fakeregfile_128x64, 2 fakeregfile_64x64 | +8.9 | +1,306.9 | -1.6 |
+| eu_resampler | 154,055 | 19,342 | 12: 4 fakeram7_2048x39, 8 fakeregfile_128x64 | +409.9 | +1,485.3 | +1.1 |
+| eu_capture | 127,774 | 16,439 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +671.8 | +1,752.1 | -2.0 |
+| eu_job_seq | 96,101 | 11,772 | none | +342.0 | +1,519.9 | +32.9 |
+| eu_fft | 78,593 | 8,753 | 12: 12 fakeram7_2048x39 | +458.1 | +1,842.8 | +20.9 |
+| eu_cfo | 78,018 | 10,045 | 12: 11 fakeregfile_32x46, 1 fakeregfile_64x64 | +521.7 | +1,881.7 | -2.3 |
+| eu_dma | 64,126 | 9,339 | none | +316.0 | +1,788.6 | +36.8 |
+| eu_regs | 32,964 | 4,065 | 16: 16 fakeram7_256x32 | +78.4 | +1,524.4 | +35.7 |
+| eu_ring_wr | 13,082 | 1,714 | 2: 2 fakeregfile_128x64 | +428.2 | +2,195.3 | +12.2 |
+| eu_axi_mgr | 9,976 | 1,180 | none | +144.2 | +2,222.9 | +36.9 |
+| block, linked netlist | 1,798,213 | 221,559 | 190 | +78.4 | +791.8 | |
 
-In eu_ddc the eight histories now share one RAM and the taps moved from flops into a RAM. In eu_cfo_feed the ZP tail buffer moved from flops into a RAM. eu_det_ref and eu_rs_proto take their merge from the shared `eu_tbl_merge`, which synthesis keeps as its own module. In eu_det_ref this lengthens the path from `tbl_wr_i` through the merge's port choice to `ref_rsp_o.ready`, which is timed with 1,200 ps of port delay on each side.
+The linked block has 1,798,213 cells and 190 macros against a budget of 1.6 M cells and 80 macros, so the budget is missed (the previous release's RTL gave 1,863,601 cells and 204 macros in the same flow at the start of this release). Its worst path with the reset trees cut is +78.4 ps, from `apb_req_i` to `apb_rsp_o` through eu_regs with the port delays, and its worst path between two registers is +791.8 ps (eu_job_seq's queue head to eu_dma's completion words). The table-write bus now ends at a register in each unit that reads it and no longer appears among the worst paths.
 
-The units of the start-of-release RTL add up to 1,827,042 cells and 278 macros. With the two packed units of this release in place of their earlier rows the sum is 1,836,043 cells and 192 macros, against a budget of 1.6 M cells and 80 macros. The linked block was not timed again for this table. The previous release's linked netlist gave 1.98 M cells and 354 macros, and its worst paths before placement were the unbuffered core reset (one cell driving 37,480 pins, -99,837 ps) and the table-write bus of eu_regs (-4,592 ps with the reset cut). Both nets now end at one flop per unit, because every unit releases the core reset through a flop of its own and the capture, the detector and the resampler register the table writes at their inputs (specification, Clocks and resets). The block has not been timed again with this change.
+The largest cell contributors, from the flow's cell count by module:
 
-OMP's phasor generator was synthesized alone on this release's RTL, once with its eight eu_cordic lanes and once with the two rotators and lane products that replace them, both times with `DESIGN=eu_omp_phasor NUM_CORES=1 bash syn/run_flow.sh synth` on a snapshot of the tree. The default tag type of one bit is used, which leaves out the same 18 tag bits per stage in both.
+| unit | largest contributors (cells) |
+|---|---|
+| eu_omp | eu_omp_phasor 171,528, eu_omp_mac 107,653, seven eu_umul 53,294 |
+| eu_detector | eu_det_corr 67,705, two eu_det_track 52,264, eu_detector's own logic 33,058 |
+| eu_dop_refine | eu_dr_mac 59,530, eu_dr_profile 32,877, eu_fifo 19,147 |
+| eu_combiner | eu_comb_demap 44,126, eu_comb_mac 41,855, five eu_umul 37,397 |
+| eu_resampler | four eu_cordic 73,182, eu_rs_core 33,131, two eu_umul 17,362 |
+| eu_capture | ten eu_cic_stage 64,712, eu_ddc 43,739 |
+| eu_job_seq | eu_job_queue 33,847, eu_pkt_track 16,412, eu_doppler_est 13,398 |
+| eu_fft | eu_fft_bfly 60,034 |
+| eu_cfo | eu_cordic 21,141, eu_cfo_spectrum 13,790, eu_cfo_writer 11,277 |
+| eu_dma | four eu_fifo write buffers 43,478 |
+| eu_regs | eu_regs_check 21,527 |
 
-| eu_omp_phasor | cells | area (um²) | flip-flops | setup WS (ps) |
+Modules whose arrays or table merge changed in this release were also synthesized alone, before and after the change, with `DESIGN=<module> NUM_CORES=1 bash syn/run_flow.sh synth`:
+
+| module | cells before | cells after | macros before | macros after |
 |---|---|---|---|---|
-| eight eu_cordic lanes | 176,550 | 21,592 | 13,967 | +1,037.5 |
-| two rotators and lane products | 171,561 | 19,343 | 2,417 | +851.2 |
+| eu_ddc | 114,432 | 108,542 | 8 fakeregfile_128x64 | 3 fakeregfile_128x64, 1 fakeregfile_64x64 |
+| eu_cfo_feed | 40,366 | 31,109 | 4 fakeregfile_32x46 | 4 fakeregfile_32x46, 1 fakeregfile_64x64 |
+| eu_det_ref | 5,839 | 6,032 | 8 fakeram_256x128 | 8 fakeram_256x128 |
+| eu_rs_proto | 1,405 | 1,324 | 4 fakeram7_2048x39 | 4 fakeram7_2048x39 |
+| eu_omp_phasor | 176,550 | 171,561 | none | none |
 
-The flip-flops fall by 83%, but the 40 multipliers of the ten complex products take most of what they save, so the cells fall by 3% and the area by 10%. A variant with three multipliers per complex product (bit for bit the same phasors) measured 188,118 cells and 20,275 um² with the same command and was not kept. eu_omp_qr's new RAM takes one fakeregfile_128x64 in place of 6,144 flip-flops, and eu_omp_qr was not synthesized again.
+OMP's phasor generator lost 83% of its flip-flops when two rotators and lane products replaced its eight eu_cordic lanes, but the 40 multipliers of the ten complex products take most of what that saves, so its cells fell by 3% and its area by 10%. A variant with three multipliers per complex product measured 188,118 cells and was not kept.
 
 ## Known issues
 
@@ -161,7 +169,6 @@ Doppler and the refinement pass:
 - The refinement unit holds 152 kbit at the largest window, most of it the two profiles of 2,049 lags, against about 70 kbit in the memory budget, which assumed W_r up to 512. The design review's faded-direct-path case needs W_r of at least 544.
 - With the pass, a job cannot complete before the last W_r samples of its postamble span have arrived. A host that sets W_r far above the commit rule's lower bound (OSR·Lg + 32) can therefore make a short packet miss the latency target.
 - The claim's bound on the coarse interval (L_nom - E_lo to L_nom + E_hi) was derived from the detector's design and is checked by `seq_claim_edge` against the specification's formula, not measured against the detector. The four fine-timing lags in the claim are spare today, because the pass only picks peaks within W_r - 4. `claim_edge_up` and `claim_edge_down` put the postamble about 2.4 samples inside the widened window's edge, short of the worst case that the claim is sized for.
-- `claim_edge_down` (in `make regress`): the job completes OK with the writer pressed against its claim and every frame it read is its own, but 7 of 8 block-channel pairs lie within 1 dB of the double-precision OMP (worst +2.38 dB).
 - `refine_worst` was run once, on a tree in which the job still waited for its postamble span before starting, so its figure includes that wait. It is outside CI (53 minutes).
 - The transform-based correlation needs eu_cfo and eu_omp to be idle while the pass runs, which holds because jobs run one at a time; an assertion in the top checks it.
 
@@ -171,32 +178,34 @@ Ring writer and drops:
 - `ring_error` covers one failed ring burst, on a packet that is only open. A queued job or a running job's postamble span is not covered.
 
 OMP and accuracy:
-- OMP response at the stop threshold: several top-level packets miss the 1 dB rule on one block-channel pair where the device stops one atom before or after the double-precision OMP, and a packet of 8 or 16 pairs allows no miss under the 95% rule. The tests and their figures are in `dv/known_issues.txt`. The cause was not investigated further in this release.
+- OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `cp_modes` seed 1, `dop_scale` seed 2 and `ring_error` packet 2 (229 of 235 pairs within 1 dB over the CI top-level set), and in `make regress` `ring_wrap`, `post_missing` and `dop_scale` seed 1. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input, the pilots and null bins that the device's front end delivers, and the stage that makes the difference (DDC, resampler or FFT) is not yet found. `omp_stop` replays the recorded inputs on eu_omp.
 - `omp_dense`: in the 33-atom dictionary 12 of 24 channel blocks have gains further than 2e-3 from a double-precision reference with the same dependent-atom rule, because the chosen atoms are badly conditioned (up to 68). With the two-rotator phasor generator two blocks also part from the reference in the last steps of the pursuit (two atoms swapped, and a 20th atom at the dependence floor), with H within 1 dB in every block.
 - `omp_budget` seed 4: OMP takes 8.03 M cycles at N 8,192, Dp 4, O 4, S 32 against a 7.17 M share, because OMP's FFT client port carries one transform at a time from first input to last output.
 - OMP's second channel adds 217 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its Gram column and gains (4,096 bits) in flops, because they need more ports than a register-file macro has.
 - `bclk_real`: on its fading channel the device's scale is 8.8e-5 from the model's and 3.5e-4 from the plant's. The model's own estimate is 2.6e-4 from the plant there.
 - `lat_long_short`: a one-block packet queued at once behind a four-block packet completes 1.24 M cycles after its postamble against 0.83 M of air time, because jobs run one at a time. Decoding two packets at once is later work. Its scale is also 1.22e-4 from the model's.
-- RTL sweep (`make sweep`): the two points at fc = 140 kHz with short linear chirps and no refinement pass miss. At OSR 4, 64-QAM, CP the device's noise estimates are 6.9 dB above the model's and its post-equalization SNR is 0.48 dB against 9.72 dB. At OSR 2, QPSK, CP the model itself fails (5.76 dB) and the scales are 5.8e-5 apart. Over the sweep 20 of 33 OMP pairs are within 1 dB. Only seed 1 was run, one packet a point, and N 8,192 only at B 96 kHz. The sweep was not run again in this release.
+- RTL sweep (`make sweep`): the noise gap of the OSR 4, 64-QAM, CP point at fc = 140 kHz came from a CFO grid too narrow for the scale error at fc/B = 35, and the model had departed from the specification in its peak interpolator and in the DDC's fine gain. With the model corrected and a grid of ±3 subcarriers for the two fc = 140 kHz points, that point meets its noise (device within -0.05 to +0.33 dB of the model), post-equalization SNR (15.26 against 15.48 dB), LLR, scale and latency targets, and misses OMP (1 of 4 pairs within 1 dB, worst +2.01 dB). Only that point and its fc = 40 kHz twin were run again, with seed 1. The sweep does not yet run the hyperbolic references with the refinement pass at its fc = 140 kHz points, three seeds a point or every range bound of the test plan, and over its last full run 20 of 33 OMP pairs were within 1 dB.
 
 Verification:
-- N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes 546 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
-- `scale_edges` reaches the scales of +1% and -1% at the top level in CI. Its seed 1 (+1%) misses the OMP response on one of 8 block-channel pairs (+1.50 dB) and is listed in `dv/known_issues.txt`.
+- N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes about 510 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
+- The model took the specification's fine timing and the DDC's fine gain in this release. After that `mode_change`, `scale_edges` seed 1 and `claim_edge_down` pass where they missed one OMP pair before, and `cp_modes` seed 1 and `ring_error` packet 2 miss one. The CI set was run again on the corrected model, and `make regress` was started on it (see Measured results).
 - `make regress` was not run in full for this release (see Measured results for what was run).
-- Watchdogs were sized to about 3.5 times each test's run for the tests that existed at the start of this release. The tests added in this release keep their benches' default limits.
-- Mutant row 37 survived its first test, `det_slots`, and is run against `det_paths`, which kills it, rather than against a new case.
+- Watchdogs were sized to about 3.5 times each test's run for the tests that existed at the start of the previous release, and the tests added since carry limits of a few times their own runs, except the top-level tests of the previous release that keep the bench's default.
+- Mutant row 37 survived its first test, `det_slots`, and is run against `det_paths`, which kills it, rather than against a new case. Row 13's equivalence proof by eqy was made before the DDC's histories were packed and was not repeated (a second run was stopped after 493 of 20,236 partitions); its line is unchanged.
 - The long top-level benches of `make top-long` still play ADC files from the Python transmitter and plant. The float-only studies (`make doppler`, the model half of `make sweep`) use them too.
 - Most top-level tests run one seed.
-- The combiner's 22 missed branch arms are the 21 return statements that Verilator 5.052 never counts and one rounding overflow in `eu_comb_pkg` that needs an equalized symbol within 2^-15 of 512.
+- The combiner's 20 missed branch arms are 19 on return statements, which Verilator 5.052 never counts, and one rounding overflow in `eu_comb_pkg` that needs an equalized symbol within 2^-15 of 512.
 
 Synthesis and style:
-- The whole block was not synthesized or timed on this release's RTL. `make synth` ran on the RTL at the start of this release, before the resampler and detector packing and the sequencer, ring writer and DMA changes (see Synthesis).
-- The block is above its budget of 1.6 M cells and 80 macros. Of the rules for area, the packing of the resampler's prototype banks, the detector's reference lanes and the DDC's FIR histories, OMP's two-rotator phasor generator and the RAM for eu_omp_qr's projections and diagonals are built, and the DDC's taps and the CFO unit's ZP tail buffer moved from flops into RAMs. The four DMA write buffers (16 x 144 bits each) are still held in flops. The wrappers' tiling rule would put each of them on four fakeregfile_32x46 macros, which are under the 4 kbit floor, and one RAM shared by the four streams needs an arbiter on its write port that is not built. The per-unit multiplier lanes and the CIC widths are unchanged.
+- The block is above its budget: 1,798,213 cells and 190 macros against 1.6 M and 80 (`make synth`, see Synthesis). Of the rules for area, the packing of the resampler's prototype banks, the detector's reference lanes and the DDC's FIR histories, OMP's two-rotator phasor generator and the RAM for eu_omp_qr's projections and diagonals are built, and the DDC's taps and the CFO unit's ZP tail buffer moved from flops into RAMs. The four DMA write buffers (16 x 144 bits each) are still held in flops. The wrappers' tiling rule would put each of them on four fakeregfile_32x46 macros, which are under the 4 kbit floor, and one RAM shared by the four streams needs an arbiter on its write port that is not built. The per-unit multiplier lanes and the CIC widths are unchanged.
 - The resampler's packed banks use a second 2048x39 macro each for the 32 words of phase 64.
-- The new multipliers and the division of the widened claim and the WINDOW rule were not synthesized.
+- Resampler carrier removal still uses four eu_cordic copies (73 k cells), and OMP's lane products cost nearly what the CORDIC copies they replaced did. The macros under 4 kbit (fakeregfile_32x46 in OMP, the CFO unit and the refinement unit, fakeregfile_64x64) are not yet merged into larger words.
+- Not every unit registers its ports on at least one side, which was not audited in this release. Hold at the fast corner is -1.2 to -2.3 ps in five units before clock-tree synthesis and repair.
 - Files over 600 lines, counting comments and assertions (the package and the generated twiddle ROM aside): eu_regs, eu_omp, eu_dr_profile, eu_combiner, eu_dop_refine and eu_uam_rx.
 - Layout was run for `eu_ring_wr` only, before its burst protection changed, and the reduced configuration, the layout runs of the block and the gate-level runs are not built.
 
 Other notes:
-- The first APB access after a core reset completes with up to two wait states while the reset synchronizer releases the block.
-- Repeated code remains in a few test scripts (the two `dv/top/long` check scripts, check fragments of the refinement tests, the `post_*` settings, the common_fp check pair) and in the two ring loaders of `status_errors` and `status_queue`.
+- The first APB access after a core reset completes with up to three wait states while the reset synchronizers release the block.
+- The DDC's FIR taps are held in a RAM that reset does not clear, so the host must load them before it enables capture.
+- `eu_rst_sync` starts its chain high in simulation (not in synthesis), because Verilator misses the first fall of a reset net that starts low. A gate-level run starts from X instead.
+- Repeated code remains in a few test scripts (the two `dv/top/long` check scripts, check fragments of the refinement tests, the common_fp testbenches and check pair, the capture testbenches), in the two ring loaders of `status_errors` and `status_queue`, and in the RTL in the fine-timing search of `eu_det_fine` and `eu_dr_fine`, which differ in their channel loop.
