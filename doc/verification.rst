@@ -2675,6 +2675,22 @@ at most 4.3e-4 and 1.6e-3 from the reference, the figures of the top-level runs.
 threshold of the design raised by 0.38% (23'd41943 added to the mantissa of eta P in eu_omp, on
 a copy of the tree) both seeds fail at the first step of every channel block.
 
+Stage trace
+~~~~~~~~~~~
+
+The shared bench built with ``-D STAGE_TRACE`` also writes the ring to ``ring.hex``.
+``dv/model/stagetrace.py`` runs the reference receiver on the run's ADC samples and compares the
+front end of one packet stage by stage: the ring against the model's baseband, the resampled
+blocks in scratch against the model's resampler on the device's ring and job times, and Y and
+the pilot array against the model's CFO rotation and FFT, each as an error share of the signal
+after the best complex gain. Hybrid runs of the model, each with one input taken from the device
+(its ring, its job times or its CFO offset), split the pilot difference by stage, and the OMP is
+run on the pilots of every variant. Only the last two blocks of a packet are still in scratch,
+and a folder holds the last seed that ran in it::
+
+    python3 dv/run_tests.py -D STAGE_TRACE cp_modes
+    python3 dv/model/stagetrace.py RUN_FOLDER
+
 Weak points
 ~~~~~~~~~~~
 

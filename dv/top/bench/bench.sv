@@ -625,6 +625,10 @@ module tb;
 
     if (final_config != "") env.run_config(final_config);
     env.run_dumps("dumps.txt");
+`ifdef STAGE_TRACE
+    // ring for the stage comparison of dv/model/stagetrace.py
+    env.dump(env.dut.mode.ring_base, 32'd32 << env.dut.mode.ring_log2, "ring.hex");
+`endif
     write_irq_log("irq.txt");
     env.finish(reached && stimulus_ok && event_ok && settle_ok);
   endtask
