@@ -2683,9 +2683,10 @@ The shared bench built with ``-D STAGE_TRACE`` also writes the ring to ``ring.he
 front end of one packet stage by stage: the ring against the model's baseband, the resampled
 blocks in scratch against the model's resampler on the device's ring and job times, and Y and
 the pilot array against the model's CFO rotation and FFT, each as an error share of the signal
-after the best complex gain. Hybrid runs of the model, each with one input taken from the device
-(its ring, its job times or its CFO offset), split the pilot difference by stage, and the OMP is
-run on the pilots of every variant. Only the last two blocks of a packet are still in scratch,
+after the best complex gain. Without a pinned capture start, the model's DDC runs again from the
+ADC frame that puts it on the ring's decimation grid. Hybrid runs of the model, each with one
+input taken from the device (its ring, its job times or its CFO offset), split the pilot
+difference by stage, and the OMP is run on the pilots of every variant. Only the last two blocks of a packet are still in scratch,
 and a folder holds the last seed that ran in it::
 
     python3 dv/run_tests.py -D STAGE_TRACE cp_modes

@@ -10,12 +10,13 @@ compares:
   and against the model's own block,
 - Y and the pilots: scratch against the model's CFO rotation and FFT,
 
-each as an error share of the signal after the best complex gain. Hybrid runs of the model, with
-one input taken from the device, give each stage's share of the pilot difference. The pilot
-difference is also given as a share of P sigma^2, and the OMP is run on the pilots of every
-variant. Only the last two blocks are still in scratch. run_tests.py runs every seed of a test in
-one folder, so the folder holds the last seed. For a stream longer than the ring, frames that
-were written after the job are read as they are now.
+each as an error share of the signal after the best complex gain. When the capture start is not
+pinned, the model's DDC runs again from the ADC frame that puts it on the ring's grid. Hybrid runs
+of the model, with one input taken from the device, give each stage's share of the pilot
+difference. The pilot difference is also given as a share of P sigma^2, and the OMP is run on the
+pilots of every variant. Only the last two blocks are still in scratch. run_tests.py runs every
+seed of a test in one folder, so the folder holds the last seed. For a stream longer than the
+ring, frames that were written after the job are read as they are now.
 
     python3 dv/run_tests.py -D STAGE_TRACE cp_modes
     python3 dv/model/stagetrace.py build/tests/cp_modes
@@ -113,31 +114,52 @@ def main():
     scratch = Scratch(descriptor.read_dump(out / f"scratch_{args.packet}.hex"), mode)
     ring = samples(descriptor.read_dump(out / "ring.hex")).reshape(-1, 8)
 
-    # JOB TIMES
+    # DECIMATION GRID
+    # Without a pinned capture start the ring lies k ADC frames off the model's grid. The model's
+    # DDC then runs again on the ADC frames from k, whose output j lies at model time
+    # j + k / 2R, and ring frame f is its output f - whole.
     t_pre = (cpl["t_pre"] & ((1 << 56) - 1)) / 256
     scale = cpl["ratio"] / 2 ** 32 - 1
-    whole = int(round(t_pre - res.job_t_pre))
+    per_sample = 2 * max(mode.cic_ratio, 1)
+    low = max(int(res.job_t_pre) - mode.rs_taps, 0)
+    high = min(int(np.ceil(res.t_post)) + mode.post_len + mode.rs_taps, len(bb))
+    index = np.arange(low, high)
+    best = None
+    for k in range(per_sample):
+        base = bb if k == 0 else receiver.ddc(mode, setup.scene.adc[k:])
+        guess = int(round(t_pre - res.job_t_pre + k / per_sample))
+        for whole in (guess - 1, guess, guess + 1):
+            e = error(ring[(index + whole) % len(ring), channels[0]], base[index, channels[0]])[0]
+            if best is None or e < best[0]:
+                best = (e, k, whole, base)
+        if k == 0 and best[0] < 1e-3:
+            break
+    _, k, whole, base = best
+    shift = k / per_sample
+    if k:
+        print(f"capture not on the model's grid: ring frame f is the model's DDC of the ADC frames "
+              f"from {k} at index f - {whole}, model time f - {whole} + {shift:.4f}")
+
+    # JOB TIMES, on the grid of base
+    t_own = res.job_t_pre - shift
     t_model = t_pre - whole
-    t_round = np.round(res.job_t_pre * 256) / 256
-    print(f"job t_pre: device {t_model:.6f} (+{whole} frames), model {res.job_t_pre:.6f}, "
-          f"difference {t_model - res.job_t_pre:+.6f} frames; model rounded to 1/256 {t_round:.6f}")
+    t_round = np.round((t_own + whole) * 256) / 256 - whole
+    print(f"job t_pre: device {t_model:.6f} (+{whole} frames), model {t_own:.6f}, "
+          f"difference {t_model - t_own:+.6f} frames; model rounded to 1/256 {t_round:.6f}")
     print(f"scale: device {scale:+.9f}, model {res.scale:+.9f}, "
           f"difference {scale - res.scale:+.2e}")
 
-    # ring frames by absolute index, in the model's frame count
-    frames = np.arange(len(bb)) + whole
+    frames = np.arange(len(base)) + whole
     dev_bb = ring[frames % len(ring)][:, channels]
-    model_bb = bb[:, channels]
+    model_bb = base[:, channels]
 
     # STAGE 1: DDC
-    low = max(int(res.job_t_pre) - mode.rs_taps, 0)
-    high = min(int(np.ceil(res.t_post)) + mode.post_len + mode.rs_taps, len(bb))
     power = np.mean(np.abs(model_bb[low:high]) ** 2)
     print(f"DDC, frames {low} to {high}, model signal power {power:.3e} of full scale "
           f"({db(power):.1f} dBFS):")
     for lag in (-1, 1):
-        worst = min(error(ring[(np.arange(low, high) + whole + lag) % len(ring), c],
-                          bb[low:high, c])[0] for c in channels)
+        worst = min(error(ring[(index + whole + lag) % len(ring), c], base[index, c])[0]
+                    for c in channels)
         print(f"  ring shifted by {lag:+d} frame: error at least {worst:.2e} of the signal")
     for i, c in enumerate(channels):
         e, g = error(dev_bb[low:high, i], model_bb[low:high, i])
@@ -146,10 +168,10 @@ def main():
 
     # STAGE 2: RESAMPLER, on the model's and the device's baseband and times
     jobs = {
-        "model": receiver.resample_job(mode, model_bb, res.job_t_pre, res.scale),
+        "model": receiver.resample_job(mode, model_bb, t_own, res.scale),
         "model, t_pre rounded to 1/256": receiver.resample_job(mode, model_bb, t_round, res.scale),
         "model, device times": receiver.resample_job(mode, model_bb, t_model, scale),
-        "device ring, model times": receiver.resample_job(mode, dev_bb, res.job_t_pre, res.scale),
+        "device ring, model times": receiver.resample_job(mode, dev_bb, t_own, res.scale),
         "device ring, device times": receiver.resample_job(mode, dev_bb, t_model, scale),
     }
     span = mode.n + mode.lg
