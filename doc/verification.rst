@@ -2537,14 +2537,25 @@ and a folder holds the last seed that ran in it::
     python3 dv/run_tests.py -D STAGE_TRACE cp_modes
     python3 dv/model/stagetrace.py RUN_FOLDER
 
+On ``cp_modes`` seed 1 the stage trace split the pilot difference of 0.0090% of P·σ² (0.0067%
+to 0.0145% over the 16 channel blocks) as follows. The ring lies within 3.3e-7 to 4.4e-7 of the
+model's baseband and the resampled blocks within 4.5e-7 of the model's resampler on the device's
+ring, the 16-bit rounding level at a baseband of -33 dBFS. The CFO offsets were the same. The
+largest part was the job's start, 1.33e-6 of the signal and 0.0064% of P·σ² on the pilots,
+because the device rounds t_pre to 1/256 sample as the specification's job record says and the
+model did not. With only that rounding in the model, its failing pair (block 0, channel 5, two
+atoms ranked 0.9989 apart) picks the device's atom and its excess falls from +1.46 dB to 0.00 dB.
+The model now rounds t_pre and t_post to 1/256, and the results after that change are in the
+known issues. The remaining difference still decides near ties within about 1e-3 of E/T.
+
 Weak points
 ~~~~~~~~~~~
 
-- Only ``mode_change`` and ``cp_modes`` were traced. ``ring_wrap``, ``post_missing``,
-  ``dop_scale`` and ``claim_edge_down`` were not run, and their known issues are taken to have
-  the same cause without a trace.
-- The source of the input scatter inside the front end (DDC, resampler or FFT rounding) was not
-  split further.
+- ``mode_change`` and ``cp_modes`` were traced through OMP, and ``cp_modes`` stage by stage.
+  ``ring_wrap``, ``post_missing``, ``ring_error`` and ``claim_edge_down`` were not traced.
+- On ``dop_scale`` seed 2 the pilots differ by about 2.9% of P·σ², from a scale 8.0e-6 from the
+  model's and a t_pre 0.037 frames away after the pass kept the coarse ratio, not from the front
+  end's arithmetic (0.03%).
 
 Doppler scale trials
 --------------------

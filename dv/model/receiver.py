@@ -135,9 +135,14 @@ def doppler_scale(mode, t_pre, t_post):
     return (t_post - t_pre) / mode.l_nom - 1
 
 
+def job_time(t):
+    """A time of the sequencer's job record, rounded to 1/256 sample."""
+    return np.floor(t * 256 + 0.5) / 256
+
+
 def corrected_time(mode, t, scale):
-    """Peak time with the chirp's shift per unit scale taken out."""
-    return t - mode.sweep_delay * scale
+    """Peak time with the chirp's shift per unit scale taken out, as the job record holds it."""
+    return job_time(t - mode.sweep_delay * scale)
 
 
 def block_start(mode, t_pre_job, scale):

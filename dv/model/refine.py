@@ -187,8 +187,8 @@ def refine_job(mode, bb, t_pre, t_post, scale, w_r, chan_mask=0xFF, **options):
 
     # The residual scale still moves both sweeps by sweep_delay times it. It cancels in M but
     # not in the block start, so the preamble time is corrected for it as for the coarse pass.
-    new_pre -= mode.sweep_delay * (refined - scale)
-    new_post -= mode.sweep_delay * (refined - scale)
+    new_pre = receiver.job_time(new_pre - mode.sweep_delay * (refined - scale))
+    new_post = receiver.job_time(new_post - mode.sweep_delay * (refined - scale))
     rs_start = receiver.block_start(mode, new_pre, refined)
     return RefinedJob(refined, new_pre, new_post, rs_start, found, raw_pre, raw_post)
 
