@@ -103,7 +103,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots), blk_sched the longest at about 100 s. In the eight-job CI run the AXI manager and ring writer proofs failed to elaborate, because their file lists lacked the reset synchronizer that the units now hold; with it both pass (`make formal`) | `make formal`, in `make ci` |
 | mutants | 30 killed, at most 2 waived | 44 rows: 40 killed, 3 proved equivalent by eqy, 1 waived; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | 46.6 minutes on eight cores and 227 core-minutes (13,608 processor seconds), of which the tests took 198 core-minutes, on a machine with a synthesis run beside it; missed. Moving two seeds out of CI after that run (doppler_trials seed 2, omp_budget seed 4) saves an estimated 15 core-minutes or more, not measured apart. Not run on two cores | `time bash .ci/run` |
-| `make regress` | every test and bench passes or is listed | not run in full in this release; its tests and seeds were run one by one as listed in the verification plan | `make regress` |
+| `make regress` | every test and bench passes or is listed | not finished in this release. A run on the tree before the model's job-time rounding was stopped in its test phase when the model changed: every regress-only test had run (16 passed, `bclk_real`, `det_drop`, `lat_long_short` and `doppler_coarse` failed as listed) and the long benches had not started | `make regress` |
 | layout of `eu_ring_wr` on ASAP7 at 333 MHz, before its burst protection changed | routed, no DRC, no negative slack | 13,853 nets routed, 0 DRC, setup +891 ps and hold +9.9 ps (WC), hold +2.0 ps (BC) | `make pnr` |
 
 ## Synthesis
@@ -178,7 +178,7 @@ Ring writer and drops:
 - `ring_error` covers one failed ring burst, on a packet that is only open. A queued job or a running job's postamble span is not covered.
 
 OMP and accuracy:
-- OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `cp_modes` seed 1, `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (228 of 235 pairs within 1 dB over the CI top-level set), and in earlier `make regress` runs `ring_wrap`, `post_missing` and `dop_scale` seed 1. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
+- OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `cp_modes` seed 1, `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (228 of 235 pairs within 1 dB over the CI top-level set), and in `make regress` `dop_scale` seed 1. `ring_wrap` and `post_missing`, listed since an earlier release, passed in this release's partial regress run, on the model before its job times were rounded, and stay listed until they pass on the final one. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
 - `omp_dense`: in the 33-atom dictionary 12 of 24 channel blocks have gains further than 2e-3 from a double-precision reference with the same dependent-atom rule, because the chosen atoms are badly conditioned (up to 68). With the two-rotator phasor generator two blocks also part from the reference in the last steps of the pursuit (two atoms swapped, and a 20th atom at the dependence floor), with H within 1 dB in every block.
 - `omp_budget` seed 4: OMP takes 8.03 M cycles at N 8,192, Dp 4, O 4, S 32 against a 7.17 M share, because OMP's FFT client port carries one transform at a time from first input to last output.
 - OMP's second channel adds 217 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its Gram column and gains (4,096 bits) in flops, because they need more ports than a register-file macro has.
@@ -189,7 +189,7 @@ OMP and accuracy:
 Verification:
 - N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes about 510 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
 - The model took the specification's fine timing, the DDC's fine gain and the job record's rounding of t_pre and t_post to 1/256 in this release. After that `mode_change` passes where it missed one OMP pair before, and `cp_modes` seed 1, `ring_error` packet 2 and `scale_edges` seed 1 miss one. The CI top-level set was run again on the final model (`python3 dv/run_tests.py --coverage` with the CI top-level tests, 74.8 core-minutes). The regress-only tests ran only on the model before the rounding, where `claim_edge_down` passed.
-- `make regress` was not run in full for this release (see Measured results for what was run).
+- `make regress` did not finish in this release (see Measured results for what ran).
 - Watchdogs were sized to about 3.5 times each test's run for the tests that existed at the start of the previous release, and the tests added since carry limits of a few times their own runs, except the top-level tests of the previous release that keep the bench's default.
 - Mutant row 37 survived its first test, `det_slots`, and is run against `det_paths`, which kills it, rather than against a new case. Row 13's equivalence proof by eqy was made before the DDC's histories were packed and was not repeated (a second run was stopped after 493 of 20,236 partitions); its line is unchanged.
 - The long top-level benches of `make top-long` still play ADC files from the Python transmitter and plant. The float-only studies (`make doppler`, the model half of `make sweep`) use them too.
