@@ -892,10 +892,11 @@ on other cores beside them.
      - tests 103.1 core-minutes (``cpu_seconds.tsv``), total not measured
      - 221 passed, 3 failed (``ring_error``'s OMP pair, listed since, and the two proofs that
        lacked eu_rst_sync in their file lists, fixed since)
-   * - two jobs (``taskset -c 0,1``, so ``nproc`` gives 2), this release
-     - A2_WALL
-     - A2_CPU
-     - A2_RESULT
+   * - two jobs (``taskset -c 0,1``, so ``nproc`` gives 2), tree before the model's job-time
+       rounding and the documents of this release
+     - 67.8 minutes
+     - 127.0 core-minutes (7,317 s user and 305 s system, ``/usr/bin/time``), tests 102.0
+     - 223 passed, 0 failed, every proof, mutant and cover point included
 
 In the eight-job run the top-level tests took 71.5 core-minutes and the unit tests 31.6. The
 largest single costs were ``n8192_osr2`` (510 s), ``dop_scale`` (487 s), ``cp_modes`` (442 s for
