@@ -103,7 +103,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots), blk_sched the longest at about 100 s. In the eight-job CI run the AXI manager and ring writer proofs failed to elaborate, because their file lists lacked the reset synchronizer that the units now hold; with it both pass (`make formal`) | `make formal`, in `make ci` |
 | mutants | 30 killed, at most 2 waived | 44 rows: 40 killed, 3 proved equivalent by eqy, 1 waived; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | two jobs (`taskset -c 0,1`): 67.8 minutes and 127.0 core-minutes, 223 passed, 0 failed; eight jobs: 25.2 minutes, tests 103.1 core-minutes, on a tree whose two proofs still lacked the reset synchronizer in their file lists. Both ran beside a synthesis run on other cores, on trees before the model's job-time rounding, which changes no cost. The previous release took 227 core-minutes | `.ci/run` under `/usr/bin/time` |
-| `make regress` | every test and bench passes or is listed | not finished in this release. A run on the tree before the model's job-time rounding was stopped in its test phase when the model changed: every regress-only test had run (16 passed, `bclk_real`, `det_drop`, `lat_long_short` and `doppler_coarse` failed as listed) and the long benches had not started | `make regress` |
+| `make regress` | every test and bench passes or is listed | not finished in this release. On the final tree the 20 regress-only tests ran with `python3 dv/run_tests.py --regress` and their names (95.3 core-minutes): 16 passed, and `bclk_real`, `det_drop`, `lat_long_short` and `doppler_coarse` failed as listed. A full `make regress` on the tree before the model's job-time rounding was stopped in its test phase, and the long benches and the extra seeds of `regress_seeds` were not run on this release | `make regress`, `dv/run_tests.py --regress` |
 | layout of `eu_ring_wr` on ASAP7 at 333 MHz, before its burst protection changed | routed, no DRC, no negative slack | 13,853 nets routed, 0 DRC, setup +891 ps and hold +9.9 ps (WC), hold +2.0 ps (BC) | `make pnr` |
 
 ## Synthesis
@@ -178,7 +178,7 @@ Ring writer and drops:
 - `ring_error` covers one failed ring burst, on a packet that is only open. A queued job or a running job's postamble span is not covered.
 
 OMP and accuracy:
-- OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `cp_modes` seed 1, `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (228 of 235 pairs within 1 dB over the CI top-level set), and in `make regress` `dop_scale` seed 1. `ring_wrap` and `post_missing`, listed since an earlier release, passed in this release's partial regress run, on the model before its job times were rounded, and stay listed until they pass on the final one. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
+- OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `cp_modes` seed 1, `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (228 of 235 pairs within 1 dB over the CI top-level set), and in `make regress` `dop_scale` seed 1. `ring_wrap` and `post_missing`, listed since an earlier release, now pass. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
 - `omp_dense`: in the 33-atom dictionary 12 of 24 channel blocks have gains further than 2e-3 from a double-precision reference with the same dependent-atom rule, because the chosen atoms are badly conditioned (up to 68). With the two-rotator phasor generator two blocks also part from the reference in the last steps of the pursuit (two atoms swapped, and a 20th atom at the dependence floor), with H within 1 dB in every block.
 - `omp_budget` seed 4: OMP takes 8.03 M cycles at N 8,192, Dp 4, O 4, S 32 against a 7.17 M share, because OMP's FFT client port carries one transform at a time from first input to last output.
 - OMP's second channel adds 217 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its Gram column and gains (4,096 bits) in flops, because they need more ports than a register-file macro has.
