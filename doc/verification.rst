@@ -887,6 +887,10 @@ on other cores beside them.
      - Wall time
      - Processor time
      - Result
+   * - eight jobs, this release's final tree
+     - 22.2 minutes
+     - 125.8 core-minutes (7,250 s user and 300 s system, ``/usr/bin/time``), tests 104.2
+     - 222 passed, 0 failed
    * - eight jobs, tree before the last fixes of the reset synchronizer's checks
      - 25.2 minutes
      - tests 103.1 core-minutes (``cpu_seconds.tsv``), total not measured

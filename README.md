@@ -102,7 +102,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | cover points of the test plan in the top-level tests | every point | 30 of 30 hit in CI, N 8,192 by `n8192_osr2` and OSR 4 and scales of ±1% by `scale_edges`; the 15 status and mode points of the report too | the eight-job `.ci/run` of this release |
 | formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots), blk_sched the longest at about 100 s. In the eight-job CI run the AXI manager and ring writer proofs failed to elaborate, because their file lists lacked the reset synchronizer that the units now hold; with it both pass (`make formal`) | `make formal`, in `make ci` |
 | mutants | 30 killed, at most 2 waived | 44 rows: 40 killed, 3 proved equivalent by eqy, 1 waived; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
-| CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | two jobs (`taskset -c 0,1`): 67.8 minutes and 127.0 core-minutes, 223 passed, 0 failed; eight jobs: 25.2 minutes, tests 103.1 core-minutes, on a tree whose two proofs still lacked the reset synchronizer in their file lists. Both ran beside a synthesis run on other cores, on trees before the model's job-time rounding, which changes no cost. The previous release took 227 core-minutes | `.ci/run` under `/usr/bin/time` |
+| CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs, this release's final tree: 22.2 minutes and 125.8 core-minutes (tests 104.2), 222 passed, 0 failed; two jobs (`taskset -c 0,1`) on the tree before the model's job-time rounding, which changes no cost: 67.8 minutes and 127.0 core-minutes, 223 passed, 0 failed. The two-job run had a synthesis run beside it on other cores. The previous release took 227 core-minutes | `.ci/run` under `/usr/bin/time` |
 | `make regress` | every test and bench passes or is listed | not finished in this release. On the final tree the 20 regress-only tests ran with `python3 dv/run_tests.py --regress` and their names (95.3 core-minutes): 16 passed, and `bclk_real`, `det_drop`, `lat_long_short` and `doppler_coarse` failed as listed. A full `make regress` on the tree before the model's job-time rounding was stopped in its test phase, and the long benches and the extra seeds of `regress_seeds` were not run on this release | `make regress`, `dv/run_tests.py --regress` |
 | layout of `eu_ring_wr` on ASAP7 at 333 MHz, before its burst protection changed | routed, no DRC, no negative slack | 13,853 nets routed, 0 DRC, setup +891 ps and hold +9.9 ps (WC), hold +2.0 ps (BC) | `make pnr` |
 
