@@ -187,28 +187,14 @@ module eu_capture
   end
 
   // TABLE WRITE REGISTER
-  logic       tbl_wr_valid_q;
-  eu_tbl_wr_t tbl_wr_data_q;
   eu_tbl_wr_t tbl_wr;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_wr_valid_q <= 1'b0;
-    end else begin
-      tbl_wr_valid_q <= tbl_wr_i.valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tbl_wr_i.valid) begin
-      tbl_wr_data_q <= tbl_wr_i;
-    end
-  end
-
-  always_comb begin
-    tbl_wr       = tbl_wr_data_q;
-    tbl_wr.valid = tbl_wr_valid_q;
-  end
+  eu_tbl_wr_reg u_tbl_wr_reg (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .tbl_wr_i(tbl_wr_i),
+      .tbl_wr_o(tbl_wr)
+  );
 
   // DOWNCONVERSION
   eu_ddc #(

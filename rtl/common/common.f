@@ -12,6 +12,7 @@ eu_skid.sv
 eu_rr_arb.sv
 eu_async_fifo.sv
 eu_valid_pipe.sv
+eu_tbl_wr_reg.sv
 eu_div.sv
 eu_umul.sv
 eu_cordic.sv
