@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-import os
-
-# One BLAS thread: OMP's small products slow down badly when threads compete on a shared machine.
-for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
-    os.environ.setdefault(_name, "1")
-
 import sys
 from pathlib import Path
 
