@@ -5,18 +5,16 @@ cd "$(dirname "$0")/.."
 mkdir -p build/regress
 passed=0
 failed=0
+bench_jobs=${BENCH_JOBS:-$(($(nproc) / 2 > 0 ? $(nproc) / 2 : 1))}
 
 step() {
   local name=$1
   shift
   local start=$SECONDS
   if "$@" >"build/regress/$name.log" 2>&1; then
-    echo "PASS  $name ($((SECONDS - start)) s)"
-    passed=$((passed + 1))
+    echo "PASS  $name ($((SECONDS - start)) s)" >"build/regress/$name.status"
   else
-    echo "FAIL  $name ($((SECONDS - start)) s, see build/regress/$name.log)"
-    tail -n 20 "build/regress/$name.log"
-    failed=$((failed + 1))
+    echo "FAIL  $name ($((SECONDS - start)) s, see build/regress/$name.log)" >"build/regress/$name.status"
   fi
 }
 
@@ -34,8 +32,30 @@ else
 fi
 
 # LONG BENCHES
-for target in top-long top-doppler top-refine-worst doppler-refine doppler fft-sweep sweep; do
-  step "$target" make --no-print-directory "$target"
+# The benches share no build folder, so they run side by side, longest first.
+targets=(top-refine-worst doppler top-long top-doppler doppler-refine sweep fft-sweep)
+for target in "${targets[@]}"; do
+  rm -f "build/regress/$target.status"
+  while (($(jobs -rp | wc -l) >= bench_jobs)); do
+    wait -n
+  done
+  step "$target" make --no-print-directory "$target" &
+done
+wait
+
+for target in "${targets[@]}"; do
+  if [[ -f build/regress/$target.status ]] && read -r result <"build/regress/$target.status"; then
+    echo "$result"
+  else
+    result="FAIL  $target (no result)"
+    echo "$result"
+  fi
+  if [[ $result == PASS* ]]; then
+    passed=$((passed + 1))
+  else
+    tail -n 20 "build/regress/$target.log"
+    failed=$((failed + 1))
+  fi
 done
 
 echo "$passed passed, $failed failed"
