@@ -8,6 +8,7 @@ package eu_ram_shape_pkg;
 
   localparam int unsigned NumSramShapes = 15;
   localparam int unsigned NumRegfileShapes = 3;
+  localparam int unsigned MinMacroBits = 4096;  // smallest macro the floorplan takes
 
   // SHAPE TABLES
   function automatic int unsigned num_shapes(shape_kind_e kind);
@@ -114,12 +115,17 @@ package eu_ram_shape_pkg;
     return shape_area(kind, shape) * longint'(tiles_of(kind, shape, depth, width));
   endfunction
 
+  // Shapes under the macro floor are never chosen, so a small array takes part of a larger macro.
+  function automatic bit usable(shape_kind_e kind, int unsigned shape);
+    return shape_depth(kind, shape) * shape_width(kind, shape) >= MinMacroBits;
+  endfunction
+
   function automatic longint unsigned smallest_footprint(shape_kind_e kind, int unsigned depth,
                                                          int unsigned width);
     longint unsigned smallest;
     smallest = footprint(kind, 0, depth, width);
     for (int unsigned shape = 1; shape < num_shapes(kind); shape++) begin
-      if (footprint(kind, shape, depth, width) < smallest) begin
+      if (usable(kind, shape) && footprint(kind, shape, depth, width) < smallest) begin
         smallest = footprint(kind, shape, depth, width);
       end
     end
@@ -134,7 +140,9 @@ package eu_ram_shape_pkg;
     int unsigned best;
     best = num_shapes(kind);
     for (int unsigned shape = 0; shape < num_shapes(kind); shape++) begin
-      if (footprint(
+      if (usable(
+              kind, shape
+          ) && footprint(
               kind, shape, depth, width
           ) * 10 <= smallest_footprint(
               kind, depth, width

@@ -270,7 +270,7 @@ module tb;
   );
 
   // Expected shapes come from a separate evaluation of the rule (fewest tiles within 10% of the
-  // smallest footprint), not from the wrappers.
+  // smallest footprint, shapes under 4,096 bits left out), not from the wrappers.
   task automatic check_shape(input string name, input int depth, input int width,
                              input int want_depth, input int want_width, inout int errors);
     $display("%s tiles of %0dx%0d", name, depth, width);
@@ -300,11 +300,11 @@ module tb;
     check_shape("sp 8192x36", u_sp_fft.dut.g_macros.MacroDepth, u_sp_fft.dut.g_macros.MacroWidth,
                 2048, 39, errors);
     check_shape("sp 40x300", u_sp_wide.dut.g_macros.MacroDepth, u_sp_wide.dut.g_macros.MacroWidth,
-                64, 28, errors);
+                128, 64, errors);
     check_shape("sp 4160x20", u_sp_prototype.dut.g_macros.MacroDepth,
                 u_sp_prototype.dut.g_macros.MacroWidth, 256, 32, errors);
     check_shape("sp 33x32", u_sp_past_limit.g_macros.MacroDepth,
-                u_sp_past_limit.g_macros.MacroWidth, 64, 20, errors);
+                u_sp_past_limit.g_macros.MacroWidth, 128, 64, errors);
     check_shape("1r1w 300x70", u_rf_tiled.dut.g_macros.MacroDepth,
                 u_rf_tiled.dut.g_macros.MacroWidth, 128, 64, errors);
     check_shape("1r1w 2048x64", u_rf_deep.dut.g_macros.MacroDepth,
