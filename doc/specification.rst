@@ -3452,13 +3452,15 @@ multiplexer. At elaboration the wrapper takes, among the macro shapes whose tota
 (with a 2 um halo around each macro) lies within 10% of the smallest, the one with the fewest
 tiles, and the smaller footprint on a tie. Every tile adds a read multiplexer input and a halo,
 so a few percent of area buys far fewer macros. An array of 4,160 by 18 bits, for example,
-takes 17 tiles of 256x32 (5% above the smallest footprint) instead of 65 of 64x20.
+takes 17 tiles of 256x32 (5% above the smallest footprint) instead of 65 of 64x20. Shapes of
+fewer than 4,096 bits are never taken, because the floorplan takes no smaller macro, so an
+array of 33 by 32 bits fills part of one 128x64 macro.
 An address at or past ``Depth`` must not be used.
 
-- One-port arrays use the fakeram macros 2048x39, 256x256, 256x32, 256x34, 128x64, 64x256,
-  64x28, 64x25, 64x21 (``fakeram7_``) and 256x128, 256x64, 512x8, 64x22, 64x20, 32x46
-  (``fakeram_``). An 8,192 by 36 FFT bank, for example, becomes four 2048x39 macros.
-- Arrays with one read and one write port use the fakeregfile macros 128x64, 64x64 and 32x46,
+- One-port arrays use the fakeram macros 2048x39, 256x256, 256x32, 256x34, 128x64 and 64x256
+  (``fakeram7_``) and 256x128, 256x64 and 512x8 (``fakeram_``). An 8,192 by 36 FFT bank, for
+  example, becomes four 2048x39 macros.
+- Arrays with one read and one write port use the fakeregfile macros 128x64 and 64x64,
   which have separate read and write ports, so both ports are available in every cycle.
 
 The macro models write the whole word (the regfile write mask is tied high) and return the old

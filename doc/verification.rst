@@ -3822,8 +3822,8 @@ Flow settings
   Synthesis maps against WC, and the repairs after placement look at both. Each corner's Liberty
   list also holds the macro views.
 - All 18 macro shapes are listed in ADDITIONAL_LEFS and ADDITIONAL_LIBS, with a 2 um halo
-  around each. eu_ram_1r1w can map to fakeregfile_128x64, fakeregfile_64x64 and
-  fakeregfile_32x46, picked by footprint for each array shape.
+  around each. The wrappers take only the shapes of 4,096 bits or more, so eu_ram_1r1w maps
+  to fakeregfile_128x64 and fakeregfile_64x64, picked by footprint for each array shape.
 - SYNTH_MEMORY_MAX_BITS is 33,792. The only arrays above 4,096 bits that reach synthesis are
   constant tables, which become gates because ASAP7 has no ROM macro: the FFT twiddle ROM (three
   copies of 1,024 x 33) and the DDC sine and cosine ROMs (512 x 17 each). Every RAM above
