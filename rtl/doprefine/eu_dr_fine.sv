@@ -3,14 +3,17 @@ module eu_dr_fine
   import eu_pkg::*;
 #(
     localparam int unsigned CorrWidth  = 37,
-    localparam int unsigned SnapLen    = 9,
     localparam int unsigned PowerWidth = 42
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic start_i,
     input logic stop_i,
-    input logic [SnapLen-1:0][NumCh-1:0][2*CorrWidth-1:0] snap_i,  // held until done_o
+    input logic [CorrWidth-1:0] spread_i,  // magnitude bits of the snapshot, held until done_o
+    // snapshot reads, one lag of every hydrophone one cycle after the request
+    output logic read_o,
+    output logic [3:0] read_lag_o,
+    input logic [NumCh-1:0][2*CorrWidth-1:0] word_i,
     output logic grid_valid_o,
     output logic [PowerWidth-1:0] grid_power_o,
     output logic done_o,
@@ -48,22 +51,10 @@ module eu_dr_fine
   logic [5:0] scale_shift;
 
   always_comb begin
-    logic [CorrWidth-1:0] spread;
-    int                   bits;
-    spread = '0;
-    for (int lag = 0; lag < SnapLen; lag++) begin
-      for (int ch = 0; ch < NumCh; ch++) begin
-        corr_t part_re;
-        corr_t part_im;
-        part_re = snap_i[lag][ch][2*CorrWidth-1:CorrWidth];
-        part_im = snap_i[lag][ch][CorrWidth-1:0];
-        spread |= part_re ^ {CorrWidth{part_re[CorrWidth-1]}};
-        spread |= part_im ^ {CorrWidth{part_im[CorrWidth-1]}};
-      end
-    end
+    int bits;
     bits = 0;
     for (int i = 0; i < CorrWidth; i++) begin
-      if (spread[i]) begin
+      if (spread_i[i]) begin
         bits = i + 1;
       end
     end
@@ -74,18 +65,42 @@ module eu_dr_fine
   logic                      div_start;
   logic                      grid_done;
   logic        [        3:0] lag;
+  logic                      lag_valid;
   logic signed [OpWidth-1:0] op_re;
   logic signed [OpWidth-1:0] op_im;
   logic                      edge_point;
   logic                      vertex_done;
   logic                      power_valid;
 
-  // Taps outside the snapshot read zero, which the grid applies itself.
+  // SNAPSHOT READS
+  // The word of a tap is read in the cycle before its issue, so the address comes from the
+  // next grid position. Taps outside the snapshot read nothing and take zero in the grid.
+  logic signed [        5:0] next_point;
+  logic        [        2:0] next_tap;
+  logic signed [        5:0] next_rel;
+
+  always_comb begin
+    next_point = point_q;
+    next_tap   = tap_q + 1'b1;
+    if (tap_q == 3'd7 && channel_q == 3'd7) begin
+      next_point = point_q + 1'b1;
+    end
+    if (state_q == FnScale) begin
+      next_point = -6'(GridHalf);
+      next_tap   = '0;
+    end
+  end
+
+  assign next_rel = (next_point >>> 4) - 6'sd3 + $signed({3'b000, next_tap});
+  assign read_o     = (state_q == FnScale || (issue && !point_last))
+                      && next_rel >= -6'sd4 && next_rel <= 6'sd4;
+  assign read_lag_o = 4'(next_rel + 6'sd4);
+
   always_comb begin
     corr_t part_re;
     corr_t part_im;
-    part_re = snap_i[lag][channel_q][2*CorrWidth-1:CorrWidth];
-    part_im = snap_i[lag][channel_q][CorrWidth-1:0];
+    part_re = word_i[channel_q][2*CorrWidth-1:CorrWidth];
+    part_im = word_i[channel_q][CorrWidth-1:0];
     op_re   = OpWidth'(part_re >>> shift_q);
     op_im   = OpWidth'(part_im >>> shift_q);
   end
@@ -103,7 +118,7 @@ module eu_dr_fine
       .channel_i     (channel_q),
       .tap_i         (tap_q),
       .lag_o         (lag),
-      .lag_valid_o   (),
+      .lag_valid_o   (lag_valid),
       .op_re_i       (op_re),
       .op_im_i       (op_im),
       .power_valid_o (power_valid),
@@ -179,6 +194,13 @@ module eu_dr_fine
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == FnIdle)
   else $error("%m: fine timing started while busy");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && lag_valid |-> $past(
+      read_o
+  ) && $past(
+      read_lag_o
+  ) == lag)
+  else $error("%m: grid tap without its snapshot read");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       power_valid |-> state_q == FnRun || state_q == FnDrain)

@@ -23,18 +23,25 @@ module eu_dr_mac
     output logic ref_ready_o,
     input logic signed [7:0] ref_re_i,
     input logic signed [7:0] ref_im_i,
-    // finished lags
+    // finished lags, in the cycle of their last write
     output logic lag_valid_o,
     output logic [LagWidth-1:0] lag_o,
     output logic [NumCh-1:0][2*CorrWidth-1:0] corr_o,  // real part in the high half
+    // accumulator reads while the chunk is not running, data one cycle later
+    input logic read_i,
+    input logic [ChunkLog2-1:0] read_lag_i,
+    output logic [NumCh-1:0][2*CorrWidth-1:0] read_data_o,
     output logic busy_o
 );
 
   localparam int unsigned Chunk = 1 << ChunkLog2;
-  localparam int unsigned MinCycles = 5;  // per point, the accumulator write-back distance
+  localparam int unsigned HalfCh = NumCh / 2;  // hydrophones on the lanes in one cycle
+  localparam int unsigned MinCycles = 6;  // per point, the accumulator write-back distance
   localparam int unsigned ProdWidth = SampleWidth + 8;
   localparam int unsigned SumWidth = ProdWidth + 1;
   localparam int unsigned AccRamWidth = NumCh * 2 * CorrWidth;
+  localparam int unsigned HalfWidth = AccRamWidth / 2;
+  localparam int unsigned CycleWidth = ChunkLog2 + 2;
 
   typedef logic signed [CorrWidth-1:0] corr_t;
   typedef logic signed [ProdWidth-1:0] prod_t;
@@ -45,27 +52,39 @@ module eu_dr_mac
   end
 
   // POINT SEQUENCE
-  // Point n meets lag k with reference index j = n - k; only 0 <= j < L adds.
-  logic                    run_q;
-  logic    [         13:0] point_q;  // n
-  logic    [         13:0] points_left_q;
-  logic                    issuing_q;
-  logic    [ChunkLog2+1:0] cycle_q;
-  logic    [         13:0] first_j_q;  // j of lag 0 for the current point
-  cplx16_t [    NumCh-1:0] x_q;
-  logic                    need_ref;
-  logic                    take;
-  logic    [ChunkLog2+1:0] last_cycle;
-  logic                    pipe_busy;
+  // Point n meets lag k with reference index j = n - k; only 0 <= j < L adds. A lag takes two
+  // cycles, the lower four hydrophones and then the upper four.
+  logic                     run_q;
+  logic                     phase_q;  // read slot at 0, write-back slot at 1
+  logic    [          13:0] point_q;  // n
+  logic    [          13:0] points_left_q;
+  logic                     issuing_q;
+  logic    [CycleWidth-1:0] cycle_q;
+  logic    [          13:0] first_j_q;  // j of lag 0 for the current point
+  cplx16_t [     NumCh-1:0] x_q;
+  logic                     need_ref;
+  logic                     take;
+  logic    [CycleWidth-1:0] last_cycle;
+  logic                     pipe_busy;
 
-  assign last_cycle = (LagWidth'(lags_i) > LagWidth'(MinCycles)) ?
-      (ChunkLog2 + 2)'(lags_i) - 1'b1 : (ChunkLog2 + 2)'(MinCycles - 1);
+  assign last_cycle = (CycleWidth'(lags_i) << 1 > CycleWidth'(MinCycles)) ?
+      (CycleWidth'(lags_i) << 1) - 1'b1 : CycleWidth'(MinCycles - 1);
   assign need_ref = point_q < 14'(len_i);
+
+  // A point starts in a read slot, so every write-back falls in a slot without a read.
   assign take = run_q && points_left_q != '0 && point_valid_i && !stop_i
                 && (!need_ref || ref_valid_i)
-                && (!issuing_q || cycle_q == last_cycle);
+                && (issuing_q ? cycle_q == last_cycle : phase_q);
   assign point_ready_o = take;
   assign ref_ready_o = take && need_ref;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+    end else begin
+      phase_q <= !phase_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,19 +126,25 @@ module eu_dr_mac
     end
   end
 
-  // REFERENCE RING
-  // The last Chunk reference samples, written when their point arrives.
-  logic        [ChunkLog2-1:0] ref_raddr;
-  logic        [         15:0] ref_rdata;
+  // ISSUE
+  logic        [ChunkLog2-1:0] issue_lag;
+  logic                        issue_high;  // upper four hydrophones
   logic signed [         14:0] issue_j;
   logic                        issue_on;
+  logic                        acc_read;
 
-  assign issue_j = $signed({1'b0, first_j_q}) - $signed(15'(cycle_q));
-  assign issue_on = issuing_q && (LagWidth + 1)'(cycle_q) < (LagWidth + 1)'(lags_i)
+  assign issue_lag = ChunkLog2'(cycle_q >> 1);
+  assign issue_high = cycle_q[0];
+  assign issue_j = $signed({1'b0, first_j_q}) - $signed(15'(cycle_q >> 1));
+  assign issue_on = issuing_q && LagWidth'(cycle_q >> 1) < lags_i
                     && issue_j >= 0 && issue_j < $signed(
       {2'b00, len_i}
   );
-  assign ref_raddr = issue_j[ChunkLog2-1:0];
+  assign acc_read = issue_on && !issue_high;
+
+  // REFERENCE RING
+  // The last Chunk reference samples, written when their point arrives.
+  logic [15:0] ref_rdata;
 
   eu_ram_1r1w #(
       .Depth(Chunk),
@@ -129,34 +154,48 @@ module eu_dr_mac
       .we_i   (ref_ready_o),
       .waddr_i(point_q[ChunkLog2-1:0]),
       .wdata_i({ref_im_i, ref_re_i}),
-      .re_i   (issue_on),
-      .raddr_i(ref_raddr),
+      .re_i   (acc_read),
+      .raddr_i(issue_j[ChunkLog2-1:0]),
       .rdata_o(ref_rdata)
   );
 
   // ACCUMULATOR RAM
+  // One word holds a lag of all eight hydrophones. It is read in the first cycle of the lag
+  // and written back once, after the upper half, so reads and writes share one port.
   logic [AccRamWidth-1:0] acc_rdata;
   logic [AccRamWidth-1:0] acc_wdata;
   logic                   acc_we;
   logic [  ChunkLog2-1:0] acc_waddr;
+  logic [  ChunkLog2-1:0] acc_addr;
 
-  eu_ram_1r1w #(
+  always_comb begin
+    acc_addr = issue_lag;
+    if (acc_we) begin
+      acc_addr = acc_waddr;
+    end else if (read_i) begin
+      acc_addr = read_lag_i;
+    end
+  end
+
+  eu_ram_sp #(
       .Depth(Chunk),
       .Width(AccRamWidth)
   ) u_acc (
       .clk_i  (clk_i),
+      .ce_i   (acc_read || acc_we || read_i),
       .we_i   (acc_we),
-      .waddr_i(acc_waddr),
+      .addr_i (acc_addr),
       .wdata_i(acc_wdata),
-      .re_i   (issue_on),
-      .raddr_i(ChunkLog2'(cycle_q)),
       .rdata_o(acc_rdata)
   );
 
+  assign read_data_o = acc_rdata;
+
   // PIPELINE FLAGS
-  // Stage 1 has the RAM data, 2 the operands, 3 the products, 4 the sums, 5 the write.
+  // Stage 1 has the RAM data, 2 the operands, 3 the products, 4 the sums and the write.
   typedef struct packed {
     logic                 valid;
+    logic                 high;   // upper four hydrophones
     logic                 first;  // j = 0
     logic                 last;   // j = L - 1
     logic [ChunkLog2-1:0] lag;
@@ -171,9 +210,10 @@ module eu_dr_mac
       end
     end else begin
       stage_q[1].valid <= issue_on && !stop_i;
+      stage_q[1].high  <= issue_high;
       stage_q[1].first <= issue_j == 0;
       stage_q[1].last  <= issue_j == $signed({2'b00, len_i}) - 15'sd1;
-      stage_q[1].lag   <= ChunkLog2'(cycle_q);
+      stage_q[1].lag   <= issue_lag;
       for (int s = 2; s <= 4; s++) begin
         stage_q[s] <= stage_q[s-1];
         if (stop_i) begin
@@ -183,33 +223,41 @@ module eu_dr_mac
     end
   end
 
-  assign pipe_busy = stage_q[1].valid || stage_q[2].valid || stage_q[3].valid
-                     || stage_q[4].valid || lag_valid_o;
+  assign pipe_busy = stage_q[1].valid || stage_q[2].valid || stage_q[3].valid || stage_q[4].valid;
 
   // OPERANDS AND PRODUCTS
+  // The stored word and the reference sample are taken with the lower half and kept for the
+  // upper one.
   logic signed [7:0] ref_re_q2;
   logic signed [7:0] ref_im_q2;
-  cplx16_t [NumCh-1:0] x_q1;
-  cplx16_t [NumCh-1:0] x_q2;
+  cplx16_t [HalfCh-1:0] x_q1;
+  cplx16_t [HalfCh-1:0] x_q2;
   logic [AccRamWidth-1:0] acc_q2;
-  logic [AccRamWidth-1:0] acc_q3;
   logic [AccRamWidth-1:0] acc_q4;
-  prod_t [NumCh-1:0] re_re_q3;
-  prod_t [NumCh-1:0] im_im_q3;
-  prod_t [NumCh-1:0] im_re_q3;
-  prod_t [NumCh-1:0] re_im_q3;
-  sum_t [NumCh-1:0] sum_re_q4;
-  sum_t [NumCh-1:0] sum_im_q4;
+  logic [HalfWidth-1:0] low_q;  // lower half of the word being written
+  prod_t [HalfCh-1:0] re_re_q3;
+  prod_t [HalfCh-1:0] im_im_q3;
+  prod_t [HalfCh-1:0] im_re_q3;
+  prod_t [HalfCh-1:0] re_im_q3;
+  sum_t [HalfCh-1:0] sum_re_q4;
+  sum_t [HalfCh-1:0] sum_im_q4;
+  logic [HalfWidth-1:0] half_sum;
 
   always_ff @(posedge clk_i) begin
-    ref_re_q2 <= ref_rdata[7:0];
-    ref_im_q2 <= ref_rdata[15:8];
-    x_q1      <= x_q;
-    x_q2      <= x_q1;
-    acc_q2    <= acc_rdata;
-    acc_q3    <= acc_q2;
-    acc_q4    <= acc_q3;
-    for (int ch = 0; ch < NumCh; ch++) begin
+    x_q1 <= issue_high ? x_q[NumCh-1:HalfCh] : x_q[HalfCh-1:0];
+    x_q2 <= x_q1;
+    if (stage_q[1].valid && !stage_q[1].high) begin
+      ref_re_q2 <= ref_rdata[7:0];
+      ref_im_q2 <= ref_rdata[15:8];
+      acc_q2    <= acc_rdata;
+    end
+    if (stage_q[3].valid && !stage_q[3].high) begin
+      acc_q4 <= acc_q2;
+    end
+    if (stage_q[4].valid && !stage_q[4].high) begin
+      low_q <= half_sum;
+    end
+    for (int ch = 0; ch < HalfCh; ch++) begin
       re_re_q3[ch]  <= x_q2[ch].re * ref_re_q2;
       im_im_q3[ch]  <= x_q2[ch].im * ref_im_q2;
       im_re_q3[ch]  <= x_q2[ch].im * ref_re_q2;
@@ -221,36 +269,26 @@ module eu_dr_mac
 
   // ACCUMULATE
   always_comb begin
-    for (int ch = 0; ch < NumCh; ch++) begin
+    logic [HalfWidth-1:0] old_half;
+    old_half = stage_q[4].high ? acc_q4[AccRamWidth-1:HalfWidth] : acc_q4[HalfWidth-1:0];
+    for (int ch = 0; ch < HalfCh; ch++) begin
       corr_t old_re;
       corr_t old_im;
-      old_re = stage_q[4].first ? '0 : acc_q4[2*CorrWidth*ch+CorrWidth+:CorrWidth];
-      old_im = stage_q[4].first ? '0 : acc_q4[2*CorrWidth*ch+:CorrWidth];
-      acc_wdata[2*CorrWidth*ch+CorrWidth+:CorrWidth] = old_re + CorrWidth'(sum_re_q4[ch]);
-      acc_wdata[2*CorrWidth*ch+:CorrWidth] = old_im + CorrWidth'(sum_im_q4[ch]);
+      old_re = stage_q[4].first ? '0 : old_half[2*CorrWidth*ch+CorrWidth+:CorrWidth];
+      old_im = stage_q[4].first ? '0 : old_half[2*CorrWidth*ch+:CorrWidth];
+      half_sum[2*CorrWidth*ch+CorrWidth+:CorrWidth] = old_re + CorrWidth'(sum_re_q4[ch]);
+      half_sum[2*CorrWidth*ch+:CorrWidth] = old_im + CorrWidth'(sum_im_q4[ch]);
     end
   end
 
-  assign acc_we    = stage_q[4].valid;
-  assign acc_waddr = stage_q[4].lag;
+  assign acc_wdata   = {half_sum, low_q};
+  assign acc_we      = stage_q[4].valid && stage_q[4].high;
+  assign acc_waddr   = stage_q[4].lag;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lag_valid_o <= 1'b0;
-      lag_o       <= '0;
-    end else begin
-      lag_valid_o <= stage_q[4].valid && stage_q[4].last && !stop_i;
-      lag_o       <= LagWidth'(stage_q[4].lag);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (stage_q[4].valid && stage_q[4].last) begin
-      corr_o <= acc_wdata;
-    end
-  end
-
-  assign busy_o = run_q;
+  assign lag_valid_o = acc_we && stage_q[4].last && !stop_i;
+  assign lag_o       = LagWidth'(stage_q[4].lag);
+  assign corr_o      = acc_wdata;
+  assign busy_o      = run_q;
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -260,10 +298,24 @@ module eu_dr_mac
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && busy_o))
   else $error("%m: chunk started while the previous one runs");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(acc_read && (acc_we || read_i)))
+  else $error("%m: accumulator read and write in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> !busy_o)
+  else $error("%m: accumulator read while the chunk runs");
+
   // The accumulator of a lag is written back before the next point reads it.
+  for (genvar s = 1; s <= 4; s++) begin : g_hazard
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        acc_read && stage_q[s].valid |-> issue_lag != stage_q[s].lag)
+    else $error("%m: accumulator read before its write-back");
+  end
+
+  // The two halves of a lag follow each other through the pipeline.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_on && stage_q[1].valid |-> ChunkLog2'(cycle_q) != stage_q[1].lag)
-  else $error("%m: accumulator read before its write-back");
+      stage_q[4].valid && !stage_q[4].high
+      |-> stage_q[3].valid && stage_q[3].high && stage_q[3].lag == stage_q[4].lag)
+  else $error("%m: upper half of a lag without its lower half");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) lag_valid_o |-> lag_o < lags_i)
   else $error("%m: lag finished outside the chunk");

@@ -33,15 +33,12 @@ module eu_dr_profile
   localparam int unsigned WordWidth = ExpWidth + ManWidth;
   localparam int unsigned StoreWidth = WordWidth - 1;  // leading one left implicit
   localparam logic [ExpWidth-1:0] ZeroExp = eu_dr_pkg::PowZeroExp;
-  localparam int unsigned ProdWidth = 2 * ManWidth;
-  localparam int unsigned HalfWidth = 30;  // score accumulators in two halves
-  localparam int unsigned ScoreWidth = 2 * HalfWidth;
+  localparam int unsigned ScoreWidth = 60;
   localparam int unsigned LaneLog2 = $clog2(AlignLanes);
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic signed [IndexWidth:0] lag_t;
   typedef logic [WordWidth-1:0] word_t;  // exponent above mantissa, so words compare as values
-  typedef logic [ExpWidth-1:0] exp_t;
   typedef logic [ManWidth-1:0] man_t;
   typedef logic [StoreWidth-1:0] store_t;
 
@@ -62,14 +59,7 @@ module eu_dr_profile
     return {stored[StoreWidth-1:ManWidth-1], 1'b1, stored[ManWidth-2:0]};
   endfunction
 
-  function automatic word_t from_power(input exp_t exponent, input man_t mantissa);
-    if (exponent == ZeroExp) begin
-      return '0;
-    end
-    return {exponent, mantissa};
-  endfunction
-
-  // PROFILE RAMS
+  // PROFILE MEMORIES
   logic   [1:0] ram_ce;
   logic   [1:0] ram_we;
   index_t [1:0] ram_addr;
@@ -77,172 +67,65 @@ module eu_dr_profile
   word_t  [1:0] ram_rdata;
   logic   [1:0] read_en;
   index_t [1:0] read_addr;
-  logic         accept;
-  word_t        word_q;
-  logic         word_valid_q;
-  logic         word_post_q;
-  index_t       word_index_q;
+  logic         sum_read;
+  logic         word_valid;
+  logic         word_post;
+  index_t       word_index;
+  word_t        sum_word;
+  logic         sum_idle;
 
   for (genvar which = 0; which < 2; which++) begin : g_ram
-    logic sum_read;
+    logic own_read;
 
-    assign sum_read         = accept && power_post_i == 1'(which);
-    assign ram_we[which]    = word_valid_q && word_post_q == 1'(which);
-    assign ram_ce[which]    = ram_we[which] || sum_read || read_en[which];
+    assign own_read         = sum_read && power_post_i == 1'(which);
+    assign ram_we[which]    = word_valid && word_post == 1'(which);
+    assign ram_ce[which]    = ram_we[which] || own_read || read_en[which];
     assign ram_rdata[which] = from_store(ram_stored[which]);
 
     always_comb begin
       ram_addr[which] = read_addr[which];
       if (ram_we[which]) begin
-        ram_addr[which] = word_index_q;
-      end else if (sum_read) begin
+        ram_addr[which] = word_index;
+      end else if (own_read) begin
         ram_addr[which] = index_t'(power_i.lag);
       end
     end
 
-    eu_ram_sp #(
+    eu_dr_pmem #(
         .Depth(Depth),
         .Width(StoreWidth)
     ) u_profile (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .ce_i   (ram_ce[which]),
         .we_i   (ram_we[which]),
         .addr_i (ram_addr[which]),
-        .wdata_i(to_store(word_q)),
+        .wdata_i(to_store(sum_word)),
         .rdata_o(ram_stored[which])
     );
   end
 
   // CHANNEL SUM
-  // Every power is added to the stored word of its lag by a read, three stages of float add
-  // and a write. The RAM has one port, so no power is taken in a write cycle.
-  assign power_ready_o = !word_valid_q;
-  assign accept        = power_valid_i && power_ready_o;
+  eu_dr_psum #(
+      .Cfg    (Cfg),
+      .power_t(power_t)
+  ) u_sum (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .power_valid_i(power_valid_i),
+      .power_ready_o(power_ready_o),
+      .power_post_i (power_post_i),
+      .power_i      (power_i),
+      .read_o       (sum_read),
+      .stored_i     (ram_rdata),
+      .word_valid_o (word_valid),
+      .word_post_o  (word_post),
+      .word_index_o (word_index),
+      .word_o       (sum_word),
+      .idle_o       (sum_idle)
+  );
 
-  logic   select_valid_q;
-  logic   select_first_q;
-  logic   select_post_q;
-  index_t select_index_q;
-  word_t  select_word_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      select_valid_q <= 1'b0;
-      select_first_q <= 1'b0;
-      select_post_q  <= 1'b0;
-      select_index_q <= '0;
-      select_word_q  <= '0;
-    end else begin
-      select_valid_q <= accept;
-      if (accept) begin
-        select_first_q <= power_i.first;
-        select_post_q  <= power_post_i;
-        select_index_q <= index_t'(power_i.lag);
-        select_word_q  <= from_power(power_i.exp, power_i.mant);
-      end
-    end
-  end
-
-  // Larger operand first
-  word_t stored;
-  word_t larger;
-  word_t smaller;
-
-  always_comb begin
-    stored = select_first_q ? '0 : ram_rdata[select_post_q];
-    if (stored[WordWidth-1:ManWidth] > select_word_q[WordWidth-1:ManWidth]) begin
-      larger  = stored;
-      smaller = select_word_q;
-    end else begin
-      larger  = select_word_q;
-      smaller = stored;
-    end
-    if (larger == '0) begin
-      larger  = smaller;
-      smaller = '0;
-    end
-  end
-
-  logic   align_valid_q;
-  logic   align_post_q;
-  index_t align_index_q;
-  exp_t   align_exp_q;
-  man_t   align_big_q;
-  man_t   align_small_q;
-  exp_t   align_shift_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      align_valid_q <= 1'b0;
-      align_post_q  <= 1'b0;
-      align_index_q <= '0;
-      align_exp_q   <= '0;
-      align_big_q   <= '0;
-      align_small_q <= '0;
-      align_shift_q <= '0;
-    end else begin
-      align_valid_q <= select_valid_q;
-      if (select_valid_q) begin
-        align_post_q  <= select_post_q;
-        align_index_q <= select_index_q;
-        align_exp_q   <= larger[WordWidth-1:ManWidth];
-        align_big_q   <= larger[ManWidth-1:0];
-        align_small_q <= smaller[ManWidth-1:0];
-        align_shift_q <= larger[WordWidth-1:ManWidth] - smaller[WordWidth-1:ManWidth];
-      end
-    end
-  end
-
-  // Shift and add
-  logic sum_valid_q;
-  logic sum_post_q;
-  index_t sum_index_q;
-  exp_t sum_exp_q;
-  logic [ManWidth:0] sum_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_valid_q <= 1'b0;
-      sum_post_q  <= 1'b0;
-      sum_index_q <= '0;
-      sum_exp_q   <= '0;
-      sum_q       <= '0;
-    end else begin
-      sum_valid_q <= align_valid_q;
-      if (align_valid_q) begin
-        sum_post_q <= align_post_q;
-        sum_index_q <= align_index_q;
-        sum_exp_q <= align_exp_q;
-        sum_q       <= (ManWidth + 1)'(align_big_q) + ((align_shift_q >= exp_t'(ManWidth)) ?
-            (ManWidth + 1)'(0) : (ManWidth + 1)'(align_small_q >> align_shift_q));
-      end
-    end
-  end
-
-  // Renormalize and truncate
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      word_valid_q <= 1'b0;
-      word_post_q  <= 1'b0;
-      word_index_q <= '0;
-      word_q       <= '0;
-    end else begin
-      word_valid_q <= sum_valid_q;
-      if (sum_valid_q) begin
-        word_post_q  <= sum_post_q;
-        word_index_q <= sum_index_q;
-        if (sum_q[ManWidth]) begin
-          word_q <= {sum_exp_q + 1'b1, sum_q[ManWidth:1]};
-        end else if (sum_q[ManWidth-1]) begin
-          word_q <= {sum_exp_q, sum_q[ManWidth-1:0]};
-        end else begin
-          word_q <= '0;
-        end
-      end
-    end
-  end
-
-  assign idle_o = !select_valid_q && !align_valid_q && !sum_valid_q && !word_valid_q;
+  assign idle_o = sum_idle;
 
   // LARGEST EXPONENT OF EACH PROFILE
   // Sums only grow, so the largest exponent written is that of the largest final entry.
@@ -254,23 +137,12 @@ module eu_dr_profile
       top_exp_q <= '0;
     end else if (clear_i) begin
       top_exp_q <= '0;
-    end else if (word_valid_q && word_q[WordWidth-1:ManWidth] > top_exp_q[word_post_q]) begin
-      top_exp_q[word_post_q] <= word_q[WordWidth-1:ManWidth];
+    end else if (word_valid && sum_word[WordWidth-1:ManWidth] > top_exp_q[word_post]) begin
+      top_exp_q[word_post] <= sum_word[WordWidth-1:ManWidth];
     end
   end
 
   assign common_exp = (top_exp_q[0] > top_exp_q[1]) ? top_exp_q[0] : top_exp_q[1];
-
-  // Power as a fixed-point fraction of 2^(top + 1), 48 bits.
-  function automatic logic [2*ManWidth-1:0] to_scaled(input word_t word,
-                                                      input logic [ExpWidth-1:0] top);
-    logic [ExpWidth-1:0] drop;
-    drop = top - word[WordWidth-1:ManWidth];
-    if (word[ManWidth-1:0] == '0 || drop >= ExpWidth'(2 * ManWidth)) begin
-      return '0;
-    end
-    return {word[ManWidth-1:0], {ManWidth{1'b0}}} >> drop;
-  endfunction
 
   // Mantissa as a fixed-point fraction of 2^top.
   function automatic man_t to_fixed(input word_t word, input logic [ExpWidth-1:0] top);
@@ -373,112 +245,24 @@ module eu_dr_profile
   end
 
   // ALIGNMENT LANES
-  // Lane g sums pre[i] post[i + base + g]; the post values pass through a shift register.
-  man_t                  pre_fixed_q;  // amplitudes
-  man_t                  post_fixed_q;
-  logic                  fixed_valid_q;
-  man_t                  pre_lane_q;
-  man_t                  shift_reg_q                [AlignLanes];
-  logic [ ProdWidth-1:0] prod_q                     [AlignLanes];
-  logic [   HalfWidth:0] score_low_q                [AlignLanes];
-  logic [ HalfWidth-1:0] score_high_q               [AlignLanes];
-
-  // The alignment compares amplitudes, so each power goes through a square root after it is
-  // scaled against the largest entry of its own profile.
-  logic [2*ManWidth-1:0] pre_scaled_q;
-  logic [2*ManWidth-1:0] post_scaled_q;
-  logic                  scaled_valid_q;
-
-  always_ff @(posedge clk_i) begin
-    pre_scaled_q  <= read_ok_q[0] ? to_scaled(ram_rdata[0], top_exp_q[0]) : '0;
-    post_scaled_q <= read_ok_q[1] ? to_scaled(ram_rdata[1], top_exp_q[1]) : '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scaled_valid_q <= 1'b0;
-    end else begin
-      scaled_valid_q <= read_valid_q;
-    end
-  end
-
-  eu_dr_isqrt #(
-      .RootWidth(ManWidth)
-  ) u_pre_root (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(scaled_valid_q),
-      .value_i(pre_scaled_q),
-      .valid_o(fixed_valid_q),
-      .root_o (pre_fixed_q)
-  );
-
-  eu_dr_isqrt #(
-      .RootWidth(ManWidth)
-  ) u_post_root (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(scaled_valid_q),
-      .value_i(post_scaled_q),
-      .valid_o(),
-      .root_o (post_fixed_q)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pre_lane_q <= '0;
-      for (int lane = 0; lane < AlignLanes; lane++) begin
-        shift_reg_q[lane] <= '0;
-        prod_q[lane]      <= '0;
-      end
-    end else begin
-      if (state_q != SrAlign) begin
-        pre_lane_q <= '0;
-        for (int lane = 0; lane < AlignLanes; lane++) begin
-          shift_reg_q[lane] <= '0;
-        end
-      end else if (fixed_valid_q) begin
-        pre_lane_q <= pre_fixed_q;
-        for (int lane = 0; lane < AlignLanes - 1; lane++) begin
-          shift_reg_q[lane] <= shift_reg_q[lane+1];
-        end
-        shift_reg_q[AlignLanes-1] <= post_fixed_q;
-      end else begin
-        pre_lane_q <= '0;
-      end
-      for (int lane = 0; lane < AlignLanes; lane++) begin
-        prod_q[lane] <= pre_lane_q * shift_reg_q[lane];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int lane = 0; lane < AlignLanes; lane++) begin
-        score_low_q[lane]  <= '0;
-        score_high_q[lane] <= '0;
-      end
-    end else if (state_q == SrAlign) begin
-      for (int lane = 0; lane < AlignLanes; lane++) begin
-        score_low_q[lane] <= (HalfWidth + 1)'(score_low_q[lane][HalfWidth-1:0])
-            + (HalfWidth + 1)'(prod_q[lane][HalfWidth-1:0]);
-        score_high_q[lane] <= score_high_q[lane] + HalfWidth'(prod_q[lane] >> HalfWidth)
-            + HalfWidth'(score_low_q[lane][HalfWidth]);
-      end
-    end else if (state_q != SrCompare || compare_done) begin
-      for (int lane = 0; lane < AlignLanes; lane++) begin
-        score_low_q[lane]  <= '0;
-        score_high_q[lane] <= '0;
-      end
-    end
-  end
-
   logic [ScoreWidth-1:0] lane_score;
   lag_t                  lane_shift;
 
-  assign lane_score = {
-    score_high_q[lane_q[LaneLog2-1:0]], score_low_q[lane_q[LaneLog2-1:0]][HalfWidth-1:0]
-  };
+  eu_dr_align #(
+      .AlignLanes(AlignLanes)
+  ) u_align (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .run_i       (state_q == SrAlign),
+      .keep_i      (state_q == SrCompare && !compare_done),
+      .read_valid_i(read_valid_q),
+      .read_ok_i   (read_ok_q),
+      .word_i      (ram_rdata),
+      .top_exp_i   (top_exp_q),
+      .lane_i      (lane_q[LaneLog2-1:0]),
+      .score_o     (lane_score)
+  );
+
   assign lane_shift = shift_base_q + lag_t'(lane_q);
   assign compare_done = state_q == SrCompare
                         && (lane_q == (LaneLog2 + 1)'(AlignLanes) || lane_shift > lag_t'(win_i));
@@ -643,44 +427,26 @@ module eu_dr_profile
   assign peak_post_o = index_t'(peak_post_q);
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> index_t'(power_i.lag) < size_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sum_read |-> index_t'(power_i.lag) < size_q)
   else $error("%m: profile write past 2 W_r + 1 entries");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && power_i.last |-> index_t'(power_i.lag) == size_q - 1'b1)
+      sum_read && power_i.last |-> index_t'(power_i.lag) == size_q - 1'b1)
   else $error("%m: last power of a span at lag %0d", power_i.lag);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> state_q == SrIdle)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sum_read |-> state_q == SrIdle)
   else $error("%m: power taken during the search");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && power_i.exp != ZeroExp |-> power_i.mant[ManWidth-1])
-  else $error("%m: channel power without its leading one");
-
-  // The stream never repeats a lag within the add pipeline, so no read sees a stale word.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |-> !(select_valid_q && select_index_q == index_t'(power_i.lag))
-      && !(align_valid_q && align_index_q == index_t'(power_i.lag))
-      && !(sum_valid_q && sum_index_q == index_t'(power_i.lag)))
-  else $error("%m: lag %0d added again before its sum was written", power_i.lag);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) search_i |-> state_q == SrIdle && idle_o)
   else $error("%m: search started while the profiles are written");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(word_valid_q && state_q != SrIdle))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(word_valid && state_q != SrIdle))
   else $error("%m: profile written during the search");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      word_valid_q |-> word_q[ManWidth-1] || word_q == '0)
-  else $error("%m: profile word without its leading one");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      word_valid_q |-> word_q[WordWidth-1:ManWidth] != ZeroExp)
-  else $error("%m: profile exponent collides with the zero code");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) word_valid_q |-> from_store(
-      to_store(word_q)
-  ) == word_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_valid |-> from_store(
+      to_store(sum_word)
+  ) == sum_word)
   else $error("%m: profile word does not survive the RAM encoding");
 
 endmodule

@@ -9,25 +9,28 @@ module eu_dr_snap
     localparam int unsigned SnapLen   = 9,
     localparam int unsigned CorrWidth = 37
 ) (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
-    input  logic                                               start_i,
-    input  logic                                               stop_i,
-    input  logic                                               run_i,          // chunk running
-    input  logic     [       12:0]                             len_i,          // reference length L
-    input  logic                                               post_i,
-    input  logic                                               bank_i,
-    input  ch_mask_t                                           chan_mask_i,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      start_i,
+    input  logic                                      stop_i,
+    input  logic                                      run_i,          // chunk running
+    input  logic     [         12:0]                  len_i,          // reference length L
+    input  logic                                      post_i,
+    input  logic                                      bank_i,
+    input  ch_mask_t                                  chan_mask_i,
     // span points
-    input  logic                                               point_valid_i,
-    output logic                                               point_ready_o,
-    input  cplx16_t  [  NumCh-1:0]                             point_i,
+    input  logic                                      point_valid_i,
+    output logic                                      point_ready_o,
+    input  cplx16_t  [    NumCh-1:0]                  point_i,
     // reference reads
-    output ref_req_t                                           ref_req_o,
-    input  ref_rsp_t                                           ref_rsp_i,
-    // finished snapshot, real part in the high half
-    output logic     [SnapLen-1:0][NumCh-1:0][2*CorrWidth-1:0] snap_o,
-    output logic                                               busy_o
+    output ref_req_t                                  ref_req_o,
+    input  ref_rsp_t                                  ref_rsp_i,
+    // finished snapshot: its parts' magnitude bits ORed, and reads of one lag
+    output logic     [CorrWidth-1:0]                  spread_o,
+    input  logic                                      read_i,
+    input  logic     [          3:0]                  read_lag_i,
+    output logic     [    NumCh-1:0][2*CorrWidth-1:0] read_data_o,
+    output logic                                      busy_o
 );
 
   localparam int unsigned LagWidth = ChunkLog2 + 1;
@@ -67,16 +70,43 @@ module eu_dr_snap
       .lag_valid_o  (lag_valid),
       .lag_o        (lag),
       .corr_o       (lag_corr),
+      .read_i       (read_i),
+      .read_lag_i   (ChunkLog2'(read_lag_i)),
+      .read_data_o  (read_data_o),
       .busy_o       (busy_o)
   );
 
   assign point_ready_o = point_ready;
 
-  always_ff @(posedge clk_i) begin
-    if (lag_valid) begin
-      snap_o[lag[3:0]] <= lag_corr;
+  // SPREAD
+  // The snapshot stays in the lanes' accumulators, and the fine timing takes its common scale
+  // from the bits that any part of a finished lag spans.
+  logic [CorrWidth-1:0] spread_q;
+  logic [CorrWidth-1:0] lag_spread;
+
+  always_comb begin
+    lag_spread = '0;
+    for (int ch = 0; ch < NumCh; ch++) begin
+      logic signed [CorrWidth-1:0] part_re;
+      logic signed [CorrWidth-1:0] part_im;
+      part_re = lag_corr[ch][2*CorrWidth-1:CorrWidth];
+      part_im = lag_corr[ch][CorrWidth-1:0];
+      lag_spread |= part_re ^ {CorrWidth{part_re[CorrWidth-1]}};
+      lag_spread |= part_im ^ {CorrWidth{part_im[CorrWidth-1]}};
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spread_q <= '0;
+    end else if (start_i) begin
+      spread_q <= '0;
+    end else if (lag_valid) begin
+      spread_q <= spread_q | lag_spread;
+    end
+  end
+
+  assign spread_o = spread_q;
 
   // REFERENCE PREFETCH
   // Samples 0 to L - 1 of the span's reference, in order.

@@ -61,9 +61,12 @@ module eu_dr_xwr
   end
 
   // Beats left without a burst after a stop stay queued until the next start flushes them.
+  // The queue holds exactly 4,096 bits, which the FIFO would keep in flops by its own rule, so
+  // it is given the RAM here.
   eu_fifo #(
-      .Width(DataWidth),
-      .Depth(Depth)
+      .Width (DataWidth),
+      .Depth (Depth),
+      .UseRam(1'b1)
   ) u_beats (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

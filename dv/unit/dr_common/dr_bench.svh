@@ -382,13 +382,13 @@ module tb;
   int grid_fd;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_profile.word_valid_q) begin
-      $fdisplay(profile_fd, "%0d %0d %0d %0d", u_dut.u_profile.word_post_q,
-                u_dut.u_profile.word_index_q, u_dut.u_profile.word_q[30:24],
-                u_dut.u_profile.word_q[23:0]);
+    if (rst_n && u_dut.u_profile.u_sum.word_valid_q) begin
+      $fdisplay(profile_fd, "%0d %0d %0d %0d", u_dut.u_profile.u_sum.word_post_q,
+                u_dut.u_profile.u_sum.word_index_q, u_dut.u_profile.u_sum.word_q[30:24],
+                u_dut.u_profile.u_sum.word_q[23:0]);
     end
     if (rst_n && u_dut.u_fine.grid_valid_o) begin
-      $fdisplay(grid_fd, "%0d %0d", u_dut.post_q, u_dut.u_fine.grid_power_o);
+      $fdisplay(grid_fd, "%0d %0d", u_dut.u_seq.post_q, u_dut.u_fine.grid_power_o);
     end
   end
 
@@ -401,9 +401,15 @@ module tb;
   longint unsigned abort_cycle;
   int unsigned     first_status;
 
+  // Cycles of each snapshot chunk on the lanes, from its span request to the lanes' idle
+  longint unsigned snap_start_cycle;
+  longint unsigned snap_cycles      [2];
+
   always @(posedge clk) begin
     if (span_done) last_done_cycle <= cycle;
     if (u_dut.xcorr_done) xcorr_done_cycle <= cycle;
+    if (u_dut.mac_start) snap_start_cycle <= cycle;
+    if (rst_n && $fell(u_dut.mac_busy)) snap_cycles[u_dut.post] <= cycle - snap_start_cycle;
     if (rst_n && aborted && span_valid) begin
       $display("ERROR: span requested after the abort");
       errors++;
@@ -415,6 +421,8 @@ module tb;
     rsp_cycle = 0;
     abort_cycle = 0;
     xcorr_done_cycle = 0;
+    snap_cycles[0] = 0;
+    snap_cycles[1] = 0;
     spans_taken = 0;
     points_sent = 0;
     ref_reads = 0;
@@ -436,8 +444,8 @@ module tb;
         if (stop_early && abort_at != 0) begin
           repeat (abort_at) @(posedge clk);
           if (!rsp_valid) begin
-            $display("abort in state %s, %s span", u_dut.state_q.name(),
-                     u_dut.post_q ? "postamble" : "preamble");
+            $display("abort in state %s, %s span", u_dut.u_seq.state_q.name(),
+                     u_dut.u_seq.post_q ? "postamble" : "preamble");
             abort <= 1'b1;
             aborted = 1;
             abort_cycle = cycle;
@@ -545,11 +553,13 @@ module tb;
     $fdisplay(fd, "t_pre %0d", rsp.t_pre);
     $fdisplay(fd, "t_post %0d", rsp.t_post);
     $fdisplay(fd, "align %0d", $signed(u_dut.align));
-    $fdisplay(fd, "peak_pre %0d", u_dut.peak_q[0]);
-    $fdisplay(fd, "peak_post %0d", u_dut.peak_q[1]);
-    $fdisplay(fd, "fine_pre %0d", $signed(u_dut.fine_q[0]));
-    $fdisplay(fd, "fine_post %0d", $signed(u_dut.fine_q[1]));
+    $fdisplay(fd, "peak_pre %0d", u_dut.u_seq.peak_q[0]);
+    $fdisplay(fd, "peak_post %0d", u_dut.u_seq.peak_q[1]);
+    $fdisplay(fd, "fine_pre %0d", $signed(u_dut.u_seq.fine_q[0]));
+    $fdisplay(fd, "fine_post %0d", $signed(u_dut.u_seq.fine_q[1]));
     $fdisplay(fd, "cycles %0d", rsp_cycle - start_cycle);
+    $fdisplay(fd, "snap_cycles_pre %0d", snap_cycles[0]);
+    $fdisplay(fd, "snap_cycles_post %0d", snap_cycles[1]);
     $fdisplay(fd, "spans %0d", spans_taken);
     $fdisplay(fd, "points %0d", points_sent);
     $fdisplay(fd, "ref_reads %0d", ref_reads);

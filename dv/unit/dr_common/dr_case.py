@@ -11,6 +11,8 @@ import refine  # noqa: E402
 
 ONE = 1 << 32
 REF_DEPTH = 4096
+LANE_CYCLES = 18   # lane cycles per snapshot point
+SNAP_SLACK = 32    # span request to first point and the lanes' pipeline
 
 
 @dataclass
@@ -169,7 +171,9 @@ def write_case(builddir, case):
         return None
     np.savez(out / "case.npz", profile_pre=result.profile_pre, profile_post=result.profile_post,
              grid_pre=result.grid_pre, grid_post=result.grid_post, corr_pre=result.corr_pre,
-             corr_post=result.corr_post, numbers=np.array([result.align, result.lag_pre, result.lag_post,
+             corr_post=result.corr_post,
+             lanes=np.array([case.len_pre, case.len_post, case.point_period], dtype=np.int64),
+             numbers=np.array([result.align, result.lag_pre, result.lag_post,
                                result.fine_pre, result.fine_post, case.win, case.t_pre,
                                case.t_post, case.ratio, case.abort_at, case.error_span, 0],
                               dtype=np.int64))
@@ -250,6 +254,20 @@ def compare(builddir, profile_bound=2.0 ** -22, normalized=False, fine_bound=1, 
 
     if values["status"] != 0:
         return [f"status {values['status']}, expected 0"]
+
+    # The lanes take two cycles for each of the nine lags of a point, so a chunk of L + 8 points
+    # takes at least 18 (L + 8) cycles, and about that while the points come faster. Cases
+    # with the real resampler carry no lane figures.
+    if "lanes" in data:
+        len_pre, len_post, period = (int(v) for v in data["lanes"])
+        for name, length in (("pre", len_pre), ("post", len_post)):
+            got = values[f"snap_cycles_{name}"]
+            least = LANE_CYCLES * (length + 8)
+            most = least + SNAP_SLACK if period < LANE_CYCLES else None
+            print(f"snapshot {name}: {got} cycles for {length + 8} points, least {least}")
+            if got < least or (most is not None and got > most):
+                limits = f"{least} to {most}" if most is not None else f"at least {least}"
+                failures.append(f"snapshot {name}: {got} cycles, expected {limits}")
 
     for post, name in ((0, "profile_pre"), (1, "profile_post")):
         model = data[name]

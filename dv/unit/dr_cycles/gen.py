@@ -21,7 +21,7 @@ def pass_cost(win, length, taps, channels):
                 + 2 * channels * (1.75 * points + 100)
                 + 2 * channels * size)
     alignment = math.ceil(size / 8) * (size + 36)
-    snapshots = 2 * (length + 8) * max(2 * taps, 9)
+    snapshots = 2 * (length + 8) * max(2 * taps, 18)
     fine = 2 * 33 * channels * 8
     return 2 * per_span + alignment + snapshots + fine
 

@@ -215,13 +215,13 @@ module tb;
   int unsigned spans_done;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_profile.word_valid_q) begin
-      $fdisplay(profile_fd, "%0d %0d %0d %0d", u_dut.u_profile.word_post_q,
-                u_dut.u_profile.word_index_q, u_dut.u_profile.word_q[30:24],
-                u_dut.u_profile.word_q[23:0]);
+    if (rst_n && u_dut.u_profile.u_sum.word_valid_q) begin
+      $fdisplay(profile_fd, "%0d %0d %0d %0d", u_dut.u_profile.u_sum.word_post_q,
+                u_dut.u_profile.u_sum.word_index_q, u_dut.u_profile.u_sum.word_q[30:24],
+                u_dut.u_profile.u_sum.word_q[23:0]);
     end
     if (rst_n && u_dut.u_fine.grid_valid_o) begin
-      $fdisplay(grid_fd, "%0d %0d", u_dut.post_q, u_dut.u_fine.grid_power_o);
+      $fdisplay(grid_fd, "%0d %0d", u_dut.u_seq.post_q, u_dut.u_fine.grid_power_o);
     end
     if (rst_n && span_done) begin
       spans_done++;
@@ -309,10 +309,10 @@ module tb;
     $fdisplay(fd, "t_pre %0d", rsp.t_pre);
     $fdisplay(fd, "t_post %0d", rsp.t_post);
     $fdisplay(fd, "align %0d", $signed(u_dut.align));
-    $fdisplay(fd, "peak_pre %0d", u_dut.peak_q[0]);
-    $fdisplay(fd, "peak_post %0d", u_dut.peak_q[1]);
-    $fdisplay(fd, "fine_pre %0d", $signed(u_dut.fine_q[0]));
-    $fdisplay(fd, "fine_post %0d", $signed(u_dut.fine_q[1]));
+    $fdisplay(fd, "peak_pre %0d", u_dut.u_seq.peak_q[0]);
+    $fdisplay(fd, "peak_post %0d", u_dut.u_seq.peak_q[1]);
+    $fdisplay(fd, "fine_pre %0d", $signed(u_dut.u_seq.fine_q[0]));
+    $fdisplay(fd, "fine_post %0d", $signed(u_dut.u_seq.fine_q[1]));
     $fdisplay(fd, "spans %0d", spans_done);
     $fclose(fd);
     $fclose(profile_fd);
