@@ -1900,9 +1900,10 @@ eu_dop_refine runs the refinement pass of a job (see "Refinement pass" under "Jo
 The unit is built from these modules:
 
 - ``eu_dr_xcorr``, the correlation by transforms, with ``eu_dr_xrd``, ``eu_dr_xwr``, ``eu_dr_xmul`` and ``eu_dr_xpow`` (see Correlation by transforms);
-- ``eu_dr_profile``, the channel sum, the two profile memories and the peak search (alignment, path choice and the two ±2 neighbourhoods);
+- ``eu_dr_seq``, the sequence of the pass: settings, correlation commands, span requests, the position multiplier and the response;
+- ``eu_dr_profile``, the two profile memories (``eu_dr_pmem``) and the peak search (alignment, path choice and the two ±2 neighbourhoods), with the channel sum in ``eu_dr_psum`` and the alignment lanes in ``eu_dr_align``;
 - ``eu_dr_isqrt``, the pipelined square root that turns profile powers into amplitudes for the alignment;
-- ``eu_dr_snap``, the snapshot correlator: ``eu_dr_mac`` with eight lanes (one per hydrophone) over a chunk of up to 16 lags, and the prefetch of the reference;
+- ``eu_dr_snap``, the snapshot correlator: ``eu_dr_mac`` with four lanes that serve the eight hydrophones over a chunk of up to 16 lags, the prefetch of the reference and the scale of the finished snapshot;
 - ``eu_dr_fine``, the fine timing over the hydrophones. Its grid and parabola are ``eu_fine_grid``, the module that the detector's ``eu_det_fine`` also uses, with the fractional-delay table (``eu_det_fd_rom``) and an ``eu_div`` divider.
 
 Ports
@@ -1992,7 +1993,9 @@ The lag profile comes from the correlation by transforms below, which reads ever
 
 ``eu_dr_profile`` sums the channel powers by a read, modify and write of the profile memory. The first channel's power of a lag is written, and each later channel's power is added to the stored word. The memory has one port, so a power is not taken in the cycle in which a sum is written back, and the stream runs at one power per two cycles. The add pipeline never holds the same lag twice, because the stream gives the lags of one channel in order and the next channel's lags start over from 0 only after 2 W + 1 of them.
 
-The snapshot lanes (``eu_dr_mac``) hold a point while they step through the nine lags, one lag a cycle and all eight hydrophones at once. Point n meets lag k with reference sample j = n - k, and only 0 <= j < L adds. The last 16 reference samples sit in a small ring that is written once per point, so the detector's port is read once per point, and a lag is finished at j = L - 1. A point takes nine cycles of the lanes, which the resampler's rate of one point per 2T cycles hides.
+The snapshot lanes (``eu_dr_mac``) hold a point while they step through the nine lags, two cycles a lag, the lower four hydrophones and then the upper four. Point n meets lag k with reference sample j = n - k, and only 0 <= j < L adds. The last 16 reference samples sit in a small ring that is written once per point, so the detector's port is read once per point, and a lag is finished at j = L - 1. A point takes 18 cycles of the lanes, which the resampler's rate of one point per 2T cycles hides for T >= 9.
+
+The accumulators of a lag are one word of a one-port RAM. The word is read in the first cycle of the lag and written back once, four cycles after the upper half, so the lanes use the port in alternate cycles. A point starts only in a read cycle, which keeps every write-back out of the read cycles, and the 18 cycles of a point leave the write-back of a lag ahead of its next read. The accumulators end the chunk holding the snapshot, and ``eu_dr_fine`` reads them there, one lag of all hydrophones in the cycle before each tap. The common scale of the fine stage comes from the bits that the parts of the finished lags span, collected in ``eu_dr_snap`` as the lags finish.
 
 Correlation by transforms
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2080,7 +2083,7 @@ Scratch and memory traffic
 The unit uses the refinement arrays of the scratch area as given in the interface specification (Scratch layout): the span of channel h at ``span_base + h span_stride`` and the spectrum of Nf words at ``spec_base``. Both are 256-byte aligned, so every burst is an INCR burst of up to 16 beats that starts on a 256-byte boundary and never crosses 4 KB.
 
 - Reads go through a 64-beat queue (an ``eu_ram_1r1w`` behind ``eu_fifo``), and a read burst is requested only when the queue has room for all its beats, so up to four bursts are in flight. The reads follow the engine's load order: the spans of both channels of a pair, then the spectrum twice.
-- The spectrum is written through a 32-beat queue, and a write burst is requested only when all its beats are queued.
+- The spectrum is written through a 32-beat queue (an ``eu_ram_1r1w`` behind ``eu_fifo``), and a write burst is requested only when all its beats are queued.
 - The spectrum is read back only after every write to it has its B response, because the read and write ports give no order between them.
 
 For n active channels a span costs 4 (L + 2 W) n bytes of span reads, 4 Nf n bytes of spectrum reads and 4 Nf bytes of spectrum writes. At Nf = 8,192 with eight channels that is 0.5 MB in about 0.25 M cycles, well within the port's capacity.
@@ -2133,7 +2136,7 @@ Storage
    * - write queue
      - 32 × 128 bits
      - 4,096
-     - flops
+     - ``eu_ram_1r1w`` in ``eu_fifo``
    * - reference, product and power queues
      - 8 × 16, 8 × 36 and 8 × 45 bits
      - 776
@@ -2164,32 +2167,75 @@ Storage
      - Shape
      - Bits
      - Wrapper
-   * - profiles (``eu_dr_profile``)
-     - 2 × (2·RefineWinMax + 1) × 30 bits
+     - Macros
+   * - profiles (``eu_dr_pmem`` in ``eu_dr_profile``)
+     - 2 × 2·RefineWinMax × 30 bits, and the last lag of each in a register
      - 122,940
      - ``eu_ram_sp``, one each
-   * - correlation queues (``eu_dr_xcorr``, see Correlation by transforms)
-     - read, write, reference, product and power queues
-     - 13,064
-     - ``eu_ram_1r1w`` and flops
-   * - snapshot accumulators (``eu_dr_mac``)
-     - 16 × 8 hydrophones × 2 × 37 bits
+     - 2 fakeram7_2048x39
+   * - snapshot accumulators and snapshot (``eu_dr_mac``)
+     - 16 lags × 8 hydrophones × 2 × 37 bits
      - 9,472
-     - ``eu_ram_1r1w``
+     - ``eu_ram_sp``
+     - 3 fakeram7_64x256
+   * - read queue (``eu_dr_xrd``)
+     - 64 × 128 bits
+     - 8,192
+     - ``eu_ram_1r1w`` in ``eu_fifo``
+     - 2 fakeregfile_64x64
+   * - write queue (``eu_dr_xwr``)
+     - 32 × 128 bits
+     - 4,096
+     - ``eu_ram_1r1w`` in ``eu_fifo``
+     - 2 fakeregfile_64x64
+   * - reference, product and power queues (``eu_dr_xcorr``)
+     - 8 × 16, 8 × 36 and 8 × 45 bits
+     - 776
+     - flops
+     -
    * - reference ring (``eu_dr_mac``)
      - 16 × 16 bits
      - 256
      - ``eu_ram_1r1w`` (flops)
-   * - snapshot (``eu_dr_snap``)
-     - 9 lags × 8 hydrophones × 2 × 37 bits
-     - 5,328
-     - flops
+     -
    * - span point queue (``eu_resampler``)
      - 4 × 257 bits
      - 1,028
      - flops
+     -
 
-The total is 152 kbit with RefineWinMax = 1,024, against about 70 kbit in the memory budget, and the profiles are most of it. A profile word is stored without the leading one of its mantissa, and zero takes the exponent code 127, which no power reaches, so the RAM holds 30 bits a lag and returns exactly the 31-bit word. At W = 512 the profiles would take 61 kbit.
+The total is 147 kbit in nine macros with RefineWinMax = 1,024, against about 70 kbit in the memory budget, and the profiles are most of it. A profile word is stored without the leading one of its mantissa, and zero takes the exponent code 127, which no power reaches, so the RAM holds 30 bits a lag and returns exactly the 31-bit word. At W = 512 the profiles would take 61 kbit.
+
+We chose the shapes for the macro count of the unit:
+
+- A window has 2 W + 1 lags. A profile of 2,049 words would need two rows of tiles (nine 256 × 32 macros in the wrapper's choice), so the RAM holds 2,048 lags and the last lag sits in a 30-bit register beside it. The two profiles stay in two RAMs, because the alignment and the path choice read both in the same cycle at different lags.
+- The accumulators were a register file read and written every cycle, 592 bits wide, which takes ten 64 × 64 macros once no macro under 4 kbit is used. They are now one word per lag in a one-port RAM that is read once and written once per lag, with the lanes working on four hydrophones a cycle. That halves the lane multipliers and costs nine lane cycles a point, which the resampler's 2T cycles a point hide at T >= 9.
+- The snapshot is no longer copied into 5,328 flops. ``eu_dr_fine`` reads it from the accumulators, and only its 37-bit spread is kept beside them.
+- The write queue of exactly 4 kbit would stay in flops by the FIFO's own threshold (about 19 k cells), so ``eu_dr_xwr`` asks for the RAM. The read and write queues stay apart, because the spectrum can still be written while the first span is read.
+
+The figures before the change are those of the unit in the last ``make synth`` of the block, and the figures after it come from the unit synthesized alone with ``DESIGN=eu_dop_refine syn/run_flow.sh synth``, in the same flow and at the same corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - cells
+     - 232,206
+     - 184,519
+   * - macros
+     - 33: 18 fakeram7_256x32, 13 fakeregfile_32x46, 2 fakeregfile_64x64
+     - 9: 2 fakeram7_2048x39, 3 fakeram7_64x256, 4 fakeregfile_64x64
+   * - largest contributors (cells)
+     - eu_dr_mac 59,530, eu_dr_profile 32,877, eu_fifo 19,147
+     - eu_dr_align 52,523, eu_dr_mac 35,919, eu_fine_grid 16,684
+   * - setup WS at WC, reset trees cut
+     - +371.6 ps
+     - +367.6 ps
+   * - worst path between registers
+     - +924.3 ps
+     - +1,484.0 ps
 
 The spans and the reference spectrum are kept in the job's scratch area (see the interface specification, Scratch layout), 8 S_span + 4 Nf bytes after the info slots, 229,376 bytes at W = 1,024 and L = 4,096.
 
@@ -2201,7 +2247,7 @@ Cycle cost
 With n active hydrophones, T prototype taps (one span output per 2T cycles from the resampler), Nf = 2^eu_refine_nf_log2(L, W) and the engine's 1.75 Nf + 100 cycles per transform (see FFT engine), the pass takes at most about ::
 
    C = 2 [ (L + 2W) 2T + 2n (1.75 Nf + 100) + 2n (2W + 1) ]
-       + ceil((2W + 1) / 8) (2W + 37) + 2 (L + 8) max(2T, 9) + 2 · 33 · n · 8
+       + ceil((2W + 1) / 8) (2W + 37) + 2 (L + 8) max(2T, 18) + 2 · 33 · n · 8
 
 per pass: for each span the resampler's writes, the 2n transforms after the span is ready and the channel sum at two cycles a power, then the alignment, the two snapshots and the fine timing. The reference spectrum is left out because it is computed while the span is written, and the channel sum mostly overlaps the inverse transforms. The pass must stay within 1.1 C.
 
