@@ -2223,19 +2223,19 @@ The figures before the change are those of the unit in the last ``make synth`` o
      - After
    * - cells
      - 232,206
-     - 184,519
+     - 182,198
    * - macros
      - 33: 18 fakeram7_256x32, 13 fakeregfile_32x46, 2 fakeregfile_64x64
      - 9: 2 fakeram7_2048x39, 3 fakeram7_64x256, 4 fakeregfile_64x64
    * - largest contributors (cells)
      - eu_dr_mac 59,530, eu_dr_profile 32,877, eu_fifo 19,147
-     - eu_dr_align 52,523, eu_dr_mac 35,919, eu_fine_grid 16,684
+     - eu_dr_align 51,789, eu_dr_mac 35,770, eu_fine_grid 16,390
    * - setup WS at WC, reset trees cut
      - +371.6 ps
-     - +367.6 ps
+     - +368.6 ps
    * - worst path between registers
      - +924.3 ps
-     - +1,484.0 ps
+     - +1,471.2 ps
 
 The spans and the reference spectrum are kept in the job's scratch area (see the interface specification, Scratch layout), 8 S_span + 4 Nf bytes after the info slots, 229,376 bytes at W = 1,024 and L = 4,096.
 
