@@ -1105,22 +1105,22 @@ partitions had been proved in about five minutes.
      - ``comb_modes``
      - killed
    * - 31
-     - ``eu_dr_profile.sv`` 550
+     - ``eu_dr_profile.sv`` 334
      - control
      - ``dr_basic``
      - killed
    * - 32
-     - ``eu_dr_mac.sv`` 85
+     - ``eu_dr_mac.sv`` 104
      - data
      - ``dr_abort``
      - killed
    * - 33
-     - ``eu_dr_profile.sv`` 574
+     - ``eu_dr_profile.sv`` 358
      - control
      - ``dr_basic``
      - killed, ``check.py`` fails in seeds 1, 2, 4 and 5
    * - 34
-     - ``eu_dr_profile.sv`` 611
+     - ``eu_dr_profile.sv`` 395
      - control
      - ``dr_basic``
      - killed, the testbench reports a failure in every seed
