@@ -97,10 +97,9 @@ module eu_det_corr
   end
 
   // ISSUE
-  logic [RowLog2-1:0]              group_row;
-  logic [  Lanes-1:0]              lane_on;
-  logic [  Lanes-1:0][RowLog2-1:0] hist_row;
-  logic                            issue_read;
+  logic [RowLog2-1:0] group_row;
+  logic [  Lanes-1:0] lane_on;
+  logic               issue_read;
 
   assign group_row  = oldest_q[HistLog2-1:3] + group_q[RowLog2-1:0];
   assign issue_read = busy_q && !token_q;
@@ -109,27 +108,108 @@ module eu_det_corr
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_on[lane] = !token_q && ((LenWidth'(group_q) << 3) + LenWidth'(lane) < len_q);
     end
-    for (int bank = 0; bank < Lanes; bank++) begin
-      hist_row[bank] = group_row + RowLog2'(bank < int'(oldest_q[2:0]));
-    end
   end
 
   // HISTORY BANKS
-  logic [Lanes-1:0][31:0] hist_rdata;
+  // Even rows sit in bank 0 and odd rows in bank 1. A group takes the tail of row A and the head
+  // of row A + 1, so the first group reads both banks and every later one reads only its row B,
+  // row A being the previous group's row B. The other bank is free in that cycle for the write
+  // of a completed row.
+  localparam int unsigned BankLog2 = RowLog2 - 1;
+  localparam int unsigned RowBits = Lanes * SampleWidth * 2;
 
-  for (genvar bank = 0; bank < Lanes; bank++) begin : g_hist
-    eu_ram_1r1w #(
-        .Depth(1 << RowLog2),
-        .Width(32)
+  typedef logic [Lanes-1:0][2*SampleWidth-1:0] hist_row_t;
+
+  logic      [RowLog2-1:0] row_a;
+  logic      [RowLog2-1:0] row_b;
+  logic                    hist_read;
+  logic      [        1:0] bank_read;
+  logic      [        1:0] bank_write;
+  hist_row_t [        1:0] bank_rdata;
+
+  assign row_a     = group_row;
+  assign row_b     = group_row + 1'b1;
+  assign hist_read = issue_read && !energy_q;
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_read[bank] = hist_read && (group_q == '0 || row_b[0] == 1'(bank));
+    end
+  end
+
+  // ROW UNDER FILL
+  // Samples of the row being filled stay in fill_data_q, and the row is written whole once its
+  // last lane is in. Until then the bank keeps the previous lap, which a full-length window still
+  // reads in the lanes not yet filled.
+  hist_row_t               fill_data_q;
+  logic      [RowLog2-1:0] fill_row_q;
+  logic      [        2:0] fill_lane_q;
+  logic                    write_pending_q;
+  logic                    write_go;
+  logic                    fill_open;
+
+  assign write_go  = write_pending_q && !bank_read[fill_row_q[0]];
+  assign fill_open = (fill_lane_q != 3'd7) || write_pending_q;
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_write[bank] = write_go && (fill_row_q[0] == 1'(bank));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_row_q      <= '0;
+      fill_lane_q     <= 3'd7;
+      write_pending_q <= 1'b0;
+    end else begin
+      if (write_go) begin
+        write_pending_q <= 1'b0;
+      end
+      if (hist_we_i) begin
+        fill_row_q  <= hist_addr_i[HistLog2-1:3];
+        fill_lane_q <= hist_addr_i[2:0];
+        if (hist_addr_i[2:0] == 3'd7) begin
+          write_pending_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hist_we_i) begin
+      fill_data_q[hist_addr_i[2:0]] <= hist_data_i;
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_hist
+    logic [BankLog2-1:0] addr;
+
+    assign addr = bank_write[bank] ? fill_row_q[RowLog2-1:1]
+                : (row_a[0] == 1'(bank)) ? row_a[RowLog2-1:1] : row_b[RowLog2-1:1];
+
+    eu_ram_sp #(
+        .Depth(1 << BankLog2),
+        .Width(RowBits)
     ) u_hist (
         .clk_i  (clk_i),
-        .we_i   (hist_we_i && (hist_addr_i[2:0] == 3'(bank))),
-        .waddr_i(hist_addr_i[HistLog2-1:3]),
-        .wdata_i(hist_data_i),
-        .re_i   (issue_read && !energy_q),
-        .raddr_i(hist_row[bank]),
-        .rdata_o(hist_rdata[bank])
+        .ce_i   (bank_read[bank] || bank_write[bank]),
+        .we_i   (bank_write[bank]),
+        .addr_i (addr),
+        .wdata_i(fill_data_q),
+        .rdata_o(bank_rdata[bank])
     );
+  end
+
+  // Lanes of the row under fill that a read must take from fill_data_q
+  logic [Lanes-1:0] fill_mask_a;
+  logic [Lanes-1:0] fill_mask_b;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      fill_mask_a[lane] = fill_open && row_a == fill_row_q && 3'(lane) <= fill_lane_q;
+      fill_mask_b[lane] = fill_open && row_b == fill_row_q && 3'(lane) <= fill_lane_q;
+    end
   end
 
   // REFERENCE BANKS
@@ -160,6 +240,9 @@ module eu_det_corr
   logic     [      5:1] last_q;
   logic     [Lanes-1:0] lane_on_q1;
   logic     [      2:0] rotate_q1;
+  logic                 bank_a_q1;
+  logic     [Lanes-1:0] fill_mask_a_q1;
+  logic     [Lanes-1:0] fill_mask_b_q1;
   logic                 post_q1;
   logic                 bank_q1;
   logic                 energy_q1;
@@ -188,6 +271,9 @@ module eu_det_corr
   always_ff @(posedge clk_i) begin
     lane_on_q1 <= lane_on;
     rotate_q1  <= oldest_q[2:0];
+    bank_a_q1  <= row_a[0];
+    fill_mask_a_q1 <= fill_mask_a;
+    fill_mask_b_q1 <= fill_mask_b;
     post_q1    <= post_q;
     bank_q1    <= bank_q;
     energy_q1  <= energy_q;
@@ -208,6 +294,32 @@ module eu_det_corr
     end
   end
 
+  // ROWS A AND B
+  hist_row_t                     row_a_data;
+  hist_row_t                     row_b_data;
+  hist_row_t                     prev_row_q;  // row B of the previous group
+  logic      [2*Lanes-1:0][31:0] window_words;
+
+  always_comb begin
+    row_a_data = first_q[1] ? bank_rdata[bank_a_q1] : prev_row_q;
+    row_b_data = bank_rdata[!bank_a_q1];
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (first_q[1] && fill_mask_a_q1[lane]) begin
+        row_a_data[lane] = fill_data_q[lane];
+      end
+      if (fill_mask_b_q1[lane]) begin
+        row_b_data[lane] = fill_data_q[lane];
+      end
+    end
+    window_words = {row_b_data, row_a_data};
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
+      prev_row_q <= row_b_data;
+    end
+  end
+
   // LANE OPERANDS
   cplx16_t [Lanes-1:0] x_q2;
   ref_t    [Lanes-1:0] ref_re_q2;
@@ -218,7 +330,7 @@ module eu_det_corr
       logic    [15:0] ref_word;
       cplx16_t        sample;
       ref_word = ref_rdata[post_q1][bank_q1][lane];
-      sample   = hist_rdata[3'(int'(rotate_q1)+lane)];
+      sample   = window_words[4'(rotate_q1)+4'(lane)];
       if (energy_q1) begin
         sample.re = SampleWidth'($signed(ref_word[7:0]));
         sample.im = SampleWidth'($signed(ref_word[15:8]));
@@ -319,6 +431,14 @@ module eu_det_corr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  fill_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hist_we_i |-> hist_addr_i[2:0] == fill_lane_q + 1'b1)
+  else $error("history written out of order");
+  row_written_before_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hist_we_i && hist_addr_i[2:0] == '0 |-> !write_pending_q || write_go)
+  else $error("history row still waiting for its bank when the next row starts");
   start_len_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i && ready_o |-> start_len_i <= LenWidth'(1 << HistLog2))

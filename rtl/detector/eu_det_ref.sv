@@ -1,4 +1,4 @@
-// Reference banks of eight lanes per word with read-modify-write of host table writes.
+// Reference banks of two eight-lane groups per word with read-modify-write of host table writes.
 module eu_det_ref
   import eu_pkg::*;
   import eu_det_pkg::*;
@@ -23,12 +23,14 @@ module eu_det_ref
 
   // SIZES
   localparam int unsigned LaneWidth = 16;
-  localparam int unsigned LaneLog2 = $clog2(Lanes);
+  localparam int unsigned WordLanes = 2 * Lanes;  // an even and an odd group
+  localparam int unsigned LaneLog2 = $clog2(WordLanes);
+  localparam int unsigned WordLog2 = HistLog2 - LaneLog2;
   localparam int unsigned Rams = 4;  // two tables of two banks
 
-  typedef logic [RowLog2-1:0] row_t;
+  typedef logic [WordLog2-1:0] row_t;
   typedef logic [$clog2(Rams)-1:0] ram_t;  // table, then bank
-  typedef logic [Lanes-1:0][LaneWidth-1:0] word_t;
+  typedef logic [WordLanes-1:0][LaneWidth-1:0] word_t;
 
   // TABLE WRITE
   logic                 table_write;
@@ -50,9 +52,9 @@ module eu_det_ref
 
   eu_tbl_merge #(
       .Rams     (Rams),
-      .Lanes    (Lanes),
+      .Lanes    (WordLanes),
       .LaneWidth(LaneWidth),
-      .RowWidth (RowLog2)
+      .RowWidth (WordLog2)
   ) u_merge (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -81,6 +83,16 @@ module eu_det_ref
                      && !(port_en && port_ram == side_ram);
 
   // RAMS
+  logic corr_odd_q;  // group of the last correlator read within its word
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_odd_q <= 1'b0;
+    end else if (corr_read_i) begin
+      corr_odd_q <= corr_row_i[0];
+    end
+  end
+
   for (genvar ram = 0; ram < Rams; ram++) begin : g_ram
     logic port_here;
     logic corr_here;
@@ -90,12 +102,12 @@ module eu_det_ref
     assign port_here = port_en && port_ram == ram_t'(ram);
     assign corr_here = corr_read_i && corr_ram == ram_t'(ram);
     assign side_here = side_take && side_ram == ram_t'(ram);
-    assign addr = port_here ? port_row : corr_here ? corr_row_i
+    assign addr = port_here ? port_row : corr_here ? corr_row_i[RowLog2-1:1]
                 : ref_req_i.addr[HistLog2-1:LaneLog2];
 
     eu_ram_sp #(
-        .Depth(1 << RowLog2),
-        .Width(Lanes * LaneWidth)
+        .Depth(1 << WordLog2),
+        .Width(WordLanes * LaneWidth)
     ) u_ref (
         .clk_i  (clk_i),
         .ce_i   (port_here || corr_here || side_here),
@@ -105,7 +117,7 @@ module eu_det_ref
         .rdata_o(ram_rdata[ram])
     );
 
-    assign rdata_o[ram/2][ram%2] = ram_rdata[ram];
+    assign rdata_o[ram/2][ram%2] = ram_rdata[ram][corr_odd_q*Lanes+:Lanes];
   end
 
   // REFINEMENT READ RESPONSE
