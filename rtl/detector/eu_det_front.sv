@@ -145,7 +145,11 @@ module eu_det_front
   logic                        cum_ce;
   logic                        cum_we;
   logic        [ HistLog2-1:0] cum_addr;
+  energy_t     [          1:0] cum_pair;
   energy_t                     cum_rdata;
+  energy_t                     even_q;  // newest even entry, written with its odd partner
+  logic                        read_odd_q;
+  logic                        read_even_q;  // read of the entry held in even_q
 
   assign in_pop = enable_i && !prep_busy_q && !ready_valid_q && !in_empty;
 
@@ -164,25 +168,39 @@ module eu_det_front
           cum_addr = write_addr_q - HistLog2'(mode_i.post_len);
         end
         3'd4: begin
-          cum_ce = 1'b1;
-          cum_we = 1'b1;
+          cum_ce = write_addr_q[0];
+          cum_we = write_addr_q[0];
         end
         default: ;
       endcase
     end
   end
 
+  // Two entries share a word, so an even entry waits in even_q for the next sample and
+  // both are written then. A read of the waiting entry is taken from even_q.
   eu_ram_sp #(
-      .Depth(1 << HistLog2),
-      .Width(EnergyWidth)
+      .Depth(1 << (HistLog2 - 1)),
+      .Width(2 * EnergyWidth)
   ) u_cumulative (
       .clk_i  (clk_i),
       .ce_i   (cum_ce),
       .we_i   (cum_we),
-      .addr_i (cum_addr),
-      .wdata_i(cumulative_q),
-      .rdata_o(cum_rdata)
+      .addr_i (cum_addr[HistLog2-1:1]),
+      .wdata_i({cumulative_q, even_q}),
+      .rdata_o(cum_pair)
   );
+
+  always_ff @(posedge clk_i) begin
+    if (cum_ce && !cum_we) begin
+      read_odd_q  <= cum_addr[0];
+      read_even_q <= write_addr_q[0] && (cum_addr == write_addr_q - 1'b1);
+    end
+    if (prep_busy_q && prep_step_q == 3'd4 && !write_addr_q[0]) begin
+      even_q <= cumulative_q;
+    end
+  end
+
+  assign cum_rdata = read_even_q ? even_q : cum_pair[read_odd_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
