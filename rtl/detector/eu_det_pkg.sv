@@ -14,6 +14,7 @@ package eu_det_pkg;
   localparam int unsigned SnapLen = 9;  // correlation kept at peak -4 to +4
   localparam int unsigned ExpWidth = 10;
   localparam int unsigned ProfileLen = 64;  // |c|^2 kept from the first crossing on
+  localparam int unsigned ProfileLog2 = 6;
   localparam int unsigned LagReach = 32;  // profile alignment lags -32 to +32
   localparam int unsigned CorrRamLog2 = 7;  // circular store of postamble correlations
 
@@ -52,9 +53,6 @@ package eu_det_pkg;
 
   // Correlation at peak -4 to +4, index 0 first, imaginary part in the low half
   typedef logic [SnapLen-1:0][2*CorrWidth-1:0] det_snap_t;
-
-  // Hold window profile, index 0 at the first crossing
-  typedef det_float_t [ProfileLen-1:0] det_profile_t;
 
   typedef enum logic [1:0] {
     SrcNone  = 2'd0,

@@ -29,10 +29,15 @@ module eu_det_track
     output det_snap_t snap_o,
     // hold window profile
     output frame_idx_t first_o,  // position of the first crossing
-    output det_profile_t profile_o,  // |c|^2
+    output logic profile_we_o,  // |c|^2 at a profile position
+    output logic [ProfileLog2-1:0] profile_waddr_o,
+    output det_float_t profile_wdata_o,
     output logic [ProfileLen-1:0] profile_valid_o,
     output logic signed [ExpWidth-1:0] profile_top_o,  // largest exponent in the profile
-    output det_profile_t norm_profile_o,  // E_x E_ref, with KeepCorr
+    input logic profile_re_i,  // profile store read, with KeepCorr
+    input logic [ProfileLog2-1:0] profile_raddr_i,
+    output det_float_t profile_power_o,
+    output det_float_t profile_norm_o,  // E_x E_ref
     input logic [CorrRamLog2-1:0] corr_addr_i,  // correlation store read, with KeepCorr
     output logic [2*CorrWidth-1:0] corr_data_o
 );
@@ -132,14 +137,15 @@ module eu_det_track
   // HOLD PROFILE
   // Every sample from the first crossing until the peak is final is kept, up to
   // ProfileLen positions.
-  frame_idx_t                    first_q;
-  frame_idx_t                    offset;
-  logic                          profile_write;
-  det_profile_t                  profile_q;
-  logic         [ProfileLen-1:0] profile_valid_q;
-  logic signed  [  ExpWidth-1:0] profile_top_q;
+  frame_idx_t                   first_q;
+  frame_idx_t                   offset;
+  logic                         profile_first;
+  logic                         profile_write;
+  logic        [ProfileLen-1:0] profile_valid_q;
+  logic signed [  ExpWidth-1:0] profile_top_q;
 
   assign offset = pos_q - first_q;
+  assign profile_first = step_c_q && state_q == TrIdle && cross_q;
   assign profile_write = step_c_q && (state_q == TrHold || state_q == TrCapture)
                          && offset < FrameIdxWidth'(ProfileLen);
 
@@ -158,10 +164,8 @@ module eu_det_track
   always_ff @(posedge clk_i) begin
     if (step_c_q && state_q == TrIdle && cross_q) begin
       first_q       <= pos_q;
-      profile_q[0]  <= power_q;
       profile_top_q <= power_q.exp;
     end else if (profile_write) begin
-      profile_q[offset[5:0]] <= power_q;
       if (!power_q.zero && power_q.exp > profile_top_q) begin
         profile_top_q <= power_q.exp;
       end
@@ -169,21 +173,28 @@ module eu_det_track
   end
 
   assign first_o         = first_q;
-  assign profile_o       = profile_q;
+  assign profile_we_o    = profile_first || profile_write;
+  assign profile_waddr_o = profile_first ? '0 : offset[ProfileLog2-1:0];
+  assign profile_wdata_o = power_q;
   assign profile_valid_o = profile_valid_q;
   assign profile_top_o   = profile_top_q;
 
   if (KeepCorr) begin : g_corr
-    det_profile_t norm_profile_q;
-    logic         corr_write;
+    logic corr_write;
 
-    always_ff @(posedge clk_i) begin
-      if (step_c_q && state_q == TrIdle && cross_q) begin
-        norm_profile_q[0] <= norm_q;
-      end else if (profile_write) begin
-        norm_profile_q[offset[5:0]] <= norm_q;
-      end
-    end
+    // PROFILE STORE
+    // Reads come only while the tracker is claimed, which never writes its profile.
+    eu_ram_sp #(
+        .Depth(ProfileLen),
+        .Width(2 * $bits(det_float_t))
+    ) u_profile_store (
+        .clk_i  (clk_i),
+        .ce_i   (profile_we_o || profile_re_i),
+        .we_i   (profile_we_o),
+        .addr_i (profile_we_o ? profile_waddr_o : profile_raddr_i),
+        .wdata_i({power_q, norm_q}),
+        .rdata_o({profile_power_o, profile_norm_o})
+    );
 
     // The store is circular until a crossing, then keeps the positions of the
     // profile and the four before it until the tracker is free again.
@@ -206,10 +217,10 @@ module eu_det_track
         .rdata_o(corr_data_o)
     );
 
-    assign norm_profile_o = norm_profile_q;
   end else begin : g_no_corr
-    assign norm_profile_o = '0;
-    assign corr_data_o    = '0;
+    assign profile_power_o = '0;
+    assign profile_norm_o  = '0;
+    assign corr_data_o     = '0;
   end
 
   // STATE
@@ -300,6 +311,9 @@ module eu_det_track
   results_spaced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |=> !push ##1 !push)
   else $error("tracker results closer than three cycles");
+  profile_read_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) profile_re_i |-> !profile_we_o)
+  else $error("tracker profile read while it is written");
   claim_only_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim_i |-> state_q == TrDone)
   else $error("tracker claimed without a peak");

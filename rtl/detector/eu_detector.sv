@@ -231,39 +231,43 @@ module eu_detector
   );
 
   // HOLD TRACKERS
-  logic                           result_valid;
-  frame_idx_t                     result_pos_pre;
-  frame_idx_t                     result_pos_post;
-  logic                           in_window;
-  logic                           window_slot;
-  logic         [            1:0] track_claim;
-  logic         [            1:0] track_release;
-  logic         [            1:0] track_release_ctl;
-  logic         [            1:0] track_release_evt;
-  logic         [            1:0] track_busy;
-  logic         [            1:0] track_done;
-  logic         [            1:0] track_claimed;
-  det_peak_t                      peak_pre;
-  det_peak_t                      peak_post;
-  det_snap_t                      snap_pre;
-  det_snap_t                      snap_post;
-  frame_idx_t                     first_pre;
-  frame_idx_t                     first_post;
-  det_profile_t                   profile_pre;
-  det_profile_t                   profile_post;
-  det_profile_t                   norm_profile_post;
-  logic         [ ProfileLen-1:0] profile_valid_pre;
-  logic         [ ProfileLen-1:0] profile_valid_post;
-  logic signed  [   ExpWidth-1:0] profile_top_pre;
-  logic signed  [   ExpWidth-1:0] profile_top_post;
-  logic         [CorrRamLog2-1:0] align_corr_addr;
-  logic         [2*CorrWidth-1:0] align_corr_data;
+  logic                          result_valid;
+  frame_idx_t                    result_pos_pre;
+  frame_idx_t                    result_pos_post;
+  logic                          in_window;
+  logic                          window_slot;
+  logic        [            1:0] track_claim;
+  logic        [            1:0] track_release;
+  logic        [            1:0] track_release_ctl;
+  logic        [            1:0] track_release_evt;
+  logic        [            1:0] track_busy;
+  logic        [            1:0] track_done;
+  logic        [            1:0] track_claimed;
+  det_peak_t                     peak_pre;
+  det_peak_t                     peak_post;
+  det_snap_t                     snap_pre;
+  det_snap_t                     snap_post;
+  frame_idx_t                    first_pre;
+  frame_idx_t                    first_post;
+  logic                          profile_we_pre;
+  logic        [ProfileLog2-1:0] profile_waddr_pre;
+  det_float_t                    profile_wdata_pre;
+  logic                          post_re;
+  logic        [ProfileLog2-1:0] post_raddr;
+  det_float_t                    post_power;
+  det_float_t                    post_norm;
+  logic        [ ProfileLen-1:0] profile_valid_pre;
+  logic        [ ProfileLen-1:0] profile_valid_post;
+  logic signed [   ExpWidth-1:0] profile_top_pre;
+  logic signed [   ExpWidth-1:0] profile_top_post;
+  logic        [CorrRamLog2-1:0] align_corr_addr;
+  logic        [2*CorrWidth-1:0] align_corr_data;
 
-  logic                           result_post;
-  logic                           result_cross;
-  cplx_corr_t                     result_corr;
-  det_float_t                     result_power;
-  det_float_t                     result_norm;
+  logic                          result_post;
+  logic                          result_cross;
+  cplx_corr_t                    result_corr;
+  det_float_t                    result_power;
+  det_float_t                    result_norm;
 
   // Positions are registered ahead of the trackers to keep the window compares
   // off the subtraction.
@@ -320,10 +324,15 @@ module eu_detector
       .peak_o         (peak_pre),
       .snap_o         (snap_pre),
       .first_o        (first_pre),
-      .profile_o      (profile_pre),
+      .profile_we_o   (profile_we_pre),
+      .profile_waddr_o(profile_waddr_pre),
+      .profile_wdata_o(profile_wdata_pre),
       .profile_valid_o(profile_valid_pre),
       .profile_top_o  (profile_top_pre),
-      .norm_profile_o (),
+      .profile_re_i   (1'b0),
+      .profile_raddr_i('0),
+      .profile_power_o(),
+      .profile_norm_o (),
       .corr_addr_i    ('0),
       .corr_data_o    ()
   );
@@ -352,10 +361,15 @@ module eu_detector
       .peak_o         (peak_post),
       .snap_o         (snap_post),
       .first_o        (first_post),
-      .profile_o      (profile_post),
+      .profile_we_o   (),
+      .profile_waddr_o(),
+      .profile_wdata_o(),
       .profile_valid_o(profile_valid_post),
       .profile_top_o  (profile_top_post),
-      .norm_profile_o (norm_profile_post),
+      .profile_re_i   (post_re),
+      .profile_raddr_i(post_raddr),
+      .profile_power_o(post_power),
+      .profile_norm_o (post_norm),
       .corr_addr_i    (align_corr_addr),
       .corr_data_o    (align_corr_data)
   );
@@ -422,17 +436,30 @@ module eu_detector
 
   // PREAMBLE PROFILES
   // Each open packet keeps the hold window profile of its preamble, so the
-  // postamble peak can be taken on the same path.
-  det_profile_t [1:0]                 slot_profile_q;
-  logic         [1:0][ProfileLen-1:0] slot_profile_valid_q;
-  logic signed  [1:0][  ExpWidth-1:0] slot_profile_top_q;
-  logic         [1:0][           5:0] slot_profile_offset_q;
-  frame_idx_t                         pre_offset;
-  logic                               align_start;
-  logic                               align_busy;
-  logic                               align_done;
-  det_peak_t                          align_peak;
-  det_snap_t                          align_snap;
+  // postamble peak can be taken on the same path. The profiles sit in four
+  // buffers of one store, held by the preamble tracker, the two slots and the
+  // alignment. A preamble decision swaps the tracker's buffer with its slot's and
+  // an alignment start swaps the slot's with the alignment's, so no profile is copied.
+  localparam int unsigned Buffers = 4;
+  localparam int unsigned BufferLog2 = $clog2(Buffers);
+
+  typedef logic [BufferLog2-1:0] buffer_t;
+
+  buffer_t                                       live_buffer_q;
+  buffer_t     [            1:0]                 slot_buffer_q;
+  buffer_t                                       align_buffer_q;
+  logic        [            1:0][ProfileLen-1:0] slot_profile_valid_q;
+  logic signed [            1:0][  ExpWidth-1:0] slot_profile_top_q;
+  logic        [            1:0][           5:0] slot_profile_offset_q;
+  frame_idx_t                                    pre_offset;
+  logic                                          align_start;
+  logic                                          align_busy;
+  logic                                          align_done;
+  det_peak_t                                     align_peak;
+  det_snap_t                                     align_snap;
+  logic                                          pre_re;
+  logic        [ProfileLog2-1:0]                 pre_raddr;
+  det_float_t                                    pre_rdata;
 
   assign pre_offset  = peak_pre.pos - first_pre;
   assign align_start = queue_push && queue_in.src == SrcAlign;
@@ -440,45 +467,71 @@ module eu_detector
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       slot_profile_ok_q <= '0;
+      live_buffer_q     <= buffer_t'(0);
+      slot_buffer_q     <= {buffer_t'(2), buffer_t'(1)};
+      align_buffer_q    <= buffer_t'(3);
     end else begin
       if (queue_push && queue_in.kind == DetPreamble) begin
         slot_profile_ok_q[queue_in.slot] <= pre_offset < FrameIdxWidth'(ProfileLen);
+        slot_buffer_q[queue_in.slot]     <= live_buffer_q;
+        live_buffer_q                    <= slot_buffer_q[queue_in.slot];
+      end
+      if (align_start) begin
+        slot_buffer_q[queue_in.slot] <= align_buffer_q;
+        align_buffer_q               <= slot_buffer_q[queue_in.slot];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (queue_push && queue_in.kind == DetPreamble) begin
-      slot_profile_q[queue_in.slot]        <= profile_pre;
       slot_profile_valid_q[queue_in.slot]  <= profile_valid_pre;
       slot_profile_top_q[queue_in.slot]    <= profile_top_pre;
       slot_profile_offset_q[queue_in.slot] <= pre_offset[5:0];
     end
   end
 
+  // The tracker's write takes the port and holds the alignment's scan for that cycle.
+  eu_ram_sp #(
+      .Depth(Buffers * ProfileLen),
+      .Width($bits(det_float_t))
+  ) u_pre_profiles (
+      .clk_i  (clk_i),
+      .ce_i   (profile_we_pre || pre_re),
+      .we_i   (profile_we_pre),
+      .addr_i (profile_we_pre ? {live_buffer_q, profile_waddr_pre} : {align_buffer_q, pre_raddr}),
+      .wdata_i(profile_wdata_pre),
+      .rdata_o(pre_rdata)
+  );
+
   eu_det_align #(
       .Cfg(Cfg)
   ) u_align (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .start_i       (align_start),
-      .pre_profile_i (slot_profile_q[queue_in.slot]),
-      .pre_valid_i   (slot_profile_valid_q[queue_in.slot]),
-      .pre_top_i     (slot_profile_top_q[queue_in.slot]),
-      .pre_offset_i  (slot_profile_offset_q[queue_in.slot]),
-      .post_first_i  (first_post),
-      .post_profile_i(profile_post),
-      .post_valid_i  (profile_valid_post),
-      .post_top_i    (profile_top_post),
-      .post_norm_i   (norm_profile_post),
-      .post_peak_i   (peak_post),
-      .post_snap_i   (snap_post),
-      .corr_addr_o   (align_corr_addr),
-      .corr_data_i   (align_corr_data),
-      .busy_o        (align_busy),
-      .done_o        (align_done),
-      .peak_o        (align_peak),
-      .snap_o        (align_snap)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .start_i     (align_start),
+      .pre_valid_i (slot_profile_valid_q[queue_in.slot]),
+      .pre_top_i   (slot_profile_top_q[queue_in.slot]),
+      .pre_offset_i(slot_profile_offset_q[queue_in.slot]),
+      .pre_re_o    (pre_re),
+      .pre_raddr_o (pre_raddr),
+      .pre_rdata_i (pre_rdata),
+      .pre_wait_i  (profile_we_pre),
+      .post_first_i(first_post),
+      .post_valid_i(profile_valid_post),
+      .post_top_i  (profile_top_post),
+      .post_re_o   (post_re),
+      .post_raddr_o(post_raddr),
+      .post_power_i(post_power),
+      .post_norm_i (post_norm),
+      .post_peak_i (peak_post),
+      .post_snap_i (snap_post),
+      .corr_addr_o (align_corr_addr),
+      .corr_data_i (align_corr_data),
+      .busy_o      (align_busy),
+      .done_o      (align_done),
+      .peak_o      (align_peak),
+      .snap_o      (align_snap)
   );
 
   // EVENTS
@@ -512,6 +565,14 @@ module eu_detector
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The preamble tracker never writes while its buffer changes hands.
+  pre_profile_write_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      queue_push && queue_in.kind == DetPreamble |-> !profile_we_pre)
+  else $error("preamble profile written while its buffer is handed to a slot");
+  align_buffer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n) align_start |-> !align_busy)
+  else $error("alignment buffer handed over while an alignment runs");
   claim_by_one :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       !(track_claim[0] && track_release[0]) && !(track_claim[1] && track_release[1]))

@@ -34,5 +34,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_detector.sv" -match "*'queue
 // A table write matters to the issue only by its bank and table.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_det_issue.sv" -match "*'tbl_wr_i'*"
 
-// The correlation store of a tracker exists only with KeepCorr.
+// The correlation and profile stores of a tracker exist only with KeepCorr.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_det_track.sv" -match "*'corr_addr_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_det_track.sv" -match "*'profile_re_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/eu_det_track.sv" -match "*'profile_raddr_i'*"
