@@ -1003,7 +1003,8 @@ spacing. The postamble peak is therefore taken on the path that gave the preambl
   crossing, when no position qualifies, and for a peak merged with the preamble (equal references,
   preamble larger).
 
-The alignment takes 65 · 64 cycles and one postamble event waits for it. Note that aligning power
+The alignment takes about 4,180 cycles, one more for each preamble profile write in the meantime,
+and one postamble event waits for it. Note that aligning power
 profiles finds the right lag only while the matched paths outweigh the two strongest ones. For two
 paths whose powers swap between the ends, it fails once the swap exceeds 3 dB. The hold window must
 cover the path spread, and paths further apart than 32 positions are not aligned.
@@ -1033,8 +1034,8 @@ costs ceil(L/8) cycles per sample. A sample with both references costs ceil(L_pr
 ceil(L_post/8) cycles with no gap between samples, and a sample with neither costs at least 8
 cycles. Frames must not arrive faster on average than this. A 16-frame input FIFO absorbs the
 extra L/8 cycles of an energy pass and short bursts. Event decisions, fine timing (about 300
-cycles per event) and profile alignment (4,160 cycles per postamble event) run beside the
-correlator and never stall it.
+cycles per event) and profile alignment (see Special cases) run beside the correlator and never
+stall it.
 
 Reference read port
 ^^^^^^^^^^^^^^^^^^^
@@ -1060,24 +1061,92 @@ metric              unsigned 0.16
 Storage
 ^^^^^^^
 
-The history is eight eu_ram_1r1w banks of 512 x 32 bits, with the new sample written while the
-previous sample's passes still read. The cumulative energy is one eu_ram_sp of 4,096 x 44 bits. Each
-reference has two banks, and each bank is one eu_ram_sp of 512 x 128 bits, four RAMs in all. Word r
-of a bank holds the eight samples 8r to 8r + 7 that the correlator reads in one cycle, sample 8r + l
-in bits 16l + 15 to 16l. A host write fills one 16-bit lane and is merged into its word by
-read-modify-write in ``eu_tbl_merge``, the same module that merges writes into the resampler's
-prototype banks (Resampler, Prototype and tap alignment). The register block refuses a write into a
-bank that the active set, a pending set or a job selects, so the merge never competes with the
-correlator for a RAM.
+Every array of the detector over 1 kbit sits in a RAM wrapper, except the input FIFO (see below).
 
-The postamble tracker writes its correlations into a circular eu_ram_1r1w of 128 x 74 bits, and
-the five profiles of 64 entries (two trackers, two packet slots and the alignment copy) are flops.
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Words x bits
+     - Wrapper
+     - Macro
+     - Count
+   * - history, even and odd rows of eight samples
+     - 2 x (256 x 256)
+     - ``eu_ram_sp``
+     - fakeram7_256x256
+     - 2
+   * - cumulative energy, two entries per word
+     - 2,048 x 88
+     - ``eu_ram_sp``
+     - fakeram7_2048x39
+     - 3
+   * - reference banks, two groups of eight samples per word
+     - 4 x (256 x 256)
+     - ``eu_ram_sp``
+     - fakeram7_256x256
+     - 4
+   * - preamble profiles, four buffers of 64
+     - 256 x 27
+     - ``eu_ram_sp``
+     - fakeram7_256x32
+     - 1
+   * - postamble profile, \|c\|² and E_x · E_ref
+     - 64 x 54
+     - ``eu_ram_sp``
+     - fakeram7_128x64
+     - 1
+   * - postamble correlation store
+     - 128 x 74
+     - ``eu_ram_1r1w``
+     - fakeregfile_128x64
+     - 2
+   * - input FIFO, 16 samples with their frame index
+     - 16 x 80
+     - ``eu_fifo``, flops
+     - none
+     - 0
+
+History. Row r holds the samples 8r to 8r + 7, even rows in one bank and odd rows in the other. A
+group of eight samples starting at any position spans rows r and r + 1, which lie in different
+banks. The first group of a pass reads both banks, and every later group reads only its second row,
+because its first row is the previous group's second row, kept in a register. In every cycle after
+the first of a pass one bank is therefore free. The newest row stays in a register until its eighth
+sample is in and is then written whole in the next cycle in which its bank is free, always before
+the next row begins. Until then the correlator takes the filled lanes of that row from the register and
+the other lanes from the bank, which still holds the previous lap that a 4,096-sample window needs.
+A new sample is therefore written with no cycle taken from the correlator, and the throughput stays
+at ceil(L/8) cycles per reference.
+
+Cumulative energy. Each sample reads two entries and writes one, seven cycles apart, so a one-port
+RAM suffices. Two entries share a word. An even entry waits in a register and is written together
+with the next odd one, and a read of the waiting entry is answered from the register.
+
+References. Word w of a bank holds the sixteen samples 16w to 16w + 15, sample 16w + l in bits
+16l + 15 to 16l, and the correlator reads the same word for two consecutive groups. A host write
+fills one 16-bit lane and is merged into its word by read-modify-write in ``eu_tbl_merge``, the same
+module that merges writes into the resampler's prototype banks (Resampler, Prototype and tap
+alignment). The register block refuses a write into a bank that the active set, a pending set or a
+job selects, so the merge never competes with the correlator for a RAM.
+
+Profiles. The preamble tracker, the two packet slots and the alignment each hold one of four buffers
+in the preamble profile store. A preamble decision swaps the tracker's buffer with its slot's, and an
+alignment start swaps the slot's buffer with the alignment's, so no profile is copied. The
+alignment reads one preamble entry per cycle, and a cycle in which the preamble tracker writes its
+profile holds the scan for one cycle. The postamble tracker writes \|c\|² and E_x · E_ref of a
+position into one word of its own store, which the alignment reads only while the tracker is
+claimed and never writes. The alignment keeps the best candidate's word in a register, so the
+event takes the aligned peak's power and norm from there.
+
+The correlation store keeps its register file, because the postamble tracker can still write
+correlations while the alignment loads a snapshot from it. It is also smaller than the one-port
+macro of the same shape. The input FIFO stays in flops, because eu_fifo keeps arrays up to 4,096
+bits in flops and two 4 kbit register files would take more area than its 1,280 bits.
 
 Synthesized alone with ``DESIGN=eu_detector NUM_CORES=1 bash syn/run_flow.sh synth`` and timed at
-WC with ideal clocks, the unit has 253,026 cells and 32,176 um² of logic. The worst setup slack at
-333 MHz is +296 ps, from ``tbl_wr_i`` through the merge's port choice to ``ref_rsp_o.ready``
-(+1,047 ps between flops). These figures were taken before the table writes were registered at the
-unit's input, which starts that path at a flop.
+WC with ideal clocks, the unit has 197,301 cells and 24,172 um² of logic. The worst setup slack at
+333 MHz is +355 ps, from ``ref_req_i`` to ``ref_rsp_o``, and +1,067 ps between flops, from the
+alignment's chosen position to the event register.
 
 .. list-table::
    :header-rows: 1
@@ -1085,19 +1154,65 @@ unit's input, which starts that path at a flop.
    * - Macro
      - Count
      - Use
-   * - fakeram_256x128
-     - 8
-     - reference banks, two per bank
+   * - fakeram7_256x256
+     - 6
+     - history (two) and reference banks (four)
    * - fakeram7_2048x39
-     - 4
+     - 3
      - cumulative energy
+   * - fakeram7_256x32
+     - 1
+     - preamble profiles
+   * - fakeram7_128x64
+     - 1
+     - postamble profile
    * - fakeregfile_128x64
-     - 34
-     - history (four per bank) and the postamble tracker's correlation store (two)
+     - 2
+     - postamble correlation store
 
-The macros take 33,779 um². The largest contributors of logic are eu_det_corr (68,018 cells), the
-two hold trackers (50,136 cells) and the profile alignment (33,504 cells). The reference banks'
-merge and read ports (eu_det_ref) take 5,703 cells.
+The macros take 27,811 um². The table below compares the run with one of the same command on the
+tree before the arrays were repacked, when the history took 32 register files in eight banks and
+the five profiles were flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - cells
+     - 254,840
+     - 197,301
+   * - macros
+     - 46
+     - 13
+   * - logic, um²
+     - 32,353
+     - 24,172
+   * - macros, um²
+     - 33,779
+     - 27,811
+   * - eu_det_corr, cells
+     - 68,042
+     - 69,974
+   * - eu_det_ref with its merge, cells
+     - 5,768
+     - 8,723
+   * - two hold trackers, cells
+     - 50,136
+     - 26,619
+   * - eu_det_align, cells
+     - 33,504
+     - 10,494
+   * - eu_detector's own logic, cells
+     - 33,973
+     - 18,415
+   * - WC setup slack, ps
+     - +402
+     - +355
+   * - WC setup slack between flops, ps
+     - +1,047
+     - +1,067
 
 Measured results
 ^^^^^^^^^^^^^^^^
