@@ -946,6 +946,11 @@ buffer moved into RAMs. Row 26 was run again on the new code and ``cfo_zp`` kill
 proof of row 13 was started on the new eu_ddc and stopped unfinished, after 493 of its 20,236
 partitions had been proved in about five minutes.
 
+Row 37 left the table when the detector's hold profiles moved into RAMs, because the line it
+named, the first write of the postamble tracker's E_x·E_ref profile, went with them. The eqy proof
+of row 38 was made before the cumulative energy was packed two entries to a word and was not run
+again, although its line is unchanged.
+
 .. list-table::
    :header-rows: 1
 
@@ -1134,11 +1139,6 @@ partitions had been proved in about five minutes.
      - control
      - ``det_slots``
      - killed, the testbench reports a failure in both seeds
-   * - 37
-     - ``eu_det_track.sv`` 181
-     - control
-     - ``det_paths``
-     - survived ``det_slots``, killed by ``det_paths`` (metric of the aligned postamble peak)
    * - 38
      - ``eu_det_front.sv`` 216
      - data
