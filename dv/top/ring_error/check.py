@@ -10,12 +10,10 @@ sys.path.insert(0, str(HERE.parent / "status_errors"))
 sys.path.insert(0, str(HERE))
 
 import descriptor  # noqa: E402
-import scene  # noqa: E402
 import status_mode  # noqa: E402
-import toptest  # noqa: E402
 from gen import ERROR_FRAME, LLR_GOOD_BYTES, PACKETS  # noqa: E402
-from status_mode import check_interrupts, load_reference_run, read_log  # noqa: E402
-from topcheck import SIGN_AGREEMENT, SIGN_MAGNITUDE, Checker  # noqa: E402
+from status_mode import check_interrupts, read_log  # noqa: E402
+from topcheck import SIGN_AGREEMENT, SIGN_MAGNITUDE  # noqa: E402
 
 STATUS_OVERRUN = 2
 STATUS_AXI_ERROR = 4
@@ -89,16 +87,10 @@ def check_refused_llr(checker, out):
 
 def main():
     out = Path(sys.argv[1])
-    setting = scene.read(out / "scene.txt")
-    mode = status_mode.test_mode()
-    setup, frames, clean_frames = load_reference_run()(out, mode, setting)
-    statuses = [r.status for r in setup.results]
-    if frames != clean_frames or statuses != ["ok"] * PACKETS:
-        print(f"FAIL scenario: model statuses {statuses}, {frames} and {clean_frames} frames")
+    started = status_mode.start_check(out, PACKETS)
+    if started is None:
         return 1
-    toptest.save_expected(setup, out, {"expected_jobs": PACKETS})
-    checker = Checker(out)
-    regs = toptest.load_regs()
+    checker, regs, mode = started
 
     check_error_burst(checker, out, checker.meta, mode)
     check_overrun_job(checker, out)

@@ -7,12 +7,9 @@ sys.path.insert(0, str(HERE.parents[1] / "model"))
 sys.path.insert(0, str(HERE))
 
 import descriptor  # noqa: E402
-import scene  # noqa: E402
 import status_mode  # noqa: E402
-import toptest  # noqa: E402
 from gen import PACKETS, WATCHDOG_CYCLES  # noqa: E402
-from status_mode import check_interrupts, load_reference_run, read_log  # noqa: E402
-from topcheck import Checker  # noqa: E402
+from status_mode import check_interrupts, read_log  # noqa: E402
 
 STATUS_AXI_ERROR = 4
 STATUS_TIMEOUT = 6
@@ -34,16 +31,10 @@ def check_commits(checker, regs, build, count):
 
 def main():
     out = Path(sys.argv[1])
-    setting = scene.read(out / "scene.txt")
-    mode = status_mode.test_mode()
-    setup, frames, clean_frames = load_reference_run()(out, mode, setting)
-    statuses = [r.status for r in setup.results]
-    if frames != clean_frames or statuses != ["ok"] * PACKETS:
-        print(f"FAIL scenario: model statuses {statuses}, {frames} and {clean_frames} frames")
+    started = status_mode.start_check(out, PACKETS)
+    if started is None:
         return 1
-    toptest.save_expected(setup, out, {"expected_jobs": PACKETS})
-    checker = Checker(out)
-    regs = toptest.load_regs()
+    checker, regs, mode = started
 
     # scratch read error, write error on the LLR buffer, watchdog, then a clean packet
     checker.check_status(0, STATUS_AXI_ERROR, "packet 0 (scratch read SLVERR)")

@@ -5,7 +5,9 @@ from pathlib import Path
 import descriptor
 import mode as modes
 import receiver
+import scene
 import toptest
+from topcheck import Checker
 
 SNR_DB = 15.0
 PATHS = 4
@@ -64,6 +66,22 @@ def load_reference_run():
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
     return module.reference_run
+
+
+def start_check(out, packets):
+    """The model's run of the scene, which must decode every packet cleanly, and a checker.
+
+    Returns None after printing the reason when the model's run of the scene is not clean.
+    """
+    setting = scene.read(out / "scene.txt")
+    mode = test_mode()
+    setup, frames, clean_frames = load_reference_run()(out, mode, setting)
+    statuses = [r.status for r in setup.results]
+    if frames != clean_frames or statuses != ["ok"] * packets:
+        print(f"FAIL scenario: model statuses {statuses}, {frames} and {clean_frames} frames")
+        return None
+    toptest.save_expected(setup, out, {"expected_jobs": packets})
+    return Checker(out), toptest.load_regs(), mode
 
 
 def read_log(path):
