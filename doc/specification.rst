@@ -1528,9 +1528,9 @@ channel at rate B. For every block command it reads the frames of the window fro
 rotates each frame by the carrier Doppler ramp, keeps the rotated frames in an on-chip window of
 128 frames, and runs a polyphase filter whose coefficients are interpolated between 64 phases.
 The outputs go to the resampled-block array of the command's scratch slot. Three sub-units do
-the work: the fetch unit (``eu_rs_fetch``) with the ring reads and four CORDIC lanes, the filter
-(``eu_rs_core``) with the prototype banks and four complex MAC lanes, and the store unit
-(``eu_rs_store``) with the burst buffer and the scratch writes.
+the work: the fetch unit (``eu_rs_fetch``) with the ring reads and a four-lane CORDIC
+(``eu_rs_rotator``), the filter (``eu_rs_core``) with the prototype banks and four complex MAC
+lanes, and the store unit (``eu_rs_store``) with the burst buffer and the scratch writes.
 
 Ports
 ^^^^^
@@ -1625,6 +1625,11 @@ ramp depends only on the absolute frame index, so it is continuous across blocks
 every channel. A 16-bit CORDIC rotates each sample. The rotated value is rounded to 16 bits and
 saturates, so a sample whose magnitude exceeds 32,767 is clipped.
 
+The four channels of a ring beat are rotated by the same phase, so ``eu_rs_rotator`` runs one
+angle path and four x and y paths that take its micro-rotation directions. Each lane gives
+exactly the result of an ``eu_cordic`` of the same width, and only the angle registers, the
+quadrant logic and the tag pipeline are shared.
+
 Prototype and tap alignment
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1647,12 +1652,16 @@ output, which is g at its own offset: a symmetric g gives a zero-phase filter, a
 centre tap lands exactly on frame i. ``c_k`` is rounded to Q1.17 once per output and shared by all
 eight channels.
 
-Each bank is one one-port RAM of 2,080 words, and a word holds taps 2j and 2j + 1 of one phase, so
-entry 64 ph + k sits in word floor((64 ph + k) / 2), in the low half for even k. ``mode.rs_bank``
-of the job selects the bank that is read, and the tap's half of the word is selected after the
-read.
+Phases 0 to 63 of each bank fill one one-port RAM of 2,048 words, and a word holds taps 2j and
+2j + 1 of one phase, so entry 64 ph + k sits in word floor((64 ph + k) / 2), in the low half for
+even k. The closing phase of both banks is kept apart in a register file of 128 words of 18 bits,
+tap k of bank b in word 64 b + k, because 2,080 words would need a second 2,048-word macro per
+bank for 32 words. ``mode.rs_bank`` of the job selects the bank that is read, entries from 4,096
+on are read from the side array, and the tap's half of a bank word is selected after the read.
 
-A host table write fills half a word, so it is merged into the bank by read-modify-write in
+A side array word holds one whole tap, so a host write into phase 64 goes straight to its write
+port, and the job's reads of the other bank use the read port in the same cycle. A host table
+write into phases 0 to 63 fills half a word, so it is merged into the bank by read-modify-write in
 ``eu_tbl_merge``. The merge keeps a copy of the word it last wrote, so a write into the other half
 of that word goes to the RAM at once. A write into any other word reads that word and writes the
 merged word in the next cycle. A write into yet another word that arrives in that next cycle is held
@@ -1702,6 +1711,14 @@ outputs follow each other without a gap for T >= 2 (one idle cycle per output at
 cost of a block is the setup, the first reads and the CORDIC latency at the start, and the last
 group's writes and B responses at the end.
 
+Each output consumes OSR (1 + a) frames of eight samples, so the filter needs 8 OSR (1 + a) / (2 T)
+rotations per cycle. That is 0.25 at OSR 4 with T = 64, the mode of the architecture's budget
+table, but 2.02 at OSR 4, T = 8 and a = +1%, which ``rs_cycles`` checks. The ring port also
+delivers a whole beat of four samples in every cycle of a burst, and ``r_ready`` must stay high.
+Two rotators would therefore need a buffer of at least one raw burst (16 beats, 2 kbit, two
+register-file macros) in front of them, so the four data lanes are kept and only their angle path
+is shared.
+
 Refinement spans
 ^^^^^^^^^^^^^^^^
 
@@ -1743,9 +1760,12 @@ Storage
    * - Array
      - Shape
      - Wrapper
-   * - prototype, one per bank, two taps per word
-     - 2,080 x 36
+   * - prototype phases 0 to 63, one per bank, two taps per word
+     - 2,048 x 36
      - ``eu_ram_sp``
+   * - prototype phase 64 of both banks, one tap per word
+     - 128 x 18
+     - ``eu_ram_1r1w``
    * - input window, 128 frames of two beats
      - 256 x 128
      - ``eu_ram_1r1w``
@@ -1757,8 +1777,8 @@ Storage
      - ``eu_fifo``, flops
 
 Synthesized alone with ``DESIGN=eu_resampler NUM_CORES=1 bash syn/run_flow.sh synth`` and timed at
-WC with ideal clocks, the unit has 153,405 cells and 19,289 um² of logic, and the worst setup slack
-at 333 MHz is +411 ps, from ``abort_i`` to ``span_ready_o`` (+1,534 ps between flops).
+WC with ideal clocks, the unit has 143,742 cells and 17,681 um² of logic, and the worst setup slack
+at 333 MHz is +411 ps, from ``abort_i`` to ``span_ready_o`` (+1,486 ps between flops).
 
 .. list-table::
    :header-rows: 1
@@ -1767,15 +1787,16 @@ at 333 MHz is +411 ps, from ``abort_i`` to ``span_ready_o`` (+1,534 ps between f
      - Count
      - Use
    * - fakeram7_2048x39
-     - 4
-     - prototype, two per bank, the second holding words 2,048 to 2,079
+     - 2
+     - prototype phases 0 to 63, one per bank
    * - fakeregfile_128x64
-     - 8
-     - input window and burst buffer, four each
+     - 9
+     - input window and burst buffer, four each, and phase 64 of both banks
 
-The macros take 15,617 um². The largest contributors of logic are the four CORDIC lanes of the
-fetch unit (72,065 cells), eu_rs_core (32,361 cells) and the two eu_umul multipliers of the span
-and the rotation phase (17,626 cells). The merge of the prototype writes takes 1,323 cells.
+The macros take 9,184 um². The largest contributors of logic are the four-lane rotator of the
+fetch unit (62,555 cells, against 73,182 for four eu_cordic instances), eu_rs_core (32,234 cells)
+and the two eu_umul multipliers of the span and the rotation phase (17,699 cells). The prototype
+banks with their write merge take 1,196 cells.
 
 Host prototype design
 ^^^^^^^^^^^^^^^^^^^^^
@@ -1877,7 +1898,7 @@ latency of 2 to 24 cycles and backpressure unless noted.
        tables (56,272 and 56,330 reads)
      - ``rs_proto_tables``
    * - cycles per block, N = 256, Lg = 32, OSR 4, fast memory
-     - 37,161 at T = 64 (budget 36,864 plus 297), 4,795 at T = 8 (4,608 plus 187)
+     - 37,167 at T = 64 (budget 36,864 plus 303), 4,792 at T = 8 (4,608 plus 184)
      - ``rs_cycles``
    * - N = 8,192, Lg = 1,000, OSR 2, T = 16, one block
      - 294,437 cycles (budget 294,144 plus 293), 1.15 LSB largest

@@ -255,40 +255,48 @@ module eu_rs_fetch
   end
 
   // CORDIC LANES
-  logic    [Lanes-1:0] lane_valid;
-  tag_t                lane_tag   [Lanes];
-  cplx16_t [Lanes-1:0] rotated;
+  // The four channels of a beat share one phase, so they share the CORDIC's angle path.
+  logic                                     rotated_valid;
+  tag_t                                     rotated_tag;
+  logic signed [Lanes-1:0][SampleWidth-1:0] lane_x;
+  logic signed [Lanes-1:0][SampleWidth-1:0] lane_y;
+  logic signed [Lanes-1:0][SampleWidth-1:0] rotated_x;
+  logic signed [Lanes-1:0][SampleWidth-1:0] rotated_y;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    eu_cordic #(
-        .Width(SampleWidth),
-        .tag_t(tag_t)
-    ) u_cordic (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(beat_valid_q[MulDelay-1]),
-        .x_i    (beat_data_q[MulDelay-1][32*lane+:16]),
-        .y_i    (beat_data_q[MulDelay-1][32*lane+16+:16]),
-        .phase_i(rotate_phase_q),
-        .tag_i  (beat_tag_q[MulDelay-1]),
-        .valid_o(lane_valid[lane]),
-        .x_o    (rotated[lane].re),
-        .y_o    (rotated[lane].im),
-        .tag_o  (lane_tag[lane])
-    );
+    assign lane_x[lane] = beat_data_q[MulDelay-1][32*lane+:16];
+    assign lane_y[lane] = beat_data_q[MulDelay-1][32*lane+16+:16];
   end
+
+  eu_rs_rotator #(
+      .Lanes(Lanes),
+      .Width(SampleWidth),
+      .tag_t(tag_t)
+  ) u_rotator (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(beat_valid_q[MulDelay-1]),
+      .x_i    (lane_x),
+      .y_i    (lane_y),
+      .phase_i(rotate_phase_q),
+      .tag_i  (beat_tag_q[MulDelay-1]),
+      .valid_o(rotated_valid),
+      .x_o    (rotated_x),
+      .y_o    (rotated_y),
+      .tag_o  (rotated_tag)
+  );
 
   // WINDOW WRITE
   always_comb begin
     win_wdata_o = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      win_wdata_o[32*lane+:16]    = rotated[lane].re;
-      win_wdata_o[32*lane+16+:16] = rotated[lane].im;
+      win_wdata_o[32*lane+:16]    = rotated_x[lane];
+      win_wdata_o[32*lane+16+:16] = rotated_y[lane];
     end
   end
 
-  assign win_we_o    = lane_valid[0];
-  assign win_waddr_o = lane_tag[0];
+  assign win_we_o    = rotated_valid;
+  assign win_waddr_o = rotated_tag;
 
   rel_t written_q;
 
@@ -297,7 +305,7 @@ module eu_rs_fetch
       written_q <= '0;
     end else if (start_i) begin
       written_q <= '0;
-    end else if (lane_valid[0] && lane_tag[0][0]) begin
+    end else if (rotated_valid && rotated_tag[0]) begin
       written_q <= written_q + 1'b1;
     end
   end
