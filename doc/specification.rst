@@ -2469,7 +2469,7 @@ Residual CFO and demodulation
 
 eu_cfo takes one block command at a time. For every active channel of the block it rotates the resampled window by a set of candidate offsets, transforms each on port A of eu_fft and measures the energy left in the null bins. The candidate with the least energy summed over the channels is refined, and a last pass with the chosen offset writes the spectrum Y, the pilot array and the info word of each channel to scratch. Nothing reaches the combiner or OMP before the block's done.
 
-The unit has seven parts.
+The unit has eight parts.
 
 .. list-table::
    :header-rows: 1
@@ -2490,6 +2490,8 @@ The unit has seven parts.
      - null energy per channel and per candidate in floating point, noise estimate, info words
    * - eu_cfo_writer
      - packs Y, pilots and info words into bursts on the write port
+   * - eu_cfo_wbuf
+     - the writer's Y and pilot beat queues in one register file
 
 Ports
 ^^^^^
@@ -2656,14 +2658,61 @@ Every evaluation reads N + Lg samples in ZP mode, rounded up to whole beats, and
 
 Each read burst is formed in registers in the cycle after the reader reaches its chunk, so AR and its credit check start from flops, and bursts leave at most every other cycle. A burst of 16 beats takes 64 cycles to unpack, so the gap never limits the reader.
 
-Four FIFOs are large enough for a register-file macro and are placed in RAM through eu_fifo's RAM option: the read beats (32 x 128 bits) and the rotated points (32 x 37 bits) in eu_cfo_feed, and the Y beats (32 x 128 bits) and pilot beats (24 x 144 bits) in eu_cfo_writer. The others hold at most 8 entries and stay in flops. The 64-entry ZP tail buffer (64 x 36 bits) is an eu_ram_1r1w. Its read returns one cycle after the head sample leaves the CORDIC, so the rotated sample waits in one register before the fold, and a point reaches the point FIFO one cycle later than it would from a buffer in flops. The in-flight counts that limit the reader include that register.
+Two FIFOs of eu_cfo_feed are placed in RAM through eu_fifo's RAM option, the read beats (32 x 128 bits) and the rotated points (32 x 37 bits). The Y beats and the pilot beats of eu_cfo_writer share one register file (eu_cfo_wbuf, 64 x 128 bits), each queue in its own half of 32 words with its own two-word output stage. The 16-bit strobes of the pilot beats wait in a FIFO of flops beside it. The others hold at most 8 entries and stay in flops. The 64-entry ZP tail buffer (64 x 36 bits) is an eu_ram_1r1w. Its read returns one cycle after the head sample leaves the CORDIC, so the rotated sample waits in one register before the fold, and a point reaches the point FIFO one cycle later than it would from a buffer in flops. The in-flight counts that limit the reader include that register.
+
+The shared register file has one write port. A Y beat always takes it, because the spectrum is never held, and a pilot beat that meets one waits in a two-entry queue of flops and is written in the next free cycle. Y beats come at most every fourth cycle, so that queue never holds more than two. A pilot burst is queued for AW only once its last beat is in the RAM. The read port refills first the output stage of the queue whose burst is streaming, whose AW is pending or that the burst engine will pick next, and the other queue takes the cycles that are left. A word reaches its output stage three cycles after its write at the earliest, where eu_fifo's RAM option passes a word into an empty queue in one. The first W beat of a burst comes at least three cycles after its descriptor is queued, and the stage of a streaming queue is refilled in every cycle, so a burst never waits for its beats. Assertions in the writer check that no burst streams from an empty queue.
 
 Result bins are taken without waiting for any input or command handshake of the unit. During the demodulation pass out_ready falls only when the Y or pilot FIFO has fewer than two free beats, or the queue of pilot bursts has fewer than three free entries. Up to two pilots can still be in the pipeline when it falls, and at a run end each can close a beat and a burst.
+
+Storage
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Shape
+     - Wrapper
+     - Macros
+   * - read beats, eu_cfo_feed
+     - 32 x 128
+     - ``eu_fifo`` RAM option
+     - two fakeregfile_64x64
+   * - rotated points, eu_cfo_feed
+     - 32 x 37
+     - ``eu_fifo`` RAM option
+     - one fakeregfile_64x64
+   * - ZP tail buffer, eu_cfo_feed
+     - 64 x 36
+     - ``eu_ram_1r1w``
+     - one fakeregfile_64x64
+   * - Y and pilot beats, eu_cfo_wbuf
+     - 64 x 128
+     - ``eu_ram_1r1w``
+     - two fakeregfile_64x64
+   * - pilot strobes, eu_cfo_writer
+     - 24 x 16
+     - ``eu_fifo``, flops
+     -
+
+Separate Y and pilot FIFOs would take five macros under the 4 kbit floor, two for the Y beats and
+three for the 144-bit pilot beats. The read beats cannot join the shared buffer, because R beats
+take a write port in every cycle of a burst, and neither can the points, which are read in the
+cycles that the tail buffer is read. Holding the points in flops would need a FIFO of 27, which
+slowed the grid phase of cfo_zp by 3% (79,490 cycles against 77,177). The same loss at N = 8,192
+would take budget.py past its budget.
+
+Synthesized alone with ``DESIGN=eu_cfo NUM_CORES=1 bash syn/run_flow.sh synth`` and timed at WC
+with ideal clocks, the unit has 82,328 cells and 10,569 um² of logic, and six fakeregfile_64x64
+macros of 1,376 um² in all. The worst setup slack at 333 MHz is +522 ps, from ``abort_i`` to
+``done_valid_o`` (+1,901 ps between flops). The largest contributors are the CORDIC of eu_cfo_feed
+(21,165 cells), eu_cfo_spectrum (13,790 cells) and eu_cfo_writer (12,652 cells, with 2,728 in
+eu_cfo_wbuf).
 
 Abort and errors
 ^^^^^^^^^^^^^^^^
 
-When abort_i is seen the unit stops starting bursts, and an AR or AW already raised is held until it is taken. It takes every R beat and B response still owed and completes a burst whose AW was accepted. A transform already granted is completed with zero points, because the engine is shared and waits for N points, and every result still due is taken and dropped. done follows when nothing is left in flight, and the internal FIFOs are then cleared. An R or B error sets axi_error in the block's done, and the block runs to its end with whatever data it got.
+When abort_i is seen the unit stops starting bursts, and an AR or AW already raised is held until it is taken. It takes every R beat and B response still owed and completes a burst whose AW was accepted. A transform already granted is completed with zero points, because the engine is shared and waits for N points, and every result still due is taken and dropped. done follows when nothing is left in flight, and the internal FIFOs are then cleared. The clear also sets the start of the Y burst being packed back to bin 0, because an abort in the demodulation pass can leave a channel's last burst unfinished. An R or B error sets axi_error in the block's done, and the block runs to its end with whatever data it got.
 
 Measured figures
 ^^^^^^^^^^^^^^^^
@@ -2683,33 +2732,37 @@ the demodulation pass included. Transforms include the dead guesses.
    * - cfo_zp, seed 1
      - ZP, N = 256, Lg = 32, 8 channels, 32 candidates, step 128, 10 refinement points
      - 344
-     - 107,408 (grid 77,176, refinement 27,053)
+     - 107,391 (grid 77,177, refinement 27,035)
      - 192,896
    * - cfo_cp, seed 1
      - CP, N = 256, Lg = 48, 4 channels, 8 candidates, 9 refinement points, memory latency 4 to 80 cycles
      - 74
-     - 27,557 (grid 10,690, refinement 14,773)
+     - 27,690 (grid 10,691, refinement 14,913)
      - 96,448
    * - cfo_large, seed 1
      - ZP, N = 8,192, Lg = 1,500, 1 channel, 3 candidates, 3 refinement points
      - 8
-     - 158,322 (grid 61,191, refinement 64,700)
+     - 158,344 (grid 61,192, refinement 64,697)
      - 635,184
    * - budget.py
      - ZP, N = 8,192, Lg = 1,024, 8 channels, 32 candidates, step 128, 10 refinement points
      - 344
-     - 5,022,390 (grid 3,706,198, refinement 1,183,367)
+     - 5,022,408 (grid 3,706,199, refinement 1,183,369)
      - 5,081,472
    * - cfo_abort, seed 1, block 1
      - ZP, N = 256, Lg = 96, 4 channels, 8 candidates, 6 refinement points
      - 60
-     - 24,090 (grid 11,904, refinement 10,084)
+     - 24,090 (grid 11,905, refinement 10,075)
      - 96,448
+
+Against the separate Y and pilot FIFOs on the same seeds, the shared beat buffer leaves cfo_zp and
+cfo_cp unchanged and moves cfo_large by 5 cycles (158,339 before) and block 1 of cfo_abort by
+6 cycles (24,096 before).
 
 budget.py in dv/unit/cfo_common runs the N = 8,192 case outside CI
 (``python3 dv/unit/cfo_common/budget.py``, about three minutes). Its options ``--seed``,
 ``--cfo`` (subcarriers) and ``--snr`` (dB per channel) run the same mode on other data. The
-block takes 5,022,390 cycles,
+block takes 5,022,408 cycles (5,022,390 with separate Y and pilot FIFOs),
 98.8% of the budget, down from 5,414,488 (107%). Every guess was right, so the ten refinement
 points waited about 3,100 cycles each, and the demodulation pass waited about 17,500 cycles. The
 same case with ``--seed 2 --cfo -0.12`` and ``--seed 3 --cfo 0.45`` also took 344 transforms and

@@ -4,5 +4,6 @@ eu_cfo_search.sv
 eu_cfo_feed.sv
 eu_cfo_noise.sv
 eu_cfo_spectrum.sv
+eu_cfo_wbuf.sv
 eu_cfo_writer.sv
 eu_cfo.sv

@@ -40,6 +40,7 @@ module eu_cfo_writer #(
   localparam int unsigned PilotDepth = 24;
   localparam int unsigned DescDepth = 4;
   localparam int unsigned PDescDepth = 8;
+  localparam int unsigned HoldDepth = 2;
   localparam int unsigned MaxWrites = 4;
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -58,6 +59,12 @@ module eu_cfo_writer #(
     addr_t addr;
     data_t data;
   } info_t;
+
+  typedef struct packed {
+    beat_t  beat;
+    logic   burst_end;
+    burst_t burst;
+  } held_t;
 
   index_t points;
   assign points = index_t'(1) << mode_i.n_log2;
@@ -99,9 +106,12 @@ module eu_cfo_writer #(
       y_burst_start_q <= '0;
       y_base_q        <= '0;
     end else if (flush_i) begin
-      y_lane_q  <= '0;
-      y_beat_q  <= '0;
-      y_index_q <= '0;
+      // An abort can cut a channel short, so the next block's first burst must not start where
+      // the cut burst did.
+      y_lane_q        <= '0;
+      y_beat_q        <= '0;
+      y_index_q       <= '0;
+      y_burst_start_q <= '0;
     end else if (y_valid_i) begin
       y_base_q  <= y_base;
       y_lane_q  <= y_lane_q + 1'b1;
@@ -120,23 +130,6 @@ module eu_cfo_writer #(
       y_word_q <= y_word;
     end
   end
-
-  eu_fifo #(
-      .Width (DataWidth),
-      .Depth (YDepth),
-      .UseRam(1'b1)
-  ) u_y_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .push_i (y_beat_push),
-      .data_i (y_word),
-      .full_o (),
-      .pop_i  (y_pop),
-      .data_o (y_head),
-      .empty_o(y_empty),
-      .count_o(y_count)
-  );
 
   eu_fifo #(
       .Width($bits(burst_t)),
@@ -169,11 +162,17 @@ module eu_cfo_writer #(
   logic         p_beat_push;
   logic         p_burst_push;
   beat_t        p_beat;
-  logic   [4:0] p_count;
+  logic   [5:0] p_count;
   logic         p_empty;
   logic         p_pop;
   beat_t        p_head;
   logic   [3:0] p_desc_count;
+  held_t        p_held;
+  held_t        p_release;
+  logic         p_hold_empty;
+  logic         p_hold_full;
+  logic         p_hold_pop;
+  logic   [1:0] p_hold_count;
   logic         p_desc_empty;
   logic         p_desc_pop;
   burst_t       p_desc_head;
@@ -217,22 +216,76 @@ module eu_cfo_writer #(
     end
   end
 
+  // Pilot beats wait here while a spectrum beat takes the buffer's write port. A burst is
+  // described only once its last beat is in the buffer.
+  assign p_held.beat      = p_beat;
+  assign p_held.burst_end = p_burst_push;
+  assign p_held.burst     = p_burst;
+  assign p_hold_pop       = !p_hold_empty && !y_beat_push;
+
   eu_fifo #(
-      .Width ($bits(beat_t)),
-      .Depth (PilotDepth),
-      .UseRam(1'b1)
-  ) u_p_fifo (
+      .Width($bits(held_t)),
+      .Depth(HoldDepth)
+  ) u_p_hold (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(flush_i),
       .push_i (p_beat_push),
-      .data_i (p_beat),
+      .data_i (p_held),
+      .full_o (p_hold_full),
+      .pop_i  (p_hold_pop),
+      .data_o (p_release),
+      .empty_o(p_hold_empty),
+      .count_o(p_hold_count)
+  );
+
+  // BEAT BUFFER
+  // The spectrum and pilot beats share one RAM, and the strobes of the pilot beats stay in flops.
+  // The read port goes first to the queue whose burst is streaming or next in line.
+  logic [1:0][DataWidth-1:0] buf_head;
+  logic [1:0]                buf_empty;
+  logic [1:0][          5:0] buf_count;
+  logic                      buf_prio;
+  logic                      p_strb_empty;
+
+  eu_cfo_wbuf #(
+      .Width(DataWidth),
+      .Depth(YDepth)
+  ) u_wbuf (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i ({p_hold_pop, y_beat_push}),
+      .data_i (y_beat_push ? y_word : p_release.beat.data),
+      .pop_i  ({p_pop, y_pop}),
+      .prio_i (buf_prio),
+      .data_o (buf_head),
+      .empty_o(buf_empty),
+      .count_o(buf_count)
+  );
+
+  eu_fifo #(
+      .Width($bits(strb_t)),
+      .Depth(PilotDepth)
+  ) u_p_strb_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (p_hold_pop),
+      .data_i (p_release.beat.strb),
       .full_o (),
       .pop_i  (p_pop),
-      .data_o (p_head),
-      .empty_o(p_empty),
-      .count_o(p_count)
+      .data_o (p_head.strb),
+      .empty_o(p_strb_empty),
+      .count_o()
   );
+
+  assign y_head      = buf_head[0];
+  assign y_empty     = buf_empty[0];
+  assign y_count     = buf_count[0];
+  assign p_head.data = buf_head[1];
+  assign p_empty     = buf_empty[1];
+  assign p_count     = buf_count[1] + 6'(p_hold_count);
 
   eu_fifo #(
       .Width($bits(burst_t)),
@@ -241,8 +294,8 @@ module eu_cfo_writer #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(flush_i),
-      .push_i (p_burst_push),
-      .data_i (p_burst),
+      .push_i (p_hold_pop && p_release.burst_end),
+      .data_i (p_release.burst),
       .full_o (),
       .pop_i  (p_desc_pop),
       .data_o (p_desc_head),
@@ -253,7 +306,8 @@ module eu_cfo_writer #(
   // Up to two pilots are still on their way when room falls, and near a run
   // end each of them can close a beat and a burst.
   assign room_o = (32'(y_count) < YDepth - 2) && (32'(p_count) < PilotDepth - 2)
-                  && !y_desc_full && (32'(p_desc_count) < PDescDepth - 2);
+                  && !y_desc_full
+                  && (32'(p_desc_count) + 32'(p_hold_count) < PDescDepth - 2);
 
   // INFO WORDS
   info_t info_entry;
@@ -383,6 +437,16 @@ module eu_cfo_writer #(
   assign p_pop      = w_fire && (w_src_q == SrcPilot);
   assign info_pop   = w_fire && (w_src_q == SrcInfo);
 
+  always_comb begin
+    if (streaming_q) begin
+      buf_prio = (w_src_q == SrcPilot);
+    end else if (aw_pending_q) begin
+      buf_prio = (aw_src_q == SrcPilot);
+    end else begin
+      buf_prio = y_desc_empty && !p_desc_empty;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
@@ -392,8 +456,9 @@ module eu_cfo_writer #(
   end
 
   assign wr_error_o = wr_rsp_i.b_valid && (wr_rsp_i.b_resp != 2'b00);
-  assign quiet_o    = (outstanding_q == '0) && !aw_pending_q && !streaming_q;
-  assign idle_o     = quiet_o && y_desc_empty && p_desc_empty && info_empty && y_empty && p_empty;
+  assign quiet_o = (outstanding_q == '0) && !aw_pending_q && !streaming_q;
+  assign idle_o     = quiet_o && y_desc_empty && p_desc_empty && info_empty && (y_count == '0)
+                      && (p_count == '0);
 
   // ASSERTIONS
   a_y_beats_ready :
@@ -424,6 +489,14 @@ module eu_cfo_writer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(p_beat_push && 32'(p_count) >= PilotDepth))
   else $error("eu_cfo_writer: pilot FIFO overflow");
+
+  a_pilot_hold_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(p_beat_push && p_hold_full))
+  else $error("eu_cfo_writer: pilot beat held while the hold is full");
+
+  a_pilot_strobes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(!p_empty && p_strb_empty))
+  else $error("eu_cfo_writer: pilot strobes and beats out of step");
 
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
