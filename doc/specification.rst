@@ -578,8 +578,8 @@ Number formats
      - signed 24 bits
      - ``I = (x·cos + 2^16) >> 17``, ``Q = (x·(-sin) + 2^16) >> 17``
    * - CIC state
-     - 54 bits, modulo 2^54
-     - five integrators, five combs of delay 1
+     - 54 bits, modulo 2^54, low bits pruned
+     - five integrators, five combs of delay 1, pruning below
    * - FIR input ``u``
      - signed 18 bits
      - ``sat18(cic >> (cic_shift + 6))``, arithmetic shift
@@ -647,6 +647,42 @@ mixer output unchanged, any ``R`` from 1 to 64 is allowed, and the CIC gain ``R^
 split into two 27-bit halves with a registered carry, and the high half runs one cycle behind the
 low half.
 
+The low bits of every stage are pruned after Hogenauer. Each stage clears the low bits of its
+input before it adds, 5 bits at the first integrator and 6 at every later stage, and keeps and
+adds only the rest, so a pruned bit is never stored. For a stage j we take the most bits whose
+truncation noise, carried to the comb output, stays within its share of the output's own
+truncation noise (2^(cic_shift + 6))^2 / 12. The widths must serve every R from 2 to 64 with
+``cic_shift = round(5 log2 R)``, and R = 2 allows the fewest bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - R
+     - Bits allowed, integrators 1 to 5
+     - Bits allowed, combs 1 to 5
+   * - 2
+     - 5, 6, 6, 6, 5
+     - 5, 6, 7, 8, 8
+   * - 3
+     - 5, 7, 7, 8, 8
+     - 8, 9, 10, 11, 11
+   * - 8
+     - 6, 9, 11, 13, 14
+     - 15, 16, 17, 18, 18
+   * - 64
+     - 7, 13, 19, 23, 28
+     - 30, 31, 32, 33, 33
+
+A stage after one that pruned 6 bits adds no noise of its own, so the fifth integrator and the
+first comb may keep 6 although R = 2 allows them 5. At R = 1 the pruning noise would exceed the
+output's, so each stage then forwards its input unchanged and keeps it as its state. No stage prunes more than the 6 bits that the output shift
+removes at ``cic_shift`` = 0, so ``R = 1`` still passes the mixer output unchanged. The frame's
+ratio travels with it through the stages as a tag bit. Against the unpruned CIC the outputs of the
+``capture_ddc`` cases at R = 2, 3 and 24 differ by at most 1 LSB, 0.18 to 0.32 LSB rms, and the
+R = 1 cases are identical. The pruning removes 59 of the 540 state bits of a stream, and larger R
+would allow far more, but a width that varies with R would need a shifter between every two
+stages.
+
 Comb output ``u[j]`` belongs to frame ``(j+1)R - 1`` counted from the core reset, and output
 ``m`` is
 
@@ -702,6 +738,13 @@ The taps of both banks are one eu_ram_1r1w of 64 x 18 bits, word 32 b + k for ta
 is read in the same cycle as the history and is not cleared by a reset, so the host must load the
 taps of the selected bank before it enables capture. A tap written in the cycle it is read takes
 effect at the next read.
+
+Synthesized alone with ``DESIGN=eu_capture NUM_CORES=1 bash syn/run_flow.sh synth`` and timed at
+WC with ideal clocks, the capture unit has 117,214 cells and 15,083 um² of logic, with three
+fakeregfile_128x64 (history) and one fakeregfile_64x64 (taps), 1,055 um² in all. The worst setup
+slack at 333 MHz is +634 ps, from ``mode_i`` into the health window (+1,720 ps between flops).
+The ten CIC stages take 54,494 cells, against 64,712 before the pruning, and the rest of eu_ddc
+43,397 cells.
 
 Channel health
 ^^^^^^^^^^^^^^
@@ -818,8 +861,8 @@ Measured results
    * - Figure
      - Result
      - Test
-   * - DDC output against the bit-exact NumPy model, ``R = 1, 2, 24``
-     - every frame identical, eight cases on two seeds
+   * - DDC output against the bit-exact NumPy model with the pruned CIC, ``R = 1, 2, 3, 24``
+     - every frame identical, eleven cases on two seeds
      - ``capture_ddc``
    * - ``nco_word`` and ``cic_ratio`` changed between two frames, output saturating
      - every frame identical to the model

@@ -29,6 +29,8 @@ module eu_ddc
   localparam int unsigned CicWidth = 54;  // 24 + 5 * 6
   localparam int unsigned HalfWidth = CicWidth / 2;
   localparam int unsigned CicOrder = 5;
+  localparam int unsigned CicDropFirst = 5;  // pruned low bits of the first integrator
+  localparam int unsigned CicDrop = 6;  // and of every later stage
   localparam int unsigned FirWidth = 18;  // FIR input
   localparam int unsigned TapWidth = 18;
   localparam int unsigned Taps = Cfg.DdcFirTaps;
@@ -40,7 +42,7 @@ module eu_ddc
   localparam int unsigned FirShift = 6;  // FIR input is the 24-bit scale over 64
   localparam int unsigned OutShift = 19;  // taps 1.17 and FIR input scale over 4
   localparam int unsigned NcoLatency = 3;
-  localparam int unsigned TagWidth = StreamBits + 2;
+  localparam int unsigned TagWidth = StreamBits + 3;
   localparam int unsigned CountWidth = 48;  // frames since the core reset, years at 384 kHz
   localparam int unsigned SlotWidth = 8;  // frame count modulo 2R, R up to 64
   localparam logic [15:0] TwoPi = 16'd51472;  // 2 pi in 3.13
@@ -56,6 +58,7 @@ module eu_ddc
   // Tag bits carried beside each stream through the CIC.
   localparam int unsigned TagComb = StreamBits;  // frame feeds the combs
   localparam int unsigned TagFir = StreamBits + 1;  // comb output starts an FIR output
+  localparam int unsigned TagPass = StreamBits + 2;  // R = 1, every stage forwards its input
 
   // OSCILLATOR
   logic        [31:0] phase_q;
@@ -125,6 +128,7 @@ module eu_ddc
   coef_t                          mixer_minus_sin_q;
   logic                           comb_frame_q;
   logic                           fir_frame_q;
+  logic                           pass_frame_q;
   logic                           comb_frame;
   logic                           fir_frame;
   logic                           fir_wait_q;
@@ -210,6 +214,7 @@ module eu_ddc
       nco_age_q    <= '0;
       comb_frame_q <= 1'b0;
       fir_frame_q  <= 1'b0;
+      pass_frame_q <= 1'b0;
       fir_wait_q   <= 1'b0;
     end else begin
       if (nco_age_q != 2'(NcoLatency)) begin
@@ -234,6 +239,7 @@ module eu_ddc
             nco_age_q    <= '0;
             comb_frame_q <= comb_frame;
             fir_frame_q  <= fir_frame;
+            pass_frame_q <= (slot_ratio_q == 7'd1);
             if (fir_frame) begin
               fir_wait_q <= 1'b1;
             end
@@ -288,7 +294,7 @@ module eu_ddc
   end
 
   always_ff @(posedge clk_i) begin
-    mixer_tag_q    <= {fir_frame_q, comb_frame_q, issue_q};
+    mixer_tag_q    <= {pass_frame_q, fir_frame_q, comb_frame_q, issue_q};
     mixer_sample_q <= frame_q.sample[issue_q[StreamBits-1:1]];
     mixer_coef_q   <= issue_q[0] ? mixer_minus_sin_q : mixer_cos_q;
     product_tag_q  <= mixer_tag_q;
@@ -311,16 +317,22 @@ module eu_ddc
   assign stage_high[0]  = {HalfWidth{cic_sign_q}};
   assign comb_valid     = stage_valid[CicOrder] && stage_tag[CicOrder][TagComb];
 
+  // The low bits are pruned after Hogenauer for every R from 2 to 64 with the host's cic_shift of
+  // round(5 log2 R), each stage's truncation noise at most the output's. At R = 1 every stage
+  // forwards its input, and no stage drops more than the six bits that the output shift discards
+  // anyway, so R = 1 stays exact.
   for (genvar stage = 0; stage < 2 * CicOrder; stage++) begin : g_cic
     eu_cic_stage #(
         .Streams  (Streams),
         .TagWidth (TagWidth),
         .HalfWidth(HalfWidth),
+        .Drop     ((stage == 0) ? CicDropFirst : CicDrop),
         .Comb     (stage >= CicOrder)
     ) u_stage (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i((stage == CicOrder) ? comb_valid : stage_valid[stage]),
+        .pass_i (stage_tag[stage][TagPass]),
         .tag_i  (stage_tag[stage]),
         .low_i  (stage_low[stage]),
         .high_i (stage_high[stage]),

@@ -9,3 +9,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/capture/*" -match "*signal are not used:
 
 // The DDC takes only the remainder of its realignment divider.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/capture/eu_ddc.sv"
+
+// A pruned CIC stage ignores the low bits of its input, which the stage before drives as zero.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/capture/eu_cic_stage.sv" -match "*'low_i'*"

@@ -8,6 +8,8 @@ TWO_PI = 51472                 # 2 pi in 3.13
 AMPLITUDE = 131056
 QUARTER = [round(AMPLITUDE * math.sin(math.pi / 2 * k / 256)) for k in range(257)]
 MASK = (1 << CIC_WIDTH) - 1
+# Low bits pruned at the input of each CIC stage, integrators first.
+CIC_DROP = [5] + [6] * (2 * CIC_ORDER - 1)
 
 
 def oscillator(phase):
@@ -64,15 +66,22 @@ def ddc(frames, nco_word, ratio, shift, taps, change_at=0, new_word=0, new_ratio
             x = frame[stream >> 1]
             coef = -sin if stream & 1 else cos
             value = (x * coef + (1 << 16)) >> 17
+            # At R = 1 every stage forwards its input and keeps it as its state.
+            bypass = ratio == 1
+            value &= MASK
             for stage in range(CIC_ORDER):
-                integ[stream][stage] = (integ[stream][stage] + value) & MASK
-                value = integ[stream][stage]
+                value &= ~((1 << CIC_DROP[stage]) - 1)
+                if not bypass:
+                    value = (integ[stream][stage] + value) & MASK
+                integ[stream][stage] = value
             if not comb_frame:
                 continue
             for stage in range(CIC_ORDER):
+                value &= ~((1 << CIC_DROP[CIC_ORDER + stage]) - 1)
                 old = delay[stream][stage]
                 delay[stream][stage] = value
-                value = (value - old) & MASK
+                if not bypass:
+                    value = (value - old) & MASK
             sample = saturate(signed(value, CIC_WIDTH) >> (shift + FIR_SHIFT), 18)
             history[stream].append(sample)
         if not comb_frame:
