@@ -1665,8 +1665,11 @@ Every channel of frame f is multiplied by exp(-j 2 pi phi_f) before it enters th
 
 computed as the low 32 bits of the product of ``cd_step_in`` and the low 32 bits of f - i0. The
 ramp depends only on the absolute frame index, so it is continuous across blocks and identical on
-every channel. A 16-bit CORDIC rotates each sample. The rotated value is rounded to 16 bits and
-saturates, so a sample whose magnitude exceeds 32,767 is clipped.
+every channel. The fetch unit forms the product for the first frame of a block two bits a cycle in
+the 16 cycles after the start, and the first read waits for it. Each later frame adds
+``cd_step_in`` to the phase of the frame before, which gives the same low 32 bits. A 16-bit
+CORDIC rotates each sample. The rotated value is rounded to 16 bits and saturates, so a sample
+whose magnitude exceeds 32,767 is clipped.
 
 The four channels of a ring beat are rotated by the same phase, so ``eu_rs_rotator`` runs one
 angle path and four x and y paths that take its micro-rotation directions. Each lane gives
@@ -1751,8 +1754,8 @@ The filter spends 2 T cycles per output: lane l takes channel l on even cycles a
 odd cycles, and the prototype port reads h[ph][k] and h[ph + 1][k] on the two cycles of tap k. An
 output starts when every frame it needs is in the window and the buffer has room for it, and
 outputs follow each other without a gap for T >= 2 (one idle cycle per output at T = 1). The fixed
-cost of a block is the setup, the first reads and the CORDIC latency at the start, and the last
-group's writes and B responses at the end.
+cost of a block is the setup, the first frame's phase product, the first reads and the CORDIC
+latency at the start, and the last group's writes and B responses at the end.
 
 Each output consumes OSR (1 + a) frames of eight samples, so the filter needs 8 OSR (1 + a) / (2 T)
 rotations per cycle. That is 0.25 at OSR 4 with T = 64, the mode of the architecture's budget
@@ -1820,8 +1823,8 @@ Storage
      - ``eu_fifo``, flops
 
 Synthesized alone with ``DESIGN=eu_resampler NUM_CORES=1 bash syn/run_flow.sh synth`` and timed at
-WC with ideal clocks, the unit has 143,742 cells and 17,681 um² of logic, and the worst setup slack
-at 333 MHz is +411 ps, from ``abort_i`` to ``span_ready_o`` (+1,486 ps between flops).
+WC with ideal clocks, the unit has 131,937 cells and 16,275 um² of logic, and the worst setup slack
+at 333 MHz is +411 ps, from ``abort_i`` to ``span_ready_o`` (+1,580 ps between flops).
 
 .. list-table::
    :header-rows: 1
@@ -1837,9 +1840,10 @@ at 333 MHz is +411 ps, from ``abort_i`` to ``span_ready_o`` (+1,486 ps between f
      - input window and burst buffer, four each, and phase 64 of both banks
 
 The macros take 9,184 um². The largest contributors of logic are the four-lane rotator of the
-fetch unit (62,555 cells, against 73,182 for four eu_cordic instances), eu_rs_core (32,234 cells)
-and the two eu_umul multipliers of the span and the rotation phase (17,699 cells). The prototype
-banks with their write merge take 1,196 cells.
+fetch unit (61,404 cells, against 73,182 for four eu_cordic instances), eu_rs_core (31,973 cells)
+and eu_rs_store (13,869 cells). The span multiplier takes 5,867 cells, and the serial product of
+the rotation phase leaves the rest of the fetch unit at 4,658 cells, where the 32 x 32 eu_umul it
+replaces took 11,832. The prototype banks with their write merge take 1,196 cells.
 
 Host prototype design
 ^^^^^^^^^^^^^^^^^^^^^
@@ -1920,7 +1924,8 @@ latency of 2 to 24 cycles and backpressure unless noted.
      - no read beyond it, 0.97 LSB largest
      - ``rs_ring``
    * - abort 5, 3,000 and 8,500 cycles into a block, memory latency up to 80 cycles
-     - done 4, 59 and 94 cycles after the abort with nothing outstanding, next job correct
+     - done 4, 10 and 62 cycles after the abort with nothing outstanding, next job correct (4, 59
+       and 59 before the first frame's phase product moved the block by 16 cycles)
      - ``rs_abort``
    * - SLVERR on eight ring frames of block 1, DECERR on the scratch writes of block 2
      - ``axi_error`` set for those two blocks only, blocks 0 and 3 within 1.00 LSB, accumulator
@@ -1941,7 +1946,8 @@ latency of 2 to 24 cycles and backpressure unless noted.
        tables (56,272 and 56,330 reads)
      - ``rs_proto_tables``
    * - cycles per block, N = 256, Lg = 32, OSR 4, fast memory
-     - 37,167 at T = 64 (budget 36,864 plus 303), 4,792 at T = 8 (4,608 plus 184)
+     - 37,179 at T = 64 (budget 36,864 plus 315), 4,810 at T = 8 (4,608 plus 202), 12 and
+       18 more than with a multiplier for the phase of every frame
      - ``rs_cycles``
    * - N = 8,192, Lg = 1,000, OSR 2, T = 16, one block
      - 294,437 cycles (budget 294,144 plus 293), 1.15 LSB largest

@@ -36,7 +36,7 @@ module eu_rs_fetch
   localparam int unsigned WinFrames = 1 << WinLog2;
   localparam int unsigned FramesPerBurst = 8;
   localparam int unsigned OutstandingWidth = $clog2(Cfg.MemOutstanding + 1);
-  localparam int unsigned MulDelay = 3;
+  localparam int unsigned DigitSteps = 16;  // two multiplier bits a cycle
   localparam int unsigned Lanes = 4;
 
   typedef logic [RelWidth:0] rel_t;
@@ -67,6 +67,7 @@ module eu_rs_fetch
   logic         [                19:0] slot_mask;
   logic         [                19:0] slot;
   rel_t                                window_limit;
+  logic                                mul_busy_q;  // first frame's phase product under way
 
   assign ar_fire      = ar_valid_q && rd_rsp_i.ar_ready;
   assign r_fire       = rd_rsp_i.r_valid;
@@ -121,7 +122,8 @@ module eu_rs_fetch
           if (stop_i) begin
             state_q <= FetchIdle;
           end else if (plan_end_abs_q <= commit_ptr_i && plan_end_rel_q <= window_limit
-                       && outstanding_q < OutstandingWidth'(Cfg.MemOutstanding)) begin
+                       && outstanding_q < OutstandingWidth'(Cfg.MemOutstanding) && !mul_busy_q)
+              begin
             ar_valid_q <= 1'b1;
             state_q    <= FetchIssue;
           end
@@ -174,27 +176,81 @@ module eu_rs_fetch
 
   assign idle_o = (state_q == FetchIdle) && (outstanding_q == '0) && (in_flight_q == '0);
 
+  // ROTATION PHASE
+  // The phase of frame i is -cd_step (i - i0) modulo one cycle, taken from the frame index so
+  // that every block and channel sees the same ramp. The product for the block's first frame is
+  // formed two bits a cycle after the start, which holds back the first read by 16 cycles, and
+  // each later frame adds one step.
+  logic [31:0] mul_a_q;
+  logic [31:0] mul_triple_q;
+  logic [31:0] mul_b_q;
+  logic [31:0] mul_acc_q;
+  logic [ 3:0] mul_step_q;
+  logic [31:0] mul_addend;
+
+  always_comb begin
+    case (mul_b_q[1:0])
+      2'd0: mul_addend = '0;
+      2'd1: mul_addend = mul_a_q;
+      2'd2: mul_addend = mul_a_q << 1;
+      default: mul_addend = mul_triple_q;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_busy_q <= 1'b0;
+      mul_step_q <= '0;
+    end else if (start_i) begin
+      mul_busy_q <= 1'b1;
+      mul_step_q <= '0;
+    end else if (mul_busy_q) begin
+      mul_step_q <= mul_step_q + 1'b1;
+      if (32'(mul_step_q) == DigitSteps - 1) begin
+        mul_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      mul_a_q      <= phase_base_i;
+      mul_triple_q <= phase_base_i + (phase_base_i << 1);
+      mul_b_q      <= cd_step_i;
+      mul_acc_q    <= '0;
+    end else if (mul_busy_q) begin
+      mul_a_q      <= mul_a_q << 2;
+      mul_triple_q <= mul_triple_q << 2;
+      mul_b_q      <= mul_b_q >> 2;
+      mul_acc_q    <= mul_acc_q + mul_addend;
+    end
+  end
+
   // RETURNED BEATS
   // Beats come back in frame order, low half first, so a counter names each one.
   rel_t        rx_rel_q;
   logic        rx_half_q;
-  logic [31:0] rx_offset_q;
+  logic [31:0] rx_phase_q;  // cd_step (i - i0) of the frame
   logic        error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rx_rel_q    <= '0;
-      rx_half_q   <= 1'b0;
-      rx_offset_q <= '0;
+      rx_rel_q   <= '0;
+      rx_half_q  <= 1'b0;
+      rx_phase_q <= '0;
     end else if (start_i) begin
-      rx_rel_q    <= '0;
-      rx_half_q   <= 1'b0;
-      rx_offset_q <= phase_base_i;
-    end else if (r_fire) begin
-      rx_half_q <= !rx_half_q;
-      if (rx_half_q) begin
-        rx_rel_q    <= rx_rel_q + 1'b1;
-        rx_offset_q <= rx_offset_q + 32'd1;
+      rx_rel_q  <= '0;
+      rx_half_q <= 1'b0;
+    end else begin
+      if (mul_busy_q) begin
+        rx_phase_q <= mul_acc_q + mul_addend;
+      end
+      if (r_fire) begin
+        rx_half_q <= !rx_half_q;
+        if (rx_half_q) begin
+          rx_rel_q   <= rx_rel_q + 1'b1;
+          rx_phase_q <= rx_phase_q + cd_step_i;
+        end
       end
     end
   end
@@ -213,45 +269,24 @@ module eu_rs_fetch
 
   assign error_o = error_q;
 
-  // ROTATION PHASE
-  // The phase is -cd_step (i - i0) modulo one cycle, taken from the frame index so
-  // that every block and channel sees the same ramp.
-  logic  [        63:0] phase_product;
-  logic  [        31:0] rotate_phase_q;
-  logic  [MulDelay-1:0] beat_valid_q;
-  tag_t                 beat_tag_q     [MulDelay];
-  data_t                beat_data_q    [MulDelay];
-
-  eu_umul #(
-      .AWidth    (32),
-      .BWidth    (32),
-      .ChunkWidth(16)
-  ) u_phase_mul (
-      .clk_i    (clk_i),
-      .a_i      (rx_offset_q),
-      .b_i      (cd_step_i),
-      .product_o(phase_product)
-  );
-
-  always_ff @(posedge clk_i) begin
-    rotate_phase_q <= 32'd0 - phase_product[31:0];
-  end
+  // BEAT REGISTER
+  logic  [31:0] rotate_phase_q;
+  logic         beat_valid_q;
+  tag_t         beat_tag_q;
+  data_t        beat_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_valid_q <= '0;
+      beat_valid_q <= 1'b0;
     end else begin
-      beat_valid_q <= {beat_valid_q[MulDelay-2:0], r_fire};
+      beat_valid_q <= r_fire;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    beat_tag_q[0]  <= {rx_rel_q[WinLog2-1:0], rx_half_q};
-    beat_data_q[0] <= rd_rsp_i.r_data;
-    for (int stage = 1; stage < MulDelay; stage++) begin
-      beat_tag_q[stage]  <= beat_tag_q[stage-1];
-      beat_data_q[stage] <= beat_data_q[stage-1];
-    end
+    beat_tag_q     <= {rx_rel_q[WinLog2-1:0], rx_half_q};
+    beat_data_q    <= rd_rsp_i.r_data;
+    rotate_phase_q <= 32'd0 - rx_phase_q;
   end
 
   // CORDIC LANES
@@ -264,8 +299,8 @@ module eu_rs_fetch
   logic signed [Lanes-1:0][SampleWidth-1:0] rotated_y;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    assign lane_x[lane] = beat_data_q[MulDelay-1][32*lane+:16];
-    assign lane_y[lane] = beat_data_q[MulDelay-1][32*lane+16+:16];
+    assign lane_x[lane] = beat_data_q[32*lane+:16];
+    assign lane_y[lane] = beat_data_q[32*lane+16+:16];
   end
 
   eu_rs_rotator #(
@@ -275,11 +310,11 @@ module eu_rs_fetch
   ) u_rotator (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(beat_valid_q[MulDelay-1]),
+      .valid_i(beat_valid_q),
       .x_i    (lane_x),
       .y_i    (lane_y),
       .phase_i(rotate_phase_q),
-      .tag_i  (beat_tag_q[MulDelay-1]),
+      .tag_i  (beat_tag_q),
       .valid_o(rotated_valid),
       .x_o    (rotated_x),
       .y_o    (rotated_y),
@@ -320,6 +355,9 @@ module eu_rs_fetch
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !r_fire || outstanding_q != '0)
   else $error("%m: read beat with no burst outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(r_fire && mul_busy_q))
+  else $error("%m: read beat before the first frame's phase is known");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i || idle_o)
   else $error("%m: command accepted with reads outstanding");
