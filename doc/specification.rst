@@ -578,8 +578,8 @@ Number formats
      - signed 24 bits
      - ``I = (x·cos + 2^16) >> 17``, ``Q = (x·(-sin) + 2^16) >> 17``
    * - CIC state
-     - 54 bits, modulo 2^54
-     - five integrators, five combs of delay 1
+     - 54 bits, modulo 2^54, low bits pruned
+     - five integrators, five combs of delay 1, pruning below
    * - FIR input ``u``
      - signed 18 bits
      - ``sat18(cic >> (cic_shift + 6))``, arithmetic shift
@@ -647,6 +647,42 @@ mixer output unchanged, any ``R`` from 1 to 64 is allowed, and the CIC gain ``R^
 split into two 27-bit halves with a registered carry, and the high half runs one cycle behind the
 low half.
 
+The low bits of every stage are pruned after Hogenauer. Each stage clears the low bits of its
+input before it adds, 5 bits at the first integrator and 6 at every later stage, and keeps and
+adds only the rest, so a pruned bit is never stored. For a stage j we take the most bits whose
+truncation noise, carried to the comb output, stays within its share of the output's own
+truncation noise (2^(cic_shift + 6))^2 / 12. The widths must serve every R from 2 to 64 with
+``cic_shift = round(5 log2 R)``, and R = 2 allows the fewest bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - R
+     - Bits allowed, integrators 1 to 5
+     - Bits allowed, combs 1 to 5
+   * - 2
+     - 5, 6, 6, 6, 5
+     - 5, 6, 7, 8, 8
+   * - 3
+     - 5, 7, 7, 8, 8
+     - 8, 9, 10, 11, 11
+   * - 8
+     - 6, 9, 11, 13, 14
+     - 15, 16, 17, 18, 18
+   * - 64
+     - 7, 13, 19, 23, 28
+     - 30, 31, 32, 33, 33
+
+A stage after one that pruned 6 bits adds no noise of its own, so the fifth integrator and the
+first comb may keep 6 although R = 2 allows them 5. At R = 1 the pruning noise would exceed the
+output's, so each stage then forwards its input unchanged and keeps it as its state. No stage prunes more than the 6 bits that the output shift
+removes at ``cic_shift`` = 0, so ``R = 1`` still passes the mixer output unchanged. The frame's
+ratio travels with it through the stages as a tag bit. Against the unpruned CIC the outputs of the
+``capture_ddc`` cases at R = 2, 3 and 24 differ by at most 1 LSB, 0.18 to 0.32 LSB rms, and the
+R = 1 cases are identical. The pruning removes 59 of the 540 state bits of a stream, and larger R
+would allow far more, but a width that varies with R would need a shifter between every two
+stages.
+
 Comb output ``u[j]`` belongs to frame ``(j+1)R - 1`` counted from the core reset, and output
 ``m`` is
 
@@ -702,6 +738,13 @@ The taps of both banks are one eu_ram_1r1w of 64 x 18 bits, word 32 b + k for ta
 is read in the same cycle as the history and is not cleared by a reset, so the host must load the
 taps of the selected bank before it enables capture. A tap written in the cycle it is read takes
 effect at the next read.
+
+Synthesized alone with ``DESIGN=eu_capture NUM_CORES=1 bash syn/run_flow.sh synth`` and timed at
+WC with ideal clocks, the capture unit has 117,214 cells and 15,083 um² of logic, with three
+fakeregfile_128x64 (history) and one fakeregfile_64x64 (taps), 1,055 um² in all. The worst setup
+slack at 333 MHz is +634 ps, from ``mode_i`` into the health window (+1,720 ps between flops).
+The ten CIC stages take 54,494 cells, against 64,712 before the pruning, and the rest of eu_ddc
+43,397 cells.
 
 Channel health
 ^^^^^^^^^^^^^^
@@ -818,8 +861,8 @@ Measured results
    * - Figure
      - Result
      - Test
-   * - DDC output against the bit-exact NumPy model, ``R = 1, 2, 24``
-     - every frame identical, eight cases on two seeds
+   * - DDC output against the bit-exact NumPy model with the pruned CIC, ``R = 1, 2, 3, 24``
+     - every frame identical, eleven cases on two seeds
      - ``capture_ddc``
    * - ``nco_word`` and ``cic_ratio`` changed between two frames, output saturating
      - every frame identical to the model
@@ -1643,9 +1686,9 @@ channel at rate B. For every block command it reads the frames of the window fro
 rotates each frame by the carrier Doppler ramp, keeps the rotated frames in an on-chip window of
 128 frames, and runs a polyphase filter whose coefficients are interpolated between 64 phases.
 The outputs go to the resampled-block array of the command's scratch slot. Three sub-units do
-the work: the fetch unit (``eu_rs_fetch``) with the ring reads and four CORDIC lanes, the filter
-(``eu_rs_core``) with the prototype banks and four complex MAC lanes, and the store unit
-(``eu_rs_store``) with the burst buffer and the scratch writes.
+the work: the fetch unit (``eu_rs_fetch``) with the ring reads and a four-lane CORDIC
+(``eu_rs_rotator``), the filter (``eu_rs_core``) with the prototype banks and four complex MAC
+lanes, and the store unit (``eu_rs_store``) with the burst buffer and the scratch writes.
 
 Ports
 ^^^^^
@@ -1737,8 +1780,16 @@ Every channel of frame f is multiplied by exp(-j 2 pi phi_f) before it enters th
 
 computed as the low 32 bits of the product of ``cd_step_in`` and the low 32 bits of f - i0. The
 ramp depends only on the absolute frame index, so it is continuous across blocks and identical on
-every channel. A 16-bit CORDIC rotates each sample. The rotated value is rounded to 16 bits and
-saturates, so a sample whose magnitude exceeds 32,767 is clipped.
+every channel. The fetch unit forms the product for the first frame of a block two bits a cycle in
+the 16 cycles after the start, and the first read waits for it. Each later frame adds
+``cd_step_in`` to the phase of the frame before, which gives the same low 32 bits. A 16-bit
+CORDIC rotates each sample. The rotated value is rounded to 16 bits and saturates, so a sample
+whose magnitude exceeds 32,767 is clipped.
+
+The four channels of a ring beat are rotated by the same phase, so ``eu_rs_rotator`` runs one
+angle path and four x and y paths that take its micro-rotation directions. Each lane gives
+exactly the result of an ``eu_cordic`` of the same width, and only the angle registers, the
+quadrant logic and the tag pipeline are shared.
 
 Prototype and tap alignment
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1762,12 +1813,16 @@ output, which is g at its own offset: a symmetric g gives a zero-phase filter, a
 centre tap lands exactly on frame i. ``c_k`` is rounded to Q1.17 once per output and shared by all
 eight channels.
 
-Each bank is one one-port RAM of 2,080 words, and a word holds taps 2j and 2j + 1 of one phase, so
-entry 64 ph + k sits in word floor((64 ph + k) / 2), in the low half for even k. ``mode.rs_bank``
-of the job selects the bank that is read, and the tap's half of the word is selected after the
-read.
+Phases 0 to 63 of each bank fill one one-port RAM of 2,048 words, and a word holds taps 2j and
+2j + 1 of one phase, so entry 64 ph + k sits in word floor((64 ph + k) / 2), in the low half for
+even k. The closing phase of both banks is kept apart in a register file of 128 words of 18 bits,
+tap k of bank b in word 64 b + k, because 2,080 words would need a second 2,048-word macro per
+bank for 32 words. ``mode.rs_bank`` of the job selects the bank that is read, entries from 4,096
+on are read from the side array, and the tap's half of a bank word is selected after the read.
 
-A host table write fills half a word, so it is merged into the bank by read-modify-write in
+A side array word holds one whole tap, so a host write into phase 64 goes straight to its write
+port, and the job's reads of the other bank use the read port in the same cycle. A host table
+write into phases 0 to 63 fills half a word, so it is merged into the bank by read-modify-write in
 ``eu_tbl_merge``. The merge keeps a copy of the word it last wrote, so a write into the other half
 of that word goes to the RAM at once. A write into any other word reads that word and writes the
 merged word in the next cycle. A write into yet another word that arrives in that next cycle is held
@@ -1814,8 +1869,16 @@ The filter spends 2 T cycles per output: lane l takes channel l on even cycles a
 odd cycles, and the prototype port reads h[ph][k] and h[ph + 1][k] on the two cycles of tap k. An
 output starts when every frame it needs is in the window and the buffer has room for it, and
 outputs follow each other without a gap for T >= 2 (one idle cycle per output at T = 1). The fixed
-cost of a block is the setup, the first reads and the CORDIC latency at the start, and the last
-group's writes and B responses at the end.
+cost of a block is the setup, the first frame's phase product, the first reads and the CORDIC
+latency at the start, and the last group's writes and B responses at the end.
+
+Each output consumes OSR (1 + a) frames of eight samples, so the filter needs 8 OSR (1 + a) / (2 T)
+rotations per cycle. That is 0.25 at OSR 4 with T = 64, the mode of the architecture's budget
+table, but 2.02 at OSR 4, T = 8 and a = +1%, which ``rs_cycles`` checks. The ring port also
+delivers a whole beat of four samples in every cycle of a burst, and ``r_ready`` must stay high.
+Two rotators would therefore need a buffer of at least one raw burst (16 beats, 2 kbit, two
+register-file macros) in front of them, so the four data lanes are kept and only their angle path
+is shared.
 
 Refinement spans
 ^^^^^^^^^^^^^^^^
@@ -1858,9 +1921,12 @@ Storage
    * - Array
      - Shape
      - Wrapper
-   * - prototype, one per bank, two taps per word
-     - 2,080 x 36
+   * - prototype phases 0 to 63, one per bank, two taps per word
+     - 2,048 x 36
      - ``eu_ram_sp``
+   * - prototype phase 64 of both banks, one tap per word
+     - 128 x 18
+     - ``eu_ram_1r1w``
    * - input window, 128 frames of two beats
      - 256 x 128
      - ``eu_ram_1r1w``
@@ -1872,8 +1938,8 @@ Storage
      - ``eu_fifo``, flops
 
 Synthesized alone with ``DESIGN=eu_resampler NUM_CORES=1 bash syn/run_flow.sh synth`` and timed at
-WC with ideal clocks, the unit has 153,405 cells and 19,289 um² of logic, and the worst setup slack
-at 333 MHz is +411 ps, from ``abort_i`` to ``span_ready_o`` (+1,534 ps between flops).
+WC with ideal clocks, the unit has 131,937 cells and 16,275 um² of logic, and the worst setup slack
+at 333 MHz is +411 ps, from ``abort_i`` to ``span_ready_o`` (+1,580 ps between flops).
 
 .. list-table::
    :header-rows: 1
@@ -1882,15 +1948,17 @@ at 333 MHz is +411 ps, from ``abort_i`` to ``span_ready_o`` (+1,534 ps between f
      - Count
      - Use
    * - fakeram7_2048x39
-     - 4
-     - prototype, two per bank, the second holding words 2,048 to 2,079
+     - 2
+     - prototype phases 0 to 63, one per bank
    * - fakeregfile_128x64
-     - 8
-     - input window and burst buffer, four each
+     - 9
+     - input window and burst buffer, four each, and phase 64 of both banks
 
-The macros take 15,617 um². The largest contributors of logic are the four CORDIC lanes of the
-fetch unit (72,065 cells), eu_rs_core (32,361 cells) and the two eu_umul multipliers of the span
-and the rotation phase (17,626 cells). The merge of the prototype writes takes 1,323 cells.
+The macros take 9,184 um². The largest contributors of logic are the four-lane rotator of the
+fetch unit (61,404 cells, against 73,182 for four eu_cordic instances), eu_rs_core (31,973 cells)
+and eu_rs_store (13,869 cells). The span multiplier takes 5,867 cells, and the serial product of
+the rotation phase leaves the rest of the fetch unit at 4,658 cells, where the 32 x 32 eu_umul it
+replaces took 11,832. The prototype banks with their write merge take 1,196 cells.
 
 Host prototype design
 ^^^^^^^^^^^^^^^^^^^^^
@@ -1971,7 +2039,8 @@ latency of 2 to 24 cycles and backpressure unless noted.
      - no read beyond it, 0.97 LSB largest
      - ``rs_ring``
    * - abort 5, 3,000 and 8,500 cycles into a block, memory latency up to 80 cycles
-     - done 4, 59 and 94 cycles after the abort with nothing outstanding, next job correct
+     - done 4, 10 and 62 cycles after the abort with nothing outstanding, next job correct (4, 59
+       and 59 before the first frame's phase product moved the block by 16 cycles)
      - ``rs_abort``
    * - SLVERR on eight ring frames of block 1, DECERR on the scratch writes of block 2
      - ``axi_error`` set for those two blocks only, blocks 0 and 3 within 1.00 LSB, accumulator
@@ -1992,7 +2061,8 @@ latency of 2 to 24 cycles and backpressure unless noted.
        tables (56,272 and 56,330 reads)
      - ``rs_proto_tables``
    * - cycles per block, N = 256, Lg = 32, OSR 4, fast memory
-     - 37,161 at T = 64 (budget 36,864 plus 297), 4,795 at T = 8 (4,608 plus 187)
+     - 37,179 at T = 64 (budget 36,864 plus 315), 4,810 at T = 8 (4,608 plus 202), 12 and
+       18 more than with a multiplier for the phase of every frame
      - ``rs_cycles``
    * - N = 8,192, Lg = 1,000, OSR 2, T = 16, one block
      - 294,437 cycles (budget 294,144 plus 293), 1.15 LSB largest
@@ -2609,7 +2679,7 @@ Residual CFO and demodulation
 
 eu_cfo takes one block command at a time. For every active channel of the block it rotates the resampled window by a set of candidate offsets, transforms each on port A of eu_fft and measures the energy left in the null bins. The candidate with the least energy summed over the channels is refined, and a last pass with the chosen offset writes the spectrum Y, the pilot array and the info word of each channel to scratch. Nothing reaches the combiner or OMP before the block's done.
 
-The unit has seven parts.
+The unit has eight parts.
 
 .. list-table::
    :header-rows: 1
@@ -2630,6 +2700,8 @@ The unit has seven parts.
      - null energy per channel and per candidate in floating point, noise estimate, info words
    * - eu_cfo_writer
      - packs Y, pilots and info words into bursts on the write port
+   * - eu_cfo_wbuf
+     - the writer's Y and pilot beat queues in one register file
 
 Ports
 ^^^^^
@@ -2796,14 +2868,61 @@ Every evaluation reads N + Lg samples in ZP mode, rounded up to whole beats, and
 
 Each read burst is formed in registers in the cycle after the reader reaches its chunk, so AR and its credit check start from flops, and bursts leave at most every other cycle. A burst of 16 beats takes 64 cycles to unpack, so the gap never limits the reader.
 
-Four FIFOs are large enough for a register-file macro and are placed in RAM through eu_fifo's RAM option: the read beats (32 x 128 bits) and the rotated points (32 x 37 bits) in eu_cfo_feed, and the Y beats (32 x 128 bits) and pilot beats (24 x 144 bits) in eu_cfo_writer. The others hold at most 8 entries and stay in flops. The 64-entry ZP tail buffer (64 x 36 bits) is an eu_ram_1r1w. Its read returns one cycle after the head sample leaves the CORDIC, so the rotated sample waits in one register before the fold, and a point reaches the point FIFO one cycle later than it would from a buffer in flops. The in-flight counts that limit the reader include that register.
+Two FIFOs of eu_cfo_feed are placed in RAM through eu_fifo's RAM option, the read beats (32 x 128 bits) and the rotated points (32 x 37 bits). The Y beats and the pilot beats of eu_cfo_writer share one register file (eu_cfo_wbuf, 64 x 128 bits), each queue in its own half of 32 words with its own two-word output stage. The 16-bit strobes of the pilot beats wait in a FIFO of flops beside it. The others hold at most 8 entries and stay in flops. The 64-entry ZP tail buffer (64 x 36 bits) is an eu_ram_1r1w. Its read returns one cycle after the head sample leaves the CORDIC, so the rotated sample waits in one register before the fold, and a point reaches the point FIFO one cycle later than it would from a buffer in flops. The in-flight counts that limit the reader include that register.
+
+The shared register file has one write port. A Y beat always takes it, because the spectrum is never held, and a pilot beat that meets one waits in a two-entry queue of flops and is written in the next free cycle. Y beats come at most every fourth cycle, so that queue never holds more than two. A pilot burst is queued for AW only once its last beat is in the RAM. The read port refills first the output stage of the queue whose burst is streaming, whose AW is pending or that the burst engine will pick next, and the other queue takes the cycles that are left. A word reaches its output stage three cycles after its write at the earliest, where eu_fifo's RAM option passes a word into an empty queue in one. The first W beat of a burst comes at least three cycles after its descriptor is queued, and the stage of a streaming queue is refilled in every cycle, so a burst never waits for its beats. Assertions in the writer check that no burst streams from an empty queue.
 
 Result bins are taken without waiting for any input or command handshake of the unit. During the demodulation pass out_ready falls only when the Y or pilot FIFO has fewer than two free beats, or the queue of pilot bursts has fewer than three free entries. Up to two pilots can still be in the pipeline when it falls, and at a run end each can close a beat and a burst.
+
+Storage
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Shape
+     - Wrapper
+     - Macros
+   * - read beats, eu_cfo_feed
+     - 32 x 128
+     - ``eu_fifo`` RAM option
+     - two fakeregfile_64x64
+   * - rotated points, eu_cfo_feed
+     - 32 x 37
+     - ``eu_fifo`` RAM option
+     - one fakeregfile_64x64
+   * - ZP tail buffer, eu_cfo_feed
+     - 64 x 36
+     - ``eu_ram_1r1w``
+     - one fakeregfile_64x64
+   * - Y and pilot beats, eu_cfo_wbuf
+     - 64 x 128
+     - ``eu_ram_1r1w``
+     - two fakeregfile_64x64
+   * - pilot strobes, eu_cfo_writer
+     - 24 x 16
+     - ``eu_fifo``, flops
+     -
+
+Separate Y and pilot FIFOs would take five macros under the 4 kbit floor, two for the Y beats and
+three for the 144-bit pilot beats. The read beats cannot join the shared buffer, because R beats
+take a write port in every cycle of a burst, and neither can the points, which are read in the
+cycles that the tail buffer is read. Holding the points in flops would need a FIFO of 27, which
+slowed the grid phase of cfo_zp by 3% (79,490 cycles against 77,177). The same loss at N = 8,192
+would take budget.py past its budget.
+
+Synthesized alone with ``DESIGN=eu_cfo NUM_CORES=1 bash syn/run_flow.sh synth`` and timed at WC
+with ideal clocks, the unit has 82,328 cells and 10,569 um² of logic, and six fakeregfile_64x64
+macros of 1,376 um² in all. The worst setup slack at 333 MHz is +522 ps, from ``abort_i`` to
+``done_valid_o`` (+1,901 ps between flops). The largest contributors are the CORDIC of eu_cfo_feed
+(21,165 cells), eu_cfo_spectrum (13,790 cells) and eu_cfo_writer (12,652 cells, with 2,728 in
+eu_cfo_wbuf).
 
 Abort and errors
 ^^^^^^^^^^^^^^^^
 
-When abort_i is seen the unit stops starting bursts, and an AR or AW already raised is held until it is taken. It takes every R beat and B response still owed and completes a burst whose AW was accepted. A transform already granted is completed with zero points, because the engine is shared and waits for N points, and every result still due is taken and dropped. done follows when nothing is left in flight, and the internal FIFOs are then cleared. An R or B error sets axi_error in the block's done, and the block runs to its end with whatever data it got.
+When abort_i is seen the unit stops starting bursts, and an AR or AW already raised is held until it is taken. It takes every R beat and B response still owed and completes a burst whose AW was accepted. A transform already granted is completed with zero points, because the engine is shared and waits for N points, and every result still due is taken and dropped. done follows when nothing is left in flight, and the internal FIFOs are then cleared. The clear also sets the start of the Y burst being packed back to bin 0, because an abort in the demodulation pass can leave a channel's last burst unfinished. An R or B error sets axi_error in the block's done, and the block runs to its end with whatever data it got.
 
 Measured figures
 ^^^^^^^^^^^^^^^^
@@ -2823,33 +2942,37 @@ the demodulation pass included. Transforms include the dead guesses.
    * - cfo_zp, seed 1
      - ZP, N = 256, Lg = 32, 8 channels, 32 candidates, step 128, 10 refinement points
      - 344
-     - 107,408 (grid 77,176, refinement 27,053)
+     - 107,391 (grid 77,177, refinement 27,035)
      - 192,896
    * - cfo_cp, seed 1
      - CP, N = 256, Lg = 48, 4 channels, 8 candidates, 9 refinement points, memory latency 4 to 80 cycles
      - 74
-     - 27,557 (grid 10,690, refinement 14,773)
+     - 27,690 (grid 10,691, refinement 14,913)
      - 96,448
    * - cfo_large, seed 1
      - ZP, N = 8,192, Lg = 1,500, 1 channel, 3 candidates, 3 refinement points
      - 8
-     - 158,322 (grid 61,191, refinement 64,700)
+     - 158,344 (grid 61,192, refinement 64,697)
      - 635,184
    * - budget.py
      - ZP, N = 8,192, Lg = 1,024, 8 channels, 32 candidates, step 128, 10 refinement points
      - 344
-     - 5,022,390 (grid 3,706,198, refinement 1,183,367)
+     - 5,022,408 (grid 3,706,199, refinement 1,183,369)
      - 5,081,472
    * - cfo_abort, seed 1, block 1
      - ZP, N = 256, Lg = 96, 4 channels, 8 candidates, 6 refinement points
      - 60
-     - 24,090 (grid 11,904, refinement 10,084)
+     - 24,090 (grid 11,905, refinement 10,075)
      - 96,448
+
+Against the separate Y and pilot FIFOs on the same seeds, the shared beat buffer leaves cfo_zp and
+cfo_cp unchanged and moves cfo_large by 5 cycles (158,339 before) and block 1 of cfo_abort by
+6 cycles (24,096 before).
 
 budget.py in dv/unit/cfo_common runs the N = 8,192 case outside CI
 (``python3 dv/unit/cfo_common/budget.py``, about three minutes). Its options ``--seed``,
 ``--cfo`` (subcarriers) and ``--snr`` (dB per channel) run the same mode on other data. The
-block takes 5,022,390 cycles,
+block takes 5,022,408 cycles (5,022,390 with separate Y and pilot FIFOs),
 98.8% of the budget, down from 5,414,488 (107%). Every guess was right, so the ten refinement
 points waited about 3,100 cycles each, and the demodulation pass waited about 17,500 cycles. The
 same case with ``--seed 2 --cfo -0.12`` and ``--seed 3 --cfo 0.45`` also took 344 transforms and
