@@ -30,7 +30,7 @@ module eu_omp_qr #(
   import eu_omp_qr_pkg::*;
 
   localparam int unsigned Paths = Cfg.MaxPaths;
-  localparam int unsigned RtDepth = Contexts * Paths * Paths;
+  localparam int unsigned RamDepth = Contexts * Paths * Paths;
   localparam int unsigned RtAddrWidth = 2 * PathWidth;
 
   typedef logic [PathWidth-1:0] path_t;
@@ -72,65 +72,103 @@ module eu_omp_qr #(
   eu_float_t dd_q[Contexts];
 
   // ISSUE
-  // The channels take the issue slot in turn when both are ready.
+  // The channels take the issue slot in turn when both are ready. An operation
+  // that reads the RAM waits while a write is held for the port.
   logic [Contexts-1:0] ready;
+  logic [Contexts-1:0] ready_free;
   op_t op[Contexts];
   logic [Contexts-1:0] writeback_ctx;
   logic writeback;
   logic issue;
   logic issue_ctx;
   logic issue_last_q;  // context of the last issue
+  logic held_q;  // write waiting for the port
 
-  assign issue     = |ready;
-  assign issue_ctx = (ready == 2'b11) ? !issue_last_q : ready[1];
+  function automatic logic reads_ram(input src_e a_sel, input src_e b_sel, input src_e acc_sel);
+    return (a_sel == SrcRt) || (b_sel == SrcRt) || (b_sel == SrcD2) || (acc_sel == SrcZt);
+  endfunction
 
-  // R ABOVE THE DIAGONAL
-  // Row j holds R[j][i] / R[j][j] for i > j, one block of rows a channel.
-  logic                        rt_we;
-  logic        [RtAddrWidth:0] rt_waddr;
-  cplx_float_t                 rt_wdata;
-  cplx_float_t                 rt_rdata;
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      ready_free[c] = ready[c] && !(held_q && reads_ram(op[c].a_sel, op[c].b_sel, op[c].acc_sel));
+    end
+  end
 
-  eu_ram_1r1w #(
-      .Depth(RtDepth),
-      .Width($bits(cplx_float_t))
-  ) u_rt (
-      .clk_i  (clk_i),
-      .we_i   (rt_we),
-      .waddr_i(rt_waddr),
-      .wdata_i(rt_wdata),
-      .re_i   (issue),
-      .raddr_i({issue_ctx, op[issue_ctx].rt_raddr}),
-      .rdata_o(rt_rdata)
-  );
+  assign issue     = |ready_free;
+  assign issue_ctx = (ready_free == 2'b11) ? !issue_last_q : ready_free[1];
 
-  // PROJECTIONS AND DIAGONALS
-  // zt and the inverse squared diagonal share one RAM, zt in the lower half. No operation reads
-  // both, and zt is read only as the accumulator and the diagonal only as operand b.
-  localparam int unsigned SideDepth = 2 * Contexts * Paths;
+  // R, PROJECTIONS AND DIAGONALS
+  // Row j of a channel's block holds R[j][i] / R[j][j] for i > j. zt[i] takes the diagonal
+  // entry (i, i) and the inverse squared diagonal of atom i an entry in the lower left quarter,
+  // so the three share one single-port RAM. No operation reads two of them, so one read in the
+  // issue cycle serves every operation. A writeback that meets a read is held one cycle, and
+  // the reads wait for it, so every entry is still written before any operation reads it.
+  localparam int unsigned RamAddrWidth = RtAddrWidth + 1;
 
-  op_t                                 issue_op;
-  logic                                side_we;
-  logic        [$clog2(SideDepth)-1:0] side_waddr;
-  logic        [$clog2(SideDepth)-1:0] side_raddr;
-  cplx_float_t                         side_wdata;
-  cplx_float_t                         side_rdata;
+  typedef logic [RamAddrWidth-1:0] ram_addr_t;
+
+  function automatic ram_addr_t zt_addr(input logic ctx, input path_t idx);
+    return {ctx, idx, idx};
+  endfunction
+
+  function automatic ram_addr_t d2_addr(input logic ctx, input path_t idx);
+    return {ctx, 1'b1, idx[PathWidth-2:0], PathWidth'(idx[PathWidth-1])};
+  endfunction
+
+  op_t         issue_op;
+  logic        ram_read;
+  logic        ram_write;
+  logic        wb_write;
+  ram_addr_t   read_addr;
+  ram_addr_t   wb_addr;
+  ram_addr_t   held_addr_q;
+  cplx_float_t held_data_q;
+  cplx_float_t result;
+  dst_t        result_dst;
+  cplx_float_t ram_rdata;
 
   assign issue_op = op[issue_ctx];
-  assign side_raddr = (issue_op.acc_sel == SrcZt) ? {1'b0, issue_ctx, issue_op.acc_idx} :
-      {1'b1, issue_ctx, issue_op.b_idx};
+  assign ram_read = issue && reads_ram(issue_op.a_sel, issue_op.b_sel, issue_op.acc_sel);
+  assign wb_write = writeback && (result_dst.sel inside {SrcRt, SrcZt, SrcD2});
 
-  eu_ram_1r1w #(
-      .Depth(SideDepth),
+  always_comb begin
+    if (issue_op.acc_sel == SrcZt) read_addr = zt_addr(issue_ctx, issue_op.acc_idx);
+    else if (issue_op.b_sel == SrcD2) read_addr = d2_addr(issue_ctx, issue_op.b_idx);
+    else read_addr = {issue_ctx, issue_op.rt_raddr};
+    unique case (result_dst.sel)
+      SrcZt:   wb_addr = zt_addr(result_dst.ctx, result_dst.idx);
+      SrcD2:   wb_addr = d2_addr(result_dst.ctx, result_dst.idx);
+      default: wb_addr = {result_dst.ctx, result_dst.rt_addr};
+    endcase
+  end
+
+  assign ram_write = held_q || (wb_write && !ram_read);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= wb_write && (ram_read || held_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wb_write && (ram_read || held_q)) begin
+      held_addr_q <= wb_addr;
+      held_data_q <= result;
+    end
+  end
+
+  eu_ram_sp #(
+      .Depth(RamDepth),
       .Width($bits(cplx_float_t))
-  ) u_side (
+  ) u_ram (
       .clk_i  (clk_i),
-      .we_i   (side_we),
-      .waddr_i(side_waddr),
-      .wdata_i(side_wdata),
-      .re_i   (issue),
-      .raddr_i(side_raddr),
-      .rdata_o(side_rdata)
+      .ce_i   (ram_read || ram_write),
+      .we_i   (ram_write),
+      .addr_i (ram_write ? (held_q ? held_addr_q : wb_addr) : read_addr),
+      .wdata_i(held_q ? held_data_q : result),
+      .rdata_o(ram_rdata)
   );
 
   // OPERANDS
@@ -161,14 +199,14 @@ module eu_omp_qr #(
     value = '0;
     unique case (sel)
       SrcV:    value = v_q[ctx][idx];
-      SrcRt:   value = rt_rdata;
+      SrcRt:   value = ram_rdata;
       SrcC:    value = c_q[ctx];
       SrcDinv: value.re = dinv_q[ctx];
-      SrcD2:   value.re = side_rdata.re;
+      SrcD2:   value.re = ram_rdata.re;
       SrcM:    value.re = m_q[ctx];
       SrcE:    value.re = e_q[ctx];
       SrcDd:   value.re = dd_q[ctx];
-      SrcZt:   value = side_rdata;
+      SrcZt:   value = ram_rdata;
       default: ;
     endcase
     return value;
@@ -261,8 +299,6 @@ module eu_omp_qr #(
   );
 
   // ACCUMULATE
-  cplx_float_t result;
-  dst_t        result_dst;
 
   eu_fp_add #(
       .tag_t(dst_t)
@@ -293,14 +329,6 @@ module eu_omp_qr #(
       .result_o(result.im),
       .tag_o   ()
   );
-
-  assign rt_we    = writeback && (result_dst.sel == SrcRt);
-  assign rt_waddr = {result_dst.ctx, result_dst.rt_addr};
-  assign rt_wdata = result;
-
-  assign side_we    = writeback && (result_dst.sel inside {SrcZt, SrcD2});
-  assign side_waddr = {result_dst.sel == SrcD2, result_dst.ctx, result_dst.idx};
-  assign side_wdata = result;
 
   always_comb begin
     writeback_ctx = '0;
@@ -415,24 +443,28 @@ module eu_omp_qr #(
     if (writeback && result_dst.sel == SrcE) energy_before[result_dst.ctx] <= e_q[result_dst.ctx];
   end
 
-  a_side_one_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !issue || !(issue_op.acc_sel == SrcZt && issue_op.b_sel == SrcD2))
-  else $error("operation reads zt and the diagonal together");
+  a_ram_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !issue || $countones(
+      {issue_op.a_sel == SrcRt, issue_op.b_sel == SrcRt,
+                          issue_op.b_sel == SrcD2, issue_op.acc_sel == SrcZt}
+  ) <= 1)
+  else $error("operation reads two entries of the QR RAM");
 
-  a_side_ports :
+  a_ram_ports :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !issue || !(issue_op.a_sel inside {SrcZt, SrcD2} || issue_op.b_sel == SrcZt ||
-                issue_op.acc_sel == SrcD2))
-  else $error("zt or the diagonal read through another operand");
+                issue_op.acc_sel inside {SrcD2, SrcRt}))
+  else $error("zt, the diagonal or R read through another operand");
 
-  // The RAM is read in the issue cycle and returns the old word on a write to the same address.
-  // Every zt and diagonal entry is written at least one drain before an operation reads it.
-  a_side_written_before_read :
+  // A read in the cycle of a write to the same entry would return the old word.
+  a_ram_written_before_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(issue && (issue_op.acc_sel == SrcZt || issue_op.b_sel == SrcD2) && side_we &&
-      side_waddr == side_raddr))
-  else $error("zt or diagonal entry read in the cycle of its write");
+    !(ram_read && wb_write && wb_addr == read_addr))
+  else $error("QR RAM entry read in the cycle of its write");
+
+  a_ram_held_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(held_q && ram_read))
+  else $error("QR RAM read while a write is held");
 
   for (genvar c = 0; c < Contexts; c++) begin : g_assert
     a_energy_never_increases :
