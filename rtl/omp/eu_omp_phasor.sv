@@ -56,6 +56,11 @@ module eu_omp_phasor #(
     wide_t im;
   } wide_cplx_t;
 
+  typedef struct packed {
+    cplx_coef_t up;    // times b
+    cplx_coef_t down;  // times conj(b)
+  } lane_pair_t;
+
   // CONSTANTS
   localparam real Pi = 3.14159265358979323846;
 
@@ -90,13 +95,6 @@ module eu_omp_phasor #(
     return (value + (wide_t'(1) <<< (shift - 1))) >>> shift;
   endfunction
 
-  function automatic step_t conjugate(step_t value);
-    step_t result;
-    result.re = value.re;
-    result.im = -value.im;
-    return result;
-  endfunction
-
   function automatic wide_cplx_t multiply(step_t a, step_t b);
     wide_cplx_t result;
     result.re = wide_t'(a.re) * wide_t'(b.re) - wide_t'(a.im) * wide_t'(b.im);
@@ -104,21 +102,48 @@ module eu_omp_phasor #(
     return result;
   endfunction
 
-  function automatic step_t multiply_step(step_t a, step_t b);
-    wide_cplx_t product;
-    step_t      result;
-    product   = multiply(a, b);
+  function automatic step_t round_step(wide_cplx_t product);
+    step_t result;
     result.re = step_part_t'(round_wide(product.re, StepFrac));
     result.im = step_part_t'(round_wide(product.im, StepFrac));
     return result;
   endfunction
 
-  function automatic cplx_coef_t multiply_lane(step_t a, step_t b);
-    wide_cplx_t product;
+  function automatic cplx_coef_t round_product(wide_cplx_t product);
     cplx_coef_t result;
-    product   = multiply(a, b);
     result.re = coef_t'(round_wide(product.re, 2 * StepFrac - OutFrac));
     result.im = coef_t'(round_wide(product.im, 2 * StepFrac - OutFrac));
+    return result;
+  endfunction
+
+  // The square takes three products, its imaginary part being twice re times im.
+  function automatic step_t square_step(step_t a);
+    wide_cplx_t product;
+    product.re = wide_t'(a.re) * wide_t'(a.re) - wide_t'(a.im) * wide_t'(a.im);
+    product.im = (wide_t'(a.re) * wide_t'(a.im)) <<< 1;
+    return round_step(product);
+  endfunction
+
+  // a b and a conj(b) are sums of the same four products, so a lane pair
+  // l = 3 + m and l = 3 - m takes four multipliers.
+  function automatic lane_pair_t multiply_pair(step_t a, step_t b);
+    wide_t      rr;
+    wide_t      ii;
+    wide_t      ri;
+    wide_t      ir;
+    wide_cplx_t up;
+    wide_cplx_t down;
+    lane_pair_t result;
+    rr = wide_t'(a.re) * wide_t'(b.re);
+    ii = wide_t'(a.im) * wide_t'(b.im);
+    ri = wide_t'(a.re) * wide_t'(b.im);
+    ir = wide_t'(a.im) * wide_t'(b.re);
+    up.re = rr - ii;
+    up.im = ri + ir;
+    down.re = rr + ii;
+    down.im = ir - ri;
+    result.up = round_product(up);
+    result.down = round_product(down);
     return result;
   endfunction
 
@@ -262,34 +287,40 @@ module eu_omp_phasor #(
   step_t      step_fourth_q;
   cplx_coef_t level_one_q   [2:4];
   cplx_coef_t level_two_q   [1:5];
+  lane_pair_t pair_one;
+  lane_pair_t pair_two;
+  lane_pair_t pair_three;
 
   assign seed = rotated_q[0];
   assign step = rotated_q[1];
+  assign pair_one = multiply_pair(seed, step);
+  assign pair_two = multiply_pair(seed_q[0], step_square_q);
+  assign pair_three = multiply_pair(seed_q[1], step_cube_q);
 
   always_ff @(posedge clk_i) begin
     seed_q[0]      <= seed;
     step_q         <= step;
-    step_square_q  <= multiply_step(step, step);
-    level_one_q[2] <= multiply_lane(seed, conjugate(step));
+    step_square_q  <= square_step(step);
+    level_one_q[2] <= pair_one.down;
     level_one_q[3] <= round_lane(seed);
-    level_one_q[4] <= multiply_lane(seed, step);
+    level_one_q[4] <= pair_one.up;
   end
 
   always_ff @(posedge clk_i) begin
     seed_q[1]      <= seed_q[0];
-    step_cube_q    <= multiply_step(step_square_q, step_q);
-    step_fourth_q  <= multiply_step(step_square_q, step_square_q);
-    level_two_q[1] <= multiply_lane(seed_q[0], conjugate(step_square_q));
-    level_two_q[5] <= multiply_lane(seed_q[0], step_square_q);
+    step_cube_q    <= round_step(multiply(step_square_q, step_q));
+    step_fourth_q  <= square_step(step_square_q);
+    level_two_q[1] <= pair_two.down;
+    level_two_q[5] <= pair_two.up;
     for (int lane = 2; lane <= 4; lane++) begin
       level_two_q[lane] <= level_one_q[lane];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    phasor_o[0] <= multiply_lane(seed_q[1], conjugate(step_cube_q));
-    phasor_o[6] <= multiply_lane(seed_q[1], step_cube_q);
-    phasor_o[7] <= multiply_lane(seed_q[1], step_fourth_q);
+    phasor_o[0] <= pair_three.down;
+    phasor_o[6] <= pair_three.up;
+    phasor_o[7] <= round_product(multiply(seed_q[1], step_fourth_q));
     for (int lane = 1; lane <= 5; lane++) begin
       phasor_o[lane] <= level_two_q[lane];
     end
