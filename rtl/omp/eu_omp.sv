@@ -46,35 +46,6 @@ module eu_omp #(
   typedef logic [AtomWidth-1:0] atom_t;
   typedef logic [PathWidth:0] count_t;
 
-  typedef enum logic [1:0] {
-    BlkIdle,
-    BlkRun,
-    BlkFinish
-  } blk_state_e;
-
-  // COMMAND
-  blk_state_e              blk_state_q;
-  eu_blk_cmd_t             cmd_q;
-  logic        [NumCh-1:0] ch_left_q;
-  logic                    abort_q;
-  logic                    cmd_take;
-
-  assign cmd_take = cmd_valid_i && cmd_ready_o;
-
-  // CHANNEL ORDER
-  logic       ch_any;
-  logic [2:0] ch_next;
-  always_comb begin
-    ch_any  = 1'b0;
-    ch_next = '0;
-    for (int c = NumCh - 1; c >= 0; c--) begin
-      if (ch_left_q[c]) begin
-        ch_any  = 1'b1;
-        ch_next = 3'(c);
-      end
-    end
-  end
-
   // CONTEXT OUTPUTS
   ctx_state_e   [Contexts-1:0]               state_q;
   logic         [Contexts-1:0][         2:0] ch_q;
@@ -90,6 +61,39 @@ module eu_omp #(
   count_t       [Contexts-1:0]               scale_index_q;
   logic signed  [Contexts-1:0][         9:0] gain_exp_q;
   logic signed  [Contexts-1:0][         6:0] resid_shift_q;
+
+  // BLOCK AND UNIT STATUS
+  eu_blk_cmd_t                               cmd_q;  // read by the top-level trace
+  logic                                      abort_q;
+  logic                                      cmd_take;
+  logic                                      claim;
+  logic                                      claim_ctx;
+  logic         [         2:0]               ch_next;
+  logic                                      load_grant;
+  logic                                      load_ctx;
+  logic                                      load_busy_q;
+  logic                                      load_owner_q;
+  logic                                      corr_grant;
+  logic                                      corr_ctx;
+  logic                                      corr_busy_q;
+  logic                                      corr_owner_q;
+  logic                                      mac_grant;
+  logic                                      mac_ctx;
+  logic                                      mac_busy_q;
+  logic                                      mac_owner_q;
+  logic                                      out_busy_q;
+  logic                                      out_owner_q;
+  logic                                      cir_finish;
+  logic                                      loaded;
+  logic                                      rd_idle;
+  logic                                      rd_quiet;
+  logic                                      rd_error;
+  logic                                      argmax_done;
+  logic                                      mac_done;
+  logic                                      info_done;
+  logic                                      wr_idle;
+  logic                                      wr_error;
+  logic                                      cir_pending;
 
   // JOB RECORD
   logic                                      job_ready;
@@ -128,61 +132,53 @@ module eu_omp #(
       .info_wr_addr_o(ctx_info_wr)
   );
 
-  // SHARED UNITS
-  // Each unit serves one context from its start to its end. When both ask
-  // in one cycle the context with the lower channel goes first.
-  logic other_lower[Contexts];
-  always_comb begin
-    for (int c = 0; c < Contexts; c++) begin
-      other_lower[c] = (state_q[1-c] != CtxIdle) && (ch_q[1-c] < ch_q[c]);
-    end
-  end
-
-  function automatic logic pick(input logic [Contexts-1:0] request, input logic prefer_one);
-    if (request == 2'b11) return prefer_one;
-    return request[1];
-  endfunction
-
-  logic [Contexts-1:0] load_req;
-  logic [Contexts-1:0] corr_req;
-  logic [Contexts-1:0] mac_req;
-  logic                load_busy_q;
-  logic                corr_busy_q;
-  logic                mac_busy_q;
-  logic                out_busy_q;  // H writes and info beat
-  logic                load_owner_q;
-  logic                corr_owner_q;
-  logic                mac_owner_q;
-  logic                out_owner_q;
-  logic                load_ctx;
-  logic                corr_ctx;
-  logic                mac_ctx;
-  logic                load_grant;
-  logic                corr_grant;
-  logic                mac_grant;
-
-  always_comb begin
-    for (int c = 0; c < Contexts; c++) begin
-      load_req[c] = (state_q[c] == CtxLoad) && !started_q[c] && !abort_q;
-      corr_req[c] = (state_q[c] == CtxFft) && !started_q[c] && !abort_q;
-      mac_req[c]  = !started_q[c] && !abort_q &&
-                    ((state_q[c] inside {CtxColumn, CtxResid}) ||
-                     (state_q[c] == CtxSynth && !out_busy_q));
-    end
-  end
-
-  assign load_grant = !load_busy_q && (load_req != '0);
-  assign corr_grant = !corr_busy_q && (corr_req != '0);
-  assign mac_grant  = !mac_busy_q && (mac_req != '0);
-  assign load_ctx   = load_busy_q ? load_owner_q : pick(load_req, other_lower[0]);
-  assign corr_ctx   = corr_busy_q ? corr_owner_q : pick(corr_req, other_lower[0]);
-  assign mac_ctx    = mac_busy_q ? mac_owner_q : pick(mac_req, other_lower[0]);
+  // BLOCK CONTROL
+  eu_omp_blk u_blk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .abort_i      (abort_i),
+      .cmd_valid_i  (cmd_valid_i),
+      .cmd_ready_o  (cmd_ready_o),
+      .cmd_i        (cmd_i),
+      .cmd_take_o   (cmd_take),
+      .cmd_o        (cmd_q),
+      .done_valid_o (done_valid_o),
+      .done_o       (done_o),
+      .abort_o      (abort_q),
+      .state_i      (state_q),
+      .ch_i         (ch_q),
+      .started_i    (started_q),
+      .job_ready_i  (job_ready),
+      .claim_o      (claim),
+      .claim_ctx_o  (claim_ctx),
+      .ch_next_o    (ch_next),
+      .loaded_i     (loaded),
+      .rd_quiet_i   (rd_quiet),
+      .rd_error_i   (rd_error),
+      .argmax_done_i(argmax_done),
+      .mac_done_i   (mac_done),
+      .info_done_i  (info_done),
+      .wr_idle_i    (wr_idle),
+      .wr_error_i   (wr_error),
+      .cir_pending_i(cir_pending),
+      .load_grant_o (load_grant),
+      .load_ctx_o   (load_ctx),
+      .load_busy_o  (load_busy_q),
+      .load_owner_o (load_owner_q),
+      .corr_grant_o (corr_grant),
+      .corr_ctx_o   (corr_ctx),
+      .corr_busy_o  (corr_busy_q),
+      .corr_owner_o (corr_owner_q),
+      .mac_grant_o  (mac_grant),
+      .mac_ctx_o    (mac_ctx),
+      .mac_busy_o   (mac_busy_q),
+      .mac_owner_o  (mac_owner_q),
+      .out_busy_o   (out_busy_q),
+      .out_owner_o  (out_owner_q),
+      .finish_o     (cir_finish)
+  );
 
   // PILOT READS
-  logic                             loaded;
-  logic                             rd_idle;
-  logic                             rd_quiet;
-  logic                             rd_error;
   eu_info_cfo_t                     load_info;
   logic         [     SumWidth-2:0] load_energy;
   logic                             load_we;
@@ -222,7 +218,6 @@ module eu_omp #(
   logic                      stream_re;
   logic  [WordAddrWidth-1:0] stream_addr;
   logic  [    WordWidth-1:0] stream_rdata;
-  logic                      argmax_done;
   atom_t                     argmax_atom;
 
   eu_omp_corr #(
@@ -251,7 +246,6 @@ module eu_omp #(
   count_t                      mac_atoms;
   logic        [          9:0] mac_groups;
   logic        [         13:0] mac_count;
-  logic                        mac_done;
   logic                        sum_we;
   logic                        sum_corr;
   logic        [PathWidth-1:0] sum_idx;
@@ -363,6 +357,16 @@ module eu_omp #(
   eu_float_t         eta_scaled_q;
   logic signed [9:0] eta_exponent;
 
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      threshold_start_q <= 1'b0;
+      threshold_ctx_q   <= 1'b0;
+    end else begin
+      threshold_start_q <= loaded;
+      if (loaded) threshold_ctx_q <= load_owner_q;
+    end
+  end
+
   assign eta_exponent = 10'(eta_pilots.exp) - 10'(load_info.y_exp) - 10'(load_info.y_exp);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -443,9 +447,6 @@ module eu_omp #(
   logic         wr_start;
   logic         h_idle;
   logic         info_valid;
-  logic         info_done;
-  logic         wr_idle;
-  logic         wr_error;
   addr_t        h_base;
   addr_t        info_wr_addr;
   eu_info_omp_t omp_info;
@@ -495,8 +496,6 @@ module eu_omp #(
       .wr_rsp_i     (wr_rsp_i)
   );
   // CIR
-  logic                            cir_finish;
-  logic                            cir_pending;
   logic        [Contexts-1:0]      cir_step;
   atom_t       [Contexts-1:0]      cir_atom;
   logic signed [Contexts-1:0][7:0] cir_y_exp;
@@ -507,8 +506,6 @@ module eu_omp #(
       cir_y_exp[c] = cfo_info_q[c].y_exp;
     end
   end
-
-  assign cir_finish = (blk_state_q == BlkFinish);
 
   eu_omp_cir #(
       .Cfg(Cfg)
@@ -532,114 +529,6 @@ module eu_omp #(
       .cir_ready_i(cir_ready_i)
   );
 
-  // BLOCK CONTROL
-  // No command is taken in the first cycle after reset.
-  logic live_q;
-  logic claim;
-  logic claim_ctx;
-  logic all_idle;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  assign all_idle = (state_q[0] == CtxIdle) && (state_q[1] == CtxIdle);
-  assign claim       = (blk_state_q == BlkRun) && job_ready && ch_any && !abort_q &&
-                       (state_q[0] == CtxIdle || state_q[1] == CtxIdle);
-  assign claim_ctx = (state_q[0] != CtxIdle);
-  assign cmd_ready_o = live_q && (blk_state_q == BlkIdle);
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      blk_state_q       <= BlkIdle;
-      cmd_q             <= '0;
-      ch_left_q         <= '0;
-      abort_q           <= 1'b0;
-      load_busy_q       <= 1'b0;
-      corr_busy_q       <= 1'b0;
-      mac_busy_q        <= 1'b0;
-      out_busy_q        <= 1'b0;
-      load_owner_q      <= 1'b0;
-      corr_owner_q      <= 1'b0;
-      mac_owner_q       <= 1'b0;
-      out_owner_q       <= 1'b0;
-      threshold_start_q <= 1'b0;
-      threshold_ctx_q   <= 1'b0;
-      done_valid_o      <= 1'b0;
-      done_o            <= '0;
-    end else begin
-      done_valid_o      <= 1'b0;
-      threshold_start_q <= 1'b0;
-
-      // Abort is held for the command and ends at its done.
-      if (abort_i && blk_state_q != BlkIdle) abort_q <= 1'b1;
-
-      if (load_grant) begin
-        load_busy_q  <= 1'b1;
-        load_owner_q <= load_ctx;
-      end
-      if (corr_grant) begin
-        corr_busy_q  <= 1'b1;
-        corr_owner_q <= corr_ctx;
-      end
-      if (argmax_done) corr_busy_q <= 1'b0;
-      if (mac_grant) begin
-        mac_busy_q  <= 1'b1;
-        mac_owner_q <= mac_ctx;
-        if (synth_pass) begin
-          out_busy_q  <= 1'b1;
-          out_owner_q <= mac_ctx;
-        end
-      end
-      if (mac_done) mac_busy_q <= 1'b0;
-
-      // The loader is free once its words are in, or once an abort has drained it.
-      if (load_busy_q && (loaded || (abort_q && rd_quiet))) load_busy_q <= 1'b0;
-      if (loaded) begin
-        threshold_start_q <= 1'b1;
-        threshold_ctx_q   <= load_owner_q;
-      end
-
-      // The writer is free after the info beat, or once an aborted owner is idle.
-      if (out_busy_q && (info_done || state_q[out_owner_q] == CtxIdle)) out_busy_q <= 1'b0;
-
-      if (claim) ch_left_q[ch_next] <= 1'b0;
-
-      unique case (blk_state_q)
-        BlkIdle: begin
-          abort_q <= 1'b0;
-          if (cmd_valid_i && live_q) begin
-            cmd_q       <= cmd_i;
-            ch_left_q   <= cmd_i.chan_mask;
-            blk_state_q <= BlkRun;
-          end
-        end
-
-        BlkRun: begin
-          if ((!ch_any || abort_q) && all_idle && !claim) blk_state_q <= BlkFinish;
-        end
-
-        BlkFinish: begin
-          if ((!cir_pending || abort_q) && rd_quiet && wr_idle) begin
-            blk_state_q <= BlkIdle;
-            done_valid_o <= 1'b1;
-            done_o <= '{
-                tag: cmd_q.tag,
-                blk: cmd_q.blk,
-                slot: cmd_q.slot,
-                axi_error: rd_error || wr_error
-            };
-          end
-        end
-
-        default: blk_state_q <= BlkIdle;
-      endcase
-    end
-  end
   // CONTEXTS
   for (genvar c = 0; c < Contexts; c++) begin : g_ctx
     logic grant;
@@ -701,14 +590,6 @@ module eu_omp #(
   assert property (@(posedge clk_i) disable iff (!rst_n) !done_valid_o || (rd_idle && wr_idle))
   else $error("done with reads outstanding");
 
-  a_claim_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_n) !claim || job_ready)
-  else $error("channel claimed before the job stage was ready");
-
-  a_owners_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    !(load_grant && load_busy_q) && !(corr_grant && corr_busy_q) && !(mac_grant && mac_busy_q))
-  else $error("shared unit granted while busy");
 `endif
 
 endmodule

@@ -12,4 +12,5 @@ eu_omp_wr.sv
 eu_omp_job.sv
 eu_omp_ctx.sv
 eu_omp_cir.sv
+eu_omp_blk.sv
 eu_omp.sv
