@@ -38,6 +38,7 @@ module eu_omp_phasor #(
   typedef logic signed [InnerWidth-1:0] inner_t;
   typedef logic signed [31:0] angle_t;
   typedef logic signed [StepWidth-1:0] step_part_t;
+  typedef logic signed [StepWidth:0] step_sum_t;
   typedef logic signed [2*StepWidth:0] wide_t;
 
   typedef struct packed {
@@ -116,10 +117,14 @@ module eu_omp_phasor #(
     return result;
   endfunction
 
-  // The square takes three products, its imaginary part being twice re times im.
+  // A square takes two products, re^2 - im^2 being (re + im) (re - im).
   function automatic step_t square_step(step_t a);
+    step_sum_t  sum;
+    step_sum_t  difference;
     wide_cplx_t product;
-    product.re = wide_t'(a.re) * wide_t'(a.re) - wide_t'(a.im) * wide_t'(a.im);
+    sum        = step_sum_t'(a.re) + step_sum_t'(a.im);
+    difference = step_sum_t'(a.re) - step_sum_t'(a.im);
+    product.re = wide_t'(sum) * wide_t'(difference);
     product.im = (wide_t'(a.re) * wide_t'(a.im)) <<< 1;
     return round_step(product);
   endfunction
