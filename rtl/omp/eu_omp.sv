@@ -349,7 +349,8 @@ module eu_omp #(
   // eta P sigma^2 in the units of the pilot mantissas, sigma^2 being absolute.
   // eta P 2^-8 comes from the job stage, and 2^(-2 y_exp) is applied to its
   // exponent as the pilots finish.
-  logic              threshold_start_q;
+  logic              threshold_want_q;  // product waiting for the QR multiplier
+  logic              threshold_take;
   logic              threshold_ctx_q;
   logic              threshold_valid;
   logic              threshold_ctx;
@@ -359,11 +360,13 @@ module eu_omp #(
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      threshold_start_q <= 1'b0;
-      threshold_ctx_q   <= 1'b0;
-    end else begin
-      threshold_start_q <= loaded;
-      if (loaded) threshold_ctx_q <= load_owner_q;
+      threshold_want_q <= 1'b0;
+      threshold_ctx_q  <= 1'b0;
+    end else if (loaded) begin
+      threshold_want_q <= 1'b1;
+      threshold_ctx_q  <= load_owner_q;
+    end else if (threshold_take) begin
+      threshold_want_q <= 1'b0;
     end
   end
 
@@ -385,19 +388,6 @@ module eu_omp #(
     end
   end
 
-  eu_fp_mul #(
-      .tag_t(logic)
-  ) u_threshold (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_n),
-      .valid_i (threshold_start_q),
-      .a_i     (eta_scaled_q),
-      .b_i     (cfo_info_q[threshold_ctx_q].noise),
-      .tag_i   (threshold_ctx_q),
-      .valid_o (threshold_valid),
-      .result_o(threshold),
-      .tag_o   (threshold_ctx)
-  );
 
   // QR
   logic        [Contexts-1:0]                qr_start;
@@ -441,7 +431,15 @@ module eu_omp #(
       .dependent_o  (qr_dependent),
       .energy_o     (energy),
       .gain_idx_i   (gain_idx),
-      .gain_o       (gain)
+      .gain_o       (gain),
+      .ext_valid_i  (threshold_want_q),
+      .ext_a_i      (eta_scaled_q),
+      .ext_b_i      (cfo_info_q[threshold_ctx_q].noise),
+      .ext_ctx_i    (threshold_ctx_q),
+      .ext_take_o   (threshold_take),
+      .ext_valid_o  (threshold_valid),
+      .ext_result_o (threshold),
+      .ext_ctx_o    (threshold_ctx)
   );
   // WRITES
   logic         wr_start;
@@ -586,6 +584,12 @@ module eu_omp #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The job stage keeps eta P, and the context its noise word, until the
+  // threshold is taken.
+  a_threshold_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(loaded && threshold_want_q))
+  else $error("channel loaded before the stop threshold of the last one was taken");
+
   a_done_idle :
   assert property (@(posedge clk_i) disable iff (!rst_n) !done_valid_o || (rd_idle && wr_idle))
   else $error("done with reads outstanding");

@@ -22,7 +22,16 @@ module eu_omp_qr #(
     output logic [Contexts-1:0] dependent_o,  // new atom left out, gains as before
     output eu_pkg::eu_float_t [Contexts-1:0] energy_o,
     input logic [Contexts-1:0][PathWidth-1:0] gain_idx_i,
-    output eu_omp_pkg::cplx_float_t [Contexts-1:0] gain_o
+    output eu_omp_pkg::cplx_float_t [Contexts-1:0] gain_o,
+    // one product for the stop threshold, in a free slot of the first multiplier
+    input logic ext_valid_i,
+    input eu_pkg::eu_float_t ext_a_i,
+    input eu_pkg::eu_float_t ext_b_i,
+    input logic ext_ctx_i,
+    output logic ext_take_o,
+    output logic ext_valid_o,
+    output eu_pkg::eu_float_t ext_result_o,
+    output logic ext_ctx_o
 );
 
   import eu_pkg::eu_float_t;
@@ -61,6 +70,11 @@ module eu_omp_qr #(
   typedef struct packed {
     cplx_float_t acc;
     dst_t        dst;
+  } acc_tag_t;
+
+  typedef struct packed {
+    logic     ext;  // stop threshold, not an operation
+    acc_tag_t op;
   } mul_tag_t;
 
   // REGISTER FILES
@@ -224,23 +238,35 @@ module eu_omp_qr #(
       operand_b.re.sign = !operand_b.re.sign;
       operand_b.im.sign = !operand_b.im.sign;
     end
-    mul_tag.acc = source(op_ctx_q, op_q.acc_sel, op_q.acc_idx);
-    mul_tag.dst = '{ctx: op_ctx_q, sel: op_q.dst_sel, idx: op_q.dst_idx, rt_addr: op_q.rt_waddr};
+    mul_tag.ext = ext_take_o;
+    mul_tag.op.acc = source(op_ctx_q, op_q.acc_sel, op_q.acc_idx);
+    mul_tag.op.dst = '{
+        ctx: op_ctx_q,
+        sel: op_q.dst_sel,
+        idx: op_q.dst_idx,
+        rt_addr: op_q.rt_waddr
+    };
+    if (ext_take_o) mul_tag.op.dst.ctx = ext_ctx_i;
   end
 
   // COMPLEX PRODUCT
+  // The stop threshold takes the first multiplier in a cycle without an
+  // operation, and its product leaves the pipeline there.
   logic      prod_valid;
-  eu_float_t prod       [4];
+  logic      op_prod_valid;
+  eu_float_t prod          [4];
   mul_tag_t  prod_tag;
+
+  assign ext_take_o = ext_valid_i && !op_valid_q;
 
   eu_fp_mul #(
       .tag_t(mul_tag_t)
   ) u_mul_rr (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .valid_i (op_valid_q),
-      .a_i     (operand_a.re),
-      .b_i     (operand_b.re),
+      .valid_i (op_valid_q || ext_take_o),
+      .a_i     (ext_take_o ? ext_a_i : operand_a.re),
+      .b_i     (ext_take_o ? ext_b_i : operand_b.re),
       .tag_i   (mul_tag),
       .valid_o (prod_valid),
       .result_o(prod[0]),
@@ -263,21 +289,26 @@ module eu_omp_qr #(
     );
   end
 
+  assign op_prod_valid = prod_valid && !prod_tag.ext;
+  assign ext_valid_o   = prod_valid && prod_tag.ext;
+  assign ext_result_o  = prod[0];
+  assign ext_ctx_o     = prod_tag.op.dst.ctx;
+
   // PRODUCT SUMS
   logic        sum_valid;
   cplx_float_t sum;
-  mul_tag_t    sum_tag;
+  acc_tag_t    sum_tag;
 
   eu_fp_add #(
-      .tag_t(mul_tag_t)
+      .tag_t(acc_tag_t)
   ) u_sum_re (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .valid_i (prod_valid),
+      .valid_i (op_prod_valid),
       .a_i     (prod[0]),
       .b_i     (prod[1]),
       .sub_i   (1'b1),
-      .tag_i   (prod_tag),
+      .tag_i   (prod_tag.op),
       .valid_o (sum_valid),
       .result_o(sum.re),
       .tag_o   (sum_tag)
@@ -288,7 +319,7 @@ module eu_omp_qr #(
   ) u_sum_im (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .valid_i (prod_valid),
+      .valid_i (op_prod_valid),
       .a_i     (prod[2]),
       .b_i     (prod[3]),
       .sub_i   (1'b0),
