@@ -2773,7 +2773,8 @@ Structure
 ==============  ===========================================================================
 Module          Contents
 ==============  ===========================================================================
-eu_omp          block commands, channel claims, sharing of the units between the contexts
+eu_omp          stop threshold, MAC pass setup and the connections of the units below
+eu_omp_blk      block commands, channel claims, sharing of the units between the contexts
 eu_omp_job      job record and slot taken with each command, sizes and scratch addresses
 eu_omp_ctx      control of one context, from its claim to its info beat, and its gain walks
 eu_omp_load     info beat and pilot reads, y and r words, exact energy
@@ -2798,13 +2799,18 @@ Processing of one channel
 
 We read the channel's info beat (eu_off_info(slot) + 16 c) as a single-beat burst, then the P
 pilot entries from eu_off_pilot in bursts of up to 16 beats, with up to four bursts in flight.
-The info beat gives y_exp and sigma^2 (the noise word, absolute units). Pilots are widened to
-18-bit I and Q and stored eight to a word in the y and r arrays (256 words of 288 bits each).
+The info beat gives y_exp and sigma^2 (the noise word, absolute units). Pilots are stored eight
+to a word in the y and r arrays of the context (256 words each). The y array keeps the loaded
+16-bit I and Q (256-bit words), and its words are sign-extended to 18 bits as they are read. The
+r array holds 18-bit I and Q (288-bit words), split over a 256-bit and a 32-bit RAM with the same
+address.
 Entries from P up to the next multiple of eight are stored as zero, so every later pass runs
 whole words. The energy E = ``|\|y|\|^2`` is summed exactly while the beats arrive.
 
 The stop threshold T = eta P sigma^2 2^(-2 y_exp) is formed in floating point, in the units of
-the pilot mantissas. The loop then repeats the following steps for k = 0, 1, ...
+the pilot mantissas. Its one product per channel is made on the first multiplier of the QR
+pipeline, in the first cycle in which no QR operation enters it, so it takes no multiplier of
+its own. The loop then repeats the following steps for k = 0, 1, ...
 
 - **Correlation.** The r array is streamed into an inverse transform of F = O N / Dp points,
   entry p at index p and zeros from P on. ``|X[q]|^2`` is compared as the result streams out, over
@@ -2867,6 +2873,11 @@ seeded afresh and no error is carried from one group to the next.
 - The squared, cubed and fourth powers of the step phasor are complex products rounded to
   1.0 at 2^21. The lane products round to 18 bits with 1.0 at 2^16, and lane 3 is the rounded
   seed.
+- Lanes 3 + m and 3 - m (m = 1 to 3) take the seed times the power and times its conjugate,
+  which are sums and differences of the same four real products, so each pair takes four
+  multipliers. A square takes two, as (re + im) (re - im) and twice re times im. The generator
+  thus has 24 multipliers of about 23 by 23 bits (and the 15-bit phase product) instead of 40,
+  and its outputs are the same bit for bit.
 - Phasors leave 25 cycles after the request, the PhasorLatency that eu_omp_mac is built for. The
   two phases wait 13 cycles in a delay line ahead of the rotators to make up that latency.
 
@@ -3005,9 +3016,9 @@ R, 1/R[j][j]^2, z, x, E, T    eu_float_t, eu_fp_mul, eu_fp_add and eu_fp_rsqrt
 Fixed-point gains             18-bit I and Q with one exponent per channel
 ============================  =====================================================
 
-Row j of R is stored divided by R[j][j] (a 2,048 by 64-bit one-read one-write RAM, one half per context), and the
-diagonal is kept as 1/R[j][j]^2. Forward and back substitution then need no division, and
-every floating-point step is a complex multiply-subtract on one pipeline of four multipliers
+Row j of R is stored divided by R[j][j] (in a 2,048 by 64-bit one-port RAM, one half per
+context, see Memory below), and the diagonal is kept as 1/R[j][j]^2. Forward and back
+substitution then need no division, and every floating-point step is a complex multiply-subtract on one pipeline of four multipliers
 and four adders, 17 cycles from issue to writeback. A substitution sweep issues one operation
 per cycle, and its first operation produces the only value that the next sweep waits for, so
 the next sweep waits for the ages that the QR interleave above gives.
@@ -3127,11 +3138,11 @@ MAC-lane and other columns of the row.
 =========================================  ============  ============  =====  ===========================================
 Mode                                       Share         Measured      Ratio  Command
 =========================================  ============  ============  =====  ===========================================
-N 128, Dp 2, P 63, O 2, S 16               80,000        70,822        0.89   ``python3 dv/run_tests.py '^omp_budget$'`` (seed 1)
-N 256, Dp 2, P 128, O 2, S 32              310,000       304,340       0.98   ``python3 dv/run_tests.py '^omp_cycles$'``
-N 1,024, Dp 2, P 511, O 2, S 32            1,180,000     1,001,874     0.85   ``omp_budget`` seed 2
-N 4,096, Dp 2, P 2,047, O 2, S 32          4,650,000     3,889,108     0.84   ``omp_budget`` seed 3
-N 8,192, Dp 4, P 2,047, O 4, S 32          7,170,000     8,032,707     1.12   ``omp_budget`` seed 4
+N 128, Dp 2, P 63, O 2, S 16               80,000        70,869        0.89   ``python3 dv/run_tests.py '^omp_budget$'`` (seed 1)
+N 256, Dp 2, P 128, O 2, S 32              310,000       305,505       0.99   ``python3 dv/run_tests.py '^omp_cycles$'``
+N 1,024, Dp 2, P 511, O 2, S 32            1,180,000     1,002,716     0.85   ``omp_budget`` seed 2
+N 4,096, Dp 2, P 2,047, O 2, S 32          4,650,000     3,889,878     0.84   ``omp_budget`` seed 3
+N 8,192, Dp 4, P 2,047, O 4, S 32          7,170,000     8,032,864     1.12   ``omp_budget`` seed 4
 =========================================  ============  ============  =====  ===========================================
 
 A block command waits two cycles for the job stage before its first claim, and a channel load
@@ -3144,7 +3155,7 @@ of lane words as N / Dp, so the cycle count is that of the table's P. The single
 took 574,908 cycles in the N 256 mode.
 
 In the N 256 mode one inverse transform costs 821 cycles from request to argmax, and the engine is
-busy for 256 of them per block, 69% of the block. The remaining margin is about 2%, so a change
+busy for 256 of them per block, 69% of the block. The remaining margin is about 1%, so a change
 that lengthens any step of the loop by a few cycles per atom will show up in omp_cycles.
 
 The N 8,192 row misses its share. Port B of eu_fft carries one transform at a time, from its first
@@ -3159,42 +3170,86 @@ built.
 At the top level, e2e_qpsk (``python3 dv/run_tests.py '^e2e_qpsk$'``) measured 230,466 and 229,418
 cycles from the postamble to the last LLR, against 250 k and 256 k with one channel in flight.
 
-Storage of the second context
-"""""""""""""""""""""""""""""
+Memory
+""""""
 
-=====================================  ==============  ==========
-Array                                  Shape           Bits
-=====================================  ==============  ==========
-y, per context                         256 x 288       73,728
-r, per context                         256 x 288       73,728
-R above the diagonal, both contexts    2,048 x 64      131,072
-zt and 1/R[j][j]^2, both contexts      128 x 64        8,192
-H buffer of the writer                 16 x 256        4,096
-=====================================  ==============  ==========
+Every array of eu_omp over 1 kbit is in a RAM wrapper, with the macros that the tiling rule of
+the RAM wrappers gives. The y and r words are as wide as the eight MAC lanes that read them
+together. The figures are from the synthesis of eu_omp alone (see below).
 
-The H buffer of the writer is placed in RAM through eu_fifo's RAM option, because the FIFO's
-default keeps exactly 4,096 bits in flops. The four-word buffer of eu_omp_corr (1,152 bits)
-stays in flops, since a macro of that depth would be mostly empty.
+==============================  ==============  ===========  ==========================  ======
+Array                           Depth x width   Wrapper      Macro                       Macros
+==============================  ==============  ===========  ==========================  ======
+y, per context                  256 x 256       eu_ram_sp    fakeram7_256x256            2
+r bits 0 to 255, per context    256 x 256       eu_ram_sp    fakeram7_256x256            2
+r bits 256 to 287, per context  256 x 32        eu_ram_sp    fakeram7_256x32             2
+R, zt and 1/R[j][j]^2           2,048 x 64      eu_ram_sp    fakeram7_2048x39 (2 wide)   2
+H buffer of the writer          16 x 256        eu_ram_1r1w  fakeregfile_64x64 (4 wide)  4
+Words of eu_omp_corr            4 x 288         flops
+Gram column and gains           2 x 32 x 64     flops
+Atom list and fixed gains       2 x 32 x 50     flops
+==============================  ==============  ===========  ==========================  ======
 
-The second context adds 217,088 bits of RAM: its y and r arrays, its 1,024 rows of R and its half
-of the zt and diagonal RAM. This is more than the 175 kbit that the architecture's RAM budget
-holds for it. R is stored as a full 32 by 32 array per context, and storing the 496 entries above the diagonal alone would bring the second
-context down to 183,296 bits, at the cost of a computed row offset. The per-context QR register
-files (Gram column and gains, projections, inverse squared diagonal) hold 5,120 bits a context,
-and the fixed-point gains and atom list another 1,600 flip-flops.
+Before this layout the unit had 43 macros at its last synthesis (486,117 cells). The y and r
+arrays were four RAMs of 256 by 288 bits, five fakeram_256x64 each, because 288 bits spill past
+a 256-bit macro. R was a one-read one-write RAM of 2,048 by 64 bits (16 fakeregfile_128x64), zt
+and the diagonals another of 128 by 64 bits (one more), and the H buffer took six
+fakeregfile_32x46, which the wrappers now replace by four fakeregfile_64x64.
 
-The projections zt and the inverse squared diagonals of both contexts share one eu_ram_1r1w of
-128 by 64 bits (one fakeregfile_128x64), with zt in the lower half and the diagonals in the
-upper half, where 32 bits of each word are used. No operation reads both, zt being only an accumulator and
-the diagonal only operand b, so the one read port serves every operation. The read is made in
-the issue cycle, as for R, and returns the old word on a write to the same address. Every entry
-is written at least one drain before an operation reads it, which an assertion checks, so the
-sequencer's ages are unchanged.
+The y array holds the pilots as loaded, and an assertion checks that every load word is the
+sign extension of its 16-bit parts. The r array keeps 18 bits, because the residual can exceed
+the pilots' range before it saturates. Each context keeps its own y and r RAMs. The loader, the
+stream into the transform and the MAC lanes may each use a different context in the same cycle,
+and the residual pass reads y and writes r in every cycle when k is 1, so neither the contexts
+nor y and r can share a port.
+
+R is stored as a full 32 by 32 array per context, of which only the entries above the diagonal
+hold R. zt[i] takes the diagonal entry (i, i), and 1/R[i][i]^2 the entry in row 16 + (i mod 16)
+and column i / 16, below the diagonal, so the three arrays of both contexts fill one RAM. No
+operation reads two of them, so the read in the issue cycle serves every operation. The write of
+a writeback goes to the port when no operation reads in that cycle. Otherwise it is held for one
+cycle, and in that cycle no operation that reads the RAM issues, so the written entry is in place
+before any read of it, as with the separate read and write ports before. The held writes cost
+1,165 cycles in omp_cycles (0.4%).
 
 The Gram column and gains (4,096 bits over both contexts) stay in flops. One operation of a
 forward or back substitution reads them as operand b and as the accumulator, both gain outputs
 read them in the same cycle, and the MAC sums and the writeback can write them in the same
-cycle, which is more ports than a register-file macro has.
+cycle, which is more ports than a macro has. The H buffer is pushed by the MAC lanes and popped
+by the writer in the same cycle, so it keeps a register file, chosen through eu_fifo's RAM
+option because the FIFO's default keeps exactly 4,096 bits in flops. The four-word buffer of
+eu_omp_corr (1,152 bits) stays in flops, since a macro of that depth would be mostly empty.
+
+Synthesis
+"""""""""
+
+eu_omp was synthesized alone with ``DESIGN=eu_omp NUM_CORES=1 bash syn/run_flow.sh synth`` and
+timed at the slow corner (WC) with ideal clocks. The earlier figures are those of the last
+synthesis before the memory layout above.
+
+================================  ===========  ===========
+Figure                            Earlier      Present
+================================  ===========  ===========
+Cells                             486,117      425,075
+Macros                            43           12
+eu_omp_phasor                     171,528      120,018
+eu_omp_mac, without the phasors   107,653      107,109
+eu_umul                           53,294 (7)   45,770 (6)
+================================  ===========  ===========
+
+The worst setup slack at WC is +634 ps, on an output path from a context's state through the
+writer's burst address to wr_req_o. The macros are two fakeram7_2048x39, four fakeram7_256x256,
+two fakeram7_256x32 and four fakeregfile_64x64, 19,321 um² in all.
+
+The multipliers were checked against what the cycle budget needs. The MAC lanes have 32
+multipliers of 18 by 18 bits, four for the complex product of each of the eight lanes, and the
+MAC-lane column of the budget table needs all eight lanes (with seven, the N 256 row would take
+about 20,000 cycles more and miss its share), so none can go. A three-product complex multiply
+would save eight of them, but its sum of the coefficient's parts would lie between the r read
+and the multiplier, which takes another pipeline stage, and it has not been built. The phasor
+generator went from 40 multipliers to 24, as described under Phasor generator. The stop
+threshold's own eu_fp_mul (one eu_umul) was dropped, and its product is made on the QR
+pipeline instead.
 
 Known limits
 ^^^^^^^^^^^^
@@ -3206,7 +3261,8 @@ Known limits
   OMP on the device's own pilots and noise word stops where the device does in every traced
   block, and the noise estimate carries no bias against the model's (mean -0.00%, standard
   deviation 0.48%), so the difference lies in the OMP input.
-- The second context needs about 217 kbit of RAM against the 175 kbit in the budget.
+- The second context needs 204,800 bits of RAM (its y and r arrays and its half of the QR RAM)
+  against the 175 kbit in the budget.
 - omp_dense fails its gain limit of 2e-3 in 12 of 24 channel blocks (worst 1.4e-2), and two of
   its blocks part from the reference in the last steps of the pursuit, while H agrees with the
   reference in every block, as described above.
