@@ -3416,6 +3416,70 @@ comb_error   SLVERR on every read of one block: axi_error in its done, no hang, 
              kept, and the next job correct
 ===========  ========================================================================================
 
+Register block
+~~~~~~~~~~~~~~
+
+eu_regs holds the APB4 registers, the shadow, pending and active mode sets with the commit checker
+(``eu_regs_check``), the drop counters (``eu_regs_count``) and the subcarrier map
+(``eu_regs_map``). The package ``eu_regs_pkg`` gives the address map, the reset values of the mode
+set and the packing of the mode words, so the register logic itself stays in ``eu_regs``.
+
+Subcarrier map
+^^^^^^^^^^^^^^
+
+Each of the two read ports has its own copy of both banks, so a port reads one RAM per cycle and a
+host write into one bank never meets a read of the other. A RAM row holds four host words (32
+entries), which makes every bank copy one 256x128 macro. A host word fills a quarter of a row, so
+it is merged by read-modify-write in ``eu_tbl_merge``. The merge reads the old row from the copy of
+port a and writes the merged row into both copies of the bank, so the two copies stay equal.
+
+- Counting edges as in Table writes, the merge reads the old row of a map write on edge 1 and
+  writes the merged row on edge 2. A write into the row that the merge already holds is written on
+  edge 1, which is when every map write landed before. Both are well ahead of edge 7, the earliest
+  on which a set committed after the write becomes active.
+- The merge holds both copies of the bank for up to three cycles after a write, and a read of that
+  bank in those cycles returns an undefined entry. Bank protection keeps every job off a bank that
+  the host can write, and an assertion flags such a read.
+- Reads of the other bank are answered one cycle after the request as before. The test regs_map
+  reads the active bank on both ports in every cycle while the host loads the other bank in order
+  and at scattered words.
+
+Storage
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Depth x Width
+     - Wrapper
+     - Macros
+   * - subcarrier map, one copy per read port and bank
+     - 4 x (256 x 128)
+     - ``eu_ram_sp``
+     - one fakeram_256x128 each
+
+Synthesized alone with ``DESIGN=eu_regs bash syn/run_flow.sh synth`` (ASAP7, 333 MHz):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Map storage
+     - Cells
+     - Macros
+     - Setup slack, slow corner
+   * - 1,024 x 32 per copy, four fakeram7_256x32 each
+     - 32,964
+     - 16 fakeram7_256x32
+     - not recorded
+   * - 256 x 128 per copy, merged writes
+     - 37,326
+     - 4 fakeram_256x128
+     - 92 ps
+
+The merge and the wider read and write paths add about 4,400 cells, most of them the merge's
+128-bit line and its lane multiplexers.
+
 Common library
 ~~~~~~~~~~~~~~
 

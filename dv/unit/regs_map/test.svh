@@ -21,6 +21,25 @@ task automatic load_bank(input int bank);
   end
 endtask
 
+// Rewrites random words of one bank, each through its own TBL_SEL write.
+task automatic scatter_bank(input int bank, input int count);
+  logic [31:0] word;
+  logic [31:0] select;
+  int          w;
+  for (int i = 0; i < count; i++) begin
+    w = $urandom_range(0, EuTblMapWords - 1);
+    word = $urandom;
+    select = put(0, EuTblSelTableLsb, EuTblSelTableWidth, TblMap);
+    select = put(select, EuTblSelBankLsb, EuTblSelBankWidth, bank);
+    select = put(select, EuTblSelIndexLsb, EuTblSelIndexWidth, w);
+    write_ok(EuRegTblSel, select);
+    for (int k = 0; k < 8; k++) begin
+      expected_map[bank][8*w+k] = word[4*k+:4];
+    end
+    write_ok(EuRegTblData, word);
+  end
+endtask
+
 // READ PORT CHECKERS
 typedef struct {
   bit valid;
@@ -51,6 +70,21 @@ always @(posedge clk)
       last_b <= '{map_req_b.valid, map_req_b.bank, map_req_b.index};
     end
   end
+
+bit loading = 1;
+
+// Reads of one bank on both ports in every cycle until the loading flag drops.
+task automatic read_bank_while_loading(input int bank);
+  while (loading) begin
+    @(negedge clk);
+    map_req_a = '{valid: 1'b1, bank: 1'(bank), index: 13'($urandom_range(0, Subcarriers - 1))};
+    map_req_b = '{valid: 1'b1, bank: 1'(bank), index: 13'($urandom_range(0, Subcarriers - 1))};
+  end
+  @(negedge clk);
+  map_req_a = '0;
+  map_req_b = '0;
+  repeat (2) @(negedge clk);
+endtask
 
 task automatic drive_reads(input int cycles, input int mode_select);
   for (int i = 0; i < cycles; i++) begin
@@ -87,7 +121,17 @@ initial
     commit(result, rule);
     expect_eq("map bank swap accepted", rule, 0);
     repeat (2) @(posedge clk);
-    load_bank(0);
+
+    // Bank 0 is loaded, in order and then at scattered words, while both ports read the
+    // active bank 1 in every cycle, so the merged writes must leave those reads alone.
+    fork
+      begin
+        load_bank(0);
+        scatter_bank(0, 200);
+        loading = 0;
+      end
+      read_bank_while_loading(1);
+    join
 
     // Every entry of both banks in order on both ports.
     for (int bank = 0; bank < 2; bank++) begin
