@@ -3416,6 +3416,85 @@ comb_error   SLVERR on every read of one block: axi_error in its done, no hang, 
              kept, and the next job correct
 ===========  ========================================================================================
 
+Output DMA
+~~~~~~~~~~
+
+eu_dma fetches job descriptors from the host's ring (``eu_dma_fetch``), packs the LLR stream into
+16-byte words (``eu_dma_llr``), buffers the four output streams (LLR, CIR, statistics and
+snapshot) and writes them out in bursts, and writes each completion record back into its
+descriptor. The descriptor ring, the output buffers and the completion record are described in
+the interface specification.
+
+Write buffer
+^^^^^^^^^^^^
+
+The four output streams share one write buffer, an ``eu_ram_1r1w`` of 64 words of 128 bits
+(``eu_dma_wram``) with a region of 16 words, one full burst, per stream. The control of a region
+(``eu_dma_wbuf``) keeps its pointers and occupancy, and offers a burst once the region holds the
+beats up to the next 256-byte boundary, or any beats while the job drains.
+
+- A word pushed by a stream first waits in the stream's stage register. A round-robin arbiter
+  writes one staged word a cycle into the RAM, and a stream sees the wait only in its full flag,
+  so a single stream still pushes a word in every cycle. The streams together never need more
+  than the one beat a cycle that the W channel carries.
+- The strobes are not stored in the RAM. Only the last word of a stream in a job can have partial
+  strobes (the LLR remainder and a snapshot half word, both written while the job drains), so a
+  region keeps the strobes of its newest word alone, and every older word is read with all
+  strobes set. An assertion flags a word written behind one with partial strobes.
+- The write engine (``eu_dma_wr``) reads the beats of a taken burst one a cycle, in AW order,
+  into a three-beat queue, and the completion record's beats are read through the same path. A
+  beat is read only while the queue has room for every read in flight, so W_READY never reaches
+  a RAM enable.
+- The port rule wants a burst's W beats back to back from the cycle after its AW, so the AW of a
+  burst is offered only once its first beat has been read. An isolated burst therefore leaves one
+  cycle later than it did from per-stream FIFOs, with AW two cycles after the burst is taken and
+  the first W beat in the cycle after AW. Bursts that follow each other keep W busy in every cycle,
+  because the next burst is read while the current one is sent.
+
+Storage
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Depth x Width
+     - Wrapper
+     - Macros
+   * - stream write buffer (``eu_dma_wram``)
+     - 64 x 128
+     - ``eu_ram_1r1w``
+     - two fakeregfile_64x64
+   * - stage registers, one per stream
+     - 4 x (128 + 16)
+     - flops
+     -
+   * - read-ahead queue (``eu_dma_wr``)
+     - 3 x 145
+     - ``eu_fifo``, flops
+     -
+
+Synthesized alone with ``DESIGN=eu_dma bash syn/run_flow.sh synth`` (ASAP7, 333 MHz):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write buffers
+     - Cells
+     - Macros
+     - Setup slack, slow corner
+   * - four ``eu_fifo`` of 16 x 144 bits in flops
+     - 64,126 (43,478 in the buffers)
+     - none
+     - not recorded
+   * - one shared 64 x 128 RAM
+     - 25,702
+     - 2 fakeregfile_64x64
+     - 316 ps
+
+The largest contributors after the change are the descriptor fetch (5,289 cells), the LLR packer
+(3,687) and the write engine (3,137). The four region controls take 1,092 cells each.
+
 Register block
 ~~~~~~~~~~~~~~
 

@@ -151,41 +151,43 @@ module eu_dma
   logic  [NumSources-1:0][3:0] src_len;
   logic  [NumSources-1:0]      src_take;
   logic  [NumSources-1:0]      src_pop;
-  data_t [NumSources-1:0]      src_data;
-  strb_t [NumSources-1:0]      src_strb;
+  data_t                       src_data;
+  strb_t                       src_strb;
   logic  [NumStreams-1:0]      buf_push;
   data_t [NumStreams-1:0]      buf_data;
   strb_t [NumStreams-1:0]      buf_strb;
   logic  [NumStreams-1:0]      buf_full;
   logic  [NumStreams-1:0]      buf_idle;
   addr_t [NumStreams-1:0]      buf_base;
+  data_t                       buf_rdata;
+  strb_t                       buf_rstrb;
 
   assign buf_base[SrcLlr]   = desc_o.llr_addr;
   assign buf_base[SrcCir]   = desc_o.cir_addr;
   assign buf_base[SrcStats] = desc_o.stats_addr;
   assign buf_base[SrcSnap]  = desc_o.snap_addr;
 
-  for (genvar s = 0; s < NumStreams; s++) begin : g_buf
-    eu_dma_wbuf u_wbuf (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_n),
-        .start_i      (start),
-        .base_i       (buf_base[s]),
-        .flush_i      (draining),
-        .push_i       (buf_push[s]),
-        .data_i       (buf_data[s]),
-        .strb_i       (buf_strb[s]),
-        .full_o       (buf_full[s]),
-        .idle_o       (buf_idle[s]),
-        .burst_valid_o(src_valid[s]),
-        .burst_addr_o (src_addr[s]),
-        .burst_len_o  (src_len[s]),
-        .burst_take_i (src_take[s]),
-        .pop_i        (src_pop[s]),
-        .data_o       (src_data[s]),
-        .strb_o       (src_strb[s])
-    );
-  end
+  eu_dma_wram #(
+      .NumStreams(NumStreams)
+  ) u_wram (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .start_i      (start),
+      .base_i       (buf_base),
+      .flush_i      (draining),
+      .push_i       (buf_push),
+      .data_i       (buf_data),
+      .strb_i       (buf_strb),
+      .full_o       (buf_full),
+      .idle_o       (buf_idle),
+      .burst_valid_o(src_valid[NumStreams-1:0]),
+      .burst_addr_o (src_addr[NumStreams-1:0]),
+      .burst_len_o  (src_len[NumStreams-1:0]),
+      .burst_take_i (src_take[NumStreams-1:0]),
+      .pop_i        (src_pop[NumStreams-1:0]),
+      .rdata_o      (buf_rdata),
+      .rstrb_o      (buf_rstrb)
+  );
 
   // LLR STREAM
   logic        llr_idle;
@@ -522,8 +524,27 @@ module eu_dma
   assign src_valid[SrcCpl] = (cpl_state_q == CplIssue);
   assign src_addr[SrcCpl]  = desc_base_i + (addr_t'(head_q) << 7) + addr_t'(64);
   assign src_len[SrcCpl]   = 4'd3;
-  assign src_data[SrcCpl]  = cpl_words_q[cpl_beat_q];
-  assign src_strb[SrcCpl]  = '1;
+
+  // BEAT READS
+  // The write engine reads a beat one cycle ahead of its use, from the stream RAM or from the
+  // completion words, so the completion beat is registered like the RAM's read data.
+  logic  cpl_read_q;
+  data_t cpl_rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_read_q <= 1'b0;
+    end else begin
+      cpl_read_q <= src_pop[SrcCpl];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (src_pop[SrcCpl]) cpl_rdata_q <= cpl_words_q[cpl_beat_q];
+  end
+
+  assign src_data = cpl_read_q ? cpl_rdata_q : buf_rdata;
+  assign src_strb = cpl_read_q ? '1 : buf_rstrb;
 
   // ASSERTIONS
   desc_take_free :

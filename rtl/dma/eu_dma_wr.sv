@@ -1,4 +1,4 @@
-// Write engine of the DMA: picks ready bursts, keeps W in AW order and sorts B responses.
+// Write engine of the DMA: picks ready bursts, reads their beats ahead in AW order, sorts B.
 module eu_dma_wr
   import eu_pkg::*;
 #(
@@ -13,9 +13,9 @@ module eu_dma_wr
     input  addr_t    [         NumSources-1:0]      src_addr_i,
     input  logic     [         NumSources-1:0][3:0] src_len_i,
     output logic     [         NumSources-1:0]      src_take_o,
-    output logic     [         NumSources-1:0]      src_pop_o,
-    input  data_t    [         NumSources-1:0]      src_data_i,
-    input  strb_t    [         NumSources-1:0]      src_strb_i,
+    output logic     [         NumSources-1:0]      src_pop_o,    // read of a beat
+    input  data_t                                   src_data_i,   // beat read in the last cycle
+    input  strb_t                                   src_strb_i,
     output logic                                    b_valid_o,
     output logic     [ $clog2(NumSources)-1:0]      b_source_o,
     output logic                                    b_error_o,
@@ -26,32 +26,26 @@ module eu_dma_wr
 
   localparam int unsigned SourceWidth = $clog2(NumSources);
   localparam int unsigned FlightWidth = $clog2(RespDepth + 1);
+  localparam int unsigned MaxOpen = 3;  // bursts taken and not yet sent on W
+  localparam int unsigned OutDepth = 3;  // read-ahead beats
 
   typedef logic [SourceWidth-1:0] source_t;
+  typedef logic [2:0] burst_count_t;
 
   // ADDRESS STAGE
-  logic    [         NumSources-1:0] grant;
-  source_t                           grant_source;
-  logic                              load;
-  logic                              aw_valid_q;
-  addr_t                             aw_addr_q;
-  logic    [                    3:0] aw_len_q;
-  source_t                           aw_source_q;
-  logic                              aw_fire;
-  logic    [        FlightWidth-1:0] in_flight_q;
-  logic                              order_full;
-  logic                              order_empty;
-  logic    [                    2:0] order_count;
-  source_t                           w_source;
-  logic    [                    3:0] w_len;
-  logic    [                    3:0] w_beat_q;
-  logic                              w_fire;
-  logic                              w_last;
-  logic                              resp_empty;
-  logic                              resp_full;
-  source_t                           resp_source;
-  logic                              b_fire;
-  logic    [$clog2(RespDepth+1)-1:0] resp_count;
+  logic         [ NumSources-1:0] grant;
+  source_t                        grant_source;
+  logic                           load;
+  logic                           aw_valid_q;
+  addr_t                          aw_addr_q;
+  logic         [            3:0] aw_len_q;
+  source_t                        aw_source_q;
+  logic                           aw_fire;
+  logic         [FlightWidth-1:0] in_flight_q;
+  burst_count_t                   open_q;  // taken, W last not yet sent
+  burst_count_t                   aw_ahead_q;  // AW sent, W last not yet sent
+  burst_count_t                   primed_q;  // first beat read, W last not yet sent
+  logic                           aw_offer;
 
   eu_rr_arb #(
       .N(NumSources)
@@ -71,10 +65,10 @@ module eu_dma_wr
   end
 
   // A burst is taken only while the W order and response queues have room for it.
-  assign load       = !aw_valid_q && (src_valid_i != '0) && (order_count < 3'd3)
+  assign load       = !aw_valid_q && (src_valid_i != '0) && (open_q < burst_count_t'(MaxOpen))
                       && (in_flight_q < FlightWidth'(RespDepth));
   assign src_take_o = load ? grant : '0;
-  assign aw_fire = aw_valid_q && wr_rsp_i.aw_ready;
+  assign aw_fire = aw_offer && wr_rsp_i.aw_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,7 +86,28 @@ module eu_dma_wr
     end
   end
 
-  // WRITE DATA IN AW ORDER
+  // READ AHEAD IN AW ORDER
+  // Beats are read from their source as soon as a burst is taken and wait in a short queue, so W
+  // carries a beat in every cycle while the source's read takes one. A beat is read only while
+  // the queue has room for every read in flight, which keeps W_READY off the read enables.
+  logic          order_full;
+  logic          order_empty;
+  logic    [2:0] order_count;
+  source_t       read_source;
+  logic    [3:0] read_len;
+  logic    [3:0] read_beat_q;
+  logic          read_last;
+  logic          read;
+  logic          read_pending_q;
+  logic          read_pending_last_q;
+  logic          out_full;
+  logic          out_empty;
+  logic    [1:0] out_count;
+  data_t         out_data;
+  strb_t         out_strb;
+  logic          w_last;
+  logic          w_fire;
+
   eu_fifo #(
       .Width(SourceWidth + 4),
       .Depth(4)
@@ -100,32 +115,79 @@ module eu_dma_wr
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(1'b0),
-      .push_i (aw_fire),
-      .data_i ({aw_source_q, aw_len_q}),
+      .push_i (load),
+      .data_i ({grant_source, src_len_i[grant_source]}),
       .full_o (order_full),
-      .pop_i  (w_fire && w_last),
-      .data_o ({w_source, w_len}),
+      .pop_i  (read && read_last),
+      .data_o ({read_source, read_len}),
       .empty_o(order_empty),
       .count_o(order_count)
   );
 
-  assign w_last = (w_beat_q == w_len);
-  assign w_fire = !order_empty && wr_rsp_i.w_ready;
+  assign read_last = (read_beat_q == read_len);
+  assign read = !order_empty && (32'(out_count) + 32'(read_pending_q) < OutDepth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_beat_q <= '0;
-    end else if (w_fire) begin
-      w_beat_q <= w_last ? 4'd0 : w_beat_q + 4'd1;
+      read_beat_q         <= '0;
+      read_pending_q      <= 1'b0;
+      read_pending_last_q <= 1'b0;
+    end else begin
+      read_pending_q      <= read;
+      read_pending_last_q <= read && read_last;
+      if (read) begin
+        read_beat_q <= read_last ? 4'd0 : read_beat_q + 4'd1;
+      end
     end
   end
 
   always_comb begin
     src_pop_o = '0;
-    if (w_fire) src_pop_o[w_source] = 1'b1;
+    if (read) src_pop_o[read_source] = 1'b1;
+  end
+
+  eu_fifo #(
+      .Width(DataWidth + StrbWidth + 1),
+      .Depth(OutDepth)
+  ) u_out_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (read_pending_q),
+      .data_i ({src_data_i, src_strb_i, read_pending_last_q}),
+      .full_o (out_full),
+      .pop_i  (w_fire),
+      .data_o ({out_data, out_strb, w_last}),
+      .empty_o(out_empty),
+      .count_o(out_count)
+  );
+
+  // The port rule wants a burst's W beats back to back from the cycle after its AW. The AW is
+  // therefore offered only once the first beat has been read, and from then on the read-ahead
+  // keeps the queue from running dry. The head beat goes out only after the AW of its burst.
+  assign aw_offer = aw_valid_q && (primed_q > aw_ahead_q);
+  assign w_fire   = !out_empty && (aw_ahead_q != '0) && wr_rsp_i.w_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q     <= '0;
+      aw_ahead_q <= '0;
+      primed_q   <= '0;
+    end else begin
+      open_q <= open_q + burst_count_t'(load) - burst_count_t'(w_fire && w_last);
+      aw_ahead_q <= aw_ahead_q + burst_count_t'(aw_fire) - burst_count_t'(w_fire && w_last);
+      primed_q   <= primed_q + burst_count_t'(read && read_beat_q == '0)
+                    - burst_count_t'(w_fire && w_last);
+    end
   end
 
   // RESPONSES IN ORDER
+  logic                              resp_empty;
+  logic                              resp_full;
+  source_t                           resp_source;
+  logic                              b_fire;
+  logic    [$clog2(RespDepth+1)-1:0] resp_count;
+
   eu_fifo #(
       .Width(SourceWidth),
       .Depth(RespDepth)
@@ -160,12 +222,12 @@ module eu_dma_wr
   // PORT
   always_comb begin
     wr_req_o          = '0;
-    wr_req_o.aw_valid = aw_valid_q;
+    wr_req_o.aw_valid = aw_offer;
     wr_req_o.aw_addr  = aw_addr_q;
     wr_req_o.aw_len   = aw_len_q;
-    wr_req_o.w_valid  = !order_empty;
-    wr_req_o.w_data   = src_data_i[w_source];
-    wr_req_o.w_strb   = src_strb_i[w_source];
+    wr_req_o.w_valid  = !out_empty && (aw_ahead_q != '0);
+    wr_req_o.w_data   = out_data;
+    wr_req_o.w_strb   = out_strb;
     wr_req_o.w_last   = w_last;
     wr_req_o.b_ready  = 1'b1;
     wr_req_o.r_ready  = 1'b1;
@@ -176,12 +238,25 @@ module eu_dma_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_rsp_i.b_valid || !resp_empty)
   else $error("eu_dma_wr B response with no write outstanding");
   order_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !aw_fire || !order_full)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !load || !order_full)
   else $error("eu_dma_wr W order queue overflow");
+  out_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_pending_q || !out_full)
+  else $error("eu_dma_wr read-ahead queue overflow");
+  order_within_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_count <= open_q)
+  else $error("eu_dma_wr more bursts to read than bursts taken");
+  w_after_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_ahead_q <= primed_q && primed_q <= open_q)
+  else $error("eu_dma_wr address sent before the first beat was read");
+  w_back_to_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_ahead_q != '0 |-> !out_empty)
+  else $error("eu_dma_wr gap in the W beats of a burst whose address was sent");
   aw_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      aw_valid_q && !wr_rsp_i.aw_ready
-  ) || (aw_valid_q && aw_addr_q == $past(
+      aw_offer && !wr_rsp_i.aw_ready
+  ) || (aw_offer && aw_addr_q == $past(
       aw_addr_q
   ) && aw_len_q == $past(
       aw_len_q

@@ -151,6 +151,8 @@ module dma_harness
       .axi_rsp_o(axi_rsp)
   );
 `else
+  // The DMA offers a burst's AW two cycles after taking it, once the first beat has been read
+  // from its shared stream buffer, and the port model checks that W then runs back to back.
   eu_tb_mem_port #(
       .NumPorts    (2),
       .MinLatency  (2),
