@@ -3263,15 +3263,16 @@ A new command can be taken from the cycle in which done is reported.
 Scratch reads
 ^^^^^^^^^^^^^
 
-Y and H are read in 16-beat bursts of 256 bytes, which hold 64 bins of one channel. For each group
-of 64 bins we read Y then H of every active channel in channel order, and call each Y and H burst a
-pair. Pairs land in a ring of 16 pair slots held in two 256 x 128 one-read one-write RAMs, one for Y
+Y and H are read in 8-beat bursts of 128 bytes, which hold 32 bins of one channel. For each group
+of 32 bins we read Y then H of every active channel in channel order, and call each Y and H burst a
+pair. Pairs land in a ring of 16 pair slots held in two 128 x 128 one-read one-write RAMs, one for Y
 and one for H. A pair is requested only when its slot is free, so room for every beat is reserved
 before ar_valid and r_ready stays high. At most four bursts are in flight (Cfg.MemOutstanding).
 The slots of a group of bins are freed when its last bin has been read from the RAMs. With eight
 channels the ring holds two groups, so the next group loads while the current one is processed.
+The block info is still read as one 16-beat burst.
 
-Every burst address is aligned to 256 bytes, so the scratch base must be aligned to 256 bytes as
+Every burst address is aligned to its size, and the scratch base must be aligned to 256 bytes as
 the scratch layout already assumes. Array addresses are formed with shifts from the layout
 functions of the package, which an assertion compares against eu_off_y in simulation.
 
@@ -3376,25 +3377,87 @@ bin counts as one.
 ========  ==========  =====  =========  =============  ======  ===================
 N         Channels    Mod    Data bins  Channel-bins   Cycles  Cycles per ch-bin
 ========  ==========  =====  =========  =============  ======  ===================
-256       1           QPSK   160        256            373     1.46
-256       1           64QAM  159        256            375     1.46
-256       3           QPSK   164        584            767     1.31
-256       8           QPSK   161        1,383          1,726   1.25
-1,024     8           16QAM  643        5,525          6,287   1.14
-8,192     8           64QAM  5,207      44,641         48,089  1.08
-8,192     1           QPSK   5,190      8,192          8,314   1.01
+256       1           QPSK   160        256            360     1.41
+256       1           64QAM  159        256            362     1.41
+256       3           QPSK   164        584            727     1.24
+256       8           QPSK   161        1,383          1,742   1.26
+1,024     8           16QAM  643        5,525          6,328   1.15
+8,192     8           64QAM  5,207      44,641         49,063  1.10
+8,192     1           QPSK   5,190      8,192          8,301   1.01
 ========  ==========  =====  =========  =============  ======  ===================
 
-A block costs about 110 cycles plus 32 cycles per channel before the first bin (the info read, the
-weights and the first group of bins), and about 45 cycles of pipeline drain at the end. With eight
-channels the ring also stalls in the null band at the centre of the block, where a group of 64 bins
-is processed faster than the next group loads, which costs about 7% at N = 8,192. All of this
-stays far inside the share of the block budget that the architecture gives to other work.
+A block costs about 100 cycles before its first bin (the info read, the weights and the first
+group of bins) and about 45 cycles of pipeline drain at the end. With eight channels the ring also
+stalls in the null band at the centre of the block, where a group of 32 bins is processed faster
+than the next group loads, which costs about 9% at N = 8,192. With 64-bin groups and 256 x 128
+slot RAMs the same cases took 373, 375, 767, 1,726, 6,287, 48,089 and 8,314 cycles, so the
+smaller ring costs about 2% with eight channels and nothing with fewer. All of this stays far
+inside the share of the block budget that the architecture gives to other work.
 
 Over the seeds of comb_modes, every unsaturated LLR is within 0.51 of the double-precision value
 of the specification's formula (so within 1 after rounding), and every saturated one is exact. The
 equalized symbols are within ``4.7e-6 \|x\|`` of the double-precision x, and the test allows
 ``2^-15 \|x\| + 2^-18``.
+
+Storage and area
+^^^^^^^^^^^^^^^^
+
+The output queues (the LLR queue with its end marker, the packer and the symbol snapshot) are
+built in ``eu_comb_out``, and ``eu_combiner`` keeps the block sequence, the map prefetch and the
+bin sequence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Depth x Width
+     - Wrapper
+     - Macros
+   * - Y slots (``eu_comb_fetch``)
+     - 128 x 128
+     - ``eu_ram_1r1w``
+     - two fakeregfile_128x64
+   * - H slots (``eu_comb_fetch``)
+     - 128 x 128
+     - ``eu_ram_1r1w``
+     - two fakeregfile_128x64
+   * - LLR queue (``eu_comb_out``)
+     - 64 x 52
+     - ``eu_ram_1r1w`` in ``eu_fifo``
+     - one fakeregfile_64x64
+   * - snapshot queue (``eu_comb_out``)
+     - 64 x 64
+     - ``eu_ram_1r1w`` in ``eu_fifo``
+     - one fakeregfile_64x64
+
+Both slot RAMs are read in the same cycle at the same address, and each is written by its own
+bursts while the other side reads, so they need a read and a write port each and stay in register
+files. Fewer macros than these six would take one-port SRAM for the slots, which only works with a
+read order that uses each word for four bins in a row.
+
+Synthesized alone with ``DESIGN=eu_combiner bash syn/run_flow.sh synth`` (ASAP7, 333 MHz):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slots
+     - Cells
+     - Macros
+     - Setup slack, slow corner
+   * - 64-bin groups, two 256 x 128 RAMs
+     - 169,359
+     - 8 fakeregfile_128x64, 2 fakeregfile_64x64
+     - not recorded
+   * - 32-bin groups, two 128 x 128 RAMs
+     - 168,749
+     - 4 fakeregfile_128x64, 2 fakeregfile_64x64
+     - 111 ps
+
+The largest contributors are the demapper (43,632 cells), the MAC lane (41,855) and the five
+24 x 24 mantissa products of the equalizer (37,806). The MAC takes one channel-bin a cycle, and
+the equalizer and the demapper take one bin a cycle, which comb_rate needs with one active
+channel. The block budget would allow a combiner several times slower than that, so a lower
+specified rate is what would let the per-bin multipliers be shared.
 
 Tests
 ^^^^^

@@ -3,53 +3,57 @@ module eu_comb_fetch
   import eu_pkg::*;
   import eu_comb_pkg::*;
 #(
-    parameter eu_cfg_t     Cfg       = EuCfgDefault,
-    parameter type         mem_req_t = eu_mem_req_t,
-    parameter type         mem_rsp_t = eu_mem_rsp_t,
-    parameter int unsigned NumSlots  = 16
+    parameter  eu_cfg_t     Cfg       = EuCfgDefault,
+    parameter  type         mem_req_t = eu_mem_req_t,
+    parameter  type         mem_rsp_t = eu_mem_rsp_t,
+    parameter  int unsigned NumSlots  = 16,
+    parameter  int unsigned SlotBeats = 8,
+    localparam int unsigned BufBits   = $clog2(NumSlots) + $clog2(SlotBeats)
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // block setup
-    input  logic                          clear_i,
-    input  logic                          info_start_i,
-    input  addr_t                         info_addr_i,
-    input  logic                          run_i,
-    input  logic                          stop_i,
-    input  addr_t                         y_base_i,
-    input  addr_t                         h_base_i,
-    input  logic        [      4:0]       chan_shift_i,  // log2 of the per-channel array stride
-    input  logic        [NumCh-1:0][ 2:0] chan_list_i,
-    input  logic        [      3:0]       chan_count_i,
-    input  logic        [     15:0]       pair_count_i,  // Y and H burst pairs of the block
-    input  logic        [     15:0]       pair_limit_i,  // pairs below this may hold a slot
+    input  logic                            clear_i,
+    input  logic                            info_start_i,
+    input  addr_t                           info_addr_i,
+    input  logic                            run_i,
+    input  logic                            stop_i,
+    input  addr_t                           y_base_i,
+    input  addr_t                           h_base_i,
+    input  logic        [        4:0]       chan_shift_i,  // log2 of the channel stride
+    input  logic        [  NumCh-1:0][ 2:0] chan_list_i,
+    input  logic        [        3:0]       chan_count_i,
+    input  logic        [       15:0]       pair_count_i,  // Y and H burst pairs of the block
+    input  logic        [       15:0]       pair_limit_i,  // pairs below this may hold a slot
     // progress
-    output logic        [     15:0]       pairs_done_o,
-    output logic                          info_done_o,
-    output logic                          idle_o,
-    output logic                          error_o,
+    output logic        [       15:0]       pairs_done_o,
+    output logic                            info_done_o,
+    output logic                            idle_o,
+    output logic                            error_o,
     // block info words
-    output logic signed [NumCh-1:0][ 7:0] y_exp_o,
-    output logic signed [NumCh-1:0][ 7:0] cfo_index_o,
-    output logic signed [NumCh-1:0][15:0] cfo_offset_o,
-    output ch_mask_t                      mismatch_o,
-    output eu_float_t   [NumCh-1:0]       noise_o,
-    output logic signed [NumCh-1:0][ 7:0] h_exp_o,
-    output logic        [NumCh-1:0][ 5:0] paths_o,
+    output logic signed [  NumCh-1:0][ 7:0] y_exp_o,
+    output logic signed [  NumCh-1:0][ 7:0] cfo_index_o,
+    output logic signed [  NumCh-1:0][15:0] cfo_offset_o,
+    output ch_mask_t                        mismatch_o,
+    output eu_float_t   [  NumCh-1:0]       noise_o,
+    output logic signed [  NumCh-1:0][ 7:0] h_exp_o,
+    output logic        [  NumCh-1:0][ 5:0] paths_o,
     // slot buffers
-    input  logic                          buf_re_i,
-    input  logic        [      7:0]       buf_addr_i,
-    output data_t                         y_data_o,
-    output data_t                         h_data_o,
+    input  logic                            buf_re_i,
+    input  logic        [BufBits-1:0]       buf_addr_i,
+    output data_t                           y_data_o,
+    output data_t                           h_data_o,
     // memory
-    output mem_req_t                      rd_req_o,
-    input  mem_rsp_t                      rd_rsp_i
+    output mem_req_t                        rd_req_o,
+    input  mem_rsp_t                        rd_rsp_i
 );
 
   localparam int unsigned SlotWidth = $clog2(NumSlots);
   localparam int unsigned ChWidth = $clog2(NumCh);
   localparam int unsigned MaxOutstanding = Cfg.MemOutstanding;
-  localparam int unsigned ChunkBytesLog2 = 8;
+  localparam int unsigned BeatWidth = $clog2(SlotBeats);
+  localparam int unsigned InfoBeats = 16;  // CFO and OMP info words of eight channels
+  localparam int unsigned ChunkBytesLog2 = BeatWidth + 4;
 
   typedef enum logic [1:0] {
     KindInfo,
@@ -65,6 +69,7 @@ module eu_comb_fetch
   // BURST ISSUE
   logic                                  ar_valid_q;
   addr_t                                 ar_addr_q;
+  logic   [                         3:0] ar_len_q;
   logic                                  info_want_q;
   logic                                  half_q;  // H of the current pair is next
   logic   [                        15:0] pairs_issued_q;
@@ -143,6 +148,7 @@ module eu_comb_fetch
 
   always_ff @(posedge clk_i) begin
     if (ar_load) begin
+      ar_len_q <= info_want_q ? 4'(InfoBeats - 1) : 4'(SlotBeats - 1);
       if (info_want_q) begin
         ar_addr_q <= info_addr_i;
       end else begin
@@ -156,12 +162,12 @@ module eu_comb_fetch
     end
   end
 
-  // Every burst is 16 beats, so the slot it lands in is reserved before AR.
+  // Every burst fills its slot, so the slot it lands in is reserved before AR.
   always_comb begin
     rd_req_o          = '0;
     rd_req_o.ar_valid = ar_valid_q;
     rd_req_o.ar_addr  = ar_addr_q;
-    rd_req_o.ar_len   = 4'd15;
+    rd_req_o.ar_len   = ar_len_q;
     rd_req_o.r_ready  = 1'b1;
   end
 
@@ -235,12 +241,12 @@ module eu_comb_fetch
   end
 
   // SLOT BUFFERS
-  logic [7:0] write_addr;
+  logic [BufBits-1:0] write_addr;
 
-  assign write_addr = {head_burst.slot, beat_q};
+  assign write_addr = {head_burst.slot, beat_q[BeatWidth-1:0]};
 
   eu_ram_1r1w #(
-      .Depth(NumSlots * MaxBurst),
+      .Depth(NumSlots * SlotBeats),
       .Width(DataWidth)
   ) u_y_buf (
       .clk_i  (clk_i),
@@ -253,7 +259,7 @@ module eu_comb_fetch
   );
 
   eu_ram_1r1w #(
-      .Depth(NumSlots * MaxBurst),
+      .Depth(NumSlots * SlotBeats),
       .Width(DataWidth)
   ) u_h_buf (
       .clk_i  (clk_i),
@@ -266,16 +272,21 @@ module eu_comb_fetch
   );
 
   // ASSERTIONS
+  logic [3:0] last_beat;
+
+  assign last_beat = (head_burst.kind == KindInfo) ? 4'(InfoBeats - 1) : 4'(SlotBeats - 1);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(r_beat && burst_empty))
   else $error("%m: read data with no burst outstanding");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(r_last && beat_q != 4'd15))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(r_last && beat_q != last_beat))
   else $error("%m: burst ended early");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !($past(
       ar_valid_q && !rd_rsp_i.ar_ready
   ) && !ar_valid_q))
   else $error("%m: read request withdrawn");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ar_valid_q && ar_addr_q[7:0] != 8'd0))
-  else $error("%m: burst not aligned to 256 bytes");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(ar_valid_q && ar_addr_q[ChunkBytesLog2-1:0] != '0))
+  else $error("%m: burst not aligned to its size");
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(inflight) <= MaxOutstanding)
   else $error("%m: too many bursts in flight");
 

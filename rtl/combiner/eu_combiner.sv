@@ -44,11 +44,13 @@ module eu_combiner
   );
 
   localparam int unsigned NumSlots = 16;  // Y and H burst pairs held on chip
+  localparam int unsigned SlotBeats = 8;  // beats of a Y or H burst
   localparam int unsigned ChWidth = $clog2(NumCh);
   localparam int unsigned BinWidth = Cfg.FftMaxLog2 + 1;
   localparam int unsigned MapDepth = 4;
   localparam int unsigned FlightWidth = $clog2(LlrDepth + 1);
-  localparam int unsigned ChunkLog2 = 6;  // 64 bins in a 16-beat burst
+  localparam int unsigned ChunkLog2 = $clog2(SlotBeats) + 2;  // four bins a beat
+  localparam int unsigned BufBits = $clog2(NumSlots) + $clog2(SlotBeats);
 
   typedef enum logic [3:0] {
     StIdle,
@@ -134,20 +136,15 @@ module eu_combiner
   logic weights_busy_q;
   logic consume_done_q;
   logic [FlightWidth-1:0] in_flight_q;
-  logic llr_fifo_empty;
-  logic llr_fifo_full;
-  logic snap_fifo_empty;
-  logic pack_idle;
-  logic marker_sent_q;
   logic drained;
   logic outputs_clear;
+  logic out_idle;
   logic stats_valid_q;
 
   assign accept = cmd_valid_i && cmd_ready_o;
   assign cmd_ready_o = (state_q == StIdle);
   assign drained = fetch_idle && in_flight_q == '0 && !weights_busy_q;
-  assign outputs_clear = llr_fifo_empty && snap_fifo_empty && !stats_valid_q && marker_sent_q
-                         && (!cmd_q.last || pack_idle);
+  assign outputs_clear = out_idle && !stats_valid_q;
   assign abort_idle = abort_i && state_q == StIdle && !cmd_valid_i;
   assign flush = abort_idle || (state_q == StAbort && drained);
 
@@ -234,20 +231,20 @@ module eu_combiner
   end
 
   // SCRATCH READS
-  logic        [     15:0]       pairs_done;
-  logic        [     15:0]       pair_base_q;
-  logic signed [NumCh-1:0][ 7:0] y_exp;
-  logic signed [NumCh-1:0][ 7:0] h_exp;
-  logic signed [NumCh-1:0][ 7:0] cfo_index;
-  logic signed [NumCh-1:0][15:0] cfo_offset;
-  ch_mask_t                      mismatch;
-  eu_float_t   [NumCh-1:0]       noise;
-  logic        [NumCh-1:0][ 5:0] paths;
-  logic                          buf_re;
-  logic        [      7:0]       buf_addr;
-  data_t                         y_data;
-  data_t                         h_data;
-  logic                          fetch_run;
+  logic        [       15:0]       pairs_done;
+  logic        [       15:0]       pair_base_q;
+  logic signed [  NumCh-1:0][ 7:0] y_exp;
+  logic signed [  NumCh-1:0][ 7:0] h_exp;
+  logic signed [  NumCh-1:0][ 7:0] cfo_index;
+  logic signed [  NumCh-1:0][15:0] cfo_offset;
+  ch_mask_t                        mismatch;
+  eu_float_t   [  NumCh-1:0]       noise;
+  logic        [  NumCh-1:0][ 5:0] paths;
+  logic                            buf_re;
+  logic        [BufBits-1:0]       buf_addr;
+  data_t                           y_data;
+  data_t                           h_data;
+  logic                            fetch_run;
 
   assign fetch_run = (state_q == StInfo || state_q == StWeights || state_q == StRun);
 
@@ -255,7 +252,8 @@ module eu_combiner
       .Cfg      (Cfg),
       .mem_req_t(mem_req_t),
       .mem_rsp_t(mem_rsp_t),
-      .NumSlots (NumSlots)
+      .NumSlots (NumSlots),
+      .SlotBeats(SlotBeats)
   ) u_fetch (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
@@ -555,76 +553,34 @@ module eu_combiner
       .group_o     (demap_group)
   );
 
-  // LLR QUEUE AND PACKER
-  logic       marker_push;
-  llr_group_t llr_fifo_in;
-  llr_group_t llr_fifo_out;
-  logic       pack_ready;
+  // OUTPUT QUEUES
 
-  assign llr_push    = demap_valid;
-  assign marker_push = state_q == StWait && !marker_sent_q && !llr_fifo_full;
-  assign llr_fifo_in = marker_push ? '{llr: '0, count: 3'd0, marker: 1'b1} : demap_group;
+  assign llr_push = demap_valid;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      marker_sent_q <= 1'b0;
-    end else if (accept) begin
-      marker_sent_q <= !cmd_i.last;
-    end else if (marker_push) begin
-      marker_sent_q <= 1'b1;
-    end
-  end
-
-  // Both queues of the combiner sit in register file macros, where 64 words cost about a
-  // fifth of the area that flops with their read mux take.
-  eu_fifo #(
-      .Width ($bits(llr_group_t)),
-      .Depth (LlrDepth),
-      .UseRam(1'b1)
-  ) u_llr_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_n),
-      .flush_i(flush),
-      .push_i (llr_push || marker_push),
-      .data_i (llr_fifo_in),
-      .full_o (llr_fifo_full),
-      .pop_i  (pack_ready && !llr_fifo_empty),
-      .data_o (llr_fifo_out),
-      .empty_o(llr_fifo_empty),
-      .count_o(llr_count)
+  eu_comb_out #(
+      .LlrDepth (LlrDepth),
+      .SnapDepth(SnapDepth)
+  ) u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .flush_i     (flush),
+      .start_i     (accept),
+      .start_last_i(cmd_i.last),
+      .last_i      (cmd_q.last),
+      .marker_i    (state_q == StWait),
+      .llr_push_i  (llr_push),
+      .llr_group_i (demap_group),
+      .snap_push_i (eq_valid && snap_enable),
+      .snap_data_i ({x_im, x_re}),
+      .llr_count_o (llr_count),
+      .snap_count_o(snap_count),
+      .idle_o      (out_idle),
+      .llr_o       (llr_o),
+      .llr_ready_i (llr_ready_i),
+      .snap_valid_o(snap_valid_o),
+      .snap_data_o (snap_data_o),
+      .snap_ready_i(snap_ready_i)
   );
-
-  eu_comb_pack u_pack (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .flush_i    (flush),
-      .valid_i    (!llr_fifo_empty),
-      .group_i    (llr_fifo_out),
-      .ready_o    (pack_ready),
-      .llr_o      (llr_o),
-      .llr_ready_i(llr_ready_i),
-      .idle_o     (pack_idle)
-  );
-
-  // SNAPSHOT
-  eu_fifo #(
-      .Width (64),
-      .Depth (SnapDepth),
-      .UseRam(1'b1)
-  ) u_snap_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_n),
-      .flush_i(flush),
-      .push_i (eq_valid && snap_enable),
-      .data_i ({x_im, x_re}),
-      .full_o (),
-      .pop_i  (snap_ready_i && !snap_fifo_empty),
-      .data_o (snap_data_o),
-      .empty_o(snap_fifo_empty),
-      .count_o(snap_count)
-  );
-
-  assign snap_valid_o = !snap_fifo_empty;
 
   // STATISTICS
   eu_comb_stats u_stats (
@@ -654,13 +610,6 @@ module eu_combiner
   assign stats_valid_o = stats_valid_q;
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_n) !(llr_push && llr_fifo_full))
-  else $error("%m: LLR queue overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    !(eq_valid && snap_enable && 32'(snap_count) == SnapDepth))
-  else $error("%m: snapshot queue overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_n) !(llr_push && marker_push))
-  else $error("%m: end marker beside a bin");
   assert property (@(posedge clk_i) disable iff (!rst_n) !(in_flight_q == '0 && llr_push))
   else $error("%m: LLRs with no bin in flight");
   assert property (@(posedge clk_i) disable iff (!rst_n) !(issue && !is_data))
