@@ -3270,7 +3270,8 @@ and one for H. A pair is requested only when its slot is free, so room for every
 before ar_valid and r_ready stays high. At most four bursts are in flight (Cfg.MemOutstanding).
 The slots of a group of bins are freed when its last bin has been read from the RAMs. With eight
 channels the ring holds two groups, so the next group loads while the current one is processed.
-The block info is still read as one 16-beat burst.
+The block info is still read as one 16-beat burst. The benches of the comb tests check every
+burst length and allow at most one 16-beat burst per block.
 
 Every burst address is aligned to its size, and the scratch base must be aligned to 256 bytes as
 the scratch layout already assumes. Array addresses are formed with shifts from the layout

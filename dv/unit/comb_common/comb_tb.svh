@@ -124,6 +124,26 @@ module tb;
     end
   end
 
+  // READ BURSTS
+  // The block info is one 16-beat burst, and Y and H come in 8-beat bursts of 32 bins each.
+  int info_bursts = 0;
+  int slot_bursts = 0;
+  int blocks_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && done_valid) blocks_done++;
+    if (rst_n && mem_req[0].ar_valid && mem_rsp[0].ar_ready) begin
+      if (mem_req[0].ar_len == 4'd15) begin
+        info_bursts++;
+      end else if (mem_req[0].ar_len == 4'd7) begin
+        slot_bursts++;
+      end else begin
+        $error("read burst of %0d beats", int'(mem_req[0].ar_len) + 1);
+        errors++;
+      end
+    end
+  end
+
   // Outputs hold while stalled, except across the flush at the end of an abort.
   logic         llr_stall_q = 1'b0;
   eu_llr_beat_t llr_q;
@@ -352,6 +372,11 @@ module tb;
     $fclose(snap_fd);
     $fclose(done_fd);
     $display("read bursts in flight at most %0d", u_mem.rd_outstanding_max[0]);
+    $display("%0d info bursts and %0d Y and H bursts read", info_bursts, slot_bursts);
+    if (info_bursts > blocks_done) begin
+      $error("%0d 16-beat bursts for %0d blocks", info_bursts, blocks_done);
+      errors++;
+    end
     if (u_mem.rd_outstanding_max[0] > 4 || u_mem.rd_outstanding_max[0] < min_reads) begin
       $error("read bursts in flight at most %0d, expected %0d to 4", u_mem.rd_outstanding_max[0],
              min_reads);
