@@ -766,9 +766,10 @@ Subcarrier map ports
 
 The map is stored in ``eu_regs``, with a RAM copy per bank for each of the two read ports
 (``map_req_a_i`` for eu_cfo and ``map_req_b_i`` for eu_combiner). Both ports take a request every
-cycle and answer exactly one cycle later with ``valid`` set. A read of a bank that is being
-written in the same cycle returns an undefined entry, because the write takes the RAM for that
-cycle. Bank protection rules this out for the bank that a job uses.
+cycle and answer exactly one cycle later with ``valid`` set. A read of a bank returns an
+undefined entry for up to three cycles after an APB write to that bank completes, because the
+write is merged into the RAM's four-entry word by a read and a write of the RAM after the
+table-write register. Bank protection rules this out for the bank that a job uses.
 
 Interrupt
 ~~~~~~~~~

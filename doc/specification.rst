@@ -3603,15 +3603,17 @@ A new command can be taken from the cycle in which done is reported.
 Scratch reads
 ^^^^^^^^^^^^^
 
-Y and H are read in 16-beat bursts of 256 bytes, which hold 64 bins of one channel. For each group
-of 64 bins we read Y then H of every active channel in channel order, and call each Y and H burst a
-pair. Pairs land in a ring of 16 pair slots held in two 256 x 128 one-read one-write RAMs, one for Y
+Y and H are read in 8-beat bursts of 128 bytes, which hold 32 bins of one channel. For each group
+of 32 bins we read Y then H of every active channel in channel order, and call each Y and H burst a
+pair. Pairs land in a ring of 16 pair slots held in two 128 x 128 one-read one-write RAMs, one for Y
 and one for H. A pair is requested only when its slot is free, so room for every beat is reserved
 before ar_valid and r_ready stays high. At most four bursts are in flight (Cfg.MemOutstanding).
 The slots of a group of bins are freed when its last bin has been read from the RAMs. With eight
 channels the ring holds two groups, so the next group loads while the current one is processed.
+The block info is still read as one 16-beat burst. The benches of the comb tests check every
+burst length and allow at most one 16-beat burst per block.
 
-Every burst address is aligned to 256 bytes, so the scratch base must be aligned to 256 bytes as
+Every burst address is aligned to its size, and the scratch base must be aligned to 256 bytes as
 the scratch layout already assumes. Array addresses are formed with shifts from the layout
 functions of the package, which an assertion compares against eu_off_y in simulation.
 
@@ -3716,25 +3718,87 @@ bin counts as one.
 ========  ==========  =====  =========  =============  ======  ===================
 N         Channels    Mod    Data bins  Channel-bins   Cycles  Cycles per ch-bin
 ========  ==========  =====  =========  =============  ======  ===================
-256       1           QPSK   160        256            373     1.46
-256       1           64QAM  159        256            375     1.46
-256       3           QPSK   164        584            767     1.31
-256       8           QPSK   161        1,383          1,726   1.25
-1,024     8           16QAM  643        5,525          6,287   1.14
-8,192     8           64QAM  5,207      44,641         48,089  1.08
-8,192     1           QPSK   5,190      8,192          8,314   1.01
+256       1           QPSK   160        256            360     1.41
+256       1           64QAM  159        256            362     1.41
+256       3           QPSK   164        584            727     1.24
+256       8           QPSK   161        1,383          1,742   1.26
+1,024     8           16QAM  643        5,525          6,328   1.15
+8,192     8           64QAM  5,207      44,641         49,063  1.10
+8,192     1           QPSK   5,190      8,192          8,301   1.01
 ========  ==========  =====  =========  =============  ======  ===================
 
-A block costs about 110 cycles plus 32 cycles per channel before the first bin (the info read, the
-weights and the first group of bins), and about 45 cycles of pipeline drain at the end. With eight
-channels the ring also stalls in the null band at the centre of the block, where a group of 64 bins
-is processed faster than the next group loads, which costs about 7% at N = 8,192. All of this
-stays far inside the share of the block budget that the architecture gives to other work.
+A block costs about 100 cycles before its first bin (the info read, the weights and the first
+group of bins) and about 45 cycles of pipeline drain at the end. With eight channels the ring also
+stalls in the null band at the centre of the block, where a group of 32 bins is processed faster
+than the next group loads, which costs about 9% at N = 8,192. With 64-bin groups and 256 x 128
+slot RAMs the same cases took 373, 375, 767, 1,726, 6,287, 48,089 and 8,314 cycles, so the
+smaller ring costs about 2% with eight channels and nothing with fewer. All of this stays far
+inside the share of the block budget that the architecture gives to other work.
 
 Over the seeds of comb_modes, every unsaturated LLR is within 0.51 of the double-precision value
 of the specification's formula (so within 1 after rounding), and every saturated one is exact. The
 equalized symbols are within ``4.7e-6 \|x\|`` of the double-precision x, and the test allows
 ``2^-15 \|x\| + 2^-18``.
+
+Storage and area
+^^^^^^^^^^^^^^^^
+
+The output queues (the LLR queue with its end marker, the packer and the symbol snapshot) are
+built in ``eu_comb_out``, and ``eu_combiner`` keeps the block sequence, the map prefetch and the
+bin sequence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Depth x Width
+     - Wrapper
+     - Macros
+   * - Y slots (``eu_comb_fetch``)
+     - 128 x 128
+     - ``eu_ram_1r1w``
+     - two fakeregfile_128x64
+   * - H slots (``eu_comb_fetch``)
+     - 128 x 128
+     - ``eu_ram_1r1w``
+     - two fakeregfile_128x64
+   * - LLR queue (``eu_comb_out``)
+     - 64 x 52
+     - ``eu_ram_1r1w`` in ``eu_fifo``
+     - one fakeregfile_64x64
+   * - snapshot queue (``eu_comb_out``)
+     - 64 x 64
+     - ``eu_ram_1r1w`` in ``eu_fifo``
+     - one fakeregfile_64x64
+
+Both slot RAMs are read in the same cycle at the same address, and each is written by its own
+bursts while the other side reads, so they need a read and a write port each and stay in register
+files. Fewer macros than these six would take one-port SRAM for the slots, which only works with a
+read order that uses each word for four bins in a row.
+
+Synthesized alone with ``DESIGN=eu_combiner bash syn/run_flow.sh synth`` (ASAP7, 333 MHz):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slots
+     - Cells
+     - Macros
+     - Setup slack, slow corner
+   * - 64-bin groups, two 256 x 128 RAMs
+     - 169,359
+     - 8 fakeregfile_128x64, 2 fakeregfile_64x64
+     - not recorded
+   * - 32-bin groups, two 128 x 128 RAMs
+     - 168,749
+     - 4 fakeregfile_128x64, 2 fakeregfile_64x64
+     - 111 ps
+
+The largest contributors are the demapper (43,632 cells), the MAC lane (41,855) and the five
+24 x 24 mantissa products of the equalizer (37,806). The MAC takes one channel-bin a cycle, and
+the equalizer and the demapper take one bin a cycle, which comb_rate needs with one active
+channel. The block budget would allow a combiner several times slower than that, so a lower
+specified rate is what would let the per-bin multipliers be shared.
 
 Tests
 ^^^^^
@@ -3755,6 +3819,149 @@ comb_corner  N = 8,192 with one channel, a block with no active channel (all LLR
 comb_error   SLVERR on every read of one block: axi_error in its done, no hang, LLR count and last
              kept, and the next job correct
 ===========  ========================================================================================
+
+Output DMA
+~~~~~~~~~~
+
+eu_dma fetches job descriptors from the host's ring (``eu_dma_fetch``), packs the LLR stream into
+16-byte words (``eu_dma_llr``), buffers the four output streams (LLR, CIR, statistics and
+snapshot) and writes them out in bursts, and writes each completion record back into its
+descriptor. The descriptor ring, the output buffers and the completion record are described in
+the interface specification.
+
+Write buffer
+^^^^^^^^^^^^
+
+The four output streams share one write buffer, an ``eu_ram_1r1w`` of 64 words of 128 bits
+(``eu_dma_wram``) with a region of 16 words, one full burst, per stream. The control of a region
+(``eu_dma_wbuf``) keeps its pointers and occupancy, and offers a burst once the region holds the
+beats up to the next 256-byte boundary, or any beats while the job drains.
+
+- A word pushed by a stream first waits in the stream's stage register. A round-robin arbiter
+  writes one staged word a cycle into the RAM, and a stream sees the wait only in its full flag,
+  so a single stream still pushes a word in every cycle. The streams together never need more
+  than the one beat a cycle that the W channel carries.
+- The strobes are not stored in the RAM. Only the last word of a stream in a job can have partial
+  strobes (the LLR remainder and a snapshot half word, both written while the job drains), so a
+  region keeps the strobes of its newest word alone, and every older word is read with all
+  strobes set. An assertion flags a word written behind one with partial strobes.
+- The write engine (``eu_dma_wr``) reads the beats of a taken burst one a cycle, in AW order,
+  into a three-beat queue, and the completion record's beats are read through the same path. A
+  beat is read only while the queue has room for every read in flight, so W_READY never reaches
+  a RAM enable.
+- The port rule wants a burst's W beats back to back from the cycle after its AW, so the AW of a
+  burst is offered only once its first beat has been read. An isolated burst therefore leaves one
+  cycle later than it did from per-stream FIFOs, with AW two cycles after the burst is taken and
+  the first W beat in the cycle after AW. Bursts that follow each other keep W busy in every cycle,
+  because the next burst is read while the current one is sent.
+
+Storage
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Depth x Width
+     - Wrapper
+     - Macros
+   * - stream write buffer (``eu_dma_wram``)
+     - 64 x 128
+     - ``eu_ram_1r1w``
+     - two fakeregfile_64x64
+   * - stage registers, one per stream
+     - 4 x (128 + 16)
+     - flops
+     -
+   * - read-ahead queue (``eu_dma_wr``)
+     - 3 x 145
+     - ``eu_fifo``, flops
+     -
+
+Synthesized alone with ``DESIGN=eu_dma bash syn/run_flow.sh synth`` (ASAP7, 333 MHz):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write buffers
+     - Cells
+     - Macros
+     - Setup slack, slow corner
+   * - four ``eu_fifo`` of 16 x 144 bits in flops
+     - 64,126 (43,478 in the buffers)
+     - none
+     - not recorded
+   * - one shared 64 x 128 RAM
+     - 25,702
+     - 2 fakeregfile_64x64
+     - 316 ps
+
+The largest contributors after the change are the descriptor fetch (5,289 cells), the LLR packer
+(3,687) and the write engine (3,137). The four region controls take 1,092 cells each.
+
+Register block
+~~~~~~~~~~~~~~
+
+eu_regs holds the APB4 registers, the shadow, pending and active mode sets with the commit checker
+(``eu_regs_check``), the drop counters (``eu_regs_count``) and the subcarrier map
+(``eu_regs_map``). The package ``eu_regs_pkg`` gives the address map, the reset values of the mode
+set and the packing of the mode words, so the register logic itself stays in ``eu_regs``.
+
+Subcarrier map
+^^^^^^^^^^^^^^
+
+Each of the two read ports has its own copy of both banks, so a port reads one RAM per cycle and a
+host write into one bank never meets a read of the other. A RAM row holds four host words (32
+entries), which makes every bank copy one 256x128 macro. A host word fills a quarter of a row, so
+it is merged by read-modify-write in ``eu_tbl_merge``. The merge reads the old row from the copy of
+port a and writes the merged row into both copies of the bank, so the two copies stay equal.
+
+- Counting edges as in Table writes, the merge reads the old row of a map write on edge 1 and
+  writes the merged row on edge 2. A write into the row that the merge already holds is written on
+  edge 1, which is when every map write landed before. Both are well ahead of edge 7, the earliest
+  on which a set committed after the write becomes active.
+- The merge holds both copies of the bank for up to three cycles after a write, and a read of that
+  bank in those cycles returns an undefined entry. Bank protection keeps every job off a bank that
+  the host can write, and an assertion flags such a read.
+- Reads of the other bank are answered one cycle after the request as before. The test regs_map
+  reads the active bank on both ports in every cycle while the host loads the other bank in order
+  and at scattered words.
+
+Storage
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Depth x Width
+     - Wrapper
+     - Macros
+   * - subcarrier map, one copy per read port and bank
+     - 4 x (256 x 128)
+     - ``eu_ram_sp``
+     - one fakeram_256x128 each
+
+Synthesized alone with ``DESIGN=eu_regs bash syn/run_flow.sh synth`` (ASAP7, 333 MHz):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Map storage
+     - Cells
+     - Macros
+     - Setup slack, slow corner
+   * - 1,024 x 32 per copy, four fakeram7_256x32 each
+     - 32,964
+     - 16 fakeram7_256x32
+     - not recorded
+   * - 256 x 128 per copy, merged writes
+     - 37,326
+     - 4 fakeram_256x128
+     - 92 ps
+
+The merge and the wider read and write paths add about 4,400 cells, most of them the merge's
+128-bit line and its lane multiplexers.
 
 Common library
 ~~~~~~~~~~~~~~

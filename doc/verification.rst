@@ -946,7 +946,8 @@ buffer moved into RAMs. Row 26 was run again on the new code and ``cfo_zp`` kill
 proof of row 13 was started on the new eu_ddc and stopped unfinished, after 493 of its 20,236
 partitions had been proved in about five minutes.
 
-Row 37 left the table when the detector's hold profiles moved into RAMs, because the line it
+Row 12 left the table when the DMA's four write buffers moved into one shared RAM, because its
+line, the W valid of the old buffer order, went with them. Row 37 left the table when the detector's hold profiles moved into RAMs, because the line it
 named, the first write of the postamble tracker's E_x·E_ref profile, went with them. The eqy proof
 of row 38 was made before the cumulative energy was packed two entries to a word and was not run
 again, although its line is unchanged.
@@ -970,37 +971,37 @@ again, although its line is unchanged.
      - ``common_fifo``
      - killed
    * - 3
-     - ``eu_cordic.sv`` 97
+     - ``eu_cordic.sv`` 95
      - data
      - ``common_cordic``
      - killed
    * - 4
-     - ``eu_regs.sv`` 708
+     - ``eu_regs.sv`` 456
      - control
      - ``regs_irq``
      - killed
    * - 5
-     - ``eu_regs.sv`` 666
+     - ``eu_regs.sv`` 414
      - control
      - ``regs_commit``
      - killed
    * - 6
-     - ``eu_regs_check.sv`` 199
+     - ``eu_regs_check.sv`` 243
      - data
      - ``regs_rules``
      - killed
    * - 7
-     - ``eu_axi_mgr.sv`` 137
+     - ``eu_axi_mgr.sv`` 148
      - control
      - ``axi_mgr``
      - killed
    * - 8
-     - ``eu_axi_mgr.sv`` 345
+     - ``eu_axi_mgr.sv`` 356
      - control
      - ``axi_mgr``
      - killed
    * - 9
-     - ``eu_axi_mgr.sv`` 196
+     - ``eu_axi_mgr.sv`` 207
      - data
      - ``axi_mgr``
      - killed
@@ -1014,13 +1015,8 @@ again, although its line is unchanged.
      - control
      - ``dma_ring``
      - killed
-   * - 12
-     - ``eu_dma_wr.sv`` 166
-     - data
-     - ``dma_ring``
-     - killed
    * - 13
-     - ``eu_ddc.sv`` 552
+     - ``eu_ddc.sv`` 564
      - control
      - ``capture_ddc``
      - proved equivalent by eqy
@@ -1030,22 +1026,22 @@ again, although its line is unchanged.
      - ``capture_tdm``
      - killed
    * - 15
-     - ``eu_ring_wr.sv`` 308
+     - ``eu_ring_wr.sv`` 334
      - control
      - ``ring_wr``
      - killed
    * - 16
-     - ``eu_ring_wr.sv`` 107
+     - ``eu_ring_wr.sv`` 118
      - data
      - ``ring_wr``
      - killed
    * - 17
-     - ``eu_det_align.sv`` 231
+     - ``eu_det_align.sv`` 275
      - control
      - ``det_paths``
      - killed
    * - 18
-     - ``eu_det_align.sv`` 98
+     - ``eu_det_align.sv`` 113
      - data
      - ``det_paths``
      - killed
@@ -1060,7 +1056,7 @@ again, although its line is unchanged.
      - ``seq_nodesc``
      - killed
    * - 21
-     - ``eu_fft.sv`` 488
+     - ``eu_fft.sv`` 499
      - control
      - ``fft_clients``
      - killed
@@ -1070,12 +1066,12 @@ again, although its line is unchanged.
      - ``fft_snr``
      - killed
    * - 23
-     - ``eu_rs_core.sv`` 184
+     - ``eu_rs_core.sv`` 175
      - control
      - ``rs_scale``
      - killed
    * - 24
-     - ``eu_rs_store.sv`` 265
+     - ``eu_rs_store.sv`` 266
      - data
      - ``rs_poly``
      - waived
@@ -1140,7 +1136,7 @@ again, although its line is unchanged.
      - ``det_slots``
      - killed, the testbench reports a failure in both seeds
    * - 38
-     - ``eu_det_front.sv`` 216
+     - ``eu_det_front.sv`` 234
      - data
      - ``det_slots``
      - survived ``det_slots``, proved equivalent by eqy
