@@ -6,6 +6,9 @@ SIM_F      := rtl/macros/macros.f
 BUILD      := build
 PYTHON     ?= python3
 TEST_JOBS  ?= $(shell nproc)
+# CFG_SIZE=reduced builds the package's reduced configuration, as syn/config.mk does.
+export CFG_SIZE ?= full
+CFG_DEFINE := $(if $(filter reduced,$(CFG_SIZE)),-DEU_CFG_REDUCED)
 
 .PHONY: coverage formal all ci regress lint lint-verilator lint-slang lint-format lint-verible elab test mutants mutants-draw synth pnr sweep doppler doppler-refine fft-sweep top-long top-doppler top-refine-worst clean
 
@@ -22,10 +25,10 @@ regress:
 lint: lint-verilator lint-slang lint-format lint-verible
 
 lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt $(wildcard rtl/*/lint_waivers.vlt) -F $(RTL_F) -F $(SIM_F)
+	verilator --lint-only -Wall $(CFG_DEFINE) --top-module $(TOP) rtl/lint_waivers.vlt $(wildcard rtl/*/lint_waivers.vlt) -F $(RTL_F) -F $(SIM_F)
 
 lint-slang:
-	slang --top $(TOP) -F $(RTL_F) -F $(SIM_F) --error-limit=50
+	slang $(CFG_DEFINE) --top $(TOP) -F $(RTL_F) -F $(SIM_F) --error-limit=50
 
 # Every RTL and testbench file must equal verible-verilog-format's output.
 SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)

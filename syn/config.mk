@@ -5,6 +5,16 @@ export DESIGN_NAME        = $(DESIGN)
 export DESIGN_NICKNAME    = $(DESIGN)
 export REPO_ROOT          ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# CONFIGURATION
+# CFG_SIZE=reduced defines EU_CFG_REDUCED, which gives every module the package's reduced
+# configuration.
+export CFG_SIZE           ?= full
+ifeq ($(CFG_SIZE),reduced)
+export VERILOG_DEFINES    = -DEU_CFG_REDUCED
+else ifneq ($(CFG_SIZE),full)
+$(error CFG_SIZE must be full or reduced, not $(CFG_SIZE))
+endif
+
 # SOURCES
 # The macro simulation models stay out, so the macros are black boxes from their LEF and Liberty views.
 export VERILOG_FILES      = $(shell python3 $(REPO_ROOT)/syn/flist.py $(REPO_ROOT)/rtl/eu_uam_rx.f)
