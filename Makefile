@@ -91,7 +91,8 @@ top-refine-worst:
 	$(PYTHON) dv/top/refine_worst/run.py
 
 # SYNTHESIS AND LAYOUT (outside CI)
-PNR_UNITS  ?= eu_ring_wr
+# DESIGN alone names one unit to lay out.
+PNR_UNITS  ?= $(or $(DESIGN),eu_ring_wr)
 
 # The block is synthesized by parts, SYNTH_JOBS units at a time, and timed as one netlist.
 SYNTH_JOBS ?= 2

@@ -30,6 +30,27 @@ foreach corner $::env(CORNERS) {
   set setup [sta::worst_slack -scene $corner -max]
   set hold  [sta::worst_slack -scene $corner -min]
   put_line $out [format "corner %s setup_ws %.1f hold_ws %.1f" $corner $setup $hold]
+  put_line $out [format "corner %s setup_tns %.1f hold_tns %.1f" $corner \
+    [sta::total_negative_slack -scene $corner -max] [sta::total_negative_slack -scene $corner -min]]
+}
+
+# RECOVERY AND REMOVAL
+# The resizer buffers the reset nets after global placement, and from there on the stages run
+# with the checks on, so the routed design is timed on its reset pins as well.
+if {$stage == "route"} {
+  if {!$sta_recovery_removal_checks_enabled} {
+    error "recovery and removal checks are off"
+  }
+  set line "recovery_removal on"
+  foreach {corner kind} {WC max BC min} {
+    set paths [find_timing_paths -scenes $corner -path_delay $kind -path_group asynchronous]
+    if {[llength $paths] == 0} {
+      append line " $corner none"
+    } else {
+      append line [format " %s %.1f" $corner [get_property [lindex $paths 0] slack]]
+    }
+  }
+  put_line $out $line
 }
 
 # RESET TREES
@@ -65,13 +86,11 @@ if {$stage == "route"} {
       incr unrouted
     }
   }
-  set drc_count 0
+  # The router writes its report even when it is empty, so a missing one is an error.
   set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-  if {[file exists $drc_file]} {
-    set handle [open $drc_file]
-    set drc_count [regexp -all -line {^\s*violation type} [read $handle]]
-    close $handle
-  }
+  set handle [open $drc_file]
+  set drc_count [regexp -all -line {^\s*violation type} [read $handle]]
+  close $handle
   put_line $out "nets [llength [[ord::get_db_block] getNets]] unrouted $unrouted router_drc $drc_count"
 }
 

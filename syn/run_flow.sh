@@ -108,8 +108,12 @@ else
       timing "$design" synth
       ;;
     route)
+      # The summary line is written whether or not the verdict passes.
       flow "$design" route
-      timing "$design" route
+      status=0
+      timing "$design" route || status=$?
+      python3 "$src/syn/pnr_summary.py" "$base" "$design" | tee -a "$base/pnr_summary.txt"
+      exit "$status"
       ;;
     *)
       flow "$design" "$stage"
