@@ -30,7 +30,7 @@ package eu_pkg;
   } eu_cfg_t;
 
   // EU_CFG_REDUCED selects the smaller configuration of the layout runs. Every reset value of
-  // the mode registers stays within its range rule. RefMaxLog2 stays at 12 because the detector's
+  // the mode registers lies within its maxima. RefMaxLog2 stays at 12 because the detector's
   // history holds 4,096 samples, and FftMaxLog2 at 13 because the refinement transform of the
   // longest references takes 8,192 points.
 `ifdef EU_CFG_REDUCED
