@@ -2,6 +2,9 @@
 # Run the OpenROAD flow on a snapshot of rtl/ and syn/ taken outside the repository.
 set -euo pipefail
 
+# Bash reads a script while it runs, so the body is one group that is read in full before it
+# starts, and an edit to this file cannot reach a run in progress.
+{
 root=$(cd "$(dirname "$0")/.." && pwd)
 stage=${1:-synth}
 design=${DESIGN:-eu_uam_rx}
@@ -120,3 +123,6 @@ else
       ;;
   esac
 fi
+
+exit
+}
