@@ -54,6 +54,11 @@ export GDS_ALLOW_EMPTY    = fake.*
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION   ?= 40
+# eu_axi_mgr has 4,948 pins on 9,600 cells, so its die is sized by the pins. At 40% its perimeter
+# of 225 um held 2,284 pin positions, and 7% gives it about 530 um.
+ifeq ($(DESIGN),eu_axi_mgr)
+export CORE_UTILIZATION   = 7
+endif
 export PLACE_DENSITY      ?= 0.55
 
 # Recovery and removal checks are switched off until the reset nets are buffered after placement.
