@@ -3785,16 +3785,21 @@ are never given to synthesis.
 Running the flow
 ~~~~~~~~~~~~~~~~
 
-``make synth`` synthesizes the whole block and times the netlist. ``make pnr`` takes the units
-listed in PNR_UNITS through placement, clock tree and detailed routing, one at a time, and fails
-when a unit has an unrouted net, a router DRC violation or a negative setup or hold slack at
-either corner.
+``make synth`` synthesizes the whole block by parts and times the linked netlist. ``make pnr``
+takes the units listed in PNR_UNITS (or the one named by DESIGN) through placement, clock tree and
+detailed routing, one at a time, and fails when a unit has an unrouted net, a router DRC
+violation or a negative setup or hold slack at either corner. After each unit it writes one line
+into ``$FLOW_WORK/pnr_summary.txt`` with syn/pnr_summary.py, which reads the route timing report
+and the flow's metrics of the detailed route. A missing report or a line it cannot parse makes
+the script, and so ``make pnr``, fail with the name of the file.
 
 .. code-block:: sh
 
    make synth
-   make pnr PNR_UNITS="eu_ring_wr"
-   DESIGN=eu_regs bash syn/run_flow.sh floorplan
+   make pnr PNR_UNITS="eu_ring_wr eu_axi_mgr"
+   make synth CFG_SIZE=reduced FLOW_WORK=/path/to/work NUM_CORES=1
+   make lint CFG_SIZE=reduced
+   python3 syn/pnr_summary.py $FLOW_WORK eu_ring_wr
 
 syn/run_flow.sh copies rtl/ and syn/ into the work folder before it starts, so that edits in the
 tree cannot change the sources between stages. The flow then runs there, never inside the
@@ -3804,13 +3809,47 @@ repository.
 Variable       Default                 Meaning
 =============  ======================  ====================================================
 DESIGN         eu_uam_rx               Top module, the block or one unit
+CFG_SIZE       full                    ``reduced`` builds the package's reduced configuration
 FLOW_WORK      /tmp/eu_uam_rx_flow     Work folder, one subfolder per design
 NUM_CORES      3                       Cores given to the flow
-PNR_UNITS      eu_ring_wr              Units that ``make pnr`` lays out
+SYNTH_JOBS     2                       Units that ``make synth`` runs at once
+PNR_UNITS      DESIGN, or eu_ring_wr   Units that ``make pnr`` lays out
 =============  ======================  ====================================================
 
 Every run leaves its timing summary in
 ``$FLOW_WORK/<design>/reports/asap7/<design>/base/synth_timing.rpt`` or ``route_timing.rpt``.
+
+Reduced configuration
+~~~~~~~~~~~~~~~~~~~~~
+
+Units of more than about 40,000 cells do not route on this machine in reasonable time (about
+30,000 cells route in an hour, and 60,000 cells take 18 GB), so the block is laid out at a reduced
+size that changes only eu_cfg_t. ``CFG_SIZE=reduced`` defines EU_CFG_REDUCED, under which the
+package gives EuCfgDefault its second value, for the lint targets and for every flow run alike.
+
+=================  ==========  ==========  ==================================================
+Field              Full        Reduced     Arrays and logic it sizes
+=================  ==========  ==========  ==================================================
+MaxPilotsLog2      11          9           OMP's pilot arrays, 512 pilots at most
+RsTaps             64          32          the resampler's prototype banks and table
+RefineWinMax       1,024       512         the refinement unit's two profiles
+MemOutstanding     4           2           bursts in flight per memory port
+=================  ==========  ==========  ==================================================
+
+Every other field keeps its full value. The range rules of eu_regs_check read the struct, so a
+commit above a reduced maximum is refused, and every reset value of the mode registers lies
+within the reduced maxima. Three fields could not be lowered without changes to the units themselves:
+
+- RefMaxLog2 stays at 12, because the detector's history of 4,096 samples is fixed in its own
+  package and eu_det_corr stops elaboration for any other value.
+- FftMaxLog2 stays at 13. The refinement pass takes a transform of L + 2 W_r - 1 points, 8,192
+  for the longest references, and no range rule ties it to the largest transform. At 10,
+  eu_combiner takes bits 12:0 of a map index of FftMaxLog2 + 1 bits and eu_dr_xcorr bits 11:0
+  of a point index of the same width, which Verilator reports as selections out of range (at 12
+  both are clean).
+- MaxPaths stays at 32. It cannot go under 16, the reset value of S_MAX, and at 16
+  eu_omp_qr_seq subtracts two 4-bit path indices into a 6-bit count, which Verilator reports as
+  a width warning.
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -3830,7 +3869,8 @@ Flow settings
   4,096 bits goes through a wrapper.
 - Recovery and removal checks are switched off in floorplanning and global placement, because
   the reset nets are not buffered until the resizer runs after placement. Only data pins are
-  timed until then.
+  timed until then. Every later stage starts a new OpenROAD process with the checks on, and the
+  route report stops if they are off and gives the worst recovery (WC) and removal (BC) slack.
 
 Constraints
 ~~~~~~~~~~~
@@ -3842,17 +3882,29 @@ clk            3,000 ps     clk_i, core clock, also APB and AXI
 tdm_bclk       40,690 ps    tdm_bclk_i, ADC bit clock, asynchronous to clk
 =============  ===========  ===============================================================
 
-=======================  ============  ============  ==========================================
-Ports                    Max delay     Min delay     Reference clock
-=======================  ============  ============  ==========================================
-core inputs              1,200 ps      150 ps        clk
-every output             1,200 ps      150 ps        clk
-tdm_fsync_i, tdm_data_i  12,207 ps     2,035 ps      tdm_bclk
-rst_ni, tdm_rst_ni       false path    false path    released through eu_rst_sync
-=======================  ============  ============  ==========================================
+==============================  ===========  ==========  =============  ======================
+Ports                           Max delay    Min delay   Clock          Exception
+==============================  ===========  ==========  =============  ======================
+apb_req_i, apb_rsp_o            1,200 ps     150 ps      clk
+axi_rsp_i, axi_req_o            1,200 ps     150 ps      clk
+irq_o                           1,200 ps     150 ps      clk
+a unit's own ports, alone       1,200 ps     150 ps      clk
+tdm_fsync_i, tdm_data_i         12,207 ps    2,035 ps    tdm_bclk
+rst_ni                          1,200 ps     150 ps      clk            false path
+tdm_rst_ni                      12,207 ps    2,035 ps    tdm_bclk       false path
+==============================  ===========  ==========  =============  ======================
 
 The APB and AXI neighbours are assumed to be registered, so 40% of the period is given to each
-side of a port. When a unit is laid out alone, all of its ports are treated as core ports.
+side of a port. The AXI channels are one flattened bus in each direction, so they share one
+figure. The two resets are asserted asynchronously and released through eu_rst_sync, whose flops
+are timed from their own clock, so the paths from the reset pins are cut.
+
+Every path between the two clocks ends in a two-flop synchronizer: the Gray-coded pointers of
+eu_async_fifo in eu_capture, the capture's event toggles and the reset releases. The FIFO's words
+are read only after the write pointer has passed its synchronizer. These paths are held to one
+core period (``set_max_delay 3000 -ignore_clock_latency`` in both directions) rather than cut, so
+that the pointer bits reach their synchronizers within one core cycle of each other, and hold
+between the two clocks is cut.
 
 Results
 ~~~~~~~
@@ -3863,11 +3915,10 @@ from other jobs, so every run time below is longer than on an idle host.
 Whole block
 ^^^^^^^^^^^
 
-``make synth`` on eu_uam_rx was stopped twice before it finished, after 40 and after 48 minutes.
-The second run held 4.4 GB and was still in the fine pass ahead of ABC. The units add up to
-1.34 million cells, fifteen times the 90,000 cells that synthesize in about three minutes, and
-their ABC time alone adds up to 1.7 hours of CPU. Cell count, area and slack of the block are
-therefore given as the sum of the unit runs below, and no block netlist exists.
+One Yosys run over the whole of eu_uam_rx did not finish in 48 minutes, so ``make synth`` now
+synthesizes it by parts: every unit alone, two at a time, the top with the units as empty boxes,
+and the linked netlists timed as one design. The README's synthesis table gives the figures of
+the full size and of the reduced configuration.
 
 Units
 ^^^^^
@@ -3924,38 +3975,52 @@ and ``e2e_qpsk`` and ``stats_snap`` pass with the new table.
 Unit layout
 ^^^^^^^^^^^
 
-We laid out eu_ring_wr, whose burst buffer of 128-bit beats sits in two fakeregfile_128x64
-macros.
+Each full-size run below is ``make pnr`` with ``NUM_CORES=2`` on its own clone of the tree named,
+one run at a time, with the summary line of syn/pnr_summary.py. Slack is taken on parasitics
+extracted by OpenRCX after detailed routing, with propagated clocks. Cells, area, utilization,
+macros and power are the flow's metrics after global routing.
 
-==========================================  ==================================================
-Measure                                     eu_ring_wr
-==========================================  ==================================================
-cells after synthesis                       11,150 standard cells and 2 macros
-flops                                       1,841 (820 with asynchronous reset)
-area after synthesis                        2,063 um^2, 550 um^2 of it macros
-die and core area                           5,479 um^2 and 5,170 um^2 at 40% utilization
-instances after global route                13,517, taps, ties and buffers included
-setup WS at WC after CTS                    +922 ps
-global route wire length                    66,427 um
-nets after detailed route                   13,853, none unrouted
-router DRC violations                       0 (2,448, 133 and 0 after iterations 0 to 2)
-setup WS, WC and BC                         +891 ps and +1,395 ps, TNS 0
-hold WS, WC and BC                          +9.9 ps and +2.0 ps
-==========================================  ==================================================
+=================  ============  ============  ============  ============
+Measure            eu_ring_wr    eu_axi_mgr    eu_axi_mgr    eu_regs
+=================  ============  ============  ============  ============
+tree               7725ada [1]_  4834381       main [3]_     182d3cd
+target use         40%           40%           7%            40%
+standard cells     15,658        9,976 [2]_    running       running
+area               2,447 um2     1,187 um2
+utilization        43.1%         40.5%
+macros             2             0
+setup WNS, WC      +269.4 ps
+setup TNS, WC      0 ps
+hold WNS, BC       +19.2 ps
+routed nets        15,827
+router DRC         0
+power              11.9 mW
+result             pass          missed
+=================  ============  ============  ============  ============
 
-The whole run took 58 min. Synthesis took under 1 min, floorplan and macro placement 2 min,
-placement 4 min, the clock tree 1.5 min, global routing 6 min and detailed routing 34 min on
-three threads. Slack was taken on parasitics extracted by OpenRCX after detailed routing, with
-propagated clocks. The unit therefore meets every layout criterion of the release at both corners.
+.. [1] with two script and document commits on top, the same RTL.
+.. [2] after synthesis, with 1,187 um2 of cells at floorplan. Pin placement stopped the run
+   (PPL-0024): 4,948 pins against 2,284 positions on a die perimeter of 225 um, where 475 um
+   are needed. The configuration now gives eu_axi_mgr 7% utilization, and the second run starts
+   after eu_regs.
+.. [3] as it is when the eu_regs run ends.
 
-Hold is the thin margin. The resizer fixed 531 hold endpoints after CTS with 469 buffers, and
-BC ends 2.0 ps above zero. A HOLD_SLACK_MARGIN of a few picoseconds will be needed if another unit
-comes out negative.
+eu_ring_wr met every criterion, with all of its 15,827 nets routed. Its hold at WC is +13.8 ps
+and its setup at BC +450.3 ps. The router needed seven iterations (2,703, 300, 184, 7, 2, 2 and
+0 violations), and detailed routing took 5,820 s on two threads on the loaded machine, the whole
+run 1 h 52 min. We timed the routed design again with the current report script on the run's own
+constraints. Recovery and removal are on, with +2,338.5 ps of recovery slack at WC and +44.4 ps
+of removal slack at BC. The current constraint file gives a unit run alone the same port delays
+as the one the run used, so the run stands.
+
+eu_regs runs from 182d3cd, which holds the packing of the
+subcarrier map into one 256x128 macro per bank and read port. At the reduced size ten of the
+thirteen units stay above 40,000 cells (see the README's reduced configuration table), so no
+unit of the reduced block was hardened and the block was not assembled.
 
 Not run
 ~~~~~~~
 
-- Synthesis of the whole block to a netlist, and its timing at WC (see above).
-- Layout of eu_regs and eu_axi_mgr, and of every unit but eu_ring_wr.
-- The gate-level test of the synthesized netlist in Icarus from unknown values.
+- Layout of every unit above 40,000 cells, at full or reduced size, and of the block from
+  abstracts of its units (the flow's BLOCKS list).
 - The flow's latch check on the block netlist. ``make elab`` covers latches on the RTL.

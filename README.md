@@ -104,7 +104,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | mutants | 30 killed, at most 2 waived | 44 rows: 40 killed, 3 proved equivalent by eqy, 1 waived; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs, this release's final tree: 22.2 minutes and 125.8 core-minutes (tests 104.2), 222 passed, 0 failed; two jobs (`taskset -c 0,1`) on the tree before the model's job-time rounding, which changes no cost: 67.8 minutes and 127.0 core-minutes, 223 passed, 0 failed. The two-job run had a synthesis run beside it on other cores. The previous release took 227 core-minutes | `.ci/run` under `/usr/bin/time` |
 | `make regress` | every test and bench passes or is listed | not finished in this release. On the final tree the 20 regress-only tests ran with `python3 dv/run_tests.py --regress` and their names (95.3 core-minutes): 16 passed, and `bclk_real`, `det_drop`, `lat_long_short` and `doppler_coarse` failed as listed. A full `make regress` on the tree before the model's job-time rounding was stopped in its test phase, and the long benches and the extra seeds of `regress_seeds` were not run on this release | `make regress`, `dv/run_tests.py --regress` |
-| layout of `eu_ring_wr` on ASAP7 at 333 MHz, before its burst protection changed | routed, no DRC, no negative slack | 13,853 nets routed, 0 DRC, setup +891 ps and hold +9.9 ps (WC), hold +2.0 ps (BC) | `make pnr` |
+| layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_ring_wr passes (see Layout). eu_axi_mgr stopped in pin placement and runs again with a larger die, eu_regs is running, and the block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
 
 ## Synthesis
 
@@ -159,6 +159,41 @@ Modules whose arrays or table merge changed in this release were also synthesize
 
 OMP's phasor generator lost 83% of its flip-flops when two rotators and lane products replaced its eight eu_cordic lanes, but the 40 multipliers of the ten complex products take most of what that saves, so its cells fell by 3% and its area by 10%. A variant with three multipliers per complex product measured 188,118 cells and was not kept.
 
+### Layout
+
+Units are laid out alone with `make pnr` from the same configuration and constraint file as synthesis, at 333 MHz for the core clock and 24.576 MHz for the TDM bit clock, with minimum and maximum delays on every port group and timing on parasitics extracted after detailed routing. Units of up to about 40,000 cells are laid out at full size. A larger unit would be laid out in the reduced configuration (`CFG_SIZE=reduced`) and the block assembled from the units' abstracts, but at the reduced size only three units fit (see below), so that step was not run.
+
+| run (`make pnr`) | size, tree | cells | area (um²) | utilization | macros | setup WNS and TNS, WC (ps) | hold WNS, BC (ps) | routed nets | DRC | power (mW) | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| eu_ring_wr | full, 7725ada and two script commits | 15,658 | 2,447 | 43.1% | 2 | +269.4, 0 | +19.2 | 15,827 of 15,827 | 0 | 11.9 | pass |
+| eu_axi_mgr | full, 4834381 | 9,976 after synthesis | 1,187 at floorplan | 40.5% | 0 | | | | | | missed: pin placement found 2,284 positions for 4,948 pins, so the run is repeated at 7% utilization |
+| eu_regs | full, 182d3cd (with the subcarrier map packed) | | | | | | | | | | running |
+
+Cells, area, utilization, macros and power are the flow's figures after global routing. The verification plan's Synthesis and layout section gives the other corners, recovery and removal, and the router's iterations.
+
+### Reduced configuration
+
+`CFG_SIZE=reduced` gives eu_cfg_t its second value (512 pilots, 32 resampler taps, a refinement window of 512 and two bursts in flight per memory port), for `make lint` and for the flow. `make synth CFG_SIZE=reduced` with `NUM_CORES=1` on 2aeda71 and that value gave:
+
+| unit | cells | macros | at most 40,000 cells |
+|---|---|---|---|
+| eu_omp | 485,948 | 41: 20 fakeram7_128x64, 17 fakeregfile_128x64, 4 fakeregfile_64x64 | no |
+| eu_detector | 254,840 | 46: 4 fakeram7_2048x39, 8 fakeram_256x128, 34 fakeregfile_128x64 | no |
+| eu_dop_refine | 231,597 | 22: 10 fakeram7_256x32, 12 fakeregfile_64x64 | no |
+| eu_combiner | 168,465 | 10: 8 fakeregfile_128x64, 2 fakeregfile_64x64 | no |
+| eu_resampler | 153,570 | 10: 2 fakeram7_2048x39, 8 fakeregfile_128x64 | no |
+| eu_capture | 127,648 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | no |
+| eu_job_seq | 96,390 | none | no |
+| eu_fft | 78,593 | 12 fakeram7_2048x39 | no |
+| eu_cfo | 78,079 | 9 fakeregfile_64x64 | no |
+| eu_dma | 63,700 | none | no |
+| eu_regs | 34,038 | 16 fakeram7_256x32 | yes |
+| eu_axi_mgr | 9,579 | none | yes |
+| eu_ring_wr | 9,355 | 2 fakeregfile_64x64 | yes |
+| block, linked netlist | 1,792,449 | 172 | |
+
+The reduced value takes macros off the resampler (two of four 2048x39) and the refinement unit (22 against 33), but hardly any cells, because the cells are in logic that the struct does not size: the eight-channel lanes (NumCh is a fixed width of the port structs), OMP's phasor generator and lane products (171,528 and 107,653 cells), the resampler's four CORDIC copies (72,977), the detector's correlator and trackers, the ten CIC stages, the FFT butterfly and the DMA's four write buffers, which are still in flops on that tree. RefMaxLog2, FftMaxLog2 and MaxPaths cannot be lowered without changes to the detector, the combiner, the refinement unit and OMP (see the verification plan, Synthesis and layout). A unit above 40,000 cells therefore needs its lanes set by the struct, or a layout of its submodules one at a time.
+
 ## Known issues
 
 Each failing test below stays in the suite and is listed, with its reason, in `dv/known_issues.txt`, so it does not fail CI. Tests that run only in `make regress` are listed with their reasons in `dv/regress_only.txt`.
@@ -202,7 +237,7 @@ Synthesis and style:
 - Resampler carrier removal still uses four eu_cordic copies (73 k cells), and OMP's lane products cost nearly what the CORDIC copies they replaced did. The macros under 4 kbit (fakeregfile_32x46 in OMP, the CFO unit and the refinement unit, fakeregfile_64x64) are not yet merged into larger words.
 - Not every unit registers its ports on at least one side, which was not audited in this release. Hold at the fast corner is -1.2 to -2.3 ps in five units before clock-tree synthesis and repair.
 - Files over 600 lines, counting comments and assertions (the package and the generated twiddle ROM aside): eu_regs, eu_omp, eu_dr_profile, eu_combiner, eu_dop_refine and eu_uam_rx.
-- Layout was run for `eu_ring_wr` only, before its burst protection changed, and the reduced configuration, the layout runs of the block and the gate-level runs are not built.
+- Layout passes for `eu_ring_wr` only. The `eu_axi_mgr` run stopped in pin placement and is being run again at 7% utilization, `eu_regs` is being laid out, and the reduced block is not laid out, because ten units stay above 40,000 cells in the reduced configuration.
 
 Other notes:
 - The first APB access after a core reset completes with up to three wait states while the reset synchronizers release the block.
