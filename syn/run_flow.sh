@@ -2,6 +2,9 @@
 # Run the OpenROAD flow on a snapshot of rtl/ and syn/ taken outside the repository.
 set -euo pipefail
 
+# Bash reads a script while it runs, so the body is one group that is read in full before it
+# starts, and an edit to this file cannot reach a run in progress.
+{
 root=$(cd "$(dirname "$0")/.." && pwd)
 stage=${1:-synth}
 design=${DESIGN:-eu_uam_rx}
@@ -108,11 +111,18 @@ else
       timing "$design" synth
       ;;
     route)
+      # The summary line is written whether or not the verdict passes.
       flow "$design" route
-      timing "$design" route
+      status=0
+      timing "$design" route || status=$?
+      python3 "$src/syn/pnr_summary.py" "$base" "$design" | tee -a "$base/pnr_summary.txt"
+      exit "$status"
       ;;
     *)
       flow "$design" "$stage"
       ;;
   esac
 fi
+
+exit
+}
