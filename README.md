@@ -108,56 +108,51 @@ Targets are the requirements' figures. Each result names the test or make target
 
 ## Synthesis
 
-The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make synth`). Each unit is synthesized on its own, two at a time, the top is synthesized with the units as empty boxes, and the fourteen netlists are linked and timed as one design at 333 MHz at the slow corner (WC), data pins only, with ideal clocks and no wires. Synthesis uses the flow's ABC area script and Booth multipliers, because the speed script took 80 to 87% of every unit's run time. A unit's ports carry 1,200 ps of external delay on each side when it is timed alone.
+The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make synth`). Each unit is synthesized on its own, two at a time, the top is synthesized with the units as empty boxes, and the fourteen netlists are linked and timed as one design at 333 MHz at the slow corner (WC), data pins only, with ideal clocks and no wires. Synthesis uses the flow's ABC area script and Booth multipliers. Booth was kept by measured area: eu_rs_core (four signed 18x16 MAC lanes) takes 32,770 cells with it and 44,257 without, while a lone 16x16 or 18x18 eu_umul is about 4% larger with it. A unit's ports carry 1,200 ps of external delay on each side when it is timed alone.
 
-The table below was measured by `make synth` with `SYNTH_JOBS=2` on this release's RTL (the tree of the eight-job CI run), on the eight-core machine with test runs beside it. The units took 107 s (eu_axi_mgr) to 1,258 s (eu_omp) and the whole run 43 minutes. Every unit now releases the core reset through a flop of its own, and before placement that flop drives the unit's reset pins with no buffer, so the setup column gives the worst path with the reset trees cut, as they will be once placement buffers them. Without the cut the resampler, the refinement unit and the capture show -6.7 to -25.4 ns on their reset trees. Hold at the fast corner (BC) before clock-tree synthesis and repair is given for reference only.
+In this release the memories of nine units were packed, and each of those units was synthesized alone on its final RTL with `DESIGN=<unit> NUM_CORES=1 bash syn/run_flow.sh synth`, which is the same flow as a unit's part of `make synth`. The other four units (eu_job_seq, eu_fft, eu_ring_wr and eu_axi_mgr) did not change and keep the figures of the last `make synth`. The linked block was not synthesized again, so its row is the sum of the unit runs plus the 647 cells of the top's own logic in the last linked run. The setup column gives the worst path with the reset trees cut, as they will be once placement buffers them.
 
-| unit | cells | area (um², without macros) | macros | setup WS, reset trees cut (ps) | flop to flop (ps) | hold WS at BC (ps) |
-|---|---|---|---|---|---|---|
-| eu_omp | 486,117 | 57,258 | 43: 20 fakeram_256x64, 17 fakeregfile_128x64, 6 fakeregfile_32x46 | +681.7 | +855.9 | -1.2 |
-| eu_detector | 255,195 | 32,174 | 46: 4 fakeram7_2048x39, 8 fakeram_256x128, 34 fakeregfile_128x64 | +402.4 | +1,057.5 | -1.7 |
-| eu_dop_refine | 232,206 | 29,447 | 33: 18 fakeram7_256x32, 13 fakeregfile_32x46, 2 fakeregfile_64x64 | +371.6 | +924.3 | +15.1 |
-| eu_combiner | 169,359 | 19,954 | 10: 8 fakeregfile_128x64, 2 fakeregfile_64x64 | +8.9 | +1,306.9 | -1.6 |
-| eu_resampler | 154,055 | 19,342 | 12: 4 fakeram7_2048x39, 8 fakeregfile_128x64 | +409.9 | +1,485.3 | +1.1 |
-| eu_capture | 127,774 | 16,439 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +671.8 | +1,752.1 | -2.0 |
-| eu_job_seq | 96,101 | 11,772 | none | +342.0 | +1,519.9 | +32.9 |
-| eu_fft | 78,593 | 8,753 | 12: 12 fakeram7_2048x39 | +458.1 | +1,842.8 | +20.9 |
-| eu_cfo | 78,018 | 10,045 | 12: 11 fakeregfile_32x46, 1 fakeregfile_64x64 | +521.7 | +1,881.7 | -2.3 |
-| eu_dma | 64,126 | 9,339 | none | +316.0 | +1,788.6 | +36.8 |
-| eu_regs | 32,964 | 4,065 | 16: 16 fakeram7_256x32 | +78.4 | +1,524.4 | +35.7 |
-| eu_ring_wr | 13,082 | 1,714 | 2: 2 fakeregfile_128x64 | +428.2 | +2,195.3 | +12.2 |
-| eu_axi_mgr | 9,976 | 1,180 | none | +144.2 | +2,222.9 | +36.9 |
-| block, linked netlist | 1,798,213 | 221,559 | 190 | +78.4 | +791.8 | |
+| unit | cells | area (um², without macros) | macros | setup WS, reset trees cut (ps) | flop to flop (ps) |
+|---|---|---|---|---|---|
+| eu_omp | 425,063 | 50,764 | 12: 2 fakeram7_2048x39, 4 fakeram7_256x256, 2 fakeram7_256x32, 4 fakeregfile_64x64 | +634.1 | +858.4 |
+| eu_detector | 197,301 | 24,172 | 13: 3 fakeram7_2048x39, 6 fakeram7_256x256, 1 fakeram7_256x32, 1 fakeram7_128x64, 2 fakeregfile_128x64 | +355.2 | +1,067.2 |
+| eu_dop_refine | 182,198 | 21,411 | 9: 2 fakeram7_2048x39, 3 fakeram7_64x256, 4 fakeregfile_64x64 | +368.6 | +1,471.2 |
+| eu_combiner | 168,749 | 19,913 | 6: 4 fakeregfile_128x64, 2 fakeregfile_64x64 | +110.6 | +1,287.1 |
+| eu_resampler | 131,937 | 16,275 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +411 | +1,579.5 |
+| eu_capture | 117,214 | 15,082 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +634 | +1,719.9 |
+| eu_job_seq | 96,101 | 11,772 | none | +342.0 | +1,519.9 |
+| eu_cfo | 82,328 | 10,569 | 6 fakeregfile_64x64 | +521.7 | +1,901.1 |
+| eu_fft | 78,593 | 8,753 | 12 fakeram7_2048x39 | +458.1 | +1,842.8 |
+| eu_regs | 37,326 | 4,498 | 4 fakeram_256x128 | +92.2 | +1,494.1 |
+| eu_dma | 25,702 | 3,532 | 2 fakeregfile_64x64 | +316.0 | +1,739.9 |
+| eu_ring_wr | 13,082 | 1,714 | 2 fakeregfile_128x64 | +428.2 | +2,195.3 |
+| eu_axi_mgr | 9,976 | 1,180 | none | +144.2 | +2,222.9 |
+| block, sum of the unit runs and the top's logic | 1,566,229 | | 81 | | |
 
-The linked block has 1,798,213 cells and 190 macros against a budget of 1.6 M cells and 80 macros, so the budget is missed (the previous release's RTL gave 1,863,601 cells and 204 macros in the same flow at the start of this release). Its worst path with the reset trees cut is +78.4 ps, from `apb_req_i` to `apb_rsp_o` through eu_regs with the port delays, and its worst path between two registers is +791.8 ps (eu_job_seq's queue head to eu_dma's completion words). The table-write bus now ends at a register in each unit that reads it and no longer appears among the worst paths.
+The cells are now within the budget of 1.6 M (the last linked run, on the previous tree, had 1,798,213), and the block has 81 macros against 80, so the macro budget is missed by one. No macro is under 4 kbit, because the RAM wrappers no longer take a shape under 4,096 bits. The last linked run's worst paths were +78.4 ps with the reset trees cut (`apb_req_i` to `apb_rsp_o` through eu_regs with the port delays) and +791.8 ps between two registers (eu_job_seq's queue head to eu_dma's completion words). Hold at the fast corner before clock-tree synthesis and repair is -0.8 ps in eu_omp, -1.6 ps in eu_dop_refine and -1.8 ps in eu_combiner (the other unit runs of this release were not read for hold), and was -1.2 to -2.3 ps in five units in the last linked run.
 
 The largest cell contributors, from the flow's cell count by module:
 
 | unit | largest contributors (cells) |
 |---|---|
-| eu_omp | eu_omp_phasor 171,528, eu_omp_mac 107,653, seven eu_umul 53,294 |
-| eu_detector | eu_det_corr 67,705, two eu_det_track 52,264, eu_detector's own logic 33,058 |
-| eu_dop_refine | eu_dr_mac 59,530, eu_dr_profile 32,877, eu_fifo 19,147 |
-| eu_combiner | eu_comb_demap 44,126, eu_comb_mac 41,855, five eu_umul 37,397 |
-| eu_resampler | four eu_cordic 73,182, eu_rs_core 33,131, two eu_umul 17,362 |
-| eu_capture | ten eu_cic_stage 64,712, eu_ddc 43,739 |
+| eu_omp | eu_omp_phasor 120,018, eu_omp_mac 107,109, six eu_umul 45,770 |
+| eu_detector | eu_det_corr 69,974, two eu_det_track 26,619, eu_detector's own logic 18,400 |
+| eu_dop_refine | eu_dr_align 51,789, eu_dr_mac 35,770, eu_fine_grid 16,390 |
+| eu_combiner | eu_comb_demap 43,632, eu_comb_mac 41,855, five eu_umul 37,806 |
+| eu_resampler | eu_rs_rotator 61,404, eu_rs_core 31,973, eu_rs_store 13,869 |
+| eu_capture | ten eu_cic_stage 54,494, eu_ddc 43,397, eu_async_fifo 8,834 |
 | eu_job_seq | eu_job_queue 33,847, eu_pkt_track 16,412, eu_doppler_est 13,398 |
+| eu_cfo | eu_cordic 21,165, eu_cfo_spectrum 13,790, eu_cfo_writer 12,652 |
 | eu_fft | eu_fft_bfly 60,034 |
-| eu_cfo | eu_cordic 21,141, eu_cfo_spectrum 13,790, eu_cfo_writer 11,277 |
-| eu_dma | four eu_fifo write buffers 43,478 |
-| eu_regs | eu_regs_check 21,527 |
+| eu_regs | eu_regs_check 22,554, eu_regs' own logic 11,752, eu_tbl_merge 2,730 |
+| eu_dma | eu_dma's own logic 9,219, eu_dma_fetch 5,289, four eu_dma_wbuf 4,368 |
 
-Modules whose arrays or table merge changed in this release were also synthesized alone, before and after the change, with `DESIGN=<module> NUM_CORES=1 bash syn/run_flow.sh synth`:
-
-| module | cells before | cells after | macros before | macros after |
-|---|---|---|---|---|
-| eu_ddc | 114,432 | 108,542 | 8 fakeregfile_128x64 | 3 fakeregfile_128x64, 1 fakeregfile_64x64 |
-| eu_cfo_feed | 40,366 | 31,109 | 4 fakeregfile_32x46 | 4 fakeregfile_32x46, 1 fakeregfile_64x64 |
-| eu_det_ref | 5,839 | 6,032 | 8 fakeram_256x128 | 8 fakeram_256x128 |
-| eu_rs_proto | 1,405 | 1,324 | 4 fakeram7_2048x39 | 4 fakeram7_2048x39 |
-| eu_omp_phasor | 176,550 | 171,561 | none | none |
-
-OMP's phasor generator lost 83% of its flip-flops when two rotators and lane products replaced its eight eu_cordic lanes, but the 40 multipliers of the ten complex products take most of what that saves, so its cells fell by 3% and its area by 10%. A variant with three multipliers per complex product measured 188,118 cells and was not kept.
+What changed, in short (the units' sections of the specification give the memory tables):
+- Detector: the correlator history in two one-port banks of even and odd rows, two reference groups per 256-bit word, two cumulative-energy entries per word, and the hold profiles in one-port RAMs instead of flops (46 to 13 macros).
+- OMP: y at its loaded 16-bit width in one 256x256 word, r split over a 256-bit and a 32-bit RAM, R, zt and 1/R² in one one-port RAM, shared phasor products (40 to 24 multipliers) and the stop threshold on a QR multiplier (43 to 12 macros).
+- Refinement: each profile in one 2048-word RAM with its last lag in a register, the snapshot accumulators one word per lag in a one-port RAM with the lanes taking four hydrophones a cycle, and the write queue in a RAM (33 to 9 macros).
+- Resampler: phases 0 to 63 of a bank fill one 2048x39 macro and phase 64 of both banks sits in a side register file, the four rotation lanes share one angle path (eu_rs_rotator), and the rotation phase is accumulated instead of multiplied.
+- Capture: the CIC registers pruned by Hogenauer's rule for R = 2. CFO: the writer's Y and pilot beat queues in one register file. Registers: the subcarrier map four host words to a 256x128 word. DMA: the four output streams in one shared write buffer RAM. Combiner: Y and H fetched in 32-bin groups, which halves its slot RAMs.
 
 ### Layout
 
@@ -232,11 +227,11 @@ Verification:
 - The combiner's 20 missed branch arms are 19 on return statements, which Verilator 5.052 never counts, and one rounding overflow in `eu_comb_pkg` that needs an equalized symbol within 2^-15 of 512.
 
 Synthesis and style:
-- The block is above its budget: 1,798,213 cells and 190 macros against 1.6 M and 80 (`make synth`, see Synthesis). Of the rules for area, the packing of the resampler's prototype banks, the detector's reference lanes and the DDC's FIR histories, OMP's two-rotator phasor generator and the RAM for eu_omp_qr's projections and diagonals are built, and the DDC's taps and the CFO unit's ZP tail buffer moved from flops into RAMs. The four DMA write buffers (16 x 144 bits each) are still held in flops. The wrappers' tiling rule would put each of them on four fakeregfile_32x46 macros, which are under the 4 kbit floor, and one RAM shared by the four streams needs an arbiter on its write port that is not built. The per-unit multiplier lanes and the CIC widths are unchanged.
-- The resampler's packed banks use a second 2048x39 macro each for the 32 words of phase 64.
-- Resampler carrier removal still uses four eu_cordic copies (73 k cells), and OMP's lane products cost nearly what the CORDIC copies they replaced did. The macros under 4 kbit (fakeregfile_32x46 in OMP, the CFO unit and the refinement unit, fakeregfile_64x64) are not yet merged into larger words.
-- Not every unit registers its ports on at least one side, which was not audited in this release. Hold at the fast corner is -1.2 to -2.3 ps in five units before clock-tree synthesis and repair.
-- Files over 600 lines, counting comments and assertions (the package and the generated twiddle ROM aside): eu_regs, eu_omp, eu_dr_profile, eu_combiner, eu_dop_refine and eu_uam_rx.
+- The block has 81 macros against a budget of 80 (sum of the unit runs, see Synthesis), and its cells (1,566,229) are within 1.6 M. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. OMP's H buffer (16 x 256 bits) takes four 64x64 register files, where a one-port 64x256 macro would do if its FIFO alternated pushes and reads, which is not built. The combiner's slot RAMs need the same kind of change to its bin order (channel by channel within each four-bin word) to move to one-port macros. The linked block was not synthesized on this release's final RTL.
+- The combiner is 168,749 cells, as before. A nearest-level demapper and a three-product complex multiply gave the same outputs and more cells, and were not kept. comb_rate, which asks for 1.1 cycles per channel-bin, keeps the per-bin multipliers running every cycle.
+- The CIC registers are pruned only as far as R = 2 allows (5 bits at the first integrator and 6 at each later stage). The larger cuts that hold at large R need widths that change with R.
+- Hold at the fast corner is -0.8 to -1.8 ps in the unit runs that were read, before clock-tree synthesis and repair.
+- Every unit's port registering is audited in the specification (Port registering). Files over 600 lines counting comments and assertions, each under 600 lines of logic: eu_combiner (644), eu_ddc (633), eu_dma (614) and eu_uam_rx (636), the package and the generated twiddle ROM aside.
 - Layout passes for `eu_ring_wr` only. The `eu_axi_mgr` run stopped in pin placement and is being run again at 7% utilization, `eu_regs` is being laid out, and the reduced block is not laid out, because ten units stay above 40,000 cells in the reduced configuration.
 
 Other notes:
