@@ -12,4 +12,6 @@
 -F cfo/cfo.f
 -F omp/omp.f
 -F combiner/combiner.f
+top/eu_fft_share.sv
+top/eu_rx_checks.sv
 top/eu_uam_rx.sv

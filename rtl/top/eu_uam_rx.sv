@@ -371,22 +371,21 @@ module eu_uam_rx
   );
 
   // FFT PORT A SHARING
-  // The pass runs only between jobs, when eu_cfo and eu_omp have no transform in flight,
-  // so port A follows busy with no handover state.
-  always_comb begin
-    fft_req_a      = refine_busy ? fft_req_refine : fft_req_cfo;
-    fft_rsp_cfo    = fft_rsp_a;
-    fft_rsp_refine = fft_rsp_a;
-    if (refine_busy) begin
-      fft_rsp_cfo.cmd_ready = 1'b0;
-      fft_rsp_cfo.in_ready  = 1'b0;
-      fft_rsp_cfo.out_valid = 1'b0;
-    end else begin
-      fft_rsp_refine.cmd_ready = 1'b0;
-      fft_rsp_refine.in_ready  = 1'b0;
-      fft_rsp_refine.out_valid = 1'b0;
-    end
-  end
+  eu_fft_share #(
+      .fft_req_t(eu_fft_req_t),
+      .fft_rsp_t(eu_fft_rsp_t)
+  ) u_fft_share (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .refine_busy_i(refine_busy),
+      .cfo_req_i    (fft_req_cfo),
+      .cfo_rsp_o    (fft_rsp_cfo),
+      .refine_req_i (fft_req_refine),
+      .refine_rsp_o (fft_rsp_refine),
+      .omp_req_i    (fft_req_omp),
+      .fft_req_o    (fft_req_a),
+      .fft_rsp_i    (fft_rsp_a)
+  );
 
   eu_fft #(
       .Cfg      (Cfg),
@@ -532,38 +531,35 @@ module eu_uam_rx
       .axi_rsp_i(axi_rsp_i)
   );
 
-  // ASSERTIONS
-  localparam int unsigned BurstIdxWidth = FrameIdxWidth - 3;
+  // PORT AND RING CHECKS
+  eu_rx_checks #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t),
+      .mem_req_t(mem_req_t),
+      .mem_rsp_t(mem_rsp_t)
+  ) u_checks (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .apb_req_i      (apb_req_i),
+      .apb_rsp_i      (apb_rsp_o),
+      .axi_req_i      (axi_req_o),
+      .axi_rsp_i      (axi_rsp_i),
+      .mode_i         (mode),
+      .bb_valid_i     (bb_valid),
+      .bb_frame_i     (bb_frame),
+      .ring_req_i     (mem_req[MemRingWr]),
+      .ring_rsp_i     (mem_rsp[MemRingWr]),
+      .protect_valid_i(protect_valid),
+      .protect_ptr_i  (protect_ptr)
+  );
 
-  logic                     apb_write_done;
-  logic                     ring_aw_fire;
-  logic [BurstIdxWidth-1:0] newest_burst_q;
-  logic [BurstIdxWidth-1:0] ring_slot_mask;
-  logic [BurstIdxWidth-1:0] ring_aw_slot;
-  logic [BurstIdxWidth-1:0] ring_aw_burst;
-  logic [  FrameIdxWidth:0] ring_aw_end;
-  logic [  FrameIdxWidth:0] protect_end;
+  // ASSERTIONS
+  logic apb_write_done;
 
   assign apb_write_done = apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite
                           && apb_rsp_o.pready;
-
-  // A ring write names only its slot, so its burst index is recovered as the
-  // newest burst seen with that slot; the writer never holds a ring's worth.
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      newest_burst_q <= '0;
-    end else if (bb_valid) begin
-      newest_burst_q <= bb_frame.index[FrameIdxWidth-1:3];
-    end
-  end
-
-  assign ring_aw_fire = mem_req[MemRingWr].aw_valid && mem_rsp[MemRingWr].aw_ready;
-  assign ring_slot_mask = BurstIdxWidth'((64'd1 << mode.ring_log2) >> 3) - 1'b1;
-  assign ring_aw_slot = BurstIdxWidth'(addr_t'(mem_req[MemRingWr].aw_addr - mode.ring_base) >> 8)
-                        & ring_slot_mask;
-  assign ring_aw_burst = newest_burst_q - ((newest_burst_q - ring_aw_slot) & ring_slot_mask);
-  assign ring_aw_end = {1'b0, ring_aw_burst, 3'd0} + (FrameIdxWidth + 1)'(8);
-  assign protect_end = {1'b0, protect_ptr} + (FrameIdxWidth + 1)'(64'd1 << mode.ring_log2);
 
   // Units released on the same edge as the top, one edge after rst_core_n
   assert property (@(posedge clk_i)
@@ -573,52 +569,6 @@ module eu_uam_rx
   else $error("%m: a unit left reset on another edge");
   assert property (@(posedge clk_i) rst_core_n && $past(rst_core_n) |-> rst_n)
   else $error("%m: units held in reset past their release");
-
-  // Nothing is accepted or issued at a port while the core is in reset.
-  assert property (@(posedge clk_i) !rst_n |-> !apb_rsp_o.pready)
-  else $error("%m: APB transfer completed in reset");
-  assert property (@(posedge clk_i)
-    !rst_n |-> !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.ar_valid)
-  else $error("%m: AXI request issued in reset");
-  assert property (@(posedge clk_i) !rst_n |-> !axi_req_o.b_ready && !axi_req_o.r_ready)
-  else $error("%m: AXI response accepted in reset");
-
-  // AXI payload held until accepted
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(
-      axi_req_o.aw
-  ))
-  else $error("%m: AW changed before it was accepted");
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(
-      axi_req_o.w
-  ))
-  else $error("%m: W changed before it was accepted");
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
-      axi_req_o.ar
-  ))
-  else $error("%m: AR changed before it was accepted");
-
-  // APB completion only in an access phase
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable)
-  else $error("%m: PREADY outside an access phase");
-  assert property (@(posedge clk_i) disable iff (!rst_n) apb_rsp_o.pslverr |-> apb_rsp_o.pready)
-  else $error("%m: PSLVERR without PREADY");
-
-  // Port A belongs to the pass while it runs, and eu_omp stays off the engine
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    refine_busy |-> !fft_req_cfo.cmd_valid && !fft_req_cfo.in_valid && !fft_req_omp.cmd_valid)
-  else $error("%m: transform request from eu_cfo or eu_omp during the refinement pass");
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    !refine_busy |-> !fft_req_refine.cmd_valid && !fft_req_refine.in_valid)
-  else $error("%m: transform request from the refinement pass while it is idle");
-
-  // No ring write over a claimed frame
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    ring_aw_fire && protect_valid |-> ring_aw_end <= protect_end)
-  else $error("%m: ring burst %0d overwrites a claimed frame", ring_aw_burst);
 
   // Interrupt follows its cause
   assert property (@(posedge clk_i) disable iff (!rst_n)
