@@ -24,7 +24,7 @@ Eutin-UAM is an eight-hydrophone OFDM receiver baseband for underwater acoustic 
 | doc/ | specification, interface, verification plan, design review |
 | dv/ | testbench models and signal models (`dv/tb`), reference receiver (`dv/model`), unit tests (`dv/unit`), top-level tests (`dv/top`, most of them on the shared bench `dv/top/bench`), RTL sweep runner (`dv/top/sweep`) |
 | syn/ | elaboration check and the OpenROAD flow configuration for ASAP7 |
-| scripts/ | register map generator, mutant draw and run, CI summary |
+| scripts/ | register map generator, mutant draw and run, port registering audit, CI summary |
 
 ## Test command
 
