@@ -885,7 +885,9 @@ Arbitration works as follows:
   R beat that carries them. The manager itself never retries or drops a burst.
 
 W beats may reach the AXI port before their AW, as AXI4 allows. AW, W and AR are registered
-before the port, and B and R pass through one register stage on the way in.
+before the port. B and R pass through a skid buffer and then a register with one valid per
+internal port, so a response reaches its port two cycles after its AXI handshake at the earliest.
+A burst stops counting as in flight when its B, or its last R beat, is taken at the internal port.
 
 The core reset is the ARESETn of the port. While it is asserted no channel accepts or offers a
 transfer, and every count of bursts in flight returns to zero. The memory system must reset

@@ -990,17 +990,17 @@ again, although its line is unchanged.
      - ``regs_rules``
      - killed
    * - 7
-     - ``eu_axi_mgr.sv`` 137
+     - ``eu_axi_mgr.sv`` 148
      - control
      - ``axi_mgr``
      - killed
    * - 8
-     - ``eu_axi_mgr.sv`` 345
+     - ``eu_axi_mgr.sv`` 405
      - control
      - ``axi_mgr``
      - killed
    * - 9
-     - ``eu_axi_mgr.sv`` 196
+     - ``eu_axi_mgr.sv`` 207
      - data
      - ``axi_mgr``
      - killed

@@ -272,15 +272,39 @@ module eu_axi_mgr
   assign b_port  = b_out.id[PortWidth-1:0];
   assign b_known = b_out.id < id_t'(NumMemPorts);
 
-  // A response with an ID of no port is dropped so that it cannot block the channel.
+  // B OUTPUT STAGE
+  // B and R reach their port through one more register with a valid per port, so that a
+  // client sees valid and payload straight from flops. A response takes one cycle longer.
+  logic [NumMemPorts-1:0] b_valid_q;  // one port at most
+  logic [NumMemPorts-1:0] b_taken;
+  logic [            1:0] b_resp_q;
+  logic                   b_stage_free;
+
   always_comb begin
-    b_port_ready = !b_known;
     for (int p = 0; p < NumMemPorts; p++) begin
-      if (b_port == port_t'(p)) b_port_ready = b_port_ready || mem_req_i[p].b_ready;
+      b_taken[p] = b_valid_q[p] && mem_req_i[p].b_ready;
     end
   end
 
-  assign b_fire = b_out_valid && b_known && b_port_ready;
+  assign b_stage_free = (b_valid_q & ~b_taken) == '0;
+
+  // A response with an ID of no port is dropped so that it cannot block the channel.
+  assign b_port_ready = !b_known || b_stage_free;
+  assign b_fire = b_out_valid && b_known && b_stage_free;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= '0;
+    end else if (b_stage_free) begin
+      b_valid_q <= b_fire ? NumMemPorts'(1) << b_port : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_fire) begin
+      b_resp_q <= b_out.resp;
+    end
+  end
 
   // READ DATA
   logic      r_skid_ready;
@@ -307,14 +331,39 @@ module eu_axi_mgr
   assign r_port  = r_out.id[PortWidth-1:0];
   assign r_known = r_out.id < id_t'(NumMemPorts);
 
+  // R OUTPUT STAGE
+  logic  [NumMemPorts-1:0] r_valid_q;  // one port at most
+  logic  [NumMemPorts-1:0] r_taken;
+  data_t                   r_data_q;
+  logic  [            1:0] r_resp_q;
+  logic                    r_last_q;
+  logic                    r_stage_free;
+
   always_comb begin
-    r_port_ready = !r_known;
     for (int p = 0; p < NumMemPorts; p++) begin
-      if (r_port == port_t'(p)) r_port_ready = r_port_ready || mem_req_i[p].r_ready;
+      r_taken[p] = r_valid_q[p] && mem_req_i[p].r_ready;
     end
   end
 
-  assign r_fire = r_out_valid && r_known && r_port_ready;
+  assign r_stage_free = (r_valid_q & ~r_taken) == '0;
+  assign r_port_ready = !r_known || r_stage_free;
+  assign r_fire = r_out_valid && r_known && r_stage_free;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= '0;
+    end else if (r_stage_free) begin
+      r_valid_q <= r_fire ? NumMemPorts'(1) << r_port : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_fire) begin
+      r_data_q <= r_out.data;
+      r_resp_q <= r_out.resp;
+      r_last_q <= r_out.last;
+    end
+  end
 
   // PORT RESPONSES
   always_comb begin
@@ -323,12 +372,12 @@ module eu_axi_mgr
       mem_rsp_o[p].aw_ready = aw_gnt[p] && aw_open;
       mem_rsp_o[p].w_ready  = !order_empty && (w_port == port_t'(p)) && w_skid_ready;
       mem_rsp_o[p].ar_ready = ar_gnt[p] && ar_skid_ready;
-      mem_rsp_o[p].b_valid  = b_out_valid && b_known && (b_port == port_t'(p));
-      mem_rsp_o[p].b_resp   = b_out.resp;
-      mem_rsp_o[p].r_valid  = r_out_valid && r_known && (r_port == port_t'(p));
-      mem_rsp_o[p].r_data   = r_out.data;
-      mem_rsp_o[p].r_resp   = r_out.resp;
-      mem_rsp_o[p].r_last   = r_out.last;
+      mem_rsp_o[p].b_valid  = b_valid_q[p];
+      mem_rsp_o[p].b_resp   = b_resp_q;
+      mem_rsp_o[p].r_valid  = r_valid_q[p];
+      mem_rsp_o[p].r_data   = r_data_q;
+      mem_rsp_o[p].r_resp   = r_resp_q;
+      mem_rsp_o[p].r_last   = r_last_q;
     end
   end
 
@@ -353,14 +402,14 @@ module eu_axi_mgr
     end else begin
       for (int p = 0; p < NumMemPorts; p++) begin
         case ({
-          aw_fire && aw_gnt[p], b_fire && (b_port == port_t'(p))
+          aw_fire && aw_gnt[p], b_taken[p]
         })
           2'b10:   wr_count_q[p] <= wr_count_q[p] + count_t'(1);
           2'b01:   wr_count_q[p] <= wr_count_q[p] - count_t'(1);
           default: ;
         endcase
         case ({
-          ar_fire && ar_gnt[p], r_fire && r_out.last && (r_port == port_t'(p))
+          ar_fire && ar_gnt[p], r_taken[p] && r_last_q
         })
           2'b10:   rd_count_q[p] <= rd_count_q[p] + count_t'(1);
           2'b01:   rd_count_q[p] <= rd_count_q[p] - count_t'(1);
@@ -427,6 +476,9 @@ module eu_axi_mgr
     else $error("eu_axi_mgr port %0d over its outstanding limit", p);
   end
 
+  stage_one_port :
+  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(b_valid_q) && $onehot0(r_valid_q))
+  else $error("eu_axi_mgr response stage holds more than one port");
   b_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_n) !b_fire || (wr_count_q[b_port] != '0))
   else $error("eu_axi_mgr write count underflow");

@@ -459,6 +459,49 @@ module tb;
     end
   end
 
+  // RESPONSE LATENCY
+  // B and R pass the manager's skid buffer and then a register per port, so a response
+  // reaches its port two cycles after its AXI handshake at the earliest.
+  localparam int unsigned ResponseLatency = 2;
+
+  int now;
+  int r_taken_at[$];
+  int b_taken_at[$];
+  int r_latency_min;
+  int b_latency_min;
+  int latency_errors;
+
+  initial begin
+    now = 0;
+    r_latency_min = -1;
+    b_latency_min = -1;
+    latency_errors = 0;
+  end
+
+  function automatic void check_latency(input int taken_at, inout int latency_min);
+    int latency;
+    latency = now - taken_at;
+    if (latency < int'(ResponseLatency)) latency_errors++;
+    if (latency_min < 0 || latency < latency_min) latency_min = latency;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_taken_at.delete();
+      b_taken_at.delete();
+    end else begin
+      now++;
+      for (int p = 0; p < NumMemPorts; p++) begin
+        if (mem_rsp[p].r_valid && mem_req[p].r_ready && r_taken_at.size() > 0)
+          check_latency(r_taken_at.pop_front(), r_latency_min);
+        if (mem_rsp[p].b_valid && mem_req[p].b_ready && b_taken_at.size() > 0)
+          check_latency(b_taken_at.pop_front(), b_latency_min);
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready) r_taken_at.push_back(now);
+      if (axi_rsp.b_valid && axi_req.b_ready) b_taken_at.push_back(now);
+    end
+  end
+
   // TOTALS
   function automatic int sum_w_beats();
     int sum = 0;
@@ -598,6 +641,11 @@ module tb;
     if (ring_violations != 0 || ring_wins == 0) fail("ring writer priority not observed");
     if (stats[3].first_issued != 1 || stats[0].first_issued != 1)
       fail("first-cycle accesses not issued");
+
+    $display("response latency: R %0d, B %0d cycles at the least", r_latency_min, b_latency_min);
+    if (latency_errors != 0 || r_latency_min != int'(ResponseLatency)
+        || b_latency_min != int'(ResponseLatency))
+      fail($sformatf("%0d responses faster than %0d cycles", latency_errors, ResponseLatency));
 
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d failures", failures);
