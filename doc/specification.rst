@@ -72,6 +72,152 @@ The core reset net from the top's two-flop synchronizer would otherwise reach ev
 - Every unit leaves reset on the same edge, the third rising edge of ``clk_i`` after ``rst_ni`` rises. An assertion in eu_uam_rx compares the internal resets of the thirteen units with the top's own.
 - A unit leaves reset on the first rising edge after its ``rst_ni`` port rises. Every rule of a unit that counts cycles after reset counts from that edge.
 
+Port registering
+----------------
+
+Every unit is synthesized alone with 1,200 ps of external delay on each side of every port at 333 MHz, so it assumes that the far side of each port takes at most 40% of the cycle. That budget holds when two units are joined only if at least one of them registers the connection, because two unregistered sides may each take up to 60%. We count a port as registered at the input when it reaches flip-flop or RAM inputs with no logic between, and as registered at the output when it comes straight from a flip-flop or a RAM output. A valid/ready pair counts as registered on the source side when the source's valid and data come from flops, even though the sink's ready is combinational.
+
+The audit (``scripts/port_audit.py``) runs Yosys. It reads each unit alone with ``read_slang``, flattens and optimizes it so that enables fold into the flops, and looks at the cell next to every port bit. It then reads the top with its units kept whole and follows every unit output bit through the top's own logic to the unit inputs it reaches. Struct ports are judged bit by bit, so a port in the table below may be registered except for its handshake bits. Clocks and resets are left out.
+
+.. list-table:: Ports registered at the unit boundary
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Unit
+     - Registered at the input
+     - Registered at the output
+   * - eu_capture
+     - ``tdm_data_i``, ``tbl_wr_i``
+     - ``bb_valid_o``, ``bb_frame_o``, ``health_o``, ``gap_count_o``
+   * - eu_ring_wr
+     - none
+     - ``commit_ptr_o``, ``drop_o``, ``drop_index_o``, ``error_o``, ``mem_req_o`` except aw_valid and w_valid
+   * - eu_detector
+     - ``mode_i``, ``tbl_wr_i``, ``bb_frame_i``
+     - ``evt_o``, ``ref_rsp_o`` except ready
+   * - eu_job_seq
+     - ``desc_i``
+     - ``protect_valid_o``, ``protect_ptr_o``, ``claims_held_o``, ``bank_use_o``, the four ``*_cmd_valid_o`` and ``*_cmd_o``, ``refine_no_peak_o``, ``irq_events_o``, ``drop_o``
+   * - eu_dop_refine
+     - none
+     - ``rsp_valid_o``, ``rsp_o``, ``rd_req_o``, ``wr_req_o`` except w_valid and w_last
+   * - eu_resampler
+     - ``tbl_wr_i``
+     - ``done_valid_o``, ``done_o``, ``point_o``, ``span_done_o``, ``span_error_o``, ``rd_req_o``, ``wr_req_o`` except aw_len and w_valid
+   * - eu_fft
+     - none
+     - ``a_rsp_o`` and ``b_rsp_o`` except cmd_ready, in_ready and out_valid
+   * - eu_cfo
+     - ``job_i``
+     - ``done_o``, ``map_req_o`` except valid
+   * - eu_omp
+     - ``job_i``
+     - ``done_valid_o``, ``done_o``
+   * - eu_combiner
+     - none
+     - ``done_valid_o``, ``done_o``, ``stats_valid_o``, ``stats_o``, ``snap_data_o``, ``rd_req_o``, ``llr_o`` and ``map_req_o`` except valid
+   * - eu_dma
+     - ``cycle_i``, ``job_i``, ``job_active_i``, ``stats_i``, ``cpl_i``
+     - ``desc_head_o``, ``desc_o``, ``cpl_done_o``
+   * - eu_axi_mgr
+     - none
+     - ``mem_rsp_o`` except aw_ready, w_ready and ar_ready, ``axi_req_o`` except b_ready and r_ready
+   * - eu_regs
+     - ``refine_no_peak_i``
+     - ``mode_o``, ``capture_en_o``, ``det_en_o``, ``tbl_wr_o``, ``desc_base_o``, ``desc_count_o``, ``desc_tail_o``, ``desc_clear_o``, ``abort_o``, ``irq_o``
+
+Every other port meets logic inside its unit. Most of that logic is shallow, such as a state decode, a FIFO's empty flag or the select of a port struct, but the rule asks for a register and not for a small cone.
+
+The connections below are registered on neither side. The ready half of a valid/ready pair is left out wherever the source's valid and data are registered, because that pair meets the rule. The AXI manager's aw_ready, w_ready and ar_ready therefore count for the combiner, refinement and resampler read ports, and the command readies of eu_resampler, eu_cfo, eu_omp and eu_combiner count for the sequencer's registered commands, as does ``stats_ready_o`` of eu_dma.
+
+.. list-table:: Connections registered on neither side
+   :header-rows: 1
+   :widths: 36 28 36
+
+   * - Source
+     - Sink
+     - Fix
+   * - eu_ring_wr ``mem_req_o`` aw_valid, w_valid
+     - eu_axi_mgr ``mem_req_i``
+     - register the AW and W valids in eu_ring_wr
+   * - eu_cfo ``rd_req_o`` ar_valid, ``wr_req_o`` AW and W
+     - eu_axi_mgr ``mem_req_i``
+     - register both request structs in eu_cfo
+   * - eu_dma ``rd_req_o`` ar_addr, ``wr_req_o`` W
+     - eu_axi_mgr ``mem_req_i``
+     - register both request structs in eu_dma
+   * - eu_omp ``rd_req_o`` AR, ``wr_req_o`` AW and W
+     - eu_axi_mgr ``mem_req_i``
+     - register both request structs in eu_omp
+   * - eu_dop_refine ``wr_req_o`` w_valid, w_last
+     - eu_axi_mgr ``mem_req_i``
+     - register the W valid and last in eu_dop_refine
+   * - eu_resampler ``wr_req_o`` aw_len, w_valid
+     - eu_axi_mgr ``mem_req_i``
+     - register aw_len and the W valid in eu_resampler
+   * - eu_cfo and eu_dop_refine ``fft_req_o``
+     - eu_fft ``a_req_i``, through the port A select
+     - register the port A request in eu_fft, or the requests at both clients
+   * - eu_omp ``fft_req_o`` in_valid, in_data
+     - eu_fft ``b_req_i``
+     - register the port B request in eu_fft or in eu_omp
+   * - eu_fft ``a_rsp_o``, ``b_rsp_o`` out_valid (and the readies, whose sources are not registered)
+     - eu_cfo, eu_dop_refine, eu_omp ``fft_rsp_i``
+     - register out_valid per port in eu_fft
+   * - eu_dop_refine ``busy_o``
+     - eu_job_seq ``refine_busy_i``, the port A select
+     - register busy in eu_dop_refine
+   * - eu_job_seq ``job_o`` (head of the job queue with status and scratch fields)
+     - eu_resampler, eu_dop_refine, eu_combiner, eu_regs ``job_i``
+     - hold the head job in a register in eu_job_seq
+   * - eu_job_seq ``job_abort_o``
+     - ``abort_i`` of eu_resampler, eu_dop_refine, eu_cfo, eu_omp and eu_combiner
+     - register the state decodes in eu_job_seq
+   * - eu_job_seq ``job_active_o``
+     - eu_regs ``job_active_i``
+     - register the state decode in eu_job_seq
+   * - eu_job_seq ``cpl_valid_o``, eu_dma ``cpl_ready_o``
+     - eu_dma, eu_job_seq
+     - register the state decode in eu_job_seq
+   * - eu_job_seq ``refine_req_valid_o``, eu_dop_refine ``start_ready_o``
+     - eu_dop_refine, eu_job_seq
+     - register the request valid in eu_job_seq
+   * - eu_dma ``desc_valid_o``, eu_job_seq ``desc_take_o``
+     - eu_job_seq, eu_dma
+     - register the descriptor valid in eu_dma
+   * - eu_dma ``desc_error_o``
+     - eu_job_seq ``desc_error_i``, eu_regs ``irq_events_i`` through the top's interrupt OR
+     - register the error in eu_dma
+   * - eu_cfo ``done_valid_o``
+     - eu_job_seq ``cfo_done_valid_i``
+     - register the done valid in eu_cfo
+   * - eu_cfo, eu_combiner ``map_req_o`` valid, eu_regs ``map_rsp_a_o`` entry
+     - eu_regs ``map_req_a_i``, ``map_req_b_i``, eu_cfo ``map_rsp_i``
+     - register the map request in the clients and the map entry in eu_regs
+   * - eu_combiner ``llr_o`` valid, eu_dma ``llr_ready_o``
+     - eu_dma, eu_combiner
+     - register the LLR valid in eu_combiner
+   * - eu_combiner ``snap_valid_o``, eu_dma ``snap_ready_o``
+     - eu_dma, eu_combiner
+     - register the snapshot valid in eu_combiner
+   * - eu_omp ``cir_o`` valid, eu_dma ``cir_ready_o``
+     - eu_dma, eu_omp
+     - register the CIR valid in eu_omp
+   * - eu_dop_refine ``span_valid_o``, ``span_o``, eu_resampler ``span_ready_o``
+     - eu_resampler, eu_dop_refine
+     - register the span in eu_dop_refine
+   * - eu_resampler ``point_valid_o``, eu_dop_refine ``point_ready_o``
+     - eu_dop_refine, eu_resampler
+     - register the point valid in eu_resampler
+   * - eu_dop_refine ``ref_req_o``, eu_detector ``ref_rsp_o`` ready
+     - eu_detector, eu_dop_refine
+     - register the reference read request in eu_dop_refine
+   * - eu_detector ``boundary_o``
+     - eu_regs ``boundary_i``
+     - register the boundary flag in eu_detector or eu_regs
+
+The AXI manager's B and R valids were decoded from the response ID after its skid buffers, which put logic on both sides of every client's response port. They now leave through a register per port, so a response reaches its client one cycle later than before (see the interface specification, AXI4 manager).
+
 Table writes
 ~~~~~~~~~~~~
 
@@ -2404,7 +2550,7 @@ The budget of ``dr_cycles`` is 1.1 C, 4.06 M cycles. The resampler's span writes
 FFT engine
 ~~~~~~~~~~
 
-eu_fft is one memory-based FFT engine shared by two clients, eu_cfo on port A and eu_omp on port B. While the refinement pass runs (``busy_o`` of eu_dop_refine), the top gives port A to eu_dop_refine. The pass runs between jobs, so eu_cfo and eu_omp have no transform in flight then, and an assertion in the top checks that neither requests one.
+eu_fft is one memory-based FFT engine shared by two clients, eu_cfo on port A and eu_omp on port B. While the refinement pass runs (``busy_o`` of eu_dop_refine), the top gives port A to eu_dop_refine through a select of its own (``eu_fft_share``). The pass runs between jobs, so eu_cfo and eu_omp have no transform in flight then, and an assertion in that select checks that neither requests one.
 It computes transforms of 32 to 8,192 points one at a time, with one radix-4 butterfly per cycle in
 18-bit block floating point, and returns each result in natural order to the client that issued it.
 While one transform computes, the engine returns the previous result and takes in the next input, so
