@@ -143,7 +143,7 @@ The connections below are registered on neither side. The ready half of a valid/
    * - eu_cfo ``rd_req_o`` ar_valid, ``wr_req_o`` AW and W
      - eu_axi_mgr ``mem_req_i``
      - register both request structs in eu_cfo
-   * - eu_dma ``rd_req_o`` ar_addr, ``wr_req_o`` W
+   * - eu_dma ``rd_req_o`` ar_addr, ``wr_req_o`` aw_valid and w_valid
      - eu_axi_mgr ``mem_req_i``
      - register both request structs in eu_dma
    * - eu_omp ``rd_req_o`` AR, ``wr_req_o`` AW and W
