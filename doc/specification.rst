@@ -118,7 +118,7 @@ The audit (``scripts/port_audit.py``) runs Yosys. It reads each unit alone with 
      - ``done_valid_o``, ``done_o``, ``stats_valid_o``, ``stats_o``, ``snap_data_o``, ``rd_req_o``, ``llr_o`` and ``map_req_o`` except valid
    * - eu_dma
      - ``cycle_i``, ``job_i``, ``job_active_i``, ``stats_i``, ``cpl_i``
-     - ``desc_head_o``, ``desc_o``, ``cpl_done_o``
+     - ``desc_head_o``, ``desc_o``, ``cpl_done_o``, ``wr_req_o`` except aw_valid and w_valid
    * - eu_axi_mgr
      - none
      - ``mem_rsp_o`` except aw_ready, w_ready and ar_ready, ``axi_req_o`` except b_ready and r_ready
