@@ -946,7 +946,9 @@ buffer moved into RAMs. Row 26 was run again on the new code and ``cfo_zp`` kill
 proof of row 13 was started on the new eu_ddc and stopped unfinished, after 493 of its 20,236
 partitions had been proved in about five minutes.
 
-Row 12 left the table when the DMA's four write buffers moved into one shared RAM, because its
+Row 8 left the table when the AXI manager's B and R valids moved behind a register of their own,
+because its line, the outstanding count's decrement on a B response, changed with them. Row 12
+left the table when the DMA's four write buffers moved into one shared RAM, because its
 line, the W valid of the old buffer order, went with them. Row 37 left the table when the detector's hold profiles moved into RAMs, because the line it
 named, the first write of the postamble tracker's E_x·E_ref profile, went with them. The eqy proof
 of row 38 was made before the cumulative energy was packed two entries to a word and was not run
@@ -992,11 +994,6 @@ again, although its line is unchanged.
      - killed
    * - 7
      - ``eu_axi_mgr.sv`` 148
-     - control
-     - ``axi_mgr``
-     - killed
-   * - 8
-     - ``eu_axi_mgr.sv`` 356
      - control
      - ``axi_mgr``
      - killed
