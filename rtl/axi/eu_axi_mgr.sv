@@ -477,7 +477,8 @@ module eu_axi_mgr
   end
 
   stage_one_port :
-  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(b_valid_q) && $onehot0(r_valid_q))
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      (b_valid_q & (b_valid_q - 1'b1)) == '0 && (r_valid_q & (r_valid_q - 1'b1)) == '0)
   else $error("eu_axi_mgr response stage holds more than one port");
   b_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_n) !b_fire || (wr_count_q[b_port] != '0))

@@ -94,10 +94,10 @@ Targets are the requirements' figures. Each result names the test or make target
 | detector fine timing against the floating-point detector | 1/16 sample | 0.54/256 sample worst | `det_*` |
 | resampler image rejection | 60 dB | prototype 69.7 dB (OSR 2) and 69.0 dB (OSR 4), RTL output 68.9 dB or more | `rs_image` |
 | resampler output count and final phase over a job | exact ratio | bit-exact accumulator over 24 blocks | `rs_accum` |
-| OMP cycles per block at N 256, Dp 2, P 128, S 32, 8 channels | 0.31 M (budget share) | 0.304 M (304,340) | `omp_cycles` |
+| OMP cycles per block at N 256, Dp 2, P 128, S 32, 8 channels | 0.31 M (budget share) | 0.306 M (305,505) | `omp_cycles` |
 | OMP cycles per block in the other budget rows, 8 channels | 80 k (N 128), 1.18 M (N 1,024), 4.65 M (N 4,096), 7.17 M (N 8,192) | 70.8 k, 1.00 M, 3.89 M, 8.03 M (N 8,192 missed) | `omp_budget` |
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,390 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
-| combiner cycles per channel-bin, N 8,192, 8 channels | | 1.08 | `comb_rate` |
+| combiner cycles per channel-bin, N 8,192, 8 channels | | 1.10 (1.08 before the Y and H fetch took 32-bin groups) | `comb_rate` |
 | line and branch coverage per unit | 90% each | line 96.0% or more and branch 92.9% or more in every unit (combiner 97.2% and 93.7%); rtl/top 26 of 26 lines and 9 of 9 branches in every top-level test; 290 of 290 simulations wrote coverage | the eight-job `.ci/run` of this release |
 | cover points of the test plan in the top-level tests | every point | 30 of 30 hit in CI, N 8,192 by `n8192_osr2` and OSR 4 and scales of ±1% by `scale_edges`; the 15 status and mode points of the report too | the eight-job `.ci/run` of this release |
 | formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots), blk_sched the longest at about 100 s. In the eight-job CI run the AXI manager and ring writer proofs failed to elaborate, because their file lists lacked the reset synchronizer that the units now hold; with it both pass (`make formal`) | `make formal`, in `make ci` |
