@@ -54,6 +54,7 @@ end
 always @(clk) begin
   #(Period / 4);
   check_outputs();
+  if (!in_reset) check_macros();
   if (!in_reset) checked++;
 end
 
@@ -81,6 +82,9 @@ endtask
 `define GATE_EQUAL(value, expected) \
   if ((value) !== (expected)) \
     report(KindResult, $sformatf("%s is %h, expected %h", `"value`", (value), (expected)));
+
+// The runner writes check_macros from the netlist's macro instances.
+`include "gate_macros.svh"
 
 // Waits for a condition at the falling edges, for at most a number of cycles. A condition on a
 // ready that holds there completes its handshake on the next rising edge.

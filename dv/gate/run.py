@@ -65,6 +65,60 @@ def icarus_package(out):
     return path
 
 
+# Enables of each macro kind, each with the address it qualifies.
+MACRO_PINS = {"fakeram": (("ce_in", "addr_in"),), "fakeregfile": (("ren_in", "raddr_in"),
+                                                                   ("wen_in", "waddr_in"))}
+MODULE = re.compile(r"^module (\\\S+|\w+)\s*\(")
+INSTANCE = re.compile(r"^  (\\\S+|[A-Za-z_]\w*)\s+(\\\S+|[A-Za-z_]\w*)\s*\($")
+
+
+def macro_paths(netlists, top):
+    """Hierarchical names under the bench's dut of every macro instance, with its kind, and the
+    number of macro instances in the module bodies."""
+    children = {}
+    module = None
+    for path in netlists:
+        for line in path.read_text().splitlines():
+            found = MODULE.match(line)
+            if found:
+                module = found.group(1)
+                children[module] = []
+            elif module and (found := INSTANCE.match(line)):
+                children[module].append(found.groups())
+    paths = []
+
+    def walk(module, prefix):
+        for kind, name in children.get(module, []):
+            # an escaped identifier ends with a space
+            step = prefix + "." + (name + " " if name.startswith("\\") else name)
+            macro = next((m for m in MACRO_PINS if kind.startswith(m)), None)
+            if macro:
+                paths.append((step, macro))
+            elif kind in children:
+                walk(kind, step)
+
+    walk(top, "dut")
+    defined = sum(1 for kids in children.values() for kind, _ in kids
+                  if any(kind.startswith(m) for m in MACRO_PINS))
+    return paths, defined
+
+
+def macro_checks(out, netlists, top):
+    """gate_macros.svh: every macro enable known after reset, and its address known while it is
+    set. The macro models read an unknown enable as low, which would hide it."""
+    paths, defined = macro_paths(netlists, top) if netlists else ([], 0)
+    lines = ["task automatic check_macros();"]
+    for path, macro in paths:
+        label = path.replace("\\", "").replace(" ", "")
+        for enable, addr in MACRO_PINS[macro]:
+            lines.append(f"  if (`GATE_UNKNOWN({path}.{enable}) || ({path}.{enable} === 1'b1 &&")
+            lines.append(f"      `GATE_UNKNOWN({path}.{addr})))")
+            lines.append(f'    report(KindUnknown, "{label} {enable} or {addr} unknown");')
+    lines.append("endtask")
+    (out / "gate_macros.svh").write_text("\n".join(lines) + "\n")
+    return len(paths), defined
+
+
 def cell_models():
     home = os.environ.get("FLOW_HOME")
     if not home:
@@ -113,12 +167,14 @@ def check_rtl(name, out, defines):
     out.mkdir(parents=True, exist_ok=True)
     log = out / "rtl.log"
     log.write_text("")
+    macro_checks(out, [], "")
     files = []
     for path in lists:
         files += ["-F", str(ROOT / "rtl" / path)]
     rc, _ = run(["verilator", *VERILATOR_FLAGS, "--top-module", top, "-Mdir", str(out / "obj"),
                  "-o", "Vtb", *files, "-F", str(ROOT / "rtl" / "macros" / "macros.f"),
-                 f"+incdir+{GATE}", *[f"+define+{d}" for d in defines], str(GATE / bench)],
+                 f"+incdir+{GATE}", f"+incdir+{out}", *[f"+define+{d}" for d in defines],
+                 str(GATE / bench)],
                 log, out)
     if rc != 0:
         return None, f"RTL build exit {rc}"
@@ -134,10 +190,13 @@ def check_netlist(name, netlists, out):
     out.mkdir(parents=True, exist_ok=True)
     log = out / "run.log"
     log.write_text("")
+    reached, defined = macro_checks(out, netlists, name)
+    if reached < defined:
+        return None, f"{defined - reached} of {defined} macros not found under the top"
     sources = [icarus_package(out), GATE / bench, *netlists, *cell_models(),
                *sorted((ROOT / "rtl" / "macros").glob("*.sv"))]
-    rc, text = run(["iverilog", "-g2012", "-o", "sim.vvp", "-s", top, "-I", str(GATE),
-                    *[str(s) for s in sources]], log, out)
+    rc, text = run(["iverilog", "-g2012", "-o", "sim.vvp", "-s", top, "-I", str(GATE), "-I",
+                    str(out), *[str(s) for s in sources]], log, out)
     if rc != 0:
         return None, f"compile exit {rc}"
     # A port of another width than the bench's struct means the netlist and eu_pkg disagree.
@@ -155,7 +214,7 @@ def check_netlist(name, netlists, out):
     samples = re.search(r"^gate: (\d+) samples checked after reset, (\d+) cycles$", text, re.M)
     if kinds is not None and not samples:
         return None, "no sample count"
-    return kinds, why or first_lines(text)
+    return kinds, why or first_lines(text) or f"{reached} macros watched"
 
 
 def verdict(kinds, why, known, label):
