@@ -99,5 +99,20 @@ synth:
 pnr:
 	set -e; for unit in $(PNR_UNITS); do DESIGN=$$unit bash syn/run_flow.sh route; done
 
+# GATE-LEVEL RUNS (outside CI)
+# GATE_UNIT_FLOW holds the FLOW_WORK folders of the full-size unit runs, searched in order, and
+# GATE_BLOCK_FLOW the one of the reduced block. A missing netlist fails the target.
+GATE_UNIT_FLOW  ?= /tmp/eu_uam_rx_flow
+GATE_BLOCK_FLOW ?=
+
+.PHONY: gates
+gates:
+	$(PYTHON) dv/gate/run.py $(foreach dir,$(GATE_UNIT_FLOW),--unit-flow $(dir)) \
+	  --block-flow "$(GATE_BLOCK_FLOW)" --block-define EU_CFG_REDUCED --build-dir $(BUILD)/gates; \
+	status=$$?; \
+	$(PYTHON) dv/gate/top.py --block-flow "$(GATE_BLOCK_FLOW)" -D EU_CFG_REDUCED \
+	  --build-dir $(BUILD)/gates_top || status=1; \
+	exit $$status
+
 clean:
 	rm -rf $(BUILD)
