@@ -119,6 +119,13 @@ def macro_checks(out, netlists, top):
     return len(paths), defined
 
 
+def defines_known(defines):
+    """Every define asked for is one that rtl/ tests for, so that a build that asks for the
+    reduced configuration cannot quietly build the full one."""
+    text = "\n".join(path.read_text() for path in (ROOT / "rtl").rglob("*.sv"))
+    return [d for d in defines if not re.search(rf"`ifn?def\s+{d.split('=')[0]}\b", text)]
+
+
 def cell_models():
     home = os.environ.get("FLOW_HOME")
     if not home:
@@ -267,6 +274,11 @@ def main():
         design, _, files = item.partition("=")
         given[design] = [pathlib.Path(f) for f in files.split(",") if f]
     known = read_known()
+    unknown = defines_known(args.block_define)
+    if unknown:
+        print(f"FAIL  no RTL file tests {' '.join(unknown)}")
+        print("0 passed, 1 failed")
+        return 1
 
     failed = passed = 0
     for name in args.designs:

@@ -18,7 +18,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 
 import run_tests  # noqa: E402
-from gate.run import block_netlist  # noqa: E402
+from gate.run import block_netlist, defines_known  # noqa: E402
 
 GATE = ROOT / "dv" / "gate"
 LIBERTY = ("asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz",
@@ -141,6 +141,11 @@ def main():
         swaps[design] = paths
     if not swaps:
         print("FAIL  no netlist given")
+        print("0 passed, 1 failed")
+        return 1
+    unknown = defines_known(args.define)
+    if unknown:
+        print(f"FAIL  no RTL file tests {' '.join(unknown)}")
         print("0 passed, 1 failed")
         return 1
     test_dir = ROOT / "dv" / "top" / args.test
