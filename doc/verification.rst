@@ -3957,5 +3957,135 @@ Not run
 
 - Synthesis of the whole block to a netlist, and its timing at WC (see above).
 - Layout of eu_regs and eu_axi_mgr, and of every unit but eu_ring_wr.
-- The gate-level test of the synthesized netlist in Icarus from unknown values.
+- The gate-level runs of the reduced block (see Gate-level runs).
 - The flow's latch check on the block netlist. ``make elab`` covers latches on the RTL.
+
+Gate-level runs
+---------------
+
+Two checks are made on netlists. The reset check starts a netlist from X in Icarus Verilog and
+shows that it leaves reset with every control output known. The top-level test runs a short
+packet through the netlist of the reduced block in Verilator and holds it to the reference model
+and to the RTL run. Both are outside CI. ``make gates`` runs them and fails when a netlist or a
+tool is missing.
+
+.. code-block:: sh
+
+   make gates GATE_UNIT_FLOW="<unit FLOW_WORK> ..." GATE_BLOCK_FLOW=<reduced FLOW_WORK>
+   python3 dv/gate/run.py eu_ring_wr --unit-flow <FLOW_WORK>
+   python3 dv/gate/top.py --gates eu_ring_wr=<netlist> --gates eu_regs=<netlist>
+
+=================  ======================================================================
+Variable           Meaning
+=================  ======================================================================
+GATE_UNIT_FLOW     FLOW_WORK folders of the full-size unit runs, searched in order
+GATE_BLOCK_FLOW    FLOW_WORK of the reduced block, synthesized by parts with CFG_SIZE=reduced
+=================  ======================================================================
+
+A unit's netlist is its ``6_final.v`` when the route has ended, and ``1_2_yosys.v`` before. The
+reduced block is the linked ``1_2_yosys.v`` of eu_uam_rx when it exists, and otherwise the glue
+netlist and the thirteen unit netlists of the run by parts. Netlists are never committed.
+
+Reset check
+~~~~~~~~~~~
+
+Each of eu_ring_wr, eu_axi_mgr, eu_regs and eu_uam_rx has a bench in ``dv/gate``. The netlist runs
+on the ASAP7 RVT cell models, whose flops are UDPs that start at X, and on the macro models of
+``rtl/macros``. The benches read the port structs from a copy of ``eu_pkg`` without its
+configuration values, which Icarus 13 cannot parse.
+
+- The reset falls an eighth of a period after time zero, is held for four rising edges and
+  rises at a falling edge. The design leaves reset one rising edge later (a unit) or three
+  (the block).
+- Through the reset every input offers a transfer: the clients of eu_axi_mgr raise AW, W and AR,
+  the memory side is ready, eu_ring_wr is given frames and eu_regs and the block hold an APB
+  access phase. Until the design leaves reset every ready, valid and strobe output must be 0,
+  and so must the interrupt of eu_regs. The B and R readies and the block's interrupt need only
+  be known, because no response can be valid in reset.
+- After reset every control output must be 0 or 1 at every sample, a quarter period after each
+  clock edge. A payload field (address, data, response) must be known whenever its valid is set,
+  and the active set and descriptor registers of eu_regs at all times.
+- Every macro enable under the netlist's top must be known after reset, and its address while it
+  is set. The runner finds the macro instances in the netlist and writes this check, because the
+  models treat an unknown enable as low.
+- Each bench then makes a short transfer and checks its result against the interface
+  specification: three ring bursts with their addresses, beats and committed pointer, one write
+  and one read through eu_axi_mgr with their AXI fields, ID, VERSION and CTRL on APB with their
+  wait states, and on the block a transfer started in the first cycle after the release (at most
+  three wait states) and 8,000 cycles of capture with every ring burst held to the AXI rules.
+
+``dv/gate/run.py`` first runs each bench on the RTL in Verilator, so a result that differs on the
+netlist is the netlist's. It then runs the netlist twice, once as above and once with the reset
+never asserted. The second run must fail on an unknown output, which shows that the checks see the
+X state. Errors are counted as unknown, reset (accepted in reset) and result, and a kind listed in
+``dv/known_issues.txt`` as ``gate_<design>_<kind>`` or ``gate_rtl_<design>_<kind>`` is reported as
+known.
+
+Icarus 13 returned true from ``$isunknown`` on a known concatenation of 145 bits in one run of the
+ring writer's bench, so the checks use a reduction XOR compared with X instead.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+``dv/gate/top.py`` runs a test of the shared bench on the RTL with ``run_tests.py``, then builds the
+same bench with netlists in place of the block or of single units, and runs the test's generator,
+simulation and check again. The check must pass, and every memory dump of ``dumps.txt``, the
+interrupt log and the ring burst log must equal those of the RTL run byte for byte, because the
+seed fixes the stimulus and the netlist keeps every cycle.
+
+- Verilator has no sequential UDPs, so the cells come from the Liberty functions of the RVT TT
+  libraries (Yosys ``read_liberty`` and ``write_verilog``). Cells without a function, the clock
+  gates, are left out, and a netlist that used one would not build.
+- A swapped module keeps its name through a stand-in in ``dv/gate/wrap`` with the RTL's
+  parameters and ports. It instantiates the netlist's top, renamed to ``<module>_netlist``, and
+  fails at elaboration if the instance's configuration is not the synthesized one. The unit
+  stand-ins also give the top's assertions the unit's own reset and, for eu_regs, IRQ_ENABLE
+  from the names of its flops.
+- The test is ``e2e_reduced``, the e2e_sv mode with one packet of one block and 32 taps per
+  phase, which fits the reduced configuration. It simulates 987,884 cycles.
+
+Results
+~~~~~~~
+
+The unit netlists are full size. eu_ring_wr came from the layout run, eu_axi_mgr (9,976 cells)
+and eu_regs (32,964 cells, 16 macros) were synthesized alone for these runs with
+``syn/run_flow.sh synth``.
+
+================================  =============  ==========================================
+Run                               Netlist        Result
+================================  =============  ==========================================
+reset check, eu_ring_wr           1_2_yosys.v    pass, 252 cycles after reset, 2 macros
+reset check, eu_axi_mgr           1_2_yosys.v    known issue (below), 140 cycles after reset
+reset check, eu_regs              1_2_yosys.v    pass, 141 cycles after reset, 16 macros
+reset check, eu_uam_rx reduced    none           RTL passes (8,073 cycles, 2 ring bursts)
+``e2e_reduced``, three units      1_2_yosys.v    pass, outputs equal the RTL run's
+``e2e_reduced``, reduced block    none           not run, see Findings
+================================  =============  ==========================================
+
+Every run without reset failed on an unknown output within one cycle. On the RTL, the reset check
+gives the same result as on each netlist. The run of ``e2e_reduced`` with the netlists of
+eu_ring_wr, eu_axi_mgr and eu_regs in the full-size RTL block took 177 s of processor time in
+simulation against 65 s for the RTL, with sign agreement 1.000 on 211 strong bits, a mean
+difference of 0.01 LSB from the model and every OMP pair within 1 dB.
+
+Findings
+~~~~~~~~
+
+- eu_axi_mgr takes a request in reset. With every client port offering AW, W and AR and the AXI
+  side ready through the reset, port 0 (MemRingWr) sees ``aw_ready`` and ``ar_ready`` high in
+  every reset cycle, while AWVALID and ARVALID stay low. A request offered in reset would be
+  taken and lost. The RTL does the same. In the block every client is in reset on the same
+  edges and offers nothing, so we list it as a known issue.
+- The reduced configuration refuses the resampler prototype as the interface specification
+  lays it out. ``e2e_reduced`` on the RTL built with EU_CFG_REDUCED loads 4,160 words (index
+  phase·64 + tap) into table 4, and the write of word 2,080 ends with PSLVERR, so the test stops
+  in its configuration. At full size the same test passes. Every top-level test loads the table
+  this way, so no top-level test can run on the reduced block until the table layout or the
+  reduced RsTaps is settled.
+
+Not run
+~~~~~~~
+
+- The reduced block, in both checks. Its netlist was still being synthesized, and its top-level
+  test is blocked by the prototype table above.
+- The routed eu_ring_wr (``6_final.v``) and the layout netlists of eu_axi_mgr and eu_regs.

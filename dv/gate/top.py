@@ -44,8 +44,9 @@ def expand(path):
 
 
 def cell_library(out, log):
-    """Verilog of every cell that has a Liberty function. Clock gates and other cells without one
-    are left out, so a netlist that uses them fails to build."""
+    """Verilog of every cell that has a Liberty function, and the platform's empty cells. Clock
+    gates and other cells without a function are left out, so a netlist that uses one fails to
+    build."""
     home = os.environ.get("FLOW_HOME")
     if not home:
         raise SystemExit("gate: FLOW_HOME is not set")
@@ -65,7 +66,9 @@ def cell_library(out, log):
     script = f"read_liberty -ignore_miss_func {' '.join(plain)}; write_verilog -noattr {cells.name}"
     if run_tests.run(["yosys", "-q", "-p", script], out, log, TIMEOUT) != 0 or not cells.exists():
         raise SystemExit("gate: the cell library could not be written")
-    return cells
+
+    # Taps, fillers and decaps of a routed netlist have no function and come from the platform.
+    return [cells, libs.parent.parent / "verilog" / "stdcell" / "empty.v"]
 
 
 def renamed(design, netlists, out):
@@ -101,7 +104,7 @@ def build(swaps, defines, out, log):
         netlists += renamed(design, files, out)
     cmd = ["verilator", *run_tests.VERILATOR_FLAGS, "-Mdir", str(out / "obj"), "-o", "Vtb",
            *[f"+define+{d}" for d in defines], *[str(s) for s in sources + netlists],
-           str(cells), "-F", "rtl/macros/macros.f", "-F", "dv/tb/tb.f", "+incdir+dv/top",
+           *[str(c) for c in cells], "-F", "rtl/macros/macros.f", "-F", "dv/tb/tb.f", "+incdir+dv/top",
            "dv/top/bench/bench.sv"]
     if run_tests.run(cmd, ROOT, log, TIMEOUT) != 0:
         return None
@@ -134,8 +137,13 @@ def main():
         design, _, files = item.partition("=")
         paths = [pathlib.Path(f).resolve() for f in files.split(",") if f]
         missing = [p for p in paths if not p.exists()]
-        if not (GATE / "wrap" / f"{design}.sv").exists() or not paths or missing:
-            print(f"FAIL  {design} no stand-in or no netlist {' '.join(map(str, missing))}")
+        if not (GATE / "wrap" / f"{design}.sv").exists():
+            print(f"FAIL  {design} has no stand-in in dv/gate/wrap")
+            print("0 passed, 1 failed")
+            return 1
+        if not paths or missing:
+            where = " ".join(map(str, missing)) or args.block_flow or "no --block-flow given"
+            print(f"FAIL  {design} no netlist ({where})")
             print("0 passed, 1 failed")
             return 1
         swaps[design] = paths
