@@ -30,6 +30,10 @@ STAGES = ("6_final.v", "1_2_yosys.v")
 
 TIMEOUT = 3600
 
+# Icarus 13 took 5.3 GB to compile the 58 MB netlist of eu_omp, about 92 bytes for every byte of
+# netlist text, and its run took 2.0 GB.
+COMPILE_BYTES_PER_BYTE = 95
+
 
 def flow_netlist(folders, unit):
     """The latest netlist of a unit in any of the flow folders."""
@@ -190,6 +194,13 @@ def check_rtl(name, out, defines):
     return kinds, why or first_lines(text)
 
 
+def available_memory():
+    for line in pathlib.Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            return int(line.split()[1]) * 1024
+    return 0
+
+
 def check_netlist(name, netlists, out):
     """The bench on the netlists in Icarus, with and without reset. The run without reset must
     fail on an unknown value, which shows that the checks see the X state."""
@@ -197,6 +208,11 @@ def check_netlist(name, netlists, out):
     out.mkdir(parents=True, exist_ok=True)
     log = out / "run.log"
     log.write_text("")
+    # A compile that would not fit is refused, so it cannot push the machine out of memory.
+    needed = COMPILE_BYTES_PER_BYTE * sum(n.stat().st_size for n in netlists)
+    if needed > available_memory():
+        return None, (f"compile needs about {needed / 2**30:.0f} GB, "
+                      f"{available_memory() / 2**30:.0f} GB available")
     reached, defined = macro_checks(out, netlists, name)
     if reached < defined:
         return None, f"{defined - reached} of {defined} macros not found under the top"
