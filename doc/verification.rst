@@ -4086,6 +4086,11 @@ Findings
 Not run
 ~~~~~~~
 
-- The reduced block, in both checks. Its netlist was still being synthesized, and its top-level
-  test is blocked by the prototype table above.
+- The reduced block, in both checks. Its units were still being synthesized at the end of this
+  work. The reset check will not fit on the shared machine as it is: Icarus 13 took 5.3 GB and
+  78 s to compile the 58 MB netlist of the reduced eu_omp and 2.0 GB to run it, about 95 bytes for
+  every byte of netlist, so the block's netlists of about 250 MB would need some 20 GB. The
+  runner refuses a compile that would not fit in the memory available and fails with the
+  estimate. The top-level test is blocked by the prototype table above, and its Verilator build of
+  the whole netlist has not been tried.
 - The routed eu_ring_wr (``6_final.v``) and the layout netlists of eu_axi_mgr and eu_regs.
