@@ -73,7 +73,7 @@ def icarus_package(out):
 MACRO_PINS = {"fakeram": (("ce_in", "addr_in"),), "fakeregfile": (("ren_in", "raddr_in"),
                                                                    ("wen_in", "waddr_in"))}
 MODULE = re.compile(r"^module (\\\S+|\w+)\s*\(")
-INSTANCE = re.compile(r"^  (\\\S+|[A-Za-z_]\w*)\s+(\\\S+|[A-Za-z_]\w*)\s*\($")
+INSTANCE = re.compile(r"^\s+(\\\S+|[A-Za-z_]\w*)\s+(\\\S+|[A-Za-z_]\w*)\s*\(")
 
 
 def macro_paths(netlists, top):
