@@ -25,8 +25,9 @@ VERILATOR_FLAGS = ["--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-styl
                    "--x-initial", "unique", "--x-assign", "unique", "-CFLAGS", "-O1",
                    "--build-jobs", "1"]
 
-# Netlists of a run of syn/run_flow.sh, routed first.
-STAGES = ("6_final.v", "1_2_yosys.v")
+# Netlists of a run of syn/run_flow.sh, routed first. The route stage ends at 5_route.odb, whose
+# netlist the runner writes with OpenROAD.
+STAGES = ("6_final.v", "5_route.odb", "1_2_yosys.v")
 
 TIMEOUT = 3600
 
@@ -43,6 +44,19 @@ def flow_netlist(folders, unit):
             if path.exists():
                 return [path]
     return []
+
+
+def written_netlist(path, out):
+    """A netlist file for a flow result: the file itself, or the Verilog of a routed database."""
+    if path.suffix != ".odb":
+        return path
+    if not shutil.which("openroad"):
+        return None
+    netlist = out / f"{path.stem}.v"
+    script = out / "write_netlist.tcl"
+    script.write_text(f"read_db {path}\nwrite_verilog {netlist}\n")
+    rc, _ = run(["openroad", "-no_init", "-exit", str(script)], out / "openroad.log", out)
+    return netlist if rc == 0 and netlist.exists() else None
 
 
 def block_netlist(folder):
@@ -324,6 +338,12 @@ def main():
             if name == "eu_uam_rx":
                 where = " ".join(map(str, missing)) or args.block_flow or "no --block-flow given"
             print(f"FAIL  {name} no netlist ({where})")
+            failed += 1
+            continue
+        (out / "gates").mkdir(parents=True, exist_ok=True)
+        netlists = [written_netlist(n, out / "gates") for n in netlists]
+        if None in netlists:
+            print(f"FAIL  {name} the routed netlist could not be written, see openroad.log")
             failed += 1
             continue
         kinds, why = check_netlist(name, netlists, out / "gates")
