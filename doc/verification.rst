@@ -3982,9 +3982,11 @@ GATE_UNIT_FLOW     FLOW_WORK folders of the full-size unit runs, searched in ord
 GATE_BLOCK_FLOW    FLOW_WORK of the reduced block, synthesized by parts with CFG_SIZE=reduced
 =================  ======================================================================
 
-A unit's netlist is its ``6_final.v`` when the route has ended, and ``1_2_yosys.v`` before. The
-reduced block is the linked ``1_2_yosys.v`` of eu_uam_rx when it exists, and otherwise the glue
-netlist and the thirteen unit netlists of the run by parts. Netlists are never committed.
+A unit's netlist is its ``6_final.v``, or else the netlist of ``5_route.odb``, which the runner
+writes with OpenROAD because the route stage of ``syn/run_flow.sh`` stops there, or else
+``1_2_yosys.v``. The reduced block is the linked ``1_2_yosys.v`` of eu_uam_rx when it exists, and
+otherwise the glue netlist and the thirteen unit netlists of the run by parts. Netlists are never
+committed.
 
 Reset check
 ~~~~~~~~~~~
@@ -4047,26 +4049,35 @@ seed fixes the stimulus and the netlist keeps every cycle.
 Results
 ~~~~~~~
 
-The unit netlists are full size. eu_ring_wr came from the layout run, eu_axi_mgr (9,976 cells)
-and eu_regs (32,964 cells, 16 macros) were synthesized alone for these runs with
-``syn/run_flow.sh synth``.
+The full-size eu_ring_wr came from the layout run, synthesized and then routed. eu_axi_mgr
+(9,976 cells) and eu_regs (32,964 cells, 16 macros) at full size were synthesized alone for these
+runs with ``syn/run_flow.sh synth``, because their layout had not started. The reduced netlists
+come from the reduced block's run by parts. The RTL run of a unit's reset check is at full size
+in every row.
 
-================================  =============  ==========================================
-Run                               Netlist        Result
-================================  =============  ==========================================
-reset check, eu_ring_wr           1_2_yosys.v    pass, 252 cycles after reset, 2 macros
-reset check, eu_axi_mgr           1_2_yosys.v    known issue (below), 140 cycles after reset
-reset check, eu_regs              1_2_yosys.v    pass, 141 cycles after reset, 16 macros
-reset check, eu_uam_rx reduced    none           RTL passes (8,073 cycles, 2 ring bursts)
-``e2e_reduced``, three units      1_2_yosys.v    pass, outputs equal the RTL run's
-``e2e_reduced``, reduced block    none           not run, see Findings
-================================  =============  ==========================================
+==========================================  ==============  ======================================
+Run                                         Netlist         Result
+==========================================  ==============  ======================================
+reset check, eu_ring_wr                     1_2_yosys.v     pass, 252 cycles after reset, 2 macros
+reset check, eu_ring_wr                     5_route.odb     pass, 252 cycles after reset, 2 macros
+reset check, eu_axi_mgr                     1_2_yosys.v     known issue, 140 cycles after reset
+reset check, eu_regs                        1_2_yosys.v     pass, 141 cycles after reset, 16 macros
+reset check, reduced eu_ring_wr, eu_regs    1_2_yosys.v     pass
+reset check, reduced eu_axi_mgr             1_2_yosys.v     known issue
+reset check, reduced eu_uam_rx              1_2_yosys.v     RTL passes (8,073 cycles, 2 ring
+                                                            bursts), netlist refused (memory)
+``e2e_reduced``, three full-size units      1_2_yosys.v     pass, outputs equal the RTL run's
+``e2e_reduced``, routed eu_ring_wr          5_route.odb     pass, outputs equal the RTL run's
+``e2e_reduced``, reduced block              1_2_yosys.v     RTL fails, see Findings
+==========================================  ==============  ======================================
 
-Every run without reset failed on an unknown output within one cycle. On the RTL, the reset check
-gives the same result as on each netlist. The run of ``e2e_reduced`` with the netlists of
-eu_ring_wr, eu_axi_mgr and eu_regs in the full-size RTL block took 177 s of processor time in
-simulation against 65 s for the RTL, with sign agreement 1.000 on 211 strong bits, a mean
-difference of 0.01 LSB from the model and every OMP pair within 1 dB.
+Every run without reset failed on an unknown output within one cycle, and on the RTL each reset
+check gives the same result as on its netlist. The run of ``e2e_reduced`` with the synthesized
+netlists of eu_ring_wr, eu_axi_mgr and eu_regs in the full-size RTL block simulated its 987,884
+cycles in 177 s of processor time against 65 s for the RTL, with sign agreement 1.000 on 211
+strong bits, a mean difference of 0.01 LSB from the model and every OMP pair within 1 dB. Its
+descriptor, LLR, CIR and scratch dumps, interrupt log and ring burst log equal the RTL run's. The
+same holds with the routed eu_ring_wr in place of its synthesized netlist, beside the same two.
 
 Findings
 ~~~~~~~~
@@ -4086,11 +4097,11 @@ Findings
 Not run
 ~~~~~~~
 
-- The reduced block, in both checks. Its units were still being synthesized at the end of this
-  work. The reset check will not fit on the shared machine as it is: Icarus 13 took 5.3 GB and
-  78 s to compile the 58 MB netlist of the reduced eu_omp and 2.0 GB to run it, about 95 bytes for
-  every byte of netlist, so the block's netlists of about 250 MB would need some 20 GB. The
-  runner refuses a compile that would not fit in the memory available and fails with the
-  estimate. The top-level test is blocked by the prototype table above, and its Verilator build of
-  the whole netlist has not been tried.
-- The routed eu_ring_wr (``6_final.v``) and the layout netlists of eu_axi_mgr and eu_regs.
+- The reduced block's netlist, in both checks. The reset check does not fit on the shared
+  machine. Icarus 13 took 5.3 GB and 78 s to compile the 58 MB netlist of the reduced eu_omp and
+  2.0 GB to run it, about 95 bytes for every byte of netlist, so the linked block of 222 MB needs
+  about 20 GB, and 10 GB were available. The runner refuses such a compile and fails with the
+  estimate. Stripping the timing checks and attributes from the cell models and the netlist saved
+  under 3%. The top-level test stops in the RTL run on the prototype table above, and its
+  Verilator build of the whole netlist has not been tried.
+- The layout netlists of eu_axi_mgr and eu_regs, whose layout had not started.
