@@ -4016,4 +4016,152 @@ Not run
 
 - Layout of every unit above 40,000 cells, at full or reduced size, and of the block from
   abstracts of its units (the flow's BLOCKS list).
+- Synthesis of the linked block on this release's final RTL (see above).
+- The gate-level runs of the reduced block (see Gate-level runs).
 - The flow's latch check on the block netlist. ``make elab`` covers latches on the RTL.
+
+Gate-level runs
+---------------
+
+Two checks are made on netlists. The reset check starts a netlist from X in Icarus Verilog and
+shows that it leaves reset with every control output known. The top-level test runs a short
+packet through the netlist of the reduced block in Verilator and holds it to the reference model
+and to the RTL run. Both are outside CI. ``make gates`` runs them and fails when a netlist or a
+tool is missing.
+
+.. code-block:: sh
+
+   make gates GATE_UNIT_FLOW="<unit FLOW_WORK> ..." GATE_BLOCK_FLOW=<reduced FLOW_WORK>
+   python3 dv/gate/run.py eu_ring_wr --unit-flow <FLOW_WORK>
+   python3 dv/gate/top.py --gates eu_ring_wr=<netlist> --gates eu_regs=<netlist>
+
+=================  ======================================================================
+Variable           Meaning
+=================  ======================================================================
+GATE_UNIT_FLOW     FLOW_WORK folders of the full-size unit runs, searched in order
+GATE_BLOCK_FLOW    FLOW_WORK of the reduced block, synthesized by parts with CFG_SIZE=reduced
+=================  ======================================================================
+
+A unit's netlist is its ``6_final.v``, or else the netlist of ``5_route.odb``, which the runner
+writes with OpenROAD because the route stage of ``syn/run_flow.sh`` stops there, or else
+``1_2_yosys.v``. The reduced block is the linked ``1_2_yosys.v`` of eu_uam_rx when it exists, and
+otherwise the glue netlist and the thirteen unit netlists of the run by parts. Netlists are never
+committed.
+
+Reset check
+~~~~~~~~~~~
+
+Each of eu_ring_wr, eu_axi_mgr, eu_regs and eu_uam_rx has a bench in ``dv/gate``. The netlist runs
+on the ASAP7 RVT cell models, whose flops are UDPs that start at X, and on the macro models of
+``rtl/macros``. The benches read the port structs from a copy of ``eu_pkg`` without its
+configuration values, which Icarus 13 cannot parse.
+
+- The reset falls an eighth of a period after time zero, is held for four rising edges and
+  rises at a falling edge. The design leaves reset one rising edge later (a unit) or three
+  (the block).
+- Through the reset every input offers a transfer: the clients of eu_axi_mgr raise AW, W and AR,
+  the memory side is ready, eu_ring_wr is given frames and eu_regs and the block hold an APB
+  access phase. Until the design leaves reset every ready, valid and strobe output must be 0,
+  and so must the interrupt of eu_regs. The B and R readies and the block's interrupt need only
+  be known, because no response can be valid in reset.
+- After reset every control output must be 0 or 1 at every sample, a quarter period after each
+  clock edge. A payload field (address, data, response) must be known whenever its valid is set,
+  and the active set and descriptor registers of eu_regs at all times.
+- Every macro enable under the netlist's top must be known after reset, and its address while it
+  is set. The runner finds the macro instances in the netlist and writes this check, because the
+  models treat an unknown enable as low.
+- Each bench then makes a short transfer and checks its result against the interface
+  specification: three ring bursts with their addresses, beats and committed pointer, one write
+  and one read through eu_axi_mgr with their AXI fields, ID, VERSION and CTRL on APB with their
+  wait states, and on the block a transfer started in the first cycle after the release (at most
+  three wait states) and 8,000 cycles of capture with every ring burst held to the AXI rules.
+
+``dv/gate/run.py`` first runs each bench on the RTL in Verilator, so a result that differs on the
+netlist is the netlist's. It then runs the netlist twice, once as above and once with the reset
+never asserted. The second run must fail on an unknown output, which shows that the checks see the
+X state. Errors are counted as unknown, reset (accepted in reset) and result, and a kind listed in
+``dv/known_issues.txt`` as ``gate_<design>_<kind>`` or ``gate_rtl_<design>_<kind>`` is reported as
+known.
+
+Icarus 13 returned true from ``$isunknown`` on a known concatenation of 145 bits in one run of the
+ring writer's bench, so the checks use a reduction XOR compared with X instead.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+``dv/gate/top.py`` runs a test of the shared bench on the RTL with ``run_tests.py``, then builds the
+same bench with netlists in place of the block or of single units, and runs the test's generator,
+simulation and check again. The check must pass, and every memory dump of ``dumps.txt``, the
+interrupt log and the ring burst log must equal those of the RTL run byte for byte, because the
+seed fixes the stimulus and the netlist keeps every cycle.
+
+- Verilator has no sequential UDPs, so the cells come from the Liberty functions of the RVT TT
+  libraries (Yosys ``read_liberty`` and ``write_verilog``). Cells without a function, the clock
+  gates, are left out, and a netlist that used one would not build.
+- A swapped module keeps its name through a stand-in in ``dv/gate/wrap`` with the RTL's
+  parameters and ports. It instantiates the netlist's top, renamed to ``<module>_netlist``, and
+  fails at elaboration if the instance's configuration is not the synthesized one. The unit
+  stand-ins also give the top's assertions the unit's own reset and, for eu_regs, IRQ_ENABLE
+  from the names of its flops.
+- The test is ``e2e_reduced``, the e2e_sv mode with one packet of one block and 32 taps per
+  phase, which fits the reduced configuration. It simulates 987,884 cycles.
+
+Results
+~~~~~~~
+
+The full-size eu_ring_wr came from the layout run, synthesized and then routed. eu_axi_mgr
+(9,976 cells) and eu_regs (32,964 cells, 16 macros) at full size were synthesized alone for these
+runs with ``syn/run_flow.sh synth``, because their layout had not started. The reduced netlists
+come from the reduced block's run by parts. The RTL run of a unit's reset check is at full size
+in every row.
+
+==========================================  ==============  ======================================
+Run                                         Netlist         Result
+==========================================  ==============  ======================================
+reset check, eu_ring_wr                     1_2_yosys.v     pass, 252 cycles after reset, 2 macros
+reset check, eu_ring_wr                     5_route.odb     pass, 252 cycles after reset, 2 macros
+reset check, eu_axi_mgr                     1_2_yosys.v     known issue, 140 cycles after reset
+reset check, eu_regs                        1_2_yosys.v     pass, 141 cycles after reset, 16 macros
+reset check, reduced eu_ring_wr, eu_regs    1_2_yosys.v     pass
+reset check, reduced eu_axi_mgr             1_2_yosys.v     known issue
+reset check, reduced eu_uam_rx              1_2_yosys.v     RTL passes (8,073 cycles, 2 ring
+                                                            bursts), netlist refused (memory)
+``e2e_reduced``, three full-size units      1_2_yosys.v     pass, outputs equal the RTL run's
+``e2e_reduced``, routed eu_ring_wr          5_route.odb     pass, outputs equal the RTL run's
+``e2e_reduced``, reduced block              1_2_yosys.v     RTL fails, see Findings
+==========================================  ==============  ======================================
+
+Every run without reset failed on an unknown output within one cycle, and on the RTL each reset
+check gives the same result as on its netlist. The run of ``e2e_reduced`` with the synthesized
+netlists of eu_ring_wr, eu_axi_mgr and eu_regs in the full-size RTL block simulated its 987,884
+cycles in 177 s of processor time against 65 s for the RTL, with sign agreement 1.000 on 211
+strong bits, a mean difference of 0.01 LSB from the model and every OMP pair within 1 dB. Its
+descriptor, LLR, CIR and scratch dumps, interrupt log and ring burst log equal the RTL run's. The
+same holds with the routed eu_ring_wr in place of its synthesized netlist, beside the same two.
+
+Findings
+~~~~~~~~
+
+- eu_axi_mgr takes a request in reset. With every client port offering AW, W and AR and the AXI
+  side ready through the reset, port 0 (MemRingWr) sees ``aw_ready`` and ``ar_ready`` high in
+  every reset cycle, while AWVALID and ARVALID stay low. A request offered in reset would be
+  taken and lost. The RTL does the same. In the block every client is in reset on the same
+  edges and offers nothing, so we list it as a known issue.
+- The reduced configuration refuses the resampler prototype as the interface specification
+  lays it out. ``e2e_reduced`` on the RTL built with EU_CFG_REDUCED loads 4,160 words (index
+  phase·64 + tap) into table 4, and the write of word 2,080 ends with PSLVERR, so the test stops
+  in its configuration. At full size the same test passes. Every top-level test loads the table
+  this way, so no top-level test can run on the reduced block until the table layout or the
+  reduced RsTaps is settled.
+
+Not run
+~~~~~~~
+
+- The reduced block's netlist, in both checks. The reset check does not fit on the shared
+  machine. Icarus 13 took 5.3 GB and 78 s to compile the 58 MB netlist of the reduced eu_omp and
+  2.0 GB to run it, about 95 bytes for every byte of netlist, so the linked block of 222 MB needs
+  about 20 GB, and 10 GB were available. The runner refuses such a compile and fails with the
+  estimate. Stripping the timing checks and attributes from the cell models and the netlist saved
+  under 3%. The top-level test stops in the RTL run on the prototype table above, and its
+  Verilator build of the whole netlist has not been tried.
+- The layout netlists of eu_axi_mgr and eu_regs, whose layout had not started.
