@@ -993,12 +993,12 @@ again, although its line is unchanged.
      - ``regs_rules``
      - killed
    * - 7
-     - ``eu_axi_mgr.sv`` 148
+     - ``eu_axi_mgr.sv`` 150
      - control
      - ``axi_mgr``
      - killed
    * - 9
-     - ``eu_axi_mgr.sv`` 207
+     - ``eu_axi_mgr.sv`` 209
      - data
      - ``axi_mgr``
      - killed
@@ -3824,14 +3824,16 @@ package gives EuCfgDefault its second value, for the lint targets and for every 
 Field              Full        Reduced     Arrays and logic it sizes
 =================  ==========  ==========  ==================================================
 MaxPilotsLog2      11          9           OMP's pilot arrays, 512 pilots at most
-RsTaps             64          32          the resampler's prototype banks and table
 RefineWinMax       1,024       512         the refinement unit's two profiles
 MemOutstanding     4           2           bursts in flight per memory port
 =================  ==========  ==========  ==================================================
 
 Every other field keeps its full value. The range rules of eu_regs_check read the struct, so a
 commit above a reduced maximum is refused, and every reset value of the mode registers lies
-within the reduced maxima. Three fields could not be lowered without changes to the units themselves:
+within the reduced maxima. RsTaps stays at 64, because the host loads the prototype table at 64
+words a phase (the interface specification's layout) whatever the mode's tap count, and a reduced
+value of 32 refused word 2,080 of that table. Three more fields could not be lowered without
+changes to the units themselves:
 
 - RefMaxLog2 stays at 12, because the detector's history of 4,096 samples is fixed in its own
   package and eu_det_corr stops elaboration for any other value.
@@ -4145,14 +4147,14 @@ Findings
 - eu_axi_mgr takes a request in reset. With every client port offering AW, W and AR and the AXI
   side ready through the reset, port 0 (MemRingWr) sees ``aw_ready`` and ``ar_ready`` high in
   every reset cycle, while AWVALID and ARVALID stay low. A request offered in reset would be
-  taken and lost. The RTL does the same. In the block every client is in reset on the same
-  edges and offers nothing, so we list it as a known issue.
-- The reduced configuration refuses the resampler prototype as the interface specification
+  taken and lost. The RTL did the same. In the block every client is in reset on the same
+  edges and offers nothing, but the rule is that no port accepts a transfer while the logic
+  behind it is in reset, so the manager now masks every client request while it is in reset.
+- The reduced configuration refused the resampler prototype as the interface specification
   lays it out. ``e2e_reduced`` on the RTL built with EU_CFG_REDUCED loads 4,160 words (index
-  phase·64 + tap) into table 4, and the write of word 2,080 ends with PSLVERR, so the test stops
-  in its configuration. At full size the same test passes. Every top-level test loads the table
-  this way, so no top-level test can run on the reduced block until the table layout or the
-  reduced RsTaps is settled.
+  phase·64 + tap) into table 4, and the write of word 2,080 ended with PSLVERR, because the
+  reduced value had 32 taps a phase. The reduced value now keeps RsTaps at 64, as the table's
+  layout needs. ``e2e_reduced`` was not run again on the reduced RTL.
 
 Not run
 ~~~~~~~

@@ -60,9 +60,11 @@ module eu_axi_mgr
   logic       [            OrderWidth-1:0] order_head;
   logic       [$clog2(WrOrderDepth+1)-1:0] order_count;
 
+  // Requests are masked while the unit is in reset, because the skid buffers are ready then and
+  // a client that is out of reset first would otherwise have its AW or AR taken and lost.
   always_comb begin
     for (int p = 0; p < NumMemPorts; p++) begin
-      aw_req[p] = mem_req_i[p].aw_valid && (wr_count_q[p] != Limit);
+      aw_req[p] = rst_n && mem_req_i[p].aw_valid && (wr_count_q[p] != Limit);
     end
   end
 
@@ -190,7 +192,7 @@ module eu_axi_mgr
 
   always_comb begin
     for (int p = 0; p < NumMemPorts; p++) begin
-      ar_req[p] = mem_req_i[p].ar_valid && (rd_count_q[p] != Limit);
+      ar_req[p] = rst_n && mem_req_i[p].ar_valid && (rd_count_q[p] != Limit);
     end
   end
 

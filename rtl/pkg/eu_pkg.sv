@@ -31,8 +31,9 @@ package eu_pkg;
 
   // EU_CFG_REDUCED selects the smaller configuration of the layout runs. Every reset value of
   // the mode registers lies within its maxima. RefMaxLog2 stays at 12 because the detector's
-  // history holds 4,096 samples, and FftMaxLog2 at 13 because the refinement transform of the
-  // longest references takes 8,192 points.
+  // history holds 4,096 samples, FftMaxLog2 at 13 because the refinement transform of the
+  // longest references takes 8,192 points, and RsTaps at 64 because the host loads the prototype
+  // table at 64 words a phase whatever the mode's tap count.
 `ifdef EU_CFG_REDUCED
   localparam eu_cfg_t EuCfgDefault = '{
       NumChannels: 8,
@@ -47,7 +48,7 @@ package eu_pkg;
       MaxCfoCand: 32,
       MaxCfoRefine: 12,
       RsPhases: 65,
-      RsTaps: 32,
+      RsTaps: 64,
       DdcFirTaps: 32,
       CicMaxRatio: 64,
       JobQueueDepth: 4,

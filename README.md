@@ -168,7 +168,7 @@ Cells, area, utilization, macros and power are the flow's figures after global r
 
 ### Reduced configuration
 
-`CFG_SIZE=reduced` gives eu_cfg_t its second value (512 pilots, 32 resampler taps, a refinement window of 512 and two bursts in flight per memory port), for `make lint` and for the flow. `make synth CFG_SIZE=reduced` with `NUM_CORES=1` on 2aeda71 and that value gave:
+`CFG_SIZE=reduced` gives eu_cfg_t its second value (512 pilots, a refinement window of 512 and two bursts in flight per memory port; it had 32 resampler taps in the runs below, which the prototype table layout does not allow, so it now keeps 64), for `make lint` and for the flow. `make synth CFG_SIZE=reduced` with `NUM_CORES=1` on 2aeda71 and that value gave:
 
 | unit | cells | macros | at most 40,000 cells |
 |---|---|---|---|
