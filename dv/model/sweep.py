@@ -16,6 +16,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import mode as modes   # noqa: E402
+import plant           # noqa: E402
 import receiver        # noqa: E402
 import toptest         # noqa: E402
 from topcheck import shape_error_db  # noqa: E402
@@ -49,30 +50,65 @@ def point_modes(comb):
     return points
 
 
+# Largest fc/B that keeps linear chirps and the coarse scale. Above it the 1% carrier Doppler
+# exceeds 6% of the swept band and the coarse peaks are good to about 1e-4 only, so the point takes
+# hyperbolic references and the refinement pass.
+LARGE_FC_TO_B = 5.0
+HFM_SAMPLES_PER_OSR = 48
+ADC_PEAK_SIGMA = 6.0
+ADC_MARGIN_DB = 3.0
+
+
+def ambient_ratio_db(mode):
+    """Total ambient noise power over the noise inside the band, for the plant's power law."""
+    slope = plant.Plant(paths=[], snr_db=np.zeros(1)).noise_slope
+    freqs = np.fft.rfftfreq(1 << 18, 1 / modes.FS_HZ)
+    shape = np.maximum(freqs, 1e3) ** slope
+    band = (freqs >= mode.fc_hz - mode.bw / 2) & (freqs <= mode.fc_hz + mode.bw / 2)
+    return float(10 * np.log10(shape.sum() / shape[band].sum()))
+
+
+def adc_level_dbfs(mode, snr_db, path_power=2.5):
+    """Highest whole-dB signal level at which signal and ambient noise stay ADC_PEAK_SIGMA rms
+    under full scale, less a margin. Below the band the noise rises as f^-1.7, so at fc 140 kHz
+    and B 4 kHz it carries about 34 dB more power than inside the band."""
+    total = path_power + 10 ** ((ambient_ratio_db(mode) - snr_db) / 10)
+    level = -10 * np.log10(total) - 20 * np.log10(ADC_PEAK_SIGMA) - ADC_MARGIN_DB
+    return float(min(np.floor(level), -20.0))
+
+
 def rtl_point(name, fc, bw, osr, n, lg, lpc, pilot_dp, omp_o, modulation, cp_mode, hydrophones,
-              scale, snr_db, nblk=1, ref_len=128, ring_log2=14, cfo_reach=1):
+              scale, snr_db=5.0, nblk=1, ref_len=128, ring_log2=14, det_theta=0.15):
     """One RTL sweep point: the mode, the hydrophones in use and the plant's scale and SNR.
 
-    cfo_reach is the half-width of the CFO grid in subcarriers. Above one subcarrier the grid
-    steps by half a subcarrier, the largest spacing allowed, and the search takes one more point
-    to end on the same bracket."""
+    A point with fc/B above LARGE_FC_TO_B runs as the specification recommends for a large
+    carrier Doppler: hyperbolic references of 48 samples at rate B with their sweep_delay, gaps that
+    hold 1% of sweep_delay and the hold window, and the refinement pass."""
     fb = bw * osr
     edge = n // 16 if osr == 2 else n // 8
+    large = fc / bw > LARGE_FC_TO_B
     mode = modes.Mode(fc_hz=fc, cic_ratio=int(round(modes.FS_HZ / (2 * fb))), osr=osr, n=n, lg=lg,
                       lpc=lpc, cp_mode=cp_mode, nblk=nblk, edge_nulls=edge, pilot_dp=pilot_dp,
-                      omp_o=omp_o, modulation=modulation, pre_len=ref_len, post_len=ref_len,
-                      ring_log2=ring_log2, stats_enable=True, snap_enable=True)
+                      omp_o=omp_o, modulation=modulation, ring_log2=ring_log2, det_theta=det_theta,
+                      stats_enable=True, snap_enable=True)
     mode.s_max = min(32, mode.pilot_count // 4)
-    if cfo_reach > 1:
-        mode.cfo_step = 128
-        mode.cfo_count = 4 * cfo_reach + 1
-        mode.cfo_start = -256 * cfo_reach
-        mode.cfo_refine = 9
+    if large:
+        mode.pre_len = mode.post_len = HFM_SAMPLES_PER_OSR * osr
+        mode.reference = "hfm"
+        # The sweep spans the same share of B at OSR 4 as at OSR 2, inside the DDC passband.
+        mode.sweep_hz = modes.HFM_SWEEP_FRACTION * 2 * bw
+        delay = modes.hfm_sweep_delay(mode.pre_len, mode.fc_exact, mode.sweep_hz)
+        mode.det_hold = mode.post_margin = 32
+        mode.gap = int(np.ceil(0.01 * delay + mode.det_hold / 4)) + 8
+        mode.refine_enable = True
+        mode.refine_win = max(96, osr * lg + modes.REFINE_COARSE_ERROR)
+    else:
+        mode.pre_len = mode.post_len = ref_len
     mask = (1 << hydrophones) - 1
     mode.hydro_mask = mask
     mode.det_mask = mask
     return {"name": name, "mode": mode, "hydrophones": hydrophones, "scale": scale,
-            "snr_db": snr_db}
+            "snr_db": snr_db, "adc_level_dbfs": adc_level_dbfs(mode, snr_db)}
 
 
 def rtl_points():
@@ -82,21 +118,24 @@ def rtl_points():
     A block at N 8,192 and B 4 kHz lasts 2 s, far beyond what the simulator can play, so N 8,192
     runs at B 96 kHz and the smallest N at B 4 kHz.
 
-    At fc/B = 35 the coarse scale can lie 4e-4 off the plant without the refinement pass, which
-    is 1.8 subcarriers of carrier at N 128, so those points search three subcarriers each way."""
+    At B 96 kHz the ambient noise below 12 kHz passes the DDC's transition band, and with one
+    hydrophone the detector's metric then peaks near 0.1 at 5 dB, so the N 8,192 point detects
+    at 0.06 with 512-sample chirps."""
     return [
-        rtl_point("N128_B4k_osr2_fc10k_O1_bpsk_zp_h8", 10e3, 4e3, 2, 128, 16, 4, 2, 1, "bpsk",
-                  False, 8, scale=0.01, snr_db=10.0),
+        rtl_point("N128_B4k_osr2_fc140k_O1_bpsk_zp_h8", 140e3, 4e3, 2, 128, 16, 4, 2, 1, "bpsk",
+                  False, 8, scale=-0.01),
         rtl_point("N128_B4k_osr4_fc140k_O2_64qam_cp_h4", 140e3, 4e3, 4, 128, 16, 4, 2, 2, "64qam",
-                  True, 4, scale=-0.005, snr_db=25.0, cfo_reach=3),
-        rtl_point("N128_B4k_osr2_fc140k_O2_qpsk_cp_h8", 140e3, 4e3, 2, 128, 16, 4, 2, 2, "qpsk",
-                  True, 8, scale=0.0, snr_db=25.0, cfo_reach=3),
-        rtl_point("N256_B48k_osr2_fc60k_O2_qpsk_cp_h2", 60.5e3, 48e3, 2, 256, 32, 8, 2, 2, "qpsk",
-                  True, 2, scale=0.0, snr_db=15.0, nblk=2),
+                  True, 4, scale=0.01),
+        rtl_point("N128_B4k_osr2_fc10k_O2_qpsk_cp_h8", 10e3, 4e3, 2, 128, 16, 4, 2, 2, "qpsk",
+                  True, 8, scale=0.0),
+        rtl_point("N512_B8k_osr2_fc100k_O2_16qam_cp_h8", 100e3, 8e3, 2, 512, 32, 8, 4, 2, "16qam",
+                  True, 8, scale=0.005),
+        rtl_point("N256_B48k_osr2_fc60k_O2_16qam_cp_h2", 60.5e3, 48e3, 2, 256, 32, 8, 2, 2, "16qam",
+                  True, 2, scale=-0.01, nblk=2),
         rtl_point("N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8", 40e3, 24e3, 4, 1024, 64, 8, 4, 4, "qpsk",
-                  False, 8, scale=0.01, snr_db=10.0),
-        rtl_point("N8192_B96k_osr2_fc60k_O4_16qam_zp_h1", 60e3, 96e3, 2, 8192, 256, 16, 4, 4,
-                  "16qam", False, 1, scale=0.005, snr_db=25.0, ref_len=256, ring_log2=16),
+                  False, 8, scale=0.01),
+        rtl_point("N8192_B96k_osr2_fc60k_O4_64qam_zp_h1", 60e3, 96e3, 2, 8192, 256, 16, 4, 4,
+                  "64qam", False, 1, scale=-0.005, ref_len=512, ring_log2=16, det_theta=0.06),
     ]
 
 

@@ -8,6 +8,7 @@ for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
 
 import argparse
 import concurrent.futures
+import copy
 import importlib.util
 import json
 import subprocess
@@ -34,6 +35,7 @@ from topcheck import (OMP_FRACTION, OMP_MARGIN_DB, POST_SNR_DB, SCALE_TO_MODEL, 
 BENCH = ROOT / "dv" / "top" / "bench"
 BCLK_RATIO = 2
 LEAD_FB = 120
+LEAD_SPARE_FB = 32
 TAIL_FB = 200
 PATHS = 5
 
@@ -49,32 +51,48 @@ def load_reference_run():
 
 
 # STIMULUS
+def lead_fb(mode):
+    """Samples ahead of the preamble, which with the pass also hold the preamble span's reach of
+    W_r and half the prototype."""
+    if not mode.refine_enable:
+        return LEAD_FB
+    return max(LEAD_FB, mode.refine_win + mode.rs_taps // 2 + LEAD_SPARE_FB)
+
+
 def write_point(point, out, seed):
     """Scene, host configuration and dump list. The LLR gain comes from a model run on the
     Python plant with the same settings, because the configuration is written before the bench
     makes its samples."""
-    mode = point["mode"]
+    mode = copy.deepcopy(point["mode"])
     toptest.modes.build_tables(mode)
-    mode.sweep_delay = toptest.receiver.sweep_delay(mode)
+    if mode.reference == "hfm":
+        toptest.modes.use_hfm(mode, mode.sweep_hz)
+    else:
+        mode.sweep_delay = toptest.receiver.sweep_delay(mode)
     rng = np.random.default_rng(seed)
     channel = toptest.standard_plants(mode, 1, rng, scale=point["scale"], snr_db=point["snr_db"],
                                       paths=min(PATHS, mode.s_max))[0]
+    channel.level_dbfs = point["adc_level_dbfs"]
     tx_seed, plant_seed = (int(s) for s in rng.integers(1, 2 ** 31, 2))
 
     # The model may find a spurious packet after the postamble, which leaves packet 0 as it is.
     trial = toptest.Setup(mode, [channel])
+    peak_dbfs = float("nan")
     try:
-        toptest.run_model(trial, seed, lead_fb=LEAD_FB)
+        toptest.run_model(trial, seed, lead_fb=lead_fb(mode))
     except RuntimeError:
         pass
+    if trial.scene is not None:
+        peak = np.max(np.abs(trial.scene.adc))
+        peak_dbfs = float(20 * np.log10(max(peak, 1) / toptest.plant.ADC_MAX))
     mode.llr_gain = toptest.choose_llr_gain(trial.results)
 
-    scene.write(out / "scene.txt", tx_seed, plant_seed, channel, 1, LEAD_FB, 0, tail_fb(mode),
-                point["snr_db"])
+    scene.write(out / "scene.txt", tx_seed, plant_seed, channel, 1, lead_fb(mode), 0, tail_fb(mode),
+                point["snr_db"], extra=[("adc_level_dbfs", point["adc_level_dbfs"])])
     setup = toptest.Setup(mode, [channel])
     toptest.host_config(setup, toptest.load_regs(), descriptors=1).save(out / "config.txt")
     (out / "dumps.txt").write_text(toptest.dump_list(setup, 1))
-    return mode
+    return mode, peak_dbfs
 
 
 def tail_fb(mode):
@@ -85,7 +103,7 @@ def tail_fb(mode):
 
 def cycle_budget(mode):
     """Core cycles of the whole stream and the bench's own allowance, plus the dumps."""
-    frames = (LEAD_FB + mode.packet_fb * 1.02 + tail_fb(mode)) * 2 * mode.cic_ratio
+    frames = (lead_fb(mode) + mode.packet_fb * 1.02 + tail_fb(mode)) * 2 * mode.cic_ratio
     return int(frames * 64 * BCLK_RATIO + 5_000_000)
 
 
@@ -170,18 +188,24 @@ def verdicts(fig):
 
 
 # ONE POINT
-def run_point(point, model, build, seed, reference_run):
+def run_point(point, model, build, seed, reference_run, resume=False):
     name = point["name"]
-    out = build / name
+    out = build / name / f"seed_{seed}"
     out.mkdir(parents=True, exist_ok=True)
+    if resume and (out / "figures.json").exists():
+        fig = json.loads((out / "figures.json").read_text())
+        if "problem" not in fig:
+            return fig, fig.pop("excess", [])
     for stale in ("desc_0.hex", "llr_0.hex", "cir_0.hex", "snap_0.hex", "adc.hex", "adc_clean.hex"):
         (out / stale).unlink(missing_ok=True)
     start = time.time()
-    fig = {"point": name}
+    fig = {"point": name, "seed": seed, "snr_db": point["snr_db"],
+           "adc_level_dbfs": point["adc_level_dbfs"]}
     excess = []
     try:
-        mode = write_point(point, out, seed)
+        mode, fig["adc_peak_dbfs"] = write_point(point, out, seed)
         fig["nblk"] = mode.nblk
+        fig["refine"] = bool(mode.refine_enable)
         budget = cycle_budget(mode)
         sim = [str(model), f"+seed={seed}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
                f"+bclk_ratio={BCLK_RATIO}", f"+watchdog_cycles={budget}"]
@@ -205,24 +229,64 @@ def run_point(point, model, build, seed, reference_run):
         traceback.print_exc()
     fig["run_s"] = round(time.time() - start)
     fig["verdict"] = verdicts(fig)
-    (out / "figures.json").write_text(json.dumps(fig, indent=1))
+    (out / "figures.json").write_text(json.dumps({**fig, "excess": excess}, indent=1))
     return fig, excess
 
 
 # TABLE
 def row_text(fig):
+    tag = f"{fig['point']} seed {fig['seed']}"
     if "problem" in fig:
-        return f"{fig['point']:40s} did not run: {fig['problem']} ({fig['run_s']} s)"
+        return f"{tag:48s} did not run: {fig['problem']} ({fig['run_s']} s)"
     mark = lambda ok: "pass" if ok else "MISS"                                   # noqa: E731
     v = fig["verdict"]
-    return (f"{fig['point']:40s} status {fig['status']} {mark(v['status'])} | "
+    return (f"{tag:48s} status {fig['status']} {mark(v['status'])} | "
             f"SNR {fig['snr_rtl']:.2f}/{fig['snr_model']:.2f} dB {mark(v['snr'])} | "
             f"OMP {fig['omp_within']}/{fig['omp_pairs']} worst {fig['omp_worst']:+.2f} dB | "
             f"LLR sign {fig['llr_sign']:.4f} ({fig['llr_strong']}) mad {fig['llr_mad']:.2f} "
             f"{mark(v['llr'])} | a {fig['scale']:+.6f}/{fig['scale_model']:+.6f} "
             f"(plant {fig['scale_plant']:+.6f}) {mark(v['scale'])} | "
             f"latency {fig['latency'] / 1e6:.2f}/{fig['air'] / 1e6:.2f} M {mark(v['latency'])} | "
-            f"sim {fig['sim_s']} s, all {fig['run_s']} s")
+            f"ADC peak {fig['adc_peak_dbfs']:.1f} dBFS | sim {fig['sim_s']} s, all {fig['run_s']} s")
+
+
+def rst_rows(fig):
+    """One list-table row of the results in the verification plan."""
+    cells = [fig["point"], str(fig["seed"])]
+    if "problem" in fig:
+        return cells + [f"did not run: {fig['problem']}"] + [""] * 5 + [f"{fig['run_s']} s"]
+    v = fig["verdict"]
+    miss = lambda ok: "" if ok else ", missed"                                   # noqa: E731
+    cells += [f"{fig['snr_rtl']:.2f} / {fig['snr_model']:.2f} dB{miss(v['snr'])}",
+              f"{fig['omp_within']} of {fig['omp_pairs']}, {fig['omp_worst']:+.2f} dB",
+              f"{fig['llr_sign']:.3f} ({fig['llr_strong']:,}), {fig['llr_mad']:.2f} LSB{miss(v['llr'])}",
+              f"{fig['scale'] - fig['scale_model']:+.1e} / {fig['scale'] - fig['scale_plant']:+.1e}"
+              f"{miss(v['scale'])}",
+              f"{fig['latency'] / 1e6:.2f} M / {fig['air'] / 1e6:.2f} M{miss(v['latency'])}",
+              f"{fig['status']}{miss(v['status'])}",
+              f"{fig['run_s']} s"]
+    return cells
+
+
+def rst_table(results):
+    head = ["Point", "Seed", "post-EQ SNR, RTL / model", "OMP pairs within 1 dB, worst excess",
+            "LLR sign agreement (strong bits), mean difference",
+            "scale, RTL minus model / minus plant", "latency / air time (cycles)", "status",
+            "time"]
+    lines = [".. list-table::", "   :header-rows: 1", ""]
+    for row in [head] + [rst_rows(fig) for fig in results]:
+        lines.append(f"   * - {row[0]}")
+        lines += [f"     - {cell}" for cell in row[1:]]
+    return "\n".join(lines) + "\n"
+
+
+def omp_counts(results):
+    """Pairs within 1 dB over pairs run, per point and over the sweep."""
+    counts = {}
+    for fig, excess in results:
+        within, pairs = counts.get(fig["point"], (0, 0))
+        counts[fig["point"]] = (within + sum(e <= OMP_MARGIN_DB for e in excess), pairs + len(excess))
+    return counts
 
 
 def main():
@@ -230,7 +294,8 @@ def main():
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "sweep")
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--only", default="", help="substring of the point names to run")
-    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3])
+    parser.add_argument("--resume", action="store_true", help="keep the runs that have figures")
     parser.add_argument("--rebuild", action="store_true", help="build the bench even if it exists")
     args = parser.parse_args()
     build = args.build.resolve()
@@ -246,10 +311,15 @@ def main():
             return 1
     reference_run = load_reference_run()
 
+    # One seed of every point before the next seed, longest streams first, so a sweep cut short
+    # still has every point.
     points = [p for p in sweep.rtl_points() if args.only in p["name"]]
+    runs = sorted(((p, seed) for p in points for seed in args.seeds),
+                  key=lambda run: (args.seeds.index(run[1]), -cycle_budget(run[0]["mode"])))
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_point, p, model, build, args.seed, reference_run) for p in points]
+        futures = [pool.submit(run_point, p, model, build, seed, reference_run, args.resume)
+                   for p, seed in runs]
         for future in concurrent.futures.as_completed(futures):
             fig, excess = future.result()
             results.append((fig, excess))
@@ -257,18 +327,22 @@ def main():
 
     # whole-sweep verdict
     order = {p["name"]: i for i, p in enumerate(points)}
-    results.sort(key=lambda item: order[item[0]["point"]])
+    results.sort(key=lambda item: (order[item[0]["point"]], item[0]["seed"]))
     lines = [row_text(fig) for fig, _ in results]
-    excess = [e for _, point_excess in results for e in point_excess]
-    within = sum(e <= OMP_MARGIN_DB for e in excess)
-    omp_ok = bool(excess) and within >= OMP_FRACTION * len(excess)
-    lines.append(f"OMP over the sweep: {within} of {len(excess)} block-channel pairs within "
+    counts = omp_counts(results)
+    for name, (within, pairs) in counts.items():
+        lines.append(f"OMP {name}: {within} of {pairs} block-channel pairs within {OMP_MARGIN_DB} dB")
+    within = sum(c[0] for c in counts.values())
+    pairs = sum(c[1] for c in counts.values())
+    omp_ok = pairs > 0 and within >= OMP_FRACTION * pairs
+    lines.append(f"OMP over the sweep: {within} of {pairs} block-channel pairs within "
                  f"{OMP_MARGIN_DB} dB, target {OMP_FRACTION:.0%}: {'pass' if omp_ok else 'MISS'}")
-    missed = [fig["point"] for fig, _ in results
+    missed = [f"{fig['point']} seed {fig['seed']}" for fig, _ in results
               if not all(fig["verdict"].values())]
-    lines.append(f"{len(results) - len(missed)} of {len(results)} points met every target"
+    lines.append(f"{len(results) - len(missed)} of {len(results)} runs met every target"
                  + (f", missed or not run: {', '.join(missed)}" if missed else ""))
     (build / "sweep_table.txt").write_text("\n".join(lines) + "\n")
+    (build / "sweep_table.rst").write_text(rst_table([fig for fig, _ in results]))
     (build / "sweep.json").write_text(json.dumps([fig for fig, _ in results], indent=1))
     print("\n".join(lines))
     return 0 if omp_ok and not missed else 1
