@@ -188,13 +188,15 @@ def verdicts(fig):
 
 
 # ONE POINT
-def run_point(point, model, build, seed, reference_run, resume=False):
+def run_point(point, model, build, seed, reference_run, keep=""):
+    """keep is "passed" to reuse the runs that have figures without a problem, "all" to reuse
+    every run that has figures."""
     name = point["name"]
     out = build / name / f"seed_{seed}"
     out.mkdir(parents=True, exist_ok=True)
-    if resume and (out / "figures.json").exists():
+    if keep and (out / "figures.json").exists():
         fig = json.loads((out / "figures.json").read_text())
-        if "problem" not in fig:
+        if "problem" not in fig or keep == "all":
             return fig, fig.pop("excess", [])
     for stale in ("desc_0.hex", "llr_0.hex", "cir_0.hex", "snap_0.hex", "adc.hex", "adc_clean.hex"):
         (out / stale).unlink(missing_ok=True)
@@ -297,12 +299,16 @@ def main():
     parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3])
     parser.add_argument("--resume", action="store_true", help="keep the runs that have figures")
     parser.add_argument("--rebuild", action="store_true", help="build the bench even if it exists")
+    parser.add_argument("--report", action="store_true",
+                        help="write the tables from the runs that have figures, and run nothing")
     args = parser.parse_args()
     build = args.build.resolve()
     build.mkdir(parents=True, exist_ok=True)
 
     model = build / BENCH.name / "obj" / "Vtb"
-    if args.rebuild or not model.exists():
+    if args.report:
+        pass
+    elif args.rebuild or not model.exists():
         log = build / BENCH.name / "build.log"
         log.parent.mkdir(parents=True, exist_ok=True)
         model, ok = run_tests.build_model(BENCH, build, [], 3600, False, log)
@@ -317,8 +323,11 @@ def main():
     runs = sorted(((p, seed) for p in points for seed in args.seeds),
                   key=lambda run: (args.seeds.index(run[1]), -cycle_budget(run[0]["mode"])))
     results = []
+    if args.report:
+        runs = [run for run in runs if (build / run[0]["name"] / f"seed_{run[1]}" / "figures.json").exists()]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_point, p, model, build, seed, reference_run, args.resume)
+        keep = "all" if args.report else "passed" if args.resume else ""
+        futures = [pool.submit(run_point, p, model, build, seed, reference_run, keep)
                    for p, seed in runs]
         for future in concurrent.futures.as_completed(futures):
             fig, excess = future.result()
