@@ -278,7 +278,40 @@ def rst_table(results):
     lines = [".. list-table::", "   :header-rows: 1", ""]
     for row in [head] + [rst_rows(fig) for fig in results]:
         lines.append(f"   * - {row[0]}")
-        lines += [f"     - {cell}" for cell in row[1:]]
+        lines += [f"     - {cell}".rstrip() for cell in row[1:]]
+    return "\n".join(lines) + "\n"
+
+
+def rst_summary(results):
+    """Per point: runs, OMP pairs over all its seeds, the worst of each figure and the time a run
+    takes."""
+    head = ["Point", "runs", "OMP pairs within 1 dB", "largest SNR gap to the model",
+            "scale, largest gap to the model", "latency, largest share of air time",
+            "time a run"]
+    rows = [head]
+    counts = omp_counts(results)
+    for name in dict.fromkeys(fig["point"] for fig, _ in results):
+        figs = [fig for fig, _ in results if fig["point"] == name and "problem" not in fig]
+        failed = sum(1 for fig, _ in results if fig["point"] == name and "problem" in fig)
+        within, pairs = counts[name]
+        if not figs:
+            rows.append([name, f"0 ({failed} did not run)"] + [""] * 5)
+            continue
+        times = [fig["run_s"] for fig in figs]
+        rows.append([name, f"{len(figs)}" + (f" ({failed} did not run)" if failed else ""),
+                     f"{within} of {pairs}",
+                     f"{max(abs(f['snr_rtl'] - f['snr_model']) for f in figs):.2f} dB",
+                     f"{max(abs(f['scale'] - f['scale_model']) for f in figs):.1e}",
+                     f"{max(f['latency'] / f['air'] for f in figs):.3f}",
+                     f"{min(times)} to {max(times)} s"])
+    within = sum(c[0] for c in counts.values())
+    pairs = sum(c[1] for c in counts.values())
+    rows.append(["sweep", str(sum(1 for fig, _ in results if "problem" not in fig)),
+                 f"{within} of {pairs} ({within / max(pairs, 1):.1%})", "", "", "", ""])
+    lines = [".. list-table::", "   :header-rows: 1", ""]
+    for row in rows:
+        lines.append(f"   * - {row[0]}")
+        lines += [f"     - {cell}".rstrip() for cell in row[1:]]
     return "\n".join(lines) + "\n"
 
 
@@ -351,7 +384,8 @@ def main():
     lines.append(f"{len(results) - len(missed)} of {len(results)} runs met every target"
                  + (f", missed or not run: {', '.join(missed)}" if missed else ""))
     (build / "sweep_table.txt").write_text("\n".join(lines) + "\n")
-    (build / "sweep_table.rst").write_text(rst_table([fig for fig, _ in results]))
+    (build / "sweep_table.rst").write_text(rst_summary(results) + "\n"
+                                           + rst_table([fig for fig, _ in results]))
     (build / "sweep.json").write_text(json.dumps([fig for fig, _ in results], indent=1))
     print("\n".join(lines))
     return 0 if omp_ok and not missed else 1
