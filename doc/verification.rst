@@ -466,31 +466,55 @@ RTL sweep
 ``python3 dv/top/sweep/run.py`` runs the RTL at the points of ``sweep.rtl_points()`` in
 ``dv/model/sweep.py``. It builds the shared bench (``dv/top/bench``) once into ``build/sweep``
 with the flags of ``dv/run_tests.py``, unless the model is already there (``--rebuild`` forces
-it), and then runs the binary once per point in a folder of its own, two points at a time
-(``-j``). Each folder gets a generated ``scene.txt``, ``config.txt`` and ``dumps.txt``, and the
-bench's own ``adc.hex``, ``adc_clean.hex`` and ``tx_bits.txt`` go through the reference receiver
-afterwards, so the device and the model see the same samples. ``make sweep`` runs the model sweep
-and then this runner.
+it), and then runs the binary once per point and seed in a folder of its own
+(``build/sweep/POINT/seed_N``), two at a time (``-j``). Each folder gets a generated
+``scene.txt``, ``config.txt`` and ``dumps.txt``, and the bench's own ``adc.hex``,
+``adc_clean.hex`` and ``tx_bits.txt`` go through the reference receiver afterwards, so the device
+and the model see the same samples. ``make sweep`` runs the model sweep and then this runner.
 
-The LLR gain of each point is taken from a model run on the Python plant with the same settings,
+The runner takes seeds 1, 2 and 3 unless ``--seeds`` names others. It runs one seed of every
+point before the next seed, the longest streams first, so a sweep cut short still holds every
+point. ``--resume`` keeps every run that already has its ``figures.json``.
+
+The LLR gain of each run is taken from a model run on the Python plant with the same settings,
 because the configuration is written before the bench makes its samples. The bit clock runs at
 two core clocks (``+bclk_ratio=2``), and the stream runs on for one air time after the packet,
 so the bench waits as long as the latency target allows.
 
-Every point sends one packet of one block (two at the N 256 point) through five paths (the first
-fixed, four fading at 2 Hz) with the stated scale. The RTL points cannot keep the 0.5 s packets of
-the model sweep. A block at N 8,192 and B 4 kHz lasts 2 s, far beyond what the simulator can play,
-so N 8,192 runs at B 96 kHz and the smallest N at B 4 kHz. Between them the points reach every
-range bound of the test plan at least once.
+Points
+^^^^^^
 
-Both points at fc 140 kHz run at 25 dB per hydrophone. The plant's noise falls with frequency, so
-an in-band SNR of 15 dB at 140 kHz and B 4 kHz leaves so much noise below the band that the ADC
-clipped 471 samples in the first run of the QPSK point, and the bench refused the run.
+Every run sends one packet through five paths (the first fixed, four fading at 2 Hz) with the
+stated scale, at 5 dB SNR per hydrophone. The seed draws the paths, the bits and the noise. The
+RTL points cannot keep the 0.5 s packets of the model sweep. A block at N 8,192 and B 4 kHz lasts
+2 s, far beyond what the simulator can play, so N 8,192 runs at B 96 kHz and the smallest N at
+B 4 kHz. Between them the points reach every range bound of the test plan at least once. S_max
+is min(32, P/4) at every point, and the dictionary oversampling O takes the values 1, 2 and 4
+that ``omp_o_log2`` can hold.
 
-The same points also search the residual CFO from -3 to +3 subcarriers (13 candidates 1/2
-subcarrier apart, 9 refinement points), because their coarse scale can lie 4e-4 off the plant,
-which is 1.8 subcarriers at fc 140 kHz and N 128. The other points keep the default grid of -1 to
-+1 subcarrier (9 candidates, 8 refinement points).
+Each point is configured as the specification recommends for its carrier (Packet format and
+Refinement pass).
+
+- Points with fc/B above 5, where the 1% carrier Doppler exceeds 6% of the swept band and the
+  detector's coarse scale is good to about 1e-4 only, use hyperbolic references of 48 samples at
+  rate B (96 at OSR 2, 192 at OSR 4) over 0.79 B, with sweep_delay = L (fc + Bs/2) / Bs, and the
+  refinement pass with W_r = max(96, OSR·Lg + 32). Their gaps hold 1% of sweep_delay plus a
+  quarter of the hold window and 8 samples, and det_hold and post_margin are 32.
+- The other points use one linear up-chirp as both references (128 samples, 512 at N 8,192) with
+  sweep_delay from ``receiver.sweep_delay`` and no pass.
+- Every point keeps the default CFO grid of -1 to +1 subcarrier (9 candidates, 8 refinement
+  points). With the pass the residual scale at fc 140 kHz leaves well under a subcarrier.
+- The signal level at the ADC is the highest whole dB at which the signal and the plant's
+  ambient noise stay 6 rms under full scale, less 3 dB. The noise rises as f^-1.7 below the band,
+  so its total power is 34 dB above the in-band noise at fc 140 kHz and B 4 kHz, and 11 dB at
+  fc 60 kHz and B 96 kHz. The level is therefore -48 dBFS at fc 140 kHz and -27 to -32 dBFS
+  elsewhere. The Python plant of the same run puts the largest sample 4.8 to 7.1 dB under full
+  scale.
+- The detection threshold is 0.15, except at the N 8,192 point. There the ambient noise below
+  12 kHz passes the DDC's transition band, and with one hydrophone the metric peaks near 0.1 at
+  5 dB, so the point detects at 0.06 with 512-sample chirps. At 0.15 the model found no packet
+  on two of three seeds of the Python plant. Even at 0.06 one of the three bench seeds stays
+  undetected (see Results), so 5 dB is the edge of this point.
 
 .. list-table::
    :header-rows: 1
@@ -499,135 +523,393 @@ which is 1.8 subcarriers at fc 140 kHz and N 128. The other points keep the defa
      - fc, B, OSR
      - N, Lg, Dp, P, O, S_max
      - guard, modulation
-     - hydrophones, SNR each
+     - hydrophones
      - scale
-   * - N128_B4k_osr2_fc10k_O1_bpsk_zp_h8
-     - 10 kHz, 4 kHz, 2
+     - references, pass
+     - ADC level
+   * - N128_B4k_osr2_fc140k_O1_bpsk_zp_h8
+     - 140 kHz, 4 kHz, 2
      - 128, 16, 2, 56, 1, 14
      - ZP, BPSK
-     - 8, 10 dB
-     - +1%
+     - 8
+     - -1%
+     - HFM 96 (sweep_delay 4,314.7), W_r 96
+     - -48 dBFS
    * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
      - 140 kHz, 4 kHz, 4
      - 128, 16, 2, 48, 2, 12
      - CP, 64-QAM
-     - 4, 25 dB
-     - -0.5%
-   * - N128_B4k_osr2_fc140k_O2_qpsk_cp_h8
-     - 140 kHz, 4 kHz, 2
+     - 4
+     - +1%
+     - HFM 192 (sweep_delay 8,629.3), W_r 96
+     - -48 dBFS
+   * - N128_B4k_osr2_fc10k_O2_qpsk_cp_h8
+     - 10 kHz, 4 kHz, 2
      - 128, 16, 2, 56, 2, 14
      - CP, QPSK
-     - 8, 25 dB
+     - 8
      - 0
-   * - N256_B48k_osr2_fc60k_O2_qpsk_cp_h2
+     - LFM 128 (sweep_delay 453.9), none
+     - -30 dBFS
+   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
+     - 100 kHz, 8 kHz, 2
+     - 512, 32, 4, 112, 2, 28
+     - CP, 16-QAM
+     - 8
+     - +0.5%
+     - HFM 96 (sweep_delay 1,571.8), W_r 96
+     - -43 dBFS
+   * - N256_B48k_osr2_fc60k_O2_16qam_cp_h2
      - 60.5 kHz, 48 kHz, 2
-     - 256, 32, 2, 112, 2, 28
-     - CP, QPSK
-     - 2, 15 dB
-     - 0
+     - 256, 32, 2, 112, 2, 28 (two blocks)
+     - CP, 16-QAM
+     - 2
+     - -1%
+     - LFM 128 (sweep_delay 261.2), none
+     - -31 dBFS
    * - N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8
      - 40 kHz, 24 kHz, 4
      - 1,024, 64, 4, 192, 4, 32
      - ZP, QPSK
-     - 8, 10 dB
+     - 8
      - +1%
-   * - N8192_B96k_osr2_fc60k_O4_16qam_zp_h1
+     - LFM 128 (sweep_delay 319.0), none
+     - -32 dBFS
+   * - N8192_B96k_osr2_fc60k_O4_64qam_zp_h1
      - 60 kHz, 96 kHz, 2
      - 8,192, 256, 4, 1,792, 4, 32
-     - ZP, 16-QAM
-     - 1, 25 dB
-     - +0.5%
+     - ZP, 64-QAM
+     - 1
+     - -0.5%
+     - LFM 512 (sweep_delay 664.1), none
+     - -27 dBFS
 
-The runner measures each point against the reference receiver and writes
-``build/sweep/sweep_table.txt`` (one line a point) and ``sweep.json``. It exits non-zero on any
-miss and on any point that did not run.
+Checks
+^^^^^^
+
+The runner measures each run against the reference receiver and writes
+``build/sweep/sweep_table.txt`` (one line a run), ``sweep_table.rst`` (the tables below) and
+``sweep.json``. It exits non-zero on any miss and on any run that did not complete. ``--report``
+writes the tables from the runs already made and runs nothing.
 
 - Post-equalization SNR from the equalized-symbol snapshot against the model's, within 0.5 dB.
 - OMP response from the written CIR against the double-precision OMP, within 1 dB in 95% of the
-  block-channel pairs of the whole sweep.
+  block-channel pairs of the whole sweep, all seeds together.
 - LLR sign agreement and mean difference as in the top-level tests.
 - Doppler scale within 5e-5 of the model. The 2e-5 target needs 0.5 s packets and is measured by
-  the Doppler trials.
+  the Doppler trials. The tables also give the distance to the plant's scale.
 - Last LLR after the postamble within the packet's air time.
 
-Results of the RTL part of ``make sweep`` (``dv/top/sweep/run.py -j 2``, seed 1), on a machine
-shared with other jobs. The QPSK point at fc 140 kHz was first run at 15 dB, where the bench
-refused the clipped stream, and was then run alone at 25 dB (``--only fc140k_O2_qpsk``). The times
-are wall-clock seconds of the simulation.
+Results
+^^^^^^^
+
+Results of the RTL half of ``make sweep`` (``dv/top/sweep/run.py -j 2``, seeds 1 to 3) on the RTL
+of this release, on a machine shared with other jobs. All 21 runs were made, and 20 of them give
+figures. The times are wall-clock seconds of a run, stimulus and reference run included. While
+the machine was loaded they were about twice the processor time (991 s of wall clock for 474 s of
+processor time in the first run), and the third seed ran on a quieter machine. The runs took
+12,612 s together (5,366 s for seed 1, 4,680 s for seed 2 and 2,566 s for seed 3), so the
+three-seed sweep takes about 1.8 hours on two jobs. The N 256 point costs about 1.5 minutes a run,
+the N 1,024 point 4 to 7 minutes and every other point 6 to 21 minutes, because the B 4 and 8 kHz
+streams and the N 8,192 block are the longest in ADC frames.
 
 .. list-table::
    :header-rows: 1
 
    * - Point
+     - runs
+     - OMP pairs within 1 dB
+     - largest SNR gap to the model
+     - scale, largest gap to the model
+     - latency, largest share of air time
+     - time a run
+   * - N128_B4k_osr2_fc140k_O1_bpsk_zp_h8
+     - 3
+     - 24 of 24
+     - 0.83 dB
+     - 6.7e-06
+     - 0.039
+     - 491 to 1017 s
+   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
+     - 3
+     - 12 of 12
+     - 0.22 dB
+     - 4.0e-06
+     - 0.010
+     - 357 to 777 s
+   * - N128_B4k_osr2_fc10k_O2_qpsk_cp_h8
+     - 3
+     - 23 of 24
+     - 0.44 dB
+     - 8.1e-06
+     - 0.003
+     - 436 to 954 s
+   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
+     - 3
+     - 24 of 24
+     - 0.39 dB
+     - 2.6e-06
+     - 0.019
+     - 438 to 1038 s
+   * - N256_B48k_osr2_fc60k_O2_16qam_cp_h2
+     - 3
+     - 12 of 12
+     - 0.02 dB
+     - 1.2e-05
+     - 0.020
+     - 73 to 109 s
+   * - N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8
+     - 3
+     - 24 of 24
+     - 0.05 dB
+     - 6.0e-06
+     - 0.030
+     - 228 to 406 s
+   * - N8192_B96k_osr2_fc60k_O4_64qam_zp_h1
+     - 2 (1 did not run)
+     - 2 of 2
+     - 0.00 dB
+     - 1.1e-06
+     - 0.049
+     - 543 to 1081 s
+   * - sweep
+     - 20
+     - 121 of 122 (99.2%)
+     -
+     -
+     -
+     -
+
+Over the sweep 121 of 122 block-channel pairs (99.2%) are within 1 dB of the double-precision OMP,
+so the OMP target is met. In the previous point list 20 of 33 were. The one pair outside is seed 1
+of the fc 10 kHz point, block 0 channel 2, at +2.99 dB. That run also has a post-equalization SNR
+0.44 dB under the model's, the second largest gap of the sweep.
+
+Every run that gives figures meets its status, LLR, scale and latency targets. Every strong LLR
+sign agrees with the model (mean difference 2.31 LSB at worst), the device's scale lies within
+1.2e-5 of the model's, and the last LLR is written within 0.049 of the air time at worst (the
+N 8,192 point). Two runs miss.
+
+- ``N128_B4k_osr2_fc140k_O1_bpsk_zp_h8`` seed 3 has a post-equalization SNR of 7.31 dB against
+  the model's 6.48 dB (limit 0.5 dB). Both refined scales lie 3.1e-4 from the plant (device
+  -0.010308, model -0.010315, coarse -0.010215), which leaves 1.4 subcarriers of carrier at
+  fc 140 kHz and N 128, and both CFO searches end at -319/256, the edge of the default grid. The
+  residual carrier is therefore outside the reach of the search in both, and the two results
+  part on the remaining 0.15 subcarrier.
+- ``N8192_B96k_osr2_fc60k_O4_64qam_zp_h1`` seed 2 completes no job. The model finds no packet on
+  the bench's samples either, because the preamble metric peaks at 0.045 against the threshold of
+  0.06. With one hydrophone at 5 dB the point detects on seeds 1 and 3 only, so it does not
+  reliably allow 5 dB.
+
+The refined scale at the points with the pass lies up to 5.1e-4 from the plant (the OSR 4 point,
+seed 1, where device and model both give -4.6 dB after equalization), against 2e-5 to 8e-5 at the
+other points. These packets last 73 to 84 ms with 96- and 192-sample references, so the 2e-5
+target, which holds for 0.5 s packets, is not measured here. It is measured by the Doppler trials.
+
+   * - Point
+     - Seed
      - post-EQ SNR, RTL / model
      - OMP pairs within 1 dB, worst excess
      - LLR sign agreement (strong bits), mean difference
-     - scale, RTL / model
+     - scale, RTL minus model / minus plant
      - latency / air time (cycles)
+     - status
      - time
-   * - N128_B4k_osr2_fc10k_O1_bpsk_zp_h8
-     - 12.58 / 12.58 dB
-     - 8 of 8, +0.02 dB
-     - 1.000 (29), 0.06 LSB
-     - +0.010099 / +0.010103
-     - 0.07 M / 25.3 M
-     - 419 s
+   * - N128_B4k_osr2_fc140k_O1_bpsk_zp_h8
+     - 1
+     - 10.55 / 10.55 dB
+     - 8 of 8, +0.00 dB
+     - 1.000 (42), 0.24 LSB
+     - +3.2e-06 / +5.6e-05
+     - 0.93 M / 24.98 M
+     - 0
+     - 1001 s
+   * - N128_B4k_osr2_fc140k_O1_bpsk_zp_h8
+     - 2
+     - 11.54 / 11.54 dB
+     - 8 of 8, +0.50 dB
+     - 1.000 (24), 0.29 LSB
+     - +1.0e-06 / +9.6e-06
+     - 0.97 M / 24.98 M
+     - 0
+     - 1017 s
+   * - N128_B4k_osr2_fc140k_O1_bpsk_zp_h8
+     - 3
+     - 7.31 / 6.48 dB, missed
+     - 8 of 8, +0.43 dB
+     - 1.000 (26), 2.31 LSB
+     - +6.7e-06 / -3.1e-04
+     - 0.97 M / 24.98 M
+     - 0
+     - 491 s
    * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
-     - 0.48 / 9.72 dB, missed
-     - 0 of 4, +2.33 dB
-     - 0.773 (247), 66.1 LSB, missed
-     - -0.005356 / -0.005306
-     - 0.06 M / 18.6 M
-     - 261 s
-   * - N128_B4k_osr2_fc140k_O2_qpsk_cp_h8
-     - 17.81 / 5.76 dB, missed
-     - 0 of 8, +2.71 dB
-     - no model LLR reaches 16, missed
-     - +0.000277 / +0.000335, missed
-     - 0.10 M / 25.3 M
-     - 245 s
-   * - N256_B48k_osr2_fc60k_O2_qpsk_cp_h2
-     - 13.73 / 13.80 dB
-     - 4 of 4, +0.04 dB
-     - 1.000 (255), 0.42 LSB
-     - +0.000038 / +0.000037
+     - 1
+     - -4.56 / -4.63 dB
+     - 4 of 4, +0.03 dB
+     - 1.000 (76), 1.25 LSB
+     - -3.2e-06 / +5.1e-04
+     - 0.23 M / 24.27 M
+     - 0
+     - 777 s
+   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
+     - 2
+     - 9.41 / 9.34 dB
+     - 4 of 4, +0.05 dB
+     - 1.000 (151), 0.57 LSB
+     - -4.0e-06 / +8.2e-05
+     - 0.22 M / 24.27 M
+     - 0
+     - 649 s
+   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
+     - 3
+     - 2.73 / 2.51 dB
+     - 4 of 4, +0.05 dB
+     - 1.000 (109), 1.07 LSB
+     - -1.7e-06 / +3.6e-04
+     - 0.23 M / 24.27 M
+     - 0
+     - 357 s
+   * - N128_B4k_osr2_fc10k_O2_qpsk_cp_h8
+     - 1
+     - 10.34 / 10.78 dB
+     - 7 of 8, +2.99 dB
+     - 1.000 (56), 0.46 LSB
+     - +8.1e-06 / +1.6e-05
+     - 0.07 M / 25.31 M
+     - 0
+     - 954 s
+   * - N128_B4k_osr2_fc10k_O2_qpsk_cp_h8
+     - 2
+     - 9.93 / 9.92 dB
+     - 8 of 8, +0.01 dB
+     - 1.000 (52), 0.05 LSB
+     - +3.1e-11 / -3.3e-05
+     - 0.06 M / 25.31 M
+     - 0
+     - 640 s
+   * - N128_B4k_osr2_fc10k_O2_qpsk_cp_h8
+     - 3
+     - 11.78 / 11.67 dB
+     - 8 of 8, +0.42 dB
+     - 1.000 (56), 0.53 LSB
+     - +1.1e-10 / +8.1e-06
+     - 0.07 M / 25.31 M
+     - 0
+     - 436 s
+   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
+     - 1
+     - 10.06 / 10.05 dB
+     - 8 of 8, +0.01 dB
+     - 1.000 (626), 0.17 LSB
+     - +2.6e-06 / +6.7e-05
+     - 0.53 M / 27.97 M
+     - 0
+     - 1038 s
+   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
+     - 2
+     - 8.49 / 8.10 dB
+     - 8 of 8, +0.00 dB
+     - 1.000 (733), 1.34 LSB
+     - -3.4e-07 / +1.1e-05
+     - 0.52 M / 27.97 M
+     - 0
+     - 772 s
+   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
+     - 3
+     - 9.01 / 9.01 dB
+     - 8 of 8, +0.00 dB
+     - 1.000 (764), 0.08 LSB
+     - +6.1e-08 / -1.2e-04
+     - 0.54 M / 27.97 M
+     - 0
+     - 438 s
+   * - N256_B48k_osr2_fc60k_O2_16qam_cp_h2
+     - 1
+     - 5.34 / 5.35 dB
+     - 4 of 4, +0.01 dB
+     - 1.000 (506), 0.60 LSB
+     - +2.9e-06 / +3.1e-05
      - 0.10 M / 5.11 M
-     - 76 s
+     - 0
+     - 109 s
+   * - N256_B48k_osr2_fc60k_O2_16qam_cp_h2
+     - 2
+     - 4.95 / 4.94 dB
+     - 4 of 4, -0.00 dB
+     - 1.000 (497), 0.46 LSB
+     - +1.2e-05 / -1.1e-04
+     - 0.10 M / 5.11 M
+     - 0
+     - 85 s
+   * - N256_B48k_osr2_fc60k_O2_16qam_cp_h2
+     - 3
+     - 4.89 / 4.86 dB
+     - 4 of 4, +0.02 dB
+     - 1.000 (514), 0.61 LSB
+     - +8.7e-06 / +1.3e-04
+     - 0.10 M / 5.11 M
+     - 0
+     - 73 s
    * - N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8
-     - 15.27 / 15.16 dB
-     - 7 of 8, +1.01 dB
-     - 1.000 (588), 0.38 LSB
-     - +0.009990 / +0.010014
-     - 0.55 M / 16.2 M
-     - 176 s
-   * - N8192_B96k_osr2_fc60k_O4_16qam_zp_h1
-     - 4.87 / 4.89 dB
-     - 1 of 1, +0.00 dB
-     - 1.000 (6,833), 0.02 LSB
-     - +0.004999 / +0.004999
-     - 2.73 M / 30.3 M
-     - 393 s
-
-The four points below fc 140 kHz meet every target, with 20 of 21 block-channel pairs within 1 dB
-of the double-precision OMP. Both points at fc 140 kHz miss, and over the whole sweep only 20 of
-33 pairs are within 1 dB (61%), so the OMP target is missed. A first run with ``-j 1`` gave the
-same figures for every point it shares with this one.
-
-At fc 140 kHz (fc/B = 35) neither the model nor the device finds the scale well with these
-128-sample chirps and no refinement pass: both are 3e-4 off the plant at a = 0, and the two lie
-5e-5 to 6e-5 apart. The post-equalization results then part in either direction, 9 dB worse on the
-device at the 64-QAM point and 12 dB better at the QPSK point. At the 64-QAM point the CFO grid
-index, the CFO offset and the path counts in the statistics records equal the model's, while the
-device's noise estimates lie 6.9 dB above the model's on all four hydrophones. Two variants of
-that point were run once outside the table. With fc 40 kHz it meets every target (23.16 against
-22.87 dB). With a zero-padded guard it agrees with the model in SNR (-9.52 against -9.47 dB) and
-OMP (4 of 4), but the model itself fails there, and the scales are 7.7e-5 apart. We have not run
-the fc 140 kHz points with hyperbolic references, the refinement pass and a lower ADC level, which
-is how ``dop_scale`` runs that carrier, so the misses may come from the references as much as from
-the device.
+     - 1
+     - 11.67 / 11.65 dB
+     - 8 of 8, +0.00 dB
+     - 1.000 (591), 0.12 LSB
+     - +5.2e-06 / -1.5e-05
+     - 0.46 M / 16.21 M
+     - 0
+     - 406 s
+   * - N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8
+     - 2
+     - 11.48 / 11.53 dB
+     - 8 of 8, +0.01 dB
+     - 1.000 (766), 0.21 LSB
+     - +6.0e-06 / +4.6e-05
+     - 0.47 M / 16.21 M
+     - 0
+     - 254 s
+   * - N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8
+     - 3
+     - 11.63 / 11.61 dB
+     - 8 of 8, +0.36 dB
+     - 1.000 (666), 0.29 LSB
+     - +2.6e-06 / +6.1e-05
+     - 0.49 M / 16.21 M
+     - 0
+     - 228 s
+   * - N8192_B96k_osr2_fc60k_O4_64qam_zp_h1
+     - 1
+     - -0.55 / -0.56 dB
+     - 1 of 1, -0.00 dB
+     - 1.000 (15,809), 0.28 LSB
+     - -1.1e-06 / -6.4e-07
+     - 1.52 M / 31.19 M
+     - 0
+     - 1081 s
+   * - N8192_B96k_osr2_fc60k_O4_64qam_zp_h1
+     - 2
+     - did not run: no packet found by the device or the model
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 1263 s
+   * - N8192_B96k_osr2_fc60k_O4_64qam_zp_h1
+     - 3
+     - 0.59 / 0.59 dB
+     - 1 of 1, -0.00 dB
+     - 1.000 (17,806), 0.16 LSB
+     - -2.2e-07 / +6.5e-06
+     - 1.49 M / 31.19 M
+     - 0
+     - 543 s
 
 Noise estimates at fc 140 kHz
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+This trace was made on the previous point list, in which both points at fc 140 kHz ran 128-sample
+linear chirps at 25 dB without the refinement pass.
 
 We traced the noise gap of the 64-QAM point to the CFO search and found no fault in the noise
 measure of either side. A rerun of the point (seed 1) on this tree, before any change below, gave
@@ -652,8 +934,9 @@ came from three causes.
   taps, and the model's host taps did not correct it, so every device noise field at R 12 lay
   0.45 dB below the model's, and R 24 has the same ratio. This is the offset seen in the fc 40 kHz twin (-0.43 to -0.50 dB).
 
-The model now follows the specification in both points, and the fc 140 kHz points use the wider
-grid given with the points above. ``selftest.py`` checks the DC gain of the host taps against the
+The model now follows the specification in both points, and the two fc 140 kHz points of that
+list took a CFO grid of -3 to +3 subcarriers (13 candidates 1/2 subcarrier apart, 9 refinement
+points). ``selftest.py`` checks the DC gain of the host taps against the
 CIC fine gain at R 2, 3, 5, 12 and 24 (within 0.1 dB, where the old taps gave up to 2.3 dB).
 After the changes we reran the 64-QAM point and its fc 40 kHz twin (same mode with fc 40 kHz),
 one job each.
@@ -686,7 +969,7 @@ device's own samples gives the device's scale, so the rest comes from the double
 baseband of the model on a peak that stays within 5% of its top over ±1 sample. Run at the
 device's scale, the model's noise fields lie within 0.13 dB of the device's. The OMP miss of this
 point remains, and we have not traced it. The QPSK point at fc 140 kHz and the other four points
-were not rerun after these changes.
+were not rerun after these changes, and the point list was then replaced by the one under Points.
 
 Of the CI tests we reran ``model_selftest``, ``lat_n256``, ``cp_modes`` (seeds 1 to 3) and
 ``dop_scale`` (seed 2) on the changed model.
@@ -1258,7 +1541,7 @@ Status
 - In ``e2e_qpsk`` the LLR signs agree with the model on every strong bit, the scale estimates are +0.005011 and +0.004995 against a plant of +0.005005, and the last LLR lands 234 k and 232 k cycles after the postamble event against 7.10 M cycles of air time.
 - The top-level tests pin the capture start, so the model decimates on the device's grid, and ``check_times`` compares t_pre and t_post with the model's job times (which carry the sweep-bias correction, as the completion does) to within a quarter of an ADC frame. With the DDC's phase taken from the frame count since the core reset, every pinned test lies on the grid.
 - Every top-level test with signal stimulus takes it from the SystemVerilog signal models on the shared bench. Only the tests under ``dv/top/long`` still play ADC files written by the reference model.
-- The model sweep has been run on part of its points. The RTL sweep has run on its six points, and the two at fc 140 kHz miss (see RTL sweep).
+- The model sweep has been run on part of its points. The RTL sweep ran its 21 runs once, and two of them miss (see RTL sweep).
 - The full CI run named above predates the model's specified fine timing and DDC fine gain. Since then only ``model_selftest``, ``lat_n256``, ``cp_modes`` and ``dop_scale`` seed 2 have been rerun, and ``cp_modes`` seed 1 now fails its OMP check (see Noise estimates at fc 140 kHz).
 
 Findings for the specification

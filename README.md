@@ -83,7 +83,8 @@ Targets are the requirements' figures. Each result names the test or make target
 | same, N 8,192, Dp 4, P 2,048, O 4, S 32, 8 hydrophones, one block | packet air time | 13.83 M of 29.19 M cycles, before the two-channel OMP | the `lat_n8192` bench of `make top-long`, run with a longer watchdog |
 | same, a one-block N 128 packet queued at once behind the four-block packet above | packet air time, 0.83 M cycles | 1.24 M cycles (missed, jobs run one at a time) | `lat_long_short` |
 | SystemVerilog signal models against simple expectations | | dilation exact to 1e-9, noise slope -16.6 to -16.7 dB per decade against -17, fading statistics within 0.033 of J0, transmitter within 1.7e-15 of the reference model | `tbm_plant`, `tbm_noise`, `tbm_fading`, `tbm_tx`, `tbm_link` |
-| post-equalization SNR within 0.5 dB of the double-precision model | every sweep point | 17.29 dB against 17.34 dB in one ZP QPSK mode; RTL sweep point OSR 4, 64-QAM, CP at fc = 140 kHz 15.26 dB against 15.48 dB and its fc = 40 kHz twin 22.86 against 23.07 dB after the model correction and the wide CFO grid (other points not run again) | `stats_snap`; `dv/top/sweep/run.py` on the two points |
+| post-equalization SNR within 0.5 dB of the double-precision model | every sweep point | 17.29 dB against 17.34 dB in one ZP QPSK mode; RTL sweep at 5 dB per hydrophone: 19 of 20 runs within 0.44 dB of the model, and seed 3 of the BPSK point at fc = 140 kHz 0.83 dB above it (7.31 against 6.48 dB, missed) | `stats_snap`; `make sweep` (RTL half) |
+| RTL sweep over the test plan's range bounds, 7 points, seeds 1 to 3, one packet a run | OMP response within 1 dB in 95% of block-channel pairs; status, LLRs, scale within 5e-5 of the model and last LLR within air time in every run | 121 of 122 pairs within 1 dB (99.2%). Of 21 runs, 19 meet every target, one misses its SNR (above) and one (N 8,192, one hydrophone, seed 2) completes no job because neither the device nor the model detects the packet. Device scale within 1.2e-5 of the model's, last LLR within 0.049 of the air time | `make sweep` (RTL half, `dv/top/sweep/run.py -j 2`) |
 | no ring sample overwritten before its job has read it | every ring read carries its own frame | 0 wrong beats in every top-level test run; a planted move of a scratch area onto the ring gave 802 of 2,556 beats from other frames | the memory model's frame tags, in every top-level test |
 | ring claim at the worst scale of the postamble window | claim at or below the lowest read, fine-timing lags included | 18 frames below the lowest fine-timing read at W_r 64, L_nom 4,096, sweep delay ±26,400, peak at both window edges (the 1/64 claim sat about 1,240 frames above it) | `seq_claim_edge` |
 | writer pressed against a claim, postamble near the window edge | status, scale, LLRs | `claim_edge_up` passes: 184 frames dropped before the descriptor came, refined scale +0.0098572 against the model's +0.0098566, sign agreement 1.000; `claim_edge_down` misses one OMP pair (listed) | `claim_edge_up`, `claim_edge_down` |
@@ -184,7 +185,7 @@ OMP and accuracy:
 - OMP's second channel adds 217 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its Gram column and gains (4,096 bits) in flops, because they need more ports than a register-file macro has.
 - `bclk_real`: on its fading channel the device's scale is 8.8e-5 from the model's and 3.5e-4 from the plant's. The model's own estimate is 2.6e-4 from the plant there.
 - `lat_long_short`: a one-block packet queued at once behind a four-block packet completes 1.24 M cycles after its postamble against 0.83 M of air time, because jobs run one at a time. Decoding two packets at once is later work. Its scale is also 1.22e-4 from the model's.
-- RTL sweep (`make sweep`): the noise gap of the OSR 4, 64-QAM, CP point at fc = 140 kHz came from a CFO grid too narrow for the scale error at fc/B = 35, and the model had departed from the specification in its peak interpolator and in the DDC's fine gain. With the model corrected and a grid of ±3 subcarriers for the two fc = 140 kHz points, that point meets its noise (device within -0.05 to +0.33 dB of the model), post-equalization SNR (15.26 against 15.48 dB), LLR, scale and latency targets, and misses OMP (1 of 4 pairs within 1 dB, worst +2.01 dB). Only that point and its fc = 40 kHz twin were run again, with seed 1. The sweep does not yet run the hyperbolic references with the refinement pass at its fc = 140 kHz points, three seeds a point or every range bound of the test plan, and over its last full run 20 of 33 OMP pairs were within 1 dB.
+- RTL sweep (`make sweep`, RTL half): the seven points run as the specification recommends for their carrier (hyperbolic references and the refinement pass above fc/B = 5), at 5 dB per hydrophone, seeds 1 to 3. Two of the 21 runs miss. `N128_B4k_osr2_fc140k_O1_bpsk_zp_h8` seed 3 has a post-equalization SNR 0.83 dB above the model's (7.31 against 6.48 dB, limit 0.5 dB). There both refined scales lie 3.1e-4 from the plant and both CFO searches end at the edge of the default grid (-319/256), so the residual carrier lies outside the search. `N8192_B96k_osr2_fc60k_O4_64qam_zp_h1` seed 2 gives no figures, because with one hydrophone at 5 dB the preamble metric peaks at 0.045 against a threshold of 0.06 and neither the device nor the model finds the packet. One pair (fc = 10 kHz, seed 1) is +2.99 dB from the double-precision OMP, within the sweep's 95% rule. The refined scale of the short fc = 140 kHz packets lies up to 5.1e-4 from the plant on both device and model, and the 2e-5 target for 0.5 s packets is not measured by this sweep.
 
 Verification:
 - N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes about 510 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
