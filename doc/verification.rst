@@ -701,6 +701,13 @@ N 8,192 point). Two runs miss.
   0.06. With one hydrophone at 5 dB the point detects on seeds 1 and 3 only, so it does not
   reliably allow 5 dB.
 
+Two variants of the missed runs were run once outside the table, with the same seeds. With the
+CFO grid of -3 to +3 subcarriers (13 candidates, 9 refinement points) the BPSK point at fc 140 kHz
+gives 10.08 dB on the device against 10.46 dB in the model on seed 3, within the limit and both
+about 4 dB higher, with 8 of 8 pairs within 1 dB. The fc 140 kHz points therefore need the wider
+grid as long as their refined scale can lie 3e-4 off. At 10 dB the N 8,192 point detects on seed 2
+and meets every target (-0.30 against -0.38 dB, 1 of 1 pair).
+
 The refined scale at the points with the pass lies up to 5.1e-4 from the plant (the OSR 4 point,
 seed 1, where device and model both give -4.6 dB after equalization), against 2e-5 to 8e-5 at the
 other points. These packets last 73 to 84 ms with 96- and 192-sample references, so the 2e-5
