@@ -4412,10 +4412,10 @@ Run                                         Netlist         Result
 ==========================================  ==============  ======================================
 reset check, eu_ring_wr                     1_2_yosys.v     pass, 252 cycles after reset, 2 macros
 reset check, eu_ring_wr                     5_route.odb     pass, 252 cycles after reset, 2 macros
-reset check, eu_axi_mgr                     1_2_yosys.v     known issue, 140 cycles after reset
+reset check, eu_axi_mgr                     1_2_yosys.v     pass after the fix below (RTL and a new netlist)
 reset check, eu_regs                        1_2_yosys.v     pass, 141 cycles after reset, 16 macros
 reset check, reduced eu_ring_wr, eu_regs    1_2_yosys.v     pass
-reset check, reduced eu_axi_mgr             1_2_yosys.v     known issue
+reset check, reduced eu_axi_mgr             1_2_yosys.v     failed as below, not run again
 reset check, reduced eu_uam_rx              1_2_yosys.v     RTL passes (8,073 cycles, 2 ring
                                                             bursts), netlist refused (memory)
 ``e2e_reduced``, three full-size units      1_2_yosys.v     pass, outputs equal the RTL run's
@@ -4440,6 +4440,8 @@ Findings
   taken and lost. The RTL did the same. In the block every client is in reset on the same
   edges and offers nothing, but the rule is that no port accepts a transfer while the logic
   behind it is in reset, so the manager now masks every client request while it is in reset.
+  The RTL reset check and the check on a new synthesized netlist of eu_axi_mgr then pass
+  (``python3 dv/gate/run.py eu_axi_mgr``).
 - The reduced configuration refused the resampler prototype as the interface specification
   lays it out. ``e2e_reduced`` on the RTL built with EU_CFG_REDUCED loads 4,160 words (index
   phase·64 + tap) into table 4, and the write of word 2,080 ended with PSLVERR, because the
