@@ -29,40 +29,7 @@ package eu_pkg;
     int unsigned RefineWinMax;    // largest refinement window W_r, fb samples
   } eu_cfg_t;
 
-  // EU_CFG_REDUCED selects the smaller configuration of the layout runs. Every reset value of
-  // the mode registers lies within its maxima. RefMaxLog2 stays at 12 because the detector's
-  // history holds 4,096 samples, FftMaxLog2 at 13 because the refinement transform of the
-  // longest references takes 8,192 points, and RsTaps at 64 because the host loads the prototype
-  // table at 64 words a phase whatever the mode's tap count.
-`ifdef EU_CFG_REDUCED
-  localparam eu_cfg_t EuCfgDefault = '{
-      NumChannels: 8,
-      NumTdmLines: 4,
-      AdcWidth: 24,
-      BbWidth: 16,
-      FftMaxLog2: 13,
-      FftMinLog2: 5,
-      RefMaxLog2: 12,
-      MaxPaths: 32,
-      MaxPilotsLog2: 9,
-      MaxCfoCand: 32,
-      MaxCfoRefine: 12,
-      RsPhases: 65,
-      RsTaps: 64,
-      DdcFirTaps: 32,
-      CicMaxRatio: 64,
-      JobQueueDepth: 4,
-      OpenPackets: 2,
-      RingMaxLog2: 20,
-      RingMinLog2: 7,
-      AxiAddrWidth: 40,
-      AxiDataWidth: 128,
-      AxiIdWidth: 4,
-      MemOutstanding: 2,
-      RefineWinMax: 512
-  };
-`else
-  localparam eu_cfg_t EuCfgDefault = '{
+  localparam eu_cfg_t EuCfgFull = '{
       NumChannels: 8,
       NumTdmLines: 4,
       AdcWidth: 24,
@@ -88,6 +55,23 @@ package eu_pkg;
       MemOutstanding: 4,
       RefineWinMax: 1024
   };
+
+  // EU_CFG_REDUCED selects the smaller configuration of the layout runs. Every reset value of
+  // the mode registers lies within its maxima. RefMaxLog2 stays at 12 because the detector's
+  // history holds 4,096 samples, FftMaxLog2 at 13 because the refinement transform of the
+  // longest references takes 8,192 points, and RsTaps at 64 because the host loads the prototype
+  // table at 64 words a phase whatever the mode's tap count.
+  function automatic eu_cfg_t reduced_cfg(eu_cfg_t cfg);
+    cfg.MaxPilotsLog2  = 9;
+    cfg.MemOutstanding = 2;
+    cfg.RefineWinMax   = 512;
+    return cfg;
+  endfunction
+
+`ifdef EU_CFG_REDUCED
+  localparam eu_cfg_t EuCfgDefault = reduced_cfg(EuCfgFull);
+`else
+  localparam eu_cfg_t EuCfgDefault = EuCfgFull;
 `endif
 
   // FIXED WIDTHS OF THE PORT STRUCTS
