@@ -75,7 +75,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | same, 0.5 s packets at 5 dB per hydrophone | within 2e-5 of the plant | +1%: 5.9e-6, -1%: 1.5e-5 (seed 2 not run) | `make top-doppler` |
 | last LLR after the postamble with the pass enabled, N 256, S 32, HFM references of 512, W_r 1,024, frames after the packet at the real bit clock | packet air time, 4.00 M cycles | 3.27 M cycles (was 4.05 M, missed, before the job started ahead of the postamble span) | `refine_latency` seed 1 |
 | same at the largest cost of the pass, references of 4,096 at fb 192 kS/s, W_r 1,024, one block of N 128, real bit clock | packet air time, 14.93 M cycles | 5.52 M cycles (1.76 M before the job started, 3.67 M in the pass), on a tree before the job's earlier start; 21.81 M with the pass on MAC lanes | `make top-refine-worst` |
-| OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit); 228 of 235 block-channel pairs (97.0%) over the CI top-level set of this release; on the device's own recorded inputs every stop and atom equals a double-precision OMP's (88 pairs) | `omp_behav`; the top-level tests in `make ci`; `omp_stop` |
+| OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit); 229 of 235 block-channel pairs (97.4%) over the CI top-level set of this release; on the device's own recorded inputs every stop and atom equals a double-precision OMP's (88 pairs) | `omp_behav`; the top-level tests in `make ci`; `omp_stop` |
 | LLRs against the reference receiver | sign agreement 0.98, mean difference 6 LSB | 1.000 in every top-level test, worst mean difference 1.23 LSB | top-level tests |
 | Doppler estimate in the e2e mode (plant +0.005005) | | +0.005011 and +0.004995 | `e2e_qpsk` |
 | last LLR after the postamble, e2e mode with 8 hydrophones and S_max 14 | packet air time, 7.10 M cycles | 234 k and 232 k cycles | `e2e_qpsk` |
@@ -210,7 +210,7 @@ Ring writer and drops:
 - `ring_error` covers one failed ring burst, on a packet that is only open. A queued job or a running job's postamble span is not covered.
 
 OMP and accuracy:
-- OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `cp_modes` seed 1, `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (228 of 235 pairs within 1 dB over the CI top-level set), and in `make regress` `dop_scale` seed 1. `ring_wrap` and `post_missing`, listed since an earlier release, now pass. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
+- OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (229 of 235 pairs within 1 dB over the CI top-level set of this release's eight-job run), and in `make regress` `dop_scale` seed 1. `cp_modes` seed 1, listed in the previous release, passes on this release's RTL (16 of 16 pairs). `ring_wrap` and `post_missing`, listed since an earlier release, now pass. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
 - `omp_dense`: in the 33-atom dictionary 12 of 24 channel blocks have gains further than 2e-3 from a double-precision reference with the same dependent-atom rule, because the chosen atoms are badly conditioned (up to 68). With the two-rotator phasor generator two blocks also part from the reference in the last steps of the pursuit (two atoms swapped, and a 20th atom at the dependence floor), with H within 1 dB in every block.
 - `omp_budget` seed 4: OMP takes 8.03 M cycles at N 8,192, Dp 4, O 4, S 32 against a 7.17 M share, because OMP's FFT client port carries one transform at a time from first input to last output.
 - OMP's second channel adds 217 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its Gram column and gains (4,096 bits) in flops, because they need more ports than a register-file macro has.
@@ -220,7 +220,7 @@ OMP and accuracy:
 
 Verification:
 - N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes about 510 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
-- The model took the specification's fine timing, the DDC's fine gain and the job record's rounding of t_pre and t_post to 1/256 in this release. After that `mode_change` passes where it missed one OMP pair before, and `cp_modes` seed 1, `ring_error` packet 2 and `scale_edges` seed 1 miss one. The CI top-level set was run again on the final model (`python3 dv/run_tests.py --coverage` with the CI top-level tests, 74.8 core-minutes). The regress-only tests ran only on the model before the rounding, where `claim_edge_down` passed.
+- The model took the specification's fine timing, the DDC's fine gain and the job record's rounding of t_pre and t_post to 1/256 in this release. After that `mode_change` passes where it missed one OMP pair before, and `ring_error` packet 2 and `scale_edges` seed 1 miss one. The regress-only tests of this release ran only as far as the stopped `make regress` got (see Measured results).
 - `make regress` did not finish in this release (see Measured results for what ran).
 - Watchdogs were sized to about 3.5 times each test's run for the tests that existed at the start of the previous release, and the tests added since carry limits of a few times their own runs, except the top-level tests of the previous release that keep the bench's default.
 - Mutant row 37 survived its first test, `det_slots`, and is run against `det_paths`, which kills it, rather than against a new case. Row 13's equivalence proof by eqy was made before the DDC's histories were packed and was not repeated (a second run was stopped after 493 of 20,236 partitions); its line is unchanged.
