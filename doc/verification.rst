@@ -1166,9 +1166,8 @@ so CI runs a core set of them and ``make regress`` runs the rest.
   it is long. A test's ``regress_seeds`` file adds seeds that only ``make regress`` runs, and a
   name in ``dv/regress_only.txt`` that matches no test folder fails the run.
 
-Two full runs of ``.ci/run`` were made on clean clones of this release with ``CI=true`` and an
-empty ``HOME``, on the eight-core machine with a synthesis run and a low-priority ``make regress``
-on other cores beside them.
+Full runs of ``.ci/run`` were made on clean clones of this release with ``CI=true`` and an empty
+``HOME`` on the eight-core machine, with one layout run (two threads) beside them.
 
 .. list-table:: Full CI runs
    :header-rows: 1
@@ -1177,26 +1176,19 @@ on other cores beside them.
      - Wall time
      - Processor time
      - Result
-   * - eight jobs, this release's final tree
-     - 22.2 minutes
-     - 125.8 core-minutes (7,250 s user and 300 s system, ``/usr/bin/time``), tests 104.2
-     - 222 passed, 0 failed
-   * - eight jobs, tree before the last fixes of the reset synchronizer's checks
-     - 25.2 minutes
-     - tests 103.1 core-minutes (``cpu_seconds.tsv``), total not measured
-     - 221 passed, 3 failed (``ring_error``'s OMP pair, listed since, and the two proofs that
-       lacked eu_rst_sync in their file lists, fixed since)
-   * - two jobs (``taskset -c 0,1``, so ``nproc`` gives 2), tree before the model's job-time
-       rounding and the documents of this release
-     - 67.8 minutes
-     - 127.0 core-minutes (7,317 s user and 305 s system, ``/usr/bin/time``), tests 102.0
-     - 223 passed, 0 failed, every proof, mutant and cover point included
+   * - eight jobs, tree before the last configuration-package and document commits
+     - 16.1 minutes
+     - 75.4 core-minutes (4,289 s user and 233 s system, ``/usr/bin/time``), tests 60.4
+     - 220 passed, 0 failed
 
-In the eight-job run the top-level tests took 71.5 core-minutes and the unit tests 31.6. The
-largest single costs were ``n8192_osr2`` (510 s), ``dop_scale`` (487 s), ``cp_modes`` (442 s for
-three seeds), ``mode_change`` (441 s), ``reset_tdm`` (422 s), ``status_queue`` (393 s), ``faults``
-(332 s), ``status_errors`` (257 s) and ``doppler_trials`` (211 s). The previous release's run took
-227 core-minutes, of which the tests took 198.
+In the eight-job run the top-level tests took 39.3 core-minutes and the unit tests 21.1. The
+largest single costs were ``n8192_osr2`` (274 s), ``dop_scale`` (254 s), ``cp_modes`` (235 s for
+three seeds), ``mode_change`` (233 s), ``reset_tdm`` (222 s), ``status_queue`` (200 s), ``faults``
+(177 s), ``status_errors`` (136 s), the shared bench's build (133 s) and ``regs_lib`` (118 s). The
+previous release's runs took 125.8 core-minutes with eight jobs and 127.0 with two, with a
+synthesis run and a low-priority ``make regress`` beside them. Part of the drop is the smaller
+simulation model of the packed units, and part is the lighter load on the machine, which we did
+not separate.
 
 Mutants
 -------
