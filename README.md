@@ -99,10 +99,10 @@ Targets are the requirements' figures. Each result names the test or make target
 | OMP cycles per block in the other budget rows, 8 channels | 80 k (N 128), 1.18 M (N 1,024), 4.65 M (N 4,096), 7.17 M (N 8,192) | 70.8 k, 1.00 M, 3.89 M, 8.03 M (N 8,192 missed) | `omp_budget` |
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,390 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.10 (1.08 before the Y and H fetch took 32-bin groups) | `comb_rate` |
-| line and branch coverage per unit | 90% each | line 96.0% or more and branch 92.9% or more in every unit (combiner 97.2% and 93.7%); rtl/top 26 of 26 lines and 9 of 9 branches in every top-level test; 290 of 290 simulations wrote coverage | the eight-job `.ci/run` of this release |
+| line and branch coverage per unit | 90% each | line 95.9% or more and branch 93.1% or more in every unit (combiner 97.0% and 93.5%, the refinement unit the lowest at 95.9% and 93.1%); rtl/top 26 of 26 lines and 9 of 9 branches in every top-level test; 290 of 290 simulations wrote coverage | the eight-job `.ci/run` of this release |
 | cover points of the test plan in the top-level tests | every point | 30 of 30 hit in CI, N 8,192 by `n8192_osr2` and OSR 4 and scales of ±1% by `scale_edges`; the 15 status and mode points of the report too | the eight-job `.ci/run` of this release |
-| formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots), blk_sched the longest at about 100 s. In the eight-job CI run the AXI manager and ring writer proofs failed to elaborate, because their file lists lacked the reset synchronizer that the units now hold; with it both pass (`make formal`) | `make formal`, in `make ci` |
-| mutants | 30 killed, at most 2 waived | 44 rows: 40 killed, 3 proved equivalent by eqy, 1 waived; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
+| formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots), blk_sched the longest at 56 s | `make formal`, in the eight-job `.ci/run` of this release |
+| mutants | 30 killed, at most 2 waived | 41 rows: 37 killed, 3 proved equivalent by eqy, 1 waived. Rows 8, 12 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer and the detector's profile RAMs; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs, on the tree of this release before its last configuration-package and document commits: 16.1 minutes and 75.4 core-minutes (4,289 s user and 233 s system; tests 60.4), 220 passed, 0 failed, with one layout run beside it. The previous release took 125.8 core-minutes with eight jobs and 127.0 with two | `.ci/run` under `/usr/bin/time` |
 | `make regress` | every test and bench passes or is listed | not run to the end in this release. It was started on the first tree of this release (`TEST_JOBS=3`, beside the other runs of the machine) and stopped after 39 of its tests: 33 passed, `bclk_real`, `det_drop`, `cp_modes` seed 1 and `lat_long_short` failed as listed, and `faults` and `dop_scale` seed 1 ran into the runner's 30-minute wall-clock limit under a load of about 20 on eight cores, which counts as a failure of that run. The long benches did not run; the RTL half of `make sweep` ran on its own (see the sweep rows) | `make regress` |
 | layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_ring_wr passes (see Layout). eu_axi_mgr stopped in pin placement and runs again with a larger die, eu_regs is running, and the block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
