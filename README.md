@@ -52,8 +52,8 @@ Everything below is built, wired into `eu_uam_rx` and exercised by the tests nam
 - Residual CFO: candidate grid and Fibonacci refinement to 1/256 subcarrier, ZP overlap-add or CP removal, demodulation with pilot array and noise estimate, map check against the comb.
 - OMP: IFFT correlation on the shared engine, floating-point incremental QR, MAC lanes with a phasor generator, residual and stop rule, CIR and H.
 - Combiner: MMSE over up to eight hydrophones, max-log LLRs for BPSK, QPSK, 16-QAM and 64-QAM, statistics and equalized-symbol snapshot.
-- DMA: descriptor ring with prefetch, LLR, CIR, statistics and snapshot writers, completion written only after every output B response, and an LLR byte count that ends at the first refused LLR burst.
-- AXI manager: twelve client ports with their own IDs, ring writer first, W in AW order, four bursts in flight per port.
+- DMA: descriptor ring with prefetch, LLR, CIR, statistics and snapshot writers through one shared write buffer RAM, completion written only after every output B response, and an LLR byte count that ends at the first refused LLR burst.
+- AXI manager: twelve client ports with their own IDs, ring writer first, W in AW order, four bursts in flight per port, B and R to the clients from a register, and no client request taken while it is in reset.
 - Registers: shadow set, commit with range checks (the refinement window and the postamble window margin among them), apply at a packet boundary, double-banked tables with protection, subcarrier map, interrupt, counters of dropped ring frames and of every dropped packet.
 - Reset and table writes: every unit releases the core reset through a flop of its own, so all units leave reset on the same edge (an assertion in the top checks it), and the capture, detector and resampler register host table writes at their inputs.
 
@@ -97,7 +97,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | resampler output count and final phase over a job | exact ratio | bit-exact accumulator over 24 blocks | `rs_accum` |
 | OMP cycles per block at N 256, Dp 2, P 128, S 32, 8 channels | 0.31 M (budget share) | 0.306 M (305,505) | `omp_cycles` |
 | OMP cycles per block in the other budget rows, 8 channels | 80 k (N 128), 1.18 M (N 1,024), 4.65 M (N 4,096), 7.17 M (N 8,192) | 70.8 k, 1.00 M, 3.89 M, 8.03 M (N 8,192 missed) | `omp_budget` |
-| CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,390 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
+| CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,408 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.10 (1.08 before the Y and H fetch took 32-bin groups) | `comb_rate` |
 | line and branch coverage per unit | 90% each | line 95.9% or more and branch 93.1% or more in every unit (combiner 97.0% and 93.5%, the refinement unit the lowest at 95.9% and 93.1%); rtl/top 26 of 26 lines and 9 of 9 branches in every top-level test; 290 of 290 simulations wrote coverage | the eight-job `.ci/run` of this release |
 | cover points of the test plan in the top-level tests | every point | 30 of 30 hit in CI, N 8,192 by `n8192_osr2` and OSR 4 and scales of ±1% by `scale_edges`; the 15 status and mode points of the report too | the eight-job `.ci/run` of this release |
