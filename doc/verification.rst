@@ -1233,8 +1233,8 @@ because its line, the outstanding count's decrement on a B response, changed wit
 left the table when the DMA's four write buffers moved into one shared RAM, because its
 line, the W valid of the old buffer order, went with them. Row 37 left the table when the detector's hold profiles moved into RAMs, because the line it
 named, the first write of the postamble tracker's E_x·E_ref profile, went with them. The eqy proof
-of row 38 was made before the cumulative energy was packed two entries to a word and was not run
-again, although its line is unchanged.
+of row 38 was run again after the cumulative energy was packed two entries to a word, on this
+release's eu_det_front, and proved the mutant equivalent in 66 s.
 
 .. list-table::
    :header-rows: 1
