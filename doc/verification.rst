@@ -4289,8 +4289,15 @@ constraints. Recovery and removal are on, with +2,338.5 ps of recovery slack at 
 of removal slack at BC. The current constraint file gives a unit run alone the same port delays
 as the one the run used, so the run stands.
 
-eu_regs runs from 182d3cd, which holds the packing of the
-subcarrier map into one 256x128 macro per bank and read port. At the reduced size ten of the
+eu_regs ran from 182d3cd, which holds the packing of the subcarrier map into one 256x128 macro
+per bank and read port. It routed all 43,762 nets with no DRC violation and missed setup at WC by
+18.8 ps (TNS -129.2 ps) on ``apb_rsp_o``, the APB read data from the register read multiplexer to
+the port against the port's 40% output delay. Hold is +35.9 ps at WC and +31.7 ps at BC, setup at
+BC +289.0 ps, recovery +1,949.3 ps (WC) and removal +40.6 ps (BC). Its timing report was made
+again with this release's report script, which gives TNS per corner, because the run's own
+snapshot held the earlier script. The fix is a register on the APB response, which adds a wait
+state to every read, and is not built. The eu_axi_mgr rerun at 7% utilization started after it
+and had not finished at hand-in. At the reduced size ten of the
 thirteen units stay above 40,000 cells (see the README's reduced configuration table), so no
 unit of the reduced block was hardened and the block was not assembled.
 

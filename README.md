@@ -105,7 +105,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | mutants | 30 killed, at most 2 waived | 41 rows: 37 killed, 3 proved equivalent by eqy, 1 waived. Rows 8, 12 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer and the detector's profile RAMs; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs, on the tree of this release before its last configuration-package and document commits: 16.1 minutes and 75.4 core-minutes (4,289 s user and 233 s system; tests 60.4), 220 passed, 0 failed, with one layout run beside it. The previous release took 125.8 core-minutes with eight jobs and 127.0 with two | `.ci/run` under `/usr/bin/time` |
 | `make regress` | every test and bench passes or is listed | not run to the end in this release. It was started on the first tree of this release (`TEST_JOBS=3`, beside the other runs of the machine) and stopped after 39 of its tests: 33 passed, `bclk_real`, `det_drop`, `cp_modes` seed 1 and `lat_long_short` failed as listed, and `faults` and `dop_scale` seed 1 ran into the runner's 30-minute wall-clock limit under a load of about 20 on eight cores, which counts as a failure of that run. The long benches did not run; the RTL half of `make sweep` ran on its own (see the sweep rows) | `make regress` |
-| layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_ring_wr passes (see Layout). eu_axi_mgr stopped in pin placement and runs again with a larger die, eu_regs is running, and the block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
+| layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_ring_wr passes (see Layout). eu_regs routes every net with no DRC and misses setup by 18.8 ps at WC on its APB read path. eu_axi_mgr stopped in pin placement and was run again on a larger die, which had not finished at hand-in. The block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
 | gate-level runs | the reduced block's netlist passes one top-level test, and every netlist leaves reset from X with every control output known | reset check passes on eu_ring_wr (synthesized and routed), on eu_regs (synthesized, before its tables were packed) and on eu_axi_mgr (synthesized, after its reset fix); `e2e_reduced` with those three unit netlists in the RTL block gives memory dumps, interrupt log and ring bursts equal to the RTL run's; the reduced block's netlist was not simulated (see Known issues) | `make gates` (`dv/gate/run.py`, `dv/gate/top.py`) |
 
 ## Synthesis
@@ -164,7 +164,7 @@ Units are laid out alone with `make pnr` from the same configuration and constra
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | eu_ring_wr | full, 7725ada and two script commits | 15,658 | 2,447 | 43.1% | 2 | +269.4, 0 | +19.2 | 15,827 of 15,827 | 0 | 11.9 | pass |
 | eu_axi_mgr | full, 4834381 | 9,976 after synthesis | 1,187 at floorplan | 40.5% | 0 | | | | | | missed: pin placement found 2,284 positions for 4,948 pins, so the run is repeated at 7% utilization |
-| eu_regs | full, 182d3cd (with the subcarrier map packed) | | | | | | | | | | running |
+| eu_regs | full, 182d3cd (with the subcarrier map packed) | 44,483 | 10,576 | 41.9% | 4 | -18.8, -129.2 | +31.7 | 43,762 of 43,762 | 0 | 6.9 | missed: setup at WC on `apb_rsp_o`, the APB read data from the register read multiplexer to the port against its 40% output delay; hold +35.9 ps at WC and setup +289.0 ps at BC |
 
 Cells, area, utilization, macros and power are the flow's figures after global routing. The verification plan's Synthesis and layout section gives the other corners, recovery and removal, and the router's iterations.
 
@@ -235,7 +235,7 @@ Synthesis and style:
 - Hold at the fast corner is -0.8 to -1.8 ps in the unit runs that were read, before clock-tree synthesis and repair.
 - Not every unit registers its ports on at least one side. The specification (Port registering) lists, from a Yosys audit of this release's RTL, the connections that neither side registers: the job record and state decodes of eu_job_seq, the FFT's client ports, the ring writer's AW and W valids, the memory requests of eu_cfo, eu_dma, eu_omp, eu_dop_refine and eu_resampler into eu_axi_mgr, and a dozen handshakes between the refinement unit, the resampler, the DMA, the CFO unit, the combiner, OMP, the detector and the registers. Each has a suggested fix there. The AXI manager's B and R valids now leave through a register, one cycle later than before. The last linked synthesis had no negative slack between units with the reset trees cut.
 - Files over 600 lines counting comments and assertions, each under 600 lines of logic: eu_combiner (644), eu_ddc (633) and eu_dma (614), the package and the generated twiddle ROM aside.
-- Layout passes for `eu_ring_wr` only. The `eu_axi_mgr` run stopped in pin placement and is being run again at 7% utilization, `eu_regs` is being laid out, and the reduced block is not laid out, because ten units stay above 40,000 cells in the reduced configuration.
+- Layout passes for `eu_ring_wr` only. `eu_regs` misses setup by 18.8 ps at WC (TNS -129.2 ps) on `apb_rsp_o`, where the APB read data leaves the register read multiplexer with no register before the port. The fix is a registered APB response, which adds a wait state to every read and was not built. The `eu_axi_mgr` run stopped in pin placement (4,948 pins on a 225 um perimeter), and its rerun at 7% utilization had not finished at hand-in. The reduced block is not laid out, because ten units stay above 40,000 cells in the reduced configuration and BLOCKS was not run.
 - The reduced block's netlist was not simulated at gate level. The Icarus reset check needs about 20 GB to compile it (5.3 GB for the reduced eu_omp alone), and `e2e_reduced` stopped on the reduced RTL, because that value then had 32 prototype taps a phase and refused the table as the host loads it. The value now keeps 64 taps, and `e2e_reduced` was not run on it again. The eu_regs reset check ran on a netlist from before its tables were packed.
 
 Other notes:
