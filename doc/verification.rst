@@ -1180,6 +1180,10 @@ Full runs of ``.ci/run`` were made on clean clones of this release with ``CI=tru
      - 16.1 minutes
      - 75.4 core-minutes (4,289 s user and 233 s system, ``/usr/bin/time``), tests 60.4
      - 220 passed, 0 failed
+   * - two jobs (``taskset -c 0,1``, so ``nproc`` gives 2), this release's final RTL
+     - 37.7 minutes
+     - 70.4 core-minutes (4,002 s user and 221 s system, ``/usr/bin/time``), tests 55.4
+     - 220 passed, 0 failed, every proof, mutant and cover point included
 
 In the eight-job run the top-level tests took 39.3 core-minutes and the unit tests 21.1. The
 largest single costs were ``n8192_osr2`` (274 s), ``dop_scale`` (254 s), ``cp_modes`` (235 s for

@@ -103,7 +103,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | cover points of the test plan in the top-level tests | every point | 30 of 30 hit in CI, N 8,192 by `n8192_osr2` and OSR 4 and scales of ±1% by `scale_edges`; the 15 status and mode points of the report too | the eight-job `.ci/run` of this release |
 | formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots), blk_sched the longest at 56 s | `make formal`, in the eight-job `.ci/run` of this release |
 | mutants | 30 killed, at most 2 waived | 41 rows: 37 killed, 3 proved equivalent by eqy, 1 waived. Rows 8, 12 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer and the detector's profile RAMs; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
-| CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs, on the tree of this release before its last configuration-package and document commits: 16.1 minutes and 75.4 core-minutes (4,289 s user and 233 s system; tests 60.4), 220 passed, 0 failed, with one layout run beside it. The previous release took 125.8 core-minutes with eight jobs and 127.0 with two | `.ci/run` under `/usr/bin/time` |
+| CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | two jobs (`taskset -c 0,1`, so `nproc` gives 2) on this release's final RTL: 37.7 minutes and 70.4 core-minutes (4,002 s user and 221 s system), 220 passed, 0 failed; eight jobs on the tree before the last configuration-package and document commits: 16.1 minutes and 75.4 core-minutes (tests 60.4), 220 passed, 0 failed. A layout run had two threads beside both. The previous release took 125.8 core-minutes with eight jobs and 127.0 with two | `.ci/run` under `/usr/bin/time` |
 | `make regress` | every test and bench passes or is listed | not run to the end in this release. It was started on the first tree of this release (`TEST_JOBS=3`, beside the other runs of the machine) and stopped after 39 of its tests: 33 passed, `bclk_real`, `det_drop`, `cp_modes` seed 1 and `lat_long_short` failed as listed, and `faults` and `dop_scale` seed 1 ran into the runner's 30-minute wall-clock limit under a load of about 20 on eight cores, which counts as a failure of that run. The long benches did not run; the RTL half of `make sweep` ran on its own (see the sweep rows) | `make regress` |
 | layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_ring_wr passes (see Layout). eu_regs routes every net with no DRC and misses setup by 18.8 ps at WC on its APB read path. eu_axi_mgr stopped in pin placement and was run again on a larger die, which had not finished at hand-in. The block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
 | gate-level runs | the reduced block's netlist passes one top-level test, and every netlist leaves reset from X with every control output known | reset check passes on eu_ring_wr (synthesized and routed), on eu_regs (synthesized, before its tables were packed) and on eu_axi_mgr (synthesized, after its reset fix); `e2e_reduced` with those three unit netlists in the RTL block gives memory dumps, interrupt log and ring bursts equal to the RTL run's; the reduced block's netlist was not simulated (see Known issues) | `make gates` (`dv/gate/run.py`, `dv/gate/top.py`) |
