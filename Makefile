@@ -69,8 +69,10 @@ mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
 
 # LONG SWEEPS (outside CI)
+SWEEP_JOBS ?= 2
+
 sweep:
-	$(PYTHON) dv/model/sweep.py && $(PYTHON) dv/top/sweep/run.py
+	$(PYTHON) dv/model/sweep.py && $(PYTHON) dv/top/sweep/run.py -j $(SWEEP_JOBS)
 
 doppler:
 	$(PYTHON) dv/model/doppler_trials.py

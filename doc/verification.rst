@@ -1116,7 +1116,7 @@ Make targets
      - ``dv/top/refine_worst/run.py``, the ``refine_worst`` test on the shared bench at the largest cost of the refinement pass, into ``build/refine_worst``
      - no
    * - ``make regress``
-     - ``scripts/regress.sh``: every test with its ``seeds`` and ``regress_seeds``, the tests of ``dv/regress_only.txt``, and the long benches (``top-long``, ``top-doppler``, ``top-refine-worst``, ``doppler-refine``, ``doppler``, ``fft-sweep``, ``sweep``), summed into one line
+     - ``scripts/regress.sh``: every test with its ``seeds`` and ``regress_seeds``, the tests of ``dv/regress_only.txt``, and the long benches (``top-long``, ``top-doppler``, ``top-refine-worst``, ``doppler-refine``, ``doppler``, ``fft-sweep``, ``sweep``), summed into one line. The tests (``TEST_JOBS`` at a time) and the benches (``BENCH_JOBS`` at a time, the sweep with ``SWEEP_JOBS`` runs of its own) run side by side, each half of ``nproc`` by default
      - no
    * - ``make synth``, ``make pnr``
      - the OpenROAD flow on ASAP7

@@ -5,7 +5,9 @@ cd "$(dirname "$0")/.."
 mkdir -p build/regress
 passed=0
 failed=0
-bench_jobs=${BENCH_JOBS:-$(($(nproc) / 2 > 0 ? $(nproc) / 2 : 1))}
+half=$(($(nproc) / 2 > 0 ? $(nproc) / 2 : 1))
+test_jobs=${TEST_JOBS:-$half}
+bench_jobs=${BENCH_JOBS:-$half}
 
 step() {
   local name=$1
@@ -18,10 +20,26 @@ step() {
   fi
 }
 
-# TESTS
+# TESTS AND LONG BENCHES
+# The tests and the benches share no build folder, so they run side by side, the benches longest
+# first, to keep every core busy until the sweep's long points end.
+python3 dv/run_tests.py --regress -j "$test_jobs" --build-dir build/regress/tests \
+  >build/regress/tests.log 2>&1 &
+tests_pid=$!
+
+targets=(top-refine-worst sweep doppler top-long top-doppler doppler-refine fft-sweep)
+for target in "${targets[@]}"; do
+  rm -f "build/regress/$target.status"
+  while (($(jobs -rp | wc -l) >= bench_jobs + 1)); do
+    wait -n
+  done
+  step "$target" make --no-print-directory "$target" &
+done
+wait "$tests_pid"
+wait
+
 # The test runner prints its own count, which is added in.
-python3 dv/run_tests.py --regress -j "${TEST_JOBS:-$(nproc)}" --build-dir build/regress/tests 2>&1 |
-  tee build/regress/tests.log
+cat build/regress/tests.log
 line=$(tail -n 1 build/regress/tests.log)
 if [[ $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
   passed=$((passed + BASH_REMATCH[1]))
@@ -30,18 +48,6 @@ else
   echo "FAIL  tests printed no summary line"
   failed=$((failed + 1))
 fi
-
-# LONG BENCHES
-# The benches share no build folder, so they run side by side, longest first.
-targets=(top-refine-worst doppler top-long top-doppler doppler-refine sweep fft-sweep)
-for target in "${targets[@]}"; do
-  rm -f "build/regress/$target.status"
-  while (($(jobs -rp | wc -l) >= bench_jobs)); do
-    wait -n
-  done
-  step "$target" make --no-print-directory "$target" &
-done
-wait
 
 for target in "${targets[@]}"; do
   if [[ -f build/regress/$target.status ]] && read -r result <"build/regress/$target.status"; then
