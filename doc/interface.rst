@@ -207,7 +207,7 @@ ignored.
      - Access phase
      - Notes
    * - read
-     - one cycle (``PREADY`` high in the first access cycle)
+     - two cycles (``PREADY`` low, then high)
      - ``PSTRB`` is ignored
    * - write
      - two cycles (``PREADY`` low, then high)
@@ -216,8 +216,12 @@ ignored.
      - never completes
      - ``PREADY`` stays low while ``rst_ni`` is low
 
-The fixed write wait state keeps the shadow set unchanged while the commit checker reads it. A
-setup phase may start in the first cycle after reset is released. ``PPROT`` is ignored.
+Every transfer has exactly one wait state. The completer decides the response in the first access
+cycle and drives ``PREADY``, ``PRDATA`` and ``PSLVERR`` from flops in the second, so a read returns
+the register value of the first access cycle. A write takes effect in the second access cycle,
+where it completes, and this fixed wait state also keeps the shadow set unchanged while the commit
+checker reads it. A setup phase may start in the first cycle after reset is released and in the
+cycle after a transfer completes. ``PPROT`` is ignored.
 
 ``PSLVERR`` is asserted with ``PREADY`` in these cases, and the transfer then changes nothing:
 
@@ -756,9 +760,12 @@ table and leaves the index where it was.
 - ``PSTRB`` is not 0xF.
 - The bank is selected by the active set, by a pending set, or by a queued or running job
   (``bank_use_i``).
+- The bank is selected by the shadow set while the commit checker runs (STATUS bit 1).
 
 The pending set is protected as well as the active set, so that no table write can land in a
-bank in the cycle it becomes active. The host therefore loads a bank before it commits the set
+bank in the cycle it becomes active. The test is made in the first access cycle of the TBL_DATA
+write, and the shadow set is protected during a check because a set accepted before the second
+access cycle would otherwise become pending under a write already granted. The host therefore loads a bank before it commits the set
 that selects it.
 
 Subcarrier map ports

@@ -4053,6 +4053,28 @@ eu_regs holds the APB4 registers, the shadow, pending and active mode sets with 
 (``eu_regs_map``). The package ``eu_regs_pkg`` gives the address map, the reset values of the mode
 set and the packing of the mode words, so the register logic itself stays in ``eu_regs``.
 
+APB response
+^^^^^^^^^^^^
+
+The read multiplexer and the error decode only feed flops, so ``apb_rsp_o`` comes from three
+registers (``pready_q``, ``prdata_q``, ``pslverr_q``) and meets the output rule of Port registering.
+The response is decided in the first access cycle of every transfer and driven in the second.
+
+- Reads used to complete in their first access cycle and now take one wait state, as writes
+  always did. A read returns the value of the first access cycle.
+- Writes still take effect in their second access cycle, the one with ``PREADY``, so the edges of
+  Table writes and the interrupt timing are unchanged. Their error is the one decided a cycle
+  earlier.
+- The only write error that depends on state is the bank test of TBL_DATA. To keep the registered
+  ``PSLVERR`` true for the second cycle, the shadow set's banks are refused while the checker runs,
+  because an accept between the two cycles would turn the granted bank into a pending one.
+- The response flops are reset, and the first access cycle may fall in the first cycle after the
+  unit leaves reset. The wait states of a transfer started at reset release are therefore unchanged
+  (three at most on the block).
+- The tests regs_header (2 cycles for every read and write), regs_commit (back-to-back writes) and
+  regs_reset (a write cut in its first access cycle) count the access cycles. regs_banks writes
+  TBL_DATA in the transfer after COMMIT, into the committed bank and into a free one.
+
 Subcarrier map
 ^^^^^^^^^^^^^^
 

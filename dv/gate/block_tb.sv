@@ -176,8 +176,8 @@ module block_tb;
     join
 
     repeat (64) next_cycle();
-    apb_read(RegVersion, 0, 32'h0001_0000);
-    apb_read(RegCtrl, 0, 32'h0000_0000);
+    apb_read(RegVersion, 1, 32'h0001_0000);
+    apb_read(RegCtrl, 1, 32'h0000_0000);
 
     // Capture of idle frames, which the ring writer sends to memory in bursts of eight frames.
     apb_write(RegCtrl, 32'h0000_0001, 1);

@@ -109,14 +109,14 @@ module regs_tb;
     join
 
     repeat (64) next_cycle();
-    apb_read(RegId, 0, 32'h4555_5258);
-    apb_read(RegVersion, 0, 32'h0001_0000);
-    apb_read(RegCtrl, 0, 32'h0000_0000);
+    apb_read(RegId, 1, 32'h4555_5258);
+    apb_read(RegVersion, 1, 32'h0001_0000);
+    apb_read(RegCtrl, 1, 32'h0000_0000);
     `GATE_EQUAL({capture_en, det_en}, 2'b00)
     apb_write(RegCtrl, 32'h0000_0003, 1);
     repeat (2) next_cycle();
     `GATE_EQUAL({capture_en, det_en}, 2'b11)
-    apb_read(RegCtrl, 0, 32'h0000_0003);
+    apb_read(RegCtrl, 1, 32'h0000_0003);
     repeat (64) next_cycle();
     finish("eu_regs");
   end

@@ -68,7 +68,6 @@ module eu_regs
 
   // STATE
   logic out_of_reset_q;
-  logic write_wait_q;
 
   logic capture_en_q;
   logic det_en_q;
@@ -107,10 +106,12 @@ module eu_regs
   rule_e check_rule;
 
   // APB HANDSHAKE
-  // Reads complete in their first access cycle and writes in their second, so
-  // the shadow set cannot change while the checker reads it.
+  // Every transfer takes two access cycles. The response is decided in the first and driven from
+  // flops in the second, where writes take effect, so the shadow set cannot change while the
+  // checker reads it. The first access cycle may be the one right after reset release, because
+  // the response flops first load on the edge after it.
   logic access;
-  logic read_en;
+  logic first_cycle;
   logic write_en;
   logic [11:0] address;
   logic [3:0] page;
@@ -118,11 +119,14 @@ module eu_regs
   logic mode_index_ok;
   logic [31:0] byte_mask;
   logic [31:0] wdata;
+  logic pready_q;
+  logic pslverr_q;
+  logic [31:0] prdata_q;
 
   always_comb begin
-    access        = apb_req_i.psel && apb_req_i.penable && out_of_reset_q;
-    read_en       = access && !apb_req_i.pwrite;
-    write_en      = access && apb_req_i.pwrite && write_wait_q;
+    access        = apb_req_i.psel && apb_req_i.penable;
+    first_cycle   = access && !pready_q;
+    write_en      = access && apb_req_i.pwrite && pready_q;
     address       = {apb_req_i.paddr[11:2], 2'b00};
     page          = address[11:8];
     mode_index    = address[7:2];
@@ -136,16 +140,15 @@ module eu_regs
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       out_of_reset_q <= 1'b0;
-      write_wait_q   <= 1'b0;
     end else begin
       out_of_reset_q <= 1'b1;
-      write_wait_q   <= access && apb_req_i.pwrite && !write_wait_q;
     end
   end
 
   // TABLE WRITE CHECK
   logic [NumTables-1:0] active_banks;
   logic [NumTables-1:0] pending_banks;
+  logic [NumTables-1:0] shadow_banks;
   logic tbl_table_ok;
   logic tbl_index_ok;
   logic tbl_bank_busy;
@@ -163,12 +166,18 @@ module eu_regs
       pending_q.post_bank,
       pending_q.pre_bank
     };
+    shadow_banks = {
+      shadow_q.rs_bank, shadow_q.fir_bank, shadow_q.map_bank, shadow_q.post_bank, shadow_q.pre_bank
+    };
     tbl_table = table_e'(tbl_table_q);
     tbl_table_ok = 32'(tbl_table_q) < NumTables;
     tbl_index_ok = 32'(tbl_index_q) < table_words(tbl_table);
+    // A bank of the shadow set counts as busy while the checker runs, because the table write is
+    // granted in the first access cycle and an accept before the second would make it pending.
     tbl_bank_busy = tbl_table_ok
                   && ((active_banks[tbl_table] == tbl_bank_q)
                       || (pending_valid_q && (pending_banks[tbl_table] == tbl_bank_q))
+                      || (check_busy && (shadow_banks[tbl_table] == tbl_bank_q))
                       || bank_use_i[tbl_table][tbl_bank_q]);
     tbl_accept = tbl_table_ok && tbl_index_ok && !tbl_bank_busy && (apb_req_i.pstrb == 4'hF);
   end
@@ -286,16 +295,29 @@ module eu_regs
   logic read_error;
 
   always_comb begin
-    write_ok    = write_en && known && writable && !write_refused;
     write_error = !known || !writable || write_refused;
     read_error  = !known;
+    write_ok    = write_en && !pslverr_q;
+  end
+
+  // REGISTERED RESPONSE
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      pready_q  <= first_cycle;
+      pslverr_q <= first_cycle && (apb_req_i.pwrite ? write_error : read_error);
+      prdata_q  <= (first_cycle && !apb_req_i.pwrite) ? rdata : '0;
+    end
   end
 
   always_comb begin
     apb_rsp_o         = '0;
-    apb_rsp_o.pready  = access && (!apb_req_i.pwrite || write_wait_q);
-    apb_rsp_o.prdata  = read_en ? rdata : '0;
-    apb_rsp_o.pslverr = (read_en && read_error) || (write_en && write_error);
+    apb_rsp_o.pready  = pready_q;
+    apb_rsp_o.prdata  = prdata_q;
+    apb_rsp_o.pslverr = pslverr_q;
   end
 
   // COMMIT CHECKER
@@ -555,6 +577,8 @@ module eu_regs
   assert property (@(posedge clk_i) disable iff (!rst_n)
                    access && !apb_rsp_o.pready |=> apb_rsp_o.pready)
   else $error("APB access longer than two cycles");
+  assert property (@(posedge clk_i) disable iff (!rst_n) apb_rsp_o.pready |-> access)
+  else $error("PREADY outside an access phase");
   assert property (@(posedge clk_i) disable iff (!rst_n) apb_rsp_o.pslverr |-> apb_rsp_o.pready);
   assert property (@(posedge clk_i) !out_of_reset_q |-> !apb_rsp_o.pready)
   else $error("APB transfer accepted in reset");

@@ -162,6 +162,42 @@ initial
     write_table("prototype bank 1 after apply", TblRsProto, 1, 0, 1, 1'b0);
     write_table("prototype bank 0 after apply", TblRsProto, 0, 0, 1, 1'b1);
 
+    // CHECK IN FLIGHT
+    // TBL_DATA in the transfer right after COMMIT. The bank that the committed set selects is
+    // refused while the checker runs, and a bank it does not select is written. The boundary is
+    // held, so a granted write into the committed bank would meet the set as it becomes active.
+    for (int target = 0; target < 2; target++) begin
+      logic err;
+      m = active_model;
+      set_bank(m, TblPreamble, 1 - bank_of(active_model, TblPreamble));
+      table_id = (target == 0) ? TblPreamble : TblPostamble;
+      bank = 1 - bank_of(active_model, table_id);
+      set_ctrl(1'b0, 1'b1);
+      write_mode(m);
+      write_ok(EuRegTblSel, put(
+               put(
+                   0, EuTblSelTableLsb, EuTblSelTableWidth, table_id
+               ),
+               EuTblSelBankLsb,
+               EuTblSelBankWidth,
+               bank
+               ));
+      boundary = 1'b1;
+      seen.delete();
+      write_ok(EuRegCommit, 32'h1 << EuCommitGoLsb);
+      apb_write(EuRegTblData, 32'h5A5A_0000 + target, err);
+      @(negedge clk);
+      expect_eq($sformatf("TBL_DATA after COMMIT, target %0d, error", target), err, target == 0);
+      expect_eq($sformatf("TBL_DATA after COMMIT, target %0d, pulses", target), seen.size(),
+                target == 1);
+      repeat (8) @(posedge clk);
+      boundary = 1'b0;
+      read_commit_status(result, rule);
+      expect_eq($sformatf("commit with TBL_DATA, target %0d, applied", target), result,
+                EuCommitApplied);
+      active_model = m;
+    end
+
     // LIMITS
     for (int t = 0; t < NumTables; t++) begin
       bank = 1 - bank_of(active_model, t);

@@ -26,7 +26,7 @@ initial
       mapped[EuRegOffset[i]] = 1'b1;
       apb_read(EuRegOffset[i], data, err);
       expect_eq({EuRegName[i], " read error"}, err, 0);
-      expect_eq({EuRegName[i], " read cycles"}, last_access_cycles, 1);
+      expect_eq({EuRegName[i], " read cycles"}, last_access_cycles, 2);
       if (EuRegAccess[i] == AccessWo) begin
         expect_eq({EuRegName[i], " reads zero"}, data, 0);
       end else begin
