@@ -1833,7 +1833,7 @@ rotates each frame by the carrier Doppler ramp, keeps the rotated frames in an o
 128 frames, and runs a polyphase filter whose coefficients are interpolated between 64 phases.
 The outputs go to the resampled-block array of the command's scratch slot. Three sub-units do
 the work: the fetch unit (``eu_rs_fetch``) with the ring reads and a four-lane CORDIC
-(``eu_rs_rotator``), the filter (``eu_rs_core``) with the prototype banks and four complex MAC
+(``eu_cordic``), the filter (``eu_rs_core``) with the prototype banks and four complex MAC
 lanes, and the store unit (``eu_rs_store``) with the burst buffer and the scratch writes.
 
 Ports
@@ -1932,10 +1932,11 @@ the 16 cycles after the start, and the first read waits for it. Each later frame
 CORDIC rotates each sample. The rotated value is rounded to 16 bits and saturates, so a sample
 whose magnitude exceeds 32,767 is clipped.
 
-The four channels of a ring beat are rotated by the same phase, so ``eu_rs_rotator`` runs one
-angle path and four x and y paths that take its micro-rotation directions. Each lane gives
-exactly the result of an ``eu_cordic`` of the same width, and only the angle registers, the
-quadrant logic and the tag pipeline are shared.
+The four channels of a ring beat are rotated by the same phase, so the fetch unit sets
+``Lanes`` of its ``eu_cordic`` to 4. The instance runs one angle path and four x and y paths that
+take its micro-rotation directions. Each lane gives exactly the result of a one-lane
+``eu_cordic`` of the same width, and only the angle registers, the quadrant logic and the tag
+pipeline are shared.
 
 Prototype and tap alignment
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -4269,6 +4270,11 @@ removed exactly before the micro-rotations, and the CORDIC gain is removed by a 
 multiplier, so the output has the scale of the input. Each rail is rounded and saturates to the
 ``Width`` range, which a full-scale input can reach at angles off the axes.
 
+With ``Lanes`` above 1 (default 1), ``x_i``, ``y_i``, ``x_o`` and ``y_o`` hold one sample per lane,
+and every lane is rotated by the same ``phase_i``. The lanes share the angle path, the quadrant
+decode and the valid and tag pipeline, and each lane gives the result of a one-lane instance bit
+for bit.
+
 ``eu_recip`` normalizes a nonzero ``Width``-bit input, takes a 256-entry seed and makes one
 Newton step. ``mant_o`` has ``MantWidth`` bits (default 20) with its top bit set. An input of
 zero gives ``mant_o`` all ones and ``shift_o`` zero.
@@ -4305,6 +4311,10 @@ The bounds below are checked in every run of the named unit test against an inde
    * - ``eu_cordic`` (``Width`` 12, 14 stages)
      - 1.5 LSB per rail
      - 0.99 LSB worst, 60,000 vectors
+     - ``common_cordic``
+   * - ``eu_cordic`` (``Width`` 16, 18 stages, four lanes)
+     - 1.5 LSB per rail
+     - 1.07 LSB worst, 0.27 LSB rms, 60,000 vectors of four samples
      - ``common_cordic``
    * - ``eu_recip`` (``Width`` 32, ``MantWidth`` 20)
      - relative error 2^-17

@@ -1259,7 +1259,7 @@ release's eu_det_front, and proved the mutant equivalent in 66 s.
      - ``common_fifo``
      - killed
    * - 3
-     - ``eu_cordic.sv`` 95
+     - ``eu_cordic.sv`` 124
      - data
      - ``common_cordic``
      - killed

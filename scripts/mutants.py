@@ -79,7 +79,7 @@ FILE_TESTS = {
     "eu_doppler_est.sv": "seq_doppler", "eu_mul_serial.sv": "seq_doppler", "eu_claims.sv": "seq_claims",
     "eu_blk_sched.sv": "seq_sched", "eu_job_queue.sv": "seq_queue", "eu_job_seq.sv": "seq_queue",
     "eu_rs_fetch.sv": "rs_ring", "eu_rs_store.sv": "rs_poly", "eu_rs_core.sv": "rs_scale",
-    "eu_resampler.sv": "rs_scale", "eu_rs_rotator.sv": "rs_doppler", "eu_cfo_wbuf.sv": "cfo_zp",
+    "eu_resampler.sv": "rs_scale", "eu_cfo_wbuf.sv": "cfo_zp",
     "eu_dr_mac.sv": "dr_basic", "eu_dr_isqrt.sv": "dr_basic", "eu_dr_profile.sv": "dr_basic",
     "eu_dr_fine.sv": "dr_basic", "eu_dop_refine.sv": "dr_abort", "eu_dr_snap.sv": "dr_basic",
     "eu_dr_xcorr.sv": "dr_xcorr", "eu_dr_xrd.sv": "dr_xcorr", "eu_dr_xwr.sv": "dr_xcorr",

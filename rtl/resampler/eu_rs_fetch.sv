@@ -303,7 +303,7 @@ module eu_rs_fetch
     assign lane_y[lane] = beat_data_q[32*lane+16+:16];
   end
 
-  eu_rs_rotator #(
+  eu_cordic #(
       .Lanes(Lanes),
       .Width(SampleWidth),
       .tag_t(tag_t)

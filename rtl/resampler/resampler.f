@@ -1,4 +1,3 @@
-eu_rs_rotator.sv
 eu_rs_fetch.sv
 eu_rs_proto.sv
 eu_rs_core.sv

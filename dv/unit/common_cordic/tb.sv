@@ -1,5 +1,6 @@
 // CORDIC rotation against real arithmetic on random vectors.
 module cordic_harness #(
+    parameter int unsigned Lanes  = 1,
     parameter int unsigned Width  = 18,
     parameter int unsigned Stages = Width + 2,
     parameter real         Bound  = 1.5,        // largest error, output LSBs
@@ -12,32 +13,33 @@ module cordic_harness #(
   typedef struct packed {logic [15:0] index;} tag_t;
 
   typedef struct {
-    real re;
-    real im;
-    bit  saturates;
+    real re[Lanes];
+    real im[Lanes];
+    bit  saturates[Lanes];
   } expect_t;
 
   localparam real Pi = 3.14159265358979323846;
   localparam real FullScale = 2.0 ** (Width - 1);
 
-  logic                    valid = 1'b0;
-  logic signed [Width-1:0] x = '0;
-  logic signed [Width-1:0] y = '0;
-  logic        [     31:0] phase = '0;
-  tag_t                    tag = '0;
-  logic                    out_valid;
-  logic signed [Width-1:0] x_out;
-  logic signed [Width-1:0] y_out;
-  tag_t                    tag_out;
-  expect_t                 model         [$];
-  real                     worst = 0.0;
-  real                     sum_sq = 0.0;
-  int                      errors = 0;
-  int                      checked = 0;
-  int                      sent = 0;
-  int                      saturated = 0;
+  logic                               valid = 1'b0;
+  logic signed [Lanes-1:0][Width-1:0] x = '0;
+  logic signed [Lanes-1:0][Width-1:0] y = '0;
+  logic        [     31:0]            phase = '0;
+  tag_t                               tag = '0;
+  logic                               out_valid;
+  logic signed [Lanes-1:0][Width-1:0] x_out;
+  logic signed [Lanes-1:0][Width-1:0] y_out;
+  tag_t                               tag_out;
+  expect_t                            model         [$];
+  real                                worst = 0.0;
+  real                                sum_sq = 0.0;
+  int                                 errors = 0;
+  int                                 checked = 0;
+  int                                 sent = 0;
+  int                                 saturated = 0;
 
   eu_cordic #(
+      .Lanes (Lanes),
       .Width (Width),
       .Stages(Stages),
       .tag_t (tag_t)
@@ -82,8 +84,10 @@ module cordic_harness #(
   always @(negedge clk) begin
     if (rst_n && sent < Count && $urandom_range(9) != 0) begin
       valid <= 1'b1;
-      x     <= Width'(random_coordinate());
-      y     <= Width'(random_coordinate());
+      for (int lane = 0; lane < Lanes; lane++) begin
+        x[lane] <= Width'(random_coordinate());
+        y[lane] <= Width'(random_coordinate());
+      end
       phase <= random_phase();
       tag   <= tag_t'(sent);
       sent++;
@@ -98,10 +102,17 @@ module cordic_harness #(
       expect_t entry;
       real     angle;
       angle = 2.0 * Pi * real'(phase) / 4294967296.0;
-      entry.re = real'(x) * $cos(angle) - real'(y) * $sin(angle);
-      entry.im = real'(x) * $sin(angle) + real'(y) * $cos(angle);
-      entry.saturates = (entry.re > FullScale - 1.0 || entry.re < -FullScale
-                         || entry.im > FullScale - 1.0 || entry.im < -FullScale);
+      for (int lane = 0; lane < Lanes; lane++) begin
+        real x_in;
+        real y_in;
+        x_in = real'($signed(x[lane]));
+        y_in = real'($signed(y[lane]));
+        entry.re[lane] = x_in * $cos(angle) - y_in * $sin(angle);
+        entry.im[lane] = x_in * $sin(angle) + y_in * $cos(angle);
+        entry.saturates[lane] = (entry.re[lane] > FullScale - 1.0 || entry.re[lane] < -FullScale
+                                 || entry.im[lane] > FullScale - 1.0
+                                 || entry.im[lane] < -FullScale);
+      end
       model.push_back(entry);
     end
   end
@@ -121,21 +132,24 @@ module cordic_harness #(
       real     expected_re;
       real     expected_im;
       entry = model.pop_front();
-      // Saturation clips each rail to the output range.
-      expected_re = clip(entry.re);
-      expected_im = clip(entry.im);
-      error_re = real'(x_out) - expected_re;
-      error_im = real'(y_out) - expected_im;
-      if (entry.saturates) saturated++;
-      if (error_re < 0) error_re = -error_re;
-      if (error_im < 0) error_im = -error_im;
-      if (error_re > worst) worst = error_re;
-      if (error_im > worst) worst = error_im;
-      sum_sq += error_re * error_re + error_im * error_im;
-      if (error_re > Bound || error_im > Bound || tag_out.index != 16'(checked)) begin
-        $error("W%0d: out (%0d, %0d), expected (%f, %f), tag %0d of %0d", Width, x_out, y_out,
-               entry.re, entry.im, tag_out.index, checked);
-        errors++;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        // Saturation clips each rail to the output range.
+        expected_re = clip(entry.re[lane]);
+        expected_im = clip(entry.im[lane]);
+        error_re = real'($signed(x_out[lane])) - expected_re;
+        error_im = real'($signed(y_out[lane])) - expected_im;
+        if (entry.saturates[lane]) saturated++;
+        if (error_re < 0) error_re = -error_re;
+        if (error_im < 0) error_im = -error_im;
+        if (error_re > worst) worst = error_re;
+        if (error_im > worst) worst = error_im;
+        sum_sq += error_re * error_re + error_im * error_im;
+        if (error_re > Bound || error_im > Bound || tag_out.index != 16'(checked)) begin
+          $error("W%0d lane %0d: out (%0d, %0d), expected (%f, %f), tag %0d of %0d", Width, lane,
+                 $signed(x_out[lane]), $signed(y_out[lane]), entry.re[lane], entry.im[lane],
+                 tag_out.index, checked);
+          errors++;
+        end
       end
       checked++;
     end
@@ -163,6 +177,13 @@ module tb;
   ) u_narrow (
       .*
   );
+  cordic_harness #(
+      .Lanes(4),
+      .Width(16),
+      .Bound(1.5)
+  ) u_lanes (
+      .*
+  );
 
   eu_tb_watchdog #(.DefaultLimit(80_000)) u_watchdog (.clk_i(clk));
 
@@ -171,15 +192,19 @@ module tb;
     void'($urandom(seed));
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    wait (u_default.sent == u_default.Count && u_narrow.sent == u_narrow.Count);
+    wait (u_default.sent == u_default.Count && u_narrow.sent == u_narrow.Count
+          && u_lanes.sent == u_lanes.Count);
     repeat (40) @(posedge clk);
     $display("W18: %0d checked, %0d saturated, worst error %f LSB, rms %f LSB", u_default.checked,
              u_default.saturated, u_default.worst,
              $sqrt(u_default.sum_sq / (2.0 * u_default.checked)));
     $display("W12: %0d checked, %0d saturated, worst error %f LSB, rms %f LSB", u_narrow.checked,
              u_narrow.saturated, u_narrow.worst, $sqrt(u_narrow.sum_sq / (2.0 * u_narrow.checked)));
-    if (u_default.errors + u_narrow.errors == 0 && u_default.checked == u_default.Count
-        && u_narrow.checked == u_narrow.Count && u_default.model.size() == 0) begin
+    $display("W16 x4: %0d checked, %0d saturated, worst error %f LSB, rms %f LSB", u_lanes.checked,
+             u_lanes.saturated, u_lanes.worst, $sqrt(u_lanes.sum_sq / (8.0 * u_lanes.checked)));
+    if (u_default.errors + u_narrow.errors + u_lanes.errors == 0
+        && u_default.checked == u_default.Count && u_narrow.checked == u_narrow.Count
+        && u_lanes.checked == u_lanes.Count && u_default.model.size() == 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");

@@ -153,7 +153,7 @@ What changed, in short (the units' sections of the specification give the memory
 - Detector: the correlator history in two one-port banks of even and odd rows, two reference groups per 256-bit word, two cumulative-energy entries per word, and the hold profiles in one-port RAMs instead of flops (46 to 13 macros).
 - OMP: y at its loaded 16-bit width in one 256x256 word, r split over a 256-bit and a 32-bit RAM, R, zt and 1/R² in one one-port RAM, shared phasor products (40 to 24 multipliers) and the stop threshold on a QR multiplier (43 to 12 macros).
 - Refinement: each profile in one 2048-word RAM with its last lag in a register, the snapshot accumulators one word per lag in a one-port RAM with the lanes taking four hydrophones a cycle, and the write queue in a RAM (33 to 9 macros).
-- Resampler: phases 0 to 63 of a bank fill one 2048x39 macro and phase 64 of both banks sits in a side register file, the four rotation lanes share one angle path (eu_rs_rotator), and the rotation phase is accumulated instead of multiplied.
+- Resampler: phases 0 to 63 of a bank fill one 2048x39 macro and phase 64 of both banks sits in a side register file, the four rotation lanes share one angle path (eu_cordic with four lanes), and the rotation phase is accumulated instead of multiplied.
 - Capture: the CIC registers pruned by Hogenauer's rule for R = 2. CFO: the writer's Y and pilot beat queues in one register file. Registers: the subcarrier map four host words to a 256x128 word. DMA: the four output streams in one shared write buffer RAM. Combiner: Y and H fetched in 32-bin groups, which halves its slot RAMs.
 
 ### Layout
