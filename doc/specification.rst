@@ -2006,7 +2006,9 @@ strobes of its last beat cover only the samples of the block. Channels outside `
 are not written, and the bytes of the array past sample N + Lg - 1 are never written.
 
 A write burst is requested only when its first two beats wait in a four-beat queue in front of W
-and the rest are in the buffer, which then keeps W busy on every cycle. A block's done is sent once
+and the rest are in the buffer, which then keeps W busy on every cycle. The queue feeds W through a
+full-throughput register slice (``eu_skid``), and ``aw_len`` is loaded into a register together
+with ``aw_valid``, so every bit of ``wr_req_o`` comes from a flop. A block's done is sent once
 every write has its B response and every read its last beat.
 
 Throughput
@@ -2032,7 +2034,7 @@ Refinement spans
 
 Besides block commands, the resampler takes span requests (``eu_rs_span_t``) from eu_dop_refine. A span is processed like a block, with the request's ``start``, ``step`` and ``count`` in place of the job's ``rs_start``, ``rs_step`` and N + Lg, the request's ``cd_step_in`` for the carrier ramp and its ``rot_origin`` in place of t_pre >> 8 as the ramp origin. The ring reads, the window, the rotation ahead of the filter, the prototype bank and the taps are those of the block pass. The request's ``to_scratch`` chooses where the outputs go.
 
-With ``to_scratch`` clear, the outputs are streamed. Each output position of all eight channels becomes one ``eu_rs_point_t`` in a queue of four, and a credit per place keeps the filter from starting an output that the queue could not hold. The last point carries ``last``, and ``span_done_o`` follows once every point has been taken and every ring read has returned, with ``span_error_o`` set if one of the reads answered with an error.
+With ``to_scratch`` clear, the outputs are streamed. Each output position of all eight channels becomes one ``eu_rs_point_t`` in a queue of four, and a credit per place keeps the filter from starting an output that the queue could not hold. ``point_valid_o`` and ``point_o`` come from an output register behind the queue, which is not counted in the credits and is cleared with the queue by an abort. A streamed point therefore reaches the port one cycle after it is queued. The last point carries ``last``, and ``span_done_o`` follows once every point has been taken and every ring read has returned, with ``span_error_o`` set if one of the reads answered with an error.
 
 With ``to_scratch`` set, no point is produced and the store unit writes the span as it writes a block. Output j of channel h goes to ``base + h stride + 4 j`` for every channel h in the request's ``chan_mask``, in the sample format, rounding and saturation of the block outputs. The writes follow the burst rules of the block pass, one 16-beat burst per channel and group of 64 outputs, with the strobes of the last beat limited to the span. ``base`` and ``stride`` must be multiples of 256 bytes, so no burst crosses a 4 KB line, and this is asserted in simulation. The refinement arrays of the scratch layout (channel c at 512 + c S_span) meet it whenever the scratch area is aligned to 256 bytes, which the block arrays need for the same reason. ``span_done_o`` follows once every ring read has returned and every write has its B response, and ``span_error_o`` is set with it if a read or a write answered with an error. A write that answered with an error does not stop the span.
 
@@ -2083,9 +2085,15 @@ Storage
    * - span point queue, four points of eight channels
      - 4 x 257
      - ``eu_fifo``, flops
+   * - span point output register
+     - 1 x 257
+     - flops
+   * - W register slice, data, strobes and last
+     - 2 x 145
+     - ``eu_skid``, flops
 
 Synthesized alone with ``DESIGN=eu_resampler NUM_CORES=1 bash syn/run_flow.sh synth`` and timed at
-WC with ideal clocks, the unit has 131,937 cells and 16,275 um² of logic, and the worst setup slack
+WC with ideal clocks, the unit has 134,899 cells and 16,694 um² of logic, and the worst setup slack
 at 333 MHz is +411 ps, from ``abort_i`` to ``span_ready_o`` (+1,580 ps between flops).
 
 .. list-table::
@@ -2101,11 +2109,13 @@ at 333 MHz is +411 ps, from ``abort_i`` to ``span_ready_o`` (+1,580 ps between f
      - 9
      - input window and burst buffer, four each, and phase 64 of both banks
 
-The macros take 9,184 um². The largest contributors of logic are the four-lane rotator of the
-fetch unit (61,404 cells, against 73,182 for four eu_cordic instances), eu_rs_core (31,973 cells)
-and eu_rs_store (13,869 cells). The span multiplier takes 5,867 cells, and the serial product of
-the rotation phase leaves the rest of the fetch unit at 4,658 cells, where the 32 x 32 eu_umul it
-replaces took 11,832. The prototype banks with their write merge take 1,196 cells.
+The macros take 9,184 um². The largest contributors of logic are the four-lane ``eu_cordic`` of
+the fetch unit (62,342 cells, against 73,182 for four one-lane instances), eu_rs_core (31,994
+cells) and eu_rs_store (15,126 cells). The span multiplier takes 5,867 cells, and the serial
+product of the rotation phase leaves the rest of the fetch unit at 4,688 cells, where the 32 x 32
+eu_umul it replaces took 11,832. The prototype banks with their write merge take 1,196 cells.
+The registered write port (W slice and ``aw_len`` register) costs 1,257 cells in eu_rs_store, and
+the point output register 716 cells in the unit's own logic.
 
 Host prototype design
 ^^^^^^^^^^^^^^^^^^^^^

@@ -97,6 +97,7 @@ module eu_resampler
   logic                        store_room;
   logic                        point_room;
   logic                        points_empty;
+  logic                        points_drained;
   logic                        fetch_idle;
   logic                        fetch_error;
   logic                        core_busy;
@@ -232,7 +233,7 @@ module eu_resampler
         end
 
         StFinish: begin
-          if (fetch_idle && (points_mode ? points_empty : store_idle) && !core_busy) begin
+          if (fetch_idle && (points_mode ? points_drained : store_idle) && !core_busy) begin
             state_q <= StDone;
           end
         end
@@ -394,9 +395,11 @@ module eu_resampler
 
   cplx16_t [      Lanes-1:0] low_half_q;
   point_t                    point_in;
+  point_t                    point_head;
   logic                      point_push;
   logic                      point_pop;
   logic                      points_full;
+  logic                      point_load;
   logic    [CreditWidth-1:0] credit_q;
   logic    [           15:0] pushed_q;
 
@@ -412,10 +415,11 @@ module eu_resampler
     point_in.sample = {res_data, low_half_q};
   end
 
-  assign point_push    = points_mode && res_valid && res_half && !stop;
-  assign point_pop     = point_valid_o && point_ready_i;
-  assign point_valid_o = !points_empty;
-  assign point_room    = credit_q != '0;
+  assign point_push = points_mode && res_valid && res_half && !stop;
+  assign point_pop = point_valid_o && point_ready_i;
+  assign point_load = !points_empty && (!point_valid_o || point_ready_i);
+  assign point_room = credit_q != '0;
+  assign points_drained = points_empty && !point_valid_o;
 
   eu_fifo #(
       .Width($bits(point_t)),
@@ -427,11 +431,31 @@ module eu_resampler
       .push_i (point_push),
       .data_i (point_in),
       .full_o (points_full),
-      .pop_i  (point_pop),
-      .data_o (point_o),
+      .pop_i  (point_load),
+      .data_o (point_head),
       .empty_o(points_empty),
       .count_o()
   );
+
+  // POINT OUTPUT REGISTER
+  // A pipeline register rather than eu_skid, because an abort must drop the point it holds.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      point_valid_o <= 1'b0;
+    end else if (stop) begin
+      point_valid_o <= 1'b0;
+    end else if (point_load) begin
+      point_valid_o <= 1'b1;
+    end else if (point_ready_i) begin
+      point_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (point_load) begin
+      point_o <= point_head;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin

@@ -230,6 +230,7 @@ module eu_rs_store
   logic                                aw_valid_q;
   logic                                aw_sent_q;
   addr_t                               aw_addr_q;
+  logic      [                    3:0] aw_len_q;
   logic      [   OutstandingWidth-1:0] b_owed_q;
   logic                                aw_fire;
   logic                                b_fire;
@@ -239,6 +240,9 @@ module eu_rs_store
   logic                                word_pop;
   word_t                               word_in;
   word_t                               word_head;
+  logic                                w_valid;
+  logic                                w_ready;
+  word_t                               w_word;
   logic      [                    4:0] aw_threshold;
   logic                                burst_done;
 
@@ -265,6 +269,7 @@ module eu_rs_store
       aw_valid_q     <= 1'b0;
       aw_sent_q      <= 1'b0;
       aw_addr_q      <= '0;
+      aw_len_q       <= '0;
     end else begin
       read_pending_q <= buf_re;
       read_last_q    <= issued_q == group_head.beats - 5'd1;
@@ -304,6 +309,7 @@ module eu_rs_store
           if (!aw_valid_q && !aw_sent_q && pushed_q >= aw_threshold
               && b_owed_q < OutstandingWidth'(Cfg.MemOutstanding)) begin
             aw_valid_q <= 1'b1;
+            aw_len_q   <= 4'(group_head.beats - 5'd1);
           end
           if (aw_fire) begin
             aw_valid_q <= 1'b0;
@@ -346,7 +352,21 @@ module eu_rs_store
       .count_o(word_count)
   );
 
-  assign word_pop = !word_empty && wr_rsp_i.w_ready;
+  assign word_pop = !word_empty && w_ready;
+
+  // W OUTPUT REGISTER
+  eu_skid #(
+      .data_t(word_t)
+  ) u_w_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(!word_empty),
+      .ready_o(w_ready),
+      .data_i (word_head),
+      .valid_o(w_valid),
+      .ready_i(wr_rsp_i.w_ready),
+      .data_o (w_word)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -370,17 +390,17 @@ module eu_rs_store
     wr_req_o          = '0;
     wr_req_o.aw_valid = aw_valid_q;
     wr_req_o.aw_addr  = aw_addr_q;
-    wr_req_o.aw_len   = 4'(group_head.beats - 5'd1);
-    wr_req_o.w_valid  = !word_empty;
-    wr_req_o.w_data   = word_head.data;
-    wr_req_o.w_strb   = word_head.strb;
-    wr_req_o.w_last   = word_head.last;
+    wr_req_o.aw_len   = aw_len_q;
+    wr_req_o.w_valid  = w_valid;
+    wr_req_o.w_data   = w_word.data;
+    wr_req_o.w_strb   = w_word.strb;
+    wr_req_o.w_last   = w_word.last;
     wr_req_o.b_ready  = 1'b1;
     wr_req_o.r_ready  = 1'b1;
   end
 
-  assign idle_o = wr_state_q == WrIdle && group_empty && word_empty && !draining_q && !defer_q
-                  && b_owed_q == '0 && !aw_valid_q;
+  assign idle_o = wr_state_q == WrIdle && group_empty && word_empty && !w_valid && !draining_q
+                  && !defer_q && b_owed_q == '0 && !aw_valid_q;
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(quad_full && defer_q))
@@ -416,6 +436,8 @@ module eu_rs_store
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aw_valid_q && !wr_rsp_i.aw_ready |=> aw_valid_q && $stable(
       aw_addr_q
+  ) && $stable(
+      aw_len_q
   ))
   else $error("%m: AW changed while stalled");
 `endif

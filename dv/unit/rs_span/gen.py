@@ -10,6 +10,8 @@ ONE = rs_model.ONE
 
 # Spans of 189 points at step 1 + a with the carrier Doppler removed. Seed 1 runs three spans
 # back to back; seed 2 aborts the second one in mid-span and then runs the first again.
+# The point output register delays every streamed point by one cycle, so seed 1 takes 6,176,
+# 6,176 and 6,185 cycles for its spans and seed 2 takes 12,286 for its first.
 if seed == 1:
     case = rs_model.Case(seed=seed, taps=16, nblk=3, n_log2=7, lg=61,
                          rs_step=round(1.0093 * ONE), rs_start=(9000 << 32) + 0x3C3C_3C3C,

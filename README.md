@@ -120,7 +120,7 @@ In this release the memories of nine units were packed, and each of those units 
 | eu_detector | 197,301 | 24,172 | 13: 3 fakeram7_2048x39, 6 fakeram7_256x256, 1 fakeram7_256x32, 1 fakeram7_128x64, 2 fakeregfile_128x64 | +355.2 | +1,067.2 |
 | eu_dop_refine | 182,198 | 21,411 | 9: 2 fakeram7_2048x39, 3 fakeram7_64x256, 4 fakeregfile_64x64 | +368.6 | +1,471.2 |
 | eu_combiner | 168,749 | 19,913 | 6: 4 fakeregfile_128x64, 2 fakeregfile_64x64 | +110.6 | +1,287.1 |
-| eu_resampler | 131,937 | 16,275 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +411 | +1,579.5 |
+| eu_resampler | 134,899 | 16,694 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +411 | +1,579.5 |
 | eu_capture | 117,214 | 15,082 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +634 | +1,719.9 |
 | eu_job_seq | 96,101 | 11,772 | none | +342.0 | +1,519.9 |
 | eu_cfo | 82,328 | 10,569 | 6 fakeregfile_64x64 | +521.7 | +1,901.1 |
@@ -141,7 +141,7 @@ The largest cell contributors, from the flow's cell count by module:
 | eu_detector | eu_det_corr 69,974, two eu_det_track 26,619, eu_detector's own logic 18,400 |
 | eu_dop_refine | eu_dr_align 51,789, eu_dr_mac 35,770, eu_fine_grid 16,390 |
 | eu_combiner | eu_comb_demap 43,632, eu_comb_mac 41,855, five eu_umul 37,806 |
-| eu_resampler | eu_rs_rotator 61,404, eu_rs_core 31,973, eu_rs_store 13,869 |
+| eu_resampler | four-lane eu_cordic 62,342, eu_rs_core 31,994, eu_rs_store 15,126 |
 | eu_capture | ten eu_cic_stage 54,494, eu_ddc 43,397, eu_async_fifo 8,834 |
 | eu_job_seq | eu_job_queue 33,847, eu_pkt_track 16,412, eu_doppler_est 13,398 |
 | eu_cfo | eu_cordic 21,165, eu_cfo_spectrum 13,790, eu_cfo_writer 12,652 |
