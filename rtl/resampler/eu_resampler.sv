@@ -483,6 +483,12 @@ module eu_resampler
   else $error("%m: last flag off the final span point");
 
   assert property (@(posedge clk_i) disable iff (!rst_n)
+      point_valid_o && !point_ready_i && !stop |=> point_valid_o && $stable(
+      point_o
+  ))
+  else $error("%m: span point dropped or changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       span_done_o && !abort_q && !span_req_q.to_scratch |-> pushed_q == 16'(count_q))
   else $error("%m: span done after %0d of %0d points", pushed_q, count_q);
 
