@@ -120,7 +120,7 @@ In this release the memories of nine units were packed, and each of those units 
 | eu_detector | 197,301 | 24,172 | 13: 3 fakeram7_2048x39, 6 fakeram7_256x256, 1 fakeram7_256x32, 1 fakeram7_128x64, 2 fakeregfile_128x64 | +355.2 | +1,067.2 |
 | eu_dop_refine | 182,198 | 21,411 | 9: 2 fakeram7_2048x39, 3 fakeram7_64x256, 4 fakeregfile_64x64 | +368.6 | +1,471.2 |
 | eu_combiner | 168,749 | 19,913 | 6: 4 fakeregfile_128x64, 2 fakeregfile_64x64 | +110.6 | +1,287.1 |
-| eu_resampler | 131,937 | 16,275 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +411 | +1,579.5 |
+| eu_resampler | 134,899 | 16,694 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +411 | +1,579.5 |
 | eu_capture | 117,214 | 15,082 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +634 | +1,719.9 |
 | eu_job_seq | 96,101 | 11,772 | none | +342.0 | +1,519.9 |
 | eu_cfo | 82,328 | 10,569 | 6 fakeregfile_64x64 | +521.7 | +1,901.1 |
@@ -141,7 +141,7 @@ The largest cell contributors, from the flow's cell count by module:
 | eu_detector | eu_det_corr 69,974, two eu_det_track 26,619, eu_detector's own logic 18,400 |
 | eu_dop_refine | eu_dr_align 51,789, eu_dr_mac 35,770, eu_fine_grid 16,390 |
 | eu_combiner | eu_comb_demap 43,632, eu_comb_mac 41,855, five eu_umul 37,806 |
-| eu_resampler | eu_rs_rotator 61,404, eu_rs_core 31,973, eu_rs_store 13,869 |
+| eu_resampler | four-lane eu_cordic 62,342, eu_rs_core 31,994, eu_rs_store 15,126 |
 | eu_capture | ten eu_cic_stage 54,494, eu_ddc 43,397, eu_async_fifo 8,834 |
 | eu_job_seq | eu_job_queue 33,847, eu_pkt_track 16,412, eu_doppler_est 13,398 |
 | eu_cfo | eu_cordic 21,165, eu_cfo_spectrum 13,790, eu_cfo_writer 12,652 |
@@ -153,7 +153,7 @@ What changed, in short (the units' sections of the specification give the memory
 - Detector: the correlator history in two one-port banks of even and odd rows, two reference groups per 256-bit word, two cumulative-energy entries per word, and the hold profiles in one-port RAMs instead of flops (46 to 13 macros).
 - OMP: y at its loaded 16-bit width in one 256x256 word, r split over a 256-bit and a 32-bit RAM, R, zt and 1/R² in one one-port RAM, shared phasor products (40 to 24 multipliers) and the stop threshold on a QR multiplier (43 to 12 macros).
 - Refinement: each profile in one 2048-word RAM with its last lag in a register, the snapshot accumulators one word per lag in a one-port RAM with the lanes taking four hydrophones a cycle, and the write queue in a RAM (33 to 9 macros).
-- Resampler: phases 0 to 63 of a bank fill one 2048x39 macro and phase 64 of both banks sits in a side register file, the four rotation lanes share one angle path (eu_rs_rotator), and the rotation phase is accumulated instead of multiplied.
+- Resampler: phases 0 to 63 of a bank fill one 2048x39 macro and phase 64 of both banks sits in a side register file, the four rotation lanes share one angle path (eu_cordic with four lanes), and the rotation phase is accumulated instead of multiplied.
 - Capture: the CIC registers pruned by Hogenauer's rule for R = 2. CFO: the writer's Y and pilot beat queues in one register file. Registers: the subcarrier map four host words to a 256x128 word. DMA: the four output streams in one shared write buffer RAM. Combiner: Y and H fetched in 32-bin groups, which halves its slot RAMs.
 
 ### Layout
