@@ -132,7 +132,6 @@ module eu_job_ctrl
                             && (watchdog_count >= head_job_i.mode.job_watchdog);
 
   // REFINEMENT PASS
-  assign refine_req_valid_o = (job_state == JobRefine) && !refine_taken && !stop_request;
   assign rescale_done = (job_state == JobRescale) && rescale_started && est_done_i && est_for_job_i;
   assign refine_update_o = rescale_done && est_valid_i && !rescale_start_low && !stop_request;
 
@@ -165,156 +164,209 @@ module eu_job_ctrl
   end
 
   // JOB STATE
+  // The state decodes that leave the unit are taken from the next state into their own flops,
+  // so they change on the same edge as the state. The request valid alone sees a stop one cycle
+  // late, because the stop inputs of the next cycle are not known. A request taken in the cycle
+  // of a stop is answered by the pass, and the drain waits for that answer.
+  job_state_e        job_state_d;
+  status_e           run_status_d;
+  addr_t             run_scratch_base_d;
+  logic       [31:0] run_scratch_size_d;
+  logic              no_desc_raised_d;
+  logic       [31:0] watchdog_count_d;
+  logic              cpl_sent_d;
+  logic              refine_taken_d;
+  logic              rescale_started_d;
+  logic              est_start_d;
+  time_t             est_t_pre_d;
+  time_t             est_t_post_d;
+  logic              refine_no_peak_d;
+
+  always_comb begin
+    job_state_d        = job_state;
+    run_status_d       = run_status;
+    run_scratch_base_d = run_scratch_base;
+    run_scratch_size_d = run_scratch_size;
+    no_desc_raised_d   = no_desc_raised;
+    watchdog_count_d   = watchdog_count;
+    cpl_sent_d         = cpl_sent;
+    refine_taken_d     = refine_taken;
+    rescale_started_d  = rescale_started;
+    est_start_d        = 1'b0;
+    est_t_pre_d        = est_t_pre_o;
+    est_t_post_d       = est_t_post_o;
+    refine_no_peak_d   = 1'b0;
+
+    unique case (job_state)
+      JobIdle: begin
+        if (job_start_o) begin
+          run_status_d       = head_status_i;
+          run_scratch_base_d = desc_i.scratch_addr;
+          run_scratch_size_d = desc_i.scratch_size;
+          no_desc_raised_d   = 1'b0;
+          watchdog_count_d   = '0;
+          cpl_sent_d         = 1'b0;
+          refine_taken_d     = 1'b0;
+          rescale_started_d  = 1'b0;
+          if (head_status_i != StatusOk) begin
+            job_state_d = JobCpl;
+          end else if (head_job_i.mode.refine_enable && head_span_low_i) begin
+            // A span read below frame 0 would wrap to a frame near 2^48 and wait on the
+            // committed pointer for ever, so the job skips the pass.
+            refine_no_peak_d = 1'b1;
+            job_state_d      = JobRun;
+          end else if (head_job_i.mode.refine_enable) begin
+            job_state_d = JobRefine;
+          end else begin
+            job_state_d = JobRun;
+          end
+        end else if (head_ready && !desc_valid_i && !desc_error_i) begin
+          no_desc_raised_d = 1'b1;
+        end
+      end
+
+      // A stop withdraws a request not yet taken. Once taken, the pass answers
+      // exactly once, and the drain waits for that answer.
+      JobRefine: begin
+        watchdog_count_d = watchdog_count + 1'b1;
+        if (refine_req_valid_o && refine_req_ready_i) begin
+          refine_taken_d = 1'b1;
+        end
+        if (refine_rsp_valid_i) begin
+          refine_taken_d = 1'b0;
+          est_t_pre_d = refine_rsp_i.t_pre;
+          est_t_post_d = refine_rsp_i.t_post;
+          if (refine_rsp_i.status == RefineAxiError) begin
+            run_status_d = StatusAxiError;
+            job_state_d  = JobCpl;
+          end else if (refine_rsp_i.status == RefineAborted || host_abort_i) begin
+            run_status_d = StatusAborted;
+            job_state_d  = JobCpl;
+          end else if (watchdog_expired) begin
+            run_status_d = StatusTimeout;
+            job_state_d  = JobCpl;
+          end else if (refine_rsp_i.status == RefineOk) begin
+            job_state_d = JobRescale;
+          end else begin
+            refine_no_peak_d = 1'b1;
+            job_state_d      = head_start_low_i ? JobCpl : JobRun;
+            if (head_start_low_i) begin
+              run_status_d = StatusOverrun;
+            end
+          end
+        end else if (host_abort_i) begin
+          run_status_d = StatusAborted;
+          job_state_d  = JobDrain;
+        end else if (watchdog_expired) begin
+          run_status_d = StatusTimeout;
+          job_state_d  = JobDrain;
+        end
+      end
+
+      // M, the scale, the start and the carrier steps again from the refined times
+      JobRescale: begin
+        watchdog_count_d = watchdog_count + 1'b1;
+        if (host_abort_i) begin
+          run_status_d = StatusAborted;
+          job_state_d  = JobCpl;
+        end else if (watchdog_expired) begin
+          run_status_d = StatusTimeout;
+          job_state_d  = JobCpl;
+        end else if (rescale_done && est_valid_i && !rescale_start_low) begin
+          job_state_d = JobRun;
+        end else if (rescale_done) begin
+          // The coarse values stay, and with them a first block that may read below frame 0.
+          refine_no_peak_d = 1'b1;
+          job_state_d      = head_start_low_i ? JobCpl : JobRun;
+          if (head_start_low_i) begin
+            run_status_d = StatusOverrun;
+          end
+        end else if (!rescale_started && close_idle_i && !closing_i && !est_claimed_i) begin
+          est_start_d       = 1'b1;
+          rescale_started_d = 1'b1;
+        end
+      end
+
+      JobRun: begin
+        watchdog_count_d = watchdog_count + 1'b1;
+        if (sched_finished_i && sched_drained_i) begin
+          job_state_d = JobCpl;
+        end else if (host_abort_i) begin
+          run_status_d = StatusAborted;
+          job_state_d  = JobDrain;
+        end else if (sched_axi_error_i) begin
+          run_status_d = StatusAxiError;
+          job_state_d  = JobDrain;
+        end else if (watchdog_expired) begin
+          run_status_d = StatusTimeout;
+          job_state_d  = JobDrain;
+        end
+      end
+
+      // Units see job_abort_o until every command they took has its done.
+      JobDrain: begin
+        if (refine_rsp_valid_i) begin
+          refine_taken_d = 1'b0;
+        end
+        if (sched_drained_i && !refine_taken && !refine_busy_i) begin
+          job_state_d = JobCpl;
+        end
+      end
+
+      JobCpl: begin
+        if (cpl_ready_i) begin
+          cpl_sent_d  = 1'b1;
+          job_state_d = JobWait;
+        end
+      end
+
+      JobWait: begin
+        if (cpl_done_i) begin
+          job_state_d = JobIdle;
+        end
+      end
+
+      default: job_state_d = JobIdle;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_state        <= JobIdle;
-      run_status       <= StatusOk;
-      run_scratch_base <= '0;
-      run_scratch_size <= '0;
-      no_desc_raised   <= 1'b0;
-      watchdog_count   <= '0;
-      cpl_sent         <= 1'b0;
-      refine_taken     <= 1'b0;
-      rescale_started  <= 1'b0;
-      est_start_o      <= 1'b0;
-      est_t_pre_o      <= '0;
-      est_t_post_o     <= '0;
-      refine_no_peak_o <= 1'b0;
+      job_state          <= JobIdle;
+      run_status         <= StatusOk;
+      run_scratch_base   <= '0;
+      run_scratch_size   <= '0;
+      no_desc_raised     <= 1'b0;
+      watchdog_count     <= '0;
+      cpl_sent           <= 1'b0;
+      refine_taken       <= 1'b0;
+      rescale_started    <= 1'b0;
+      est_start_o        <= 1'b0;
+      est_t_pre_o        <= '0;
+      est_t_post_o       <= '0;
+      refine_no_peak_o   <= 1'b0;
+      job_active_o       <= 1'b0;
+      job_abort_o        <= 1'b0;
+      cpl_valid_o        <= 1'b0;
+      refine_req_valid_o <= 1'b0;
     end else begin
-      est_start_o      <= 1'b0;
-      refine_no_peak_o <= 1'b0;
-
-      unique case (job_state)
-        JobIdle: begin
-          if (job_start_o) begin
-            run_status       <= head_status_i;
-            run_scratch_base <= desc_i.scratch_addr;
-            run_scratch_size <= desc_i.scratch_size;
-            no_desc_raised   <= 1'b0;
-            watchdog_count   <= '0;
-            cpl_sent         <= 1'b0;
-            refine_taken     <= 1'b0;
-            rescale_started  <= 1'b0;
-            if (head_status_i != StatusOk) begin
-              job_state <= JobCpl;
-            end else if (head_job_i.mode.refine_enable && head_span_low_i) begin
-              // A span read below frame 0 would wrap to a frame near 2^48 and wait on the
-              // committed pointer for ever, so the job skips the pass.
-              refine_no_peak_o <= 1'b1;
-              job_state        <= JobRun;
-            end else if (head_job_i.mode.refine_enable) begin
-              job_state <= JobRefine;
-            end else begin
-              job_state <= JobRun;
-            end
-          end else if (head_ready && !desc_valid_i && !desc_error_i) begin
-            no_desc_raised <= 1'b1;
-          end
-        end
-
-        // A stop before the request is taken withdraws it. Once taken, the pass
-        // answers exactly once, and the drain waits for that answer.
-        JobRefine: begin
-          watchdog_count <= watchdog_count + 1'b1;
-          if (refine_req_valid_o && refine_req_ready_i) begin
-            refine_taken <= 1'b1;
-          end
-          if (refine_rsp_valid_i) begin
-            refine_taken <= 1'b0;
-            est_t_pre_o  <= refine_rsp_i.t_pre;
-            est_t_post_o <= refine_rsp_i.t_post;
-            if (refine_rsp_i.status == RefineAxiError) begin
-              run_status <= StatusAxiError;
-              job_state  <= JobCpl;
-            end else if (refine_rsp_i.status == RefineAborted || host_abort_i) begin
-              run_status <= StatusAborted;
-              job_state  <= JobCpl;
-            end else if (watchdog_expired) begin
-              run_status <= StatusTimeout;
-              job_state  <= JobCpl;
-            end else if (refine_rsp_i.status == RefineOk) begin
-              job_state <= JobRescale;
-            end else begin
-              refine_no_peak_o <= 1'b1;
-              job_state        <= head_start_low_i ? JobCpl : JobRun;
-              if (head_start_low_i) begin
-                run_status <= StatusOverrun;
-              end
-            end
-          end else if (host_abort_i) begin
-            run_status <= StatusAborted;
-            job_state  <= JobDrain;
-          end else if (watchdog_expired) begin
-            run_status <= StatusTimeout;
-            job_state  <= JobDrain;
-          end
-        end
-
-        // M, the scale, the start and the carrier steps again from the refined times
-        JobRescale: begin
-          watchdog_count <= watchdog_count + 1'b1;
-          if (host_abort_i) begin
-            run_status <= StatusAborted;
-            job_state  <= JobCpl;
-          end else if (watchdog_expired) begin
-            run_status <= StatusTimeout;
-            job_state  <= JobCpl;
-          end else if (rescale_done && est_valid_i && !rescale_start_low) begin
-            job_state <= JobRun;
-          end else if (rescale_done) begin
-            // The coarse values stay, and with them a first block that may read below frame 0.
-            refine_no_peak_o <= 1'b1;
-            job_state        <= head_start_low_i ? JobCpl : JobRun;
-            if (head_start_low_i) begin
-              run_status <= StatusOverrun;
-            end
-          end else if (!rescale_started && close_idle_i && !closing_i && !est_claimed_i) begin
-            est_start_o     <= 1'b1;
-            rescale_started <= 1'b1;
-          end
-        end
-
-        JobRun: begin
-          watchdog_count <= watchdog_count + 1'b1;
-          if (sched_finished_i && sched_drained_i) begin
-            job_state <= JobCpl;
-          end else if (host_abort_i) begin
-            run_status <= StatusAborted;
-            job_state  <= JobDrain;
-          end else if (sched_axi_error_i) begin
-            run_status <= StatusAxiError;
-            job_state  <= JobDrain;
-          end else if (watchdog_expired) begin
-            run_status <= StatusTimeout;
-            job_state  <= JobDrain;
-          end
-        end
-
-        // Units see job_abort_o until every command they took has its done.
-        JobDrain: begin
-          if (refine_rsp_valid_i) begin
-            refine_taken <= 1'b0;
-          end
-          if (sched_drained_i && !refine_taken && !refine_busy_i) begin
-            job_state <= JobCpl;
-          end
-        end
-
-        JobCpl: begin
-          if (cpl_ready_i) begin
-            cpl_sent  <= 1'b1;
-            job_state <= JobWait;
-          end
-        end
-
-        JobWait: begin
-          if (cpl_done_i) begin
-            job_state <= JobIdle;
-          end
-        end
-
-        default: job_state <= JobIdle;
-      endcase
+      job_active_o       <= (job_state_d != JobIdle);
+      job_abort_o        <= (job_state_d == JobDrain);
+      cpl_valid_o        <= (job_state_d == JobCpl);
+      refine_req_valid_o <= (job_state_d == JobRefine) && !refine_taken_d && !stop_request;
+      job_state          <= job_state_d;
+      run_status         <= run_status_d;
+      run_scratch_base   <= run_scratch_base_d;
+      run_scratch_size   <= run_scratch_size_d;
+      no_desc_raised     <= no_desc_raised_d;
+      watchdog_count     <= watchdog_count_d;
+      cpl_sent           <= cpl_sent_d;
+      refine_taken       <= refine_taken_d;
+      rescale_started    <= rescale_started_d;
+      est_start_o        <= est_start_d;
+      est_t_pre_o        <= est_t_pre_d;
+      est_t_post_o       <= est_t_post_d;
+      refine_no_peak_o   <= refine_no_peak_d;
     end
   end
 
@@ -337,9 +389,6 @@ module eu_job_ctrl
 
   assign state_o            = job_state;
   assign watchdog_expired_o = watchdog_expired;
-  assign job_active_o       = (job_state != JobIdle);
-  assign job_abort_o        = (job_state == JobDrain);
-  assign cpl_valid_o        = (job_state == JobCpl);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -364,7 +413,16 @@ module eu_job_ctrl
     refine_req_valid_o |-> head_job_i.mode.refine_enable && run_status == StatusOk);
   request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    refine_req_valid_o && !refine_req_ready_i |=> refine_req_valid_o || stop_request);
+    refine_req_valid_o && !refine_req_ready_i && !stop_request |=> refine_req_valid_o);
+  request_withdrawn_after_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_request |=> !refine_req_valid_o);
+  registered_decodes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_active_o == (job_state != JobIdle) && job_abort_o == (job_state == JobDrain)
+    && cpl_valid_o == (job_state == JobCpl));
+  request_in_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    refine_req_valid_o |-> job_state == JobRefine && !refine_taken);
   response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     refine_rsp_valid_i |-> refine_taken && job_state inside {JobRefine, JobDrain});

@@ -120,10 +120,38 @@ module eu_job_queue
     end
   end
 
+  // HEAD RECORD
+  // The head record is held in its own register, loaded with the entry that is at the head after
+  // this cycle's pop, update and push. It therefore equals entry[head] in every cycle and leaves
+  // the unit from a flop.
+  ptr_t    head_next;
+  eu_job_t head_job_next;
+  eu_job_t head_job_q;
+
+  assign head_next = pop_i ? head + 1'b1 : head;
+
+  always_comb begin
+    head_job_next = entry[head_next];
+    if (update_i && !pop_i) begin
+      head_job_next = update_job_i;
+    end
+    if (push_i && tail == head_next) begin
+      head_job_next = job_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_job_q <= '0;
+    end else begin
+      head_job_q <= head_job_next;
+    end
+  end
+
   // HEAD
   assign full_o             = (count == CntWidth'(Depth));
   assign head_valid_o       = entry_valid[head];
-  assign head_o             = entry[head];
+  assign head_o             = head_job_q;
   assign head_status_o      = entry_status[head];
   assign head_claim_valid_o = entry_claim_valid[head];
   assign head_claim_o       = entry_claim[head];
@@ -163,6 +191,8 @@ module eu_job_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     update_i |-> running_i && entry_valid[head] && !pop_i
                  && update_job_i.tag == entry[head].tag);
+  head_record_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_job_q == entry[head]);
   tail_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && !full_o |-> !entry_valid[tail]);
 `endif

@@ -111,9 +111,12 @@ initial
     wait_cycles(50);
     if (!job_active || !refine_req_valid) fail("request not waiting for the pass");
     host_abort <= 1'b1;
+    @(negedge clk);
+    // The request valid is a flop, so it still stands in the cycle of the abort.
+    if (!refine_req_valid) fail("request withdrawn in the cycle of the abort");
     @(posedge clk);
     host_abort <= 1'b0;
-    @(posedge clk);
+    @(negedge clk);
     if (refine_req_valid) fail("request still offered after the abort");
     u_refine.ready_percent = 60;
     expect_stopped("abort before the request was taken", StatusAborted, commands_before);
