@@ -82,7 +82,10 @@ module eu_dma
   logic [15:0] index_mask;
   logic [15:0] head_q;
   logic        wb_error_q;  // the write-back itself failed
+  logic        wb_error_d;
   logic        fetch_error;
+  logic        fetch_error_next;
+  logic        desc_error_q;
 
   assign index_mask = desc_count_i - 16'd1;
 
@@ -101,11 +104,22 @@ module eu_dma
       .desc_o      (desc_o),
       .desc_take_i (desc_take_i),
       .desc_error_o(fetch_error),
+      .error_next_o(fetch_error_next),
       .rd_req_o    (rd_req_o),
       .rd_rsp_i    (rd_rsp_i)
   );
 
-  assign desc_error_o = fetch_error || wb_error_q;
+  // The error flag is registered from both next values, so it rises and falls on the same edge
+  // as the fetch and write-back flags.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_error_q <= 1'b0;
+    end else begin
+      desc_error_q <= fetch_error_next || wb_error_d;
+    end
+  end
+
+  assign desc_error_o = desc_error_q;
   assign desc_head_o  = head_q;
 
   // ACTIVE DESCRIPTOR
@@ -457,6 +471,13 @@ module eu_dma
     cpl_words[3] = {cycle_i, cpl_q.post_cycle};
   end
 
+  // A failed write-back stops the fetch until the host clears the ring.
+  always_comb begin
+    wb_error_d = wb_error_q;
+    if (desc_clear_i) wb_error_d = 1'b0;
+    if (cpl_state_q == CplWait && cpl_b && b_error) wb_error_d = 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       cpl_state_q <= CplIdle;
@@ -469,13 +490,13 @@ module eu_dma
       wb_error_q  <= 1'b0;
     end else begin
       cpl_done_o <= 1'b0;
+      wb_error_q <= wb_error_d;
       if (start) begin
         loaded_q    <= 1'b1;
         out_error_q <= 1'b0;
       end else if (b_valid && b_error && b_source != 3'(SrcCpl)) begin
         out_error_q <= 1'b1;
       end
-      if (desc_clear_i) wb_error_q <= 1'b0;
 
       unique case (cpl_state_q)
         CplIdle: begin
@@ -498,7 +519,6 @@ module eu_dma
 
         CplWait: begin
           if (cpl_b) begin
-            if (b_error) wb_error_q <= 1'b1;
             cpl_done_o  <= 1'b1;
             head_q      <= (head_q + 16'd1) & index_mask;
             loaded_q    <= 1'b0;
@@ -602,6 +622,10 @@ module eu_dma
   llr_len_idle :
   assert property (@(posedge clk_i) disable iff (!rst_n) !start || llr_len_empty)
   else $error("eu_dma job started with LLR bursts outstanding");
+  error_matches_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      desc_error_q == (fetch_error || wb_error_q))
+  else $error("eu_dma descriptor error disagrees with the fetch and write-back flags");
   ring_size :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       !rd_req_o.ar_valid || ((desc_count_i & index_mask) == '0 && desc_count_i != 16'd1))

@@ -16,6 +16,7 @@ module eu_dma_fetch
     output eu_desc_t        desc_o,
     input  logic            desc_take_i,
     output logic            desc_error_o,
+    output logic            error_next_o,  // desc_error_o of the next cycle
     output mem_req_t        rd_req_o,
     input  mem_rsp_t        rd_rsp_i
 );
@@ -30,6 +31,10 @@ module eu_dma_fetch
   logic                     beat_error_q;
   data_t    [DescBeats-2:0] beats_q;
   logic                     error_q;
+  logic                     error_d;
+  logic                     desc_valid_q;
+  addr_t                    ar_addr_q;
+  logic                     held_push;
   logic                     r_fire;
   logic                     r_done;
   eu_desc_t                 fetched;
@@ -43,13 +48,17 @@ module eu_dma_fetch
   assign start_fetch = !ar_valid_q && !in_flight_q && !error_q && !stop_i
                        && (fetch_index_q != desc_tail_i) && !held_full;
 
+  // The address is taken with the request, because desc_base_i and the index hold still
+  // until the AR is accepted.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q  <= 1'b0;
+      ar_addr_q   <= '0;
       in_flight_q <= 1'b0;
     end else begin
       if (start_fetch) begin
         ar_valid_q <= 1'b1;
+        ar_addr_q  <= desc_base_i + (addr_t'(fetch_index_q) << 7);
       end else if (ar_valid_q && rd_rsp_i.ar_ready) begin
         ar_valid_q  <= 1'b0;
         in_flight_q <= 1'b1;
@@ -62,6 +71,17 @@ module eu_dma_fetch
   assign r_fire = rd_rsp_i.r_valid && in_flight_q;
   assign r_done = r_fire && rd_rsp_i.r_last;
 
+  always_comb begin
+    error_d = error_q;
+    if (r_done) begin
+      if (beat_error_q || rd_rsp_i.r_resp != AxiRespOkay) begin
+        error_d = 1'b1;
+      end
+    end else if (desc_clear_i) begin
+      error_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q        <= '0;
@@ -73,15 +93,10 @@ module eu_dma_fetch
         beat_q <= r_done ? 2'd0 : beat_q + 2'd1;
         beat_error_q <= r_done ? 1'b0 : beat_error_q || (rd_rsp_i.r_resp != AxiRespOkay);
       end
-      if (r_done) begin
-        if (beat_error_q || rd_rsp_i.r_resp != AxiRespOkay) begin
-          error_q <= 1'b1;
-        end else begin
-          fetch_index_q <= (fetch_index_q + 16'd1) & index_mask_i;
-        end
-      end else if (desc_clear_i) begin
-        error_q <= 1'b0;
+      if (r_done && !(beat_error_q || rd_rsp_i.r_resp != AxiRespOkay)) begin
+        fetch_index_q <= (fetch_index_q + 16'd1) & index_mask_i;
       end
+      error_q <= error_d;
     end
   end
 
@@ -112,7 +127,7 @@ module eu_dma_fetch
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(1'b0),
-      .push_i (r_done && !beat_error_q && rd_rsp_i.r_resp == AxiRespOkay),
+      .push_i (held_push),
       .data_i (fetched),
       .full_o (held_full),
       .pop_i  (desc_take_i),
@@ -121,13 +136,27 @@ module eu_dma_fetch
       .count_o(held_count)
   );
 
-  assign desc_valid_o = !held_empty;
+  // PRESENTED DESCRIPTOR
+  // The valid is the held queue's occupancy after this cycle's push and take, so it follows the
+  // queue on the same edge as before.
+  assign held_push = r_done && !beat_error_q && rd_rsp_i.r_resp == AxiRespOkay;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_valid_q <= 1'b0;
+    end else begin
+      desc_valid_q <= held_push || (held_count > 2'(desc_take_i && !held_empty));
+    end
+  end
+
+  assign desc_valid_o = desc_valid_q;
   assign desc_error_o = error_q;
+  assign error_next_o = error_d;
 
   always_comb begin
     rd_req_o          = '0;
     rd_req_o.ar_valid = ar_valid_q;
-    rd_req_o.ar_addr  = desc_base_i + (addr_t'(fetch_index_q) << 7);
+    rd_req_o.ar_addr  = ar_addr_q;
     rd_req_o.ar_len   = 4'(DescBeats - 1);
     rd_req_o.r_ready  = 1'b1;
     rd_req_o.b_ready  = 1'b1;
@@ -151,6 +180,13 @@ module eu_dma_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(held_count) + 32'(in_flight_q || ar_valid_q) <= 32'd2)
   else $error("eu_dma_fetch more than two descriptors held");
+  valid_matches_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_q == !held_empty)
+  else $error("eu_dma_fetch descriptor valid disagrees with the held queue");
+  address_matches_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ar_valid_q || ar_addr_q == desc_base_i + (addr_t'(fetch_index_q) << 7))
+  else $error("eu_dma_fetch descriptor address moved while the read was offered");
   desc_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       desc_valid_o && !desc_take_i

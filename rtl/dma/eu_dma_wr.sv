@@ -46,6 +46,7 @@ module eu_dma_wr
   burst_count_t                   aw_ahead_q;  // AW sent, W last not yet sent
   burst_count_t                   primed_q;  // first beat read, W last not yet sent
   logic                           aw_offer;
+  logic                           aw_valid_d;
 
   eu_rr_arb #(
       .N(NumSources)
@@ -70,19 +71,21 @@ module eu_dma_wr
   assign src_take_o = load ? grant : '0;
   assign aw_fire = aw_offer && wr_rsp_i.aw_ready;
 
+  assign aw_valid_d = load || (aw_valid_q && !aw_fire);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q  <= 1'b0;
       aw_addr_q   <= '0;
       aw_len_q    <= '0;
       aw_source_q <= '0;
-    end else if (load) begin
-      aw_valid_q  <= 1'b1;
-      aw_addr_q   <= src_addr_i[grant_source];
-      aw_len_q    <= src_len_i[grant_source];
-      aw_source_q <= grant_source;
-    end else if (aw_fire) begin
-      aw_valid_q <= 1'b0;
+    end else begin
+      aw_valid_q <= aw_valid_d;
+      if (load) begin
+        aw_addr_q   <= src_addr_i[grant_source];
+        aw_len_q    <= src_len_i[grant_source];
+        aw_source_q <= grant_source;
+      end
     end
   end
 
@@ -165,19 +168,34 @@ module eu_dma_wr
   // The port rule wants a burst's W beats back to back from the cycle after its AW. The AW is
   // therefore offered only once the first beat has been read, and from then on the read-ahead
   // keeps the queue from running dry. The head beat goes out only after the AW of its burst.
-  assign aw_offer = aw_valid_q && (primed_q > aw_ahead_q);
-  assign w_fire   = !out_empty && (aw_ahead_q != '0) && wr_rsp_i.w_ready;
+  // Both valids are decoded from the next counts into flops, so they keep their cycle.
+  logic               aw_offer_q;
+  logic               w_valid_q;
+  burst_count_t       aw_ahead_d;
+  burst_count_t       primed_d;
+  logic         [1:0] out_count_d;
+
+  assign aw_offer = aw_offer_q;
+  assign w_fire = w_valid_q && wr_rsp_i.w_ready;
+
+  assign aw_ahead_d = aw_ahead_q + burst_count_t'(aw_fire) - burst_count_t'(w_fire && w_last);
+  assign primed_d    = primed_q + burst_count_t'(read && read_beat_q == '0)
+                       - burst_count_t'(w_fire && w_last);
+  assign out_count_d = out_count + 2'(read_pending_q) - 2'(w_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q     <= '0;
       aw_ahead_q <= '0;
       primed_q   <= '0;
+      aw_offer_q <= 1'b0;
+      w_valid_q  <= 1'b0;
     end else begin
-      open_q <= open_q + burst_count_t'(load) - burst_count_t'(w_fire && w_last);
-      aw_ahead_q <= aw_ahead_q + burst_count_t'(aw_fire) - burst_count_t'(w_fire && w_last);
-      primed_q   <= primed_q + burst_count_t'(read && read_beat_q == '0)
-                    - burst_count_t'(w_fire && w_last);
+      open_q     <= open_q + burst_count_t'(load) - burst_count_t'(w_fire && w_last);
+      aw_ahead_q <= aw_ahead_d;
+      primed_q   <= primed_d;
+      aw_offer_q <= aw_valid_d && (primed_d > aw_ahead_d);
+      w_valid_q  <= (out_count_d != '0) && (aw_ahead_d != '0);
     end
   end
 
@@ -225,7 +243,7 @@ module eu_dma_wr
     wr_req_o.aw_valid = aw_offer;
     wr_req_o.aw_addr  = aw_addr_q;
     wr_req_o.aw_len   = aw_len_q;
-    wr_req_o.w_valid  = !out_empty && (aw_ahead_q != '0);
+    wr_req_o.w_valid  = w_valid_q;
     wr_req_o.w_data   = out_data;
     wr_req_o.w_strb   = out_strb;
     wr_req_o.w_last   = w_last;
@@ -262,6 +280,11 @@ module eu_dma_wr
       aw_len_q
   )))
   else $error("eu_dma_wr AW changed while stalled");
+  valids_match_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_offer_q == (aw_valid_q && primed_q > aw_ahead_q)
+      && w_valid_q == (!out_empty && aw_ahead_q != '0))
+  else $error("eu_dma_wr registered valids disagree with the burst counts");
   resp_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !aw_fire || !resp_full)
   else $error("eu_dma_wr response queue overflow");
