@@ -45,6 +45,7 @@ module eu_job_queue
   // The records are written once at the tail and read at the head. The
   // running job stays at the head until its completion is acknowledged.
   eu_job_t    [   Depth-1:0]       entry;
+  eu_job_t    [   Depth-1:0]       entry_next;
   logic       [   Depth-1:0]       entry_valid;
   status_e    [   Depth-1:0]       entry_status;
   logic       [   Depth-1:0]       entry_claim_valid;
@@ -60,6 +61,18 @@ module eu_job_queue
   // A dropped burst touches a claim that starts anywhere inside it.
   assign drop_last = {ring_drop_index_i[FrameIdxWidth-1:3], 3'd7};
 
+  // RECORDS
+  // The refinement pass rewrites the scale fields of the running job.
+  always_comb begin
+    entry_next = entry;
+    if (update_i) begin
+      entry_next[head] = update_job_i;
+    end
+    if (push_i) begin
+      entry_next[tail] = job_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry             <= '0;
@@ -74,6 +87,8 @@ module eu_job_queue
       tail              <= '0;
       count             <= '0;
     end else begin
+      entry <= entry_next;
+
       // Queued jobs hit by a drop or a ring error will not be processed, so
       // their claims go at once.
       for (int q = 0; q < Depth; q++) begin
@@ -94,12 +109,10 @@ module eu_job_queue
 
       // The refinement pass rewrites the scale fields of the running job.
       if (update_i) begin
-        entry[head]          <= update_job_i;
         entry_blk_step[head] <= update_blk_step_i;
       end
 
       if (push_i) begin
-        entry[tail]             <= job_i;
         entry_valid[tail]       <= 1'b1;
         entry_status[tail]      <= job_i.status;
         entry_claim_valid[tail] <= (job_i.status == StatusOk);
@@ -121,30 +134,19 @@ module eu_job_queue
   end
 
   // HEAD RECORD
-  // The head record is held in its own register, loaded with the entry that is at the head after
-  // this cycle's pop, update and push. It therefore equals entry[head] in every cycle and leaves
+  // The head record is held in its own register, loaded with the next value of the entry that is
+  // at the head after this cycle's pop. It therefore equals entry[head] in every cycle and leaves
   // the unit from a flop.
   ptr_t    head_next;
-  eu_job_t head_job_next;
   eu_job_t head_job_q;
 
   assign head_next = pop_i ? head + 1'b1 : head;
-
-  always_comb begin
-    head_job_next = entry[head_next];
-    if (update_i && !pop_i) begin
-      head_job_next = update_job_i;
-    end
-    if (push_i && tail == head_next) begin
-      head_job_next = job_i;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_job_q <= '0;
     end else begin
-      head_job_q <= head_job_next;
+      head_job_q <= entry_next[head_next];
     end
   end
 
