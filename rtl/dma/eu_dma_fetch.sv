@@ -183,10 +183,17 @@ module eu_dma_fetch
   valid_matches_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_q == !held_empty)
   else $error("eu_dma_fetch descriptor valid disagrees with the held queue");
-  address_matches_index :
+  address_of_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_fetch |=> ar_addr_q == $past(
+      desc_base_i + (addr_t'(fetch_index_q) << 7)
+  ))
+  else $error("eu_dma_fetch descriptor read raised with the wrong address");
+  address_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !ar_valid_q || ar_addr_q == desc_base_i + (addr_t'(fetch_index_q) << 7))
-  else $error("eu_dma_fetch descriptor address moved while the read was offered");
+      ar_valid_q && !rd_rsp_i.ar_ready |=> ar_valid_q && $stable(
+      ar_addr_q
+  ))
+  else $error("eu_dma_fetch descriptor read changed while stalled");
   desc_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       desc_valid_o && !desc_take_i
