@@ -1145,6 +1145,8 @@ Where requests meet
        so no descriptor is read twice or skipped
    * - tail moved back over descriptors that were already read
      - not supported; descriptors already read are used as read
+   * - DESC_BASE written while a descriptor read is offered
+     - the offered read keeps the address it was raised with, and the next read uses the new base
    * - descriptor read returns SLVERR or DECERR on any beat
      - the descriptor is discarded, desc_error_o is set and held, and nothing more is read until
        desc_clear_i, after which the same ring index is read again

@@ -1606,6 +1606,28 @@ A queued job that has not started is marked OVERRUN when a ring drop falls in [c
 
 ``bank_use_o`` has a bit set for each table bank that the snapshot of an open packet or of a queued or running job selects.
 
+The head record leaves eu_job_seq from a register, so ``job_o`` meets no logic inside the unit. eu_job_queue loads that register in every cycle with the next value of the entry that will be at the head after the cycle's pop. The register therefore equals the head entry in every cycle, and ``job_o`` changes on the same edge as the queue. The status, scratch_base and scratch_size fields come from eu_job_ctrl's own registers. The head multiplexer selects among the entries' next values, which the entry registers compute anyway, so the register costs little more than its 1,128 flops.
+
+Synthesized alone with ``DESIGN=eu_job_seq bash syn/run_flow.sh synth`` (ASAP7, 333 MHz):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Cells
+     - eu_job_queue
+     - Setup slack, slow corner
+   * - head record and state decodes from logic
+     - 96,101
+     - 33,847
+     - 342 ps
+   * - head record and state decodes from flops
+     - 99,748
+     - 37,470
+     - 415 ps
+
+The worst path before the change ended at ``refine_req_valid_o``, and after it the worst path is ``desc_valid_i`` to ``desc_take_o`` with the port delays. A first version that loaded the head register from its own multiplexer over the current entries took 103,654 cells.
+
 Ring claims
 ^^^^^^^^^^^
 
@@ -1634,14 +1656,14 @@ The head job starts when all of these hold:
 
 A job with the pass therefore starts about W_r fb samples earlier than its claim end would allow. Its preamble span is read and correlated while the writer commits the rest of the postamble span, and the resampler's reads of that span wait on the committed pointer. The latency from the postamble event is then about the time for the last W_r samples to arrive plus the work on the postamble span, the peak search, the snapshots and the blocks.
 
-The sequencer compares a registered copy of ``commit_ptr_i``, so the port never reaches ``desc_take_o`` through the compare. The pointer only grows, so the copy can delay a start by one cycle but never allow an early one. In the start cycle ``desc_take_o`` is asserted and the descriptor's scratch address and size are copied into the record. ``job_active_o`` is set from the next cycle until the job leaves the queue. A head job that is ready except for a descriptor raises IrqNoDesc once and keeps its claim. A job whose status is not OK goes straight to completion and issues no block command. A job with the pass whose preamble span would read below frame 0 skips the pass, and a job whose first block would read below frame 0 completes with OVERRUN (see "Start of capture" below).
+The sequencer compares a registered copy of ``commit_ptr_i``, so the port never reaches ``desc_take_o`` through the compare. The pointer only grows, so the copy can delay a start by one cycle but never allow an early one. In the start cycle ``desc_take_o`` is asserted and the descriptor's scratch address and size are copied into the record. ``job_active_o`` is set from the next cycle until the job leaves the queue. It is decoded from the next state of job control into a flop, as are ``job_abort_o`` and ``cpl_valid_o``, so all three change on the same edge as the state. The bank protection of eu_regs and the ``abort_i`` inputs of the stages therefore see them exactly when the state changes, with no cycle of delay. A head job that is ready except for a descriptor raises IrqNoDesc once and keeps its claim. A job whose status is not OK goes straight to completion and issues no block command. A job with the pass whose preamble span would read below frame 0 skips the pass, and a job whose first block would read below frame 0 completes with OVERRUN (see "Start of capture" below).
 
 Refinement pass
 ^^^^^^^^^^^^^^^
 
 When the snapshot of the head job has ``refine_enable`` set, the job does not go to its first block at the start. It first runs the refinement pass on eu_dop_refine and then recomputes its scale from the refined times. Jobs without the pass, and jobs whose status is not OK, start as before.
 
-- We offer ``refine_req_valid_o`` from the cycle after the start and hold it until ``refine_req_ready_i``. The pass reads the job record on ``job_o``, which still carries the coarse values and does not change until the pass answers.
+- We offer ``refine_req_valid_o`` from the cycle after the start and hold it until ``refine_req_ready_i``. The valid is a flop loaded from the next state. The pass reads the job record on ``job_o``, which still carries the coarse values and does not change until the pass answers.
 - The pass answers exactly once on ``refine_rsp_valid_i`` for every request it took, also after an abort.
 - On RefineOk we run the estimator again on the refined t_pre and t_post and write its results into the head record: t_pre, t_post, ratio, rs_step, rs_start, both carrier steps, claim_end and the block step. The claim advance restarts from the new rs_start, and the job goes to its first block.
 - On RefineNoPeak the coarse values stay and the job goes to its first block. ``refine_no_peak_o`` pulses once, and eu_regs counts the pulses in REFINE_NO_PEAK. A recomputed interval outside 1/2 to 2 of L_nom, or a recomputed rs_start whose first block would read below frame 0 (see below), is treated in the same way.
@@ -1723,7 +1745,9 @@ The watchdog counts from the start of the job, through the pass and the recomput
      - the pass answers RefineAxiError, AXI_ERROR
      - not possible
 
-The first event decides the status, as for the blocks. An abort or a watchdog expiry in the cycle of an OK or no-peak answer wins over the answer, and an AXI error answer wins over an abort in its cycle. Every case ends with the completion, which releases the claim, and the queued jobs go on.
+The first event decides the status, as for the blocks. An abort or a watchdog expiry in the cycle of an OK or no-peak answer wins over the answer, and an AXI error answer wins over an abort in its cycle.
+
+The stop inputs of the next cycle are not known when the request valid is loaded, so a stop withdraws the request one cycle after it arrives. In the cycle of the stop the request is still offered, and the pass can take it. The job then goes to the drain as in the column "Pass running", and the drain waits for the answer of that pass. The test seq_refine_stop checks that the request stands in the cycle of an abort and is gone in the next one. Every case ends with the completion, which releases the claim, and the queued jobs go on.
 
 Block scheduling
 ^^^^^^^^^^^^^^^^
@@ -3974,6 +3998,29 @@ eu_dma fetches job descriptors from the host's ring (``eu_dma_fetch``), packs th
 snapshot) and writes them out in bursts, and writes each completion record back into its
 descriptor. The descriptor ring, the output buffers and the completion record are described in
 the interface specification.
+
+Port registers
+^^^^^^^^^^^^^^
+
+Every handshake that eu_dma drives towards the sequencer and the AXI manager comes from a flop.
+We load each of these flops with the value that its old decode would have in the next cycle, so
+no cycle moves at the ports and the DMA unit tests run unchanged.
+
+- The descriptor read address is loaded into a register together with the read's ``ar_valid``.
+  The index does not change while the read is offered, and a new DESC_BASE is used from the next
+  read on.
+- ``desc_valid_o`` is loaded with the occupancy of the two-descriptor queue after the cycle's
+  push and take.
+- ``desc_error_o`` is loaded with the next values of the fetch error and the write-back error,
+  and an assertion checks that it equals their OR in every cycle.
+- The write engine loads ``aw_valid`` and ``w_valid`` from its next burst counts and the next
+  occupancy of its read-ahead queue, so the AW still leaves once the first beat is read and W
+  still follows in the next cycle.
+
+Synthesized alone with ``DESIGN=eu_dma bash syn/run_flow.sh synth``, the unit keeps its 25,702
+cells and two fakeregfile_64x64. The area grows from 3,532.5 to 3,545.3 um^2, and the setup slack
+at the slow corner grows from 316 ps to 688 ps, because the descriptor address adder, which ended
+the worst path at ``rd_req_o``, now sits in front of a register.
 
 Write buffer
 ^^^^^^^^^^^^

@@ -3579,7 +3579,8 @@ and times that the test plans, and shortens its work to a drain when it sees ``j
        RefineNoPeak keeps the coarse record and pulses once; the completion reports the refined
        values
    * - seq_refine_stop
-     - host abort while the pass runs and before it takes the request, watchdog during the pass,
+     - host abort while the pass runs and before it takes the request (the request still
+       offered in the cycle of the abort and withdrawn in the next), watchdog during the pass,
        AXI error from the pass, abort while an AXI error answer is on its way, watchdog and abort
        during the recomputation; each ends with the expected status, no block, no claim and an
        idle pass, and the next job completes with every block
