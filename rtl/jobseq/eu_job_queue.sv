@@ -45,6 +45,7 @@ module eu_job_queue
   // The records are written once at the tail and read at the head. The
   // running job stays at the head until its completion is acknowledged.
   eu_job_t    [   Depth-1:0]       entry;
+  eu_job_t    [   Depth-1:0]       entry_next;
   logic       [   Depth-1:0]       entry_valid;
   status_e    [   Depth-1:0]       entry_status;
   logic       [   Depth-1:0]       entry_claim_valid;
@@ -60,6 +61,18 @@ module eu_job_queue
   // A dropped burst touches a claim that starts anywhere inside it.
   assign drop_last = {ring_drop_index_i[FrameIdxWidth-1:3], 3'd7};
 
+  // RECORDS
+  // The refinement pass rewrites the scale fields of the running job.
+  always_comb begin
+    entry_next = entry;
+    if (update_i) begin
+      entry_next[head] = update_job_i;
+    end
+    if (push_i) begin
+      entry_next[tail] = job_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry             <= '0;
@@ -74,6 +87,8 @@ module eu_job_queue
       tail              <= '0;
       count             <= '0;
     end else begin
+      entry <= entry_next;
+
       // Queued jobs hit by a drop or a ring error will not be processed, so
       // their claims go at once.
       for (int q = 0; q < Depth; q++) begin
@@ -94,12 +109,10 @@ module eu_job_queue
 
       // The refinement pass rewrites the scale fields of the running job.
       if (update_i) begin
-        entry[head]          <= update_job_i;
         entry_blk_step[head] <= update_blk_step_i;
       end
 
       if (push_i) begin
-        entry[tail]             <= job_i;
         entry_valid[tail]       <= 1'b1;
         entry_status[tail]      <= job_i.status;
         entry_claim_valid[tail] <= (job_i.status == StatusOk);
@@ -120,10 +133,27 @@ module eu_job_queue
     end
   end
 
+  // HEAD RECORD
+  // The head record is held in its own register, loaded with the next value of the entry that is
+  // at the head after this cycle's pop. It therefore equals entry[head] in every cycle and leaves
+  // the unit from a flop.
+  ptr_t    head_next;
+  eu_job_t head_job_q;
+
+  assign head_next = pop_i ? head + 1'b1 : head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_job_q <= '0;
+    end else begin
+      head_job_q <= entry_next[head_next];
+    end
+  end
+
   // HEAD
   assign full_o             = (count == CntWidth'(Depth));
   assign head_valid_o       = entry_valid[head];
-  assign head_o             = entry[head];
+  assign head_o             = head_job_q;
   assign head_status_o      = entry_status[head];
   assign head_claim_valid_o = entry_claim_valid[head];
   assign head_claim_o       = entry_claim[head];
@@ -163,6 +193,8 @@ module eu_job_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     update_i |-> running_i && entry_valid[head] && !pop_i
                  && update_job_i.tag == entry[head].tag);
+  head_record_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_job_q == entry[head]);
   tail_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && !full_o |-> !entry_valid[tail]);
 `endif
