@@ -1429,7 +1429,7 @@ release's eu_det_front, and proved the mutant equivalent in 66 s.
      - ``cfo_zp``
      - killed, noise estimates differ from the model
    * - 40
-     - ``eu_cfo_spectrum.sv`` 337
+     - ``eu_cfo_spectrum.sv`` 388
      - data
      - ``cfo_zp``
      - killed, grid candidates differ from the model

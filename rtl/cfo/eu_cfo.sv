@@ -153,6 +153,10 @@ module eu_cfo #(
   logic                          xform_end;
   logic                          demod_done_q;
   logic                          axi_error_q;
+  mem_req_t                      feed_rd_req;
+  mem_rsp_t                      feed_rd_rsp;
+  mem_req_t                      writer_wr_req;
+  mem_rsp_t                      writer_wr_rsp;
 
   eu_cfo_feed #(
       .Cfg      (Cfg),
@@ -168,8 +172,8 @@ module eu_cfo #(
       .eval_valid_i(eval_valid && spectrum_ready),
       .eval_ready_o(feed_ready),
       .eval_i      (eval),
-      .rd_req_o    (rd_req_o),
-      .rd_rsp_i    (rd_rsp_i),
+      .rd_req_o    (feed_rd_req),
+      .rd_rsp_i    (feed_rd_rsp),
       .cmd_valid_o (fft_cmd_valid),
       .cmd_log2n_o (fft_cmd_log2n),
       .cmd_ready_i (fft_rsp_i.cmd_ready),
@@ -250,12 +254,98 @@ module eu_cfo #(
       .info_ch_i     (info_ch),
       .info_i        (info),
       .room_o        (room),
-      .wr_req_o      (wr_req_o),
-      .wr_rsp_i      (wr_rsp_i),
+      .wr_req_o      (writer_wr_req),
+      .wr_rsp_i      (writer_wr_rsp),
       .wr_error_o    (wr_error),
       .quiet_o       (writer_quiet),
       .idle_o        (writer_idle)
   );
+
+  // MEMORY PORT REGISTERS
+  // AR, AW and W each leave through a skid slice, so the manager sees valid and payload from
+  // flops. The sub-units count a burst as outstanding from its handshake with the slice.
+  logic    ar_ready;
+  logic    ar_out_valid;
+  ax_t     ar_in;
+  ax_t     ar_out;
+  logic    aw_ready;
+  logic    aw_out_valid;
+  ax_t     aw_in;
+  ax_t     aw_out;
+  logic    w_ready;
+  logic    w_out_valid;
+  w_beat_t w_in;
+  w_beat_t w_out;
+
+  assign ar_in = '{addr: feed_rd_req.ar_addr, len: feed_rd_req.ar_len};
+  assign aw_in = '{addr: writer_wr_req.aw_addr, len: writer_wr_req.aw_len};
+  assign w_in = '{
+          data: writer_wr_req.w_data,
+          strb: writer_wr_req.w_strb,
+          last: writer_wr_req.w_last
+      };
+
+  eu_skid #(
+      .data_t(ax_t)
+  ) u_ar_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .valid_i(feed_rd_req.ar_valid),
+      .ready_o(ar_ready),
+      .data_i (ar_in),
+      .valid_o(ar_out_valid),
+      .ready_i(rd_rsp_i.ar_ready),
+      .data_o (ar_out)
+  );
+
+  eu_skid #(
+      .data_t(ax_t)
+  ) u_aw_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .valid_i(writer_wr_req.aw_valid),
+      .ready_o(aw_ready),
+      .data_i (aw_in),
+      .valid_o(aw_out_valid),
+      .ready_i(wr_rsp_i.aw_ready),
+      .data_o (aw_out)
+  );
+
+  eu_skid #(
+      .data_t(w_beat_t)
+  ) u_w_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .valid_i(writer_wr_req.w_valid),
+      .ready_o(w_ready),
+      .data_i (w_in),
+      .valid_o(w_out_valid),
+      .ready_i(wr_rsp_i.w_ready),
+      .data_o (w_out)
+  );
+
+  always_comb begin
+    rd_req_o               = feed_rd_req;
+    rd_req_o.ar_valid      = ar_out_valid;
+    rd_req_o.ar_addr       = ar_out.addr;
+    rd_req_o.ar_len        = ar_out.len;
+
+    feed_rd_rsp            = rd_rsp_i;
+    feed_rd_rsp.ar_ready   = ar_ready;
+
+    wr_req_o               = writer_wr_req;
+    wr_req_o.aw_valid      = aw_out_valid;
+    wr_req_o.aw_addr       = aw_out.addr;
+    wr_req_o.aw_len        = aw_out.len;
+    wr_req_o.w_valid       = w_out_valid;
+    wr_req_o.w_data        = w_out.data;
+    wr_req_o.w_strb        = w_out.strb;
+    wr_req_o.w_last        = w_out.last;
+
+    writer_wr_rsp          = wr_rsp_i;
+    writer_wr_rsp.aw_ready = aw_ready;
+    writer_wr_rsp.w_ready  = w_ready;
+  end
 
   // FFT CLIENT
   assign fft_req_o.cmd_valid   = fft_cmd_valid;
@@ -297,11 +387,29 @@ module eu_cfo #(
   assign drain_ok = draining && all_quiet;
 
   assign cmd_ready_o = idle;
-  assign done_valid_o = finish_ok || drain_ok;
-  assign done_o.tag = cmd_q.tag;
-  assign done_o.blk = cmd_q.blk;
-  assign done_o.slot = cmd_q.slot;
-  assign done_o.axi_error = axi_error_q;
+
+  // Done leaves one cycle after the finish or drain condition. The search is idle by then and
+  // may take the next command, so the report is held in its own register.
+  logic         done_valid_q;
+  eu_blk_done_t done_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+      done_q       <= '0;
+    end else begin
+      done_valid_q <= finish_ok || drain_ok;
+      if (finish_ok || drain_ok) begin
+        done_q.tag       <= cmd_q.tag;
+        done_q.blk       <= cmd_q.blk;
+        done_q.slot      <= cmd_q.slot;
+        done_q.axi_error <= axi_error_q;
+      end
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_o       = done_q;
 
   // ASSERTIONS
   a_transforms_bounded :

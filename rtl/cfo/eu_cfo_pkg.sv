@@ -27,4 +27,16 @@ package eu_cfo_pkg;
 
   localparam logic [5:0] CandRefine = 6'h3f;
 
+  // Payloads of the port register slices on AR, AW and W
+  typedef struct packed {
+    eu_pkg::addr_t addr;
+    logic [3:0]    len;   // beats minus one
+  } ax_t;
+
+  typedef struct packed {
+    eu_pkg::data_t data;
+    eu_pkg::strb_t strb;
+    logic          last;
+  } w_beat_t;
+
 endpackage

@@ -159,9 +159,60 @@ module eu_cfo_spectrum #(
     end
   end
 
-  assign map_req_o.valid = out_fire && !drain_i;
-  assign map_req_o.bank  = mode_i.map_bank;
-  assign map_req_o.index = 13'(bin_q);
+  // MAP LOOKUP
+  // The request leaves from flops and the entry is registered on arrival, because the map
+  // RAM of eu_regs drives its answer through a word select. The entry of a bin is therefore
+  // seen three cycles after the bin is taken, and the bin waits two cycles to meet it.
+  eu_map_req_t map_req_q;
+  eu_map_rsp_t map_rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_req_q <= '0;
+      map_rsp_q <= '0;
+    end else begin
+      map_req_q.valid <= out_fire && !drain_i;
+      map_req_q.bank  <= mode_i.map_bank;
+      map_req_q.index <= 13'(bin_q);
+      map_rsp_q       <= map_rsp_i;
+    end
+  end
+
+  assign map_req_o = map_req_q;
+
+  // STAGE 0: WAIT FOR THE MAP ENTRY
+  typedef struct packed {
+    cplx18_t           data;
+    index_t            bin;
+    logic              last;
+    logic signed [6:0] exp;
+    logic signed [4:0] shift;
+    eval_t             eval;
+  } bin_t;
+
+  logic [1:0] wait_valid_q;
+  bin_t [1:0] wait_bin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_valid_q <= '0;
+    end else begin
+      wait_valid_q[0] <= out_fire && !drain_i && !flush_i;
+      wait_valid_q[1] <= wait_valid_q[0] && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wait_bin_q[0] <= '{
+        data: out_data_i,
+        bin: bin_q,
+        last: out_last_i,
+        exp: out_exp_i,
+        shift: y_shift(best_stat_i[eval_head.ch].max_mag),
+        eval: eval_head
+    };
+    wait_bin_q[1] <= wait_bin_q[0];
+  end
 
   // STAGE 1: BIN AND MAP ENTRY
   logic              s1_valid_q;
@@ -176,17 +227,17 @@ module eu_cfo_spectrum #(
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= out_fire && !drain_i && !flush_i;
+      s1_valid_q <= wait_valid_q[1] && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s1_data_q  <= out_data_i;
-    s1_bin_q   <= bin_q;
-    s1_last_q  <= out_last_i;
-    s1_exp_q   <= out_exp_i;
-    s1_shift_q <= y_shift(best_stat_i[eval_head.ch].max_mag);
-    s1_eval_q  <= eval_head;
+    s1_data_q  <= wait_bin_q[1].data;
+    s1_bin_q   <= wait_bin_q[1].bin;
+    s1_last_q  <= wait_bin_q[1].last;
+    s1_exp_q   <= wait_bin_q[1].exp;
+    s1_shift_q <= wait_bin_q[1].shift;
+    s1_eval_q  <= wait_bin_q[1].eval;
   end
 
   // COMB TRACKING
@@ -221,8 +272,8 @@ module eu_cfo_spectrum #(
   assign comb_limit = comb_wrap_run ? comb_split_q : pilot_count;
   assign on_comb    = (s1_bin_q == comb_next) && (comb_index < comb_limit);
   assign run_last   = on_comb && (comb_index == comb_limit - 1'b1);
-  assign is_null    = (map_rsp_i.entry.kind == MapNull);
-  assign is_pilot   = (map_rsp_i.entry.kind == MapPilot);
+  assign is_null    = (map_rsp_q.entry.kind == MapNull);
+  assign is_pilot   = (map_rsp_q.entry.kind == MapPilot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -284,7 +335,7 @@ module eu_cfo_spectrum #(
     s2_pilot_last_q  <= run_last;
     s2_pilot_index_q <= comb_index;
     s2_mismatch_q    <= is_pilot != on_comb;
-    s2_symbol_q      <= map_rsp_i.entry.symbol;
+    s2_symbol_q      <= map_rsp_q.entry.symbol;
     s2_square_re_q   <= 36'($signed(36'(s1_data_q.re)) * $signed(36'(s1_data_q.re)));
     s2_square_im_q   <= 36'($signed(36'(s1_data_q.im)) * $signed(36'(s1_data_q.im)));
     s2_mag_q         <= (abs_re > abs_im) ? abs_re : abs_im;
@@ -459,12 +510,17 @@ module eu_cfo_spectrum #(
   assign chan_done_ch_o = s4_eval_q.ch;
   assign chan_stat_o = '{max_mag: max_q, exp: s4_exp_q};
 
-  assign quiet_o = noise_quiet && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
+  assign quiet_o = noise_quiet && (wait_valid_q == '0) && !s1_valid_q && !s2_valid_q
+                   && !s3_valid_q && !s4_valid_q;
 
   // ASSERTIONS
   a_result_has_eval :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(out_fire && !drain_i && eval_empty))
   else $error("eu_cfo_spectrum: result without an evaluation");
+
+  a_map_entry_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(s1_valid_q && !map_rsp_q.valid))
+  else $error("eu_cfo_spectrum: map entry missing when its bin reaches stage 1");
 
   a_pilot_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

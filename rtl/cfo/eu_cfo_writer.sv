@@ -303,11 +303,12 @@ module eu_cfo_writer #(
       .count_o(p_desc_count)
   );
 
-  // Up to two pilots are still on their way when room falls, and near a run
-  // end each of them can close a beat and a burst.
-  assign room_o = (32'(y_count) < YDepth - 2) && (32'(p_count) < PilotDepth - 2)
+  // Up to three pilots and six Y samples are still on their way when room falls, because the
+  // map lookup holds every bin for two cycles. Near a run end each pilot can close a beat and
+  // a burst.
+  assign room_o = (32'(y_count) < YDepth - 3) && (32'(p_count) < PilotDepth - 3)
                   && !y_desc_full
-                  && (32'(p_desc_count) + 32'(p_hold_count) < PDescDepth - 2);
+                  && (32'(p_desc_count) + 32'(p_hold_count) < PDescDepth - 3);
 
   // INFO WORDS
   info_t info_entry;
