@@ -342,6 +342,39 @@ module tb;
     end
   end
 
+  // PORT TIMING
+  // Done must follow the unit's finish or drain condition by exactly one cycle, and a map
+  // request must follow its result-bin handshake by exactly one cycle with that bin's index.
+  logic        done_due;
+  logic        map_due;
+  int unsigned bin_count;
+  int unsigned map_bin;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_due  <= 1'b0;
+      map_due   <= 1'b0;
+      bin_count <= 0;
+      map_bin   <= 0;
+    end else begin
+      if (done_valid != done_due) begin
+        $error("done_valid %0d where one cycle after the finish gives %0d", done_valid, done_due);
+        errors++;
+      end
+      if (map_req.valid != map_due || (map_due && 32'(map_req.index) != map_bin)) begin
+        $error("map request %0d for bin %0d where one cycle after the result gives %0d for %0d",
+               map_req.valid, map_req.index, map_due, map_bin);
+        errors++;
+      end
+      done_due <= dut.finish_ok || dut.drain_ok;
+      map_due  <= fft_rsp_a.out_valid && fft_req_a.out_ready && !dut.drain;
+      map_bin  <= bin_count;
+      if (fft_rsp_a.out_valid && fft_req_a.out_ready) begin
+        bin_count <= fft_rsp_a.out_last ? 0 : bin_count + 1;
+      end
+    end
+  end
+
   // STIMULUS
   initial begin
     int     fd;
