@@ -2833,7 +2833,7 @@ The unit has eight parts.
    * - module
      - job
    * - eu_cfo
-     - job record register, done and drain completion, transform count, wiring of the parts
+     - job record register, done and drain completion with the done register, transform count, register slices of AR, AW and W, wiring of the parts
    * - eu_cfo_search
      - command, channel order, grid, Fibonacci search with its guesses, best point statistics
    * - eu_cfo_addr
@@ -2872,19 +2872,52 @@ Ports
      - block command, taken only while the unit is idle
    * - done_valid_o, done_o
      - out
-     - one pulse per command, in order, with axi_error
+     - one pulse per command, in order, with axi_error, from a register
    * - map_req_o, map_rsp_i
      - out, in
-     - subcarrier map reads, one per result bin
+     - subcarrier map reads, one per result bin, request from flops and entry registered on arrival
    * - fft_req_o, fft_rsp_i
      - out, in
      - client A of eu_fft, forward transforms only
    * - rd_req_o, rd_rsp_i
      - out, in
-     - window reads (MemCfoRd)
+     - window reads (MemCfoRd), AR from a register slice
    * - wr_req_o, wr_rsp_i
      - out, in
-     - Y, pilot and info writes (MemCfoWr)
+     - Y, pilot and info writes (MemCfoWr), AW and W from register slices
+
+Port registers
+^^^^^^^^^^^^^^
+
+The memory requests, the done report and the map request of eu_cfo leave from flops, and the map entry goes into a flop before any logic. These connections to the AXI manager, the sequencer and eu_regs therefore meet the 40% port budget on the side of eu_cfo. The FFT client port is left as it was. The registers and the cycles they move are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - register
+     - timing
+   * - ``rd_req_o`` AR
+     - eu_skid slice
+     - AR reaches the manager one cycle after eu_cfo_feed raises it
+   * - ``wr_req_o`` AW and W
+     - one eu_skid slice each
+     - AW and every W beat reach the manager one cycle later
+   * - ``done_valid_o``, ``done_o``
+     - done register
+     - one cycle after the finish or drain condition
+   * - ``map_req_o``
+     - request register
+     - one cycle after the result-bin handshake
+   * - ``map_rsp_i``
+     - entry register
+     - the entry is used three cycles after the handshake, two cycles later than before
+
+The slices are full throughput, so a burst still streams one beat per cycle. eu_cfo_feed and eu_cfo_writer count a burst as outstanding from its handshake with the slice. The read credit, the limit of four write bursts and the quiet conditions of the completion logic therefore hold while a request still waits in a slice.
+
+For a bin taken in cycle C, the request leaves in C + 1, eu_regs answers in C + 2 and the entry register holds it in C + 3. Two wait stages hold the bin, its exponent, shift and evaluation, so stage 1 of eu_cfo_spectrum sees the bin and its entry together in C + 3. Y and the pilots leave the spectrum two cycles later than before. Up to six Y samples and three pilots can then be on their way when the writer's room falls, so each margin of the room check grew by one.
+
+The done register is written on the finish or drain condition, and the search leaves StFinish or StDrain on the same edge. A command taken while done is out therefore cannot change the report.
 
 Evaluation
 ^^^^^^^^^^
@@ -3018,7 +3051,7 @@ Two FIFOs of eu_cfo_feed are placed in RAM through eu_fifo's RAM option, the rea
 
 The shared register file has one write port. A Y beat always takes it, because the spectrum is never held, and a pilot beat that meets one waits in a two-entry queue of flops and is written in the next free cycle. Y beats come at most every fourth cycle, so that queue never holds more than two. A pilot burst is queued for AW only once its last beat is in the RAM. The read port refills first the output stage of the queue whose burst is streaming, whose AW is pending or that the burst engine will pick next, and the other queue takes the cycles that are left. A word reaches its output stage three cycles after its write at the earliest, where eu_fifo's RAM option passes a word into an empty queue in one. The first W beat of a burst comes at least three cycles after its descriptor is queued, and the stage of a streaming queue is refilled in every cycle, so a burst never waits for its beats. Assertions in the writer check that no burst streams from an empty queue.
 
-Result bins are taken without waiting for any input or command handshake of the unit. During the demodulation pass out_ready falls only when the Y or pilot FIFO has fewer than two free beats, or the queue of pilot bursts has fewer than three free entries. Up to two pilots can still be in the pipeline when it falls, and at a run end each can close a beat and a burst.
+Result bins are taken without waiting for any input or command handshake of the unit. During the demodulation pass out_ready falls only when the Y or pilot FIFO has three or fewer free beats, or the queue of pilot bursts has three or fewer free entries. Up to three pilots can still be in the pipeline when it falls, and at a run end each can close a beat and a burst.
 
 Storage
 ^^^^^^^
@@ -3059,16 +3092,39 @@ slowed the grid phase of cfo_zp by 3% (79,490 cycles against 77,177). The same l
 would take budget.py past its budget.
 
 Synthesized alone with ``DESIGN=eu_cfo NUM_CORES=1 bash syn/run_flow.sh synth`` and timed at WC
-with ideal clocks, the unit has 82,328 cells and 10,569 um² of logic, and six fakeregfile_64x64
-macros of 1,376 um² in all. The worst setup slack at 333 MHz is +522 ps, from ``abort_i`` to
-``done_valid_o`` (+1,901 ps between flops). The largest contributors are the CORDIC of eu_cfo_feed
-(21,165 cells), eu_cfo_spectrum (13,790 cells) and eu_cfo_writer (12,652 cells, with 2,728 in
-eu_cfo_wbuf).
+with ideal clocks, the unit has 84,727 cells and 10,966 um² of logic, and six fakeregfile_64x64
+macros of 1,376 um² in all. The largest contributors are the CORDIC of eu_cfo_feed
+(21,637 cells), eu_cfo_spectrum (13,966 cells) and eu_cfo_writer (12,681 cells, with 2,725 in
+eu_cfo_wbuf). The port registers added 2,159 cells to the own logic of eu_cfo, most of them in
+the three slices, and 176 to eu_cfo_spectrum for the wait stages. The other modules moved by a
+few hundred cells either way between the two runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - before the port registers
+     - with the port registers
+   * - cells
+     - 82,328
+     - 84,727
+   * - logic area
+     - 10,569 um²
+     - 10,966 um²
+   * - macros
+     - 6
+     - 6
+   * - worst setup slack at WC
+     - +522 ps, ``abort_i`` to ``done_valid_o``
+     - +1,194 ps, writer queue count to out_ready in ``fft_req_o``
+   * - worst setup slack at WC between flops
+     - +1,901 ps
+     - +1,856 ps
 
 Abort and errors
 ^^^^^^^^^^^^^^^^
 
-When abort_i is seen the unit stops starting bursts, and an AR or AW already raised is held until it is taken. It takes every R beat and B response still owed and completes a burst whose AW was accepted. A transform already granted is completed with zero points, because the engine is shared and waits for N points, and every result still due is taken and dropped. done follows when nothing is left in flight, and the internal FIFOs are then cleared. The clear also sets the start of the Y burst being packed back to bin 0, because an abort in the demodulation pass can leave a channel's last burst unfinished. An R or B error sets axi_error in the block's done, and the block runs to its end with whatever data it got.
+When abort_i is seen the unit stops starting bursts, and an AR or AW already raised is held until it is taken. A request already in a port slice is passed to the manager as usual. It takes every R beat and B response still owed and completes a burst whose AW was accepted. A transform already granted is completed with zero points, because the engine is shared and waits for N points, and every result still due is taken and dropped. done follows when nothing is left in flight, and the internal FIFOs are then cleared. The clear also sets the start of the Y burst being packed back to bin 0, because an abort in the demodulation pass can leave a channel's last burst unfinished. An R or B error sets axi_error in the block's done, and the block runs to its end with whatever data it got.
 
 Measured figures
 ^^^^^^^^^^^^^^^^
@@ -3088,45 +3144,54 @@ the demodulation pass included. Transforms include the dead guesses.
    * - cfo_zp, seed 1
      - ZP, N = 256, Lg = 32, 8 channels, 32 candidates, step 128, 10 refinement points
      - 344
-     - 107,391 (grid 77,177, refinement 27,035)
+     - 107,439 (grid 77,176, refinement 27,087)
      - 192,896
    * - cfo_cp, seed 1
      - CP, N = 256, Lg = 48, 4 channels, 8 candidates, 9 refinement points, memory latency 4 to 80 cycles
      - 74
-     - 27,690 (grid 10,691, refinement 14,913)
+     - 27,694 (grid 10,820, refinement 14,822)
      - 96,448
    * - cfo_large, seed 1
      - ZP, N = 8,192, Lg = 1,500, 1 channel, 3 candidates, 3 refinement points
      - 8
-     - 158,344 (grid 61,192, refinement 64,697)
+     - 158,352 (grid 61,190, refinement 64,728)
      - 635,184
    * - budget.py
      - ZP, N = 8,192, Lg = 1,024, 8 channels, 32 candidates, step 128, 10 refinement points
      - 344
-     - 5,022,408 (grid 3,706,199, refinement 1,183,369)
+     - 5,022,416 (grid 3,706,197, refinement 1,183,389)
      - 5,081,472
    * - cfo_abort, seed 1, block 1
      - ZP, N = 256, Lg = 96, 4 channels, 8 candidates, 6 refinement points
      - 60
-     - 24,090 (grid 11,905, refinement 10,075)
+     - 24,082 (grid 11,893, refinement 10,077)
      - 96,448
 
-Against the separate Y and pilot FIFOs on the same seeds, the shared beat buffer leaves cfo_zp and
-cfo_cp unchanged and moves cfo_large by 5 cycles (158,339 before) and block 1 of cfo_abort by
+Against the separate Y and pilot FIFOs on the same seeds, the shared beat buffer left cfo_zp and
+cfo_cp unchanged and moved cfo_large by 5 cycles (158,339 before) and block 1 of cfo_abort by
 6 cycles (24,096 before).
+
+The port registers added 48 cycles to cfo_zp (107,391 before), almost all in the refinement,
+because every refinement point waits for the energy of the point before it, which now arrives a
+few cycles later. cfo_large moved by 8 cycles (158,344 before). The memory model of cfo_cp and
+cfo_abort draws its readies and latencies cycle by cycle, so a request that reaches it a cycle
+later meets other draws. Their blocks moved by +4 cycles (27,690 before) and -8 cycles
+(24,090 before). Every channel result of the CI tests, that is Y, pilots, noise and the chosen
+candidate and offset, is the same as before.
 
 budget.py in dv/unit/cfo_common runs the N = 8,192 case outside CI
 (``python3 dv/unit/cfo_common/budget.py``, about three minutes). Its options ``--seed``,
 ``--cfo`` (subcarriers) and ``--snr`` (dB per channel) run the same mode on other data. The
-block takes 5,022,408 cycles (5,022,390 with separate Y and pilot FIFOs),
-98.8% of the budget, down from 5,414,488 (107%). Every guess was right, so the ten refinement
-points waited about 3,100 cycles each, and the demodulation pass waited about 17,500 cycles. The
+block takes 5,022,416 cycles (5,022,408 before the port registers and 5,022,390 with separate Y
+and pilot FIFOs), 98.8% of the budget, down from 5,414,488 (107%). Every guess was right, so the
+ten refinement points waited about 3,100 cycles each, and the demodulation pass waited about
+17,500 cycles. The
 same case with ``--seed 2 --cfo -0.12`` and ``--seed 3 --cfo 0.45`` also took 344 transforms and
-5,022,358 to 5,022,379 cycles. A wrong guess leaves the wait at about 16,000 cycles, so with every
+5,022,407 and 5,022,427 cycles. A wrong guess leaves the wait at about 16,000 cycles, so with every
 guess wrong the block would take about 5.15 M cycles, 101% of the budget. That is still below the
 5.20 M cycles of 45 transforms that the architecture's budget table gives the CFO stage with
 its demodulation pass. At 6 dB SNR per channel (``--seed 4 --cfo 0.21 --snr 6``) three guesses
-missed, and the block took 347 transforms and 5,065,595 cycles (99.7%).
+missed, and the block took 347 transforms and 5,065,646 cycles (99.7%).
 
 Against the NumPy model the Y error is between -78.1 and -83.5 dB rms and at most 6.4e-4 of the
 largest component, the pilot error at most 7.4e-4 of the largest component, and the noise within
@@ -3144,6 +3209,8 @@ Tests
 The tests run eu_cfo with eu_fft, a testbench model of the map port (response one cycle after the request) and dv/tb/eu_tb_mem_port.sv behind both memory ports. gen.py draws a QPSK block with a comb of pilots, a null at DC and nulls at the band edges, passes it through channels of up to three paths with a residual offset of a few tenths of a subcarrier and adds noise at 30 dB SNR. check.py runs the NumPy model of the search above on the same 16-bit windows. A comparison whose energies differ by less than 2e-4 may go either way in fixed point, so the model follows both branches and the design must land on one of the resulting (candidate index, offset) pairs. The offset field of every info word must equal the chosen offset.
 
 Before each block the testbench clears Y and fills the pilot arrays with a marker, and it watches the write port. Every pilot entry of an active channel must be written exactly once with a whole-lane strobe, and no lane past entry P - 1 may be strobed.
+
+The testbench also checks the timing of the registered ports in every test. done_valid_o must be high exactly one cycle after the unit's finish or drain condition. map_req_o must carry a request exactly one cycle after every result-bin handshake outside a drain, with the index of that bin as counted by the testbench from the FFT output.
 
 .. list-table::
    :header-rows: 1

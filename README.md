@@ -97,7 +97,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | resampler output count and final phase over a job | exact ratio | bit-exact accumulator over 24 blocks | `rs_accum` |
 | OMP cycles per block at N 256, Dp 2, P 128, S 32, 8 channels | 0.31 M (budget share) | 0.306 M (305,505) | `omp_cycles` |
 | OMP cycles per block in the other budget rows, 8 channels | 80 k (N 128), 1.18 M (N 1,024), 4.65 M (N 4,096), 7.17 M (N 8,192) | 70.8 k, 1.00 M, 3.89 M, 8.03 M (N 8,192 missed) | `omp_budget` |
-| CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,408 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
+| CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,416 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.10 (1.08 before the Y and H fetch took 32-bin groups) | `comb_rate` |
 | line and branch coverage per unit | 90% each | line 95.9% or more and branch 93.1% or more in every unit (combiner 97.0% and 93.5%, the refinement unit the lowest at 95.9% and 93.1%); rtl/top 26 of 26 lines and 9 of 9 branches in every top-level test; 290 of 290 simulations wrote coverage | the eight-job `.ci/run` of this release |
 | cover points of the test plan in the top-level tests | every point | 30 of 30 hit in CI, N 8,192 by `n8192_osr2` and OSR 4 and scales of ±1% by `scale_edges`; the 15 status and mode points of the report too | the eight-job `.ci/run` of this release |
@@ -112,7 +112,7 @@ Targets are the requirements' figures. Each result names the test or make target
 
 The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make synth`). Each unit is synthesized on its own, two at a time, the top is synthesized with the units as empty boxes, and the fourteen netlists are linked and timed as one design at 333 MHz at the slow corner (WC), data pins only, with ideal clocks and no wires. Synthesis uses the flow's ABC area script and Booth multipliers. Booth was kept by measured area: eu_rs_core (four signed 18x16 MAC lanes) takes 32,770 cells with it and 44,257 without, while a lone 16x16 or 18x18 eu_umul is about 4% larger with it. A unit's ports carry 1,200 ps of external delay on each side when it is timed alone.
 
-In this release the memories of nine units were packed, and each of those units was synthesized alone on its final RTL with `DESIGN=<unit> NUM_CORES=1 bash syn/run_flow.sh synth`, which is the same flow as a unit's part of `make synth`. The other four units (eu_job_seq, eu_fft, eu_ring_wr and eu_axi_mgr) did not change and keep the figures of the last `make synth`. The linked block was not synthesized again, so its row is the sum of the unit runs plus the 647 cells of the top's own logic in the last linked run. The setup column gives the worst path with the reset trees cut, as they will be once placement buffers them.
+In this release the memories of nine units were packed, and each of those units was synthesized alone on its final RTL with `DESIGN=<unit> NUM_CORES=1 bash syn/run_flow.sh synth`, which is the same flow as a unit's part of `make synth`. The other four units (eu_job_seq, eu_fft, eu_ring_wr and eu_axi_mgr) did not change and keep the figures of the last `make synth`. The linked block was not synthesized again, so its row is the sum of the unit runs plus the 647 cells of the top's own logic in the last linked run. The setup column gives the worst path with the reset trees cut, as they will be once placement buffers them. eu_cfo was synthesized again after its memory, done and map ports were registered.
 
 | unit | cells | area (um², without macros) | macros | setup WS, reset trees cut (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
@@ -123,13 +123,13 @@ In this release the memories of nine units were packed, and each of those units 
 | eu_resampler | 131,937 | 16,275 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +411 | +1,579.5 |
 | eu_capture | 117,214 | 15,082 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +634 | +1,719.9 |
 | eu_job_seq | 96,101 | 11,772 | none | +342.0 | +1,519.9 |
-| eu_cfo | 82,328 | 10,569 | 6 fakeregfile_64x64 | +521.7 | +1,901.1 |
+| eu_cfo | 84,727 | 10,966 | 6 fakeregfile_64x64 | +1,193.6 | +1,855.9 |
 | eu_fft | 78,593 | 8,753 | 12 fakeram7_2048x39 | +458.1 | +1,842.8 |
 | eu_regs | 37,326 | 4,498 | 4 fakeram_256x128 | +92.2 | +1,494.1 |
 | eu_dma | 25,702 | 3,532 | 2 fakeregfile_64x64 | +316.0 | +1,739.9 |
 | eu_ring_wr | 13,082 | 1,714 | 2 fakeregfile_128x64 | +428.2 | +2,195.3 |
 | eu_axi_mgr | 9,976 | 1,180 | none | +144.2 | +2,222.9 |
-| block, sum of the unit runs and the top's logic | 1,566,229 | | 81 | | |
+| block, sum of the unit runs and the top's logic | 1,568,628 | | 81 | | |
 
 The cells are now within the budget of 1.6 M (the last linked run, on the previous tree, had 1,798,213), and the block has 81 macros against 80, so the macro budget is missed by one. No macro is under 4 kbit, because the RAM wrappers no longer take a shape under 4,096 bits. The last linked run's worst paths were +78.4 ps with the reset trees cut (`apb_req_i` to `apb_rsp_o` through eu_regs with the port delays) and +791.8 ps between two registers (eu_job_seq's queue head to eu_dma's completion words). Hold at the fast corner before clock-tree synthesis and repair is -0.8 ps in eu_omp, -1.6 ps in eu_dop_refine and -1.8 ps in eu_combiner (the other unit runs of this release were not read for hold), and was -1.2 to -2.3 ps in five units in the last linked run.
 
@@ -144,7 +144,7 @@ The largest cell contributors, from the flow's cell count by module:
 | eu_resampler | eu_rs_rotator 61,404, eu_rs_core 31,973, eu_rs_store 13,869 |
 | eu_capture | ten eu_cic_stage 54,494, eu_ddc 43,397, eu_async_fifo 8,834 |
 | eu_job_seq | eu_job_queue 33,847, eu_pkt_track 16,412, eu_doppler_est 13,398 |
-| eu_cfo | eu_cordic 21,165, eu_cfo_spectrum 13,790, eu_cfo_writer 12,652 |
+| eu_cfo | eu_cordic 21,637, eu_cfo_spectrum 13,966, eu_cfo_writer 12,681 |
 | eu_fft | eu_fft_bfly 60,034 |
 | eu_regs | eu_regs_check 22,554, eu_regs' own logic 11,752, eu_tbl_merge 2,730 |
 | eu_dma | eu_dma's own logic 9,219, eu_dma_fetch 5,289, four eu_dma_wbuf 4,368 |
@@ -229,7 +229,7 @@ Verification:
 - The combiner's 20 missed branch arms are 19 on return statements, which Verilator 5.052 never counts, and one rounding overflow in `eu_comb_pkg` that needs an equalized symbol within 2^-15 of 512.
 
 Synthesis and style:
-- The block has 81 macros against a budget of 80 (sum of the unit runs, see Synthesis), and its cells (1,566,229) are within 1.6 M. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. OMP's H buffer (16 x 256 bits) takes four 64x64 register files, where a one-port 64x256 macro would do if its FIFO alternated pushes and reads, which is not built. The combiner's slot RAMs need the same kind of change to its bin order (channel by channel within each four-bin word) to move to one-port macros. The linked block was not synthesized on this release's final RTL.
+- The block has 81 macros against a budget of 80 (sum of the unit runs, see Synthesis), and its cells (1,568,628) are within 1.6 M. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. OMP's H buffer (16 x 256 bits) takes four 64x64 register files, where a one-port 64x256 macro would do if its FIFO alternated pushes and reads, which is not built. The combiner's slot RAMs need the same kind of change to its bin order (channel by channel within each four-bin word) to move to one-port macros. The linked block was not synthesized on this release's final RTL.
 - The combiner is 168,749 cells, as before. A nearest-level demapper and a three-product complex multiply gave the same outputs and more cells, and were not kept. comb_rate, which asks for 1.1 cycles per channel-bin, keeps the per-bin multipliers running every cycle.
 - The CIC registers are pruned only as far as R = 2 allows (5 bits at the first integrator and 6 at each later stage). The larger cuts that hold at large R need widths that change with R.
 - Hold at the fast corner is -0.8 to -1.8 ps in the unit runs that were read, before clock-tree synthesis and repair.
