@@ -90,7 +90,7 @@ FILE_TESTS = {
     "eu_det_issue.sv": "det_slots", "eu_det_decide.sv": "det_slots", "eu_det_event.sv": "det_slots",
     "eu_det_front.sv": "det_slots", "eu_det_metric.sv": "det_slots", "eu_det_fine.sv": "det_slots",
     "eu_det_pkg.sv": "det_slots", "eu_fft_share.sv": "cp_modes", "eu_rx_checks.sv": "cp_modes",
-    "eu_omp_blk.sv": "omp_abort",
+    "eu_omp_blk.sv": "omp_abort", "eu_omp_hbuf.sv": "omp_behav", "eu_omp_slices.sv": "omp_abort",
 }
 UNIT_TESTS = {
     "common": "common_fifo", "regs": "regs_commit", "axi": "axi_mgr", "dma": "dma_ring",

@@ -179,6 +179,8 @@ module eu_omp #(
   );
 
   // PILOT READS
+  mem_req_t                         load_rd_req;
+  mem_rsp_t                         load_rd_rsp;
   eu_info_cfo_t                     load_info;
   logic         [     SumWidth-2:0] load_energy;
   logic                             load_we;
@@ -206,13 +208,14 @@ module eu_omp #(
       .word_we_o(load_we),
       .word_addr_o(load_addr),
       .word_o(load_word),
-      .rd_req_o(rd_req_o),
-      .rd_rsp_i(rd_rsp_i)
+      .rd_req_o(load_rd_req),
+      .rd_rsp_i(load_rd_rsp)
   );
 
   // An AR that was raised before an abort is still owed, so the port is quiet
-  // only once it is taken and answered.
-  assign rd_quiet = rd_idle && !rd_req_o.ar_valid;
+  // only once it is taken and answered. The loader counts a burst once the
+  // slice has it.
+  assign rd_quiet = rd_idle && !load_rd_req.ar_valid;
 
   // CORRELATION AND ARGMAX
   logic                      stream_re;
@@ -442,6 +445,8 @@ module eu_omp #(
       .ext_ctx_o    (threshold_ctx)
   );
   // WRITES
+  mem_req_t     out_wr_req;
+  mem_rsp_t     out_wr_rsp;
   logic         wr_start;
   logic         h_idle;
   logic         info_valid;
@@ -490,9 +495,27 @@ module eu_omp #(
       .idle_o       (wr_idle),
       .error_clear_i(cmd_take),
       .error_o      (wr_error),
-      .wr_req_o     (wr_req_o),
-      .wr_rsp_i     (wr_rsp_i)
+      .wr_req_o     (out_wr_req),
+      .wr_rsp_i     (out_wr_rsp)
   );
+
+  // PORT SLICES
+  eu_omp_slices #(
+      .mem_req_t(mem_req_t),
+      .mem_rsp_t(mem_rsp_t)
+  ) u_slices (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .rd_req_i(load_rd_req),
+      .rd_rsp_o(load_rd_rsp),
+      .wr_req_i(out_wr_req),
+      .wr_rsp_o(out_wr_rsp),
+      .rd_req_o(rd_req_o),
+      .rd_rsp_i(rd_rsp_i),
+      .wr_req_o(wr_req_o),
+      .wr_rsp_i(wr_rsp_i)
+  );
+
   // CIR
   logic        [Contexts-1:0]      cir_step;
   atom_t       [Contexts-1:0]      cir_atom;
@@ -589,6 +612,15 @@ module eu_omp #(
   a_threshold_taken :
   assert property (@(posedge clk_i) disable iff (!rst_n) !(loaded && threshold_want_q))
   else $error("channel loaded before the stop threshold of the last one was taken");
+
+  a_ar_slice_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !done_valid_o || !rd_req_o.ar_valid)
+  else $error("done with an AR in its slice");
+
+  a_w_slice_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    !done_valid_o || !(wr_req_o.aw_valid || wr_req_o.w_valid))
+  else $error("done with an AW or W beat in its slice");
 
   a_done_idle :
   assert property (@(posedge clk_i) disable iff (!rst_n) !done_valid_o || (rd_idle && wr_idle))

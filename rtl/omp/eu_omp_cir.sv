@@ -65,19 +65,19 @@ module eu_omp_cir #(
     end
   end
 
+  // The entry leaves through an output register, so cir_o comes from flops.
+  eu_cir_entry_t out_q;
+  logic          out_free;
+
+  assign out_free  = !out_q.valid || cir_ready_i;
   assign send      = hold_q.valid && (more || finish_i);
-  assign fire      = send && cir_ready_i;
-  assign pending_o = hold_q.valid;
+  assign fire      = send && out_free;
+  assign pending_o = hold_q.valid || out_q.valid;
+  assign cir_o     = out_q;
 
   always_comb begin
     step_o      = '0;
     step_o[ctx] = more && (!hold_q.valid || fire);
-  end
-
-  always_comb begin
-    cir_o       = hold_q;
-    cir_o.valid = send;
-    cir_o.last  = finish_i;
   end
 
   // HOLD
@@ -99,6 +99,21 @@ module eu_omp_cir #(
     end
   end
 
+  // OUTPUT
+  // An abort withdraws an entry that is not yet taken, as the hold does.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else begin
+      if (out_free) begin
+        out_q       <= hold_q;
+        out_q.valid <= fire;
+        out_q.last  <= finish_i;
+      end
+      if (abort_i && !(out_q.valid && cir_ready_i)) out_q.valid <= 1'b0;
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_one_source :
@@ -111,7 +126,7 @@ module eu_omp_cir #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       cir_o.valid && !cir_ready_i && !abort_i
   ) || (cir_o.valid && $stable(
-      cir_o.delay
+      cir_o
   )))
   else $error("CIR entry changed before it was taken");
 

@@ -67,7 +67,9 @@ module eu_omp_mac #(
   logic   [9:0] group_q;
   path_t        atom_q;
   logic   [5:0] credit_q;
+  logic         credit_taken_q;
   logic         issue;
+  logic         issue_hold;  // H group waiting for a credit or its slot
   logic         issue_last;
   logic         group_outer;
   logic         atom_end;
@@ -79,7 +81,8 @@ module eu_omp_mac #(
   assign atom_end    = ({1'b0, atom_q} + 1'b1 == atoms_i);
   assign group_end   = (group_q == groups_i);
   assign issue_last  = atom_end && group_end;
-  assign issue       = active_q && !((pass_q == PassSynth) && atom_end && credit_q == '0);
+  assign issue_hold  = (pass_q == PassSynth) && atom_end && (credit_q == '0 || credit_taken_q);
+  assign issue       = active_q && !issue_hold;
 
   // The last atom of a Gram pass is the new atom itself, and its sum is the
   // correlation with r, so one pass gives the whole column.
@@ -450,6 +453,17 @@ module eu_omp_mac #(
   // OUTPUT CREDITS
   logic credit_take;
   assign credit_take = issue && (pass_q == PassSynth) && atom_end;
+
+  // With one atom an H group could issue every cycle. Groups are held two
+  // cycles apart, because the one-port H buffer needs every other cycle for
+  // its reads and the W stream drains a group in two cycles anyway.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_taken_q <= 1'b0;
+    end else begin
+      credit_taken_q <= credit_take;
+    end
+  end
 
   // Credits are not reset at a start, because the writer may still be
   // returning them from the frequency response of the other channel.

@@ -38,16 +38,12 @@ module eu_omp_wr #(
   logic [GroupWidth-1:0] fifo_data;
   logic [CountWidth-1:0] fifo_count;
 
-  // Sixteen groups hold 4,096 bits, which the FIFO's default still keeps in
-  // flops, so the RAM is chosen here.
-  eu_fifo #(
-      .Width (GroupWidth),
-      .Depth (Depth),
-      .UseRam(1'b1)
+  eu_omp_hbuf #(
+      .Width(GroupWidth),
+      .Depth(Depth)
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .flush_i(1'b0),
       .push_i (h_valid_i),
       .data_i (h_i),
       .full_o (fifo_full),
@@ -142,6 +138,10 @@ module eu_omp_wr #(
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !h_valid_i || (!fifo_full))
   else $error("frequency response buffer overflow");
+
+  a_w_data_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (owed_q == '0) || !fifo_empty)
+  else $error("W beat owed while the head group is not visible");
 
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

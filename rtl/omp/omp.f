@@ -8,9 +8,11 @@ eu_omp_qr_seq.sv
 eu_omp_qr.sv
 eu_omp_load.sv
 eu_omp_arrays.sv
+eu_omp_hbuf.sv
 eu_omp_wr.sv
 eu_omp_job.sv
 eu_omp_ctx.sv
 eu_omp_cir.sv
+eu_omp_slices.sv
 eu_omp_blk.sv
 eu_omp.sv
