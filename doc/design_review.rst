@@ -168,7 +168,7 @@ Fourth review
      - A budget of 1.2 M cells from 1.98 M is not reachable with today's lanes. Removing the CORDIC copies and the flop-held arrays leaves about 1.5 to 1.6 M cells, and halving OMP's lanes to go further takes the N 256, Dp 2, S 32 mode from 58% to 73% of its air time.
      - medium
      - The budget is 1.6 M cells and 80 macros, with each unit's lanes still sized by the budget table.
-     - The synthesis table of the README, per unit from this release's unit runs of the same flow as ``make synth``: 1,566,229 cells and 81 macros summed over the units (the linked block was not synthesized again), so the cell budget is met and the macro budget is missed by one. The detector, OMP, refinement, resampler, CFO, register, DMA and combiner memories are packed, and no macro is under 4 kbit.
+     - The synthesis table of the README, per unit from this release's unit runs of the same flow as ``make synth``: 1,570,580 cells and 78 macros summed over the units (the linked block was not synthesized again), so both budgets are met. The detector, OMP, refinement, resampler, CFO, register, DMA and combiner memories are packed, and no macro is under 4 kbit.
    * - 18
      - Moving coverage and mutants out of CI lets a landing drop coverage below 90% or leave a mutant alive and still pass. A suite of 30 minutes on eight cores is 240 core-minutes, which is over two hours on two cores.
      - medium

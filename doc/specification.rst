@@ -3213,8 +3213,10 @@ eu_omp_corr     stream of r into the inverse transform, with eu_omp_argmax on it
 eu_omp_mac      MAC lanes for the Gram, projection, residual and H passes, with eu_omp_phasor
 eu_omp_qr       incremental QR, back substitution and E for both contexts
 eu_omp_qr_seq   sweeps and operations of one context's QR, with the issue ages of its sweeps
-eu_omp_cir      CIR entries of both contexts in channel order
+eu_omp_cir      CIR entries of both contexts in channel order, with the output register
 eu_omp_wr       H bursts and info beats
+eu_omp_hbuf     H buffer of the writer, a FIFO on a one-port RAM
+eu_omp_slices   register slices on the AR, AW and W channels
 ==============  ===========================================================================
 
 The job record is constant while its job runs, so eu_omp_job takes it together with the slot of
@@ -3223,6 +3225,17 @@ offsets of the block in registers, and channels are claimed only after that. The
 info addresses of a context are registered from its channel in the cycle after its claim, which
 is before the loader raises its first AR. R beats are registered as they arrive. No path
 therefore runs from an input port through arithmetic to an output or into a multiplier.
+
+The memory ports and the CIR stream leave from flops. eu_omp_slices places an eu_skid on each
+of the AR, AW and W channels, so ``rd_req_o`` and ``wr_req_o`` come from registers and the
+readies that the loader and the writer see are the slices' own registered readies. A slice
+passes one transfer a cycle, so the W beats of a burst stay back to back, and it adds one cycle
+to every AR, AW and W. The loader and the writer count a burst as in flight once its slice has
+taken it, so the idle checks before done already cover a burst that waits in a slice. eu_omp_cir
+sends each entry through an output register that loads whenever it is empty or taken, which
+adds one cycle to every CIR entry and still passes one entry a cycle. The entry in that register counts
+as pending, so done waits until eu_dma has taken it. An abort withdraws an entry not yet taken,
+as it did before. ``fft_req_o`` is left to the FFT engine, which registers its client ports.
 
 Processing of one channel
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -3475,7 +3488,7 @@ differ by their group's lane step to within 3 LSB, both rotators leave no more t
 micro-rotation angle unresolved, the fourth power of the lane step has a squared magnitude within
 2^-14 of 1.0, and no phasor group leaves the generator without a request. No channel is claimed before the job stage is
 ready, no shared unit is granted while busy, and only one context sends CIR entries at a time.
-The FFT command, AR and AW stay asserted until taken, no R beat or B response arrives without a
+The FFT command, AR, AW and W stay asserted until taken, no R beat or B response arrives without a
 burst, the H buffer never overflows, and a CIR entry does not change while it waits.
 
 Measured results
@@ -3568,10 +3581,10 @@ MAC-lane and other columns of the row.
 =========================================  ============  ============  =====  ===========================================
 Mode                                       Share         Measured      Ratio  Command
 =========================================  ============  ============  =====  ===========================================
-N 128, Dp 2, P 63, O 2, S 16               80,000        70,869        0.89   ``python3 dv/run_tests.py '^omp_budget$'`` (seed 1)
-N 256, Dp 2, P 128, O 2, S 32              310,000       305,505       0.99   ``python3 dv/run_tests.py '^omp_cycles$'``
-N 1,024, Dp 2, P 511, O 2, S 32            1,180,000     1,002,716     0.85   ``omp_budget`` seed 2
-N 4,096, Dp 2, P 2,047, O 2, S 32          4,650,000     3,889,878     0.84   ``omp_budget`` seed 3
+N 128, Dp 2, P 63, O 2, S 16               80,000        70,901        0.89   ``python3 dv/run_tests.py '^omp_budget$'`` (seed 1)
+N 256, Dp 2, P 128, O 2, S 32              310,000       305,494       0.99   ``python3 dv/run_tests.py '^omp_cycles$'``
+N 1,024, Dp 2, P 511, O 2, S 32            1,180,000     1,002,750     0.85   ``omp_budget`` seed 2
+N 4,096, Dp 2, P 2,047, O 2, S 32          4,650,000     3,889,916     0.84   ``omp_budget`` seed 3
 N 8,192, Dp 4, P 2,047, O 4, S 32          7,170,000     8,032,864     1.12   ``omp_budget`` seed 4
 =========================================  ============  ============  =====  ===========================================
 
@@ -3579,6 +3592,10 @@ A block command waits two cycles for the job stage before its first claim, and a
 takes one more cycle for the registered R beats. The figures above include both. They moved by
 fewer than 50 cycles a block against the schedule without them, in either direction, because
 the contexts then meet the shared units in a slightly different order.
+
+The register slices on AR, AW and W and the CIR output register add one cycle to every read
+burst, write burst and CIR entry. They moved the first four rows by -11 to +38 cycles (the N 256
+row from 305,505 to 305,494). The N 8,192 row was measured before the slices.
 
 P is one below N / Dp so that the comb leaves nulls at both band edges. It needs the same number
 of lane words as N / Dp, so the cycle count is that of the table's P. The single-channel schedule
@@ -3614,7 +3631,7 @@ y, per context                  256 x 256       eu_ram_sp    fakeram7_256x256   
 r bits 0 to 255, per context    256 x 256       eu_ram_sp    fakeram7_256x256            2
 r bits 256 to 287, per context  256 x 32        eu_ram_sp    fakeram7_256x32             2
 R, zt and 1/R[j][j]^2           2,048 x 64      eu_ram_sp    fakeram7_2048x39 (2 wide)   2
-H buffer of the writer          16 x 256        eu_ram_1r1w  fakeregfile_64x64 (4 wide)  4
+H buffer of the writer          16 x 256        eu_ram_sp    fakeram7_64x256             1
 Words of eu_omp_corr            4 x 288         flops
 Gram column and gains           2 x 32 x 64     flops
 Atom list and fixed gains       2 x 32 x 50     flops
@@ -3645,20 +3662,41 @@ before any read of it, as with the separate read and write ports before. The hel
 The Gram column and gains (4,096 bits over both contexts) stay in flops. One operation of a
 forward or back substitution reads them as operand b and as the accumulator, both gain outputs
 read them in the same cycle, and the MAC sums and the writeback can write them in the same
-cycle, which is more ports than a macro has. The H buffer is pushed by the MAC lanes and popped
-by the writer in the same cycle, so it keeps a register file, chosen through eu_fifo's RAM
-option because the FIFO's default keeps exactly 4,096 bits in flops. The four-word buffer of
-eu_omp_corr (1,152 bits) stays in flops, since a macro of that depth would be mostly empty.
+cycle, which is more ports than a macro has. The H buffer takes a one-port RAM, as described
+below. The four-word buffer of eu_omp_corr (1,152 bits) stays in flops, since a macro of that
+depth would be mostly empty.
+
+H buffer
+""""""""
+
+The writer keeps sixteen groups of eight H bins (256 bits each) in eu_omp_hbuf, a FIFO on one
+eu_ram_sp of 16 by 256 bits behind a two-entry output stage in flops, built like the RAM option
+of eu_fifo. The RAM has one port, so a write and a read never share a cycle. A write always
+takes the port, and a read that meets it waits one cycle. The W stream never starves, for two
+reasons:
+
+- The MAC lanes push at most one group every two cycles. With K atoms a group takes K issue
+  cycles, and with one atom the lanes hold each H group for one cycle after the one before. That
+  costs nothing, because the W stream drains a group (two beats) every two cycles anyway.
+- While W beats stream, the writer pops a group every two cycles, and the pop lets the read of a
+  further group issue in the same cycle. That group is needed three cycles later, so a read that
+  waits one cycle still reaches the output stage in time.
+
+A push that finds the RAM empty and room in the output stage goes straight to the output stage,
+so the head is visible in the cycle after its push, as before. Assertions check that pushes are
+at least two cycles apart, that the head group is visible whenever the writer owes a W beat and
+that the count agrees with the RAM and the output stage. The memory port model of the unit
+testbench checks that every accepted burst's beats follow back to back.
 
 Synthesis
 """""""""
 
 eu_omp was synthesized alone with ``DESIGN=eu_omp NUM_CORES=1 bash syn/run_flow.sh synth`` and
-timed at the slow corner (WC) with ideal clocks. The earlier figures are those of the last
-synthesis before the memory layout above.
+timed at the slow corner (WC) with ideal clocks. The first table compares the last synthesis
+before the memory layout above with the first one after it.
 
 ================================  ===========  ===========
-Figure                            Earlier      Present
+Figure                            Earlier      Layout
 ================================  ===========  ===========
 Cells                             486,117      425,075
 Macros                            43           12
@@ -3667,9 +3705,27 @@ eu_omp_mac, without the phasors   107,653      107,109
 eu_umul                           53,294 (7)   45,770 (6)
 ================================  ===========  ===========
 
-The worst setup slack at WC is +634 ps, on an output path from a context's state through the
-writer's burst address to wr_req_o. The macros are two fakeram7_2048x39, four fakeram7_256x256,
-two fakeram7_256x32 and four fakeregfile_64x64, 19,321 um² in all.
+The register slices, the CIR output register and the one-port H buffer were then measured with
+the same command, on the tree before the change and on the tree after it.
+
+==========================  ===========  ===========
+Figure                      Before       After
+==========================  ===========  ===========
+Cells                       425,075      429,423
+Macros                      12           9
+Macro area (um²)            19,321       19,921
+Worst setup slack at WC     +634 ps      +823 ps
+==========================  ===========  ===========
+
+The macros are now two fakeram7_2048x39, four fakeram7_256x256, two fakeram7_256x32 and one
+fakeram7_64x256. The fakeram7_64x256 of the H buffer takes 1,520 um² against 917 um² for the
+four fakeregfile_64x64 it replaces, so the macro count falls by three while the macro area grows
+by 600 um². The slices and the CIR output register account for about 2,400 of the 4,348 added
+cells. The MAC lanes and the phasor generator make up most of the rest (about 1,900), although
+their RTL gained only the one flop that spaces the H groups. The writer with its new buffer is
+within 10 cells of its earlier size. Before the change the worst path ran from a context's state through the
+writer's burst address to wr_req_o. The memory and CIR outputs now leave flops, and the worst
+path is between two registers of the phasor generator.
 
 The multipliers were checked against what the cycle budget needs. The MAC lanes have 32
 multipliers of 18 by 18 bits, four for the complex product of each of the eight lanes, and the

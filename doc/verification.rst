@@ -1232,6 +1232,9 @@ buffer moved into RAMs. Row 26 was run again on the new code and ``cfo_zp`` kill
 proof of row 13 was started on the new eu_ddc and stopped unfinished, after 493 of its 20,236
 partitions had been proved in about five minutes.
 
+Row 27 moved with its line, unchanged, when the MAC lanes began to space the H groups of a
+one-atom channel two cycles apart. It was not run again.
+
 Row 8 left the table when the AXI manager's B and R valids moved behind a register of their own,
 because its line, the outstanding count's decrement on a B response, changed with them. Row 12
 left the table when the DMA's four write buffers moved into one shared RAM, because its
@@ -1369,7 +1372,7 @@ release's eu_det_front, and proved the mutant equivalent in 66 s.
      - ``cfo_zp``
      - killed
    * - 27
-     - ``eu_omp_mac.sv`` 124
+     - ``eu_omp_mac.sv`` 127
      - control
      - ``omp_behav``
      - killed

@@ -95,7 +95,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | detector fine timing against the floating-point detector | 1/16 sample | 0.54/256 sample worst | `det_*` |
 | resampler image rejection | 60 dB | prototype 69.7 dB (OSR 2) and 69.0 dB (OSR 4), RTL output 68.9 dB or more | `rs_image` |
 | resampler output count and final phase over a job | exact ratio | bit-exact accumulator over 24 blocks | `rs_accum` |
-| OMP cycles per block at N 256, Dp 2, P 128, S 32, 8 channels | 0.31 M (budget share) | 0.306 M (305,505) | `omp_cycles` |
+| OMP cycles per block at N 256, Dp 2, P 128, S 32, 8 channels | 0.31 M (budget share) | 0.305 M (305,494) | `omp_cycles` |
 | OMP cycles per block in the other budget rows, 8 channels | 80 k (N 128), 1.18 M (N 1,024), 4.65 M (N 4,096), 7.17 M (N 8,192) | 70.8 k, 1.00 M, 3.89 M, 8.03 M (N 8,192 missed) | `omp_budget` |
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,408 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.10 (1.08 before the Y and H fetch took 32-bin groups) | `comb_rate` |
@@ -116,7 +116,7 @@ In this release the memories of nine units were packed, and each of those units 
 
 | unit | cells | area (um², without macros) | macros | setup WS, reset trees cut (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
-| eu_omp | 425,063 | 50,764 | 12: 2 fakeram7_2048x39, 4 fakeram7_256x256, 2 fakeram7_256x32, 4 fakeregfile_64x64 | +634.1 | +858.4 |
+| eu_omp | 429,414 | 51,312 | 9: 2 fakeram7_2048x39, 4 fakeram7_256x256, 2 fakeram7_256x32, 1 fakeram7_64x256 | +823.0 | +823.0 |
 | eu_detector | 197,301 | 24,172 | 13: 3 fakeram7_2048x39, 6 fakeram7_256x256, 1 fakeram7_256x32, 1 fakeram7_128x64, 2 fakeregfile_128x64 | +355.2 | +1,067.2 |
 | eu_dop_refine | 182,198 | 21,411 | 9: 2 fakeram7_2048x39, 3 fakeram7_64x256, 4 fakeregfile_64x64 | +368.6 | +1,471.2 |
 | eu_combiner | 168,749 | 19,913 | 6: 4 fakeregfile_128x64, 2 fakeregfile_64x64 | +110.6 | +1,287.1 |
@@ -129,9 +129,9 @@ In this release the memories of nine units were packed, and each of those units 
 | eu_dma | 25,702 | 3,532 | 2 fakeregfile_64x64 | +316.0 | +1,739.9 |
 | eu_ring_wr | 13,082 | 1,714 | 2 fakeregfile_128x64 | +428.2 | +2,195.3 |
 | eu_axi_mgr | 9,976 | 1,180 | none | +144.2 | +2,222.9 |
-| block, sum of the unit runs and the top's logic | 1,566,229 | | 81 | | |
+| block, sum of the unit runs and the top's logic | 1,570,580 | | 78 | | |
 
-The cells are now within the budget of 1.6 M (the last linked run, on the previous tree, had 1,798,213), and the block has 81 macros against 80, so the macro budget is missed by one. No macro is under 4 kbit, because the RAM wrappers no longer take a shape under 4,096 bits. The last linked run's worst paths were +78.4 ps with the reset trees cut (`apb_req_i` to `apb_rsp_o` through eu_regs with the port delays) and +791.8 ps between two registers (eu_job_seq's queue head to eu_dma's completion words). Hold at the fast corner before clock-tree synthesis and repair is -0.8 ps in eu_omp, -1.6 ps in eu_dop_refine and -1.8 ps in eu_combiner (the other unit runs of this release were not read for hold), and was -1.2 to -2.3 ps in five units in the last linked run.
+The cells are now within the budget of 1.6 M (the last linked run, on the previous tree, had 1,798,213), and the block has 78 macros against 80, so the macro budget is met. No macro is under 4 kbit, because the RAM wrappers no longer take a shape under 4,096 bits. The last linked run's worst paths were +78.4 ps with the reset trees cut (`apb_req_i` to `apb_rsp_o` through eu_regs with the port delays) and +791.8 ps between two registers (eu_job_seq's queue head to eu_dma's completion words). Hold at the fast corner before clock-tree synthesis and repair is -0.8 ps in eu_omp (both before and after its port slices), -1.6 ps in eu_dop_refine and -1.8 ps in eu_combiner (the other unit runs of this release were not read for hold), and was -1.2 to -2.3 ps in five units in the last linked run.
 
 The largest cell contributors, from the flow's cell count by module:
 
@@ -229,7 +229,7 @@ Verification:
 - The combiner's 20 missed branch arms are 19 on return statements, which Verilator 5.052 never counts, and one rounding overflow in `eu_comb_pkg` that needs an equalized symbol within 2^-15 of 512.
 
 Synthesis and style:
-- The block has 81 macros against a budget of 80 (sum of the unit runs, see Synthesis), and its cells (1,566,229) are within 1.6 M. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. OMP's H buffer (16 x 256 bits) takes four 64x64 register files, where a one-port 64x256 macro would do if its FIFO alternated pushes and reads, which is not built. The combiner's slot RAMs need the same kind of change to its bin order (channel by channel within each four-bin word) to move to one-port macros. The linked block was not synthesized on this release's final RTL.
+- The block has 78 macros against a budget of 80 (sum of the unit runs, see Synthesis), and its cells (1,570,580) are within 1.6 M, so both budgets hold with little room. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. OMP's H buffer (16 x 256 bits) now sits in one 64x256 one-port macro in place of four 64x64 register files, which takes three macros off OMP's unit run. The combiner's slot RAMs need the same kind of change to its bin order (channel by channel within each four-bin word) to move to one-port macros. The linked block was not synthesized on this release's final RTL.
 - The combiner is 168,749 cells, as before. A nearest-level demapper and a three-product complex multiply gave the same outputs and more cells, and were not kept. comb_rate, which asks for 1.1 cycles per channel-bin, keeps the per-bin multipliers running every cycle.
 - The CIC registers are pruned only as far as R = 2 allows (5 bits at the first integrator and 6 at each later stage). The larger cuts that hold at large R need widths that change with R.
 - Hold at the fast corner is -0.8 to -1.8 ps in the unit runs that were read, before clock-tree synthesis and repair.
