@@ -95,8 +95,8 @@ Targets are the requirements' figures. Each result names the test or make target
 | detector fine timing against the floating-point detector | 1/16 sample | 0.54/256 sample worst | `det_*` |
 | resampler image rejection | 60 dB | prototype 69.7 dB (OSR 2) and 69.0 dB (OSR 4), RTL output 68.9 dB or more | `rs_image` |
 | resampler output count and final phase over a job | exact ratio | bit-exact accumulator over 24 blocks | `rs_accum` |
-| OMP cycles per block at N 256, Dp 2, P 128, S 32, 8 channels | 0.31 M (budget share) | 0.306 M (305,505) | `omp_cycles` |
-| OMP cycles per block in the other budget rows, 8 channels | 80 k (N 128), 1.18 M (N 1,024), 4.65 M (N 4,096), 7.17 M (N 8,192) | 70.8 k, 1.00 M, 3.89 M, 8.03 M (N 8,192 missed) | `omp_budget` |
+| OMP cycles per block at N 256, Dp 2, P 128, S 32, 8 channels | 0.31 M (budget share) | 0.305 M (305,494) | `omp_cycles` |
+| OMP cycles per block in the other budget rows, 8 channels | 80 k (N 128), 1.18 M (N 1,024), 4.65 M (N 4,096), 7.17 M (N 8,192) | 70.9 k, 1.00 M, 3.89 M, 8.03 M (N 8,192 missed) | `omp_budget` |
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,416 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.10 (1.08 before the Y and H fetch took 32-bin groups) | `comb_rate` |
 | line and branch coverage per unit | 90% each | line 95.9% or more and branch 93.1% or more in every unit (combiner 97.0% and 93.5%, the refinement unit the lowest at 95.9% and 93.1%); rtl/top 26 of 26 lines and 9 of 9 branches in every top-level test; 290 of 290 simulations wrote coverage | the eight-job `.ci/run` of this release |
@@ -112,26 +112,26 @@ Targets are the requirements' figures. Each result names the test or make target
 
 The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make synth`). Each unit is synthesized on its own, two at a time, the top is synthesized with the units as empty boxes, and the fourteen netlists are linked and timed as one design at 333 MHz at the slow corner (WC), data pins only, with ideal clocks and no wires. Synthesis uses the flow's ABC area script and Booth multipliers. Booth was kept by measured area: eu_rs_core (four signed 18x16 MAC lanes) takes 32,770 cells with it and 44,257 without, while a lone 16x16 or 18x18 eu_umul is about 4% larger with it. A unit's ports carry 1,200 ps of external delay on each side when it is timed alone.
 
-In this release the memories of nine units were packed, and each of those units was synthesized alone on its final RTL with `DESIGN=<unit> NUM_CORES=1 bash syn/run_flow.sh synth`, which is the same flow as a unit's part of `make synth`. The other four units (eu_job_seq, eu_fft, eu_ring_wr and eu_axi_mgr) did not change and keep the figures of the last `make synth`. The linked block was not synthesized again, so its row is the sum of the unit runs plus the 647 cells of the top's own logic in the last linked run. The setup column gives the worst path with the reset trees cut, as they will be once placement buffers them. eu_cfo was synthesized again after its memory, done and map ports were registered.
+In this release the memories of nine units were packed, and each of those units was synthesized alone on its final RTL with `DESIGN=<unit> NUM_CORES=1 bash syn/run_flow.sh synth`, which is the same flow as a unit's part of `make synth`. The other four units (eu_job_seq, eu_fft, eu_ring_wr and eu_axi_mgr) did not change and keep the figures of the last `make synth`. The linked block was not synthesized again, so its row is the sum of the unit runs plus the 647 cells of the top's own logic in the last linked run. The setup column gives the worst path with the reset trees cut, as they will be once placement buffers them.
 
 | unit | cells | area (um², without macros) | macros | setup WS, reset trees cut (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
-| eu_omp | 425,063 | 50,764 | 12: 2 fakeram7_2048x39, 4 fakeram7_256x256, 2 fakeram7_256x32, 4 fakeregfile_64x64 | +634.1 | +858.4 |
+| eu_omp | 429,414 | 51,312 | 9: 2 fakeram7_2048x39, 4 fakeram7_256x256, 2 fakeram7_256x32, 1 fakeram7_64x256 | +823.0 | +823.0 |
 | eu_detector | 197,301 | 24,172 | 13: 3 fakeram7_2048x39, 6 fakeram7_256x256, 1 fakeram7_256x32, 1 fakeram7_128x64, 2 fakeregfile_128x64 | +355.2 | +1,067.2 |
 | eu_dop_refine | 182,198 | 21,411 | 9: 2 fakeram7_2048x39, 3 fakeram7_64x256, 4 fakeregfile_64x64 | +368.6 | +1,471.2 |
 | eu_combiner | 168,749 | 19,913 | 6: 4 fakeregfile_128x64, 2 fakeregfile_64x64 | +110.6 | +1,287.1 |
-| eu_resampler | 134,899 | 16,694 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +411 | +1,579.5 |
+| eu_resampler | 131,937 | 16,275 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +411 | +1,579.5 |
 | eu_capture | 117,214 | 15,082 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +634 | +1,719.9 |
 | eu_job_seq | 96,101 | 11,772 | none | +342.0 | +1,519.9 |
-| eu_cfo | 84,727 | 10,966 | 6 fakeregfile_64x64 | +1,193.6 | +1,855.9 |
+| eu_cfo | 82,328 | 10,569 | 6 fakeregfile_64x64 | +521.7 | +1,901.1 |
 | eu_fft | 78,593 | 8,753 | 12 fakeram7_2048x39 | +458.1 | +1,842.8 |
 | eu_regs | 37,326 | 4,498 | 4 fakeram_256x128 | +92.2 | +1,494.1 |
 | eu_dma | 25,702 | 3,532 | 2 fakeregfile_64x64 | +316.0 | +1,739.9 |
 | eu_ring_wr | 13,082 | 1,714 | 2 fakeregfile_128x64 | +428.2 | +2,195.3 |
 | eu_axi_mgr | 9,976 | 1,180 | none | +144.2 | +2,222.9 |
-| block, sum of the unit runs and the top's logic | 1,568,628 | | 81 | | |
+| block, sum of the unit runs and the top's logic | 1,570,580 | | 78 | | |
 
-The cells are now within the budget of 1.6 M (the last linked run, on the previous tree, had 1,798,213), and the block has 81 macros against 80, so the macro budget is missed by one. No macro is under 4 kbit, because the RAM wrappers no longer take a shape under 4,096 bits. The last linked run's worst paths were +78.4 ps with the reset trees cut (`apb_req_i` to `apb_rsp_o` through eu_regs with the port delays) and +791.8 ps between two registers (eu_job_seq's queue head to eu_dma's completion words). Hold at the fast corner before clock-tree synthesis and repair is -0.8 ps in eu_omp, -1.6 ps in eu_dop_refine and -1.8 ps in eu_combiner (the other unit runs of this release were not read for hold), and was -1.2 to -2.3 ps in five units in the last linked run.
+The cells are now within the budget of 1.6 M (the last linked run, on the previous tree, had 1,798,213), and the block has 78 macros against 80, so the macro budget is met. No macro is under 4 kbit, because the RAM wrappers no longer take a shape under 4,096 bits. The last linked run's worst paths were +78.4 ps with the reset trees cut (`apb_req_i` to `apb_rsp_o` through eu_regs with the port delays) and +791.8 ps between two registers (eu_job_seq's queue head to eu_dma's completion words). Hold at the fast corner before clock-tree synthesis and repair is -0.8 ps in eu_omp (both before and after its port slices), -1.6 ps in eu_dop_refine and -1.8 ps in eu_combiner (the other unit runs of this release were not read for hold), and was -1.2 to -2.3 ps in five units in the last linked run.
 
 The largest cell contributors, from the flow's cell count by module:
 
@@ -141,10 +141,10 @@ The largest cell contributors, from the flow's cell count by module:
 | eu_detector | eu_det_corr 69,974, two eu_det_track 26,619, eu_detector's own logic 18,400 |
 | eu_dop_refine | eu_dr_align 51,789, eu_dr_mac 35,770, eu_fine_grid 16,390 |
 | eu_combiner | eu_comb_demap 43,632, eu_comb_mac 41,855, five eu_umul 37,806 |
-| eu_resampler | four-lane eu_cordic 62,342, eu_rs_core 31,994, eu_rs_store 15,126 |
+| eu_resampler | eu_rs_rotator 61,404, eu_rs_core 31,973, eu_rs_store 13,869 |
 | eu_capture | ten eu_cic_stage 54,494, eu_ddc 43,397, eu_async_fifo 8,834 |
 | eu_job_seq | eu_job_queue 33,847, eu_pkt_track 16,412, eu_doppler_est 13,398 |
-| eu_cfo | eu_cordic 21,637, eu_cfo_spectrum 13,966, eu_cfo_writer 12,681 |
+| eu_cfo | eu_cordic 21,165, eu_cfo_spectrum 13,790, eu_cfo_writer 12,652 |
 | eu_fft | eu_fft_bfly 60,034 |
 | eu_regs | eu_regs_check 22,554, eu_regs' own logic 11,752, eu_tbl_merge 2,730 |
 | eu_dma | eu_dma's own logic 9,219, eu_dma_fetch 5,289, four eu_dma_wbuf 4,368 |
@@ -153,7 +153,7 @@ What changed, in short (the units' sections of the specification give the memory
 - Detector: the correlator history in two one-port banks of even and odd rows, two reference groups per 256-bit word, two cumulative-energy entries per word, and the hold profiles in one-port RAMs instead of flops (46 to 13 macros).
 - OMP: y at its loaded 16-bit width in one 256x256 word, r split over a 256-bit and a 32-bit RAM, R, zt and 1/R² in one one-port RAM, shared phasor products (40 to 24 multipliers) and the stop threshold on a QR multiplier (43 to 12 macros).
 - Refinement: each profile in one 2048-word RAM with its last lag in a register, the snapshot accumulators one word per lag in a one-port RAM with the lanes taking four hydrophones a cycle, and the write queue in a RAM (33 to 9 macros).
-- Resampler: phases 0 to 63 of a bank fill one 2048x39 macro and phase 64 of both banks sits in a side register file, the four rotation lanes share one angle path (eu_cordic with four lanes), and the rotation phase is accumulated instead of multiplied.
+- Resampler: phases 0 to 63 of a bank fill one 2048x39 macro and phase 64 of both banks sits in a side register file, the four rotation lanes share one angle path (eu_rs_rotator), and the rotation phase is accumulated instead of multiplied.
 - Capture: the CIC registers pruned by Hogenauer's rule for R = 2. CFO: the writer's Y and pilot beat queues in one register file. Registers: the subcarrier map four host words to a 256x128 word. DMA: the four output streams in one shared write buffer RAM. Combiner: Y and H fetched in 32-bin groups, which halves its slot RAMs.
 
 ### Layout
@@ -229,13 +229,13 @@ Verification:
 - The combiner's 20 missed branch arms are 19 on return statements, which Verilator 5.052 never counts, and one rounding overflow in `eu_comb_pkg` that needs an equalized symbol within 2^-15 of 512.
 
 Synthesis and style:
-- The block has 81 macros against a budget of 80 (sum of the unit runs, see Synthesis), and its cells (1,568,628) are within 1.6 M. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. OMP's H buffer (16 x 256 bits) takes four 64x64 register files, where a one-port 64x256 macro would do if its FIFO alternated pushes and reads, which is not built. The combiner's slot RAMs need the same kind of change to its bin order (channel by channel within each four-bin word) to move to one-port macros. The linked block was not synthesized on this release's final RTL.
+- The block has 78 macros against a budget of 80 (sum of the unit runs, see Synthesis), and its cells (1,570,580) are within 1.6 M, so both budgets hold with little room. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. OMP's H buffer (16 x 256 bits) now sits in one 64x256 one-port macro in place of four 64x64 register files, which takes three macros off OMP's unit run. The combiner's slot RAMs need the same kind of change to its bin order (channel by channel within each four-bin word) to move to one-port macros. The linked block was not synthesized on this release's final RTL.
 - The combiner is 168,749 cells, as before. A nearest-level demapper and a three-product complex multiply gave the same outputs and more cells, and were not kept. comb_rate, which asks for 1.1 cycles per channel-bin, keeps the per-bin multipliers running every cycle.
 - The CIC registers are pruned only as far as R = 2 allows (5 bits at the first integrator and 6 at each later stage). The larger cuts that hold at large R need widths that change with R.
 - Hold at the fast corner is -0.8 to -1.8 ps in the unit runs that were read, before clock-tree synthesis and repair.
 - Not every unit registers its ports on at least one side. The specification (Port registering) lists, from a Yosys audit of this release's RTL, the connections that neither side registers: the job record and state decodes of eu_job_seq, the FFT's client ports, the ring writer's AW and W valids, the memory requests of eu_cfo, eu_dma, eu_omp, eu_dop_refine and eu_resampler into eu_axi_mgr, and a dozen handshakes between the refinement unit, the resampler, the DMA, the CFO unit, the combiner, OMP, the detector and the registers. Each has a suggested fix there. The AXI manager's B and R valids now leave through a register, one cycle later than before. The last linked synthesis had no negative slack between units with the reset trees cut.
 - Files over 600 lines counting comments and assertions, each under 600 lines of logic: eu_combiner (644), eu_ddc (633) and eu_dma (614), the package and the generated twiddle ROM aside.
-- Layout passes for `eu_ring_wr` only. `eu_regs` misses setup by 18.8 ps at WC (TNS -129.2 ps) on `apb_rsp_o`, where the APB read data leaves the register read multiplexer with no register before the port. The APB response now leaves eu_regs from flops, with one wait state on every read as on every write, and the layout has not been run again on it. The `eu_axi_mgr` run stopped in pin placement (4,948 pins on a 225 um perimeter), and its rerun at 7% utilization had not finished at hand-in. The reduced block is not laid out, because ten units stay above 40,000 cells in the reduced configuration and BLOCKS was not run.
+- Layout passes for `eu_ring_wr` only. `eu_regs` misses setup by 18.8 ps at WC (TNS -129.2 ps) on `apb_rsp_o`, where the APB read data leaves the register read multiplexer with no register before the port. The fix is a registered APB response, which adds a wait state to every read and was not built. The `eu_axi_mgr` run stopped in pin placement (4,948 pins on a 225 um perimeter), and its rerun at 7% utilization had not finished at hand-in. The reduced block is not laid out, because ten units stay above 40,000 cells in the reduced configuration and BLOCKS was not run.
 - The reduced block's netlist was not simulated at gate level. The Icarus reset check needs about 20 GB to compile it (5.3 GB for the reduced eu_omp alone), and `e2e_reduced` stopped on the reduced RTL, because that value then had 32 prototype taps a phase and refused the table as the host loads it. The value now keeps 64 taps, and `e2e_reduced` was not run on it again. The eu_regs reset check ran on a netlist from before its tables were packed.
 
 Other notes:
