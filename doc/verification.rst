@@ -2692,6 +2692,8 @@ Findings
 - Every test that pins the capture start at R = 1 (``bclk_real``, ``lat_long_short``, ``omp_dense_dict``) has both peak times of each packet 0.37 to 0.67 samples from the model's, about one ADC frame (half a sample) plus the interpolator bias described under Pinned capture start. The testbench that ``bclk_real`` had before the move, run on the current RTL with the Python ``adc.hex`` from the same ``gen.py`` seed, gives the same +0.64 and +0.63 samples (its scale and LLRs pass), so the offset comes from the device's decimation grid, not from the bench. With the model run on the bench's samples delayed by one frame, the offsets of ``bclk_real`` become +0.144 and +0.171 samples, inside the limit.
 - In ``mode_change`` (R = 2) packet 0 lies -0.305 samples from the model, one ADC frame (0.25 samples) plus -0.055, and packet 1 in the second mode lies -1.43 and -1.40 samples off. Both ends of packet 1 move together, so its scale still agrees with the model's within 1.2e-5.
 - The short packets of N 128 with 64-sample references are the hardest case for the scale check. In ``bclk_real`` the model's own estimate lies 2.6e-4 from the plant on a channel with four fading paths of gains 0.47 to 0.57 within ten samples of the first. The Python plant gave 7.8e-5 on the same seed.
+- A later run of ``bclk_real`` on the model with the specified fine timing has the device's t_pre and t_post both exactly +1.0000 sample from the model's, so the interval (417.58203 samples) and the scale (+0.003803) are equal. The 8.8e-5 between them before was the model's former 32-tap Kaiser interpolator, whose peaks on the same samples still give +0.003891. Both scales lie 3.52e-4 from the plant's +0.004155, against the check's 2e-4. This is the noise of the coarse estimate and not a fault of either side. On the bench's noise-free samples the model's detector gives 1.4e-5, and over 200 redraws of the bench's own noise (each channel's noise from another channel, shifted in time) the specified detector rules give a 95th percentile of 2.9e-4 and exceed 2e-4 in 28 draws. The test stays listed. ``dv/top/bclk_real/trace.py`` on the test's build folder prints these figures.
+- The same redraws show that ``receiver.detect`` does not follow Different paths at the two ends (Preamble detector, Special cases). In 53 of the 200 draws its two peaks lie on different paths, about 19 samples apart, while the specified rules keep one path in every draw. Its hold window also ends one position early (positions s to s + det_hold - 1 against s to s + det_hold), and it clips the hold window at the close of the postamble window. These do not change the bench's own draw, where device and model agree, but a seed that splits the paths would fail the scale check against the model. The model's detector has not been changed, because every top-level test takes its expected values from it.
 - ``omp_dense_dict`` no longer fails its OMP check on the current RTL (16 of 16 pairs, the device's error up to 1.15 dB below the model's), and ``cp_modes`` seed 2 passes where seed 3 now misses one pair.
 - The first run of ``lat_n256`` had sixteen paths at the standard gains. The normalized preamble peak reached only 0.23 against the threshold of 0.25, so both the model and the device took the postamble for a preamble and reported NO_POSTAMBLE. With the threshold at 0.15 the model synchronized on a later path and decoded 5 of 448 bits wrong at a post-EQ SNR of 6.7 dB. The later paths now have half the standard gain.
 
