@@ -502,8 +502,17 @@ Refinement pass).
   quarter of the hold window and 8 samples, and det_hold and post_margin are 32.
 - The other points use one linear up-chirp as both references (128 samples, 512 at N 8,192) with
   sweep_delay from ``receiver.sweep_delay`` and no pass.
-- Every point keeps the default CFO grid of -1 to +1 subcarrier (9 candidates, 8 refinement
-  points). With the pass the residual scale at fc 140 kHz leaves well under a subcarrier.
+- The CFO grid of a point with the pass spans the residual carrier of its refined scale error.
+  A scale error δa leaves δa (fc/B) N subcarriers of carrier in the block, so the 2e-5 target
+  of 0.5 s packets would leave 0.09 subcarrier at fc 140 kHz and N 128. These packets last 73 to
+  84 ms, and their refined scale has been seen up to 5.1e-4 from the plant, so we size the grid
+  for δa = 6e-4 (``sweep.PASS_SCALE_ERROR``). The half-width is that residual rounded up to whole
+  subcarriers (2.7 at fc 140 kHz and N 128, 3.8 at fc 100 kHz and N 512), the candidates lie
+  half a subcarrier apart (step 128, the largest the CFO_GRID rule allows), and 10 refinement
+  points take the Fibonacci search down to its bracket of 5.
+- The points without the pass keep the default grid of -1 to +1 subcarrier (9 candidates, 8
+  refinement points). The scale errors measured at each of them (at most 1.3e-4 from the plant,
+  and 6.5e-6 at N 8,192) leave at most 0.11 subcarrier.
 - The signal level at the ADC is the highest whole dB at which the signal and the plant's
   ambient noise stay 6 rms under full scale, less 3 dB. The noise rises as f^-1.7 below the band,
   so its total power is 34 dB above the in-band noise at fc 140 kHz and B 4 kHz, and 11 dB at
@@ -526,6 +535,7 @@ Refinement pass).
      - hydrophones
      - scale
      - references, pass
+     - CFO grid, subcarriers (candidates, refinement)
      - ADC level
    * - N128_B4k_osr2_fc140k_O1_bpsk_zp_h8
      - 140 kHz, 4 kHz, 2
@@ -534,6 +544,7 @@ Refinement pass).
      - 8
      - -1%
      - HFM 96 (sweep_delay 4,314.7), W_r 96
+     - -3 to +3 (13, 10 points)
      - -48 dBFS
    * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
      - 140 kHz, 4 kHz, 4
@@ -542,6 +553,7 @@ Refinement pass).
      - 4
      - +1%
      - HFM 192 (sweep_delay 8,629.3), W_r 96
+     - -3 to +3 (13, 10 points)
      - -48 dBFS
    * - N128_B4k_osr2_fc10k_O2_qpsk_cp_h8
      - 10 kHz, 4 kHz, 2
@@ -550,6 +562,7 @@ Refinement pass).
      - 8
      - 0
      - LFM 128 (sweep_delay 453.9), none
+     - -1 to +1 (9, 8 points)
      - -30 dBFS
    * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
      - 100 kHz, 8 kHz, 2
@@ -558,6 +571,7 @@ Refinement pass).
      - 8
      - +0.5%
      - HFM 96 (sweep_delay 1,571.8), W_r 96
+     - -4 to +4 (17, 10 points)
      - -43 dBFS
    * - N256_B48k_osr2_fc60k_O2_16qam_cp_h2
      - 60.5 kHz, 48 kHz, 2
@@ -566,6 +580,7 @@ Refinement pass).
      - 2
      - -1%
      - LFM 128 (sweep_delay 261.2), none
+     - -1 to +1 (9, 8 points)
      - -31 dBFS
    * - N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8
      - 40 kHz, 24 kHz, 4
@@ -574,6 +589,7 @@ Refinement pass).
      - 8
      - +1%
      - LFM 128 (sweep_delay 319.0), none
+     - -1 to +1 (9, 8 points)
      - -32 dBFS
    * - N8192_B96k_osr2_fc60k_O4_64qam_zp_h1
      - 60 kHz, 96 kHz, 2
@@ -582,6 +598,7 @@ Refinement pass).
      - 1
      - -0.5%
      - LFM 512 (sweep_delay 664.1), none
+     - -1 to +1 (9, 8 points)
      - -27 dBFS
 
 Checks
@@ -707,6 +724,50 @@ gives 10.08 dB on the device against 10.46 dB in the model on seed 3, within the
 about 4 dB higher, with 8 of 8 pairs within 1 dB. The fc 140 kHz points therefore need the wider
 grid as long as their refined scale can lie 3e-4 off. At 10 dB the N 8,192 point detects on seed 2
 and meets every target (-0.30 against -0.38 dB, 1 of 1 pair).
+
+The points with the pass now take the CFO grid sized for their refined scale error (see Points).
+We reran the BPSK point at fc 140 kHz with its three seeds on the RTL of this tree
+(``dv/top/sweep/run.py --only N128_B4k_osr2_fc140k_O1_bpsk_zp_h8 --seeds 3 1 2 -j 1``). All three
+runs meet every target, and the point has 23 of 24 pairs within 1 dB. On seed 3 both searches now
+end inside the grid, at -343/256 (device) and -363/256 (model), next to the 1.39 subcarriers that
+the refined scale's 3.0e-4 leaves. The two offsets differ by about what the 1.4e-5 between the two
+scales accounts for (0.06 subcarrier). The device's scale on seed 3 moved from -0.010308 in the
+table above to -0.010300 on the same samples, so the RTL has changed since that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - post-EQ SNR, RTL / model
+     - OMP pairs within 1 dB, worst excess
+     - LLR sign agreement (strong bits), mean difference
+     - scale, RTL minus model / minus plant
+     - CFO offset, RTL / model (1/256 subcarrier)
+     - time
+   * - 1
+     - 10.69 / 10.55 dB
+     - 8 of 8, +0.14 dB
+     - 1.000 (42), 0.49 LSB
+     - -4.6e-06 / +4.8e-05
+     - 60 / 67
+     - 302 s
+   * - 2
+     - 11.38 / 11.54 dB
+     - 8 of 8, +0.49 dB
+     - 1.000 (27), 0.29 LSB
+     - +1.0e-06 / +9.6e-06
+     - 10 / 10
+     - 268 s
+   * - 3
+     - 10.59 / 10.46 dB
+     - 7 of 8, +1.46 dB
+     - 1.000 (35), 0.98 LSB
+     - +1.4e-05 / -3.0e-04
+     - -343 / -363
+     - 226 s
+
+The pair outside 1 dB on seed 3 counts against the sweep's 95% rule. With the other points as in
+the table above the sweep would hold 120 of 122 pairs within 1 dB (98.4%).
 
 The refined scale at the points with the pass lies up to 5.1e-4 from the plant (the OSR 4 point,
 seed 1, where device and model both give -4.6 dB after equalization), against 2e-5 to 8e-5 at the

@@ -55,6 +55,11 @@ def point_modes(comb):
 # hyperbolic references and the refinement pass.
 LARGE_FC_TO_B = 5.0
 HFM_SAMPLES_PER_OSR = 48
+# Refined scale error that the CFO grid of a point with the pass is sized for. The sweep has
+# seen 5.1e-4 on its 73 to 84 ms packets, far above the 2e-5 target of 0.5 s packets.
+PASS_SCALE_ERROR = 6e-4
+CFO_GRID_STEP = 128            # 1/256 subcarrier, the largest spacing the CFO_GRID rule allows
+CFO_GRID_COUNT_MAX = 32
 ADC_PEAK_SIGMA = 6.0
 ADC_MARGIN_DB = 3.0
 
@@ -77,13 +82,33 @@ def adc_level_dbfs(mode, snr_db, path_power=2.5):
     return float(min(np.floor(level), -20.0))
 
 
+def cfo_grid(mode, scale_error):
+    """Start, step, count and refinement points of a CFO grid that spans the residual carrier
+    of scale_error, which is scale_error (fc/B) N subcarriers to either side, in half-subcarrier
+    steps. The mode keeps its own grid where it already spans that residual."""
+    reach = scale_error * mode.fc_exact / mode.bw * mode.n
+    half_width = int(np.ceil(reach))
+    if half_width * 256 <= -mode.cfo_start:
+        return mode.cfo_start, mode.cfo_step, mode.cfo_count, mode.cfo_refine
+    count = 2 * half_width * 256 // CFO_GRID_STEP + 1
+    if count > CFO_GRID_COUNT_MAX:
+        raise ValueError(f"a residual of {reach:.2f} subcarriers needs {count} CFO candidates")
+    # Fibonacci steps down to a bracket of 5, as in the search of the residual CFO unit
+    fib = [0, 1]
+    while len(fib) < 20:
+        fib.append(fib[-1] + fib[-2])
+    k = min(j for j in range(5, len(fib)) if fib[j - 2] >= CFO_GRID_STEP)
+    return -half_width * 256, CFO_GRID_STEP, count, k - 4
+
+
 def rtl_point(name, fc, bw, osr, n, lg, lpc, pilot_dp, omp_o, modulation, cp_mode, hydrophones,
               scale, snr_db=5.0, nblk=1, ref_len=128, ring_log2=14, det_theta=0.15):
     """One RTL sweep point: the mode, the hydrophones in use and the plant's scale and SNR.
 
     A point with fc/B above LARGE_FC_TO_B runs as the specification recommends for a large
     carrier Doppler: hyperbolic references of 48 samples at rate B with their sweep_delay, gaps that
-    hold 1% of sweep_delay and the hold window, and the refinement pass."""
+    hold 1% of sweep_delay and the hold window, and the refinement pass. Its CFO grid spans the
+    residual carrier that a refined scale PASS_SCALE_ERROR off the plant leaves."""
     fb = bw * osr
     edge = n // 16 if osr == 2 else n // 8
     large = fc / bw > LARGE_FC_TO_B
@@ -102,6 +127,8 @@ def rtl_point(name, fc, bw, osr, n, lg, lpc, pilot_dp, omp_o, modulation, cp_mod
         mode.gap = int(np.ceil(0.01 * delay + mode.det_hold / 4)) + 8
         mode.refine_enable = True
         mode.refine_win = max(96, osr * lg + modes.REFINE_COARSE_ERROR)
+        mode.cfo_start, mode.cfo_step, mode.cfo_count, mode.cfo_refine = cfo_grid(
+            mode, PASS_SCALE_ERROR)
     else:
         mode.pre_len = mode.post_len = ref_len
     mask = (1 << hydrophones) - 1
