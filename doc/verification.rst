@@ -727,7 +727,8 @@ and meets every target (-0.30 against -0.38 dB, 1 of 1 pair).
 
 The points with the pass now take the CFO grid sized for their refined scale error (see Points).
 We reran the BPSK point at fc 140 kHz with its three seeds on the RTL of this tree
-(``dv/top/sweep/run.py --only N128_B4k_osr2_fc140k_O1_bpsk_zp_h8 --seeds 3 1 2 -j 1``). All three
+(``dv/top/sweep/run.py --only N128_B4k_osr2_fc140k_O1_bpsk_zp_h8 --seeds 3 1 2 -j 1``), on a
+machine under a load of about 12 on eight cores. All three
 runs meet every target, and the point has 23 of 24 pairs within 1 dB. On seed 3 both searches now
 end inside the grid, at -343/256 (device) and -363/256 (model), next to the 1.39 subcarriers that
 the refined scale's 3.0e-4 leaves. The two offsets differ by about what the 1.4e-5 between the two
@@ -766,8 +767,62 @@ table above to -0.010300 on the same samples, so the RTL has changed since that 
      - -343 / -363
      - 226 s
 
-The pair outside 1 dB on seed 3 counts against the sweep's 95% rule. With the other points as in
-the table above the sweep would hold 120 of 122 pairs within 1 dB (98.4%).
+The pair outside 1 dB on seed 3 counts against the sweep's 95% rule.
+
+The two other points with the pass also changed their grid, and we reran them with their three
+seeds in the same way. All six runs meet every target, with every OMP pair within 1 dB. The OSR 4
+point gains most, because its refined scale lies up to 5.0e-4 from the plant, which leaves 2.2
+subcarriers of carrier. Its seed 1 now equalizes to 7.82 dB on the device against -4.56 dB with the
+default grid, and seed 3 to 10.83 dB against 2.73 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Seed
+     - post-EQ SNR, RTL / model
+     - OMP pairs within 1 dB, worst excess
+     - scale, RTL minus model / minus plant
+     - time
+   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
+     - 1
+     - 7.82 / 7.86 dB
+     - 4 of 4, +0.01 dB
+     - -7.2e-06 / +5.0e-04
+     - 272 s
+   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
+     - 2
+     - 9.21 / 9.34 dB
+     - 4 of 4, +0.54 dB
+     - -8.0e-06 / +7.8e-05
+     - 320 s
+   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
+     - 3
+     - 10.83 / 10.82 dB
+     - 4 of 4, +0.01 dB
+     - -1.7e-06 / +3.6e-04
+     - 353 s
+   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
+     - 1
+     - 10.05 / 10.06 dB
+     - 8 of 8, +0.00 dB
+     - -5.0e-07 / +6.4e-05
+     - 300 s
+   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
+     - 2
+     - 8.50 / 8.10 dB
+     - 8 of 8, +0.00 dB
+     - -3.4e-07 / +1.1e-05
+     - 347 s
+   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
+     - 3
+     - 8.98 / 9.01 dB
+     - 8 of 8, +0.01 dB
+     - +6.1e-08 / -1.2e-04
+     - 361 s
+
+With the four other points as in the first table, the sweep would hold 120 of 122 pairs within
+1 dB (98.4%).
 
 The refined scale at the points with the pass lies up to 5.1e-4 from the plant (the OSR 4 point,
 seed 1, where device and model both give -4.6 dB after equalization), against 2e-5 to 8e-5 at the
