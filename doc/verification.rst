@@ -502,8 +502,17 @@ Refinement pass).
   quarter of the hold window and 8 samples, and det_hold and post_margin are 32.
 - The other points use one linear up-chirp as both references (128 samples, 512 at N 8,192) with
   sweep_delay from ``receiver.sweep_delay`` and no pass.
-- Every point keeps the default CFO grid of -1 to +1 subcarrier (9 candidates, 8 refinement
-  points). With the pass the residual scale at fc 140 kHz leaves well under a subcarrier.
+- The CFO grid of a point with the pass spans the residual carrier of its refined scale error.
+  A scale error δa leaves δa (fc/B) N subcarriers of carrier in the block, so the 2e-5 target
+  of 0.5 s packets would leave 0.09 subcarrier at fc 140 kHz and N 128. These packets last 73 to
+  84 ms, and their refined scale has been seen up to 5.1e-4 from the plant, so we size the grid
+  for δa = 6e-4 (``sweep.PASS_SCALE_ERROR``). The half-width is that residual rounded up to whole
+  subcarriers (2.7 at fc 140 kHz and N 128, 3.8 at fc 100 kHz and N 512), the candidates lie
+  half a subcarrier apart (step 128, the largest the CFO_GRID rule allows), and 10 refinement
+  points take the Fibonacci search down to its bracket of 5.
+- The points without the pass keep the default grid of -1 to +1 subcarrier (9 candidates, 8
+  refinement points). The scale errors measured at each of them (at most 1.3e-4 from the plant,
+  and 6.5e-6 at N 8,192) leave at most 0.11 subcarrier.
 - The signal level at the ADC is the highest whole dB at which the signal and the plant's
   ambient noise stay 6 rms under full scale, less 3 dB. The noise rises as f^-1.7 below the band,
   so its total power is 34 dB above the in-band noise at fc 140 kHz and B 4 kHz, and 11 dB at
@@ -526,6 +535,7 @@ Refinement pass).
      - hydrophones
      - scale
      - references, pass
+     - CFO grid, subcarriers (candidates, refinement)
      - ADC level
    * - N128_B4k_osr2_fc140k_O1_bpsk_zp_h8
      - 140 kHz, 4 kHz, 2
@@ -534,6 +544,7 @@ Refinement pass).
      - 8
      - -1%
      - HFM 96 (sweep_delay 4,314.7), W_r 96
+     - -3 to +3 (13, 10 points)
      - -48 dBFS
    * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
      - 140 kHz, 4 kHz, 4
@@ -542,6 +553,7 @@ Refinement pass).
      - 4
      - +1%
      - HFM 192 (sweep_delay 8,629.3), W_r 96
+     - -3 to +3 (13, 10 points)
      - -48 dBFS
    * - N128_B4k_osr2_fc10k_O2_qpsk_cp_h8
      - 10 kHz, 4 kHz, 2
@@ -550,6 +562,7 @@ Refinement pass).
      - 8
      - 0
      - LFM 128 (sweep_delay 453.9), none
+     - -1 to +1 (9, 8 points)
      - -30 dBFS
    * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
      - 100 kHz, 8 kHz, 2
@@ -558,6 +571,7 @@ Refinement pass).
      - 8
      - +0.5%
      - HFM 96 (sweep_delay 1,571.8), W_r 96
+     - -4 to +4 (17, 10 points)
      - -43 dBFS
    * - N256_B48k_osr2_fc60k_O2_16qam_cp_h2
      - 60.5 kHz, 48 kHz, 2
@@ -566,6 +580,7 @@ Refinement pass).
      - 2
      - -1%
      - LFM 128 (sweep_delay 261.2), none
+     - -1 to +1 (9, 8 points)
      - -31 dBFS
    * - N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8
      - 40 kHz, 24 kHz, 4
@@ -574,6 +589,7 @@ Refinement pass).
      - 8
      - +1%
      - LFM 128 (sweep_delay 319.0), none
+     - -1 to +1 (9, 8 points)
      - -32 dBFS
    * - N8192_B96k_osr2_fc60k_O4_64qam_zp_h1
      - 60 kHz, 96 kHz, 2
@@ -582,6 +598,7 @@ Refinement pass).
      - 1
      - -0.5%
      - LFM 512 (sweep_delay 664.1), none
+     - -1 to +1 (9, 8 points)
      - -27 dBFS
 
 Checks
@@ -707,6 +724,105 @@ gives 10.08 dB on the device against 10.46 dB in the model on seed 3, within the
 about 4 dB higher, with 8 of 8 pairs within 1 dB. The fc 140 kHz points therefore need the wider
 grid as long as their refined scale can lie 3e-4 off. At 10 dB the N 8,192 point detects on seed 2
 and meets every target (-0.30 against -0.38 dB, 1 of 1 pair).
+
+The points with the pass now take the CFO grid sized for their refined scale error (see Points).
+We reran the BPSK point at fc 140 kHz with its three seeds on the RTL of this tree
+(``dv/top/sweep/run.py --only N128_B4k_osr2_fc140k_O1_bpsk_zp_h8 --seeds 3 1 2 -j 1``), on a
+machine under a load of about 12 on eight cores. All three
+runs meet every target, and the point has 23 of 24 pairs within 1 dB. On seed 3 both searches now
+end inside the grid, at -343/256 (device) and -363/256 (model), next to the 1.39 subcarriers that
+the refined scale's 3.0e-4 leaves. The two offsets differ by about what the 1.4e-5 between the two
+scales accounts for (0.06 subcarrier). The device's scale on seed 3 moved from -0.010308 in the
+table above to -0.010300 on the same samples, so the RTL has changed since that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - post-EQ SNR, RTL / model
+     - OMP pairs within 1 dB, worst excess
+     - LLR sign agreement (strong bits), mean difference
+     - scale, RTL minus model / minus plant
+     - CFO offset, RTL / model (1/256 subcarrier)
+     - time
+   * - 1
+     - 10.69 / 10.55 dB
+     - 8 of 8, +0.14 dB
+     - 1.000 (42), 0.49 LSB
+     - -4.6e-06 / +4.8e-05
+     - 60 / 67
+     - 302 s
+   * - 2
+     - 11.38 / 11.54 dB
+     - 8 of 8, +0.49 dB
+     - 1.000 (27), 0.29 LSB
+     - +1.0e-06 / +9.6e-06
+     - 10 / 10
+     - 268 s
+   * - 3
+     - 10.59 / 10.46 dB
+     - 7 of 8, +1.46 dB
+     - 1.000 (35), 0.98 LSB
+     - +1.4e-05 / -3.0e-04
+     - -343 / -363
+     - 226 s
+
+The pair outside 1 dB on seed 3 counts against the sweep's 95% rule.
+
+The two other points with the pass also changed their grid, and we reran them with their three
+seeds in the same way. All six runs meet every target, with every OMP pair within 1 dB. The OSR 4
+point gains most, because its refined scale lies up to 5.0e-4 from the plant, which leaves 2.2
+subcarriers of carrier. Its seed 1 now equalizes to 7.82 dB on the device against -4.56 dB with the
+default grid, and seed 3 to 10.83 dB against 2.73 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Seed
+     - post-EQ SNR, RTL / model
+     - OMP pairs within 1 dB, worst excess
+     - scale, RTL minus model / minus plant
+     - time
+   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
+     - 1
+     - 7.82 / 7.86 dB
+     - 4 of 4, +0.01 dB
+     - -7.2e-06 / +5.0e-04
+     - 272 s
+   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
+     - 2
+     - 9.21 / 9.34 dB
+     - 4 of 4, +0.54 dB
+     - -8.0e-06 / +7.8e-05
+     - 320 s
+   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
+     - 3
+     - 10.83 / 10.82 dB
+     - 4 of 4, +0.01 dB
+     - -1.7e-06 / +3.6e-04
+     - 353 s
+   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
+     - 1
+     - 10.05 / 10.06 dB
+     - 8 of 8, +0.00 dB
+     - -5.0e-07 / +6.4e-05
+     - 300 s
+   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
+     - 2
+     - 8.50 / 8.10 dB
+     - 8 of 8, +0.00 dB
+     - -3.4e-07 / +1.1e-05
+     - 347 s
+   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
+     - 3
+     - 8.98 / 9.01 dB
+     - 8 of 8, +0.01 dB
+     - +6.1e-08 / -1.2e-04
+     - 361 s
+
+With the four other points as in the first table, the sweep would hold 120 of 122 pairs within
+1 dB (98.4%).
 
 The refined scale at the points with the pass lies up to 5.1e-4 from the plant (the OSR 4 point,
 seed 1, where device and model both give -4.6 dB after equalization), against 2e-5 to 8e-5 at the
@@ -2695,6 +2811,8 @@ Findings
 - Every test that pins the capture start at R = 1 (``bclk_real``, ``lat_long_short``, ``omp_dense_dict``) has both peak times of each packet 0.37 to 0.67 samples from the model's, about one ADC frame (half a sample) plus the interpolator bias described under Pinned capture start. The testbench that ``bclk_real`` had before the move, run on the current RTL with the Python ``adc.hex`` from the same ``gen.py`` seed, gives the same +0.64 and +0.63 samples (its scale and LLRs pass), so the offset comes from the device's decimation grid, not from the bench. With the model run on the bench's samples delayed by one frame, the offsets of ``bclk_real`` become +0.144 and +0.171 samples, inside the limit.
 - In ``mode_change`` (R = 2) packet 0 lies -0.305 samples from the model, one ADC frame (0.25 samples) plus -0.055, and packet 1 in the second mode lies -1.43 and -1.40 samples off. Both ends of packet 1 move together, so its scale still agrees with the model's within 1.2e-5.
 - The short packets of N 128 with 64-sample references are the hardest case for the scale check. In ``bclk_real`` the model's own estimate lies 2.6e-4 from the plant on a channel with four fading paths of gains 0.47 to 0.57 within ten samples of the first. The Python plant gave 7.8e-5 on the same seed.
+- A later run of ``bclk_real`` on the model with the specified fine timing has the device's t_pre and t_post both exactly +1.0000 sample from the model's, so the interval (417.58203 samples) and the scale (+0.003803) are equal. The 8.8e-5 between them before was the model's former 32-tap Kaiser interpolator, whose peaks on the same samples still give +0.003891. Both scales lie 3.52e-4 from the plant's +0.004155, against the check's 2e-4. This is the noise of the coarse estimate and not a fault of either side. On the bench's noise-free samples the model's detector gives 1.4e-5, and over 200 redraws of the bench's own noise (each channel's noise from another channel, shifted in time) the specified detector rules give a 95th percentile of 2.9e-4 and exceed 2e-4 in 28 draws. The test stays listed. ``dv/top/bclk_real/trace.py`` on the test's build folder prints these figures.
+- The same redraws show that ``receiver.detect`` does not follow Different paths at the two ends (Preamble detector, Special cases). In 53 of the 200 draws its two peaks lie on different paths, about 19 samples apart, while the specified rules keep one path in every draw. Its hold window also ends one position early (positions s to s + det_hold - 1 against s to s + det_hold), and it clips the hold window at the close of the postamble window. These do not change the bench's own draw, where device and model agree, but a seed that splits the paths would fail the scale check against the model. The model's detector has not been changed, because every top-level test takes its expected values from it.
 - ``omp_dense_dict`` no longer fails its OMP check on the current RTL (16 of 16 pairs, the device's error up to 1.15 dB below the model's), and ``cp_modes`` seed 2 passes where seed 3 now misses one pair.
 - The first run of ``lat_n256`` had sixteen paths at the standard gains. The normalized preamble peak reached only 0.23 against the threshold of 0.25, so both the model and the device took the postamble for a preamble and reported NO_POSTAMBLE. With the threshold at 0.15 the model synchronized on a later path and decoded 5 of 448 bits wrong at a post-EQ SNR of 6.7 dB. The later paths now have half the standard gain.
 
