@@ -214,9 +214,9 @@ OMP and accuracy:
 - `omp_dense`: in the 33-atom dictionary 12 of 24 channel blocks have gains further than 2e-3 from a double-precision reference with the same dependent-atom rule, because the chosen atoms are badly conditioned (up to 68). With the two-rotator phasor generator two blocks also part from the reference in the last steps of the pursuit (two atoms swapped, and a 20th atom at the dependence floor), with H within 1 dB in every block.
 - `omp_budget` seed 4: OMP takes 8.03 M cycles at N 8,192, Dp 4, O 4, S 32 against a 7.17 M share, because OMP's FFT client port carries one transform at a time from first input to last output.
 - OMP's second channel adds 217 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its Gram column and gains (4,096 bits) in flops, because they need more ports than a register-file macro has.
-- `bclk_real`: on its fading channel the device's scale is 8.8e-5 from the model's and 3.5e-4 from the plant's. The model's own estimate is 2.6e-4 from the plant there.
+- `bclk_real`: the device's peak times and scale equal the model's (+0.003803), and both lie 3.52e-4 from the plant's against the check's 2e-4. This is the noise of the coarse estimate of its 64-sample references at 15 dB. Over 200 redraws of the bench's own noise the specified detector rules exceed 2e-4 in 28, and on the noise-free samples they give 2.1e-5. The model's detector lacks the specified same-path rule, which the bench's own draw does not need.
 - `lat_long_short`: a one-block packet queued at once behind a four-block packet completes 1.24 M cycles after its postamble against 0.83 M of air time, because jobs run one at a time. Decoding two packets at once is later work. Its scale is also 1.22e-4 from the model's.
-- RTL sweep (`make sweep`, RTL half): the seven points run as the specification recommends for their carrier (hyperbolic references and the refinement pass above fc/B = 5), at 5 dB per hydrophone, seeds 1 to 3. Two of the 21 runs miss. `N128_B4k_osr2_fc140k_O1_bpsk_zp_h8` seed 3 has a post-equalization SNR 0.83 dB above the model's (7.31 against 6.48 dB, limit 0.5 dB). There both refined scales lie 3.1e-4 from the plant and both CFO searches end at the edge of the default grid (-319/256), so the residual carrier lies outside the search. Run again once with a CFO grid of ±3 subcarriers it gives 10.08 against 10.46 dB. `N8192_B96k_osr2_fc60k_O4_64qam_zp_h1` seed 2 gives no figures, because with one hydrophone at 5 dB the preamble metric peaks at 0.045 against a threshold of 0.06 and neither the device nor the model finds the packet. At 10 dB that seed meets every target. One pair (fc = 10 kHz, seed 1) is +2.99 dB from the double-precision OMP, within the sweep's 95% rule. The refined scale of the short fc = 140 kHz packets lies up to 5.1e-4 from the plant on both device and model, and the 2e-5 target for 0.5 s packets is not measured by this sweep.
+- RTL sweep (`make sweep`, RTL half): the seven points run as the specification recommends for their carrier (hyperbolic references and the refinement pass above fc/B = 5), at 5 dB per hydrophone, seeds 1 to 3. Two of the 21 runs miss. `N128_B4k_osr2_fc140k_O1_bpsk_zp_h8` seed 3 has a post-equalization SNR 0.83 dB above the model's (7.31 against 6.48 dB, limit 0.5 dB). There both refined scales lie 3.1e-4 from the plant and both CFO searches end at the edge of the default grid (-319/256), so the residual carrier lies outside the search. The points with the pass now take a CFO grid sized for a refined scale error of 6e-4, which leaves 6e-4 (fc/B) N subcarriers of carrier (±3 subcarriers at fc 140 kHz and N 128, ±4 at fc 100 kHz and N 512). With it the three points meet every target on seeds 1 to 3 (BPSK seed 3 at 10.59 against 10.46 dB), and the OSR 4 point, whose refined scale lies up to 5.0e-4 off, equalizes 8 to 12 dB better than before on seeds 1 and 3. `N8192_B96k_osr2_fc60k_O4_64qam_zp_h1` seed 2 gives no figures, because with one hydrophone at 5 dB the preamble metric peaks at 0.045 against a threshold of 0.06 and neither the device nor the model finds the packet. At 10 dB that seed meets every target. One pair (fc = 10 kHz, seed 1) is +2.99 dB from the double-precision OMP, within the sweep's 95% rule. The refined scale of the short fc = 140 kHz packets lies up to 5.1e-4 from the plant on both device and model, and the 2e-5 target for 0.5 s packets is not measured by this sweep.
 
 Verification:
 - N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes about 510 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
