@@ -1359,6 +1359,10 @@ named, the first write of the postamble tracker's E_x·E_ref profile, went with 
 of row 38 was run again after the cumulative energy was packed two entries to a word, on this
 release's eu_det_front, and proved the mutant equivalent in 66 s.
 
+Row 20 left the table when the job control's state machine began to compute its next state
+first and load the job's decodes into flops from it, because its line, the registered clear of
+the no-descriptor flag, became an assignment of the next value.
+
 .. list-table::
    :header-rows: 1
 
@@ -1451,11 +1455,6 @@ release's eu_det_front, and proved the mutant equivalent in 66 s.
      - ``eu_blk_sched.sv`` 99
      - control
      - ``seq_sched``
-     - killed
-   * - 20
-     - ``eu_job_ctrl.sv`` 193
-     - data
-     - ``seq_nodesc``
      - killed
    * - 21
      - ``eu_fft.sv`` 499
