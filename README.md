@@ -226,6 +226,7 @@ Verification:
 - Mutant row 37 survived its first test, `det_slots`, and is run against `det_paths`, which kills it, rather than against a new case. Row 13's equivalence proof by eqy was made before the DDC's histories were packed and was not repeated (a second run was stopped after 493 of 20,236 partitions); its line is unchanged.
 - The long top-level benches of `make top-long` still play ADC files from the Python transmitter and plant. The float-only studies (`make doppler`, the model half of `make sweep`) use them too.
 - Most top-level tests run one seed.
+- The reference model's preamble detector (`receiver.detect`) does not keep both ends of a packet on one path as the specification's detector does (Preamble detector, different paths at the two ends), its hold window ends one position early, and it cuts the hold window at the postamble window's close. Over 200 redraws of `bclk_real`'s noise its two peaks land on different paths in 53, where the specified rules stay on one path in all 200. The bench draws that the tests use are not affected, but a seed that splits the paths would fail the device's comparison with the model. The model was not changed in this release, because every top-level test takes its expected times from it.
 - The combiner's 20 missed branch arms are 19 on return statements, which Verilator 5.052 never counts, and one rounding overflow in `eu_comb_pkg` that needs an equalized symbol within 2^-15 of 512.
 
 Synthesis and style:
