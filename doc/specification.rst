@@ -2652,7 +2652,9 @@ A transfer takes place on a rising clock edge where valid and ready are both hig
 A transform runs as follows.
 
 - The client raises cmd_valid with cmd_log2n and cmd_inverse and holds them until cmd_ready.
-  cmd_ready may depend combinationally on both clients' cmd_valid.
+  The engine samples the command into a register and grants it from there, and cmd_ready comes
+  from a flop a cycle after the grant, so it is asserted in the third cycle of a request at the
+  earliest.
 - The engine grants one transform at a time. When both clients request in the same cycle, the
   client that was not granted most recently wins, so two competing clients alternate.
 - After the grant the client streams exactly N points x[0] to x[N-1] in natural order with
@@ -2676,8 +2678,28 @@ The following rules apply to clients.
   that range.
 - No port signals cmd_ready, in_ready or out_valid while the unit is in reset or in the first cycle
   after it leaves reset, that is in the first two cycles after rst_ni rises. A reset discards the
-  transforms in flight on both ports. A command raised in the first cycle after reset is granted in
-  the second.
+  transforms in flight on both ports. A command raised in the first cycle after reset sees
+  cmd_ready in its third cycle.
+
+Port registers
+^^^^^^^^^^^^^^
+
+Each client port passes through its own ``eu_fft_port``, so every request bit meets a flop and
+every response bit comes from one. The engine behind the ports is unchanged.
+
+- The command is sampled every cycle. The arbiter works on the sampled command, and the grant is
+  returned as cmd_ready one cycle later. The two samples after a grant still hold the accepted
+  command and are masked.
+- in_valid and in_data are captured without qualification and pushed into a three-entry queue a
+  cycle later. in_ready is a flop that counts a point in the capture stage whenever it was high,
+  so full throughput needs three entries.
+- Results leave through an ``eu_skid`` per port, which holds out_data, out_last and out_exp with
+  each point. An unload for one client waits until the other port's slice is empty, so only one
+  port shows out_valid at a time.
+
+Only out_ready reaches logic in the engine, as the ready half of a pair whose valid and data are
+registered. The registers add latency and no cycle per point, so the periods under Measured
+figures are those of the engine without them.
 
 Number formats and scaling
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2811,7 +2833,8 @@ fft_snr         Forward and inverse at N = 32, 128 and 1,024, forward at 8,192, 
 fft_cycles      Cycles per back-to-back transform at N = 128, 1,024 and 8,192 against
                 1.75 N + 100, and the SNR of every result
 fft_clients     Both clients requesting at once with random sizes, directions and in and out
-                backpressure, results checked per client, grants alternating when both wait
+                backpressure, results checked per client, grants alternating when both wait,
+                and no cmd_ready before the third cycle of a request
 fft_reset       Reset during load and compute, no handshake during reset, then transforms on
                 both ports from the first cycle after it, checked against numpy.fft
 ==============  =============================================================================

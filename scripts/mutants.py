@@ -84,7 +84,7 @@ FILE_TESTS = {
     "eu_dr_fine.sv": "dr_basic", "eu_dop_refine.sv": "dr_abort", "eu_dr_snap.sv": "dr_basic",
     "eu_dr_xcorr.sv": "dr_xcorr", "eu_dr_xrd.sv": "dr_xcorr", "eu_dr_xwr.sv": "dr_xcorr",
     "eu_dr_xmul.sv": "dr_xcorr", "eu_dr_xpow.sv": "dr_xcorr", "eu_regs_count.sv": "regs_drop",
-    "eu_fft.sv": "fft_clients", "eu_dr_xqueue.sv": "dr_xcorr",
+    "eu_fft.sv": "fft_clients", "eu_fft_port.sv": "fft_clients", "eu_dr_xqueue.sv": "dr_xcorr",
     "eu_dr_pmem.sv": "dr_cycles", "eu_dr_psum.sv": "dr_basic", "eu_dr_align.sv": "dr_basic",
     "eu_dr_seq.sv": "dr_abort",
     "eu_det_issue.sv": "det_slots", "eu_det_decide.sv": "det_slots", "eu_det_event.sv": "det_slots",

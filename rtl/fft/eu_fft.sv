@@ -36,6 +36,7 @@ module eu_fft #(
 
   typedef logic [1:0] buf_t;
   typedef logic [CountWidth-1:0] count_t;
+  typedef logic [3:0] log2n_t;
 
   function automatic logic [1:0] bank_of(logic [AddrWidth-1:0] address);
     logic even_bits;
@@ -108,21 +109,82 @@ module eu_fft #(
   logic        [          1:0] unl_rd_bank_q;
   logic                        unl_rd_last_q;
 
+  // CLIENT PORT REGISTERS
+  logic        [          1:0] port_cmd_valid;
+  log2n_t      [          1:0] port_cmd_log2n;
+  logic        [          1:0] port_cmd_inverse;
+  logic        [          1:0] port_cmd_take;
+  logic        [          1:0] port_in_valid;
+  cplx18_t     [          1:0] port_in_data;
+  logic        [          1:0] port_in_take;
+  logic        [          1:0] port_out_valid;
+  logic        [          1:0] port_out_ready;
+  logic        [          1:0] port_out_held;
+  cplx18_t                     out_word;
+  logic                        out_last;
+
+  eu_fft_port #(
+      .fft_req_t(fft_req_t),
+      .fft_rsp_t(fft_rsp_t)
+  ) u_port_a (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .req_i        (a_req_i),
+      .rsp_o        (a_rsp_o),
+      .cmd_valid_o  (port_cmd_valid[0]),
+      .cmd_log2n_o  (port_cmd_log2n[0]),
+      .cmd_inverse_o(port_cmd_inverse[0]),
+      .cmd_take_i   (port_cmd_take[0]),
+      .in_valid_o   (port_in_valid[0]),
+      .in_data_o    (port_in_data[0]),
+      .in_take_i    (port_in_take[0]),
+      .out_valid_i  (port_out_valid[0]),
+      .out_ready_o  (port_out_ready[0]),
+      .out_data_i   (out_word),
+      .out_last_i   (out_last),
+      .out_exp_i    (unl_exp_q),
+      .out_held_o   (port_out_held[0])
+  );
+
+  eu_fft_port #(
+      .fft_req_t(fft_req_t),
+      .fft_rsp_t(fft_rsp_t)
+  ) u_port_b (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .req_i        (b_req_i),
+      .rsp_o        (b_rsp_o),
+      .cmd_valid_o  (port_cmd_valid[1]),
+      .cmd_log2n_o  (port_cmd_log2n[1]),
+      .cmd_inverse_o(port_cmd_inverse[1]),
+      .cmd_take_i   (port_cmd_take[1]),
+      .in_valid_o   (port_in_valid[1]),
+      .in_data_o    (port_in_data[1]),
+      .in_take_i    (port_in_take[1]),
+      .out_valid_i  (port_out_valid[1]),
+      .out_ready_o  (port_out_ready[1]),
+      .out_data_i   (out_word),
+      .out_last_i   (out_last),
+      .out_exp_i    (unl_exp_q),
+      .out_held_o   (port_out_held[1])
+  );
+
   // ARBITRATION
   // run_q holds every command off until the first clock edge after reset.
-  logic                        run_q;
-  logic        [          1:0] cmd_request;
-  logic        [          1:0] cmd_grant;
-  logic                        load_free;
-  logic                        cmd_accept;
-  logic        [          3:0] cmd_log2n;
-  logic                        cmd_inverse;
+  logic       run_q;
+  logic [1:0] cmd_request;
+  logic [1:0] cmd_grant;
+  logic       load_free;
+  logic       cmd_accept;
+  logic [3:0] cmd_log2n;
+  logic       cmd_inverse;
 
-  assign cmd_request = {b_req_i.cmd_valid, a_req_i.cmd_valid};
-  assign load_free   = run_q && !load_active_q;
-  assign cmd_accept  = load_free && (cmd_request != '0);
-  assign cmd_log2n   = cmd_grant[1] ? b_req_i.cmd_log2n : a_req_i.cmd_log2n;
-  assign cmd_inverse = cmd_grant[1] ? b_req_i.cmd_inverse : a_req_i.cmd_inverse;
+  assign cmd_request   = port_cmd_valid;
+  assign load_free     = run_q && !load_active_q;
+  assign cmd_accept    = load_free && (cmd_request != '0);
+  assign cmd_log2n     = cmd_grant[1] ? port_cmd_log2n[1] : port_cmd_log2n[0];
+  assign cmd_inverse   = cmd_grant[1] ? port_cmd_inverse[1] : port_cmd_inverse[0];
+  assign port_cmd_take = cmd_accept ? cmd_grant : 2'b00;
 
   eu_rr_arb #(
       .N(2)
@@ -168,8 +230,9 @@ module eu_fft #(
   logic    loaded;
 
   assign load_size = count_t'(1) << load_log2n_q;
-  assign in_valid = load_client_q ? b_req_i.in_valid : a_req_i.in_valid;
-  assign in_data = load_client_q ? b_req_i.in_data : a_req_i.in_data;
+  assign in_valid = port_in_valid[load_client_q];
+  assign in_data = port_in_data[load_client_q];
+  assign port_in_take = {load_accept && load_client_q, load_accept && !load_client_q};
   assign load_open   = load_active_q && (load_count_q != load_size)
                        && !(unl_active_q && unl_buf_q == load_buf_q
                             && load_count_q >= unl_issued_q);
@@ -289,20 +352,18 @@ module eu_fft #(
   );
 
   // UNLOAD
-  count_t                           unl_size;
-  logic    [         AddrWidth-1:0] unl_addr;
-  logic                             unl_issue;
-  logic                             unl_start;
-  logic                             out_push;
-  logic                             out_pop;
-  logic                             out_full;
-  logic                             out_empty;
-  logic    [$clog2(OutDepth+1)-1:0] out_count;
-  logic    [           WordWidth:0] out_wdata;
-  logic    [           WordWidth:0] out_rdata;
-  cplx18_t                          out_word;
-  logic                             out_last;
-  logic                             out_ready;
+  count_t                          unl_size;
+  logic   [         AddrWidth-1:0] unl_addr;
+  logic                            unl_issue;
+  logic                            unl_start;
+  logic                            out_push;
+  logic                            out_pop;
+  logic                            out_full;
+  logic                            out_empty;
+  logic   [$clog2(OutDepth+1)-1:0] out_count;
+  logic   [           WordWidth:0] out_wdata;
+  logic   [           WordWidth:0] out_rdata;
+  logic                            out_ready;
 
   assign unl_size = count_t'(1) << unl_log2n_q;
   assign unl_addr = unl_issued_q[AddrWidth-1:0];
@@ -315,7 +376,9 @@ module eu_fft #(
   ) == bank_of(
       unl_addr
   ));
-  assign unl_start = comp_done_q && !unl_active_q;
+  // A new unload waits until the other client's output slice has drained, so only one port
+  // shows out_valid at a time.
+  assign unl_start = comp_done_q && !unl_active_q && !port_out_held[!comp_client_q];
 
   // BUFFER MEMORIES
   logic [NumBuffers-1:0][Lanes-1:0]                ram_ce;
@@ -388,12 +451,15 @@ module eu_fft #(
   end
 
   // OUTPUT QUEUE
-  assign out_push  = unl_inflight_q;
+  assign out_push = unl_inflight_q;
   assign out_wdata = {unl_rd_last_q, ram_rdata[unl_rd_buf_q][unl_rd_bank_q]};
-  assign out_word  = out_rdata[WordWidth-1:0];
-  assign out_last  = out_rdata[WordWidth];
-  assign out_ready = unl_client_q ? b_req_i.out_ready : a_req_i.out_ready;
-  assign out_pop   = unl_active_q && !out_empty && out_ready;
+  assign out_word = out_rdata[WordWidth-1:0];
+  assign out_last = out_rdata[WordWidth];
+  assign out_ready = port_out_ready[unl_client_q];
+  assign out_pop = unl_active_q && !out_empty && out_ready;
+  assign port_out_valid = {
+    unl_active_q && !out_empty && unl_client_q, unl_active_q && !out_empty && !unl_client_q
+  };
 
   eu_fifo #(
       .Width(WordWidth + 1),
@@ -500,26 +566,6 @@ module eu_fft #(
         unl_active_q <= 1'b0;
       end
     end
-  end
-
-  // CLIENT PORTS
-  always_comb begin
-    a_rsp_o = '0;
-    b_rsp_o = '0;
-
-    a_rsp_o.cmd_ready = load_free && cmd_grant[0];
-    b_rsp_o.cmd_ready = load_free && cmd_grant[1];
-    a_rsp_o.in_ready = load_open && !load_client_q;
-    b_rsp_o.in_ready = load_open && load_client_q;
-
-    a_rsp_o.out_valid = unl_active_q && !out_empty && !unl_client_q;
-    b_rsp_o.out_valid = unl_active_q && !out_empty && unl_client_q;
-    a_rsp_o.out_data = out_word;
-    b_rsp_o.out_data = out_word;
-    a_rsp_o.out_last = out_last;
-    b_rsp_o.out_last = out_last;
-    a_rsp_o.out_exp = unl_exp_q;
-    b_rsp_o.out_exp = unl_exp_q;
   end
 
   // ASSERTIONS

@@ -198,8 +198,14 @@ module tb;
   endtask
 
   // MONITORS
+  // The engine registers each command before it arbitrates and registers the grant, so
+  // cmd_ready comes in the third cycle of a request at the earliest, and a competing request
+  // counts only once it was raised two cycles before the grant shows.
+  localparam int unsigned CmdLatency = 3;
+
   int last_grant;
   int contested;
+  int cmd_age    [NumPorts];  // cycles that cmd_valid has been high
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -215,6 +221,7 @@ module tb;
       if (!rst_n) begin
         last_grant = -1;
         for (int port = 0; port < NumPorts; port++) begin
+          cmd_age[port] = 0;
           if (rsp[port].cmd_ready || rsp[port].in_ready || rsp[port].out_valid) begin
             $error("port %0d handshakes during reset", port);
             errors++;
@@ -222,6 +229,11 @@ module tb;
         end
       end else begin
         for (int port = 0; port < NumPorts; port++) begin
+          cmd_age[port] = req[port].cmd_valid ? cmd_age[port] + 1 : 0;
+          if (rsp[port].cmd_ready && cmd_age[port] < int'(CmdLatency)) begin
+            $error("cmd_ready on port %0d in cycle %0d of its request", port, cmd_age[port]);
+            errors++;
+          end
           if (rsp[port].cmd_ready && !req[port].cmd_valid) begin
             $error("cmd_ready on port %0d without a request", port);
             errors++;
@@ -233,7 +245,7 @@ module tb;
         end
         for (int port = 0; port < NumPorts; port++) begin
           if (req[port].cmd_valid && rsp[port].cmd_ready) begin
-            if (req[1-port].cmd_valid) begin
+            if (cmd_age[1-port] >= int'(CmdLatency)) begin
               contested++;
               if (last_grant == port) begin
                 $error("port %0d granted twice in a row while port %0d waited", port, 1 - port);
