@@ -2260,10 +2260,10 @@ Ports
      - one pulse per pass with ``eu_refine_rsp_t`` (status, refined ``t_pre`` and ``t_post``)
    * - ``busy_o``
      - out
-     - high from the start to the response
+     - high from the cycle after the start to the cycle of the response, from a flop
    * - ``span_valid_o``, ``span_ready_i``, ``span_o``
      - out, in, out
-     - span request to the resampler (``eu_rs_span_t``)
+     - span request to the resampler (``eu_rs_span_t``), valid and data from flops
    * - ``point_valid_i``, ``point_ready_o``, ``point_i``
      - in, out, in
      - resampled points of an open snapshot span (``eu_rs_point_t``), all eight hydrophones
@@ -2316,6 +2316,18 @@ Every span request carries the coarse ratio as its step, ``cd_step_in``, the int
      - coarse
 
 After an abort or an error the unit requests no further span, stops the correlation, drops the points of an open snapshot span, and responds once the open span has its ``span_done_i`` and the correlation its done. The unit does not remove the residual sweep bias, which eu_job_seq takes out when it recomputes the scale.
+
+Registered outputs
+^^^^^^^^^^^^^^^^^^
+
+These outputs come from flops so that the far side keeps its 40% of the cycle:
+
+- ``busy_o`` is set from the next state of the pass (the start in the idle state, any state but the response otherwise). It rises and falls in the same cycles as the state decode it replaces, so port A of eu_fft changes owner in the same cycle as before and never lets eu_cfo and the pass on together. An assertion compares the flop with the decode.
+- ``span_valid_o`` and ``span_o`` are registered copies of the request decode and fields, offered one cycle after the unit enters a request state. An abort withdraws the request one cycle late. A span that the resampler takes in that cycle is open when the unit enters the drain, which waits for its ``span_done_i`` as for any open span.
+- ``wr_req_o`` w_valid and w_last of ``eu_dr_xwr`` are set from the next owed and sent beat counts. Assertions compare them with the counts they replace, so the W channel timing is unchanged.
+- ``ref_req_o`` comes from a one-entry register after the select between the correlation and the snapshot lanes. The register loads whenever it is empty or the detector takes its read, so reads still issue one per cycle. A read counts as taken, and in flight, once it enters the register. The correlation's done waits for its reads to be answered, and the snapshot lanes hand the port back only at the end of the pass, so the detector's answers still reach the owner of their read. Each read takes one cycle longer, and the in-flight counter of ``eu_dr_xcorr`` is 3 bits wide to cover that.
+
+The pass in ``dr_cycles`` takes 26 cycles more than before these registers (3,663,872 against 3,663,846).
 
 Correlation engine
 ^^^^^^^^^^^^^^^^^^

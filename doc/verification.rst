@@ -1339,7 +1339,7 @@ release's eu_det_front, and proved the mutant equivalent in 66 s.
      - ``seq_nodesc``
      - killed
    * - 21
-     - ``eu_fft.sv`` 499
+     - ``eu_fft.sv`` 565
      - control
      - ``fft_clients``
      - killed
@@ -3483,8 +3483,9 @@ check.py compares the design with the model.
    * - ``dr_abort``
      - aborts in the preamble span, the postamble span, the preamble correlation, the preamble
        fine timing and the postamble snapshot, AXI errors on a span and on the preamble snapshot,
-       and SLVERR on the spectrum writes and on the span reads of the scratch memory, each
-       followed by a clean pass
+       and SLVERR on the spectrum writes and on the span reads of the scratch memory, and two
+       aborts while the preamble snapshot request is offered (seed 13 has the span taken in
+       the abort's own cycle), each followed by a clean pass
    * - ``dr_cycles``
      - W_r 1,024, L 4,096, eight hydrophones, one point per 128 cycles (64 taps); the pass must
        take at most 4.06 M cycles (the specification's cost formula plus 10%) and match the model

@@ -191,10 +191,30 @@ module eu_dop_refine
 
   // REFERENCE PORT SHARING
   // The correlation owns the port from its command to its done, the snapshot lanes otherwise.
+  // The selected request enters a one-entry register that drives the detector, and a read
+  // counts as taken when it enters the register.
+  ref_req_t ref_select;
+  ref_req_t ref_req_q;
+  logic     ref_load;
+
+  assign ref_select = xcorr_open ? xcorr_ref_req : mac_ref_req;
+  assign ref_load   = !ref_req_q.valid || ref_rsp_i.ready;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_req_q <= '0;
+    end else if (ref_load) begin
+      ref_req_q <= ref_select;
+    end
+  end
+
+  assign ref_req_o = ref_req_q;
+
   always_comb begin
-    ref_req_o     = xcorr_open ? xcorr_ref_req : mac_ref_req;
-    xcorr_ref_rsp = ref_rsp_i;
-    mac_ref_rsp   = ref_rsp_i;
+    xcorr_ref_rsp       = ref_rsp_i;
+    mac_ref_rsp         = ref_rsp_i;
+    xcorr_ref_rsp.ready = ref_load;
+    mac_ref_rsp.ready   = ref_load;
     if (xcorr_open) begin
       mac_ref_rsp.ready = 1'b0;
       mac_ref_rsp.valid = 1'b0;
@@ -290,9 +310,15 @@ module eu_dop_refine
       point_valid_i && point_ready_o && point_i.last && !stop |-> snap_run)
   else $error("%m: span point outside a snapshot chunk");
 
-  assert property (@(posedge clk_i) disable iff (!rst_n) !(ref_req_o.valid && !xcorr_open
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(ref_select.valid && !xcorr_open
                                                              && xcorr_ref_req.valid))
   else $error("%m: reference read from the correlation outside its command");
+
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      ref_req_o.valid && !ref_rsp_i.ready |=> $stable(
+      ref_req_o
+  ))
+  else $error("%m: reference read changed before the detector took it");
 
   assert property (@(posedge clk_i) disable iff (!rst_n) snap_read |-> !mac_busy)
   else $error("%m: snapshot read while the lanes run");

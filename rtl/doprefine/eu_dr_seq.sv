@@ -161,28 +161,49 @@ module eu_dr_seq
 
   // SPAN REQUEST
   // A profile span goes whole to scratch, a snapshot span streams its points to the lanes.
-  logic span_fire;
-  logic xcorr_fire;
+  logic  span_fire;
+  logic  xcorr_fire;
+  logic  span_valid_q;
+  logic  span_offer;
+  span_t span_q;
+  span_t span_next;
 
   assign span_fire  = span_valid_o && span_ready_i;
   assign xcorr_fire = xcorr_valid_o && xcorr_ready_i;
 
   always_comb begin
-    span_o = '0;
-    span_o.start = snap_q ? chunk_start_q : span_start_q[post_q];
-    span_o.step = ratio_q;
-    span_o.count      = snap_q ? 16'(len_q[post_q]) + 16'(SnapLen - 1)
+    span_next = '0;
+    span_next.start = snap_q ? chunk_start_q : span_start_q[post_q];
+    span_next.step = ratio_q;
+    span_next.count      = snap_q ? 16'(len_q[post_q]) + 16'(SnapLen - 1)
                                : 16'(len_q[post_q]) + 16'({win_q, 1'b0});
-    span_o.cd_step_in = cd_step_q;
-    span_o.rot_origin = span_start_q[post_q][PosWidth-1:PhaseFracWidth];
-    span_o.chan_mask = chan_mask_q;
-    span_o.to_scratch = !snap_q;
-    span_o.base = span_base_q;
-    span_o.stride = stride_q;
+    span_next.cd_step_in = cd_step_q;
+    span_next.rot_origin = span_start_q[post_q][PosWidth-1:PhaseFracWidth];
+    span_next.chan_mask = chan_mask_q;
+    span_next.to_scratch = !snap_q;
+    span_next.base = span_base_q;
+    span_next.stride = stride_q;
   end
 
-  assign span_valid_o = (state_q == StSpanReq || state_q == StChunkReq) && !abort_q && !abort_i
-                        && step_q == '0;
+  // The request is offered one cycle after the state decode. An abort therefore withdraws it a
+  // cycle late, and a span taken in that cycle is drained like any open span.
+  assign span_offer = (state_q == StSpanReq || state_q == StChunkReq) && !abort_q && !abort_i
+                      && step_q == '0 && !span_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_valid_q <= 1'b0;
+    end else begin
+      span_valid_q <= span_offer;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    span_q <= span_next;
+  end
+
+  assign span_valid_o = span_valid_q;
+  assign span_o       = span_q;
   assign snap_start_o = span_fire && snap_q;
 
   // CONTROL
@@ -196,7 +217,23 @@ module eu_dr_seq
   };
 
   assign start_ready_o = state_q == StIdle && rst_ni;
-  assign busy_o = state_q != StIdle;
+
+  // BUSY FLOP
+  // Busy is set from the next state, so it rises and falls in the same cycles as the state
+  // decode would and port A never changes owner a cycle late.
+  logic busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else if (state_q == StIdle) begin
+      busy_q <= start_valid_i;
+    end else begin
+      busy_q <= state_q != StRespond;
+    end
+  end
+
+  assign busy_o = busy_q;
   assign fine_start_o = state_q == StFine && step_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -479,6 +516,10 @@ module eu_dr_seq
   end
 
   // ASSERTIONS
+  busy_matches_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q == (state_q != StIdle))
+  else $error("%m: busy flop differs from the pass state");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       span_valid_o && !span_ready_i && !abort_i |=> span_valid_o && $stable(
       span_o

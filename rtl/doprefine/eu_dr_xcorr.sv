@@ -175,7 +175,7 @@ module eu_dr_xcorr
   // REFERENCE READS
   logic                     ref_pend_q;
   logic [             12:0] ref_issued_q;
-  logic [              1:0] ref_flight_q;
+  logic [              2:0] ref_flight_q;  // taken and not yet answered
   logic                     ref_taken;
   logic                     ref_empty;
   logic                     ref_full;
@@ -191,7 +191,7 @@ module eu_dr_xcorr
       ref_issued_q <= '0;
       ref_flight_q <= '0;
     end else begin
-      ref_flight_q <= ref_flight_q + 2'(ref_taken) - 2'(ref_rsp_i.valid);
+      ref_flight_q <= ref_flight_q + 3'(ref_taken) - 3'(ref_rsp_i.valid);
       if (accept) begin
         ref_issued_q <= '0;
       end else if (ref_taken) begin
@@ -568,7 +568,7 @@ module eu_dr_xcorr
   else $error("eu_dr_xcorr reference queue overflow");
   ref_flight_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(ref_taken && !ref_rsp_i.valid && ref_flight_q == 2'd3))
+      !(ref_taken && !ref_rsp_i.valid && ref_flight_q == 3'd7))
   else $error("eu_dr_xcorr more reference reads in flight than counted");
   ref_answer_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ref_rsp_i.valid && ref_flight_q == '0))

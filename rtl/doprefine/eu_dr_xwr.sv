@@ -93,11 +93,31 @@ module eu_dr_xwr
   beat_t        remaining;
   logic   [4:0] next_beats;
   logic         w_take;
+  count_t       owed_next;
+  beat_t        sent_next;
+  logic         w_valid_q;
+  logic         w_last_q;
 
   assign remaining = beats_i - issued_q;
   assign next_beats = (remaining > beat_t'(MaxBurst)) ? 5'(MaxBurst) : 5'(remaining);
   assign aw_take = aw_valid_q && wr_rsp_i.aw_ready;
-  assign w_take = (owed_q != '0) && wr_rsp_i.w_ready;
+  assign w_take = w_valid_q && wr_rsp_i.w_ready;
+  assign owed_next = owed_q + (aw_take ? count_t'(aw_len_q) + 1'b1 : '0) - count_t'(w_take);
+  assign sent_next = start_i ? '0 : sent_q + beat_t'(w_take);
+
+  // W VALID AND LAST
+  // Both come from flops and are set from the next owed and sent counts. Bursts start on
+  // 16-beat boundaries of a 256-byte aligned array, so the last beat of a burst is the one
+  // before such a boundary or the last beat of the array.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+      w_last_q  <= 1'b0;
+    end else begin
+      w_valid_q <= start_i ? owed_q != '0 : owed_next != '0;
+      w_last_q  <= (sent_next[3:0] == 4'hf) || (sent_next + 1'b1 == beats_i);
+    end
+  end
   assign fifo_pop = w_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,7 +148,7 @@ module eu_dr_xwr
         aw_len_q   <= 4'(next_beats - 5'd1);
         issued_q   <= issued_q + beat_t'(next_beats);
       end
-      owed_q <= owed_q + (aw_take ? count_t'(aw_len_q) + 1'b1 : '0) - count_t'(w_take);
+      owed_q <= owed_next;
       if (w_take) begin
         sent_q <= sent_q + 1'b1;
       end
@@ -144,17 +164,15 @@ module eu_dr_xwr
     end
   end
 
-  // Bursts start on 16-beat boundaries of a 256-byte aligned array, so the last beat of a
-  // burst is the one before such a boundary or the last beat of the array.
   always_comb begin
     wr_req_o          = '0;
     wr_req_o.aw_valid = aw_valid_q;
     wr_req_o.aw_addr  = aw_addr_q;
     wr_req_o.aw_len   = aw_len_q;
-    wr_req_o.w_valid  = owed_q != '0;
+    wr_req_o.w_valid  = w_valid_q;
     wr_req_o.w_data   = fifo_head;
     wr_req_o.w_strb   = '1;
-    wr_req_o.w_last   = (sent_q[3:0] == 4'hf) || (sent_q + 1'b1 == beats_i);
+    wr_req_o.w_last   = w_last_q;
     wr_req_o.b_ready  = 1'b1;
   end
 
@@ -178,6 +196,13 @@ module eu_dr_xwr
   w_from_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q != '0 |-> !fifo_empty)
   else $error("eu_dr_xwr W beat owed with an empty queue");
+  w_valid_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_q == (owed_q != '0))
+  else $error("eu_dr_xwr W valid flop differs from the owed count");
+  w_last_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_valid_q |-> w_last_q == ((sent_q[3:0] == 4'hf) || (sent_q + 1'b1 == beats_i)))
+  else $error("eu_dr_xwr W last flop differs from the beat count");
   no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(beat_push && fifo_full))
   else $error("eu_dr_xwr beat queue overflow");

@@ -228,6 +228,7 @@ module tb;
   bit                     done_pending;
   bit                     done_with_error;
   bit                     aborted;
+  bit                     abort_hold;
   int unsigned            pace;
   bit                     scratch_on;
   addr_t                  scratch_addr;
@@ -410,7 +411,11 @@ module tb;
     if (u_dut.xcorr_done) xcorr_done_cycle <= cycle;
     if (u_dut.mac_start) snap_start_cycle <= cycle;
     if (rst_n && $fell(u_dut.mac_busy)) snap_cycles[u_dut.post] <= cycle - snap_start_cycle;
-    if (rst_n && aborted && span_valid) begin
+    // span_valid is registered, so it may still show in the abort's own cycle, when the
+    // resampler refuses it. The check starts in the next cycle and reads abort, which is
+    // driven with nonblocking writes, to stay clear of the race with aborted.
+    abort_hold <= aborted && (abort_hold || abort);
+    if (rst_n && abort_hold && span_valid) begin
       $display("ERROR: span requested after the abort");
       errors++;
     end
