@@ -2327,7 +2327,26 @@ These outputs come from flops so that the far side keeps its 40% of the cycle:
 - ``wr_req_o`` w_valid and w_last of ``eu_dr_xwr`` are set from the next owed and sent beat counts. Assertions compare them with the counts they replace, so the W channel timing is unchanged.
 - ``ref_req_o`` comes from a one-entry register after the select between the correlation and the snapshot lanes. The register loads whenever it is empty or the detector takes its read, so reads still issue one per cycle. A read counts as taken, and in flight, once it enters the register. The correlation's done waits for its reads to be answered, and the snapshot lanes hand the port back only at the end of the pass, so the detector's answers still reach the owner of their read. Each read takes one cycle longer, and the in-flight counter of ``eu_dr_xcorr`` is 3 bits wide to cover that.
 
-The pass in ``dr_cycles`` takes 26 cycles more than before these registers (3,663,872 against 3,663,846).
+The pass in ``dr_cycles`` takes 26 cycles more than before these registers (3,663,872 against 3,663,846). The unit run (``DESIGN=eu_dop_refine NUM_CORES=1 bash syn/run_flow.sh synth``) gives these figures at the slow corner, with the reset trees cut. The worst path ends at ``point_ready_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Area (um², without macros)
+     - Macros
+     - Setup WS (ps)
+   * - without the output registers
+     - 182,198
+     - 21,411
+     - 9
+     - +368.6
+   * - with the output registers
+     - 183,077
+     - 21,533.2
+     - 9
+     - +309.4
 
 Correlation engine
 ^^^^^^^^^^^^^^^^^^
@@ -2712,6 +2731,17 @@ every response bit comes from one. The engine behind the ports is unchanged.
 Only out_ready reaches logic in the engine, as the ready half of a pair whose valid and data are
 registered. The registers add latency and no cycle per point, so the periods under Measured
 figures are those of the engine without them.
+
+The unit run (``DESIGN=eu_fft NUM_CORES=1 bash syn/run_flow.sh synth``) gives these figures at
+the slow corner, with the reset trees cut. The worst path now runs from out_ready into the
+output slice.
+
+==========================  =========  ===========================  ======  =============
+RTL                         Cells      Area (um², without macros)   Macros  Setup WS (ps)
+==========================  =========  ===========================  ======  =============
+without port registers      78,593     8,753                        12      +458.1
+with port registers         78,719     8,911.8                      12      +1,537.7
+==========================  =========  ===========================  ======  =============
 
 Number formats and scaling
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
