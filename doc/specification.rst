@@ -2295,10 +2295,10 @@ Ports
      - one pulse per pass with ``eu_refine_rsp_t`` (status, refined ``t_pre`` and ``t_post``)
    * - ``busy_o``
      - out
-     - high from the start to the response
+     - high from the cycle after the start to the cycle of the response, from a flop
    * - ``span_valid_o``, ``span_ready_i``, ``span_o``
      - out, in, out
-     - span request to the resampler (``eu_rs_span_t``)
+     - span request to the resampler (``eu_rs_span_t``), valid and data from flops
    * - ``point_valid_i``, ``point_ready_o``, ``point_i``
      - in, out, in
      - resampled points of an open snapshot span (``eu_rs_point_t``), all eight hydrophones
@@ -2351,6 +2351,37 @@ Every span request carries the coarse ratio as its step, ``cd_step_in``, the int
      - coarse
 
 After an abort or an error the unit requests no further span, stops the correlation, drops the points of an open snapshot span, and responds once the open span has its ``span_done_i`` and the correlation its done. The unit does not remove the residual sweep bias, which eu_job_seq takes out when it recomputes the scale.
+
+Registered outputs
+^^^^^^^^^^^^^^^^^^
+
+These outputs come from flops so that the far side keeps its 40% of the cycle:
+
+- ``busy_o`` is set from the next state of the pass (the start in the idle state, any state but the response otherwise). It rises and falls in the same cycles as the state decode it replaces, so port A of eu_fft changes owner in the same cycle as before and never lets eu_cfo and the pass on together. An assertion compares the flop with the decode.
+- ``span_valid_o`` and ``span_o`` are registered copies of the request decode and fields, offered one cycle after the unit enters a request state. An abort withdraws the request one cycle late. A span that the resampler takes in that cycle is open when the unit enters the drain, which waits for its ``span_done_i`` as for any open span.
+- ``wr_req_o`` w_valid and w_last of ``eu_dr_xwr`` are set from the next owed and sent beat counts. Assertions compare them with the counts they replace, so the W channel timing is unchanged.
+- ``ref_req_o`` comes from a one-entry register after the select between the correlation and the snapshot lanes. The register loads whenever it is empty or the detector takes its read, so reads still issue one per cycle. A read counts as taken, and in flight, once it enters the register. The correlation's done waits for its reads to be answered, and the snapshot lanes hand the port back only at the end of the pass, so the detector's answers still reach the owner of their read. Each read takes one cycle longer, and the in-flight counter of ``eu_dr_xcorr`` is 3 bits wide to cover that.
+
+The pass in ``dr_cycles`` takes 26 cycles more than before these registers (3,663,872 against 3,663,846). The unit run (``DESIGN=eu_dop_refine NUM_CORES=1 bash syn/run_flow.sh synth``) gives these figures at the slow corner, with the reset trees cut. The worst path ends at ``point_ready_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Area (um², without macros)
+     - Macros
+     - Setup WS (ps)
+   * - without the output registers
+     - 182,198
+     - 21,411
+     - 9
+     - +368.6
+   * - with the output registers
+     - 183,077
+     - 21,533.2
+     - 9
+     - +309.4
 
 Correlation engine
 ^^^^^^^^^^^^^^^^^^
@@ -2687,7 +2718,9 @@ A transfer takes place on a rising clock edge where valid and ready are both hig
 A transform runs as follows.
 
 - The client raises cmd_valid with cmd_log2n and cmd_inverse and holds them until cmd_ready.
-  cmd_ready may depend combinationally on both clients' cmd_valid.
+  The engine samples the command into a register and grants it from there, and cmd_ready comes
+  from a flop a cycle after the grant, so it is asserted in the third cycle of a request at the
+  earliest.
 - The engine grants one transform at a time. When both clients request in the same cycle, the
   client that was not granted most recently wins, so two competing clients alternate.
 - After the grant the client streams exactly N points x[0] to x[N-1] in natural order with
@@ -2711,8 +2744,39 @@ The following rules apply to clients.
   that range.
 - No port signals cmd_ready, in_ready or out_valid while the unit is in reset or in the first cycle
   after it leaves reset, that is in the first two cycles after rst_ni rises. A reset discards the
-  transforms in flight on both ports. A command raised in the first cycle after reset is granted in
-  the second.
+  transforms in flight on both ports. A command raised in the first cycle after reset sees
+  cmd_ready in its third cycle.
+
+Port registers
+^^^^^^^^^^^^^^
+
+Each client port passes through its own ``eu_fft_port``, so every request bit meets a flop and
+every response bit comes from one. The engine behind the ports is unchanged.
+
+- The command is sampled every cycle. The arbiter works on the sampled command, and the grant is
+  returned as cmd_ready one cycle later. The two samples after a grant still hold the accepted
+  command and are masked.
+- in_valid and in_data are captured without qualification and pushed into a three-entry queue a
+  cycle later. in_ready is a flop that counts a point in the capture stage whenever it was high,
+  so full throughput needs three entries.
+- Results leave through an ``eu_skid`` per port, which holds out_data, out_last and out_exp with
+  each point. An unload for one client waits until the other port's slice is empty, so only one
+  port shows out_valid at a time.
+
+Only out_ready reaches logic in the engine, as the ready half of a pair whose valid and data are
+registered. The registers add latency and no cycle per point, so the periods under Measured
+figures are those of the engine without them.
+
+The unit run (``DESIGN=eu_fft NUM_CORES=1 bash syn/run_flow.sh synth``) gives these figures at
+the slow corner, with the reset trees cut. The worst path now runs from out_ready into the
+output slice.
+
+==========================  =========  ===========================  ======  =============
+RTL                         Cells      Area (um², without macros)   Macros  Setup WS (ps)
+==========================  =========  ===========================  ======  =============
+without port registers      78,593     8,753                        12      +458.1
+with port registers         78,719     8,911.8                      12      +1,537.7
+==========================  =========  ===========================  ======  =============
 
 Number formats and scaling
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2846,7 +2910,8 @@ fft_snr         Forward and inverse at N = 32, 128 and 1,024, forward at 8,192, 
 fft_cycles      Cycles per back-to-back transform at N = 128, 1,024 and 8,192 against
                 1.75 N + 100, and the SNR of every result
 fft_clients     Both clients requesting at once with random sizes, directions and in and out
-                backpressure, results checked per client, grants alternating when both wait
+                backpressure, results checked per client, grants alternating when both wait,
+                and no cmd_ready before the third cycle of a request
 fft_reset       Reset during load and compute, no handshake during reset, then transforms on
                 both ports from the first cycle after it, checked against numpy.fft
 ==============  =============================================================================
