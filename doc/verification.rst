@@ -1264,12 +1264,12 @@ release's eu_det_front, and proved the mutant equivalent in 66 s.
      - ``common_cordic``
      - killed
    * - 4
-     - ``eu_regs.sv`` 475
+     - ``eu_regs.sv`` 478
      - control
      - ``regs_irq``
      - killed
    * - 5
-     - ``eu_regs.sv`` 433
+     - ``eu_regs.sv`` 436
      - control
      - ``regs_commit``
      - killed
