@@ -1072,7 +1072,7 @@ tbl_wr_i      in         Table writes, TblPreamble and TblPostamble are taken he
 bb_valid_i    in         One baseband frame
 bb_frame_i    in         Eight channels of 16-bit I and Q and the 48-bit frame index
 evt_o         out        Event, valid for one cycle (eu_det_evt_t)
-boundary_o    out        No packet open, a pending configuration may be applied
+boundary_o    out        No packet open or about to open, registered (see Configuration)
 ref_req_i     in         Reference read of the refinement pass (eu_ref_rd_req_t)
 ref_rsp_o     out        Its answer (eu_ref_rd_rsp_t), see Reference read port
 ============  =========  ==================================================================
@@ -1204,7 +1204,13 @@ sent. After enable_i rises, a reference of length L is correlated only once L + 
 taken.
 
 Configuration. boundary_o is high when no packet is open, no event is waiting, and no preamble
-crossing is being held (the last condition is dropped while enable_i is low). The reference energy
+crossing is being held (the last condition is dropped while enable_i is low). The flag leaves a
+flop, so eu_regs can apply a pending set in any cycle where it is high. To keep a late flag from
+landing a commit inside a packet, the flop is set only when the boundary holds in the current
+cycle and no decision is being queued and, while enable_i is high, no preamble hold window opens
+on the next edge. A packet therefore never opens in a cycle where boundary_o is high, and an
+assertion checks that the flag implies the unregistered boundary in every cycle. The flag rises
+one cycle after the boundary begins and falls no later than before. The reference energy
 E_ref is computed by one extra pass of L/8 cycles over the reference before the first correlation
 that needs it, and again after any change of the bank or length and after any write into the bank in
 use. A write into the bank in use while it is being correlated corrupts that correlation, so the host

@@ -22,6 +22,7 @@ module eu_det_track
     // hand-over
     input logic claim_i,
     input logic release_i,
+    output logic start_o,  // a hold window opens on the next edge
     output logic busy_o,  // hold window or snapshot still running
     output logic done_o,  // peak ready, not yet claimed
     output logic claimed_o,
@@ -300,6 +301,7 @@ module eu_det_track
     end
   end
 
+  assign start_o   = profile_first;
   assign busy_o    = (state_q == TrHold) || (state_q == TrCapture);
   assign done_o    = (state_q == TrDone);
   assign claimed_o = (state_q == TrClaimed);

@@ -240,6 +240,7 @@ module eu_detector
   logic        [            1:0] track_release;
   logic        [            1:0] track_release_ctl;
   logic        [            1:0] track_release_evt;
+  logic                          track_start;
   logic        [            1:0] track_busy;
   logic        [            1:0] track_done;
   logic        [            1:0] track_claimed;
@@ -318,6 +319,7 @@ module eu_detector
       .norm_i         (result_norm),
       .claim_i        (track_claim[0]),
       .release_i      (track_release[0]),
+      .start_o        (track_start),
       .busy_o         (track_busy[0]),
       .done_o         (track_done[0]),
       .claimed_o      (track_claimed[0]),
@@ -355,6 +357,7 @@ module eu_detector
       .norm_i         (result_norm),
       .claim_i        (track_claim[1]),
       .release_i      (track_release[1]),
+      .start_o        (),
       .busy_o         (track_busy[1]),
       .done_o         (track_done[1]),
       .claimed_o      (track_claimed[1]),
@@ -560,8 +563,25 @@ module eu_detector
       .evt_o          (evt_o)
   );
 
-  assign boundary_o = (slot_open_q == 2'b00) && queue_empty && event_idle
-                      && (!enable_i || (!track_busy[0] && !track_done[0]));
+  // BOUNDARY FLAG
+  // The flag is registered, so it is set only where the boundary holds now and none of its terms
+  // can fail on the next edge. A decision being queued or a preamble hold window about to open
+  // clears it a cycle early, and a packet can never open in a cycle where it is high.
+  logic boundary_now;
+  logic boundary_q;
+
+  assign boundary_now = (slot_open_q == 2'b00) && queue_empty && event_idle
+                        && (!enable_i || (!track_busy[0] && !track_done[0]));
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      boundary_q <= 1'b0;
+    end else begin
+      boundary_q <= boundary_now && !queue_push && (!enable_i || !track_start);
+    end
+  end
+
+  assign boundary_o = boundary_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -573,6 +593,9 @@ module eu_detector
   align_buffer_held :
   assert property (@(posedge clk_i) disable iff (!rst_n) align_start |-> !align_busy)
   else $error("alignment buffer handed over while an alignment runs");
+  boundary_conservative :
+  assert property (@(posedge clk_i) disable iff (!rst_n) boundary_q |-> boundary_now)
+  else $error("boundary flag set while a packet is open or about to open");
   claim_by_one :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       !(track_claim[0] && track_release[0]) && !(track_claim[1] && track_release[1]))
