@@ -965,23 +965,31 @@ its strobes set. The check relies on the protection pointer never moving back wh
 
 A burst is compared twice. The first compare is made once the burst is complete, and a burst
 refused there never reaches the AW stage. A claim can appear after that compare, so the burst is
-compared again while it waits for its AW, and ``aw_valid`` is raised only in one of two cases:
+compared again while it waits for its AW. ``aw_valid`` leaves a flop that is loaded from the cycle
+before, and it rises only if in that cycle one of two cases held:
 
-- ``protect_valid_i`` is low, or
-- ``protect_valid_i`` has been high for the last two cycles and the burst's last frame is below
-  the limit taken two cycles earlier.
+- ``protect_valid_i`` was low, or
+- ``protect_valid_i`` had been high for two cycles and the burst's last frame was below the limit
+  taken in the first of them.
 
 A claim that appears, either from no claim or after a release, therefore holds a waiting AW for two
-cycles. A burst that fails this second compare is voided. Its AW is never raised, its beats are
+cycles, and after a release the AW rises one cycle later than the release. A burst that fails this second compare is voided. Its AW is never raised, its beats are
 discarded from the output FIFO without being shown on W, and it is reported like a refused burst,
 so it adds eight frames to DROP_FRAMES, raises the overrun interrupt and marks the open packets and
 queued jobs whose claim it touches. W beats are shown only after their own AW has been taken. The
 next AW waits until the voided beats have left the FIFO, so W stays back to back after every AW.
 
 An AW that is already raised must stay raised until it is taken, so a claim that appears under it
-cannot stop it. If the claim is still high when that AW is taken and the burst has not passed the
-second compare against it, the burst is reported lost although it is written. A burst whose AW was
-taken before the claim appeared is written and reported as usual.
+cannot stop it. Because the AW flop is loaded a cycle ahead, a claim that appears in the first cycle
+of an AW counts as appearing under it. If the claim is still high when that AW is taken and the
+burst has not passed the second compare against it, the burst is reported lost although it is
+written. A burst whose AW was taken before the claim appeared is written and reported as usual.
+
+W beats leave through a register of their own. A beat may enter it in the cycle its AW is taken,
+so the first beat of a burst still follows its AW by one cycle and the beats of a burst stay back
+to back. The proof of the protection rule (``ring_wr.sby``) treats an AW first shown in the first
+cycle of a claim like one shown before the claim, and it carries the step that ``aw_valid`` is high
+only while a burst waits for its AW.
 
 Drops and errors
 """"""""""""""""
@@ -1047,8 +1055,8 @@ Measured results
      - ``ring_wr``
    * - claims that appear from 48 frames below to 24 above the oldest frame in the ring, three
        seeds
-     - no AW past the limit, 28 to 33 bursts voided at the AW, and 3 to 6 AWs already raised when
-       a claim appeared, two of them past its limit, all of these bursts reported dropped
+     - no AW past the limit, 21 to 30 bursts voided at the AW, and 15 to 18 AWs already raised
+       when a claim appeared, 10 or 11 of them past its limit, all of these bursts reported dropped
      - ``formal_sva_ring_wr``
 
 Preamble detector

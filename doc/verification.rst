@@ -1309,7 +1309,7 @@ release's eu_det_front, and proved the mutant equivalent in 66 s.
      - ``capture_tdm``
      - killed
    * - 15
-     - ``eu_ring_wr.sv`` 334
+     - ``eu_ring_wr.sv`` 326
      - control
      - ``ring_wr``
      - killed

@@ -94,6 +94,7 @@ module eu_ring_wr_fv
       .protect_valid_i(protect_valid_i),
       .protect_ptr_i  (protect_ptr_i),
       .aw_valid_i     (mem_req.aw_valid),
+      .aw_pending_i   (dut.aw_pending_q),
       .aw_ready_i     (aw_ready_i),
       .aw_addr_i      (mem_req.aw_addr),
       .aw_burst_i     (dut.feeding_burst_q),

@@ -11,6 +11,7 @@ module eu_ring_wr_props
     input logic                           protect_valid_i,
     input frame_idx_t                     protect_ptr_i,
     input logic                           aw_valid_i,
+    input logic                           aw_pending_i,     // the writer's burst waits for its AW
     input logic                           aw_ready_i,
     input addr_t                          aw_addr_i,
     input logic       [FrameIdxWidth-4:0] aw_burst_i,       // first frame / 8 of the AW's burst
@@ -104,8 +105,10 @@ module eu_ring_wr_props
   end
 
   // An AW shown before the current claim appeared must stay up until taken, so the claim cannot
-  // bind it. The writer reports such a burst lost instead.
-  assign aw_caught = aw_held_q && (!protect_valid_q || aw_caught_q);
+  // bind it. The writer reports such a burst lost instead. The writer's AW comes from a flop
+  // loaded on the claim of the cycle before, so an AW first shown in the first cycle of a claim
+  // is caught in the same way.
+  assign aw_caught = aw_held_q ? (!protect_valid_q || aw_caught_q) : (aw_valid_i && !protect_valid_q);
 
   // BURST LIMITS
   assign ring_mask = (frame_idx_t'(1) << ring_log2_i) - frame_idx_t'(1);
@@ -159,6 +162,8 @@ module eu_ring_wr_props
   assert property (@(posedge clk_i) !rst_ni || !(feed_claimed_q && protect_valid_i) || below(
       feed_burst_q, limit
   ));
+  step_aw_pending :
+  assert property (@(posedge clk_i) !rst_ni || !aw_valid_i || aw_pending_i);
 `else
   aw_below_claim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -232,6 +237,9 @@ module eu_ring_wr_props
       feed_burst_q, limit
   ))
   else $error("eu_ring_wr burst %0d fed past the held claim", feed_burst_q);
+  step_aw_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_i |-> aw_pending_i)
+  else $error("eu_ring_wr AW shown for no waiting burst");
 `endif
 
 endmodule

@@ -253,6 +253,8 @@ module eu_ring_wr
   // The feeder reads a burst's beats into the output FIFO and raises aw_valid
   // only after two beats are on their way, so W never stalls once AW is taken.
   // Beats wait for their own AW, because a voided burst must not have shown one.
+  // Both valids leave from flops, and a beat may enter the W register in the
+  // cycle its AW is taken, so W follows AW one cycle later as before.
   logic                             issue_empty;
   logic                             issue_pop;
   slot_t                            feed_slot;
@@ -261,6 +263,7 @@ module eu_ring_wr
   slot_t                            feeding_slot_q;
   logic   [           BeatBits-1:0] feed_beat_q;
   logic                             aw_pending_q;
+  logic                             aw_pending_d;
   addr_t                            aw_addr_q;
   logic                             read_valid_q;
   logic                             read_last_q;
@@ -274,25 +277,32 @@ module eu_ring_wr
   logic                             aw_fire;
   logic                             b_fire;
   logic                             feed_go;
-  logic                             aw_valid;
-  logic                             aw_offered_q;  // AW shown and not yet taken
+  logic                             aw_valid_q;
+  logic                             aw_valid_d;
   burst_t                           feeding_burst_q;
   logic                             beat_void;
   logic                             beat_pop;
   logic                             gate_refuse;
   logic                             feed_issued_q;  // AW of the feeding burst taken
   logic                             beat_held;
+  logic                             beat_offer;
+  logic                             w_load;
+  logic                             w_valid_q;
+  data_t                            w_data_q;
+  logic                             w_last_q;
 
-  assign aw_fire   = aw_valid && mem_rsp_i.aw_ready;
-  assign w_fire    = mem_req_o.w_valid && mem_rsp_i.w_ready;
-  assign beat_pop  = w_fire || beat_void;
-  assign beat_held = (beat_slot == feeding_slot_q) && !feed_issued_q;
-  assign b_fire    = mem_rsp_i.b_valid && mem_req_o.b_ready;
-  assign issue_pop = !feeding_q && !aw_pending_q && !issue_empty;
-  assign beat_slot = beat_data[BeatWidth-1-:SlotBits];
-  assign feed_go   = feeding_q && (32'(beat_count) + 32'(read_valid_q) < BeatDepth);
-  assign ram_re    = feed_go;
-  assign ram_raddr = {feeding_slot_q, feed_beat_q};
+  assign aw_fire    = aw_valid_q && mem_rsp_i.aw_ready;
+  assign w_fire     = w_valid_q && mem_rsp_i.w_ready;
+  assign beat_held  = (beat_slot == feeding_slot_q) && !feed_issued_q && !aw_fire;
+  assign beat_offer = !beat_empty && !beat_void && !beat_held;
+  assign w_load     = beat_offer && (!w_valid_q || mem_rsp_i.w_ready);
+  assign beat_pop   = w_load || beat_void;
+  assign b_fire     = mem_rsp_i.b_valid && mem_req_o.b_ready;
+  assign issue_pop  = !feeding_q && !aw_pending_q && !issue_empty;
+  assign beat_slot  = beat_data[BeatWidth-1-:SlotBits];
+  assign feed_go    = feeding_q && (32'(beat_count) + 32'(read_valid_q) < BeatDepth);
+  assign ram_re     = feed_go;
+  assign ram_raddr  = {feeding_slot_q, feed_beat_q};
 
   eu_fifo #(
       .Width(SlotBits + AddrWidth),
@@ -310,19 +320,32 @@ module eu_ring_wr
       .count_o()
   );
 
+  always_comb begin
+    aw_pending_d = aw_pending_q;
+    if (!issue_pop && feed_go) begin
+      if (feed_beat_q == BeatBits'(1)) begin
+        aw_pending_d = 1'b1;
+      end
+    end
+    if (aw_fire || gate_refuse) begin
+      aw_pending_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       feeding_q      <= 1'b0;
       feeding_slot_q <= '0;
       feed_beat_q    <= '0;
       aw_pending_q   <= 1'b0;
+      aw_valid_q     <= 1'b0;
       aw_addr_q      <= '0;
       read_valid_q   <= 1'b0;
-      aw_offered_q   <= 1'b0;
       feed_issued_q  <= 1'b0;
     end else begin
       read_valid_q <= feed_go;
-      aw_offered_q <= aw_valid && !mem_rsp_i.aw_ready;
+      aw_pending_q <= aw_pending_d;
+      aw_valid_q   <= aw_valid_d;
       if (issue_pop) begin
         feed_issued_q  <= 1'b0;
         feeding_q      <= 1'b1;
@@ -331,19 +354,34 @@ module eu_ring_wr
         aw_addr_q      <= feed_addr;
       end else if (feed_go) begin
         feed_beat_q <= feed_beat_q + 1'b1;
-        if (feed_beat_q == BeatBits'(1)) begin
-          aw_pending_q <= 1'b1;
-        end
         if (feed_beat_q == '1) begin
           feeding_q <= 1'b0;
         end
       end
-      if (aw_fire || gate_refuse) begin
-        aw_pending_q <= 1'b0;
-      end
       if (aw_fire) begin
         feed_issued_q <= 1'b1;
       end
+    end
+  end
+
+  // W REGISTER
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+      w_last_q  <= 1'b0;
+    end else begin
+      if (w_load) begin
+        w_valid_q <= 1'b1;
+        w_last_q  <= beat_data[DataWidth];
+      end else if (w_fire) begin
+        w_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      w_data_q <= beat_data[DataWidth-1:0];
     end
   end
 
@@ -376,15 +414,18 @@ module eu_ring_wr
 
   // AW GATE
   // A burst may have passed the check before the current claim appeared, so every burst is
-  // compared again while its AW waits, and its AW is shown only once the claim has been held for
+  // compared again while its AW waits, and its AW is raised only once the claim has been held for
   // the two cycles of that compare. A burst that fails is voided: its beats are dropped from the
   // output FIFO and it is reported like a refused burst. An AW already shown must stay up until
-  // taken, so a claim that appears under it cannot stop it, and the burst is reported lost.
+  // taken, so a claim that appears under it cannot stop it, and the burst is reported lost. The
+  // AW flop is loaded one cycle ahead from the compare against the limit of the cycle before, so
+  // a claim that appears in the first cycle of an AW counts as one that appears under it.
   localparam int unsigned LimitWidth = FrameIdxWidth + 1;
 
   logic [           1:0] claim_age_q;  // protect_valid_i one and two cycles back
   logic [LimitWidth-1:0] gate_limit_q;
   logic                  gate_limit_valid_q;
+  logic                  gate_fits;
   logic                  gate_fits_q;
   logic                  claim_settled;
   logic                  discarding_q;  // beats of a voided burst still in the FIFO
@@ -393,10 +434,11 @@ module eu_ring_wr
   logic                  aw_unchecked;
 
   assign claim_settled = protect_valid_i && (claim_age_q == 2'b11);
-  assign gate_refuse = aw_pending_q && !aw_offered_q && !discarding_q && claim_settled
+  assign gate_fits = !gate_limit_valid_q || ({1'b0, feeding_burst_q, 3'd7} < gate_limit_q);
+  assign gate_refuse = aw_pending_q && !aw_valid_q && !discarding_q && claim_settled
                        && !gate_fits_q;
-  assign aw_valid = aw_pending_q && (aw_offered_q || (!discarding_q
-                    && (!protect_valid_i || (claim_settled && gate_fits_q))));
+  assign aw_valid_d = (aw_valid_q && !mem_rsp_i.aw_ready) || (!aw_valid_q && aw_pending_d
+                    && !discarding_q && (!protect_valid_i || (claim_age_q[0] && gate_fits)));
   assign aw_unchecked = protect_valid_i && !(claim_settled && gate_fits_q);
   assign beat_void = !beat_empty && void_q[beat_slot];
   assign void_last = beat_void && beat_data[DataWidth];
@@ -412,7 +454,7 @@ module eu_ring_wr
       claim_age_q        <= {claim_age_q[0], protect_valid_i};
       gate_limit_q       <= {1'b0, protect_ptr_i} + (LimitWidth'(1) << mode_i.ring_log2);
       gate_limit_valid_q <= protect_valid_i;
-      gate_fits_q        <= !gate_limit_valid_q || ({1'b0, feeding_burst_q, 3'd7} < gate_limit_q);
+      gate_fits_q        <= gate_fits;
       if (gate_refuse) begin
         discarding_q <= 1'b1;
       end else if (void_last) begin
@@ -510,13 +552,13 @@ module eu_ring_wr
   // MEMORY PORT
   always_comb begin
     mem_req_o          = '0;
-    mem_req_o.aw_valid = aw_valid;
+    mem_req_o.aw_valid = aw_valid_q;
     mem_req_o.aw_addr  = aw_addr_q;
     mem_req_o.aw_len   = 4'(BeatsPerBurst - 1);
-    mem_req_o.w_valid  = !beat_empty && !beat_void && !beat_held;
-    mem_req_o.w_data   = beat_data[DataWidth-1:0];
+    mem_req_o.w_valid  = w_valid_q;
+    mem_req_o.w_data   = w_data_q;
     mem_req_o.w_strb   = '1;
-    mem_req_o.w_last   = beat_data[DataWidth];
+    mem_req_o.w_last   = w_last_q;
     mem_req_o.b_ready  = 1'b1;
     mem_req_o.r_ready  = 1'b1;
   end
@@ -551,15 +593,26 @@ module eu_ring_wr
   assert property (@(posedge clk_i) disable iff (!rst_n) commit_ptr_o <= commit_next)
   else $error("eu_ring_wr committed pointer moved back");
   aw_held :
-  assert property (@(posedge clk_i) disable iff (!rst_n) aw_offered_q |-> aw_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    aw_valid_q && !mem_rsp_i.aw_ready |=> aw_valid_q && $stable(
+      aw_addr_q
+  ))
   else $error("eu_ring_wr withdrew an AW");
+  w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    w_valid_q && !mem_rsp_i.w_ready |=> w_valid_q && $stable(
+      w_data_q
+  ) && $stable(
+      w_last_q
+  ))
+  else $error("eu_ring_wr withdrew a W beat");
   void_unissued :
-  assert property (@(posedge clk_i) disable iff (!rst_n) gate_refuse |-> !aw_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_n) gate_refuse |-> !aw_valid_q)
   else $error("eu_ring_wr voided a burst whose AW is shown");
-  // No AW shown under a claim reaches a claimed slot
+  // A burst written under a claim and not reported lost stays below the claim
   ring_invariant :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    aw_fire && protect_valid_i && !aw_offered_q
+    aw_fire && !aw_unchecked && protect_valid_i
     |-> {1'b0, feeding_burst_q, 3'd7} < {1'b0, protect_ptr_i}
         + LimitWidth'(64'd1 << mode_i.ring_log2))
   else $error("eu_ring_wr burst %0d reaches a claimed frame", feeding_burst_q);

@@ -83,6 +83,7 @@ module tb;
       .protect_valid_i(protect_valid),
       .protect_ptr_i  (protect_ptr),
       .aw_valid_i     (mem_req.aw_valid),
+      .aw_pending_i   (dut.aw_pending_q),
       .aw_ready_i     (mem_rsp.aw_ready),
       .aw_addr_i      (mem_req.aw_addr),
       .aw_burst_i     (dut.feeding_burst_q),
