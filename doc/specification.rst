@@ -1006,6 +1006,11 @@ A buffer is busy from the burst's first frame until its B response, so with fram
 writer drops nothing while the B response of each burst arrives within ``57·T`` of its last frame
 (about 290 µs at ``fb = 192`` kS/s).
 
+Synthesized alone with ``DESIGN=eu_ring_wr bash syn/run_flow.sh synth`` (ASAP7, 333 MHz), the
+writer with registered AW and W valids has 13,778 cells (13,082 before, most of the difference
+being the 128-bit W register), the same two fakeregfile_128x64 macros, and 1,124 ps of setup slack
+at the slow corner with the reset trees cut.
+
 Measured results
 ^^^^^^^^^^^^^^^^
 
@@ -4141,9 +4146,14 @@ Synthesized alone with ``DESIGN=eu_regs bash syn/run_flow.sh synth`` (ASAP7, 333
      - 37,326
      - 4 fakeram_256x128
      - 92 ps
+   * - as above, registered APB response
+     - 37,044
+     - 4 fakeram_256x128
+     - 1,166 ps
 
 The merge and the wider read and write paths add about 4,400 cells, most of them the merge's
-128-bit line and its lane multiplexers.
+128-bit line and its lane multiplexers. With the APB response registered the worst path no longer
+ends at ``apb_rsp_o``, and the slack is given with the reset trees cut.
 
 Common library
 ~~~~~~~~~~~~~~
