@@ -965,23 +965,31 @@ its strobes set. The check relies on the protection pointer never moving back wh
 
 A burst is compared twice. The first compare is made once the burst is complete, and a burst
 refused there never reaches the AW stage. A claim can appear after that compare, so the burst is
-compared again while it waits for its AW, and ``aw_valid`` is raised only in one of two cases:
+compared again while it waits for its AW. ``aw_valid`` leaves a flop that is loaded from the cycle
+before, and it rises only if in that cycle one of two cases held:
 
-- ``protect_valid_i`` is low, or
-- ``protect_valid_i`` has been high for the last two cycles and the burst's last frame is below
-  the limit taken two cycles earlier.
+- ``protect_valid_i`` was low, or
+- ``protect_valid_i`` had been high for two cycles and the burst's last frame was below the limit
+  taken in the first of them.
 
 A claim that appears, either from no claim or after a release, therefore holds a waiting AW for two
-cycles. A burst that fails this second compare is voided. Its AW is never raised, its beats are
+cycles, and after a release the AW rises one cycle later than the release. A burst that fails this second compare is voided. Its AW is never raised, its beats are
 discarded from the output FIFO without being shown on W, and it is reported like a refused burst,
 so it adds eight frames to DROP_FRAMES, raises the overrun interrupt and marks the open packets and
 queued jobs whose claim it touches. W beats are shown only after their own AW has been taken. The
 next AW waits until the voided beats have left the FIFO, so W stays back to back after every AW.
 
 An AW that is already raised must stay raised until it is taken, so a claim that appears under it
-cannot stop it. If the claim is still high when that AW is taken and the burst has not passed the
-second compare against it, the burst is reported lost although it is written. A burst whose AW was
-taken before the claim appeared is written and reported as usual.
+cannot stop it. Because the AW flop is loaded a cycle ahead, a claim that appears in the first cycle
+of an AW counts as appearing under it. If the claim is still high when that AW is taken and the
+burst has not passed the second compare against it, the burst is reported lost although it is
+written. A burst whose AW was taken before the claim appeared is written and reported as usual.
+
+W beats leave through a register of their own. A beat may enter it in the cycle its AW is taken,
+so the first beat of a burst still follows its AW by one cycle and the beats of a burst stay back
+to back. The proof of the protection rule (``ring_wr.sby``) treats an AW first shown in the first
+cycle of a claim like one shown before the claim, and it carries the step that ``aw_valid`` is high
+only while a burst waits for its AW.
 
 Drops and errors
 """"""""""""""""
@@ -997,6 +1005,11 @@ passes the burst. A B response other than OKAY also pulses
 A buffer is busy from the burst's first frame until its B response, so with frame period ``T`` the
 writer drops nothing while the B response of each burst arrives within ``57·T`` of its last frame
 (about 290 µs at ``fb = 192`` kS/s).
+
+Synthesized alone with ``DESIGN=eu_ring_wr bash syn/run_flow.sh synth`` (ASAP7, 333 MHz), the
+writer with registered AW and W valids has 13,778 cells (13,082 before, most of the difference
+being the 128-bit W register), the same two fakeregfile_128x64 macros, and 1,124 ps of setup slack
+at the slow corner with the reset trees cut.
 
 Measured results
 ^^^^^^^^^^^^^^^^
@@ -1047,8 +1060,8 @@ Measured results
      - ``ring_wr``
    * - claims that appear from 48 frames below to 24 above the oldest frame in the ring, three
        seeds
-     - no AW past the limit, 28 to 33 bursts voided at the AW, and 3 to 6 AWs already raised when
-       a claim appeared, two of them past its limit, all of these bursts reported dropped
+     - no AW past the limit, 21 to 30 bursts voided at the AW, and 15 to 18 AWs already raised
+       when a claim appeared, 10 or 11 of them past its limit, all of these bursts reported dropped
      - ``formal_sva_ring_wr``
 
 Preamble detector
@@ -1072,7 +1085,7 @@ tbl_wr_i      in         Table writes, TblPreamble and TblPostamble are taken he
 bb_valid_i    in         One baseband frame
 bb_frame_i    in         Eight channels of 16-bit I and Q and the 48-bit frame index
 evt_o         out        Event, valid for one cycle (eu_det_evt_t)
-boundary_o    out        No packet open, a pending configuration may be applied
+boundary_o    out        No packet open or about to open, registered (see Configuration)
 ref_req_i     in         Reference read of the refinement pass (eu_ref_rd_req_t)
 ref_rsp_o     out        Its answer (eu_ref_rd_rsp_t), see Reference read port
 ============  =========  ==================================================================
@@ -1204,7 +1217,13 @@ sent. After enable_i rises, a reference of length L is correlated only once L + 
 taken.
 
 Configuration. boundary_o is high when no packet is open, no event is waiting, and no preamble
-crossing is being held (the last condition is dropped while enable_i is low). The reference energy
+crossing is being held (the last condition is dropped while enable_i is low). The flag leaves a
+flop, so eu_regs can apply a pending set in any cycle where it is high. To keep a late flag from
+landing a commit inside a packet, the flop is set only when the boundary holds in the current
+cycle and no decision is being queued and, while enable_i is high, no preamble hold window opens
+on the next edge. A packet therefore never opens in a cycle where boundary_o is high, and an
+assertion checks that the flag implies the unregistered boundary in every cycle. The flag rises
+one cycle after the boundary begins and falls no later than before. The reference energy
 E_ref is computed by one extra pass of L/8 cycles over the reference before the first correlation
 that needs it, and again after any change of the bank or length and after any write into the bank in
 use. A write into the bank in use while it is being correlated corrupts that correlation, so the host
@@ -4373,9 +4392,14 @@ Synthesized alone with ``DESIGN=eu_regs bash syn/run_flow.sh synth`` (ASAP7, 333
      - 37,326
      - 4 fakeram_256x128
      - 92 ps
+   * - as above, registered APB response
+     - 37,044
+     - 4 fakeram_256x128
+     - 1,166 ps
 
 The merge and the wider read and write paths add about 4,400 cells, most of them the merge's
-128-bit line and its lane multiplexers.
+128-bit line and its lane multiplexers. With the APB response registered the worst path no longer
+ends at ``apb_rsp_o``, and the slack is given with the reset trees cut.
 
 Common library
 ~~~~~~~~~~~~~~

@@ -1387,12 +1387,12 @@ the no-descriptor flag, became an assignment of the next value.
      - ``common_cordic``
      - killed
    * - 4
-     - ``eu_regs.sv`` 475
+     - ``eu_regs.sv`` 478
      - control
      - ``regs_irq``
      - killed
    * - 5
-     - ``eu_regs.sv`` 433
+     - ``eu_regs.sv`` 436
      - control
      - ``regs_commit``
      - killed
@@ -1432,7 +1432,7 @@ the no-descriptor flag, became an assignment of the next value.
      - ``capture_tdm``
      - killed
    * - 15
-     - ``eu_ring_wr.sv`` 334
+     - ``eu_ring_wr.sv`` 326
      - control
      - ``ring_wr``
      - killed
