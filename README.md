@@ -205,7 +205,7 @@ Doppler and the refinement pass:
 - The transform-based correlation needs eu_cfo and eu_omp to be idle while the pass runs, which holds because jobs run one at a time; an assertion in the top checks it.
 
 Ring writer and drops:
-- An AW that the writer has raised must stay raised until taken, so a claim that appears under a raised ring AW cannot stop that burst. The writer reports the burst as dropped, which marks its packets OVERRUN, but the frames are written, and the top-level assertion that no ring burst lands on a claimed frame can fire. A claim can only start that far below the writer when it starts more than a ring length back, which the ring-fit commit rule is meant to prevent. The proof covers every burst except such a raised AW.
+- An AW that the writer has raised must stay raised until taken, so a claim that appears under a raised ring AW cannot stop that burst. The writer reports the burst as dropped, which marks its packets OVERRUN, but the frames are written, and the top-level assertion that no ring burst lands on a claimed frame can fire. A claim can only start that far below the writer when it starts more than a ring length back, which the ring-fit commit rule is meant to prevent. The proof covers every burst except such a raised AW. Since the AW valid leaves a flop loaded a cycle ahead, an AW shown in the first cycle of a claim counts as raised under it, so that window is one cycle longer than before (in the ring writer's randomized claim test 15 to 18 AWs a seed were up when a claim appeared, against 3 to 6, all reported). Writing such bursts with zero strobes would keep the claimed frames and is not built.
 - `det_drop` (in `make regress`): its mode is refused at commit by the WINDOW rule, which holds the postamble window margin to about L_nom/4. With that rule a third preamble cannot meet two open packets (that needs a window half-width above L_nom/3), so no legal mode makes the detector drop a preamble at the top level. The detector's unit tests reach the drop. An earlier run of `det_drop` on a tree without the rule read DROP_PACKETS 1 against the bench's count of 1.
 - `ring_error` covers one failed ring burst, on a packet that is only open. A queued job or a running job's postamble span is not covered.
 
