@@ -70,7 +70,7 @@ FILE_TESTS = {
     "eu_valid_pipe.sv": "common_cordic", "eu_tbl_wr_reg.sv": "det_tables",
     "eu_regs_check.sv": "regs_rules", "eu_regs_map.sv": "regs_map", "eu_regs.sv": "regs_commit",
     "eu_regs_pkg.sv": "regs_commit", "eu_dma_wram.sv": "dma_ring",
-    "eu_comb_out.sv": "comb_modes",
+    "eu_comb_out.sv": "comb_modes", "eu_comb_slice.sv": "comb_modes",
     "eu_axi_mgr.sv": "axi_mgr",
     "eu_tdm_rx.sv": "capture_tdm", "eu_chan_health.sv": "capture_tdm", "eu_capture.sv": "capture_tdm",
     "eu_ddc.sv": "capture_ddc", "eu_cic_stage.sv": "capture_ddc", "eu_ddc_sin_rom.sv": "capture_ddc",

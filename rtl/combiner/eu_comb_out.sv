@@ -33,15 +33,17 @@ module eu_comb_out
 );
 
   // LLR QUEUE AND PACKER
-  logic       llr_fifo_empty;
-  logic       llr_fifo_full;
-  logic       snap_fifo_empty;
-  logic       pack_idle;
-  logic       pack_ready;
-  logic       marker_push;
-  logic       marker_sent_q;
-  llr_group_t llr_fifo_in;
-  llr_group_t llr_fifo_out;
+  logic              llr_fifo_empty;
+  logic              llr_fifo_full;
+  logic              snap_fifo_empty;
+  logic              snap_slice_ready;
+  logic       [63:0] snap_fifo_out;
+  logic              pack_idle;
+  logic              pack_ready;
+  logic              marker_push;
+  logic              marker_sent_q;
+  llr_group_t        llr_fifo_in;
+  llr_group_t        llr_fifo_out;
 
   assign marker_push = marker_i && !marker_sent_q && !llr_fifo_full;
   assign llr_fifo_in = marker_push ? '{llr: '0, count: 3'd0, marker: 1'b1} : llr_group_i;
@@ -99,14 +101,28 @@ module eu_comb_out
       .push_i (snap_push_i),
       .data_i (snap_data_i),
       .full_o (),
-      .pop_i  (snap_ready_i && !snap_fifo_empty),
-      .data_o (snap_data_o),
+      .pop_i  (snap_slice_ready && !snap_fifo_empty),
+      .data_o (snap_fifo_out),
       .empty_o(snap_fifo_empty),
       .count_o(snap_count_o)
   );
 
-  assign snap_valid_o = !snap_fifo_empty;
-  assign idle_o = llr_fifo_empty && snap_fifo_empty && marker_sent_q && (!last_i || pack_idle);
+  eu_comb_slice #(
+      .data_t(logic [63:0])
+  ) u_snap_slice (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .valid_i(!snap_fifo_empty),
+      .ready_o(snap_slice_ready),
+      .data_i (snap_fifo_out),
+      .valid_o(snap_valid_o),
+      .ready_i(snap_ready_i),
+      .data_o (snap_data_o)
+  );
+
+  assign idle_o = llr_fifo_empty && snap_fifo_empty && !snap_valid_o && marker_sent_q
+                  && (!last_i || pack_idle);
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(llr_push_i && llr_fifo_full))

@@ -112,24 +112,27 @@ module eu_comb_pack
     end
   end
 
-  // OUTPUT QUEUE
-  eu_fifo #(
-      .Width($bits(word_t)),
-      .Depth(2)
-  ) u_out_fifo (
+  // OUTPUT REGISTER
+  logic out_ready;
+  logic out_valid;
+
+  eu_comb_slice #(
+      .data_t(word_t)
+  ) u_out_slice (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(flush_i),
-      .push_i (push && !flush_i),
+      .valid_i(push && !flush_i),
+      .ready_o(out_ready),
       .data_i (push_word),
-      .full_o (out_full),
-      .pop_i  (llr_ready_i && !out_empty),
-      .data_o (out_word),
-      .empty_o(out_empty),
-      .count_o()
+      .valid_o(out_valid),
+      .ready_i(llr_ready_i),
+      .data_o (out_word)
   );
 
-  assign llr_o.valid = !out_empty;
+  assign out_full    = !out_ready;
+  assign out_empty   = !out_valid;
+  assign llr_o.valid = out_valid;
   assign llr_o.data  = out_word.data;
   assign llr_o.count = out_word.count;
   assign llr_o.last  = out_word.last;

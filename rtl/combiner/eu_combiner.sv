@@ -47,7 +47,7 @@ module eu_combiner
   localparam int unsigned SlotBeats = 8;  // beats of a Y or H burst
   localparam int unsigned ChWidth = $clog2(NumCh);
   localparam int unsigned BinWidth = Cfg.FftMaxLog2 + 1;
-  localparam int unsigned MapDepth = 4;
+  localparam int unsigned MapDepth = 8;  // covers the five-cycle loop from request to pop
   localparam int unsigned FlightWidth = $clog2(LlrDepth + 1);
   localparam int unsigned ChunkLog2 = $clog2(SlotBeats) + 2;  // four bins a beat
   localparam int unsigned BufBits = $clog2(NumSlots) + $clog2(SlotBeats);
@@ -318,34 +318,43 @@ module eu_combiner
   );
 
   // MAP PREFETCH
-  logic       [BinWidth-1:0] map_index_q;
-  logic                      map_pending_q;
-  logic                      map_request;
-  logic                      map_empty;
-  logic                      map_pop;
-  map_entry_t                map_head;
-  logic       [         2:0] map_count;
+  // The request leaves from a flop and the entry is taken into a flop, so an entry reaches the
+  // queue three cycles after the request is decided. Requests in that window count as pending.
+  logic        [BinWidth-1:0] map_index_q;
+  logic        [         2:0] map_pending_q;
+  logic                       map_request;
+  eu_map_req_t                map_req_q;
+  logic                       map_wait_q;  // the map answers in this cycle
+  eu_map_rsp_t                map_rsp_q;
+  logic                       map_empty;
+  logic                       map_pop;
+  map_entry_t                 map_head;
+  logic        [         3:0] map_count;
 
   assign map_request = fetch_run && !abort_i && map_index_q < bin_count
                        && (32'(map_count) + 32'(map_pending_q) < MapDepth);
-
-  always_comb begin
-    map_req_o       = '0;
-    map_req_o.valid = map_request;
-    map_req_o.bank  = job_i.mode.map_bank;
-    map_req_o.index = map_index_q[12:0];
-  end
+  assign map_req_o = map_req_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       map_index_q   <= '0;
-      map_pending_q <= 1'b0;
+      map_pending_q <= '0;
+      map_req_q     <= '0;
+      map_wait_q    <= 1'b0;
+      map_rsp_q     <= '0;
     end else begin
-      map_pending_q <= map_request;
+      map_req_q       <= '0;
+      map_req_q.valid <= map_request;
+      map_req_q.bank  <= job_i.mode.map_bank;
+      map_req_q.index <= map_index_q[12:0];
+      map_wait_q      <= map_req_q.valid;
+      map_rsp_q       <= map_rsp_i;
       if (accept) begin
-        map_index_q <= '0;
-      end else if (map_request) begin
-        map_index_q <= map_index_q + 1'b1;
+        map_index_q   <= '0;
+        map_pending_q <= '0;
+      end else begin
+        if (map_request) map_index_q <= map_index_q + 1'b1;
+        map_pending_q <= map_pending_q + 3'(map_request) - 3'(map_rsp_q.valid);
       end
     end
   end
@@ -357,8 +366,8 @@ module eu_combiner
       .clk_i  (clk_i),
       .rst_ni (rst_n),
       .flush_i(accept || flush),
-      .push_i (map_pending_q && map_rsp_i.valid),
-      .data_i (map_rsp_i.entry),
+      .push_i (map_rsp_q.valid),
+      .data_i (map_rsp_q.entry),
       .full_o (),
       .pop_i  (map_pop),
       .data_o (map_head),
@@ -614,8 +623,10 @@ module eu_combiner
   else $error("%m: LLRs with no bin in flight");
   assert property (@(posedge clk_i) disable iff (!rst_n) !(issue && !is_data))
   else $error("%m: channel step on a bin that carries no data");
-  assert property (@(posedge clk_i) disable iff (!rst_n) !(map_pending_q && !map_rsp_i.valid))
-  else $error("%m: map response missing");
+  assert property (@(posedge clk_i) disable iff (!rst_n) map_wait_q == map_rsp_i.valid)
+  else $error("%m: map response missing or unasked");
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(map_rsp_q.valid && map_pending_q == '0))
+  else $error("%m: map entry with no request pending");
   assert property (@(posedge clk_i) disable iff (!rst_n) !($past(
       stats_valid_o && !stats_ready_i
   ) && !$past(

@@ -80,6 +80,9 @@ module tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // SUBCARRIER MAP
+  // The model answers one cycle after the request, as eu_regs does. The combiner drives its
+  // request from a flop and takes the answer into a flop, so an entry reaches its queue three
+  // cycles after the combiner decides to fetch it, two cycles later than before.
   localparam int MaxJobs = 16;
 
   logic [3:0] map_mem[MaxJobs*2*8192];
