@@ -3,20 +3,28 @@ module eu_comb_equalize
   import eu_pkg::*;
   import eu_comb_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      valid_i,
-    input  bin_sums_t sums_i,
-    input  bexp_t     ratio_exp_i,
-    input  bexp_t     den_exp_i,
-    input  eu_float_t gain_i,
-    input  eu_float_t inv_scale_i,
-    output logic      valid_o,
-    output eu_float_t x_re_o,
-    output eu_float_t x_im_o,
-    output ufix_t     u_re_o,       // x / scale, UFrac fraction bits
-    output ufix_t     u_im_o,
-    output eu_float_t scale_o       // g den scale^2
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             valid_i,
+    input  bin_sums_t        sums_i,
+    input  bexp_t            ratio_exp_i,
+    input  bexp_t            den_exp_i,
+    input  eu_float_t        gain_i,
+    input  eu_float_t        inv_scale_i,
+    // noise reciprocals of the weights, between blocks
+    input  logic             noise_valid_i,
+    input  logic      [23:0] noise_mant_i,
+    input  logic      [ 2:0] noise_tag_i,
+    output logic             noise_valid_o,
+    output logic      [19:0] noise_recip_mant_o,
+    output logic      [ 5:0] noise_recip_shift_o,
+    output logic      [ 2:0] noise_tag_o,
+    output logic             valid_o,
+    output eu_float_t        x_re_o,
+    output eu_float_t        x_im_o,
+    output ufix_t            u_re_o,               // x / scale, UFrac fraction bits
+    output ufix_t            u_im_o,
+    output eu_float_t        scale_o               // g den scale^2
 );
 
   typedef struct packed {
@@ -26,26 +34,55 @@ module eu_comb_equalize
   } carry_t;
 
   // RECIPROCAL OF THE POWER SUM
-  logic             recip_valid;
-  logic      [19:0] recip_mant;
-  logic      [ 5:0] recip_shift;
-  bin_sums_t        recip_sums;
+  // The weights borrow the reciprocal for the noise variances of a block before its first bin,
+  // which saves a second eu_recip. The two uses never overlap because the bins of a block start
+  // only after its weights are done and the pipeline drains before the next block.
+  typedef struct packed {
+    logic      noise;
+    bin_sums_t sums;
+  } recip_tag_t;
+
+  logic                      recip_out_valid;
+  logic                      recip_valid;
+  logic       [        19:0] recip_mant;
+  logic       [         5:0] recip_shift;
+  recip_tag_t                recip_tag_in;
+  recip_tag_t                recip_tag_out;
+  bin_sums_t                 recip_sums;
+  logic       [AccWidth-1:0] recip_x;
+
+  always_comb begin
+    recip_tag_in.noise = noise_valid_i;
+    recip_tag_in.sums  = sums_i;
+    recip_x            = sums_i.den;
+    if (noise_valid_i) begin
+      recip_tag_in.sums.den = AccWidth'(noise_tag_i);
+      recip_x               = AccWidth'(noise_mant_i);
+    end
+  end
 
   eu_recip #(
       .Width    (AccWidth),
       .MantWidth(20),
-      .tag_t    (bin_sums_t)
+      .tag_t    (recip_tag_t)
   ) u_recip (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(valid_i),
-      .x_i    (sums_i.den),
-      .tag_i  (sums_i),
-      .valid_o(recip_valid),
+      .valid_i(valid_i || noise_valid_i),
+      .x_i    (recip_x),
+      .tag_i  (recip_tag_in),
+      .valid_o(recip_out_valid),
       .mant_o (recip_mant),
       .shift_o(recip_shift),
-      .tag_o  (recip_sums)
+      .tag_o  (recip_tag_out)
   );
+
+  assign recip_valid         = recip_out_valid && !recip_tag_out.noise;
+  assign recip_sums          = recip_tag_out.sums;
+  assign noise_valid_o       = recip_out_valid && recip_tag_out.noise;
+  assign noise_recip_mant_o  = recip_mant;
+  assign noise_recip_shift_o = recip_shift;
+  assign noise_tag_o         = recip_tag_out.sums.den[2:0];
 
   // TO FLOATING POINT
   // 1 / den = mant * 2^-shift with the top mantissa bit at 19.
@@ -204,6 +241,8 @@ module eu_comb_equalize
   end
 
   // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_i && noise_valid_i))
+  else $error("%m: bin and noise reciprocal in the same cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_o && scale_o.sign))
   else $error("%m: negative LLR scale");
 

@@ -11,15 +11,23 @@ module eu_comb_weights
     input  logic signed [NumCh-1:0][ 7:0] h_exp_i,
     input  eu_float_t   [NumCh-1:0]       noise_i,
     input  modulation_e                   modulation_i,
-    input  logic        [     15:0]       llr_gain_i,    // unsigned 8.8
+    input  logic        [     15:0]       llr_gain_i,     // unsigned 8.8
     output logic                          done_o,
     output weight_t     [NumCh-1:0]       num_weight_o,
     output weight_t     [NumCh-1:0]       den_weight_o,
-    output bexp_t                         ratio_exp_o,   // x = NUM / DEN * 2^ratio_exp
-    output bexp_t                         den_exp_o,     // den = DEN * 2^den_exp
-    output eu_float_t                     gain_o,        // g * scale^2
+    output bexp_t                         ratio_exp_o,    // x = NUM / DEN * 2^ratio_exp
+    output bexp_t                         den_exp_o,      // den = DEN * 2^den_exp
+    output eu_float_t                     gain_o,         // g * scale^2
     output eu_float_t                     inv_scale_o,
-    output logic        [NumCh-1:0][15:0] noise_log_o    // log2 of the noise, signed 8.8
+    output logic        [NumCh-1:0][15:0] noise_log_o,    // log2 of the noise, signed 8.8
+    // reciprocal in the equalizer
+    output logic                          recip_req_o,
+    output logic        [     23:0]       recip_x_o,
+    output logic        [      2:0]       recip_tag_o,
+    input  logic                          recip_valid_i,
+    input  logic        [     19:0]       recip_mant_i,
+    input  logic        [      5:0]       recip_shift_i,
+    input  logic        [      2:0]       recip_tag_i
 );
 
   localparam int unsigned ChWidth = $clog2(NumCh);
@@ -91,21 +99,13 @@ module eu_comb_weights
   end
 
   // NOISE RECIPROCALS
-  eu_recip #(
-      .Width    (24),
-      .MantWidth(20),
-      .tag_t    (logic [ChWidth-1:0])
-  ) u_recip (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(state_q == StFeed),
-      .x_i    ({1'b1, noise_i[feed_ch].frac}),
-      .tag_i  (feed_ch),
-      .valid_o(recip_valid),
-      .mant_o (recip_mant),
-      .shift_o(recip_shift),
-      .tag_o  (recip_tag)
-  );
+  assign recip_req_o = (state_q == StFeed);
+  assign recip_x_o   = {1'b1, noise_i[feed_ch].frac};
+  assign recip_tag_o = 3'(feed_ch);
+  assign recip_valid = recip_valid_i;
+  assign recip_mant  = recip_mant_i;
+  assign recip_shift = recip_shift_i;
+  assign recip_tag   = ChWidth'(recip_tag_i);
 
   // 1 / sigma^2 = mant * 2^(150 - shift - e) for the noise exponent e.
   always_ff @(posedge clk_i) begin

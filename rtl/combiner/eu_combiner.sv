@@ -296,25 +296,39 @@ module eu_combiner
   eu_float_t                   gain;
   eu_float_t                   inv_scale;
   logic      [NumCh-1:0][15:0] noise_log;
+  logic                        noise_req;
+  logic      [     23:0]       noise_mant;
+  logic      [      2:0]       noise_tag;
+  logic                        noise_recip_valid;
+  logic      [     19:0]       noise_recip_mant;
+  logic      [      5:0]       noise_recip_shift;
+  logic      [      2:0]       noise_recip_tag;
 
   eu_comb_weights u_weights (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .start_i     (state_q == StInfo && info_done && !abort_i),
-      .chan_mask_i (cmd_q.chan_mask),
-      .y_exp_i     (y_exp),
-      .h_exp_i     (h_exp),
-      .noise_i     (noise),
-      .modulation_i(job_i.mode.modulation),
-      .llr_gain_i  (job_i.mode.llr_gain),
-      .done_o      (weights_done),
-      .num_weight_o(num_weight),
-      .den_weight_o(den_weight),
-      .ratio_exp_o (ratio_exp),
-      .den_exp_o   (den_exp),
-      .gain_o      (gain),
-      .inv_scale_o (inv_scale),
-      .noise_log_o (noise_log)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .start_i      (state_q == StInfo && info_done && !abort_i),
+      .chan_mask_i  (cmd_q.chan_mask),
+      .y_exp_i      (y_exp),
+      .h_exp_i      (h_exp),
+      .noise_i      (noise),
+      .modulation_i (job_i.mode.modulation),
+      .llr_gain_i   (job_i.mode.llr_gain),
+      .done_o       (weights_done),
+      .num_weight_o (num_weight),
+      .den_weight_o (den_weight),
+      .ratio_exp_o  (ratio_exp),
+      .den_exp_o    (den_exp),
+      .gain_o       (gain),
+      .inv_scale_o  (inv_scale),
+      .noise_log_o  (noise_log),
+      .recip_req_o  (noise_req),
+      .recip_x_o    (noise_mant),
+      .recip_tag_o  (noise_tag),
+      .recip_valid_i(noise_recip_valid),
+      .recip_mant_i (noise_recip_mant),
+      .recip_shift_i(noise_recip_shift),
+      .recip_tag_i  (noise_recip_tag)
   );
 
   // MAP PREFETCH
@@ -519,20 +533,27 @@ module eu_combiner
   eu_float_t llr_scale;
 
   eu_comb_equalize u_equalize (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .valid_i    (sums_valid),
-      .sums_i     (sums),
-      .ratio_exp_i(ratio_exp),
-      .den_exp_i  (den_exp),
-      .gain_i     (gain),
-      .inv_scale_i(inv_scale),
-      .valid_o    (eq_valid),
-      .x_re_o     (x_re),
-      .x_im_o     (x_im),
-      .u_re_o     (u_re),
-      .u_im_o     (u_im),
-      .scale_o    (llr_scale)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .valid_i            (sums_valid),
+      .sums_i             (sums),
+      .ratio_exp_i        (ratio_exp),
+      .den_exp_i          (den_exp),
+      .gain_i             (gain),
+      .inv_scale_i        (inv_scale),
+      .noise_valid_i      (noise_req),
+      .noise_mant_i       (noise_mant),
+      .noise_tag_i        (noise_tag),
+      .noise_valid_o      (noise_recip_valid),
+      .noise_recip_mant_o (noise_recip_mant),
+      .noise_recip_shift_o(noise_recip_shift),
+      .noise_tag_o        (noise_recip_tag),
+      .valid_o            (eq_valid),
+      .x_re_o             (x_re),
+      .x_im_o             (x_im),
+      .u_re_o             (u_re),
+      .u_im_o             (u_im),
+      .scale_o            (llr_scale)
   );
 
   // DEMAP
