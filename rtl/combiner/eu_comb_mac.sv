@@ -20,14 +20,11 @@ module eu_comb_mac
 
   localparam int unsigned ProdWidth = 2 * SampleWidth;
   localparam int unsigned DotWidth = ProdWidth + 1;
-  localparam int unsigned HalfWidth = WeightWidth / 2;
-  localparam int unsigned PartWidth = DotWidth + HalfWidth + 1;
   localparam int unsigned FullWidth = DotWidth + WeightWidth + 1;
-  localparam int unsigned Stages = 5;
+  localparam int unsigned Stages = 4;
 
   typedef logic signed [ProdWidth-1:0] prod_t;
   typedef logic signed [DotWidth-1:0] dot_t;
-  typedef logic signed [PartWidth-1:0] part_t;
   typedef logic signed [FullWidth-1:0] full_t;
 
   logic [Stages-1:0] valid_q;
@@ -61,38 +58,20 @@ module eu_comb_mac
     den_w2_q <= den_w1_q;
   end
 
-  // WEIGHTING, TWO HALF-WIDTH PRODUCTS EACH
-  function automatic part_t half_product(input dot_t value, input logic [HalfWidth-1:0] half);
-    return part_t'(value) * part_t'({1'b0, half});
-  endfunction
-
-  part_t re_lo_q, re_hi_q, im_lo_q, im_hi_q, pw_lo_q, pw_hi_q;
-  logic [5:0] num_shift3_q, den_shift3_q;
-
-  always_ff @(posedge clk_i) begin
-    re_lo_q      <= half_product(dot_re_q, num_w2_q.mant[HalfWidth-1:0]);
-    re_hi_q      <= half_product(dot_re_q, num_w2_q.mant[WeightWidth-1:HalfWidth]);
-    im_lo_q      <= half_product(dot_im_q, num_w2_q.mant[HalfWidth-1:0]);
-    im_hi_q      <= half_product(dot_im_q, num_w2_q.mant[WeightWidth-1:HalfWidth]);
-    pw_lo_q      <= half_product(power_q, den_w2_q.mant[HalfWidth-1:0]);
-    pw_hi_q      <= half_product(power_q, den_w2_q.mant[WeightWidth-1:HalfWidth]);
-    num_shift3_q <= num_w2_q.shift;
-    den_shift3_q <= den_w2_q.shift;
-  end
-
-  function automatic full_t combine(input part_t low, input part_t high);
-    return full_t'(low) + (full_t'(high) <<< HalfWidth);
+  // WEIGHTING
+  function automatic full_t weigh(input dot_t value, input logic [WeightWidth-1:0] mant);
+    return full_t'(value) * full_t'({1'b0, mant});
   endfunction
 
   full_t re_full_q, im_full_q, pw_full_q;
-  logic [5:0] num_shift4_q, den_shift4_q;
+  logic [5:0] num_shift3_q, den_shift3_q;
 
   always_ff @(posedge clk_i) begin
-    re_full_q    <= combine(re_lo_q, re_hi_q);
-    im_full_q    <= combine(im_lo_q, im_hi_q);
-    pw_full_q    <= combine(pw_lo_q, pw_hi_q);
-    num_shift4_q <= num_shift3_q;
-    den_shift4_q <= den_shift3_q;
+    re_full_q    <= weigh(dot_re_q, num_w2_q.mant);
+    im_full_q    <= weigh(dot_im_q, num_w2_q.mant);
+    pw_full_q    <= weigh(power_q, den_w2_q.mant);
+    num_shift3_q <= num_w2_q.shift;
+    den_shift3_q <= den_w2_q.shift;
   end
 
   // ALIGN TO THE BLOCK EXPONENT
@@ -108,9 +87,9 @@ module eu_comb_mac
   acc_t term_re_q, term_im_q, term_pw_q;
 
   always_ff @(posedge clk_i) begin
-    term_re_q <= align(re_full_q, num_shift4_q);
-    term_im_q <= align(im_full_q, num_shift4_q);
-    term_pw_q <= align(pw_full_q, den_shift4_q);
+    term_re_q <= align(re_full_q, num_shift3_q);
+    term_im_q <= align(im_full_q, num_shift3_q);
+    term_pw_q <= align(pw_full_q, den_shift3_q);
   end
 
   // ACCUMULATE
