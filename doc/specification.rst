@@ -3746,6 +3746,25 @@ A command runs through these steps:
 
 A new command can be taken from the cycle in which done is reported.
 
+Registered ports
+^^^^^^^^^^^^^^^^
+
+The map port and the two output streams to the DMA are registered inside the combiner, because
+their far sides (eu_regs and eu_dma) drive or take them through logic.
+
+- ``map_req_o`` leaves from a flop and ``map_rsp_i`` is taken into a flop before any logic. With
+  the one-cycle answer of eu_regs, an entry reaches the map queue three cycles after the combiner
+  decides to request it, which is two cycles later than with the unregistered port. Requests in
+  that window count against the queue, which holds eight entries so that the five cycles from a
+  request to the pop that frees its place still allow one entry a cycle.
+- ``llr_o`` and ``snap_valid_o`` with ``snap_data_o`` leave through ``eu_comb_slice``, a two-entry
+  register slice that is flushed with the queues. The LLR slice takes the place of the packer's
+  two-word output FIFO, so the LLR timing is unchanged. The snapshot slice follows the snapshot
+  queue, which adds one cycle to every symbol and two symbols of storage beyond the queue.
+
+The map prefetch runs far ahead of the bins during the info read and the weights, so neither change
+moves the cycles of comb_rate.
+
 Scratch reads
 ^^^^^^^^^^^^^
 
@@ -3864,14 +3883,17 @@ bin counts as one.
 ========  ==========  =====  =========  =============  ======  ===================
 N         Channels    Mod    Data bins  Channel-bins   Cycles  Cycles per ch-bin
 ========  ==========  =====  =========  =============  ======  ===================
-256       1           QPSK   160        256            360     1.41
-256       1           64QAM  159        256            362     1.41
-256       3           QPSK   164        584            727     1.24
-256       8           QPSK   161        1,383          1,742   1.26
-1,024     8           16QAM  643        5,525          6,328   1.15
-8,192     8           64QAM  5,207      44,641         49,063  1.10
-8,192     1           QPSK   5,190      8,192          8,301   1.01
+256       1           QPSK   160        256            359     1.40
+256       1           64QAM  159        256            361     1.41
+256       3           QPSK   164        584            726     1.24
+256       8           QPSK   161        1,383          1,741   1.26
+1,024     8           16QAM  643        5,525          6,327   1.15
+8,192     8           64QAM  5,207      44,641         49,062  1.10
+8,192     1           QPSK   5,190      8,192          8,300   1.01
 ========  ==========  =====  =========  =============  ======  ===================
+
+The MAC lane has four stages, one fewer than before its weighting products were merged, so every
+block finishes one cycle earlier than with the five-stage lane.
 
 A block costs about 100 cycles before its first bin (the info read, the weights and the first
 group of bins) and about 45 cycles of pipeline drain at the end. With eight channels the ring also
@@ -3922,12 +3944,24 @@ bursts while the other side reads, so they need a read and a write port each and
 files. Fewer macros than these six would take one-port SRAM for the slots, which only works with a
 read order that uses each word for four bins in a row.
 
+The slots cannot simply shrink to three register files either. Three 128x64 macros hold 12 of the
+16 pairs, so with eight channels only four pairs of the next group are loaded when a group ends,
+and the bins wait for the other eight bursts at every group boundary. That costs far more than the
+10% that comb_rate allows. Shorter bursts would keep the ring full in less storage, but every
+burst of Y and H is 8 beats by the scratch read rules that the comb benches check. The LLR and
+snapshot queues each need their own read port and at least as many entries as the bins in the
+pipeline, so they cannot share a macro or move to flops.
+
+The channel weights have no reciprocal of their own. They feed the noise variances of a block
+through the equalizer's ``eu_recip`` with a tag bit, which is free because the first bin of a block
+enters the equalizer only after the weights are done and the previous block has drained.
+
 Synthesized alone with ``DESIGN=eu_combiner bash syn/run_flow.sh synth`` (ASAP7, 333 MHz):
 
 .. list-table::
    :header-rows: 1
 
-   * - Slots
+   * - Design
      - Cells
      - Macros
      - Setup slack, slow corner
@@ -3939,9 +3973,27 @@ Synthesized alone with ``DESIGN=eu_combiner bash syn/run_flow.sh synth`` (ASAP7,
      - 168,749
      - 4 fakeregfile_128x64, 2 fakeregfile_64x64
      - 111 ps
+   * - the same RTL, run again on this release's tree
+     - 168,137
+     - 4 fakeregfile_128x64, 2 fakeregfile_64x64
+     - 111 ps
+   * - registered map, LLR and snapshot ports, reciprocal shared with the weights
+     - 163,462
+     - 4 fakeregfile_128x64, 2 fakeregfile_64x64
+     - 523 ps
+   * - one 33 x 21 product for each weighted MAC term
+     - 154,814
+     - 4 fakeregfile_128x64, 2 fakeregfile_64x64
+     - 523 ps
 
-The largest contributors are the demapper (43,632 cells), the MAC lane (41,855) and the five
-24 x 24 mantissa products of the equalizer (37,806). The MAC takes one channel-bin a cycle, and
+The worst setup path of the last two rows is the weights' gain product, and the 111 ps path of the
+earlier rows was ``map_req_o``, which now leaves from a flop. In the last row the largest
+contributors are the demapper (44,017 cells), the MAC lane (33,385) and the five
+24 x 24 mantissa products of the equalizer (37,397). The MAC lane lost about 8,000 cells when
+each weighted term became one product in place of two half-width products, their sum and a
+pipeline stage. Every product is still registered. A demapper that forms D M from one u M
+product per axis and the nearest level indices gave the same LLRs but 54,100 cells against 44,017,
+so it was not kept. The MAC takes one channel-bin a cycle, and
 the equalizer and the demapper take one bin a cycle, which comb_rate needs with one active
 channel. The block budget would allow a combiner several times slower than that, so a lower
 specified rate is what would let the per-bin multipliers be shared.
