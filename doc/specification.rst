@@ -3993,7 +3993,7 @@ contributors are the demapper (44,017 cells), the MAC lane (33,385) and the five
 each weighted term became one product in place of two half-width products, their sum and a
 pipeline stage. Every product is still registered. A demapper that forms D M from one u M
 product per axis and the nearest level indices gave the same LLRs but 54,100 cells against 44,017,
-so it was not kept. The MAC takes one channel-bin a cycle, and
+and adding the rounding constant inside the demapper's products gave 45,556, so neither was kept. The MAC takes one channel-bin a cycle, and
 the equalizer and the demapper take one bin a cycle, which comb_rate needs with one active
 channel. The block budget would allow a combiner several times slower than that, so a lower
 specified rate is what would let the per-bin multipliers be shared.
