@@ -151,10 +151,14 @@ module eu_comb_equalize
   end
 
   // EQUALIZE AND SCALE
+  // Each mantissa product is formed whole in one stage. That fits the cycle and takes fewer cells
+  // than two 24 x 12 halves and their sum, which is the library default.
   logic x_valid;
   eu_float_t x_re, x_im, scale;
 
-  eu_fp_mul u_mul_x_re (
+  eu_fp_mul #(
+      .ChunkWidth(24)
+  ) u_mul_x_re (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (conv_valid_q),
@@ -166,7 +170,9 @@ module eu_comb_equalize
       .tag_o   ()
   );
 
-  eu_fp_mul u_mul_x_im (
+  eu_fp_mul #(
+      .ChunkWidth(24)
+  ) u_mul_x_im (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (conv_valid_q),
@@ -178,7 +184,9 @@ module eu_comb_equalize
       .tag_o   ()
   );
 
-  eu_fp_mul u_mul_scale (
+  eu_fp_mul #(
+      .ChunkWidth(24)
+  ) u_mul_scale (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (conv_valid_q),
@@ -198,7 +206,8 @@ module eu_comb_equalize
   assign carry_in = '{x_re: x_re, x_im: x_im, scale: scale};
 
   eu_fp_mul #(
-      .tag_t(carry_t)
+      .tag_t     (carry_t),
+      .ChunkWidth(24)
   ) u_mul_u_re (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -211,7 +220,9 @@ module eu_comb_equalize
       .tag_o   (carry_out)
   );
 
-  eu_fp_mul u_mul_u_im (
+  eu_fp_mul #(
+      .ChunkWidth(24)
+  ) u_mul_u_im (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (x_valid),

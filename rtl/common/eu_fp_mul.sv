@@ -1,7 +1,8 @@
 // Pipelined floating-point multiplier.
 module eu_fp_mul #(
-    parameter  type         tag_t   = logic,
-    localparam int unsigned Latency = 4
+    parameter  type         tag_t      = logic,
+    parameter  int unsigned ChunkWidth = 12,     // multiplier bits per partial product
+    localparam int unsigned Latency    = 4
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -27,7 +28,7 @@ module eu_fp_mul #(
   eu_umul #(
       .AWidth    (24),
       .BWidth    (24),
-      .ChunkWidth(12)
+      .ChunkWidth(ChunkWidth)
   ) u_mul (
       .clk_i    (clk_i),
       .a_i      ({1'b1, a_i.frac}),
