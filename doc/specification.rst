@@ -3985,13 +3985,19 @@ Synthesized alone with ``DESIGN=eu_combiner bash syn/run_flow.sh synth`` (ASAP7,
      - 154,814
      - 4 fakeregfile_128x64, 2 fakeregfile_64x64
      - 523 ps
+   * - one 24 x 24 product in each of the equalizer's eu_fp_mul
+     - 146,860
+     - 4 fakeregfile_128x64, 2 fakeregfile_64x64
+     - 523 ps
 
-The worst setup path of the last two rows is the weights' gain product, and the 111 ps path of the
+The worst setup path of the last three rows is the weights' gain product, and the 111 ps path of the
 earlier rows was ``map_req_o``, which now leaves from a flop. In the last row the largest
-contributors are the demapper (44,017 cells), the MAC lane (33,385) and the five
-24 x 24 mantissa products of the equalizer (37,397). The MAC lane lost about 8,000 cells when
+contributors are the demapper (43,685 cells), the MAC lane (33,038) and the five
+24 x 24 mantissa products of the equalizer (29,983). The MAC lane lost about 8,000 cells when
 each weighted term became one product in place of two half-width products, their sum and a
-pipeline stage. Every product is still registered. A demapper that forms D M from one u M
+pipeline stage. The equalizer's products lost about 7,400 in the same way, because
+``eu_fp_mul`` now takes the partial-product width of its ``eu_umul`` as a parameter (12 by
+default) and the equalizer sets it to 24. Every product is still registered. A demapper that forms D M from one u M
 product per axis and the nearest level indices gave the same LLRs but 54,100 cells against 44,017,
 and adding the rounding constant inside the demapper's products gave 45,556, so neither was kept. The MAC takes one channel-bin a cycle, and
 the equalizer and the demapper take one bin a cycle, which comb_rate needs with one active
