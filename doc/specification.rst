@@ -4344,6 +4344,10 @@ fraction) with these rules:
 - ``eu_fp_rsqrt`` ignores the sign of its input, and a zero input gives the largest finite
   value.
 
+The mantissa product of ``eu_fp_mul`` is made by ``eu_umul`` from partial products of
+``ChunkWidth`` multiplier bits (12 by default) and their sum, with the same latency for any
+width. A width of 24 forms the product whole, which is smaller where the cycle allows it.
+
 Measured accuracy
 ^^^^^^^^^^^^^^^^^
 
