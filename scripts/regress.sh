@@ -23,7 +23,10 @@ step() {
 # TESTS AND LONG BENCHES
 # The tests and the benches share no build folder, so they run side by side, the benches longest
 # first, to keep every core busy until the sweep's long points end.
-python3 dv/run_tests.py --regress -j "$test_jobs" --build-dir build/regress/tests \
+# The longest seeds take about 25 core-minutes alone, so a loaded machine gets an hour a seed. The
+# cycle watchdogs still end a hang in seconds.
+python3 dv/run_tests.py --regress -j "$test_jobs" --timeout "${TEST_TIMEOUT:-3600}" \
+  --build-dir build/regress/tests \
   >build/regress/tests.log 2>&1 &
 tests_pid=$!
 
