@@ -77,7 +77,7 @@ Port registering
 
 Every unit is synthesized alone with 1,200 ps of external delay on each side of every port at 333 MHz, so it assumes that the far side of each port takes at most 40% of the cycle. That budget holds when two units are joined only if at least one of them registers the connection, because two unregistered sides may each take up to 60%. We count a port as registered at the input when it reaches flip-flop or RAM inputs with no logic between, and as registered at the output when it comes straight from a flip-flop or a RAM output. A valid/ready pair counts as registered on the source side when the source's valid and data come from flops, even though the sink's ready is combinational.
 
-The audit was taken with Yosys on this release's RTL. Each unit is read alone with ``read_slang``, flattened and optimized so that enables fold into the flops, and the cell next to every port bit is read from the netlist. The top is then read with its units kept whole, and every unit output bit is followed through the top's own logic to the unit inputs it reaches. The walk over the netlists is not kept as a project script, because the project keeps no lint tool of its own, so the tables hold for this release's RTL and are taken again by hand after a change at a unit's ports. Struct ports are judged bit by bit, so a port in the table below may be registered except for its handshake bits. Clocks and resets are left out.
+The first audit was taken with Yosys on the previous release's RTL. Each unit was read alone with ``read_slang``, flattened and optimized so that enables fold into the flops, and the cell next to every port bit was read from the netlist. The top was then read with its units kept whole, and every unit output bit was followed through the top's own logic to the unit inputs it reaches. That audit found 26 connections registered on neither side. In this release each of them got a register on one side, and each changed unit was read again alone in the same way, which showed the new port bits driven by flops (or, for an input, reaching only flops). The walk through the top was not taken again. The walk over the netlists is not kept as a project script, because the project keeps no lint tool of its own. Struct ports are judged bit by bit, so a port in the table below may be registered except for its handshake bits. Clocks and resets are left out.
 
 .. list-table:: Ports registered at the unit boundary
    :header-rows: 1
@@ -91,132 +91,123 @@ The audit was taken with Yosys on this release's RTL. Each unit is read alone wi
      - ``bb_valid_o``, ``bb_frame_o``, ``health_o``, ``gap_count_o``
    * - eu_ring_wr
      - none
-     - ``commit_ptr_o``, ``drop_o``, ``drop_index_o``, ``error_o``, ``mem_req_o`` except aw_valid and w_valid
+     - ``commit_ptr_o``, ``drop_o``, ``drop_index_o``, ``error_o``, ``mem_req_o``
    * - eu_detector
      - ``mode_i``, ``tbl_wr_i``, ``bb_frame_i``
-     - ``evt_o``, ``ref_rsp_o`` except ready
+     - ``evt_o``, ``boundary_o``, ``ref_rsp_o`` except ready
    * - eu_job_seq
      - ``desc_i``
-     - ``protect_valid_o``, ``protect_ptr_o``, ``claims_held_o``, ``bank_use_o``, the four ``*_cmd_valid_o`` and ``*_cmd_o``, ``refine_no_peak_o``, ``irq_events_o``, ``drop_o``
+     - ``protect_valid_o``, ``protect_ptr_o``, ``claims_held_o``, ``bank_use_o``, the four ``*_cmd_valid_o`` and ``*_cmd_o``, ``job_o``, ``job_active_o``, ``job_abort_o``, ``cpl_valid_o``, ``refine_req_valid_o``, ``refine_no_peak_o``, ``irq_events_o``, ``drop_o``
    * - eu_dop_refine
      - none
-     - ``rsp_valid_o``, ``rsp_o``, ``rd_req_o``, ``wr_req_o`` except w_valid and w_last
+     - ``rsp_valid_o``, ``rsp_o``, ``busy_o``, ``span_valid_o``, ``span_o``, ``ref_req_o``, ``rd_req_o``, ``wr_req_o``
    * - eu_resampler
      - ``tbl_wr_i``
-     - ``done_valid_o``, ``done_o``, ``point_o``, ``span_done_o``, ``span_error_o``, ``rd_req_o``, ``wr_req_o`` except aw_len and w_valid
+     - ``done_valid_o``, ``done_o``, ``point_valid_o``, ``point_o``, ``span_done_o``, ``span_error_o``, ``rd_req_o``, ``wr_req_o``
    * - eu_fft
-     - none
-     - ``a_rsp_o`` and ``b_rsp_o`` except cmd_ready, in_ready and out_valid
+     - ``a_req_i`` and ``b_req_i`` except out_ready
+     - ``a_rsp_o``, ``b_rsp_o``
    * - eu_cfo
-     - ``job_i``
-     - ``done_o``, ``map_req_o`` except valid
+     - ``job_i``, ``map_rsp_i``
+     - ``done_valid_o``, ``done_o``, ``map_req_o``, ``rd_req_o``, ``wr_req_o``
    * - eu_omp
      - ``job_i``
-     - ``done_valid_o``, ``done_o``
+     - ``done_valid_o``, ``done_o``, ``rd_req_o``, ``wr_req_o``, ``cir_o``
    * - eu_combiner
-     - none
-     - ``done_valid_o``, ``done_o``, ``stats_valid_o``, ``stats_o``, ``snap_data_o``, ``rd_req_o``, ``llr_o`` and ``map_req_o`` except valid
+     - ``map_rsp_i``
+     - ``done_valid_o``, ``done_o``, ``stats_valid_o``, ``stats_o``, ``snap_valid_o``, ``snap_data_o``, ``rd_req_o``, ``llr_o``, ``map_req_o``
    * - eu_dma
      - ``cycle_i``, ``job_i``, ``job_active_i``, ``stats_i``, ``cpl_i``
-     - ``desc_head_o``, ``desc_o``, ``cpl_done_o``, ``wr_req_o`` except aw_valid and w_valid
+     - ``desc_head_o``, ``desc_valid_o``, ``desc_o``, ``desc_error_o``, ``cpl_done_o``, ``rd_req_o``, ``wr_req_o``
    * - eu_axi_mgr
      - none
      - ``mem_rsp_o`` except aw_ready, w_ready and ar_ready, ``axi_req_o`` except b_ready and r_ready
    * - eu_regs
      - ``refine_no_peak_i``
-     - ``mode_o``, ``capture_en_o``, ``det_en_o``, ``tbl_wr_o``, ``desc_base_o``, ``desc_count_o``, ``desc_tail_o``, ``desc_clear_o``, ``abort_o``, ``irq_o``
+     - ``apb_rsp_o``, ``mode_o``, ``capture_en_o``, ``det_en_o``, ``tbl_wr_o``, ``desc_base_o``, ``desc_count_o``, ``desc_tail_o``, ``desc_clear_o``, ``abort_o``, ``irq_o``
 
-Every other port meets logic inside its unit. Most of that logic is shallow, such as a state decode, a FIFO's empty flag or the select of a port struct, but the rule asks for a register and not for a small cone.
+Every other port meets logic inside its unit. Most of that logic is shallow, such as a state decode, a FIFO's empty flag or the select of a port struct, but the rule asks for a register and not for a small cone. The ready half of a valid/ready pair meets the rule wherever the source's valid and data are registered, so the AXI manager's aw_ready, w_ready and ar_ready count for every client's request port, the FFT clients' out_ready counts for eu_fft's registered results, and the command readies of eu_resampler, eu_cfo, eu_omp and eu_combiner count for the sequencer's registered commands.
 
-The connections below are registered on neither side. The ready half of a valid/ready pair is left out wherever the source's valid and data are registered, because that pair meets the rule. The AXI manager's aw_ready, w_ready and ar_ready therefore count for the combiner, refinement and resampler read ports, and the command readies of eu_resampler, eu_cfo, eu_omp and eu_combiner count for the sequencer's registered commands, as does ``stats_ready_o`` of eu_dma.
+The registers added in this release and the cycles they moved are below. A next-state flop takes the value that the decode will have on the next edge, so its port changes on the same edge as before.
 
-.. list-table:: Connections registered on neither side
+.. list-table:: Registers added at unit ports
    :header-rows: 1
-   :widths: 36 28 36
+   :widths: 34 36 30
 
-   * - Source
-     - Sink
-     - Fix
+   * - Connection
+     - Register
+     - Cycles moved
    * - eu_ring_wr ``mem_req_o`` aw_valid, w_valid
-     - eu_axi_mgr ``mem_req_i``
-     - register the AW and W valids in eu_ring_wr
-   * - eu_cfo ``rd_req_o`` ar_valid, ``wr_req_o`` AW and W
-     - eu_axi_mgr ``mem_req_i``
-     - register both request structs in eu_cfo
+     - AW valid loaded a cycle ahead from the claim compare, W beats through an output register
+     - AW after a claim release one cycle later, W still one cycle after its AW
+   * - eu_cfo ``rd_req_o``, ``wr_req_o``
+     - eu_skid on AR, AW and W
+     - one cycle on each channel
    * - eu_dma ``rd_req_o`` ar_addr, ``wr_req_o`` aw_valid and w_valid
-     - eu_axi_mgr ``mem_req_i``
-     - register both request structs in eu_dma
-   * - eu_omp ``rd_req_o`` AR, ``wr_req_o`` AW and W
-     - eu_axi_mgr ``mem_req_i``
-     - register both request structs in eu_omp
+     - next-state flops
+     - none
+   * - eu_omp ``rd_req_o``, ``wr_req_o``
+     - eu_skid on AR, AW and W
+     - one cycle on each channel
    * - eu_dop_refine ``wr_req_o`` w_valid, w_last
-     - eu_axi_mgr ``mem_req_i``
-     - register the W valid and last in eu_dop_refine
+     - next-state flops
+     - none
    * - eu_resampler ``wr_req_o`` aw_len, w_valid
-     - eu_axi_mgr ``mem_req_i``
-     - register aw_len and the W valid in eu_resampler
-   * - eu_cfo and eu_dop_refine ``fft_req_o``
-     - eu_fft ``a_req_i``, through the port A select
-     - register the port A request in eu_fft, or the requests at both clients
-   * - eu_omp ``fft_req_o`` in_valid, in_data
-     - eu_fft ``b_req_i``
-     - register the port B request in eu_fft or in eu_omp
-   * - eu_fft ``a_rsp_o``, ``b_rsp_o`` out_valid (and the readies, whose sources are not registered)
-     - eu_cfo, eu_dop_refine, eu_omp ``fft_rsp_i``
-     - register out_valid per port in eu_fft
+     - aw_len loaded with aw_valid, eu_skid on W
+     - W one cycle later
+   * - eu_cfo, eu_dop_refine and eu_omp ``fft_req_o`` to eu_fft
+     - command and input points registered in eu_fft (eu_fft_port)
+     - ``cmd_ready`` on the third cycle of a request at the earliest, input points one cycle later
+   * - eu_fft ``a_rsp_o``, ``b_rsp_o``
+     - eu_skid per port, one port's result shown at a time
+     - results one cycle later
    * - eu_dop_refine ``busy_o``
-     - eu_job_seq ``refine_busy_i``, the port A select
-     - register busy in eu_dop_refine
-   * - eu_job_seq ``job_o`` (head of the job queue with status and scratch fields)
-     - eu_resampler, eu_dop_refine, eu_combiner, eu_regs ``job_i``
-     - hold the head job in a register in eu_job_seq
-   * - eu_job_seq ``job_abort_o``
-     - ``abort_i`` of eu_resampler, eu_dop_refine, eu_cfo, eu_omp and eu_combiner
-     - register the state decodes in eu_job_seq
-   * - eu_job_seq ``job_active_o``
-     - eu_regs ``job_active_i``
-     - register the state decode in eu_job_seq
-   * - eu_job_seq ``cpl_valid_o``, eu_dma ``cpl_ready_o``
-     - eu_dma, eu_job_seq
-     - register the state decode in eu_job_seq
-   * - eu_job_seq ``refine_req_valid_o``, eu_dop_refine ``start_ready_o``
-     - eu_dop_refine, eu_job_seq
-     - register the request valid in eu_job_seq
-   * - eu_dma ``desc_valid_o``, eu_job_seq ``desc_take_o``
-     - eu_job_seq, eu_dma
-     - register the descriptor valid in eu_dma
-   * - eu_dma ``desc_error_o``
-     - eu_job_seq ``desc_error_i``, eu_regs ``irq_events_i`` through the top's interrupt OR
-     - register the error in eu_dma
+     - next-state flop
+     - none
+   * - eu_job_seq ``job_o``
+     - head record held in a register equal to the head entry
+     - none
+   * - eu_job_seq ``job_abort_o``, ``job_active_o``, ``cpl_valid_o``
+     - next-state flops
+     - none
+   * - eu_job_seq ``refine_req_valid_o``
+     - flop
+     - a stop withdraws the request one cycle later
+   * - eu_dma ``desc_valid_o``, ``desc_error_o``
+     - next-state flops
+     - none
    * - eu_cfo ``done_valid_o``
-     - eu_job_seq ``cfo_done_valid_i``
-     - register the done valid in eu_cfo
-   * - eu_cfo, eu_combiner ``map_req_o`` valid, eu_regs ``map_rsp_a_o`` entry
-     - eu_regs ``map_req_a_i``, ``map_req_b_i``, eu_cfo ``map_rsp_i``
-     - register the map request in the clients and the map entry in eu_regs
-   * - eu_combiner ``llr_o`` valid, eu_dma ``llr_ready_o``
-     - eu_dma, eu_combiner
-     - register the LLR valid in eu_combiner
-   * - eu_combiner ``snap_valid_o``, eu_dma ``snap_ready_o``
-     - eu_dma, eu_combiner
-     - register the snapshot valid in eu_combiner
-   * - eu_omp ``cir_o`` valid, eu_dma ``cir_ready_o``
-     - eu_dma, eu_omp
-     - register the CIR valid in eu_omp
-   * - eu_dop_refine ``span_valid_o``, ``span_o``, eu_resampler ``span_ready_o``
-     - eu_resampler, eu_dop_refine
-     - register the span in eu_dop_refine
-   * - eu_resampler ``point_valid_o``, eu_dop_refine ``point_ready_o``
-     - eu_dop_refine, eu_resampler
-     - register the point valid in eu_resampler
-   * - eu_dop_refine ``ref_req_o``, eu_detector ``ref_rsp_o`` ready
-     - eu_detector, eu_dop_refine
-     - register the reference read request in eu_dop_refine
+     - flop
+     - done one cycle later
+   * - eu_cfo and eu_combiner ``map_req_o``, eu_regs ``map_rsp_a_o`` and ``map_rsp_b_o``
+     - request flops and entry flops in each client, eu_regs unchanged
+     - the entry is used two cycles later. eu_cfo holds each bin two more cycles, and the combiner's map queue grew from 4 to 8 entries
+   * - eu_combiner ``llr_o``
+     - two-entry slice (eu_comb_slice) in place of the packer's output FIFO, emptied by an abort
+     - none
+   * - eu_combiner ``snap_valid_o``, ``snap_data_o``
+     - two-entry slice after the snapshot queue
+     - one cycle per symbol
+   * - eu_omp ``cir_o``
+     - output register in eu_omp_cir
+     - one cycle per entry
+   * - eu_dop_refine ``span_valid_o``, ``span_o``
+     - flop
+     - span request one cycle later, an abort withdraws it one cycle later
+   * - eu_resampler ``point_valid_o``, ``point_o``
+     - one-entry output register, cleared by an abort
+     - points one cycle later
+   * - eu_dop_refine ``ref_req_o``
+     - one-entry register after the correlation and snapshot select
+     - each reference read one cycle longer
    * - eu_detector ``boundary_o``
-     - eu_regs ``boundary_i``
-     - register the boundary flag in eu_detector or eu_regs
+     - flop, set only when the boundary holds, no decision is queued and no hold window opens on the next edge
+     - the flag rises one cycle later
+   * - eu_regs ``apb_rsp_o``
+     - response decided in the first access cycle and driven from flops in the second
+     - one wait state on every read
 
-The AXI manager's B and R valids were decoded from the response ID after its skid buffers, which put logic on both sides of every client's response port. They now leave through a register per port, so a response reaches its client one cycle later than before (see the interface specification, AXI4 manager).
+The AXI manager's B and R valids were decoded from the response ID after its skid buffers, which put logic on both sides of every client's response port. They leave through a register per port, so a response reaches its client one cycle later (see the interface specification, AXI4 manager).
 
 Table writes
 ~~~~~~~~~~~~

@@ -234,7 +234,7 @@ Synthesis and style:
 - The combiner is 168,749 cells, as before. A nearest-level demapper and a three-product complex multiply gave the same outputs and more cells, and were not kept. comb_rate, which asks for 1.1 cycles per channel-bin, keeps the per-bin multipliers running every cycle.
 - The CIC registers are pruned only as far as R = 2 allows (5 bits at the first integrator and 6 at each later stage). The larger cuts that hold at large R need widths that change with R.
 - Hold at the fast corner is -0.8 to -1.8 ps in the unit runs that were read, before clock-tree synthesis and repair.
-- Not every unit registers its ports on at least one side. The specification (Port registering) lists, from a Yosys audit of this release's RTL, the connections that neither side registers: the job record and state decodes of eu_job_seq, the FFT's client ports, the memory requests of eu_cfo, eu_dma, eu_omp, eu_dop_refine and eu_resampler into eu_axi_mgr, and a dozen handshakes between the refinement unit, the resampler, the DMA, the CFO unit, the combiner, OMP, the detector and the registers. Each has a suggested fix there. The AXI manager's B and R valids now leave through a register, one cycle later than before. The ring writer's AW and W valids, the detector's boundary flag and the APB response of eu_regs now leave flops as well, and the table there predates them. The last linked synthesis had no negative slack between units with the reset trees cut.
+- Every connection between units now has a register on at least one side (specification, Port registering). Each changed unit was read again alone with Yosys, but the walk through the top's own logic was not taken again after the change, and the linked netlist's timing between units is the `make synth` figure below.
 - Files over 600 lines counting comments and assertions, each under 600 lines of logic: eu_combiner (644), eu_ddc (633) and eu_dma (614), the package and the generated twiddle ROM aside.
 - Layout passes for `eu_ring_wr` only. `eu_regs` misses setup by 18.8 ps at WC (TNS -129.2 ps) on `apb_rsp_o`, where the APB read data leaves the register read multiplexer with no register before the port. The APB response now leaves eu_regs from flops, with one wait state on every read as on every write, and the layout has not been run again on it. The `eu_axi_mgr` run stopped in pin placement (4,948 pins on a 225 um perimeter), and its rerun at 7% utilization had not finished at hand-in. The reduced block is not laid out, because ten units stay above 40,000 cells in the reduced configuration and BLOCKS was not run.
 - The reduced block's netlist was not simulated at gate level. The Icarus reset check needs about 20 GB to compile it (5.3 GB for the reduced eu_omp alone), and `e2e_reduced` stopped on the reduced RTL, because that value then had 32 prototype taps a phase and refused the table as the host loads it. The value now keeps 64 taps, and `e2e_reduced` was not run on it again. The eu_regs reset check ran on a netlist from before its tables were packed.
