@@ -78,6 +78,8 @@ def icarus_package(out):
     text, count = re.subn(r"localparam\s+eu_cfg_t\s+\w+\s*=\s*'\{.*?\};", "", text, flags=re.S)
     if count == 0:
         raise SystemExit("gate: no configuration value found in eu_pkg")
+    # The default is derived from the full value, so it goes with it.
+    text = re.sub(r"localparam\s+eu_cfg_t\s+\w+\s*=\s*[^';]*;", "", text)
     path = out / "eu_pkg_icarus.sv"
     path.write_text(text)
     return path

@@ -163,7 +163,7 @@ Units are laid out alone with `make pnr` from the same configuration and constra
 | run (`make pnr`) | size, tree | cells | area (um²) | utilization | macros | setup WNS and TNS, WC (ps) | hold WNS, BC (ps) | routed nets | DRC | power (mW) | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | eu_ring_wr | full, 7725ada and two script commits | 15,658 | 2,447 | 43.1% | 2 | +269.4, 0 | +19.2 | 15,827 of 15,827 | 0 | 11.9 | pass |
-| eu_axi_mgr | full, 4834381 | 9,976 after synthesis | 1,187 at floorplan | 40.5% | 0 | | | | | | missed: pin placement found 2,284 positions for 4,948 pins, so the run is repeated at 7% utilization |
+| eu_axi_mgr | full, 5faf8e3 (registered B and R) | 17,575 | 1,718 | 9.8% | 0 | +29.3, 0 | +37.1 | 18,301 of 18,301 | 0 | 6.5 | pass |
 | eu_regs | full, 182d3cd (with the subcarrier map packed) | 44,483 | 10,576 | 41.9% | 4 | -18.8, -129.2 | +31.7 | 43,762 of 43,762 | 0 | 6.9 | missed: setup at WC on `apb_rsp_o`, the APB read data from the register read multiplexer to the port against its 40% output delay; hold +35.9 ps at WC and setup +289.0 ps at BC |
 
 Cells, area, utilization, macros and power are the flow's figures after global routing. The verification plan's Synthesis and layout section gives the other corners, recovery and removal, and the router's iterations.
