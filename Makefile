@@ -72,7 +72,7 @@ mutants-draw:
 SWEEP_JOBS ?= 2
 
 sweep:
-	$(PYTHON) dv/model/sweep.py && $(PYTHON) dv/top/sweep/run.py -j $(SWEEP_JOBS)
+	$(PYTHON) dv/model/sweep.py -j $(SWEEP_JOBS) && $(PYTHON) dv/top/sweep/run.py -j $(SWEEP_JOBS)
 
 doppler:
 	$(PYTHON) dv/model/doppler_trials.py

@@ -356,7 +356,9 @@ Parameter sweep
 ``python3 dv/model/sweep.py`` runs the sweep on the model, at 5 dB SNR per hydrophone, with five
 paths and packets of at least 0.5 s. With ``--write DIR`` it also writes the stimulus, configuration
 and expected results of every trial, in the files the end-to-end testbench reads, so the RTL can be
-run on the same samples. It is a make target outside CI (``make sweep``).
+run on the same samples. It is a make target outside CI (``make sweep``). Its 15 rows (five points at
+three scales, 20 trials each) take several core-hours, so they run ``SWEEP_JOBS`` at a time, each in
+a process of its own.
 
 .. list-table::
    :header-rows: 1

@@ -6,6 +6,7 @@ for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
     os.environ.setdefault(_name, "1")
 
 import argparse
+import concurrent.futures
 import json
 import sys
 import time
@@ -197,6 +198,23 @@ def run_trial(mode, scale, seed, write_dir=None):
             "seconds": mode.packet_fb / mode.fb}
 
 
+def run_row(name, mode, scale, count, write):
+    """One point at one scale: every trial and the row of figures."""
+    start = time.time()
+    trials = []
+    for trial in range(count):
+        target = write / f"{name}_a{scale:+.3f}_{trial}" if write else None
+        trials.append(run_trial(mode, scale, 1000 + trial, target))
+    good = [t for t in trials if t["status"] == "ok"]
+    errors95 = np.percentile(np.abs([t["scale_error"] for t in good]), 95) if good else np.nan
+    return {"point": name, "scale": scale, "trials": len(trials), "detected": len(good),
+            "scale_error_95": float(errors95),
+            "post_snr_db_min": float(min((t["post_snr_db"] for t in good), default=np.nan)),
+            "omp_db_median": float(np.median([t["omp_db"] for t in good])) if good else np.nan,
+            "packet_s": good[0]["seconds"] if good else np.nan,
+            "run_s": time.time() - start}
+
+
 def main():
     parser = argparse.ArgumentParser(description="Parameter sweep of the reference receiver.")
     parser.add_argument("--trials", type=int, default=20)
@@ -204,9 +222,10 @@ def main():
     parser.add_argument("--comb", choices=("wrap", "half"), default="wrap")
     parser.add_argument("--write", type=Path, help="folder for RTL stimulus sets")
     parser.add_argument("--json", type=Path, help="results file")
+    parser.add_argument("-j", "--jobs", type=int, default=1, help="rows run side by side")
     args = parser.parse_args()
 
-    report = []
+    rows = []
     for name, mode in point_modes(args.comb):
         if args.only not in name:
             continue
@@ -214,20 +233,15 @@ def main():
         if errors:
             print(f"{name}: breaks {errors}, skipped")
             continue
-        for scale in SCALES:
-            start = time.time()
-            trials = []
-            for trial in range(args.trials):
-                target = args.write / f"{name}_a{scale:+.3f}_{trial}" if args.write else None
-                trials.append(run_trial(mode, scale, 1000 + trial, target))
-            good = [t for t in trials if t["status"] == "ok"]
-            errors95 = np.percentile(np.abs([t["scale_error"] for t in good]), 95) if good else np.nan
-            row = {"point": name, "scale": scale, "trials": len(trials), "detected": len(good),
-                   "scale_error_95": float(errors95),
-                   "post_snr_db_min": float(min((t["post_snr_db"] for t in good), default=np.nan)),
-                   "omp_db_median": float(np.median([t["omp_db"] for t in good])) if good else np.nan,
-                   "packet_s": good[0]["seconds"] if good else np.nan,
-                   "run_s": time.time() - start}
+        rows.extend((name, mode, scale) for scale in SCALES)
+
+    # Rows are independent, so they run in processes of their own and print in sweep order.
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_row, name, mode, scale, args.trials, args.write)
+                   for name, mode, scale in rows]
+        report = []
+        for (name, _, scale), future in zip(rows, futures):
+            row = future.result()
             report.append(row)
             print(f"{name:28s} a={scale:+.3f} detected {row['detected']}/{row['trials']} "
                   f"|a err| 95% {row['scale_error_95']:.2e} post-EQ min {row['post_snr_db_min']:.1f} dB "
