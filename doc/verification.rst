@@ -285,7 +285,7 @@ Tests
      - as ``dop_scale``, and on seed 1 the cycles from the postamble event to the completion against the packet's air time (3.996 M cycles), as measured, with the wait to the job's start, the pass and the blocks printed apart. Seed 1 passes: 3.27 M cycles (0.82 of the air time). The job starts 424 cycles after the postamble event and works on the preamble span while the writer commits the postamble span. Before the job started ahead of the postamble span the same seed took 4.05 M cycles (1.01), 1.77 M of them before the start, and with the pass on the MAC lanes 4.40 M at the fast clock. Its refined scale is +0.0049983 against the model's +0.0049962 (0.0038 samples). Seed 2 passes, with the refined scale +0.0050027 against +0.0050022 and its latency (2.28 M cycles at the fast clock) printed but not compared. Seed 1 simulates 6.1 M cycles in about 14 minutes
    * - ``dv/top/refine_worst`` (``make top-refine-worst``, not in CI)
      - the largest cost of the pass on the shortest packet it allows: fb 192 kS/s (B 96 kHz at R 1, OSR 2), fc 60 kHz, hyperbolic references of 4,096 samples at both ends (sweep_delay 5,298.8), W_r 1,024, gaps of 65 samples, one block of N 128 with Lg 16, Lpc 4, Dp 2, no band-edge nulls, P 64, O 2 and S_max 16, a packet of 8,610 samples (air time 14.93 M cycles), 8 hydrophones at 20 dB, 5 paths at +1%, ring of 2^17 frames, scratch area of 229,888 bytes. The bench runs the real bit clock, because the detector needs 1,024 cycles per sample with these references and the faster clock of the other tests overflowed its input FIFO
-     - as ``dop_scale``, and the cycles from the postamble event to the completion against the air time, with the wait for the ring writer, the pass and the block printed apart. With the pass on eu_fft seed 1 passes: 5.52 M cycles (0.37 of the air time), of which 1.76 M pass before the job starts, 3.67 M go to the pass and 0.10 M to the block. The refined scale is +0.0100062 against the model's +0.0100057 (0.0023 samples of L_nom) and 6.2e-6 from the plant, sign agreement 1.000 on 67 strong bits, 0.20 LSB, OMP 8 of 8. It simulates 22.9 M cycles in 48 minutes, 53 with the build and the check. That run was made on a tree in which the eu_fft pass was still being changed. The design with the pass on the MAC lanes gave the same scale, times, LLRs and OMP figures and failed the latency alone, 21.81 M cycles (1.46 of the air time) with 19.95 M in the pass (19.94 M from the cycle formula), in 39.2 M simulated cycles and 53 minutes
+     - as ``dop_scale``, and the cycles from the postamble event to the completion against the air time, with the wait for the ring writer, the pass and the block printed apart. With the pass on eu_fft seed 1 passes: 3.76 M cycles (0.25 of the air time) in this release's ``make regress``, of which 487 pass before the job starts, 3.67 M go to the pass and 0.10 M to the block (5.52 M, 1.76 M of them before the start, before the job's earlier start). The refined scale is +0.0100062 against the model's +0.0100057 (0.0023 samples of L_nom) and 6.2e-6 from the plant, sign agreement 1.000 on 67 strong bits, 0.20 LSB, OMP 8 of 8. It simulates 22.9 M cycles in 48 minutes, 53 with the build and the check. That run was made on a tree in which the eu_fft pass was still being changed. The design with the pass on the MAC lanes gave the same scale, times, LLRs and OMP figures and failed the latency alone, 21.81 M cycles (1.46 of the air time) with 19.95 M in the pass (19.94 M from the cycle formula), in 39.2 M simulated cycles and 53 minutes
 
 After a core reset every register is back at reset, so the first AXI transfer after it can only come
 once the host has set up a descriptor. The reset tests therefore check the first-cycle access on APB
@@ -325,9 +325,11 @@ With the pass on the MAC lanes the latency target could not hold at the largest 
 references: W_r 1,024 and references of 4,096 samples at fb = 192 kS/s cost 19.94 M cycles in
 the pass, against a packet of about 16.5 M cycles of air time. With the correlation by transforms
 the pass takes 3.66 M cycles there (``dr_cycles``). ``refine_worst`` measures the one-block form
-of this case at the real bit clock. On a tree in which the job still waited for the postamble span
-before it started, the last LLR came 5.52 M cycles after the postamble (0.37 of the air time):
-1.76 M before the job's start, 3.67 M in the pass and 0.10 M in the block. With the pass on the
+of this case at the real bit clock. In this release's ``make regress`` the last LLR came 3.76 M
+cycles after the postamble (0.25 of the air time): 487 cycles before the job's start, 3.67 M in the
+pass and 0.10 M in the block, with the refined scale equal to the model's (+0.0100062). On a tree in
+which the job still waited for the postamble span before it started, it came 5.52 M cycles after
+the postamble (0.37 of the air time), 1.76 M of them before the job's start. With the pass on the
 MAC lanes it came at 1.46 of the air time, with 19.95 M in the pass.
 
 ``make top-doppler`` runs ``dv/top/dop_scale/long`` with ``dv/top/dop_scale/long/run.py`` into

@@ -74,7 +74,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | refined scale at the top level, fc = 140 kHz, B = 4 kHz (fc/B = 35), HFM references of 96, W_r 96, short packets, a = -1%, 0, +1% | model's refined interval within 0.025 samples | -1%: 0.0014 samples from the model (scale -0.0099657, plant -0.01); 0: the refined interval equals the coarse one on the 1/256-sample grid, and the floating-point pass on the same samples also stays on the coarse lags with zero fine offsets, so the device reports the coarse ratio -2.40e-5, the model's; +1%: 0.0044 samples in an earlier build | `dop_scale` |
 | same, 0.5 s packets at 5 dB per hydrophone | within 2e-5 of the plant | +1%: 5.9e-6, -1%: 1.5e-5 (seed 2 not run) | `make top-doppler` |
 | last LLR after the postamble with the pass enabled, N 256, S 32, HFM references of 512, W_r 1,024, frames after the packet at the real bit clock | packet air time, 4.00 M cycles | 3.27 M cycles (was 4.05 M, missed, before the job started ahead of the postamble span) | `refine_latency` seed 1 |
-| same at the largest cost of the pass, references of 4,096 at fb 192 kS/s, W_r 1,024, one block of N 128, real bit clock | packet air time, 14.93 M cycles | 5.52 M cycles (1.76 M before the job started, 3.67 M in the pass), on a tree before the job's earlier start; 21.81 M with the pass on MAC lanes | `make top-refine-worst` |
+| same at the largest cost of the pass, references of 4,096 at fb 192 kS/s, W_r 1,024, one block of N 128, real bit clock | packet air time, 14.93 M cycles | 3.76 M cycles (0.25 of the air time: 487 cycles before the job started, 3.67 M in the pass, 0.10 M in the block), refined scale +0.0100062, the model's, 6.2e-6 from the plant; 5.52 M before the job's earlier start, 21.81 M with the pass on MAC lanes | `make top-refine-worst` in this release's `make regress` |
 | OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit); 229 of 235 block-channel pairs (97.4%) over the CI top-level set of this release; on the device's own recorded inputs every stop and atom equals a double-precision OMP's (88 pairs) | `omp_behav`; the top-level tests in `make ci`; `omp_stop` |
 | LLRs against the reference receiver | sign agreement 0.98, mean difference 6 LSB | 1.000 in every top-level test, worst mean difference 1.23 LSB | top-level tests |
 | Doppler estimate in the e2e mode (plant +0.005005) | | +0.005011 and +0.004995 | `e2e_qpsk` |
@@ -201,7 +201,6 @@ Doppler and the refinement pass:
 - The refinement unit holds 152 kbit at the largest window, most of it the two profiles of 2,049 lags, against about 70 kbit in the memory budget, which assumed W_r up to 512. The design review's faded-direct-path case needs W_r of at least 544.
 - With the pass, a job cannot complete before the last W_r samples of its postamble span have arrived. A host that sets W_r far above the commit rule's lower bound (OSR·Lg + 32) can therefore make a short packet miss the latency target.
 - The claim's bound on the coarse interval (L_nom - E_lo to L_nom + E_hi) was derived from the detector's design and is checked by `seq_claim_edge` against the specification's formula, not measured against the detector. The four fine-timing lags in the claim are spare today, because the pass only picks peaks within W_r - 4. `claim_edge_up` and `claim_edge_down` put the postamble about 2.4 samples inside the widened window's edge, short of the worst case that the claim is sized for.
-- `refine_worst` was run once, on a tree in which the job still waited for its postamble span before starting, so its figure includes that wait. It is outside CI (53 minutes).
 - The transform-based correlation needs eu_cfo and eu_omp to be idle while the pass runs, which holds because jobs run one at a time; an assertion in the top checks it.
 
 Ring writer and drops:
