@@ -1930,13 +1930,13 @@ CPU time is given as well. A top-level build takes about 150 s of CPU on an idle
      - ``lat_long_short``
    * - same, six blocks
      - 6.88 M cycles
-     - 3.57 M cycles (0.52)
-     - ``dv/top/long/run.py lat_n256_long``, 421 s
+     - 2.03 M cycles (0.30)
+     - ``dv/top/long/run.py lat_n256_long`` in this release's ``make regress``, 560 s
    * - same, N 8,192, Dp 4, P 2,048, O 4, every channel at S_max 32, one block
      - 29.19 M cycles
-     - 13.83 M cycles (0.47)
-     - ``long/lat_n8192``, run with the same ``gen.py`` and ``check.py`` on a bench that differs
-       only in its watchdog and header comment, 20.5 M cycles in 2,276 s
+     - 11.32 M cycles (0.39)
+     - ``long/lat_n8192`` in this release's ``make regress``, 1,621 s (13.83 M cycles, 0.47, before
+       the two-channel OMP)
    * - latency of a one-block packet of N 128 sent at once after the four-block packet
      - 0.83 M cycles
      - 2.18 M cycles (2.62, missed, known limit)

@@ -79,8 +79,8 @@ Targets are the requirements' figures. Each result names the test or make target
 | LLRs against the reference receiver | sign agreement 0.98, mean difference 6 LSB | 1.000 in every top-level test, worst mean difference 1.23 LSB | top-level tests |
 | Doppler estimate in the e2e mode (plant +0.005005) | | +0.005011 and +0.004995 | `e2e_qpsk` |
 | last LLR after the postamble, e2e mode with 8 hydrophones and S_max 14 | packet air time, 7.10 M cycles | 234 k and 232 k cycles | `e2e_qpsk` |
-| last LLR after the postamble, N 256, Dp 2, P 128, O 2, S 32 (every channel at 32 atoms), 8 hydrophones, B 96 kHz, slow memory with backpressure | packet air time | 0.72 M of 2.66 M cycles (2 blocks), 1.40 M of 4.77 M (4 blocks); 3.57 M of 6.88 M (6 blocks) before the two-channel OMP | `lat_n256`, `lat_long_short`, `make top-long` |
-| same, N 8,192, Dp 4, P 2,048, O 4, S 32, 8 hydrophones, one block | packet air time | 13.83 M of 29.19 M cycles, before the two-channel OMP | the `lat_n8192` bench of `make top-long`, run with a longer watchdog |
+| last LLR after the postamble, N 256, Dp 2, P 128, O 2, S 32 (every channel at 32 atoms), 8 hydrophones, B 96 kHz, slow memory with backpressure | packet air time | 0.72 M of 2.66 M cycles (2 blocks), 1.40 M of 4.77 M (4 blocks), 2.03 M of 6.88 M (6 blocks) | `lat_n256`, `lat_long_short`, `make top-long` in this release's `make regress` |
+| same, N 8,192, Dp 4, P 2,048, O 4, S 32, 8 hydrophones, one block | packet air time | 11.32 M of 29.19 M cycles | the `lat_n8192` bench of `make top-long` in this release's `make regress` |
 | same, a one-block N 128 packet queued at once behind the four-block packet above | packet air time, 0.83 M cycles | 1.24 M cycles (missed, jobs run one at a time) | `lat_long_short` |
 | SystemVerilog signal models against simple expectations | | dilation exact to 1e-9, noise slope -16.6 to -16.7 dB per decade against -17, fading statistics within 0.033 of J0, transmitter within 1.7e-15 of the reference model | `tbm_plant`, `tbm_noise`, `tbm_fading`, `tbm_tx`, `tbm_link` |
 | post-equalization SNR within 0.5 dB of the double-precision model | every sweep point | 17.29 dB against 17.34 dB in one ZP QPSK mode; RTL sweep at 5 dB per hydrophone: 19 of 20 runs within 0.44 dB of the model, and seed 3 of the BPSK point at fc = 140 kHz 0.83 dB above it (7.31 against 6.48 dB, missed) | `stats_snap`; `make sweep` (RTL half) |
