@@ -63,7 +63,7 @@ Targets are the requirements' figures. Each result names the test or make target
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
-| Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2, multipath | 95% of trials | RTL streaming and refinement path: 60 of 60 at fc = 140 kHz and 20 of 20 at fc = 10 kHz, a drawn in ±1%, largest error 1.7e-5 | `dv/unit/doppler_refine/sweep.py` (`make doppler-refine`) with 20 and 40 trials a point |
+| Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2, multipath | 95% of trials | RTL streaming and refinement path: 40 of 40 at fc = 140 kHz (95th percentile 8.7e-6) and 40 of 40 at fc = 10 kHz (1.5e-5), a drawn in ±1%, largest error 1.7e-5, the RTL within 2.0e-6 of the floating-point refinement; the design review's two-path point 21 of 39 (0.538, the model's figure too), listed below | `make doppler-refine` in this release's `make regress` (seed 11, 40 trials a point) |
 | same, the test plan's trials on the RTL, fc = 140 and 10 kHz, a = -1%, 0, +1% | 95% of trials a point | 6 of 6 (one trial a point), largest error 7.8e-6, within 7.7e-7 of the floating-point refinement, in the previous release's CI. CI now runs the three trials at fc = 140 kHz (seed 1), and `make regress` adds those at 10 kHz (seed 2) | `doppler_trials` |
 | same, CI run on the RTL at fc = 140 kHz (a = 0, +0.0002, ±1%) | every trial | 4 of 4, within 7.6e-7 of the floating-point refinement | `doppler_refine` |
 | same on the floating-point model, a = -1%, 0, +1% | 95% of trials | 600 of 600 at fc = 140 kHz and 600 of 600 at fc = 10 kHz | `make doppler` |
@@ -196,7 +196,7 @@ The reduced value takes macros off the resampler (two of four 2048x39) and the r
 Each failing test below stays in the suite and is listed, with its reason, in `dv/known_issues.txt`, so it does not fail CI. Tests that run only in `make regress` are listed with their reasons in `dv/regress_only.txt`.
 
 Doppler and the refinement pass:
-- `doppler_coarse` (in `make regress`): this harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refined scale, measured by `doppler_trials`, `doppler_refine`, `dop_scale` and `make top-doppler`, meets it. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 13 of 20 RTL trials and 0.585 of the model's.
+- `doppler_coarse` (in `make regress`): this harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refined scale, measured by `doppler_trials`, `doppler_refine`, `dop_scale` and `make top-doppler`, meets it. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 21 of 39 RTL trials (0.538) in `make doppler-refine`, the same fraction as the model's, and one trial of 40 gave no refined job. The bench therefore returns non-zero, and it counts as the one expected failure of `make regress`.
 - `doppler_trials` runs one trial a point in CI, and only at fc = 140 kHz (the 10 kHz trials run in `make regress`), so its 95% rule there only means that every trial passes. The longer runs are `make doppler-refine` (RTL) and `make doppler` (model).
 - The refinement unit holds 152 kbit at the largest window, most of it the two profiles of 2,049 lags, against about 70 kbit in the memory budget, which assumed W_r up to 512. The design review's faded-direct-path case needs W_r of at least 544.
 - With the pass, a job cannot complete before the last W_r samples of its postamble span have arrived. A host that sets W_r far above the commit rule's lower bound (OSR·Lg + 32) can therefore make a short packet miss the latency target.
