@@ -4386,30 +4386,30 @@ one run at a time, with the summary line of syn/pnr_summary.py. Slack is taken o
 extracted by OpenRCX after detailed routing, with propagated clocks. Cells, area, utilization,
 macros and power are the flow's metrics after global routing.
 
-=================  ============  ============  ============  ============
-Measure            eu_ring_wr    eu_axi_mgr    eu_axi_mgr    eu_regs
-=================  ============  ============  ============  ============
-tree               7725ada [1]_  4834381       main [3]_     182d3cd
-target use         40%           40%           7%            40%
-standard cells     15,658        9,976 [2]_    running       running
-area               2,447 um2     1,187 um2
-utilization        43.1%         40.5%
-macros             2             0
-setup WNS, WC      +269.4 ps
-setup TNS, WC      0 ps
-hold WNS, BC       +19.2 ps
-routed nets        15,827
-router DRC         0
-power              11.9 mW
-result             pass          missed
-=================  ============  ============  ============  ============
+=================  ============  ============  ============  ============  ============
+Measure            eu_ring_wr    eu_axi_mgr    eu_axi_mgr    eu_regs       eu_regs
+=================  ============  ============  ============  ============  ============
+tree               7725ada [1]_  4834381       5faf8e3 [3]_  182d3cd       befe0e3 [3]_
+target use         40%           40%           7%            40%           40%
+standard cells     15,658        9,976 [2]_    17,575        44,483        44,517
+area               2,447 um2     1,187 um2     1,718 um2     10,576 um2    10,524 um2
+utilization        43.1%         40.5%         9.8%          41.9%         41.7%
+macros             2             0             0             4             4
+setup WNS, WC      +269.4 ps                   +29.3 ps      -18.8 ps      +721.5 ps
+setup TNS, WC      0 ps                        0 ps          -129.2 ps     0 ps
+hold WNS, BC       +19.2 ps                    +37.1 ps      +31.7 ps      +25.4 ps
+routed nets        15,827                      18,301        43,762        43,308
+router DRC         0                           0             0             0
+power              11.9 mW                     6.5 mW        6.9 mW        7.4 mW
+result             pass          missed        pass          missed        pass
+=================  ============  ============  ============  ============  ============
 
-.. [1] with two script and document commits on top, the same RTL.
+.. [1] with two script and document commits on top, the same RTL. The ring writer's AW and W
+   valids were registered after this run, and it was not laid out again.
 .. [2] after synthesis, with 1,187 um2 of cells at floorplan. Pin placement stopped the run
    (PPL-0024): 4,948 pins against 2,284 positions on a die perimeter of 225 um, where 475 um
-   are needed. The configuration now gives eu_axi_mgr 7% utilization, and the second run starts
-   after eu_regs.
-.. [3] as it is when the eu_regs run ends.
+   are needed. The configuration now gives eu_axi_mgr 7% utilization.
+.. [3] the unit's RTL is the same in this release's final tree.
 
 eu_ring_wr met every criterion, with all of its 15,827 nets routed. Its hold at WC is +13.8 ps
 and its setup at BC +450.3 ps. The router needed seven iterations (2,703, 300, 184, 7, 2, 2 and
@@ -4417,19 +4417,27 @@ and its setup at BC +450.3 ps. The router needed seven iterations (2,703, 300, 1
 run 1 h 52 min. We timed the routed design again with the current report script on the run's own
 constraints. Recovery and removal are on, with +2,338.5 ps of recovery slack at WC and +44.4 ps
 of removal slack at BC. The current constraint file gives a unit run alone the same port delays
-as the one the run used, so the run stands.
+as the one the run used, so the run stands for the RTL it was run on.
 
-eu_regs ran from 182d3cd, which holds the packing of the subcarrier map into one 256x128 macro
-per bank and read port. It routed all 43,762 nets with no DRC violation and missed setup at WC by
-18.8 ps (TNS -129.2 ps) on ``apb_rsp_o``, the APB read data from the register read multiplexer to
-the port against the port's 40% output delay. Hold is +35.9 ps at WC and +31.7 ps at BC, setup at
-BC +289.0 ps, recovery +1,949.3 ps (WC) and removal +40.6 ps (BC). Its timing report was made
-again with this release's report script, which gives TNS per corner, because the run's own
-snapshot held the earlier script. The fix is a register on the APB response, which adds a wait
-state to every read, and is not built. The eu_axi_mgr rerun at 7% utilization started after it
-and had not finished at hand-in. At the reduced size ten of the
-thirteen units stay above 40,000 cells (see the README's reduced configuration table), so no
-unit of the reduced block was hardened and the block was not assembled.
+eu_axi_mgr at 7% utilization met every criterion. Its hold at WC is +45.2 ps and its setup at BC
++336.2 ps, recovery +2,463.2 ps (WC) and removal +42.1 ps (BC). The router needed five iterations
+(2,386, 303, 211, 1 and 0 violations), detailed routing took 2,041 s, and the whole run 47 minutes
+on two threads. The first run at 40% stopped in pin placement, and a second at 7% was stopped
+after placement when the session that ran it ended.
+
+eu_regs first ran from 182d3cd, which holds the packing of the subcarrier map into one 256x128
+macro per bank and read port. It routed all 43,762 nets with no DRC violation and missed setup at
+WC by 18.8 ps (TNS -129.2 ps) on ``apb_rsp_o``, the APB read data from the register read
+multiplexer to the port against the port's 40% output delay. The APB response now leaves flops,
+with one wait state on every read (interface specification, APB4 register port), and the second
+run from befe0e3 met every criterion with +721.5 ps of setup slack at WC. Its hold at WC is
++60.9 ps and its setup at BC +1,246.9 ps, recovery +1,892.7 ps (WC) and removal +38.4 ps (BC).
+The router needed five iterations (6,804, 631, 284, 13 and 0 violations), and the whole run took
+64 minutes on two threads.
+
+At the reduced size ten of the thirteen units stay above 40,000 cells (see the README's reduced
+configuration table), so no unit of the reduced block was hardened and the block was not
+assembled.
 
 Not run
 ~~~~~~~

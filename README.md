@@ -105,7 +105,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | mutants | 30 killed, at most 2 waived | 41 rows: 37 killed, 3 proved equivalent by eqy, 1 waived. Rows 8, 12 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer and the detector's profile RAMs; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | two jobs (`taskset -c 0,1`, so `nproc` gives 2) on this release's final RTL: 37.7 minutes and 70.4 core-minutes (4,002 s user and 221 s system), 220 passed, 0 failed; eight jobs on the tree before the last configuration-package and document commits: 16.1 minutes and 75.4 core-minutes (tests 60.4), 220 passed, 0 failed. A layout run had two threads beside both. The previous release took 125.8 core-minutes with eight jobs and 127.0 with two | `.ci/run` under `/usr/bin/time` |
 | `make regress` | every test and bench passes or is listed | not run to the end in this release. It was started on the first tree of this release (`TEST_JOBS=3`, beside the other runs of the machine) and stopped after 39 of its tests: 33 passed, `bclk_real`, `det_drop`, `cp_modes` seed 1 and `lat_long_short` failed as listed, and `faults` and `dop_scale` seed 1 ran into the runner's 30-minute wall-clock limit under a load of about 20 on eight cores, which counts as a failure of that run. The long benches did not run; the RTL half of `make sweep` ran on its own (see the sweep rows) | `make regress` |
-| layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_ring_wr passes (see Layout). eu_regs routes every net with no DRC and misses setup by 18.8 ps at WC on its APB read path. eu_axi_mgr stopped in pin placement and was run again on a larger die, which had not finished at hand-in. The block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
+| layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_axi_mgr and eu_regs pass at full size on this release's RTL (eu_regs after its APB response was registered, setup +721.5 ps at WC against -18.8 ps before). eu_ring_wr passed on the previous RTL and was not laid out again after its AW and W valids were registered. The block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
 | gate-level runs | the reduced block's netlist passes one top-level test, and every netlist leaves reset from X with every control output known | reset check passes on eu_ring_wr (synthesized and routed), on eu_regs (synthesized, before its tables were packed) and on eu_axi_mgr (synthesized, after its reset fix); `e2e_reduced` with those three unit netlists in the RTL block gives memory dumps, interrupt log and ring bursts equal to the RTL run's; the reduced block's netlist was not simulated (see Known issues) | `make gates` (`dv/gate/run.py`, `dv/gate/top.py`) |
 
 ## Synthesis
@@ -162,9 +162,9 @@ Units are laid out alone with `make pnr` from the same configuration and constra
 
 | run (`make pnr`) | size, tree | cells | area (um²) | utilization | macros | setup WNS and TNS, WC (ps) | hold WNS, BC (ps) | routed nets | DRC | power (mW) | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| eu_ring_wr | full, 7725ada and two script commits | 15,658 | 2,447 | 43.1% | 2 | +269.4, 0 | +19.2 | 15,827 of 15,827 | 0 | 11.9 | pass |
-| eu_axi_mgr | full, 5faf8e3 (registered B and R) | 17,575 | 1,718 | 9.8% | 0 | +29.3, 0 | +37.1 | 18,301 of 18,301 | 0 | 6.5 | pass |
-| eu_regs | full, 182d3cd (with the subcarrier map packed) | 44,483 | 10,576 | 41.9% | 4 | -18.8, -129.2 | +31.7 | 43,762 of 43,762 | 0 | 6.9 | missed: setup at WC on `apb_rsp_o`, the APB read data from the register read multiplexer to the port against its 40% output delay; hold +35.9 ps at WC and setup +289.0 ps at BC |
+| eu_ring_wr | full, 7725ada and two script commits, before its AW and W valids were registered | 15,658 | 2,447 | 43.1% | 2 | +269.4, 0 | +19.2 | 15,827 of 15,827 | 0 | 11.9 | pass, on the previous RTL |
+| eu_axi_mgr | full, 5faf8e3 (registered B and R, the RTL of this release's final tree) | 17,575 | 1,718 | 9.8% | 0 | +29.3, 0 | +37.1 | 18,301 of 18,301 | 0 | 6.5 | pass |
+| eu_regs | full, befe0e3 (registered APB response, the RTL of this release's final tree) | 44,517 | 10,524 | 41.7% | 4 | +721.5, 0 | +25.4 | 43,308 of 43,308 | 0 | 7.4 | pass |
 
 Cells, area, utilization, macros and power are the flow's figures after global routing. The verification plan's Synthesis and layout section gives the other corners, recovery and removal, and the router's iterations.
 
