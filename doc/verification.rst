@@ -4540,7 +4540,10 @@ Results
 The full-size eu_ring_wr came from the layout run, synthesized and then routed. eu_axi_mgr
 (9,976 cells) and eu_regs (32,964 cells, 16 macros) at full size were synthesized alone for these
 runs with ``syn/run_flow.sh synth``, because their layout had not started. The reduced netlists
-come from the reduced block's run by parts. The RTL run of a unit's reset check is at full size
+come from the reduced block's run by parts. The two rows with a tree name are the routed netlists
+of this release's full-size layouts (``python3 dv/gate/run.py eu_axi_mgr --unit-flow`` and the
+same for eu_regs, on the flow folders of those runs). The routed eu_ring_wr is that of the previous
+RTL. The RTL run of a unit's reset check is at full size
 in every row.
 
 ==========================================  ==============  ======================================
@@ -4550,6 +4553,8 @@ reset check, eu_ring_wr                     1_2_yosys.v     pass, 252 cycles aft
 reset check, eu_ring_wr                     5_route.odb     pass, 252 cycles after reset, 2 macros
 reset check, eu_axi_mgr                     1_2_yosys.v     pass after the fix below (RTL and a new netlist)
 reset check, eu_regs                        1_2_yosys.v     pass, 141 cycles after reset, 16 macros
+reset check, eu_axi_mgr (5faf8e3)           5_route.odb     pass, routed at full size
+reset check, eu_regs (befe0e3)              5_route.odb     pass, routed at full size, 4 macros
 reset check, reduced eu_ring_wr, eu_regs    1_2_yosys.v     pass
 reset check, reduced eu_axi_mgr             1_2_yosys.v     failed as below, not run again
 reset check, reduced eu_uam_rx              1_2_yosys.v     RTL passes (8,073 cycles, 2 ring

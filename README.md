@@ -106,7 +106,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | two jobs (`taskset -c 0,1`, so `nproc` gives 2) on this release's final RTL: 37.7 minutes and 70.4 core-minutes (4,002 s user and 221 s system), 220 passed, 0 failed; eight jobs on the tree before the last configuration-package and document commits: 16.1 minutes and 75.4 core-minutes (tests 60.4), 220 passed, 0 failed. A layout run had two threads beside both. The previous release took 125.8 core-minutes with eight jobs and 127.0 with two | `.ci/run` under `/usr/bin/time` |
 | `make regress` | every test and bench passes or is listed | not run to the end in this release. It was started on the first tree of this release (`TEST_JOBS=3`, beside the other runs of the machine) and stopped after 39 of its tests: 33 passed, `bclk_real`, `det_drop`, `cp_modes` seed 1 and `lat_long_short` failed as listed, and `faults` and `dop_scale` seed 1 ran into the runner's 30-minute wall-clock limit under a load of about 20 on eight cores, which counts as a failure of that run. The long benches did not run; the RTL half of `make sweep` ran on its own (see the sweep rows) | `make regress` |
 | layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_axi_mgr and eu_regs pass at full size on this release's RTL (eu_regs after its APB response was registered, setup +721.5 ps at WC against -18.8 ps before). eu_ring_wr passed on the previous RTL and was not laid out again after its AW and W valids were registered. The block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
-| gate-level runs | the reduced block's netlist passes one top-level test, and every netlist leaves reset from X with every control output known | reset check passes on eu_ring_wr (synthesized and routed), on eu_regs (synthesized, before its tables were packed) and on eu_axi_mgr (synthesized, after its reset fix); `e2e_reduced` with those three unit netlists in the RTL block gives memory dumps, interrupt log and ring bursts equal to the RTL run's; the reduced block's netlist was not simulated (see Known issues) | `make gates` (`dv/gate/run.py`, `dv/gate/top.py`) |
+| gate-level runs | the reduced block's netlist passes one top-level test, and every netlist leaves reset from X with every control output known | reset check passes on the routed full-size eu_axi_mgr and eu_regs of this release, on eu_ring_wr (synthesized and routed, previous RTL), on eu_regs (synthesized, before its tables were packed) and on eu_axi_mgr (synthesized, after its reset fix); `e2e_reduced` with those three unit netlists in the RTL block gives memory dumps, interrupt log and ring bursts equal to the RTL run's; the reduced block's netlist was not simulated (see Known issues) | `make gates` (`dv/gate/run.py`, `dv/gate/top.py`) |
 
 ## Synthesis
 
