@@ -624,15 +624,12 @@ writes the tables from the runs already made and runs nothing.
 Results
 ^^^^^^^
 
-Results of the RTL half of ``make sweep`` (``dv/top/sweep/run.py -j 2``, seeds 1 to 3) on the RTL
-of this release, on a machine shared with other jobs. All 21 runs were made, and 20 of them give
-figures. The times are wall-clock seconds of a run, stimulus and reference run included. While
-the machine was loaded they were about twice the processor time (991 s of wall clock for 474 s of
-processor time in the first run), and the third seed ran on a quieter machine. The runs took
-12,612 s together (5,366 s for seed 1, 4,680 s for seed 2 and 2,566 s for seed 3), so the
-three-seed sweep takes about 1.8 hours on two jobs. The N 256 point costs about 1.5 minutes a run,
-the N 1,024 point 4 to 7 minutes and every other point 6 to 21 minutes, because the B 4 and 8 kHz
-streams and the N 8,192 block are the longest in ADC frames.
+Results of the RTL half of ``make sweep`` (``dv/top/sweep/run.py -j 3``, seeds 1 to 3) on the
+final RTL of this release (0fd656b), with the CFO grids sized for the refined scale error (see
+Points). The regression's own sweep step was stopped in its model half (see the CI budget
+section), and this run was made by hand on the same tree beside the rest of ``make regress``, a
+layout run and a synthesis run. All 21 runs were made, and 20 of them give figures. The times are
+wall-clock seconds of a run, stimulus and reference run included.
 
 .. list-table::
    :header-rows: 1
@@ -646,192 +643,92 @@ streams and the N 8,192 block are the longest in ADC frames.
      - time a run
    * - N128_B4k_osr2_fc140k_O1_bpsk_zp_h8
      - 3
-     - 24 of 24
-     - 0.83 dB
-     - 6.7e-06
+     - 23 of 24
+     - 0.16 dB
+     - 1.4e-05
      - 0.039
-     - 491 to 1017 s
+     - 224 to 247 s
    * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
      - 3
      - 12 of 12
-     - 0.22 dB
-     - 4.0e-06
-     - 0.010
-     - 357 to 777 s
+     - 0.13 dB
+     - 8.0e-06
+     - 0.009
+     - 189 to 193 s
    * - N128_B4k_osr2_fc10k_O2_qpsk_cp_h8
      - 3
      - 23 of 24
-     - 0.44 dB
-     - 8.1e-06
+     - 0.38 dB
+     - 1.1e-10
      - 0.003
-     - 436 to 954 s
+     - 193 to 218 s
    * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
      - 3
      - 24 of 24
-     - 0.39 dB
-     - 2.6e-06
-     - 0.019
-     - 438 to 1038 s
+     - 0.40 dB
+     - 5.0e-07
+     - 0.021
+     - 220 to 234 s
    * - N256_B48k_osr2_fc60k_O2_16qam_cp_h2
      - 3
      - 12 of 12
      - 0.02 dB
      - 1.2e-05
      - 0.020
-     - 73 to 109 s
+     - 38 to 40 s
    * - N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8
      - 3
      - 24 of 24
      - 0.05 dB
      - 6.0e-06
      - 0.030
-     - 228 to 406 s
+     - 116 to 125 s
    * - N8192_B96k_osr2_fc60k_O4_64qam_zp_h1
      - 2 (1 did not run)
      - 2 of 2
      - 0.00 dB
      - 1.1e-06
      - 0.049
-     - 543 to 1081 s
+     - 248 to 257 s
    * - sweep
      - 20
-     - 121 of 122 (99.2%)
+     - 120 of 122 (98.4%)
      -
      -
      -
      -
 
-Over the sweep 121 of 122 block-channel pairs (99.2%) are within 1 dB of the double-precision OMP,
-so the OMP target is met. In the previous point list 20 of 33 were. The one pair outside is seed 1
-of the fc 10 kHz point, block 0 channel 2, at +2.99 dB. That run also has a post-equalization SNR
-0.44 dB under the model's, the second largest gap of the sweep.
+Over the sweep 120 of 122 block-channel pairs (98.4%) are within 1 dB of the double-precision OMP,
+so the OMP target is met. The two pairs outside are seed 1 of the fc 10 kHz point (+3.00 dB, that
+run's post-equalization SNR 0.38 dB under the model's) and seed 3 of the BPSK point at fc 140 kHz
+(+1.46 dB).
 
-Every run that gives figures meets its status, LLR, scale and latency targets. Every strong LLR
-sign agrees with the model (mean difference 2.31 LSB at worst), the device's scale lies within
-1.2e-5 of the model's, and the last LLR is written within 0.049 of the air time at worst (the
-N 8,192 point). Two runs miss.
+Every run that gives figures meets its post-equalization SNR, status, LLR, scale and latency
+targets. The largest SNR gap is 0.40 dB (the N 512 point, seed 2), every strong LLR sign agrees
+with the model, the device's scale lies within 1.4e-5 of the model's, and the last LLR is written
+within 0.049 of the air time at worst (the N 8,192 point). One run gives no figures.
+``N8192_B96k_osr2_fc60k_O4_64qam_zp_h1`` seed 2 completes no job. The model finds no packet on the
+bench's samples either, because the preamble metric peaks at 0.045 against the threshold of 0.06.
+With one hydrophone at 5 dB the point detects on seeds 1 and 3 only, so it does not reliably allow
+5 dB. At 10 dB it detects on seed 2 and meets every target (-0.30 against -0.38 dB, 1 of 1 pair).
 
-- ``N128_B4k_osr2_fc140k_O1_bpsk_zp_h8`` seed 3 has a post-equalization SNR of 7.31 dB against
-  the model's 6.48 dB (limit 0.5 dB). Both refined scales lie 3.1e-4 from the plant (device
-  -0.010308, model -0.010315, coarse -0.010215), which leaves 1.4 subcarriers of carrier at
-  fc 140 kHz and N 128, and both CFO searches end at -319/256, the edge of the default grid. The
-  residual carrier is therefore outside the reach of the search in both, and the two results
-  part on the remaining 0.15 subcarrier.
-- ``N8192_B96k_osr2_fc60k_O4_64qam_zp_h1`` seed 2 completes no job. The model finds no packet on
-  the bench's samples either, because the preamble metric peaks at 0.045 against the threshold of
-  0.06. With one hydrophone at 5 dB the point detects on seeds 1 and 3 only, so it does not
-  reliably allow 5 dB.
+The previous run of the sweep, on the RTL before this release's port registers and with the
+default CFO grid of -1 to +1 subcarrier at every point, had 121 of 122 pairs within 1 dB and
+missed the SNR target on seed 3 of the BPSK point at fc 140 kHz (7.31 against 6.48 dB), where both
+CFO searches ended at the grid's edge (-319/256). With the sized grid that seed gives 10.59 against
+10.46 dB, and both searches end inside the grid, at -343/256 (device) and -363/256 (model), next to
+the 1.39 subcarriers that the refined scale's 3.0e-4 leaves. The OSR 4 point gains most, because
+its refined scale lies up to 5.0e-4 from the plant, which leaves 2.2 subcarriers of carrier. Its
+seed 1 now equalizes to 7.82 dB on the device against -4.56 dB with the default grid, and seed 3
+to 10.83 dB against 2.73 dB.
 
-Two variants of the missed runs were run once outside the table, with the same seeds. With the
-CFO grid of -3 to +3 subcarriers (13 candidates, 9 refinement points) the BPSK point at fc 140 kHz
-gives 10.08 dB on the device against 10.46 dB in the model on seed 3, within the limit and both
-about 4 dB higher, with 8 of 8 pairs within 1 dB. The fc 140 kHz points therefore need the wider
-grid as long as their refined scale can lie 3e-4 off. At 10 dB the N 8,192 point detects on seed 2
-and meets every target (-0.30 against -0.38 dB, 1 of 1 pair).
-
-The points with the pass now take the CFO grid sized for their refined scale error (see Points).
-We reran the BPSK point at fc 140 kHz with its three seeds on the RTL of this tree
-(``dv/top/sweep/run.py --only N128_B4k_osr2_fc140k_O1_bpsk_zp_h8 --seeds 3 1 2 -j 1``), on a
-machine under a load of about 12 on eight cores. All three
-runs meet every target, and the point has 23 of 24 pairs within 1 dB. On seed 3 both searches now
-end inside the grid, at -343/256 (device) and -363/256 (model), next to the 1.39 subcarriers that
-the refined scale's 3.0e-4 leaves. The two offsets differ by about what the 1.4e-5 between the two
-scales accounts for (0.06 subcarrier). The device's scale on seed 3 moved from -0.010308 in the
-table above to -0.010300 on the same samples, so the RTL has changed since that run.
+The refined scale at the points with the pass lies up to 5.1e-4 from the plant, against 2e-5 to
+8e-5 at the other points. These packets last 73 to 84 ms with 96- and 192-sample references, so
+the 2e-5 target, which holds for 0.5 s packets, is not measured here. It is measured by the
+Doppler trials.
 
 .. list-table::
    :header-rows: 1
-
-   * - Seed
-     - post-EQ SNR, RTL / model
-     - OMP pairs within 1 dB, worst excess
-     - LLR sign agreement (strong bits), mean difference
-     - scale, RTL minus model / minus plant
-     - CFO offset, RTL / model (1/256 subcarrier)
-     - time
-   * - 1
-     - 10.69 / 10.55 dB
-     - 8 of 8, +0.14 dB
-     - 1.000 (42), 0.49 LSB
-     - -4.6e-06 / +4.8e-05
-     - 60 / 67
-     - 302 s
-   * - 2
-     - 11.38 / 11.54 dB
-     - 8 of 8, +0.49 dB
-     - 1.000 (27), 0.29 LSB
-     - +1.0e-06 / +9.6e-06
-     - 10 / 10
-     - 268 s
-   * - 3
-     - 10.59 / 10.46 dB
-     - 7 of 8, +1.46 dB
-     - 1.000 (35), 0.98 LSB
-     - +1.4e-05 / -3.0e-04
-     - -343 / -363
-     - 226 s
-
-The pair outside 1 dB on seed 3 counts against the sweep's 95% rule.
-
-The two other points with the pass also changed their grid, and we reran them with their three
-seeds in the same way. All six runs meet every target, with every OMP pair within 1 dB. The OSR 4
-point gains most, because its refined scale lies up to 5.0e-4 from the plant, which leaves 2.2
-subcarriers of carrier. Its seed 1 now equalizes to 7.82 dB on the device against -4.56 dB with the
-default grid, and seed 3 to 10.83 dB against 2.73 dB.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Point
-     - Seed
-     - post-EQ SNR, RTL / model
-     - OMP pairs within 1 dB, worst excess
-     - scale, RTL minus model / minus plant
-     - time
-   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
-     - 1
-     - 7.82 / 7.86 dB
-     - 4 of 4, +0.01 dB
-     - -7.2e-06 / +5.0e-04
-     - 272 s
-   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
-     - 2
-     - 9.21 / 9.34 dB
-     - 4 of 4, +0.54 dB
-     - -8.0e-06 / +7.8e-05
-     - 320 s
-   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
-     - 3
-     - 10.83 / 10.82 dB
-     - 4 of 4, +0.01 dB
-     - -1.7e-06 / +3.6e-04
-     - 353 s
-   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
-     - 1
-     - 10.05 / 10.06 dB
-     - 8 of 8, +0.00 dB
-     - -5.0e-07 / +6.4e-05
-     - 300 s
-   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
-     - 2
-     - 8.50 / 8.10 dB
-     - 8 of 8, +0.00 dB
-     - -3.4e-07 / +1.1e-05
-     - 347 s
-   * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
-     - 3
-     - 8.98 / 9.01 dB
-     - 8 of 8, +0.01 dB
-     - +6.1e-08 / -1.2e-04
-     - 361 s
-
-With the four other points as in the first table, the sweep would hold 120 of 122 pairs within
-1 dB (98.4%).
-
-The refined scale at the points with the pass lies up to 5.1e-4 from the plant (the OSR 4 point,
-seed 1, where device and model both give -4.6 dB after equalization), against 2e-5 to 8e-5 at the
-other points. These packets last 73 to 84 ms with 96- and 192-sample references, so the 2e-5
-target, which holds for 0.5 s packets, is not measured here. It is measured by the Doppler trials.
 
    * - Point
      - Seed
@@ -844,67 +741,67 @@ target, which holds for 0.5 s packets, is not measured here. It is measured by t
      - time
    * - N128_B4k_osr2_fc140k_O1_bpsk_zp_h8
      - 1
-     - 10.55 / 10.55 dB
-     - 8 of 8, +0.00 dB
-     - 1.000 (42), 0.24 LSB
-     - +3.2e-06 / +5.6e-05
+     - 10.69 / 10.55 dB
+     - 8 of 8, +0.14 dB
+     - 1.000 (42), 0.49 LSB
+     - -4.6e-06 / +4.8e-05
      - 0.93 M / 24.98 M
      - 0
-     - 1001 s
+     - 247 s
    * - N128_B4k_osr2_fc140k_O1_bpsk_zp_h8
      - 2
-     - 11.54 / 11.54 dB
-     - 8 of 8, +0.50 dB
-     - 1.000 (24), 0.29 LSB
+     - 11.38 / 11.54 dB
+     - 8 of 8, +0.49 dB
+     - 1.000 (27), 0.29 LSB
      - +1.0e-06 / +9.6e-06
-     - 0.97 M / 24.98 M
+     - 0.98 M / 24.98 M
      - 0
-     - 1017 s
+     - 224 s
    * - N128_B4k_osr2_fc140k_O1_bpsk_zp_h8
      - 3
-     - 7.31 / 6.48 dB, missed
-     - 8 of 8, +0.43 dB
-     - 1.000 (26), 2.31 LSB
-     - +6.7e-06 / -3.1e-04
-     - 0.97 M / 24.98 M
+     - 10.59 / 10.46 dB
+     - 7 of 8, +1.46 dB
+     - 1.000 (35), 0.98 LSB
+     - +1.4e-05 / -3.0e-04
+     - 0.98 M / 24.98 M
      - 0
-     - 491 s
+     - 225 s
    * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
      - 1
-     - -4.56 / -4.63 dB
-     - 4 of 4, +0.03 dB
-     - 1.000 (76), 1.25 LSB
-     - -3.2e-06 / +5.1e-04
-     - 0.23 M / 24.27 M
-     - 0
-     - 777 s
-   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
-     - 2
-     - 9.41 / 9.34 dB
-     - 4 of 4, +0.05 dB
-     - 1.000 (151), 0.57 LSB
-     - -4.0e-06 / +8.2e-05
+     - 7.82 / 7.86 dB
+     - 4 of 4, +0.01 dB
+     - 1.000 (118), 1.17 LSB
+     - -7.2e-06 / +5.0e-04
      - 0.22 M / 24.27 M
      - 0
-     - 649 s
+     - 193 s
+   * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
+     - 2
+     - 9.21 / 9.34 dB
+     - 4 of 4, +0.54 dB
+     - 1.000 (151), 2.15 LSB
+     - -8.0e-06 / +7.8e-05
+     - 0.22 M / 24.27 M
+     - 0
+     - 189 s
    * - N128_B4k_osr4_fc140k_O2_64qam_cp_h4
      - 3
-     - 2.73 / 2.51 dB
-     - 4 of 4, +0.05 dB
-     - 1.000 (109), 1.07 LSB
+     - 10.83 / 10.82 dB
+     - 4 of 4, +0.01 dB
+     - 1.000 (142), 0.23 LSB
      - -1.7e-06 / +3.6e-04
      - 0.23 M / 24.27 M
      - 0
-     - 357 s
+     - 189 s
    * - N128_B4k_osr2_fc10k_O2_qpsk_cp_h8
      - 1
-     - 10.34 / 10.78 dB
-     - 7 of 8, +2.99 dB
-     - 1.000 (56), 0.46 LSB
-     - +8.1e-06 / +1.6e-05
+     - 10.40 / 10.78 dB
+     - 7 of 8, +3.00 dB
+     - 1.000 (56), 0.42 LSB
+     - +1.1e-10 / +8.1e-06
      - 0.07 M / 25.31 M
      - 0
-     - 954 s
+     - 218 s
    * - N128_B4k_osr2_fc10k_O2_qpsk_cp_h8
      - 2
      - 9.93 / 9.92 dB
@@ -913,43 +810,43 @@ target, which holds for 0.5 s packets, is not measured here. It is measured by t
      - +3.1e-11 / -3.3e-05
      - 0.06 M / 25.31 M
      - 0
-     - 640 s
+     - 198 s
    * - N128_B4k_osr2_fc10k_O2_qpsk_cp_h8
      - 3
      - 11.78 / 11.67 dB
-     - 8 of 8, +0.42 dB
-     - 1.000 (56), 0.53 LSB
+     - 8 of 8, +0.41 dB
+     - 1.000 (56), 0.52 LSB
      - +1.1e-10 / +8.1e-06
      - 0.07 M / 25.31 M
      - 0
-     - 436 s
+     - 193 s
    * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
      - 1
-     - 10.06 / 10.05 dB
-     - 8 of 8, +0.01 dB
-     - 1.000 (626), 0.17 LSB
-     - +2.6e-06 / +6.7e-05
-     - 0.53 M / 27.97 M
+     - 10.05 / 10.06 dB
+     - 8 of 8, +0.00 dB
+     - 1.000 (625), 0.08 LSB
+     - -5.0e-07 / +6.4e-05
+     - 0.58 M / 27.97 M
      - 0
-     - 1038 s
+     - 234 s
    * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
      - 2
-     - 8.49 / 8.10 dB
+     - 8.50 / 8.10 dB
      - 8 of 8, +0.00 dB
      - 1.000 (733), 1.34 LSB
      - -3.4e-07 / +1.1e-05
-     - 0.52 M / 27.97 M
+     - 0.58 M / 27.97 M
      - 0
-     - 772 s
+     - 220 s
    * - N512_B8k_osr2_fc100k_O2_16qam_cp_h8
      - 3
-     - 9.01 / 9.01 dB
-     - 8 of 8, +0.00 dB
-     - 1.000 (764), 0.08 LSB
+     - 8.98 / 9.01 dB
+     - 8 of 8, +0.01 dB
+     - 1.000 (767), 0.33 LSB
      - +6.1e-08 / -1.2e-04
-     - 0.54 M / 27.97 M
+     - 0.59 M / 27.97 M
      - 0
-     - 438 s
+     - 222 s
    * - N256_B48k_osr2_fc60k_O2_16qam_cp_h2
      - 1
      - 5.34 / 5.35 dB
@@ -958,7 +855,7 @@ target, which holds for 0.5 s packets, is not measured here. It is measured by t
      - +2.9e-06 / +3.1e-05
      - 0.10 M / 5.11 M
      - 0
-     - 109 s
+     - 38 s
    * - N256_B48k_osr2_fc60k_O2_16qam_cp_h2
      - 2
      - 4.95 / 4.94 dB
@@ -967,7 +864,7 @@ target, which holds for 0.5 s packets, is not measured here. It is measured by t
      - +1.2e-05 / -1.1e-04
      - 0.10 M / 5.11 M
      - 0
-     - 85 s
+     - 40 s
    * - N256_B48k_osr2_fc60k_O2_16qam_cp_h2
      - 3
      - 4.89 / 4.86 dB
@@ -976,16 +873,16 @@ target, which holds for 0.5 s packets, is not measured here. It is measured by t
      - +8.7e-06 / +1.3e-04
      - 0.10 M / 5.11 M
      - 0
-     - 73 s
+     - 38 s
    * - N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8
      - 1
      - 11.67 / 11.65 dB
-     - 8 of 8, +0.00 dB
+     - 8 of 8, +0.01 dB
      - 1.000 (591), 0.12 LSB
      - +5.2e-06 / -1.5e-05
      - 0.46 M / 16.21 M
      - 0
-     - 406 s
+     - 125 s
    * - N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8
      - 2
      - 11.48 / 11.53 dB
@@ -994,16 +891,16 @@ target, which holds for 0.5 s packets, is not measured here. It is measured by t
      - +6.0e-06 / +4.6e-05
      - 0.47 M / 16.21 M
      - 0
-     - 254 s
+     - 116 s
    * - N1024_B24k_osr4_fc40k_O4_qpsk_zp_h8
      - 3
-     - 11.63 / 11.61 dB
-     - 8 of 8, +0.36 dB
-     - 1.000 (666), 0.29 LSB
-     - +2.6e-06 / +6.1e-05
+     - 11.62 / 11.61 dB
+     - 8 of 8, +0.00 dB
+     - 1.000 (666), 0.14 LSB
+     - +1.7e-06 / +6.0e-05
      - 0.49 M / 16.21 M
      - 0
-     - 228 s
+     - 121 s
    * - N8192_B96k_osr2_fc60k_O4_64qam_zp_h1
      - 1
      - -0.55 / -0.56 dB
@@ -1012,16 +909,16 @@ target, which holds for 0.5 s packets, is not measured here. It is measured by t
      - -1.1e-06 / -6.4e-07
      - 1.52 M / 31.19 M
      - 0
-     - 1081 s
+     - 257 s
    * - N8192_B96k_osr2_fc60k_O4_64qam_zp_h1
      - 2
-     - did not run: no packet found by the device or the model
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 1263 s
+     - did not run: simulation exit 0, no pass line
+     -
+     -
+     -
+     -
+     -
+     - 398 s
    * - N8192_B96k_osr2_fc60k_O4_64qam_zp_h1
      - 3
      - 0.59 / 0.59 dB
@@ -1030,7 +927,7 @@ target, which holds for 0.5 s packets, is not measured here. It is measured by t
      - -2.2e-07 / +6.5e-06
      - 1.49 M / 31.19 M
      - 0
-     - 543 s
+     - 248 s
 
 Noise estimates at fc 140 kHz
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -83,8 +83,8 @@ Targets are the requirements' figures. Each result names the test or make target
 | same, N 8,192, Dp 4, P 2,048, O 4, S 32, 8 hydrophones, one block | packet air time | 11.32 M of 29.19 M cycles | the `lat_n8192` bench of `make top-long` in this release's `make regress` |
 | same, a one-block N 128 packet queued at once behind the four-block packet above | packet air time, 0.83 M cycles | 1.24 M cycles (missed, jobs run one at a time) | `lat_long_short` |
 | SystemVerilog signal models against simple expectations | | dilation exact to 1e-9, noise slope -16.6 to -16.7 dB per decade against -17, fading statistics within 0.033 of J0, transmitter within 1.7e-15 of the reference model | `tbm_plant`, `tbm_noise`, `tbm_fading`, `tbm_tx`, `tbm_link` |
-| post-equalization SNR within 0.5 dB of the double-precision model | every sweep point | 17.29 dB against 17.34 dB in one ZP QPSK mode; RTL sweep at 5 dB per hydrophone: 19 of 20 runs within 0.44 dB of the model, and seed 3 of the BPSK point at fc = 140 kHz 0.83 dB above it (7.31 against 6.48 dB, missed) | `stats_snap`; `make sweep` (RTL half) |
-| RTL sweep over the test plan's range bounds, 7 points, seeds 1 to 3, one packet a run | OMP response within 1 dB in 95% of block-channel pairs; status, LLRs, scale within 5e-5 of the model and last LLR within air time in every run | 121 of 122 pairs within 1 dB (99.2%). Of 21 runs, 19 meet every target, one misses its SNR (above) and one (N 8,192, one hydrophone, seed 2) completes no job because neither the device nor the model detects the packet. Device scale within 1.2e-5 of the model's, last LLR within 0.049 of the air time | `make sweep` (RTL half, `dv/top/sweep/run.py -j 2`) |
+| post-equalization SNR within 0.5 dB of the double-precision model | every sweep point | 17.29 dB against 17.34 dB in one ZP QPSK mode; RTL sweep at 5 dB per hydrophone: 20 of 20 runs that decode within 0.40 dB of the model | `stats_snap`; `make sweep` (RTL half) |
+| RTL sweep over the test plan's range bounds, 7 points, seeds 1 to 3, one packet a run | OMP response within 1 dB in 95% of block-channel pairs; status, LLRs, scale within 5e-5 of the model and last LLR within air time in every run | 120 of 122 pairs within 1 dB (98.4%). Of 21 runs, 20 meet every target and one (N 8,192, one hydrophone, seed 2) completes no job, because neither the device nor the model detects the packet at 5 dB. Device scale within 1.4e-5 of the model's, last LLR within 0.049 of the air time | `dv/top/sweep/run.py -j 3` (the RTL half of `make sweep`) on this release's final RTL |
 | no ring sample overwritten before its job has read it | every ring read carries its own frame | 0 wrong beats in every top-level test run; a planted move of a scratch area onto the ring gave 802 of 2,556 beats from other frames | the memory model's frame tags, in every top-level test |
 | ring claim at the worst scale of the postamble window | claim at or below the lowest read, fine-timing lags included | 18 frames below the lowest fine-timing read at W_r 64, L_nom 4,096, sweep delay ±26,400, peak at both window edges (the 1/64 claim sat about 1,240 frames above it) | `seq_claim_edge` |
 | writer pressed against a claim, postamble near the window edge | status, scale, LLRs | `claim_edge_up` passes: 184 frames dropped before the descriptor came, refined scale +0.0098572 against the model's +0.0098566, sign agreement 1.000; `claim_edge_down` passes (in the stopped `make regress` of this release's first tree) | `claim_edge_up`, `claim_edge_down` |
@@ -215,7 +215,7 @@ OMP and accuracy:
 - OMP's second channel adds 217 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its Gram column and gains (4,096 bits) in flops, because they need more ports than a register-file macro has.
 - `bclk_real`: the device's peak times and scale equal the model's (+0.003803), and both lie 3.52e-4 from the plant's against the check's 2e-4. This is the noise of the coarse estimate of its 64-sample references at 15 dB. Over 200 redraws of the bench's own noise the specified detector rules exceed 2e-4 in 28, and on the noise-free samples they give 2.1e-5. The model's detector lacks the specified same-path rule, which the bench's own draw does not need.
 - `lat_long_short`: a one-block packet queued at once behind a four-block packet completes 1.24 M cycles after its postamble against 0.83 M of air time, because jobs run one at a time. Decoding two packets at once is later work. Its scale is also 1.22e-4 from the model's.
-- RTL sweep (`make sweep`, RTL half): the seven points run as the specification recommends for their carrier (hyperbolic references and the refinement pass above fc/B = 5), at 5 dB per hydrophone, seeds 1 to 3. Two of the 21 runs miss. `N128_B4k_osr2_fc140k_O1_bpsk_zp_h8` seed 3 has a post-equalization SNR 0.83 dB above the model's (7.31 against 6.48 dB, limit 0.5 dB). There both refined scales lie 3.1e-4 from the plant and both CFO searches end at the edge of the default grid (-319/256), so the residual carrier lies outside the search. The points with the pass now take a CFO grid sized for a refined scale error of 6e-4, which leaves 6e-4 (fc/B) N subcarriers of carrier (±3 subcarriers at fc 140 kHz and N 128, ±4 at fc 100 kHz and N 512). With it the three points meet every target on seeds 1 to 3 (BPSK seed 3 at 10.59 against 10.46 dB), and the OSR 4 point, whose refined scale lies up to 5.0e-4 off, equalizes 8 to 12 dB better than before on seeds 1 and 3. `N8192_B96k_osr2_fc60k_O4_64qam_zp_h1` seed 2 gives no figures, because with one hydrophone at 5 dB the preamble metric peaks at 0.045 against a threshold of 0.06 and neither the device nor the model finds the packet. At 10 dB that seed meets every target. One pair (fc = 10 kHz, seed 1) is +2.99 dB from the double-precision OMP, within the sweep's 95% rule. The refined scale of the short fc = 140 kHz packets lies up to 5.1e-4 from the plant on both device and model, and the 2e-5 target for 0.5 s packets is not measured by this sweep.
+- RTL sweep (`make sweep`, RTL half, on this release's final RTL): the seven points run as the specification recommends for their carrier (hyperbolic references and the refinement pass above fc/B = 5), at 5 dB per hydrophone, seeds 1 to 3, the points with the pass on a CFO grid sized for a refined scale error of 6e-4 (±3 subcarriers at fc 140 kHz and N 128, ±4 at fc 100 kHz and N 512). `N8192_B96k_osr2_fc60k_O4_64qam_zp_h1` seed 2 gives no figures, because with one hydrophone at 5 dB the preamble metric peaks at 0.045 against a threshold of 0.06 and neither the device nor the model finds the packet. At 10 dB that seed meets every target. Two pairs (fc = 10 kHz seed 1 at +3.00 dB, fc = 140 kHz BPSK seed 3 at +1.46 dB) are outside 1 dB of the double-precision OMP, within the sweep's 95% rule. The refined scale of the short fc = 140 kHz packets lies up to 5.1e-4 from the plant on both device and model, and the 2e-5 target for 0.5 s packets is not measured by this sweep.
 
 Verification:
 - N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes about 510 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
