@@ -4496,4 +4496,8 @@ Not run
   estimate. Stripping the timing checks and attributes from the cell models and the netlist saved
   under 3%. The top-level test stops in the RTL run on the prototype table above, and its
   Verilator build of the whole netlist has not been tried.
-- The layout netlists of eu_axi_mgr and eu_regs, whose layout had not started.
+- ``e2e_reduced`` with the routed netlists of eu_axi_mgr and eu_regs from this release's layouts.
+  Its build stops in the stand-in of ``dv/gate/wrap``, which reads the unit's synchronized reset
+  by the net name ``rst_n`` that synthesis keeps and the routed netlist has buffered under another
+  name. The reset checks of both routed netlists pass (see Results), and the block run with their
+  synthesized netlists passed in the previous release.
