@@ -112,49 +112,52 @@ Targets are the requirements' figures. Each result names the test or make target
 
 The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make synth`). Each unit is synthesized on its own, two at a time, the top is synthesized with the units as empty boxes, and the fourteen netlists are linked and timed as one design at 333 MHz at the slow corner (WC), data pins only, with ideal clocks and no wires. Synthesis uses the flow's ABC area script and Booth multipliers. Booth was kept by measured area: eu_rs_core (four signed 18x16 MAC lanes) takes 32,770 cells with it and 44,257 without, while a lone 16x16 or 18x18 eu_umul is about 4% larger with it. A unit's ports carry 1,200 ps of external delay on each side when it is timed alone.
 
-In this release the memories of nine units were packed, and each of those units was synthesized alone on its final RTL with `DESIGN=<unit> NUM_CORES=1 bash syn/run_flow.sh synth`, which is the same flow as a unit's part of `make synth`. The other four units (eu_job_seq, eu_fft, eu_ring_wr and eu_axi_mgr) did not change and keep the figures of the last `make synth`. The linked block was not synthesized again, so its row is the sum of the unit runs plus the 647 cells of the top's own logic in the last linked run. The setup column gives the worst path with the reset trees cut, as they will be once placement buffers them. eu_cfo was synthesized again after its memory, done and map ports were registered.
+`make synth` ran on this release's final RTL (0fd656b) with `SYNTH_JOBS=2 NUM_CORES=1` in 26 minutes. The setup column gives each unit's worst path with the reset trees cut, as they will be once placement buffers them, and with the 1,200 ps port delays. The block row is the linked netlist, timed as one design with the reset trees cut, where the worst path of the whole block lies inside eu_omp's phasor generator.
 
 | unit | cells | area (um², without macros) | macros | setup WS, reset trees cut (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
 | eu_omp | 429,414 | 51,312 | 9: 2 fakeram7_2048x39, 4 fakeram7_256x256, 2 fakeram7_256x32, 1 fakeram7_64x256 | +823.0 | +823.0 |
-| eu_detector | 197,301 | 24,172 | 13: 3 fakeram7_2048x39, 6 fakeram7_256x256, 1 fakeram7_256x32, 1 fakeram7_128x64, 2 fakeregfile_128x64 | +355.2 | +1,067.2 |
-| eu_dop_refine | 182,198 | 21,411 | 9: 2 fakeram7_2048x39, 3 fakeram7_64x256, 4 fakeregfile_64x64 | +368.6 | +1,471.2 |
-| eu_combiner | 168,749 | 19,913 | 6: 4 fakeregfile_128x64, 2 fakeregfile_64x64 | +110.6 | +1,287.1 |
-| eu_resampler | 134,899 | 16,694 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +411 | +1,579.5 |
-| eu_capture | 117,214 | 15,082 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +634 | +1,719.9 |
-| eu_job_seq | 96,101 | 11,772 | none | +342.0 | +1,519.9 |
-| eu_cfo | 84,727 | 10,966 | 6 fakeregfile_64x64 | +1,193.6 | +1,855.9 |
-| eu_fft | 78,593 | 8,753 | 12 fakeram7_2048x39 | +458.1 | +1,842.8 |
-| eu_regs | 37,326 | 4,498 | 4 fakeram_256x128 | +92.2 | +1,494.1 |
-| eu_dma | 25,702 | 3,532 | 2 fakeregfile_64x64 | +316.0 | +1,739.9 |
-| eu_ring_wr | 13,082 | 1,714 | 2 fakeregfile_128x64 | +428.2 | +2,195.3 |
-| eu_axi_mgr | 9,976 | 1,180 | none | +144.2 | +2,222.9 |
-| block, sum of the unit runs and the top's logic | 1,570,580 | | 78 | | |
+| eu_detector | 198,324 | 24,272 | 13: 3 fakeram7_2048x39, 6 fakeram7_256x256, 1 fakeram7_256x32, 1 fakeram7_128x64, 2 fakeregfile_128x64 | +355.2 | +1,031.0 |
+| eu_dop_refine | 183,077 | 21,533 | 9: 2 fakeram7_2048x39, 3 fakeram7_64x256, 4 fakeregfile_64x64 | +309.4 | +1,484.1 |
+| eu_combiner | 146,860 | 17,476 | 6: 4 fakeregfile_128x64, 2 fakeregfile_64x64 | +523.1 | +1,304.3 |
+| eu_resampler | 134,899 | 16,694 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +411.1 | +1,619.8 |
+| eu_capture | 117,214 | 15,082 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +633.8 | +1,719.9 |
+| eu_job_seq | 99,748 | 12,416 | none | +415.2 | +1,519.9 |
+| eu_cfo | 84,368 | 10,925 | 6 fakeregfile_64x64 | +1,193.5 | +1,842.8 |
+| eu_fft | 78,719 | 8,912 | 12 fakeram7_2048x39 | +1,537.7 | +1,854.8 |
+| eu_regs | 37,044 | 4,476 | 4 fakeram_256x128 | +1,166.3 | +1,513.2 |
+| eu_dma | 25,702 | 3,545 | 2 fakeregfile_64x64 | +688.0 | +1,782.7 |
+| eu_ring_wr | 13,778 | 1,779 | 2 fakeregfile_128x64 | +1,123.6 | +2,196.7 |
+| eu_axi_mgr | 10,187 | 1,234 | none | +63.2 | +2,179.8 |
+| block, linked netlist | 1,560,118 | 189,746 | 78 | +823.0 | +823.0 |
 
-The cells are now within the budget of 1.6 M (the last linked run, on the previous tree, had 1,798,213), and the block has 78 macros against 80, so the macro budget is met. No macro is under 4 kbit, because the RAM wrappers no longer take a shape under 4,096 bits. The last linked run's worst paths were +78.4 ps with the reset trees cut (`apb_req_i` to `apb_rsp_o` through eu_regs with the port delays) and +791.8 ps between two registers (eu_job_seq's queue head to eu_dma's completion words). Hold at the fast corner before clock-tree synthesis and repair is -0.8 ps in eu_omp (both before and after its port slices), -1.6 ps in eu_dop_refine and -1.8 ps in eu_combiner (the other unit runs of this release were not read for hold), and was -1.2 to -2.3 ps in five units in the last linked run.
+The block is within its budget of 1.6 M cells and 80 macros (1,560,118 cells and 78 macros against 1,798,213 and 190 in the previous linked run), and no macro is under 4 kbit, because the RAM wrappers never take a shape under 4,096 bits. No path of the linked netlist has negative slack with the reset trees cut. Its worst paths, at +823.0 ps, run inside eu_omp's phasor generator, and every path between two units has more slack than that, because every connection between units is now registered on one side. Hold at the fast corner before clock-tree synthesis and repair is -0.8 to -2.3 ps in seven units (eu_omp, eu_detector, eu_dop_refine, eu_combiner, eu_resampler, eu_capture, eu_cfo) and positive in the other six. The layout runs repair it (see Layout).
 
-The largest cell contributors, from the flow's cell count by module:
+The largest cell owners of the linked run, from the flow's cell count by module (submodules under 1,000 NAND2 merged upward, the block's 40 largest owners):
 
 | unit | largest contributors (cells) |
 |---|---|
-| eu_omp | eu_omp_phasor 120,018, eu_omp_mac 107,109, six eu_umul 45,770 |
-| eu_detector | eu_det_corr 69,974, two eu_det_track 26,619, eu_detector's own logic 18,400 |
-| eu_dop_refine | eu_dr_align 51,789, eu_dr_mac 35,770, eu_fine_grid 16,390 |
-| eu_combiner | eu_comb_demap 43,632, eu_comb_mac 41,855, five eu_umul 37,806 |
+| eu_omp | eu_omp_phasor 120,892, eu_omp_mac 108,136, six eu_umul 45,770 |
+| eu_detector | eu_det_corr 69,974, two eu_det_track 27,435, eu_detector's own logic 18,478 |
+| eu_dop_refine | eu_dr_align 51,927, eu_dr_mac 35,882, eu_fine_grid 16,390 |
+| eu_combiner | eu_comb_demap 43,685, eu_comb_mac 33,038, five eu_umul 29,983 |
 | eu_resampler | four-lane eu_cordic 62,342, eu_rs_core 31,994, eu_rs_store 15,126 |
-| eu_capture | ten eu_cic_stage 54,494, eu_ddc 43,397, eu_async_fifo 8,834 |
-| eu_job_seq | eu_job_queue 33,847, eu_pkt_track 16,412, eu_doppler_est 13,398 |
-| eu_cfo | eu_cordic 21,637, eu_cfo_spectrum 13,966, eu_cfo_writer 12,681 |
-| eu_fft | eu_fft_bfly 60,034 |
-| eu_regs | eu_regs_check 22,554, eu_regs' own logic 11,752, eu_tbl_merge 2,730 |
-| eu_dma | eu_dma's own logic 9,219, eu_dma_fetch 5,289, four eu_dma_wbuf 4,368 |
+| eu_capture | ten eu_cic_stage 54,494, eu_ddc 43,397 |
+| eu_job_seq | eu_job_queue 37,470, eu_pkt_track 16,412, eu_doppler_est 13,398 |
+| eu_cfo | eu_cordic 21,549, eu_cfo_spectrum 13,966, eu_cfo_writer 12,664 |
+| eu_fft | eu_fft_bfly 58,433 |
+| eu_regs | eu_regs_check 22,528, eu_regs' own logic 11,496 |
+| eu_ring_wr, eu_axi_mgr | their own logic, 13,776 and 10,187 |
+
+eu_dma has no owner among the 40 largest.
 
 What changed, in short (the units' sections of the specification give the memory tables):
 - Detector: the correlator history in two one-port banks of even and odd rows, two reference groups per 256-bit word, two cumulative-energy entries per word, and the hold profiles in one-port RAMs instead of flops (46 to 13 macros).
-- OMP: y at its loaded 16-bit width in one 256x256 word, r split over a 256-bit and a 32-bit RAM, R, zt and 1/R² in one one-port RAM, shared phasor products (40 to 24 multipliers) and the stop threshold on a QR multiplier (43 to 12 macros).
+- OMP: y at its loaded 16-bit width in one 256x256 word, r split over a 256-bit and a 32-bit RAM, R, zt and 1/R² in one one-port RAM, shared phasor products (40 to 24 multipliers) and the stop threshold on a QR multiplier, then the H buffer in one one-port 64x256 RAM behind a two-entry output stage (43 to 9 macros).
 - Refinement: each profile in one 2048-word RAM with its last lag in a register, the snapshot accumulators one word per lag in a one-port RAM with the lanes taking four hydrophones a cycle, and the write queue in a RAM (33 to 9 macros).
 - Resampler: phases 0 to 63 of a bank fill one 2048x39 macro and phase 64 of both banks sits in a side register file, the four rotation lanes share one angle path (eu_cordic with four lanes), and the rotation phase is accumulated instead of multiplied.
-- Capture: the CIC registers pruned by Hogenauer's rule for R = 2. CFO: the writer's Y and pilot beat queues in one register file. Registers: the subcarrier map four host words to a 256x128 word. DMA: the four output streams in one shared write buffer RAM. Combiner: Y and H fetched in 32-bin groups, which halves its slot RAMs.
+- Capture: the CIC registers pruned by Hogenauer's rule for R = 2. CFO: the writer's Y and pilot beat queues in one register file. Registers: the subcarrier map four host words to a 256x128 word. DMA: the four output streams in one shared write buffer RAM. Combiner: Y and H fetched in 32-bin groups, which halves its slot RAMs, one reciprocal shared by the weights and the equalizer, and one full-width product per MAC term and equalizer multiply (168,749 to 146,860 cells).
+- Ports: every connection between units gained a register on one side (specification, Port registering), which added about 17,000 cells over the block.
 
 ### Layout
 
