@@ -157,7 +157,7 @@ What changed, in short (the units' sections of the specification give the memory
 - Refinement: each profile in one 2048-word RAM with its last lag in a register, the snapshot accumulators one word per lag in a one-port RAM with the lanes taking four hydrophones a cycle, and the write queue in a RAM (33 to 9 macros).
 - Resampler: phases 0 to 63 of a bank fill one 2048x39 macro and phase 64 of both banks sits in a side register file, the four rotation lanes share one angle path (eu_cordic with four lanes), and the rotation phase is accumulated instead of multiplied.
 - Capture: the CIC registers pruned by Hogenauer's rule for R = 2. CFO: the writer's Y and pilot beat queues in one register file. Registers: the subcarrier map four host words to a 256x128 word. DMA: the four output streams in one shared write buffer RAM. Combiner: Y and H fetched in 32-bin groups, which halves its slot RAMs, one reciprocal shared by the weights and the equalizer, and one full-width product per MAC term and equalizer multiply (168,749 to 146,860 cells).
-- Ports: every connection between units gained a register on one side (specification, Port registering), which added about 17,000 cells over the block.
+- Ports: every connection between units gained a register on one side (specification, Port registering), which added about 15,000 cells in the other twelve units.
 
 ### Layout
 
