@@ -232,14 +232,13 @@ Verification:
 - The combiner's 20 missed branch arms are 19 on return statements, which Verilator 5.052 never counts, and one rounding overflow in `eu_comb_pkg` that needs an equalized symbol within 2^-15 of 512.
 
 Synthesis and style:
-- The block has 78 macros against a budget of 80 (sum of the unit runs, see Synthesis), and its cells (1,570,580) are within 1.6 M, so both budgets hold with little room. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. OMP's H buffer (16 x 256 bits) now sits in one 64x256 one-port macro in place of four 64x64 register files, which takes three macros off OMP's unit run. The combiner's slot RAMs need the same kind of change to its bin order (channel by channel within each four-bin word) to move to one-port macros. The linked block was not synthesized on this release's final RTL.
-- The combiner is 168,749 cells, as before. A nearest-level demapper and a three-product complex multiply gave the same outputs and more cells, and were not kept. comb_rate, which asks for 1.1 cycles per channel-bin, keeps the per-bin multipliers running every cycle.
+- The block has 78 macros against a budget of 80 and 1,560,118 cells against 1.6 M (`make synth`), so both budgets hold with little room. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. A one-port burst buffer would save three macros but, with eight channels, needs four accesses an output, which at OSR 2 with one or two taps a phase fills the port. The combiner's slot RAMs hold 16 pairs, and three register files would hold 12, which makes every 32-bin group wait for eight bursts.
+- Hold at the fast corner is -0.8 to -2.3 ps in seven unit runs before clock-tree synthesis and repair. The three layouts repair it.
 - The CIC registers are pruned only as far as R = 2 allows (5 bits at the first integrator and 6 at each later stage). The larger cuts that hold at large R need widths that change with R.
-- Hold at the fast corner is -0.8 to -1.8 ps in the unit runs that were read, before clock-tree synthesis and repair.
-- Every connection between units now has a register on at least one side (specification, Port registering). Each changed unit was read again alone with Yosys, but the walk through the top's own logic was not taken again after the change, and the linked netlist's timing between units is the `make synth` figure below.
-- Files over 600 lines counting comments and assertions, each under 600 lines of logic: eu_combiner (644), eu_ddc (633) and eu_dma (614), the package and the generated twiddle ROM aside.
-- Layout passes for `eu_ring_wr` only. `eu_regs` misses setup by 18.8 ps at WC (TNS -129.2 ps) on `apb_rsp_o`, where the APB read data leaves the register read multiplexer with no register before the port. The APB response now leaves eu_regs from flops, with one wait state on every read as on every write, and the layout has not been run again on it. The `eu_axi_mgr` run stopped in pin placement (4,948 pins on a 225 um perimeter), and its rerun at 7% utilization had not finished at hand-in. The reduced block is not laid out, because ten units stay above 40,000 cells in the reduced configuration and BLOCKS was not run.
-- The reduced block's netlist was not simulated at gate level. The Icarus reset check needs about 20 GB to compile it (5.3 GB for the reduced eu_omp alone), and `e2e_reduced` stopped on the reduced RTL, because that value then had 32 prototype taps a phase and refused the table as the host loads it. The value now keeps 64 taps, and `e2e_reduced` was not run on it again. The eu_regs reset check ran on a netlist from before its tables were packed.
+- Every connection between units now has a register on at least one side (specification, Port registering). Each changed unit was read again alone with Yosys, but the walk through the top's own logic was not taken again after the change.
+- Files over 600 lines counting comments and assertions, each under 600 lines of logic: eu_combiner (676 lines, 561 of logic), eu_dma (638), eu_ddc (633), eu_omp (631), eu_ring_wr (621), eu_fft (616), eu_detector (605) and eu_regs (601), the package and the generated twiddle ROM aside.
+- `eu_ring_wr` was laid out on the previous RTL, before its AW and W valids were registered. The reduced block is not laid out, because ten units stay above 40,000 cells in the reduced configuration (the struct does not set their lanes) and BLOCKS was not run.
+- The reduced block's netlist was not simulated at gate level. The Icarus reset check needs about 20 GB to compile it (5.3 GB for the reduced eu_omp alone), and `e2e_reduced` stopped on the reduced RTL, because that value then had 32 prototype taps a phase and refused the table as the host loads it. The value now keeps 64 taps, and `e2e_reduced` was not run on it again. The block run with the routed eu_axi_mgr and eu_regs netlists does not build, because the gate stand-ins read the unit's synchronized reset by the name that synthesis keeps and routing renames.
 
 Other notes:
 - The first APB access after a core reset completes with up to three wait states while the reset synchronizers release the block.
