@@ -233,7 +233,7 @@ Verification:
 
 Synthesis and style:
 - The block has 78 macros against a budget of 80 and 1,560,118 cells against 1.6 M (`make synth`), so both budgets hold with little room. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. A one-port burst buffer would save three macros but, with eight channels, needs four accesses an output, which at OSR 2 with one or two taps a phase fills the port. The combiner's slot RAMs hold 16 pairs, and three register files would hold 12, which makes every 32-bin group wait for eight bursts.
-- Hold at the fast corner is -0.8 to -2.3 ps in seven unit runs before clock-tree synthesis and repair. The three layouts repair it.
+- Hold at the fast corner is -0.8 to -2.3 ps in seven unit runs before clock-tree synthesis and repair. The flow's repair after clock-tree synthesis left positive hold slack in the three unit layouts.
 - The CIC registers are pruned only as far as R = 2 allows (5 bits at the first integrator and 6 at each later stage). The larger cuts that hold at large R need widths that change with R.
 - Every connection between units now has a register on at least one side (specification, Port registering). Each changed unit was read again alone with Yosys, but the walk through the top's own logic was not taken again after the change.
 - Files over 600 lines counting comments and assertions, each under 600 lines of logic: eu_combiner (676 lines, 561 of logic), eu_dma (638), eu_ddc (633), eu_omp (631), eu_ring_wr (621), eu_fft (616), eu_detector (605) and eu_regs (601), the package and the generated twiddle ROM aside.
