@@ -72,7 +72,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | refinement powers by transforms against the exact integer correlation | 2^-10 of the channel's peak plus 1e-3 | worst 5.05e-4 of the channel's peak | `dr_xcorr` |
 | refinement pass at W_r 1,024 and references of 4,096 (64 taps, eight hydrophones) | 4.06 M cycles (cost formula plus 10%) | 3.66 M cycles (11.0 ms), was 19.94 M on MAC lanes | `dr_cycles` |
 | refined scale at the top level, fc = 140 kHz, B = 4 kHz (fc/B = 35), HFM references of 96, W_r 96, short packets, a = -1%, 0, +1% | model's refined interval within 0.025 samples | -1%: 0.0014 samples from the model (scale -0.0099657, plant -0.01); 0: the refined interval equals the coarse one on the 1/256-sample grid, and the floating-point pass on the same samples also stays on the coarse lags with zero fine offsets, so the device reports the coarse ratio -2.40e-5, the model's; +1%: 0.0044 samples in an earlier build | `dop_scale` |
-| same, 0.5 s packets at 5 dB per hydrophone | within 2e-5 of the plant | +1%: 5.9e-6, -1%: 1.5e-5 (seed 2 not run) | `make top-doppler` |
+| same, 0.5 s packets at 5 dB per hydrophone | within 2e-5 of the plant | -1%: 1.65e-5, 0: 4.5e-6, +1%: 3.7e-6, each within 1.0e-6 of the model's refined scale | `make top-doppler` in this release's `make regress` |
 | last LLR after the postamble with the pass enabled, N 256, S 32, HFM references of 512, W_r 1,024, frames after the packet at the real bit clock | packet air time, 4.00 M cycles | 3.27 M cycles (was 4.05 M, missed, before the job started ahead of the postamble span) | `refine_latency` seed 1 |
 | same at the largest cost of the pass, references of 4,096 at fb 192 kS/s, W_r 1,024, one block of N 128, real bit clock | packet air time, 14.93 M cycles | 3.76 M cycles (0.25 of the air time: 487 cycles before the job started, 3.67 M in the pass, 0.10 M in the block), refined scale +0.0100062, the model's, 6.2e-6 from the plant; 5.52 M before the job's earlier start, 21.81 M with the pass on MAC lanes | `make top-refine-worst` in this release's `make regress` |
 | OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit); 229 of 235 block-channel pairs (97.4%) over the CI top-level set of this release; on the device's own recorded inputs every stop and atom equals a double-precision OMP's (88 pairs) | `omp_behav`; the top-level tests in `make ci`; `omp_stop` |
@@ -104,7 +104,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots), blk_sched the longest at 56 s | `make formal`, in the eight-job `.ci/run` of this release |
 | mutants | 30 killed, at most 2 waived | 41 rows: 37 killed, 3 proved equivalent by eqy, 1 waived. Rows 8, 12 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer and the detector's profile RAMs; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | two jobs (`taskset -c 0,1`, so `nproc` gives 2) on this release's final RTL: 37.7 minutes and 70.4 core-minutes (4,002 s user and 221 s system), 220 passed, 0 failed; eight jobs on the tree before the last configuration-package and document commits: 16.1 minutes and 75.4 core-minutes (tests 60.4), 220 passed, 0 failed. A layout run had two threads beside both. The previous release took 125.8 core-minutes with eight jobs and 127.0 with two | `.ci/run` under `/usr/bin/time` |
-| `make regress` | every test and bench passes or is listed | not run to the end in this release. It was started on the first tree of this release (`TEST_JOBS=3`, beside the other runs of the machine) and stopped after 39 of its tests: 33 passed, `bclk_real`, `det_drop`, `cp_modes` seed 1 and `lat_long_short` failed as listed, and `faults` and `dop_scale` seed 1 ran into the runner's 30-minute wall-clock limit under a load of about 20 on eight cores, which counts as a failure of that run. The long benches did not run; the RTL half of `make sweep` ran on its own (see the sweep rows) | `make regress` |
+| `make regress` | every test and bench passes or is listed | on this release's final RTL (0fd656b), `TEST_JOBS=4 BENCH_JOBS=4 SWEEP_JOBS=3`: 144 passed, 3 failed, in 1 h 29 min and 225 core-minutes. The tests gave 140 passed, 0 failed, with the 9 listed known issues failing as listed. `top-refine-worst`, `top-long`, `doppler` and `fft-sweep` pass. `doppler-refine` fails on its two-path point (21 of 39, the model's fraction too) and `top-doppler` on the OMP response of its three seeds (0.875, 0.917 and 0.917 of blocks within 1 dB), both listed below. The `sweep` step was stopped in its model half, which then ran its 15 rows one after another and would have taken hours; the model half now runs its rows in parallel, and the RTL half ran alone on the same tree (see the sweep rows) | `make regress` |
 | layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_axi_mgr and eu_regs pass at full size on this release's RTL (eu_regs after its APB response was registered, setup +721.5 ps at WC against -18.8 ps before). eu_ring_wr passed on the previous RTL and was not laid out again after its AW and W valids were registered. The block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
 | gate-level runs | the reduced block's netlist passes one top-level test, and every netlist leaves reset from X with every control output known | reset check passes on the routed full-size eu_axi_mgr and eu_regs of this release, on eu_ring_wr (synthesized and routed, previous RTL), on eu_regs (synthesized, before its tables were packed) and on eu_axi_mgr (synthesized, after its reset fix); `e2e_reduced` with those three unit netlists in the RTL block gives memory dumps, interrupt log and ring bursts equal to the RTL run's; the reduced block's netlist was not simulated (see Known issues) | `make gates` (`dv/gate/run.py`, `dv/gate/top.py`) |
 
@@ -200,6 +200,7 @@ Each failing test below stays in the suite and is listed, with its reason, in `d
 
 Doppler and the refinement pass:
 - `doppler_coarse` (in `make regress`): this harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refined scale, measured by `doppler_trials`, `doppler_refine`, `dop_scale` and `make top-doppler`, meets it. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 21 of 39 RTL trials (0.538) in `make doppler-refine`, the same fraction as the model's, and one trial of 40 gave no refined job. The bench therefore returns non-zero, and it counts as the one expected failure of `make regress`.
+- `make top-doppler` (0.5 s packets at 5 dB, N 256, three blocks, seeds at -1%, 0 and +1%) meets the Doppler target on every seed but misses the OMP target: 21, 22 and 22 of 24 block-channel pairs are within 1 dB of the double-precision OMP (worst +3.39, +1.35 and +1.28 dB), where the device stops one atom before or after the model, as in the stop-threshold cases below.
 - `doppler_trials` runs one trial a point in CI, and only at fc = 140 kHz (the 10 kHz trials run in `make regress`), so its 95% rule there only means that every trial passes. The longer runs are `make doppler-refine` (RTL) and `make doppler` (model).
 - The refinement unit holds 152 kbit at the largest window, most of it the two profiles of 2,049 lags, against about 70 kbit in the memory budget, which assumed W_r up to 512. The design review's faded-direct-path case needs W_r of at least 544.
 - With the pass, a job cannot complete before the last W_r samples of its postamble span have arrived. A host that sets W_r far above the commit rule's lower bound (OSR·Lg + 32) can therefore make a short packet miss the latency target.
@@ -222,8 +223,8 @@ OMP and accuracy:
 
 Verification:
 - N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes about 510 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
-- The model took the specification's fine timing, the DDC's fine gain and the job record's rounding of t_pre and t_post to 1/256 in this release. After that `mode_change` passes where it missed one OMP pair before, and `ring_error` packet 2 and `scale_edges` seed 1 miss one. The regress-only tests of this release ran only as far as the stopped `make regress` got (see Measured results).
-- `make regress` did not finish in this release (see Measured results for what ran).
+- The model took the specification's fine timing, the DDC's fine gain and the job record's rounding of t_pre and t_post to 1/256 in this release. After that `mode_change` passes where it missed one OMP pair before, and `ring_error` packet 2 and `scale_edges` seed 1 miss one. Every regress-only test ran in this release's `make regress` (see Measured results).
+- The `sweep` step of this release's `make regress` was stopped in its model half, so the regression's own line counts it as failed. The RTL half ran alone on the same tree, and the model half was run again on its own with its rows in parallel (see Measured results).
 - Watchdogs were sized to about 3.5 times each test's run for the tests that existed at the start of the previous release, and the tests added since carry limits of a few times their own runs, except the top-level tests of the previous release that keep the bench's default.
 - Mutant row 37 survived its first test, `det_slots`, and is run against `det_paths`, which kills it, rather than against a new case. Row 13's equivalence proof by eqy was made before the DDC's histories were packed and was not repeated (a second run was stopped after 493 of 20,236 partitions); its line is unchanged.
 - The long top-level benches of `make top-long` still play ADC files from the Python transmitter and plant. The float-only studies (`make doppler`, the model half of `make sweep`) use them too.
