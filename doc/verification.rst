@@ -336,21 +336,42 @@ MAC lanes it came at 1.46 of the air time, with 19.95 M in the pass.
 ``build/top_doppler``: the ``dop_scale`` test with a packet of 0.5 s at 5 dB per hydrophone (the
 mode of the Doppler scale trials: N 256, Lg 64, three blocks, references of 512, W_r 160, L_nom
 3,488, the signal at -52 dBFS), seeds 1 to 3 at -1%, 0 and +1%, and the scale held to 2e-5 of the
-plant. Each seed simulates about 30 M cycles. We ran seeds 3 and 1 once each by hand with the CI
-test's bench binary, and seed 2 has not been run.
+plant. Each seed simulates about 30 M cycles. This release's ``make regress`` ran all three seeds
+(4,655 s for the three).
 
-- Seed 3 (+1%, 29.9 M cycles in 2,413 s): the device's coarse scale +0.0099381 became +0.0099941,
-  5.9e-6 from the plant and 0.0014 samples of L_nom from the model's +0.0099945. The pass took
-  629,464 cycles from the job's start to the refined ratio, sign agreement was 1.000 on 447 LLRs
-  with a mean difference of 0.90 LSB, and the last LLR came 0.87 M cycles after the postamble.
-- Seed 1 (-1%, 28.5 M cycles in 1,863 s): -0.0100266 became -0.0100154, 1.5e-5 from the plant and
-  0.0040 samples from the model's -0.0100165. The pass took 629,506 cycles, sign agreement was 1.000
-  on 192 LLRs with 0.37 LSB, and the last LLR came 2.75 M cycles after the postamble.
+.. list-table::
+   :header-rows: 1
 
-Both meet the 2e-5 target, and both fail the OMP response with 22 of 24 pairs within 1 dB. In seed 3
-block 0 channel 2 is 1.95 dB and block 1 channel 7 1.20 dB worse than the model, each with three
-atoms. In seed 1 block 1 channel 6 is 2.01 dB worse with two atoms and block 0 channel 2 1.02 dB
-worse with seven.
+   * - Seed
+     - refined scale (coarse), model, plant
+     - cycles from the job's start to the refined ratio
+     - last LLR after the postamble
+     - LLR sign agreement (strong bits), mean difference
+     - OMP pairs within 1 dB, worst excess
+   * - 1 (-1%)
+     - -0.0100165 (-0.0100310), -0.0100155, -0.0100000
+     - 1,985,389
+     - 2.26 M cycles
+     - 1.000 (201), 0.39 LSB
+     - 21 of 24, +3.39 dB
+   * - 2 (0)
+     - +0.0000045 (+0.0000067), +0.0000045, 0
+     - 572,616
+     - 0.79 M cycles
+     - 1.000 (323), 0.49 LSB
+     - 22 of 24, +1.35 dB
+   * - 3 (+1%)
+     - +0.0099963 (+0.0099493), +0.0099968, +0.0100000
+     - 414,602
+     - 0.65 M cycles
+     - 1.000 (448), 0.66 LSB
+     - 22 of 24, +1.28 dB
+
+Every seed meets the 2e-5 target (1.65e-5, 4.5e-6 and 3.7e-6 from the plant) and lies within 1.0e-6
+of the model's refined scale. Every seed fails the OMP response, where the device stops one atom
+before or after the double-precision OMP on two or three pairs of 24. An earlier run of seeds 3 and
+1 by hand, on a tree before the job's earlier start, gave +0.0099941 and -0.0100154 with 22 of 24
+pairs each.
 
 Parameter sweep
 ---------------
