@@ -368,8 +368,7 @@ plant. Each seed simulates about 30 M cycles. This release's ``make regress`` ra
      - 22 of 24, +1.28 dB
 
 Every seed meets the 2e-5 target (1.65e-5, 4.5e-6 and 3.7e-6 from the plant) and lies within 1.0e-6
-of the model's refined scale. Every seed fails the OMP response, where the device stops one atom
-before or after the double-precision OMP on two or three pairs of 24. An earlier run of seeds 3 and
+of the model's refined scale. Every seed fails the OMP response on two or three pairs of 24, which were not traced in this run. An earlier run of seeds 3 and
 1 by hand, on a tree before the job's earlier start, gave +0.0099941 and -0.0100154 with 22 of 24
 pairs each.
 
