@@ -200,7 +200,7 @@ Each failing test below stays in the suite and is listed, with its reason, in `d
 
 Doppler and the refinement pass:
 - `doppler_coarse` (in `make regress`): this harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refined scale, measured by `doppler_trials`, `doppler_refine`, `dop_scale` and `make top-doppler`, meets it. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 21 of 39 RTL trials (0.538) in `make doppler-refine`, the same fraction as the model's, and one trial of 40 gave no refined job. The bench therefore returns non-zero, and it counts as the one expected failure of `make regress`.
-- `make top-doppler` (0.5 s packets at 5 dB, N 256, three blocks, seeds at -1%, 0 and +1%) meets the Doppler target on every seed but misses the OMP target: 21, 22 and 22 of 24 block-channel pairs are within 1 dB of the double-precision OMP (worst +3.39, +1.35 and +1.28 dB). These pairs were not traced in this release; the earlier hand runs of two seeds missed on pairs where the device took one or two atoms fewer or more than the model.
+- `make top-doppler` (0.5 s packets at 5 dB, N 256, three blocks, seeds at -1%, 0 and +1%) meets the Doppler target on every seed but misses the OMP target: 21, 22 and 22 of 24 block-channel pairs are within 1 dB of the double-precision OMP (worst +3.39, +1.35 and +1.28 dB). These pairs were not traced in this release.
 - `doppler_trials` runs one trial a point in CI, and only at fc = 140 kHz (the 10 kHz trials run in `make regress`), so its 95% rule there only means that every trial passes. The longer runs are `make doppler-refine` (RTL) and `make doppler` (model).
 - The refinement unit holds 152 kbit at the largest window, most of it the two profiles of 2,049 lags, against about 70 kbit in the memory budget, which assumed W_r up to 512. The design review's faded-direct-path case needs W_r of at least 544.
 - With the pass, a job cannot complete before the last W_r samples of its postamble span have arrived. A host that sets W_r far above the commit rule's lower bound (OSR·Lg + 32) can therefore make a short packet miss the latency target.
