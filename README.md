@@ -54,8 +54,8 @@ Everything below is built, wired into `eu_uam_rx` and exercised by the tests nam
 - Combiner: MMSE over up to eight hydrophones, max-log LLRs for BPSK, QPSK, 16-QAM and 64-QAM, statistics and equalized-symbol snapshot.
 - DMA: descriptor ring with prefetch, LLR, CIR, statistics and snapshot writers through one shared write buffer RAM, completion written only after every output B response, and an LLR byte count that ends at the first refused LLR burst.
 - AXI manager: twelve client ports with their own IDs, ring writer first, W in AW order, four bursts in flight per port, B and R to the clients from a register, and no client request taken while it is in reset.
-- Registers: shadow set, commit with range checks (the refinement window and the postamble window margin among them), apply at a packet boundary, double-banked tables with protection, subcarrier map, interrupt, counters of dropped ring frames and of every dropped packet.
-- Reset and table writes: every unit releases the core reset through a flop of its own, so all units leave reset on the same edge (an assertion in the top checks it), and the capture, detector and resampler register host table writes at their inputs.
+- Registers: APB4 port whose response leaves flops (one wait state on every transfer), shadow set, commit with range checks (the refinement window and the postamble window margin among them), apply at a packet boundary, double-banked tables with protection, subcarrier map, interrupt, counters of dropped ring frames and of every dropped packet.
+- Reset and table writes: every unit releases the core reset through a flop of its own, so all units leave reset on the same edge (an assertion in the top checks it), and the capture, detector and resampler register host table writes at their inputs. Every connection between two units has a register on at least one side.
 
 ## Measured results
 
