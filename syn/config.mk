@@ -61,6 +61,11 @@ export CORE_UTILIZATION   = 7
 endif
 export PLACE_DENSITY      ?= 0.55
 
+# HOLD REPAIR
+# Hold is repaired to 20 ps of slack instead of 0, because routing parasitics left a fakeregfile
+# address pin of eu_ring_wr 2.5 ps short of its hold time at BC after a repair to 0 at CTS.
+export HOLD_SLACK_MARGIN  ?= 20
+
 # Recovery and removal checks are switched off until the reset nets are buffered after placement.
 export PRE_FLOORPLAN_TCL         = $(REPO_ROOT)/syn/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(REPO_ROOT)/syn/data_pins_only.tcl
