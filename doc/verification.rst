@@ -484,6 +484,49 @@ differently at the two ends. With the default threshold of 0.25 two of four pack
 not detected. We expect the target to need longer, Doppler-invariant (hyperbolic) references at
 this point, which the host can load without a design change.
 
+In this release the model half of ``make sweep`` ran with its default of 20 trials a row and four
+rows at a time (``dv/model/sweep.py -j 4``), and was stopped after four of its 15 rows to free the
+machine for the final CI run. Those rows confirm the finding above with more trials.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Scale
+     - Trials detected
+     - Scale error, 95th percentile
+     - Post-EQ SNR, lowest
+     - OMP error, median
+     - Time
+   * - B4k_osr2_fc140k_N128
+     - -1%
+     - 20 of 20
+     - 1.48e-3
+     - -6.0 dB
+     - -8.7 dB
+     - 449 s
+   * - B4k_osr2_fc140k_N128
+     - 0
+     - 20 of 20
+     - 5.13e-5
+     - 6.8 dB
+     - -8.2 dB
+     - 450 s
+   * - B4k_osr2_fc140k_N128
+     - +1%
+     - 20 of 20
+     - 2.39e-4
+     - -2.6 dB
+     - -8.1 dB
+     - 461 s
+   * - B4k_osr2_fc140k_N8192
+     - -1%
+     - 3 of 20
+     - 2.36e-5
+     - -5.7 dB
+     - -0.0 dB
+     - 1,757 s
+
 RTL sweep
 ~~~~~~~~~
 
@@ -1279,8 +1322,8 @@ and 588 s system).
      - 2,493 s
 
 The sweep's model half now runs its rows ``SWEEP_JOBS`` at a time. Its RTL half was run alone on the
-same tree (see Parameter sweep), and the model half was started again with four jobs beside the
-final CI run.
+same tree (see Parameter sweep), and the model half was started again with four jobs and stopped
+after four of its 15 rows (see Parameter sweep).
 
 Mutants
 -------

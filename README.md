@@ -224,7 +224,7 @@ OMP and accuracy:
 Verification:
 - N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes about 510 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
 - The model took the specification's fine timing, the DDC's fine gain and the job record's rounding of t_pre and t_post to 1/256 in this release. After that `mode_change` passes where it missed one OMP pair before, and `ring_error` packet 2 and `scale_edges` seed 1 miss one. Every regress-only test ran in this release's `make regress` (see Measured results).
-- The `sweep` step of this release's `make regress` was stopped in its model half, so the regression's own line counts it as failed. The RTL half ran alone on the same tree, and the model half was run again on its own with its rows in parallel (see Measured results).
+- The `sweep` step of this release's `make regress` was stopped in its model half, so the regression's own line counts it as failed. The RTL half ran alone on the same tree, and the model half, run again with its rows in parallel, was stopped after four of its 15 rows (see the verification plan, Parameter sweep).
 - Watchdogs were sized to about 3.5 times each test's run for the tests that existed at the start of the previous release, and the tests added since carry limits of a few times their own runs, except the top-level tests of the previous release that keep the bench's default.
 - Mutant row 37 survived its first test, `det_slots`, and is run against `det_paths`, which kills it, rather than against a new case. Row 13's equivalence proof by eqy was made before the DDC's histories were packed and was not repeated (a second run was stopped after 493 of 20,236 partitions); its line is unchanged.
 - The long top-level benches of `make top-long` still play ADC files from the Python transmitter and plant. The float-only studies (`make doppler`, the model half of `make sweep`) use them too.
