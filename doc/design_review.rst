@@ -173,7 +173,7 @@ Fourth review
      - Moving coverage and mutants out of CI lets a landing drop coverage below 90% or leave a mutant alive and still pass. A suite of 30 minutes on eight cores is 240 core-minutes, which is over two hours on two cores.
      - medium
      - CI keeps lint, test, elab, coverage, formal and mutants within 160 core-minutes. The tests run once with coverage on, each mutant runs against its own unit's test on a build that shares the test's compiled parts, and the long seeds and benches run in ``make regress``.
-     - The CI runs with eight and two jobs in the README and in the verification plan (CI budget): 70.4 core-minutes and 37.7 minutes on two cores, 75.4 core-minutes and 16.1 minutes on eight, the tests' share taken from ``dv/run_tests.py``'s count of processor seconds for every build and simulation
+     - The CI runs with eight and two jobs in the README and in the verification plan (CI budget): 71.2 core-minutes and 38.0 minutes on two cores, 86.3 core-minutes and 27.4 minutes on eight with a layout run and a model sweep beside it, the tests' share taken from ``dv/run_tests.py``'s count of processor seconds for every build and simulation. ``make regress`` runs the long seeds and benches (144 passed, 3 failed in this release, see the verification plan, Regression).
    * - 19
      - W_r at its commit minimum and the chosen path at lag -W_r. Fine timing reads four lags further, about five frames before a claim rounded down to a burst, so in about five alignments of eight a writer pressed against the claim overwrites them with no OVERRUN status. A down-sweep's bias reaches furthest back at the most negative scale.
      - medium

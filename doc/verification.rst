@@ -1260,10 +1260,10 @@ eight-core machine.
      - 38.0 minutes
      - 71.2 core-minutes (4,051 s user and 221 s system, ``/usr/bin/time``)
      - 219 passed, 1 failed: the coverage report refused the exclusion of the job state's default arm, which the random start state reaches before reset. The exclusion was removed (318900d), and the report run again on the same coverage data passed, 45 of 45, with every proof, mutant and cover point included
-   * - eight jobs, CI8_TREE
-     - CI8_WALL
-     - CI8_CPU
-     - CI8_RESULT
+   * - eight jobs, 363e978 (the final RTL with the exclusion removed), beside a layout run (three threads) and a four-job model sweep
+     - 27.4 minutes
+     - 86.3 core-minutes (4,934 s user and 244 s system, ``/usr/bin/time``), tests 70.8
+     - 219 passed, 0 failed, every proof, mutant and cover point included
    * - previous release, eight jobs
      - 16.1 minutes
      - 75.4 core-minutes (4,289 s user and 233 s system), tests 60.4
