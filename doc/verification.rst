@@ -3982,7 +3982,7 @@ Results
 ~~~~~~~
 
 The figures below come from the eight-job ``.ci/run`` of this release (see CI budget), whose tree
-differed from the final one only in the form of the configuration package and in documents. Top-level builds count the test plan's cover points (``dv/coverage/eu_cov_points.sv``, bound
+differed from the final one only in documents and the flow configuration. Top-level builds count the test plan's cover points (``dv/coverage/eu_cov_points.sv``, bound
 into ``eu_uam_rx``), and the shared bench, which carries a ``coverage_lines`` marker, also counts
 the lines and branches of ``rtl/top`` alone, because line coverage of the whole block in every
 top-level build would take too long for CI.
@@ -3990,28 +3990,28 @@ top-level build would take too long for CI.
 =========  ===================  ===================  =====  ===  ======
 Unit       Lines                Branches             Excl.  ret  Result
 =========  ===================  ===================  =====  ===  ======
-common     494/500 (98.8%)      183/187 (97.9%)      3      2    pass
-regs       391/397 (98.5%)      105/111 (94.6%)      0      6    pass
+common     496/502 (98.8%)      185/189 (97.9%)      3      2    pass
+regs       400/406 (98.5%)      107/113 (94.7%)      0      6    pass
 axi        114/114 (100%)       35/37 (94.6%)        0      0    pass
-dma        372/374 (99.5%)      168/171 (98.2%)      0      0    pass
+dma        392/394 (99.5%)      174/177 (98.3%)      0      0    pass
 capture    561/582 (96.4%)      387/410 (94.4%)      1      0    pass
-ring       177/178 (99.4%)      76/77 (98.7%)        0      0    pass
-detector   1193/1211 (98.5%)    548/564 (97.2%)      0      0    pass
-jobseq     864/870 (99.3%)      301/308 (97.7%)      4      0    pass
-resampler  551/572 (96.3%)      208/218 (95.4%)      0      0    pass
-doprefine  1083/1129 (95.9%)    431/463 (93.1%)      0      2    pass
-fft        1526/1540 (99.1%)    1201/1210 (99.3%)    24     1    pass
-cfo        850/862 (98.6%)      374/384 (97.4%)      2      4    pass
-omp        1190/1237 (96.2%)    468/496 (94.4%)      13     11   pass
-combiner   652/672 (97.0%)      300/321 (93.5%)      4      19   pass
+ring       194/195 (99.5%)      85/86 (98.8%)        0      0    pass
+detector   1198/1216 (98.5%)    550/566 (97.2%)      0      0    pass
+jobseq     909/915 (99.3%)      310/317 (97.8%)      3      0    pass
+resampler  528/537 (98.3%)      206/214 (96.3%)      0      0    pass
+doprefine  1114/1158 (96.2%)    446/477 (93.5%)      0      2    pass
+fft        1543/1557 (99.1%)    1203/1212 (99.3%)    24     1    pass
+cfo        903/915 (98.7%)      382/392 (97.4%)      2      4    pass
+omp        1245/1292 (96.4%)    490/518 (94.6%)      13     11   pass
+combiner   670/690 (97.1%)      314/335 (93.7%)      4      19   pass
 top        26/26 (100%)         9/9 (100%)           0      0    pass
-total      10044/10264 (97.9%)  4794/4966 (96.5%)    51     45
+total      10293/10499 (98.0%)  4883/5052 (96.7%)    50     45
 =========  ===================  ===================  =====  ===  ======
 
 The ``Excl.`` column counts excluded points. ``pkg`` holds only the shared package and is not
 scored (see the limits below), and the packages of the units (``eu_ram_shape_pkg``,
 ``eu_regs_pkg``, ``eu_det_pkg``, ``eu_job_seq_pkg``, ``eu_dr_pkg``, ``eu_cfo_pkg``, ``eu_omp_pkg``,
-``eu_omp_qr_pkg``) are not instrumented. All 290 simulations wrote a coverage file. The 30 cover
+``eu_omp_qr_pkg``) are not instrumented. All 292 simulations wrote a coverage file. The 30 cover
 points and the 15 status and mode points of the report were all hit by the CI set, N 8,192 by
 ``n8192_osr2`` and OSR 4 and the scales of ±1% by ``scale_edges``.
 
