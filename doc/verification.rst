@@ -1427,7 +1427,7 @@ the no-descriptor flag, became an assignment of the next value.
      - ``axi_mgr``
      - killed
    * - 10
-     - ``eu_dma_fetch.sv`` 57
+     - ``eu_dma_fetch.sv`` 66
      - control
      - ``dma_ring``
      - killed
@@ -1487,7 +1487,7 @@ the no-descriptor flag, became an assignment of the next value.
      - ``rs_scale``
      - killed
    * - 24
-     - ``eu_rs_store.sv`` 266
+     - ``eu_rs_store.sv`` 270
      - data
      - ``rs_poly``
      - waived
@@ -1512,7 +1512,7 @@ the no-descriptor flag, became an assignment of the next value.
      - ``omp_behav``
      - killed
    * - 29
-     - ``eu_comb_equalize.sv`` 62
+     - ``eu_comb_equalize.sv`` 99
      - control
      - ``comb_recip_top``
      - killed
