@@ -4434,7 +4434,7 @@ eu_axi_mgr at 7% utilization met every criterion. Its hold at WC is +45.2 ps and
 +336.2 ps, recovery +2,463.2 ps (WC) and removal +42.1 ps (BC). The router needed five iterations
 (2,386, 303, 211, 1 and 0 violations), detailed routing took 2,041 s, and the whole run 47 minutes
 on two threads. The first run at 40% stopped in pin placement, and a second at 7% was stopped
-after placement when the session that ran it ended.
+after placement, unfinished.
 
 eu_regs first ran from 182d3cd, which holds the packing of the subcarrier map into one 256x128
 macro per bank and read port. It routed all 43,762 nets with no DRC violation and missed setup at
