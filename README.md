@@ -105,8 +105,8 @@ Targets are the requirements' figures. Each result names the test or make target
 | mutants | 30 killed, at most 2 waived | 40 rows: 36 killed, 3 proved equivalent by eqy, 1 waived. Rows 8, 12, 20 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer, the job control's next-state decodes and the detector's profile RAMs; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs on this release's tree before its last document and flow-configuration commits: 27.4 minutes and 86.3 core-minutes (4,934 s user and 244 s system), 219 passed, 0 failed, beside a layout run and a four-job model sweep; two jobs (`taskset -c 0,1`, so `nproc` gives 2) on the final RTL with the regression beside it on the other cores: 38.0 minutes and 71.2 core-minutes, 219 passed, 1 failed, a coverage exclusion that the random start state reaches, removed in the next commit. The previous release took 75.4 core-minutes with eight jobs and 70.4 with two | `.ci/run` under `/usr/bin/time` |
 | `make regress` | every test and bench passes or is listed | on this release's final RTL (0fd656b), `TEST_JOBS=4 BENCH_JOBS=4 SWEEP_JOBS=3`: 144 passed, 3 failed, in 1 h 29 min and 225 core-minutes. The tests gave 140 passed, 0 failed, with the 9 listed known issues failing as listed. `top-refine-worst`, `top-long`, `doppler` and `fft-sweep` pass. `doppler-refine` fails on its two-path point (21 of 39, the model's fraction too) and `top-doppler` on the OMP response of its three seeds (0.875, 0.917 and 0.917 of blocks within 1 dB), both listed below. The `sweep` step was stopped in its model half, which then ran its 15 rows one after another and would have taken hours; the model half now runs its rows in parallel, and the RTL half ran alone on the same tree (see the sweep rows) | `make regress` |
-| layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_axi_mgr and eu_regs pass at full size on this release's RTL (eu_regs after its APB response was registered, setup +721.5 ps at WC against -18.8 ps before). eu_ring_wr passed on the previous RTL and was not laid out again after its AW and W valids were registered. The block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
-| gate-level runs | the reduced block's netlist passes one top-level test, and every netlist leaves reset from X with every control output known | reset check passes on the routed full-size eu_axi_mgr and eu_regs of this release, on eu_ring_wr (synthesized and routed, previous RTL), on eu_regs (synthesized, before its tables were packed) and on eu_axi_mgr (synthesized, after its reset fix); `e2e_reduced` with those three unit netlists in the RTL block gives memory dumps, interrupt log and ring bursts equal to the RTL run's; the reduced block's netlist was not simulated (see Known issues) | `make gates` (`dv/gate/run.py`, `dv/gate/top.py`) |
+| layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_ring_wr, eu_axi_mgr and eu_regs pass at full size on this release's RTL. eu_regs passes since its APB response was registered (setup +721.5 ps at WC against -18.8 ps before), and eu_ring_wr on its second run, with hold repaired to 20 ps of slack, after the first missed hold by 2.5 ps. The block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
+| gate-level runs | the reduced block's netlist passes one top-level test, and every netlist leaves reset from X with every control output known | reset check passes on the routed full-size eu_ring_wr, eu_axi_mgr and eu_regs of this release, on eu_ring_wr (synthesized and routed, previous RTL), on eu_regs (synthesized, before its tables were packed) and on eu_axi_mgr (synthesized, after its reset fix); `e2e_reduced` with those three unit netlists in the RTL block gives memory dumps, interrupt log and ring bursts equal to the RTL run's; the reduced block's netlist was not simulated (see Known issues) | `make gates` (`dv/gate/run.py`, `dv/gate/top.py`) |
 
 ## Synthesis
 
@@ -165,7 +165,8 @@ Units are laid out alone with `make pnr` from the same configuration and constra
 
 | run (`make pnr`) | size, tree | cells | area (um²) | utilization | macros | setup WNS and TNS, WC (ps) | hold WNS, BC (ps) | routed nets | DRC | power (mW) | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| eu_ring_wr | full, 7725ada and two script commits, before its AW and W valids were registered | 15,658 | 2,447 | 43.1% | 2 | +269.4, 0 | +19.2 | 15,827 of 15,827 | 0 | 11.9 | pass, on the previous RTL |
+| eu_ring_wr | full, 8d5525b (registered AW and W valids, the RTL of this release's final tree, hold repaired to 20 ps) | 16,712 | 2,543 | 43.5% | 2 | +1,132.6, 0 | +11.4 | 16,867 of 16,867 | 0 | 12.2 | pass |
+| eu_ring_wr | full, 0fd656b, hold repaired to 0 ps | 16,421 | 2,521 | 43.2% | 2 | +1,166.6, 0 | -2.5 | 16,576 of 16,576 | 0 | 12.2 | missed: hold at BC on a fakeregfile address pin after routing |
 | eu_axi_mgr | full, 5faf8e3 (registered B and R, the RTL of this release's final tree) | 17,575 | 1,718 | 9.8% | 0 | +29.3, 0 | +37.1 | 18,301 of 18,301 | 0 | 6.5 | pass |
 | eu_regs | full, befe0e3 (registered APB response, the RTL of this release's final tree) | 44,517 | 10,524 | 41.7% | 4 | +721.5, 0 | +25.4 | 43,308 of 43,308 | 0 | 7.4 | pass |
 
@@ -238,7 +239,7 @@ Synthesis and style:
 - The CIC registers are pruned only as far as R = 2 allows (5 bits at the first integrator and 6 at each later stage). The larger cuts that hold at large R need widths that change with R.
 - Every connection between units now has a register on at least one side (specification, Port registering). Each changed unit was read again alone with Yosys, but the walk through the top's own logic was not taken again after the change.
 - Files over 600 lines counting comments and assertions, each under 600 lines of logic: eu_combiner (676 lines, 561 of logic), eu_dma (638), eu_ddc (633), eu_omp (631), eu_ring_wr (621), eu_fft (616), eu_detector (605) and eu_regs (601), the package and the generated twiddle ROM aside.
-- `eu_ring_wr` was laid out on the previous RTL, before its AW and W valids were registered. The reduced block is not laid out, because ten units stay above 40,000 cells in the reduced configuration (the struct does not set their lanes) and BLOCKS was not run.
+- eu_axi_mgr and eu_regs were laid out before the flow repaired hold to 20 ps of slack, which their runs did not need. The reduced block is not laid out, because ten units stay above 40,000 cells in the reduced configuration (the struct does not set their lanes) and BLOCKS was not run.
 - The reduced block's netlist was not simulated at gate level. The Icarus reset check needs about 20 GB to compile it (5.3 GB for the reduced eu_omp alone), and `e2e_reduced` stopped on the reduced RTL, because that value then had 32 prototype taps a phase and refused the table as the host loads it. The value now keeps 64 taps, and `e2e_reduced` was not run on it again. The block run with the routed eu_axi_mgr and eu_regs netlists does not build, because the gate stand-ins read the unit's synchronized reset by the name that synthesis keeps and routing renames.
 
 Other notes:
