@@ -80,9 +80,10 @@ if {[llength $tdm_inputs] > 0} {
 }
 
 # RESETS
-# Both resets are asserted asynchronously and released through eu_rst_sync, whose own flops are
-# timed from their clock, so the paths from the pins are cut. Their delays stay in the file so
-# that every port carries a figure.
+# Both resets are asserted asynchronously and released through eu_rst_sync, so each reset port
+# reaches only the reset pins of synchronizer flops (every instance is named *rst_sync*). Paths
+# from the ports into and through those pins are cut, and any other path from a reset port stays
+# timed against the port's delays below.
 core_port_delay in [get_ports -quiet rst_ni] 0.40 0.05
 set tdm_reset [get_ports -quiet tdm_rst_ni]
 if {[llength $tdm_reset] > 0 && [llength $bclk_port] > 0} {
@@ -90,5 +91,10 @@ if {[llength $tdm_reset] > 0 && [llength $bclk_port] > 0} {
   set_input_delay -clock tdm_bclk -min [expr {$bclk_period * 0.05}] $tdm_reset
 }
 if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
+  set reset_sync_pins [get_pins -quiet -hierarchical {*rst_sync*/RESETN *rst_sync*/SETN}]
+  if {[llength $reset_sync_pins] == 0} {
+    error "no reset pin of a reset synchronizer found"
+  }
+  set_false_path -from $reset_ports -to $reset_sync_pins
+  set_false_path -from $reset_ports -through $reset_sync_pins
 }

@@ -23,7 +23,8 @@ module eu_capture
   // RESETS
   // The deserializer and the event crossings leave reset only when both
   // domains are out of reset, like the FIFO, so a core reset alone makes the
-  // deserializer wait for the next frame sync.
+  // deserializer wait for the next frame sync. The core side sees a TDM reset
+  // only through the FIFO's read reset, on its own clock edges.
   logic rst_n;
   logic both_rst_n;
   logic tdm_side_rst_n;
@@ -43,12 +44,6 @@ module eu_capture
       .clk_i (tdm_bclk_i),
       .rst_ni(both_rst_n),
       .rst_no(tdm_side_rst_n)
-  );
-
-  eu_rst_sync u_rst_sync_core (
-      .clk_i (clk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(core_side_rst_n)
   );
 
   // DESERIALIZER
@@ -103,44 +98,43 @@ module eu_capture
       .rrst_ni(rst_n),
       .pop_i  (frame_pop),
       .data_o (fifo_frame),
-      .empty_o(fifo_empty)
+      .empty_o(fifo_empty),
+      .rrst_no(core_side_rst_n)
   );
 
   // EVENTS INTO THE CORE CLOCK
-  // Toggles cross in two flops and stay apart for a whole bit clock, which the
-  // core clock samples at least twice.
+  // Toggles cross in three flops and stay apart for a whole bit clock, which
+  // the core clock samples at least twice. A TDM reset clears the toggles at
+  // once, and the extra flop lets the read reset, two flops behind the TDM
+  // reset, clear the crossing before that clearing could look like an event.
+  localparam int unsigned EventStages = 3;
+
   logic frame_err_sync;
   logic overflow_sync;
   logic frame_err_seen_q;
   logic overflow_seen_q;
-  logic tdm_down_sync;
-  logic tdm_down_seen_q;
+  logic core_side_q;
   logic frame_err_event;
   logic overflow_event;
   logic tdm_reset_event;
   logic gap_event;
 
-  eu_sync u_sync_frame_err (
+  eu_sync #(
+      .Stages(EventStages)
+  ) u_sync_frame_err (
       .clk_i (clk_i),
       .rst_ni(core_side_rst_n),
       .d_i   (frame_err_toggle_q),
       .q_o   (frame_err_sync)
   );
 
-  eu_sync u_sync_overflow (
+  eu_sync #(
+      .Stages(EventStages)
+  ) u_sync_overflow (
       .clk_i (clk_i),
       .rst_ni(core_side_rst_n),
       .d_i   (overflow_toggle_q),
       .q_o   (overflow_sync)
-  );
-
-  eu_sync #(
-      .ResetValue(1'b1)
-  ) u_sync_tdm_down (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .d_i   (!core_side_rst_n),
-      .q_o   (tdm_down_sync)
   );
 
   always_ff @(posedge clk_i or negedge core_side_rst_n) begin
@@ -153,17 +147,18 @@ module eu_capture
     end
   end
 
+  // A fall of the read reset while the core runs is one TDM reset.
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      tdm_down_seen_q <= 1'b1;
+      core_side_q <= 1'b0;
     end else begin
-      tdm_down_seen_q <= tdm_down_sync;
+      core_side_q <= core_side_rst_n;
     end
   end
 
   assign frame_err_event = frame_err_sync ^ frame_err_seen_q;
   assign overflow_event  = overflow_sync ^ overflow_seen_q;
-  assign tdm_reset_event = tdm_down_sync && !tdm_down_seen_q;
+  assign tdm_reset_event = core_side_q && !core_side_rst_n;
   assign gap_event       = frame_err_event || overflow_event || tdm_reset_event;
 
   // GAP REPORTING

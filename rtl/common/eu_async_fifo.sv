@@ -15,7 +15,8 @@ module eu_async_fifo #(
     input  logic             rrst_ni,
     input  logic             pop_i,
     output logic [Width-1:0] data_o,
-    output logic             empty_o
+    output logic             empty_o,
+    output logic             rrst_no   // read side's reset, on rclk_i edges
 );
 
   typedef logic [AddrWidth:0] ptr_t;
@@ -27,23 +28,45 @@ module eu_async_fifo #(
   // RESET CROSSING
   // Either reset clears both sides, and each side leaves reset only once
   // both resets are released, so the two pointers always restart together.
+  // A write reset of any length is caught by one flop and taken into rclk_i
+  // by two more, so the read flops and the logic behind empty_o and data_o
+  // change only on rclk_i edges. The write pointer crosses in one flop more
+  // than that reset, so the read side is in reset before the pointer's jump
+  // to zero can reach it.
+  localparam int unsigned ResetStages = 2;
+  localparam int unsigned WritePtrStages = ResetStages + 1;
+
   logic both_rst_n;
   logic wrst_n;
+  logic rrst_caught_n;
   logic rrst_n;
 
   assign both_rst_n = wrst_ni && rrst_ni;
 
-  eu_rst_sync u_wrst_sync (
+  eu_rst_sync u_rst_sync_write (
       .clk_i (wclk_i),
       .rst_ni(both_rst_n),
       .rst_no(wrst_n)
   );
 
-  eu_rst_sync u_rrst_sync (
+  eu_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync_catch (
       .clk_i (rclk_i),
       .rst_ni(both_rst_n),
-      .rst_no(rrst_n)
+      .rst_no(rrst_caught_n)
   );
+
+  eu_sync #(
+      .Stages(ResetStages)
+  ) u_rst_sync_read (
+      .clk_i (rclk_i),
+      .rst_ni(rrst_ni),
+      .d_i   (rrst_caught_n),
+      .q_o   (rrst_n)
+  );
+
+  assign rrst_no = rrst_n;
 
   // POINTERS
   ptr_t             wbin_q;
@@ -103,7 +126,9 @@ module eu_async_fifo #(
 
   // POINTER SYNCHRONIZERS
   for (genvar i = 0; i <= AddrWidth; i++) begin : g_sync
-    eu_sync u_wptr_sync (
+    eu_sync #(
+        .Stages(WritePtrStages)
+    ) u_wptr_sync (
         .clk_i (rclk_i),
         .rst_ni(rrst_n),
         .d_i   (wgray_q[i]),
@@ -130,7 +155,7 @@ module eu_async_fifo #(
   assert property (@(posedge wclk_i) disable iff (!wrst_n || !both_rst_n) !(push_i && full_o))
   else $error("eu_async_fifo push while full");
   no_pop_empty :
-  assert property (@(posedge rclk_i) disable iff (!rrst_n || !both_rst_n) !(pop_i && empty_o))
+  assert property (@(posedge rclk_i) disable iff (!rrst_n || !rrst_ni) !(pop_i && empty_o))
   else $error("eu_async_fifo pop while empty");
   write_gray_step :
   assert property (@(posedge wclk_i) disable iff (!wrst_n || !both_rst_n) ((wgray_q ^ $past(
@@ -140,7 +165,7 @@ module eu_async_fifo #(
   )) - 1'b1)) == '0)
   else $error("eu_async_fifo write pointer moved more than one Gray step");
   read_gray_step :
-  assert property (@(posedge rclk_i) disable iff (!rrst_n || !both_rst_n) ((rgray_q ^ $past(
+  assert property (@(posedge rclk_i) disable iff (!rrst_n || !rrst_ni) ((rgray_q ^ $past(
       rgray_q
   )) & ((rgray_q ^ $past(
       rgray_q

@@ -24,9 +24,16 @@ module eu_rst_sync #(
     end
   end
 
-  // The raw reset also gates the output, so it is low from the first instant
-  // of a reset even while the flops still hold random start-up values.
+  // The flops clear at once on a reset, so in silicon the output is the last
+  // flop alone and the reset pins of the chain are the only ends of a path
+  // from the raw reset. Simulation also gates it with the raw reset, so it is
+  // low from the first instant of a reset while the flops still hold random
+  // start-up values.
+`ifdef SYNTHESIS
+  assign rst_no = chain_q[Stages-1];
+`else
   assign rst_no = chain_q[Stages-1] && rst_ni;
+`endif
 
   // ASSERTIONS
   // A single stage is only used behind another synchronizer, whose output is

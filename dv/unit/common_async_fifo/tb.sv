@@ -1,4 +1,5 @@
-// Dual-clock FIFO with unrelated clocks, backpressure and a reset of each side alone.
+// Dual-clock FIFO with unrelated clocks, the read clock the faster, backpressure and a reset of
+// each side alone.
 module tb;
 
   localparam int unsigned Width = 16;
@@ -12,6 +13,7 @@ module tb;
   logic                pop = 1'b0;
   logic                full;
   logic                empty;
+  logic                read_side_rst_n;
   logic    [Width-1:0] wdata = '0;
   logic    [Width-1:0] rdata;
   logic    [Width-1:0] model                      [$];
@@ -39,14 +41,17 @@ module tb;
       .rrst_ni(rrst_n),
       .pop_i  (pop),
       .data_o (rdata),
-      .empty_o(empty)
+      .empty_o(empty),
+      .rrst_no(read_side_rst_n)
   );
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    whalf = 100 + $urandom_range(400);
-    rhalf = 100 + $urandom_range(400);
+    // A write side must not leave a short reset before the read side has seen it, which holds
+    // when three read periods fit in two write periods.
+    whalf = 150 + $urandom_range(350);
+    rhalf = 40 + $urandom_range(int'(whalf * 2 / 3) - 40);
     $display("write half period %0.0f, read half period %0.0f", whalf, rhalf);
     fork
       forever #(whalf) wclk = !wclk;
@@ -89,8 +94,9 @@ module tb;
     end
   end
 
-  // Either reset flushes the FIFO.
-  always @(negedge wrst_n or negedge rrst_n) begin
+  // Either reset flushes the FIFO once it reaches the read side. Until then the read side may
+  // still pop what was written before a write reset.
+  always @(negedge read_side_rst_n) begin
     model.delete();
     write_was_reset = 1'b1;
   end
