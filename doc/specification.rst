@@ -67,7 +67,7 @@ There are two clock domains. The core clock (333 MHz) runs everything except the
 - The core reset is also the ARESETn of the AXI port and the PRESETn of the APB port. AXI defines its reset for both ends of the interface, so the interconnect and the memory must drop their outstanding transactions with it. A memory that did not see the reset would take the next burst's W beats as the rest of a burst cut off by it.
 - AXI and APB accept nothing while the core is in reset. The first APB access and the first AXI handshake may come in the first cycle after the reset ends.
 
-The core reset net from the top's two-flop synchronizer would otherwise reach every flop of the block, so it is released in a second step. Each unit passes it through one flop of its own (``eu_rst_sync`` with ``Stages`` = 1), and the top does the same for its cycle counter. The net then reaches one flop per unit and has a whole cycle to get there. Assertion stays asynchronous in every unit, because the raw reset also gates that flop's output.
+The core reset net from the top's two-flop synchronizer would otherwise reach every flop of the block, so it is released in a second step. Each unit passes it through one flop of its own (``eu_rst_sync`` with ``Stages`` = 1), and the top does the same for its cycle counter. The net then reaches one flop per unit and has a whole cycle to get there. Assertion stays asynchronous in every unit, because every synchronizer flop is cleared by the reset at once.
 
 - Every unit leaves reset on the same edge, the third rising edge of ``clk_i`` after ``rst_ni`` rises. An assertion in eu_uam_rx compares the internal resets of the thirteen units with the top's own.
 - A unit leaves reset on the first rising edge after its ``rst_ni`` port rises. Every rule of a unit that counts cycles after reset counts from that edge.
@@ -678,6 +678,10 @@ after the later of the two resets is released.
 - A TDM reset alone flushes the FIFO, drops the frame in progress and any frame not yet read by the
   DDC, and gives one capture gap when the core sees the reset. The DDC keeps its state and its frame
   index.
+- The core side sees a TDM reset only on its own clock edges. One flop cleared by the reset catches
+  it, and two more take it into ``clk_i``, so the FIFO's read side and the event crossings enter
+  reset two or three core edges after ``tdm_rst_ni`` falls. Until then the DDC may still read
+  frames that were complete before the reset.
 - A core reset alone resets the DDC, the health monitor, the gap counter and the frame index to 0.
   The deserializer is reset with it and writes again from the first frame sync after release. A
   core reset is not counted as a gap.
@@ -4561,9 +4565,14 @@ Queues and handshakes
        asynchronously and released on the ``Stages``-th clock edge. ``eu_sync`` needs two stages.
        ``eu_rst_sync`` with one stage is used only behind another synchronizer, as in every unit.
 
-Either reset of ``eu_async_fifo`` flushes both of its sides. Each side carries the AND of the two
-resets through its own reset synchronizer, so an assertion on one side clears both pointers at
-once and each side leaves reset only after both resets are released. While a side is held,
+Either reset of ``eu_async_fifo`` flushes both of its sides, and each side leaves reset only after
+both resets are released. The write side carries the AND of the two resets through a reset
+synchronizer. The read side catches a write reset of any length in one flop and takes it into
+``rclk_i`` with two more (``rrst_no``), so its flops and ``empty_o`` change only on ``rclk_i``
+edges. The write pointer crosses in three flops, one more than that reset, so the read side is in
+reset before the pointer's jump to zero reaches it. A short write reset must reach the read side
+before the write side pushes again, which holds when two write clock periods span three read
+clock periods, as the bit clock and the core clock do. While a side is held,
 ``full_o`` or ``empty_o`` is high and no transfer is accepted. A write-side reset therefore also
 discards words that the read side has not yet taken.
 

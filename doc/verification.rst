@@ -4307,16 +4307,18 @@ axi_rsp_i, axi_req_o            1,200 ps     150 ps      clk
 irq_o                           1,200 ps     150 ps      clk
 a unit's own ports, alone       1,200 ps     150 ps      clk
 tdm_fsync_i, tdm_data_i         12,207 ps    2,035 ps    tdm_bclk
-rst_ni                          1,200 ps     150 ps      clk            false path
-tdm_rst_ni                      12,207 ps    2,035 ps    tdm_bclk       false path
+rst_ni                          1,200 ps     150 ps      clk            false path to synchronizers
+tdm_rst_ni                      12,207 ps    2,035 ps    tdm_bclk       false path to synchronizers
 ==============================  ===========  ==========  =============  ======================
 
 The APB and AXI neighbours are assumed to be registered, so 40% of the period is given to each
 side of a port. The AXI channels are one flattened bus in each direction, so they share one
 figure. The two resets are asserted asynchronously and released through eu_rst_sync, whose flops
-are timed from their own clock, so the paths from the reset pins are cut.
+are timed from their own clock. Each reset port reaches only the reset pins of synchronizer flops
+(every instance is named ``*rst_sync*``), so only paths into and through those pins are cut, and the
+SDC stops if it finds none. Any other path from a reset port stays timed against the port's delays.
 
-Every path between the two clocks ends in a two-flop synchronizer: the Gray-coded pointers of
+Every path between the two clocks ends in a synchronizer of two or three flops: the Gray-coded pointers of
 eu_async_fifo in eu_capture, the capture's event toggles and the reset releases. The FIFO's words
 are read only after the write pointer has passed its synchronizer. These paths are held to one
 core period (``set_max_delay 3000 -ignore_clock_latency`` in both directions) rather than cut, so
