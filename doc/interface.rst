@@ -109,6 +109,8 @@ TDM interface
 
 Each of the four data lines carries two 32-bit slots per frame, so a frame is 64 bit clocks long.
 Data and frame sync are sampled on the rising edge of ``tdm_bclk_i`` and sent MSB first.
+The bit clock may stop between any two edges. The deserializer then waits, and a frame that
+continues after the stop is kept.
 
 .. list-table::
    :header-rows: 1
@@ -162,9 +164,13 @@ Resets
 ~~~~~~
 
 The deserializer, the FIFO and the event crossings leave reset only when both ``tdm_rst_ni`` and
-the core reset are released. Each side is released through its own two-flop reset synchronizer, so
-the first frame sync that is taken is the one sampled on the third rising edge of ``tdm_bclk_i``
-after the later of the two resets is released.
+the core reset are released. The core reset counts as released at the block's own release, the
+third rising edge of ``clk_i`` after ``rst_ni`` rises. The bit-clock side is released through a
+two-flop reset synchronizer, so the first frame sync that is taken is the one sampled on the third
+rising edge of ``tdm_bclk_i`` after the later of the two releases. The core side of the FIFO and
+the event crossings see ``tdm_rst_ni`` only on ``clk_i`` edges. They enter reset on the second
+rising edge of ``clk_i`` after ``tdm_rst_ni`` falls and leave it on the third rising edge of
+``clk_i`` after the later of the two releases.
 
 - A TDM reset alone flushes the FIFO, drops the frame in progress and any frame not yet read by the
   DDC, and gives one capture gap when the core sees the reset. The DDC keeps its state and its frame
@@ -234,7 +240,9 @@ Reads of the write-only registers (COMMIT, TBL_DATA) return zero without an erro
 Register map
 ~~~~~~~~~~~~
 
-Reset values of the status registers assume idle inputs.
+Reset values of the status registers assume idle inputs. STATUS.BOUNDARY is set one cycle after
+the block leaves reset, so a STATUS read that the completer decides in the first cycle out of
+reset, as it does for a read started during reset, returns 0x00000000.
 
 .. list-table::
    :header-rows: 1
@@ -262,7 +270,7 @@ Reset values of the status registers assume idle inputs.
    * - 0x00C
      - STATUS
      - RO
-     - 0x00000000
+     - 0x00000020
      - commit, job and descriptor status
    * - 0x010
      - COMMIT
@@ -469,8 +477,8 @@ Shadow set
 ~~~~~~~~~~
 
 Each field below maps to the ``eu_mode_t`` member of the same name. Unused bits read as zero and
-ignore writes. The reset values form a legal mode (N = 1,024, Dp = 4, P = 128, OSR 2, R 1 and
-fc = fs/4), so a COMMIT right after reset is accepted.
+ignore writes. The reset values form a legal mode (N = 1,024, Dp = 4, P = 128, k0 = -256, OSR 2,
+R 1 and fc = fs/4), so a COMMIT right after reset is accepted.
 
 .. list-table::
    :header-rows: 1
@@ -541,7 +549,7 @@ fc = fs/4), so a COMMIT right after reset is accepted.
      - 15:0 ``nblk``
    * - 0x13C
      - PILOT
-     - 0x00020100
+     - 0x00021F00
      - 12:0 ``pilot_k0``, 19:16 ``pilot_dp_log2``
    * - 0x140
      - PILOT_COUNT
@@ -550,7 +558,7 @@ fc = fs/4), so a COMMIT right after reset is accepted.
    * - 0x144
      - OMP
      - 0x01000110
-     - 5:0 ``s_max``, 9:8 ``omp_o_log2``, 31:16 ``omp_eta``
+     - 5:0 ``s_max``, 9:8 ``omp_o_log2``, 31:16 ``omp_eta`` (unsigned 8.8, 0x0100 is 1.0)
    * - 0x148
      - CFO_GRID
      - 0x0080FE00
@@ -654,7 +662,7 @@ evaluates it exactly with integer products (99·D·nco > 50·2^32 and
      - Lpc >= Lg
    * - 6
      - PILOTS
-     - Dp = 1 or Dp > 4,096, P < 32, P > 2,048, P·Dp > N, or k0 + (P - 1)·Dp >= N
+     - Dp = 1 or Dp > 4,096, P < 32, P > 2,048, P·Dp > N, k0 < -N/2, or k0 + (P - 1)·Dp > N/2 - 1
    * - 7
      - SPARSITY
      - S_max = 0, S_max > 32 or 4·S_max > P
@@ -742,7 +750,8 @@ resets, Table writes) shows that a commit written after a table write still take
    * - subcarrier map
      - 2
      - 1,024
-     - entries of subcarriers 8w to 8w + 7, entry k in bits 4k+3:4k (``map_entry_t``)
+     - entries of subcarriers 8w to 8w + 7, entry k in bits 4k+3:4k (``map_entry_t``). An entry
+       holds the kind in bits 1:0 (NULL 0, PILOT 1, DATA 2), pilot bit b0 in bit 2 and b1 in bit 3.
    * - DDC FIR taps
      - 3
      - 32
@@ -874,6 +883,12 @@ writes, so R and B are routed back by ID and the order within one port is the AX
      - read
    * - 9
      - DMA output and completion write
+     - write
+   * - 10
+     - Doppler refinement scratch read
+     - read
+   * - 11
+     - Doppler refinement scratch write
      - write
 
 Every burst is INCR with 16-byte beats (AxSIZE 4), at most 16 beats, starts on a 16-byte
@@ -1008,10 +1023,10 @@ Output buffer addresses must be aligned to 16 bytes, and their low four bits are
      - statistics bytes written
    * - 0x70
      - 8
-     - cycle counter at the postamble event
+     - core cycles from the block's release of the core reset, counted at the postamble event
    * - 0x78
      - 8
-     - cycle counter when the write-back was formed
+     - the same count when the write-back was formed
 
 The whole completion half is written as one 4-beat burst, and the host half is never written.
 The status codes are those of the job (OK 0, NO_POSTAMBLE 1, OVERRUN 2, CAPTURE_GAP 3,
@@ -1154,6 +1169,9 @@ Where requests meet
      - not supported; descriptors already read are used as read
    * - DESC_BASE written while a descriptor read is offered
      - the offered read keeps the address it was raised with, and the next read uses the new base
+   * - DESC_BASE written while a descriptor is held or its job runs
+     - the completion half is written at DESC_BASE + 128·index + 64 with the DESC_BASE in force
+       when the write-back is issued
    * - descriptor read returns SLVERR or DECERR on any beat
      - the descriptor is discarded, desc_error_o is set and held, and nothing more is read until
        desc_clear_i, after which the same ring index is read again
