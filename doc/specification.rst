@@ -261,7 +261,7 @@ All rates are ratios to the ADC frame rate fs. One frame is 64 bit clocks, so fs
      - preamble and postamble lengths 64 to 4,096 samples at fb
      - REFERENCE
    * - packet
-     - the packet, from the preamble to the end of the postamble window, fits in the ring
+     - at least one block, the blocks within L_nom and the packet within 4 s. The ring is not checked. A ring shorter than the packet is accepted, and the packet then loses frames and completes OVERRUN
      - PACKET
    * - ring
      - 2^k frames of 32 bytes, k from 7 to 20, base aligned to the ring size
@@ -474,7 +474,7 @@ The demodulation pass applies the chosen offset, writes Y of every active channe
 OMP
 ~~~
 
-Atom q, for q = 0 to Lg O, is the delay q / O samples at rate B, with pilot response exp(-j 2 pi (k0 + p Dp) q / (O N)) on the signed pilot subcarrier k0 + p Dp. The correlation of the residual with every atom is, up to a phase per atom, an IFFT of F = O N / Dp points of the residual zero-padded from P, so the argmax over atoms not yet chosen needs one transform per iteration. The R factor of the chosen atoms is extended in floating point, and Q is never stored. The Gram entries of a new atom are sums of P twiddle phasors, forward substitution gives the new column of R, and a reciprocal square root gives the diagonal. The residual energy E is updated as E - \|z_k\|^2, which cannot increase. The loop stops at S_max atoms or when E falls below eta P sigma^2. The gains come from back substitution, the next residual r = y - A x is summed directly at the P pilots, and H over all N subcarriers is written to scratch as sums over the chosen paths, H(f) = sum x_i exp(-j 2 pi f q_i / (O N)) for signed f, stored in bin f mod N.
+Atom q, for q = 0 to Lg O, is the delay q / O samples at rate B, with pilot response exp(-j 2 pi (k0 + p Dp) q / (O N)) on the signed pilot subcarrier k0 + p Dp. The correlation of the residual with every atom is, up to a phase per atom, an IFFT of F = O N / Dp points of the residual zero-padded from P, so the argmax over atoms not yet chosen needs one transform per iteration. The R factor of the chosen atoms is extended in floating point, and Q is never stored. The Gram entries of a new atom are sums of P twiddle phasors, forward substitution gives the new column of R, and a reciprocal square root gives the diagonal. The residual energy E is updated as E - \|z_k\|^2, which cannot increase. The loop stops at S_max atoms or when E falls below eta P sigma^2. The 18-bit phasors lie within 2^-16 of the exact atoms and enter both the projections and the residual, so to first order E after k atoms is within 2^-14 k \|y\|^2 of the exact residual energy when the atoms are well apart, and further from it near the dependence floor. At high SNR that can be a large part of the threshold, and a block whose exact residual energy lies within this bound of eta P sigma^2 may stop on either side of it. The gains come from back substitution, the next residual r = y - A x is summed directly at the P pilots, and H over all N subcarriers is written to scratch as sums over the chosen paths, H(f) = sum x_i exp(-j 2 pi f q_i / (O N)) for signed f, stored in bin f mod N.
 
 Two invariants are checked by assertion in every run: the residual energy never increases, and no atom is picked twice.
 
@@ -812,7 +812,7 @@ truncation noise (2^(cic_shift + 6))^2 / 12. The widths must serve every R from 
 
 A stage after one that pruned 6 bits adds no noise of its own, so the fifth integrator and the
 first comb may keep 6 although R = 2 allows them 5. At R = 1 the pruning noise would exceed the
-output's, so each stage then forwards its input unchanged and keeps it as its state. No stage prunes more than the 6 bits that the output shift
+output's, so each stage then adds nothing and forwards its input, with the bits that the stage prunes cleared, and keeps that value as its state. No stage prunes more than the 6 bits that the output shift
 removes at ``cic_shift`` = 0, so ``R = 1`` still passes the mixer output unchanged. The frame's
 ratio travels with it through the stages as a tag bit. Against the unpruned CIC the outputs of the
 ``capture_ddc`` cases at R = 2, 3 and 24 differ by at most 1 LSB, 0.18 to 0.32 LSB rms, and the
@@ -1813,7 +1813,7 @@ Interrupt causes
    * - IrqNoPost
      - the same, for a NO_POSTAMBLE job
    * - IrqNoDesc
-     - the head job is ready but no descriptor is offered (once per job)
+     - the head job is ready but no descriptor is offered and no descriptor error is held (once per job)
    * - IrqOverrun
      - ``ring_drop_i`` is set
    * - IrqCaptureGap
@@ -3617,7 +3617,7 @@ cycles. The gains enter the lanes as 18-bit fixed-point values in units of 2^(e 
 the float exponents so that the sum of the magnitudes of the real and imaginary parts of the
 gains stays below 2^(15 + e). The stored mantissa is round(sum / 2^18), saturated to 16 bits,
 and h_exp = y_exp + e. The same fixed-point gains give the residual. The info beat eu_info_omp_t at eu_off_info(slot) + 16 (8 + c) carries
-h_exp and paths, with flags zero, and is written after the last H burst of the channel.
+h_exp in bits 7:0 and paths in bits 31:16, with flags (bits 15:8) zero, and is written after the last H burst of the channel.
 
 done_valid_o follows once every write of the block has its B response and every read has
 returned its last beat.
@@ -4071,8 +4071,8 @@ Statistics and snapshot
 Field             Value
 ================  =======================================================================
 blk               cmd.blk
-cfo_index         CFO index of the lowest active channel
-cfo_offset        refined CFO offset of the same channel, 1/256 subcarrier
+cfo_index         CFO index of the lowest active channel, undefined with no active channel
+cfo_offset        refined CFO offset of the same channel, 1/256 subcarrier, undefined likewise
 map_mismatch      OR of the mismatch flags of the active channels
 paths             path count of each active channel, zero for the others
 noise             log2 of each active channel's noise variance, signed 8.8, zero for others
