@@ -671,9 +671,10 @@ Resets
 """"""
 
 The deserializer, the FIFO and the event crossings leave reset only when both ``tdm_rst_ni`` and
-the core reset are released. Each side is released through its own two-flop reset synchronizer, so
-the first frame sync that is taken is the one sampled on the third rising edge of ``tdm_bclk_i``
-after the later of the two resets is released.
+the core reset are released. The bit-clock side is released through a two-flop reset
+synchronizer, so the first frame sync that is taken is the one sampled on the third rising edge of
+``tdm_bclk_i`` after the later of the two resets is released. The core side is released on the
+third rising edge of ``clk_i`` after it, through the catch flop and two synchronizer stages below.
 
 - A TDM reset alone flushes the FIFO, drops the frame in progress and any frame not yet read by the
   DDC, and gives one capture gap when the core sees the reset. The DDC keeps its state and its frame
