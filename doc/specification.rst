@@ -3161,7 +3161,9 @@ Two FIFOs of eu_cfo_feed are placed in RAM through eu_fifo's RAM option, the rea
 
 The shared register file has one write port. A Y beat always takes it, because the spectrum is never held, and a pilot beat that meets one waits in a two-entry queue of flops and is written in the next free cycle. Y beats come at most every fourth cycle, so that queue never holds more than two. A pilot burst is queued for AW only once its last beat is in the RAM. The read port refills first the output stage of the queue whose burst is streaming, whose AW is pending or that the burst engine will pick next, and the other queue takes the cycles that are left. A word reaches its output stage three cycles after its write at the earliest, where eu_fifo's RAM option passes a word into an empty queue in one. The first W beat of a burst comes at least three cycles after its descriptor is queued, and the stage of a streaming queue is refilled in every cycle, so a burst never waits for its beats. Assertions in the writer check that no burst streams from an empty queue.
 
-Result bins are taken without waiting for any input or command handshake of the unit. During the demodulation pass out_ready falls only when the Y or pilot FIFO has three or fewer free beats, or the queue of pilot bursts has three or fewer free entries. Up to three pilots can still be in the pipeline when it falls, and at a run end each can close a beat and a burst.
+Result bins are taken without waiting for any input or command handshake of the unit. During the demodulation pass out_ready falls when the Y or pilot FIFO has three or fewer free beats, or the queue of pilot bursts has three or fewer free entries. Up to three pilots can still be in the pipeline when it falls, and at a run end each can close a beat and a burst.
+
+The energy and noise conversion of eu_cfo_noise holds one transform in its registers until the writer takes the info word, which can wait on B responses for any time. The unit therefore also lowers out_ready on the first and on the last bin of a transform while the conversion of the transform before is busy. A last bin taken while the conversion is idle ends its transform six cycles later, and no other transform can end in between because N is at least 128, so every transform end finds the conversion idle. An assertion in eu_cfo_noise checks this for every end.
 
 Storage
 ^^^^^^^
@@ -3316,7 +3318,7 @@ overhead. At N = 256 the block takes 56% of the budget.
 Tests
 ^^^^^
 
-The tests run eu_cfo with eu_fft, a testbench model of the map port (response one cycle after the request) and dv/tb/eu_tb_mem_port.sv behind both memory ports. gen.py draws a QPSK block with a comb of pilots, a null at DC and nulls at the band edges, passes it through channels of up to three paths with a residual offset of a few tenths of a subcarrier and adds noise at 30 dB SNR. check.py runs the NumPy model of the search above on the same 16-bit windows. A comparison whose energies differ by less than 2e-4 may go either way in fixed point, so the model follows both branches and the design must land on one of the resulting (candidate index, offset) pairs. The offset field of every info word must equal the chosen offset.
+The tests run eu_cfo with eu_fft, a testbench model of the map port (response one cycle after the request) and dv/tb/eu_tb_mem_port.sv behind both memory ports. The testbench can hold back the B responses and the R beats by a further random number of cycles, set per test. gen.py draws a QPSK block with a comb of pilots, a null at DC and nulls at the band edges, passes it through channels of up to three paths with a residual offset of a few tenths of a subcarrier and adds noise at 30 dB SNR. check.py runs the NumPy model of the search above on the same 16-bit windows. A comparison whose energies differ by less than 2e-4 may go either way in fixed point, so the model follows both branches and the design must land on one of the resulting (candidate index, offset) pairs. The offset field of every info word must equal the chosen offset.
 
 Before each block the testbench clears Y and fills the pilot arrays with a marker, and it watches the write port. Every pilot entry of an active channel must be written exactly once with a whole-lane strobe, and no lane past entry P - 1 may be strobed.
 
@@ -3339,6 +3341,10 @@ The testbench also checks the timing of the registered ports in every test. done
      - ZP with a guard of two tail bursts and pilot 15 on DC, aborts in the first cycle, in the grid, in the refinement and late in the demodulation pass, no burst outstanding at done, and each abort followed by a block that must pass the full checks
    * - cfo_edge
      - ZP at N = 256 on three channels (partial sums over one channel), a grid from -64 in steps of 64 and a true offset more than a step below it, so the grid best is candidate 0 and refinement points below e* - s are skipped, with the same checks as cfo_zp in both slots
+   * - cfo_slow_write
+     - ZP at N = 128 on eight channels with a grid of one candidate and no refinement, in both slots. Every B response comes 150 to 600 cycles after the burst's last W beat, so the info words wait while the demodulation transforms leave the engine back to back. The same checks as cfo_zp
+   * - cfo_slow_read
+     - the case of cfo_slow_write with every B response on time and the R beats of every burst 150 to 600 cycles after its AR
 
 OMP channel estimator
 ~~~~~~~~~~~~~~~~~~~~~

@@ -137,13 +137,13 @@ module eu_cfo_spectrum #(
 
   assign eval_ready_o = !eval_full;
 
-  // The conversion of the previous transform must be finished before the
-  // first bin of the next one, because both share the holding registers.
+  // The first and the last bin wait while eu_cfo_noise converts the transform before.
   always_comb begin
     if (drain_i) begin
       out_ready_o = 1'b1;
     end else begin
-      out_ready_o = !eval_empty && !(fsm_busy && bin_q == '0) && (!eval_head.demod || room_i);
+      out_ready_o = !(fsm_busy && (bin_q == '0 || bin_q == (index_t'(1) << mode_i.n_log2) - 1'b1))
+                    && !eval_empty && (!eval_head.demod || room_i);
     end
   end
 
@@ -474,6 +474,9 @@ module eu_cfo_spectrum #(
   assign pilot_ch_o    = s4_eval_q.ch;
 
   // TRANSFORM END
+  // eu_cfo_noise holds one transform until the writer takes its info word, which can take any
+  // time. A last bin taken while it is idle ends its transform six cycles later, and no other
+  // end can come in between at N >= 128, so every end finds the holding registers free.
   logic transform_end;
   logic noise_quiet;
 
@@ -521,6 +524,11 @@ module eu_cfo_spectrum #(
   a_map_entry_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(s1_valid_q && !map_rsp_q.valid))
   else $error("eu_cfo_spectrum: map entry missing when its bin reaches stage 1");
+
+  a_last_bin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(out_fire && !drain_i && out_last_i != (bin_q == (index_t'(1) << mode_i.n_log2) - 1'b1)))
+  else $error("eu_cfo_spectrum: transform length differs from the mode");
 
   a_pilot_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

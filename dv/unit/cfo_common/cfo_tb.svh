@@ -50,6 +50,7 @@ module tb;
   eu_fft_rsp_t fft_rsp_b;
   eu_mem_req_t [1:0] mem_req;
   eu_mem_rsp_t [1:0] mem_rsp;
+  eu_mem_rsp_t [1:0] port_rsp;  // mem_rsp after the response delays
 
   eu_cfo #(
       .Cfg      (EuCfgDefault),
@@ -70,9 +71,9 @@ module tb;
       .fft_req_o   (fft_req_a),
       .fft_rsp_i   (fft_rsp_a),
       .rd_req_o    (mem_req[0]),
-      .rd_rsp_i    (mem_rsp[0]),
+      .rd_rsp_i    (port_rsp[0]),
       .wr_req_o    (mem_req[1]),
-      .wr_rsp_i    (mem_rsp[1])
+      .wr_rsp_i    (port_rsp[1])
   );
 
   eu_fft #(
@@ -98,6 +99,105 @@ module tb;
   );
 
   assign fft_req_b = '0;
+
+  // RESPONSE DELAYS
+  // +b_delay_min/max hold each B response until that many cycles after the burst's last W beat,
+  // and +r_delay_min/max hold the R beats of a burst until that many cycles after its AR. The
+  // model's own responses are taken at once and queued here, so its port rule still holds.
+  typedef struct packed {
+    data_t      data;
+    logic [1:0] resp;
+    logic       last;
+  } r_beat_t;
+
+  int unsigned       b_delay_min;
+  int unsigned       b_delay_max;
+  int unsigned       r_delay_min;
+  int unsigned       r_delay_max;
+  bit                slow_b;
+  bit                slow_r;
+  longint            b_due       [$];
+  logic        [1:0] b_held      [$];
+  longint            r_due       [$];
+  r_beat_t           r_held      [$];
+  logic              b_out_valid;
+  logic        [1:0] b_out_resp;
+  logic              r_out_valid;
+  r_beat_t           r_out_beat;
+
+  initial begin
+    slow_b = $value$plusargs("b_delay_max=%d", b_delay_max);
+    slow_r = $value$plusargs("r_delay_max=%d", r_delay_max);
+    if (!$value$plusargs("b_delay_min=%d", b_delay_min)) b_delay_min = 0;
+    if (!$value$plusargs("r_delay_min=%d", r_delay_min)) r_delay_min = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_due.delete();
+      b_held.delete();
+      r_due.delete();
+      r_held.delete();
+    end else begin
+      if (slow_b) begin
+        if (port_rsp[1].b_valid && mem_req[1].b_ready) begin
+          void'(b_due.pop_front());
+          void'(b_held.pop_front());
+        end
+        if (mem_req[1].w_valid && mem_rsp[1].w_ready && mem_req[1].w_last) begin
+          b_due.push_back(cycle + longint'($urandom_range(b_delay_max, b_delay_min)));
+        end
+        if (mem_rsp[1].b_valid && mem_req[1].b_ready) b_held.push_back(mem_rsp[1].b_resp);
+      end
+
+      if (slow_r) begin
+        if (port_rsp[0].r_valid && mem_req[0].r_ready) begin
+          if (r_held[0].last) void'(r_due.pop_front());
+          void'(r_held.pop_front());
+        end
+        if (mem_req[0].ar_valid && mem_rsp[0].ar_ready) begin
+          r_due.push_back(cycle + longint'($urandom_range(r_delay_max, r_delay_min)));
+        end
+        if (mem_rsp[0].r_valid && mem_req[0].r_ready) begin
+          r_held.push_back('{data: mem_rsp[0].r_data, resp: mem_rsp[0].r_resp,
+                           last: mem_rsp[0].r_last});
+        end
+      end
+    end
+  end
+
+  // Driven on the falling edge like the model's own outputs.
+  always @(negedge clk) begin
+    b_out_valid <= rst_n && b_held.size() != 0 && b_due.size() != 0 && b_due[0] <= cycle;
+    b_out_resp  <= (b_held.size() != 0) ? b_held[0] : 2'b00;
+    r_out_valid <= rst_n && r_held.size() != 0 && r_due.size() != 0 && r_due[0] <= cycle;
+    r_out_beat  <= (r_held.size() != 0) ? r_held[0] : '0;
+  end
+
+  always_comb begin
+    port_rsp = mem_rsp;
+    if (slow_b) begin
+      port_rsp[1].b_valid = b_out_valid;
+      port_rsp[1].b_resp  = b_out_resp;
+    end
+    if (slow_r) begin
+      port_rsp[0].r_valid = r_out_valid;
+      port_rsp[0].r_data  = r_out_beat.data;
+      port_rsp[0].r_resp  = r_out_beat.resp;
+      port_rsp[0].r_last  = r_out_beat.last;
+    end
+  end
+
+  // Bursts still owed to the unit, those held here included.
+  function automatic int unsigned outstanding();
+    int unsigned count;
+    count = u_mem.total_outstanding();
+    if (slow_b) count += b_held.size();
+    if (slow_r) begin
+      foreach (r_held[i]) count += int'(r_held[i].last);
+    end
+    return count;
+  endfunction
 
   // Map read port, answered one cycle after the request.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -454,16 +554,15 @@ module tb;
         errors++;
       end
       if (last_done.axi_error) begin
-        if (u_mem.total_outstanding() != 0) begin
-          $error("block %0d: done with %0d bursts outstanding", b, u_mem.total_outstanding());
+        if (outstanding() != 0) begin
+          $error("block %0d: done with %0d bursts outstanding", b, outstanding());
           errors++;
         end
         $display("block %0d done with an AXI error after %0d cycles", b, cycles);
         $fdisplay(fd, "axierror %0d cycles %0d", b, cycles);
       end else if (abort) begin
-        if (u_mem.total_outstanding() != 0) begin
-          $error("block %0d: done with %0d bursts outstanding after abort", b,
-                 u_mem.total_outstanding());
+        if (outstanding() != 0) begin
+          $error("block %0d: done with %0d bursts outstanding after abort", b, outstanding());
           errors++;
         end
         $display("block %0d aborted after %0d cycles, done after %0d", b, block_abort[b], cycles);
