@@ -143,6 +143,39 @@ module eu_tb_axi_mem #(
     return AxiRespOkay;
   endfunction
 
+  // LATENCY BY ID
+  // One ID of one direction may take its own latency range, counted from the same point as
+  // every other burst: the last W beat of a write, the AR of a read.
+  bit          id_latency_set[2][NumIds];  // [0] writes, [1] reads
+  int unsigned id_latency_min[2][NumIds];
+  int unsigned id_latency_max[2][NumIds];
+
+  initial begin
+    for (int d = 0; d < 2; d++) begin
+      for (int i = 0; i < NumIds; i++) begin
+        id_latency_set[d][i] = 1'b0;
+        id_latency_min[d][i] = 0;
+        id_latency_max[d][i] = 0;
+      end
+    end
+  end
+
+  function automatic void set_id_latency(input bit is_read, input id_t id,
+                                         input int unsigned min_latency,
+                                         input int unsigned max_latency);
+    id_latency_set[is_read][id] = 1'b1;
+    id_latency_min[is_read][id] = min_latency;
+    id_latency_max[is_read][id] = max_latency;
+  endfunction
+
+  function automatic int unsigned burst_latency(input bit is_read, input id_t id);
+    int unsigned low = id_latency_min[is_read][id];
+    int unsigned high = id_latency_max[is_read][id];
+    if (!id_latency_set[is_read][id]) return pick_latency();
+    if (high <= low) return low;
+    return low + (next_random() % (high - low + 1));
+  endfunction
+
   // RING FRAME TAGS
   // Every 16-byte word of the ring carries the frame index last written into it. The writer's
   // index is not on the port, so each ring burst is placed by the writer's order and by the ADC
@@ -374,7 +407,7 @@ module eu_tb_axi_mem #(
         burst.len  = axi_req_i.ar.len;
         burst.beat = '0;
         burst.resp = direction_resp(1'b1, burst.addr, burst.len);
-        burst.due  = cycle + 64'(pick_latency());
+        burst.due  = cycle + 64'(burst_latency(1'b1, burst.id));
         if (burst.resp != AxiRespOkay) rd_err_bursts++;
         r_pend[burst.id].push_back(burst);
         rd_outstanding[burst.id]++;
@@ -430,7 +463,7 @@ module eu_tb_axi_mem #(
         if (aw_wait[0].beat == aw_wait[0].len) begin
           void'(aw_frame.pop_front());
           burst     = aw_wait.pop_front();
-          burst.due = cycle + 64'(pick_latency());
+          burst.due = cycle + 64'(burst_latency(1'b0, burst.id));
           b_pend[burst.id].push_back(burst);
         end else begin
           aw_wait[0].beat++;

@@ -40,7 +40,7 @@ module tb;
   real ramp_g0[$];
   real ramp_g1[$];
   longint event_frame[$];  // host actions once this many ADC frames are sent, in order
-  string event_kind[$];  // write, dump or read
+  string event_kind[$];  // write, dump, read or reads_ok
   logic [39:0] event_addr[$];
   longint unsigned event_value[$];  // data of a write, bytes of a dump
   string event_name[$];  // file of a dump
@@ -55,6 +55,10 @@ module tb;
   real adc_level_dbfs;  // signal level at the ADC, lower for ambient noise far below the band
   longint abort_in_pass;  // abort the first job this many cycles after it starts, -1 for none
   longint real_bclk_frame;  // bit clock at its real rate from this many frames on, -1 for never
+  bit latency_read[$];  // memory latency of one direction and AXI ID, in place of the default
+  int latency_id[$];
+  int latency_min[$];
+  int latency_max[$];
 
   task automatic read_scene(input string file_name);
     int    fd;
@@ -141,8 +145,8 @@ module tb;
           if ($fscanf(fd, "%d %s %h", at, kind, addr) != 3) $fatal(1, "tb: bad event line");
           case (kind)
             "write": if ($fscanf(fd, "%h", data) != 1) $fatal(1, "tb: bad write event");
-            "dump":  if ($fscanf(fd, "%d %s", data, name) != 2) $fatal(1, "tb: bad dump event");
-            "read":  ;
+            "dump": if ($fscanf(fd, "%d %s", data, name) != 2) $fatal(1, "tb: bad dump event");
+            "read", "reads_ok": ;
             default: $fatal(1, "tb: unknown event %s", kind);
           endcase
           event_frame.push_back(at);
@@ -150,6 +154,21 @@ module tb;
           event_addr.push_back(addr);
           event_value.push_back(data);
           event_name.push_back(name);
+        end
+        "latency": begin
+          string direction;
+          int id;
+          int low;
+          int high;
+          if ($fscanf(
+                  fd, "%s %d %d %d", direction, id, low, high
+              ) != 4 || (direction != "read" && direction != "write")) begin
+            $fatal(1, "tb: bad latency line in %s", file_name);
+          end
+          latency_read.push_back(direction == "read");
+          latency_id.push_back(id);
+          latency_min.push_back(low);
+          latency_max.push_back(high);
         end
         "level": begin
           if ($fscanf(
@@ -242,15 +261,25 @@ module tb;
 
   // EVENTS
   // Each event is logged with the committed pointer, STATUS and the interrupt causes seen so far.
+  // A reads_ok event lifts every read error window that holds its address.
+  task automatic reads_ok(input logic [39:0] addr);
+    for (int r = env.mem.rd_err_ranges.size() - 1; r >= 0; r--) begin
+      if (addr >= env.mem.rd_err_ranges[r].low && addr <= env.mem.rd_err_ranges[r].high) begin
+        env.mem.rd_err_ranges.delete(r);
+      end
+    end
+  endtask
+
   task automatic play_event(input int i, input int fd);
     logic [31:0] value = '0;
     logic [31:0] commit_lo;
     logic [31:0] status;
     logic [31:0] causes;
     case (event_kind[i])
-      "write": env.host.write_ok(event_addr[i][11:0], event_value[i][31:0]);
-      "dump":  env.dump(event_addr[i], int'(event_value[i]), event_name[i]);
-      default: env.host.read_ok(event_addr[i][11:0], value);
+      "write":    env.host.write_ok(event_addr[i][11:0], event_value[i][31:0]);
+      "dump":     env.dump(event_addr[i], int'(event_value[i]), event_name[i]);
+      "reads_ok": reads_ok(event_addr[i]);
+      default:    env.host.read_ok(event_addr[i][11:0], value);
     endcase
     env.service_irq(causes);
     env.irq_causes |= causes;
@@ -530,6 +559,10 @@ module tb;
     read_scene("scene.txt");
     if (pinned) start_up_counted(20 + seed % 7);
     else env.start_up(20 + seed % 7);
+    foreach (latency_id[i]) begin
+      env.mem.set_id_latency(latency_read[i], eu_pkg::id_t'(latency_id[i]), latency_min[i],
+                             latency_max[i]);
+    end
     env.run_config("config.txt");
     mode.load_config("config.txt");
     if (next_mode_from >= 0) begin
