@@ -404,7 +404,7 @@ The active channels are those of the job's channel mask (``hydro_mask`` less the
 
    S(d) = sum over l of A_pre(l) A_post(l + d),   over the l where both lags lie in -W to W
 
-The first d, counting up from -W, with the largest S(d) is the alignment d*. Amplitudes are used instead of powers so that one strong path cannot outweigh the others. Two paths whose powers swap between the ends mislead an alignment on powers once the swap exceeds 3 dB, and an alignment on amplitudes only beyond 6 dB.
+The first d, counting up from -W, with the largest S(d) is the alignment d*. Amplitudes are used instead of powers so that one strong path cannot outweigh the others. Two paths whose powers swap between the ends mislead an alignment on powers once the swap exceeds 3 dB, and an alignment on amplitudes only beyond 6 dB. In a window much wider than the references, the sum also takes in the block data beside each reference. The preamble profile then has a broad plateau at positive lags and the postamble profile one at negative lags, and their products can outweigh the two peaks at a shift near -W. The interval bound below refuses such a result.
 
 **Path choice.** The candidates are the lags l with \|l\| <= W - 4 and \|l + d*\| <= W - 4. The chosen path is the first l0 with the largest P_pre(l0) + P_post(l0 + d*). Each end then takes the first largest entry of its own profile within two lags of its position, l_pre among l0 - 2 to l0 + 2 and l_post among l0 + d* - 2 to l0 + d* + 2, both limited to \|l\| <= W - 4.
 
@@ -425,6 +425,12 @@ where values outside l_e - 4 to l_e + 4 count as zero. The fine grid is G(f) = s
 The ratio, the inverse ratio, rs_step and the carrier steps then follow from M' as in the coarse case. The residual scale a' - a still moves both sweeps by sweep_delay (a' - a). This cancels in M' but not in the block start, so the job's preamble time and start are ::
 
    t_pre'' = t_pre' - sweep_delay (a' - a),   rs_start = t_pre'' + (d0 - OSR Lpc)(1 + a')
+
+**Interval bound.** The commit rule of the window makes W_r cover OSR·Lg, the largest split between coarse peaks on different paths, plus a coarse peak error of 32 samples (see the window rule below). The coarse interval cannot be off by more than that, so a refined interval that moves further is refused. When ::
+
+   |(l_post + u_post / 256) - (l_pre + u_pre / 256)| > OSR Lg + 32
+
+the pass answers RefineNoPeak and the job keeps its coarse values. A refined scale therefore lies within (OSR Lg + 32)(1 + a) / L_nom of the coarse one. In the design review's case of a faded direct path (B 96 kHz, OSR 2, N 1,024, Lg 256) the surface path lies 384 fb samples after the direct path, well inside the bound of 544, so that case still refines.
 
 .. list-table::
    :header-rows: 1
@@ -2351,7 +2357,7 @@ Every span request carries the coarse ratio as its step, ``cd_step_in``, the int
      - both peaks found
      - refined
    * - ``RefineNoPeak``
-     - W below 4, an empty channel mask, or an alignment that leaves no candidate lag
+     - W below 4, an empty channel mask, an alignment that leaves no candidate lag, or peaks beyond the interval bound of the refinement pass, checked after both fine timings
      - coarse
    * - ``RefineAborted``
      - ``abort_i`` during the pass

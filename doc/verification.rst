@@ -3614,7 +3614,10 @@ check.py compares the design with the model.
      - seed 1: one chunk (W_r 24, L 256); seed 2: two chunks, unequal reference lengths, banks
        swapped; seed 3: three chunks with a last chunk of five lags, four hydrophones,
        random-phase references, ratio below 1; seed 4: two paths 7 samples apart that swap by
-       9 dB between the ends, where an alignment on powers takes the wrong path
+       9 dB between the ends, where an alignment on powers takes the wrong path; seeds 6 and 7:
+       a postamble path 50 lags after and 45 lags before the preamble path against an interval
+       bound of 48 lags, the first answered RefineNoPeak with the coarse times after four span
+       requests and the second refined
    * - ``dr_abort``
      - aborts in the preamble span, the postamble span, the preamble correlation, the preamble
        fine timing and the postamble snapshot, AXI errors on a span and on the preamble snapshot,
@@ -3640,6 +3643,14 @@ check.py compares the design with the model.
        carrier Doppler put on from the memory model (W_r 20 and 70, 16 taps, eight and six
        hydrophones); the model reads the same ring with the resampler's positions, phases and
        prototype; profiles within 1e-3 of their peak, lags equal, fine offsets within 2/256
+   * - ``doppler_wide_window``
+     - the ``doppler_refine`` testbench with N 128 at OSR 4, one block, hyperbolic references of
+       128 samples 8 samples from the block, one path at 30 dB and a = 0, -0.4% and +0.4%, with
+       W_r 280, 300 and 220 (seeds 1 to 3). At the two wider windows block data can outweigh the
+       peaks in the alignment. Each job must keep its exact coarse record where the
+       model refuses the interval. Otherwise its scale must lie within the interval bound of the
+       coarse scale, within 0.014 samples over L_nom of the model's and within 2e-5 of the plant.
+       The coarse scale must be within 1e-4 of the plant
    * - ``rs_span``
      - three spans of 189 points at step 1 + a against the resampler model (seed 1); an abort in
        mid-span, then a fresh span (seed 2)

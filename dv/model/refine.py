@@ -104,12 +104,20 @@ def best_near(profile, centre, reach, low, high):
     return lags[int(np.argmax([profile[lag] for lag in lags]))]
 
 
+def interval_bound(mode):
+    """Lags by which the refined interval may differ from the coarse one, OSR Lg plus the coarse
+    peak error, as in the lower bound of W_r."""
+    return mode.osr * mode.lg + modes.REFINE_COARSE_ERROR
+
+
 def refine_profile(spans_pre, spans_post, ref_pre, ref_post, w_r, chan_mask, reach=2,
-                   compress="amplitude"):
+                   compress="amplitude", bound=None):
     """Same-path peaks and fine offsets of both spans.
 
     spans_pre and spans_post hold one row per channel of length L + 2 w_r, sample w_r being the
     coarse reference start. Lags and profiles are indexed from -w_r, so entry i is lag i - w_r.
+    With a bound, peaks whose distance differs from the coarse interval by more than bound lags
+    give NoPeak.
     """
     channels = [h for h in range(spans_pre.shape[0]) if (chan_mask >> h) & 1]
     if w_r < SNAPSHOT or not channels:
@@ -143,8 +151,12 @@ def refine_profile(spans_pre, spans_post, ref_pre, ref_post, w_r, chan_mask, rea
 
     grid_pre = fine_grid(c_pre[:, peak_pre - SNAPSHOT:peak_pre + SNAPSHOT + 1])
     grid_post = fine_grid(c_post[:, peak_post - SNAPSHOT:peak_post + SNAPSHOT + 1])
+    fine_pre, fine_post = fine_offset(grid_pre), fine_offset(grid_post)
+    shift = 256 * (peak_post - peak_pre) + fine_post - fine_pre
+    if bound is not None and abs(shift) > 256 * bound:
+        raise NoPeak(f"interval moved by {shift / 256:.2f} lags, bound {bound}")
     return Refinement(profile_pre, profile_post, align, peak_pre - w_r, peak_post - w_r,
-                      fine_offset(grid_pre), fine_offset(grid_post), grid_pre, grid_post, c_pre, c_post)
+                      fine_pre, fine_post, grid_pre, grid_post, c_pre, c_post)
 
 
 # SPANS FROM THE RING
@@ -178,6 +190,7 @@ def refine_job(mode, bb, t_pre, t_post, scale, w_r, chan_mask=0xFF, **options):
     step = 1 + scale
     spans_pre = read_span(mode, bb, t_pre - w_r * step, scale, mode.pre_len + 2 * w_r)
     spans_post = read_span(mode, bb, t_post - w_r * step, scale, mode.post_len + 2 * w_r)
+    options.setdefault("bound", interval_bound(mode))
     found = refine_profile(spans_pre, spans_post, mode.tables["pre"], mode.tables["post"], w_r,
                            chan_mask, **options)
     new_pre = t_pre + found.t_pre * step

@@ -62,6 +62,9 @@ module eu_dr_seq
   localparam int unsigned PosWidth = FrameIdxWidth + PhaseFracWidth;
   localparam int unsigned HalfWidth = PosWidth / 2;
   localparam int unsigned MulWidth = IndexWidth + TimeFracWidth + 1;
+  localparam int unsigned BoundWidth = 17;
+  localparam int unsigned ShiftWidth = IndexWidth + 10;
+  localparam logic [BoundWidth-1:0] RefineCoarseError = BoundWidth'(32);
 
   typedef logic [PosWidth-1:0] pos_t;
   typedef logic [IndexWidth-1:0] index_t;
@@ -111,6 +114,9 @@ module eu_dr_seq
   refine_status_e status_q;
   logic signed [10:0] fine_q[2];
   index_t [1:0] peak_q;
+  logic [BoundWidth-1:0] bound_q;  // OSR Lg plus the coarse error, lags
+  logic signed [ShiftWidth-1:0] shift_q;  // refined minus coarse interval, 1/256 lag
+  logic [ShiftWidth-1:0] shift_size_q;
 
   // POSITION MULTIPLIER
   // One 36 x 21 product, two cycles deep, serves every position sum of the pass.
@@ -207,7 +213,10 @@ module eu_dr_seq
   assign snap_start_o = span_fire && snap_q;
 
   // CONTROL
-  logic [ HalfWidth:0] low_sum_q;
+  logic signed [IndexWidth:0] lag_gap;
+  logic signed [ShiftWidth-1:0] shift;
+  logic shift_beyond;
+  logic [HalfWidth:0] low_sum_q;
   logic [PosWidth+7:0] total;  // refined time with 40 fractional bits
 
   assign total = {
@@ -216,6 +225,9 @@ module eu_dr_seq
     low_sum_q[HalfWidth-1:0]
   };
 
+  assign lag_gap = $signed({1'b0, peak_q[1]}) - $signed({1'b0, peak_q[0]});
+  assign shift = (ShiftWidth'(lag_gap) <<< 8) + ShiftWidth'(fine_q[1]) - ShiftWidth'(fine_q[0]);
+  assign shift_beyond = (BoundWidth + 8)'(shift_size_q) > {bound_q, 8'd0};
   assign start_ready_o = state_q == StIdle && rst_ni;
 
   // BUSY FLOP
@@ -266,6 +278,9 @@ module eu_dr_seq
       fine_q[0]      <= '0;
       fine_q[1]      <= '0;
       peak_q         <= '0;
+      bound_q        <= '0;
+      shift_q        <= '0;
+      shift_size_q   <= '0;
       mul_b_q        <= '0;
       low_sum_q      <= '0;
       rsp_valid_o    <= 1'b0;
@@ -312,6 +327,7 @@ module eu_dr_seq
                 12'(Cfg.RefineWinMax) : job_i.mode.refine_win;
             scratch_base_q <= job_i.scratch_base;
             stride_q <= eu_refine_span_stride(job_i.mode);
+            bound_q <= (BoundWidth'(job_i.mode.lg) << job_i.mode.osr_log2) + RefineCoarseError;
             post_q <= 1'b0;
             snap_q <= 1'b0;
             step_q <= '0;
@@ -457,12 +473,26 @@ module eu_dr_seq
           end
         end
 
-        // t = span start + (peak + fine) (1 + a), rounded to 1/256 sample.
+        // t = span start + (peak + fine) (1 + a), rounded to 1/256 sample. An interval that
+        // moved by more than the coarse estimate can be off ends the pass with RefineNoPeak
+        // before the first time is written. In a wide window the block data beside a reference
+        // can outweigh the peaks in the alignment.
         StConvert: begin
           step_q <= step_q + 1'b1;
           case (step_q)
             4'd0: begin
               mul_b_q <= MulWidth'({peak_q[post_q], 8'd0}) + MulWidth'(fine_q[post_q]);
+              shift_q <= shift;
+            end
+            4'd1: begin
+              shift_size_q <= shift_q[ShiftWidth-1] ? ShiftWidth'(-shift_q) : ShiftWidth'(shift_q);
+            end
+            4'd2: begin
+              if (!post_q && shift_beyond) begin
+                status_q <= RefineNoPeak;
+                step_q   <= '0;
+                state_q  <= StRespond;
+              end
             end
             4'd3: begin
               low_sum_q <= (HalfWidth + 1)'({span_start_q[post_q][HalfWidth-9:0], 8'd0})
@@ -560,5 +590,9 @@ module eu_dr_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_o |-> !span_open_q && !xcorr_open_q)
   else $error("%m: response with a span or a correlation still open");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid_o && rsp_o.status == RefineOk |-> !shift_beyond)
+  else $error("%m: refined interval beyond the interval bound");
 
 endmodule

@@ -208,8 +208,10 @@ module tb;
     int code;
     int refine_win;
     int ring_log2;
+    bit no_peak_allowed;  // a pass may keep the coarse values
 
     start_bench();
+    no_peak_allowed = $test$plusargs("no_peak_allowed");
     scratch_faults = 0;
     refine_file    = $fopen("refine.txt", "w");
 
@@ -245,7 +247,8 @@ module tb;
                answers, first_blocks, completed_ok);
       errors++;
     end
-    if (abort_seen || no_peaks != 0 || span_errors != 0 || ring_drops != 0) begin
+    if (abort_seen || span_errors != 0 || ring_drops != 0
+        || (no_peaks != 0 && !no_peak_allowed)) begin
       $display("abort %0b, %0d no-peak answers, %0d span errors, %0d ring drops", abort_seen,
                no_peaks, span_errors, ring_drops);
       errors++;

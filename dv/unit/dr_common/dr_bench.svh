@@ -28,6 +28,8 @@ module tb;
   addr_t scratch_base;
   longint unsigned scratch_bytes;  // from the layout formula, not from the design
   longint unsigned span_stride;
+  int unsigned osr_log2;
+  int unsigned lg;
 
   logic [255:0] span_pre_data[MaxSpan];
   logic [255:0] span_post_data[MaxSpan];
@@ -131,7 +133,8 @@ module tb;
         fd, "%d %d %d %d %d %d", ready_pct, gap_pct, abort_at, error_span, budget, point_period
     );
     count += $fscanf(fd, "%h %d %d", scratch_base, scratch_bytes, span_stride);
-    if (count != 19) $fatal(1, "cfg.txt has %0d of 19 fields", count);
+    count += $fscanf(fd, "%d %d", osr_log2, lg);
+    if (count != 21) $fatal(1, "cfg.txt has %0d of 21 fields", count);
     $fclose(fd);
     $readmemh("span_pre.hex", span_pre_data, 0, len_pre + 2 * win - 1);
     $readmemh("span_post.hex", span_post_data, 0, len_post + 2 * win - 1);
@@ -520,6 +523,8 @@ module tb;
     job.mode.post_bank = 1'(post_bank);
     job.mode.refine_enable = 1'b1;
     job.mode.refine_win = 12'(win);
+    job.mode.osr_log2 = 2'(osr_log2);
+    job.mode.lg = 13'(lg);
     job.scratch_base = scratch_base;
     span_start[0] = {t_pre, 24'd0} - 80'(win) * 80'(ratio);
     span_start[1] = {t_post, 24'd0} - 80'(win) * 80'(ratio);

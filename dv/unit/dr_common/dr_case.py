@@ -42,6 +42,12 @@ class Case:
     budget: int = 0                 # cycle limit of the pass, 0 is none
     point_period: int = 0           # least cycles between points, 2 taps for the real resampler
     scratch_base: int = 0x20_0004_0000
+    osr_log2: int = 1               # with lg, the bound on the interval's move
+    lg: int = 64
+
+    @property
+    def bound(self):
+        return (self.lg << self.osr_log2) + refine.modes.REFINE_COARSE_ERROR
 
 
 def reference(case, length, rng, post):
@@ -133,11 +139,15 @@ def expected_time(coarse, lag, fine, ratio):
 def write_case(builddir, case):
     out = pathlib.Path(builddir)
     ref_pre, ref_post, spans_pre, spans_post = build(case)
-    no_peak = case.win < 4 or case.chan_mask == 0
+    no_peak = 1 if case.win < 4 or case.chan_mask == 0 else 0
     result = None
     if not no_peak:
-        result = refine.refine_profile(spans_pre, spans_post, ref_pre, ref_post, case.win,
-                                       case.chan_mask)
+        try:
+            result = refine.refine_profile(spans_pre, spans_post, ref_pre, ref_post, case.win,
+                                           case.chan_mask, bound=case.bound)
+        except refine.NoPeak as refused:
+            print(f"model: {refused}")
+            no_peak = 2
 
     tables = np.zeros((4, REF_DEPTH), dtype=int)
     rng = np.random.default_rng(case.seed + 1000)
@@ -161,13 +171,14 @@ def write_case(builddir, case):
                 f"{case.point_period}\n")
         stride, size = scratch_layout(case.len_pre, case.len_post, case.win)
         f.write(f"{case.scratch_base:x} {size} {stride}\n")
+        f.write(f"{case.osr_log2} {case.lg}\n")
 
     if no_peak:
         empty = np.zeros(0)
         np.savez(out / "case.npz", profile_pre=empty, profile_post=empty, grid_pre=empty,
                  grid_post=empty, numbers=np.array([0, 0, 0, 0, 0, case.win, case.t_pre,
                                                     case.t_post, case.ratio, case.abort_at,
-                                                    case.error_span, 1], dtype=np.int64))
+                                                    case.error_span, no_peak], dtype=np.int64))
         return None
     np.savez(out / "case.npz", profile_pre=result.profile_pre, profile_post=result.profile_post,
              grid_pre=result.grid_pre, grid_post=result.grid_post, corr_pre=result.corr_pre,
@@ -237,12 +248,14 @@ def compare(builddir, profile_bound=2.0 ** -22, normalized=False, fine_bound=1, 
     values, profile, grids = read_results(builddir)
     failures = []
 
-    # No usable window or no hydrophone: the coarse times come back with RefineNoPeak.
+    # No usable window or no hydrophone, or peaks too far apart: the coarse times come back
+    # with RefineNoPeak. A refused interval is known only after both spans and both snapshots.
     if no_peak:
+        want = (1, t_pre, t_post, 0 if no_peak == 1 else 4)
         got = (values["status"], values["t_pre"], values["t_post"], values["spans"])
-        print(f"status, times, span requests: design {got}, expected {(1, t_pre, t_post, 0)}")
-        if got != (1, t_pre, t_post, 0):
-            failures.append("a pass without a usable window did not return the coarse times")
+        print(f"status, times, span requests: design {got}, expected {want}")
+        if got != want:
+            failures.append("a pass without usable peaks did not return the coarse times")
         return failures
 
     if abort_at or error_span >= 0:

@@ -67,7 +67,9 @@ def read_span(start, count):
 
 
 spans = [read_span(s, n).T for s, n in zip(starts, lengths)]
-result = refine.refine_profile(spans[0], spans[1], refs[0], refs[1], WIN, MASK)
+# The testbench leaves Lg at 0, so the interval bound is the coarse error alone.
+result = refine.refine_profile(spans[0], spans[1], refs[0], refs[1], WIN, MASK,
+                               bound=refine.modes.REFINE_COARSE_ERROR)
 
 with open(builddir / "ring.hex", "w") as f:
     for frame in ring:
