@@ -55,6 +55,9 @@ module tb;
   real adc_level_dbfs;  // signal level at the ADC, lower for ambient noise far below the band
   longint abort_in_pass;  // abort the first job this many cycles after it starts, -1 for none
   longint real_bclk_frame;  // bit clock at its real rate from this many frames on, -1 for never
+  longint stop_watch_frame;  // look for the first packet's close from this frame on, -1 for never
+  longint stop_after_frames;  // then clear CTRL.CAPTURE_EN this many frames after the close
+  bit tag_ring_errors;  // tag the slots of a ring burst answered with an error
 
   task automatic read_scene(input string file_name);
     int    fd;
@@ -75,6 +78,8 @@ module tb;
     adc_level_dbfs   = -30.0;
     abort_in_pass    = -1;
     real_bclk_frame  = -1;
+    stop_watch_frame = -1;
+    tag_ring_errors  = 1'b0;
     foreach (level[h]) level[h] = 1.0;
     fd = $fopen(file_name, "r");
     if (fd == 0) $fatal(1, "tb: cannot open %s", file_name);
@@ -99,6 +104,20 @@ module tb;
         "adc_level_dbfs":  void'($fscanf(fd, "%f", adc_level_dbfs));
         "abort_in_pass":   void'($fscanf(fd, "%d", abort_in_pass));
         "real_bclk_frame": void'($fscanf(fd, "%d", real_bclk_frame));
+        "tag_ring_errors": void'($fscanf(fd, "%d", tag_ring_errors));
+        "write_error": begin
+          logic [39:0] low;
+          logic [39:0] high;
+          if ($fscanf(fd, "%h %h %d", low, high, number) != 3) begin
+            $fatal(1, "tb: bad write_error line");
+          end
+          env.mem.add_write_error_range(low, high, number[1:0]);
+        end
+        "capture_stop": begin
+          if ($fscanf(fd, "%d %d", stop_watch_frame, stop_after_frames) != 2) begin
+            $fatal(1, "tb: bad capture_stop line");
+          end
+        end
         "tdm_reset": begin
           if ($fscanf(fd, "%d %d", tdm_reset_frame, tdm_reset_held) != 2) begin
             $fatal(1, "tb: bad tdm_reset line");
@@ -388,19 +407,47 @@ module tb;
   // RING BURSTS ON AXI
   // The ring writer's AW and B handshakes, so that a test can count the lost frames itself.
   int ring_fd = 0;
+  logic [39:0] ring_aw_addr[$];  // ring bursts waiting for B, with tag_ring_errors
+  longint unsigned first_ring_read = 0;  // cycle of the resampler's first AR
+
+  // A job may read the slots of a failed burst before it learns of the error, and their data is
+  // not defined. The slots then get the tags of the frames the burst held, taken on from the slot
+  // below, so that the memory model's read check still covers every other frame of the job.
+  function automatic void tag_failed_burst(input logic [39:0] addr);
+    longint word = env.mem.ring_word(addr);
+    longint ring_words = longint'(2) << env.mem.ring_log2;
+    longint below = (word - 16 + ring_words) % ring_words;
+    if (word < 0 || !env.mem.ring_tag.exists(below)) begin
+      $display("tb: failed ring burst at %010h left untagged", addr);
+      return;
+    end
+    for (int beat = 0; beat < 16; beat++) begin
+      env.mem.ring_tag[word+beat] = env.mem.ring_tag[below] + 8 + beat / 2;
+    end
+  endfunction
 
   always @(posedge env.clk) begin
     if (ring_fd == 0) begin
       ring_fd = $fopen("ring_bursts.txt", "w");
       if (ring_fd == 0) $fatal(1, "tb: cannot open ring_bursts.txt");
     end
+    if (!env.rst_n) ring_aw_addr.delete();
     if (env.rst_n && env.axi_req.aw_valid && env.axi_rsp.aw_ready &&
         env.axi_req.aw.id == eu_pkg::id_t'(eu_pkg::MemRingWr)) begin
       $fdisplay(ring_fd, "aw %0d %0d %010h", env.cycle, env.adc.frames_total, env.axi_req.aw.addr);
+      if (tag_ring_errors) ring_aw_addr.push_back(env.axi_req.aw.addr);
     end
     if (env.rst_n && env.axi_rsp.b_valid && env.axi_req.b_ready &&
         env.axi_rsp.b.id == eu_pkg::id_t'(eu_pkg::MemRingWr)) begin
       $fdisplay(ring_fd, "b %0d %0d", env.cycle, env.axi_rsp.b.resp);
+      if (tag_ring_errors && ring_aw_addr.size() != 0) begin
+        if (env.axi_rsp.b.resp != eu_pkg::AxiRespOkay) tag_failed_burst(ring_aw_addr[0]);
+        void'(ring_aw_addr.pop_front());
+      end
+    end
+    if (env.rst_n && first_ring_read == 0 && env.axi_req.ar_valid && env.axi_rsp.ar_ready &&
+        env.axi_req.ar.id == eu_pkg::id_t'(eu_pkg::MemRsRd)) begin
+      first_ring_read = env.cycle;
     end
   end
 
@@ -410,6 +457,7 @@ module tb;
     logic [31:0] status;
     logic [31:0] drop_frames;
     logic [31:0] drop_packets;
+    logic [31:0] no_peak;
     logic [63:0] read_cycle;
     int          fd;
     env.service_irq(causes);
@@ -418,6 +466,7 @@ module tb;
     read_cycle = env.cycle;
     env.host.read_ok(EuRegDropFrames, drop_frames);
     env.host.read_ok(EuRegDropPackets, drop_packets);
+    env.host.read_ok(EuRegRefineNoPeak, no_peak);
     $fflush(ring_fd);
     fd = $fopen(path, "w");
     if (fd == 0) $fatal(1, "tb: cannot open %s", path);
@@ -425,6 +474,40 @@ module tb;
     $fdisplay(fd, "status %08h", status);
     $fdisplay(fd, "mem_err_bursts %0d %0d", env.mem.rd_err_bursts, env.mem.wr_err_bursts);
     $fdisplay(fd, "drop_counts %0d %0d %0d", read_cycle, drop_frames, drop_packets);
+    $fdisplay(fd, "refine_no_peak %0d", no_peak);
+    $fdisplay(fd, "ring_read_first %0d", first_ring_read);
+    $fclose(fd);
+  endtask
+
+  // CAPTURE STOP
+  // STATUS is polled from stop_watch_frame on until BOUNDARY shows the first packet closed, then
+  // CTRL is written with the detector on and capture off. The close and the stop go to
+  // capture_stop.txt: name, cycle, ADC frame, COMMIT_PTR_LO and STATUS.
+  task automatic capture_stop_event();
+    logic   [31:0] status;
+    logic   [31:0] commit_lo;
+    logic   [31:0] ctrl;
+    longint        close_frame;
+    int            fd;
+    fd = $fopen("capture_stop.txt", "w");
+    if (fd == 0) $fatal(1, "tb: cannot open capture_stop.txt");
+    while (longint'(env.adc.frames_sent) < stop_watch_frame) @(posedge env.clk);
+    do begin
+      repeat (4) @(posedge env.clk);
+      env.host.read_ok(EuRegStatus, status);
+    end while (!status[EuStatusBoundaryLsb]);
+    close_frame = longint'(env.adc.frames_sent);
+    env.host.read_ok(EuRegCommitPtrLo, commit_lo);
+    $fdisplay(fd, "close %0d %0d %08h %08h", env.cycle, close_frame, commit_lo, status);
+
+    while (longint'(env.adc.frames_sent) < close_frame + stop_after_frames) @(posedge env.clk);
+    ctrl = '0;
+    ctrl[EuCtrlDetEnLsb] = 1'b1;
+    env.host.write_ok(EuRegCtrl, ctrl);
+    $fdisplay(fd, "stop %0d %0d", env.cycle, env.adc.frames_sent);
+    env.host.read_ok(EuRegCommitPtrLo, commit_lo);
+    env.host.read_ok(EuRegStatus, status);
+    $fdisplay(fd, "after %0d %0d %08h %08h", env.cycle, env.adc.frames_sent, commit_lo, status);
     $fclose(fd);
   endtask
 
@@ -586,6 +669,7 @@ module tb;
     end
     if (tdm_reset_frame >= 0) tdm_reset_event(event_ok);
     if (core_reset_frame >= 0) core_reset_event(event_ok);
+    if (stop_watch_frame >= 0) capture_stop_event();
     if (watch_job || abort_in_pass >= 0) begin
       watch_first_job(play_cycles(frames) + wait_cycles);
     end
