@@ -465,6 +465,15 @@ Reset values of the status registers assume idle inputs.
      - INDEX
      - word index of the next TBL_DATA write
 
+Clearing CAPTURE_EN stops the baseband frames at once. The ring writer keeps the burst it was
+filling until capture resumes, so the frames from the start of that burst on are not in memory. A
+job that needs one of them completes with status CAPTURE_GAP and no block. A queued job does so
+when it reaches the head, and a job whose refinement pass is running does so once its outstanding
+reads have drained. Jobs whose frames are all written are decoded as usual. A packet that is still
+open when CAPTURE_EN is set again completes with CAPTURE_GAP, because its samples lie on both sides
+of the stop. While capture is off the detector sees no samples, so an open packet keeps its claim
+(CLAIMS_HELD) until DET_EN is cleared, which closes it with NO_POSTAMBLE.
+
 Shadow set
 ~~~~~~~~~~
 

@@ -355,7 +355,7 @@ Each channel counts samples near full scale and measures the energy of a window 
 Ring writer
 ~~~~~~~~~~~
 
-Frame i is written at ring_base + 32 (i mod 2^k), eight frames to an aligned 16-beat burst, so no burst crosses the ring end or a 4 KB line. The committed pointer advances on B responses only. The writer compares each burst with the protection pointer from the job sequencer and drops every burst that would overwrite a claimed frame. Each burst is compared again while it waits for its AW, so a claim that appears after the first compare still stops it. Dropped frames raise the overrun interrupt and mark every open packet or queued job whose claim they touch with status OVERRUN. A burst is always lost whole, so DROP_FRAMES adds eight frames for each burst that the writer refuses, finds no buffer for or has answered with an error.
+Frame i is written at ring_base + 32 (i mod 2^k), eight frames to an aligned 16-beat burst, so no burst crosses the ring end or a 4 KB line. The committed pointer advances on B responses only. The writer compares each burst with the protection pointer from the job sequencer and drops every burst that would overwrite a claimed frame. Each burst is compared again while it waits for its AW, so a claim that appears after the first compare still stops it. Dropped frames raise the overrun interrupt and mark with status OVERRUN every open packet and queued job whose claim they touch, and the running job while its refinement pass can still read them. A burst is always lost whole, so DROP_FRAMES adds eight frames for each burst that the writer refuses, finds no buffer for or has answered with an error.
 
 Detector
 ~~~~~~~~
@@ -378,7 +378,7 @@ At the postamble peak the sequencer computes M = t_post - t_pre in 1/256 samples
 
 A job record holds these values, t_pre, t_post, the active channel mask, the status and a copy of every active configuration field and table bank select. Processing units read only the job record. The queue is four deep. A timeout, an overrun or a capture gap still creates a job, with its status and no processing, so the host sees it in the descriptor ring. A packet that closes while the queue is full is dropped, counted in DROP_PACKETS and reported, and its claim is released.
 
-Jobs run one at a time in arrival order. A job starts when the head of the queue has a prefetched descriptor and the committed pointer covers every frame that its blocks will read. A job with the refinement pass also reads the postamble span, which ends about W_r samples after the postamble. It starts without waiting for that span, and the resampler waits on the committed pointer for those frames while the preamble span is processed. Each open packet and queued job holds a ring claim. It starts at the preamble minus the filter margin and the largest sweep-bias correction, and with the refinement pass also minus W_r and the four fine-timing lags at the largest 1 + a and half the prototype, rounded down to a burst. The scale is not known while the packet is open, so every term is taken at its worst case over the scales that the postamble window with its margin can produce, and a commit rule bounds that margin (see Packets under the job sequencer). The postamble span's far end is widened by the same four lags. The protection pointer is the oldest claim, and it advances block by block as the resampler finishes with the samples. A claim is released at abort, timeout, drop and completion.
+Jobs run one at a time in arrival order. A job starts when the head of the queue has a prefetched descriptor and the committed pointer covers every frame that its blocks will read. A job with the refinement pass also reads the postamble span, which ends about W_r samples after the postamble. It starts without waiting for that span, and the resampler waits on the committed pointer for those frames while the preamble span is processed. A drop in the span or a capture stop before it is written ends that wait, and the job completes with OVERRUN or CAPTURE_GAP (see Errors and abort). Each open packet and queued job holds a ring claim. It starts at the preamble minus the filter margin and the largest sweep-bias correction, and with the refinement pass also minus W_r and the four fine-timing lags at the largest 1 + a and half the prototype, rounded down to a burst. The scale is not known while the packet is open, so every term is taken at its worst case over the scales that the postamble window with its margin can produce, and a commit rule bounds that margin (see Packets under the job sequencer). The postamble span's far end is widened by the same four lags. The protection pointer is the oldest claim, and it advances block by block as the resampler finishes with the samples. A claim is released at abort, timeout, drop and completion.
 
 Refinement pass
 ~~~~~~~~~~~~~~~
@@ -566,9 +566,11 @@ Errors and abort
    * - postamble not found in its window
      - job with NO_POSTAMBLE, no output, claim released, interrupt
    * - ring overrun
-     - frames dropped and counted in DROP_FRAMES, packets they touch complete with OVERRUN, interrupt
+     - frames dropped and counted in DROP_FRAMES, packets they touch complete with OVERRUN, interrupt, a running refinement pass that still reads them stops and drains
    * - framing error, FIFO overflow or TDM reset
      - gap counted, open packets complete with CAPTURE_GAP, interrupt
+   * - CTRL.CAPTURE_EN cleared
+     - queued jobs and a running refinement pass that need frames not yet written complete with CAPTURE_GAP and no block, claims released, packets still open when capture resumes complete with CAPTURE_GAP
    * - AXI error on a job's traffic
      - the job stops issuing, drains what is outstanding, completes with AXI_ERROR
    * - AXI error on a ring write
@@ -966,8 +968,8 @@ before, and it rises only if in that cycle one of two cases held:
 A claim that appears, either from no claim or after a release, therefore holds a waiting AW for two
 cycles, and after a release the AW rises one cycle later than the release. A burst that fails this second compare is voided. Its AW is never raised, its beats are
 discarded from the output FIFO without being shown on W, and it is reported like a refused burst,
-so it adds eight frames to DROP_FRAMES, raises the overrun interrupt and marks the open packets and
-queued jobs whose claim it touches. W beats are shown only after their own AW has been taken. The
+so it adds eight frames to DROP_FRAMES, raises the overrun interrupt and marks the packets and
+jobs whose claim it touches. W beats are shown only after their own AW has been taken. The
 next AW waits until the voided beats have left the FIFO, so W stays back to back after every AW.
 
 An AW that is already raised must stay raised until it is taken, so a claim that appears under it
@@ -1504,7 +1506,8 @@ While a packet is open it collects the following:
 
 - the OR of ``health_i.dead | health_i.clip``, so a channel flagged at any time between preamble and postamble is removed from the job's channel mask on top of ``hydro_mask``;
 - ``health_i.gap``, which gives status CAPTURE_GAP;
-- a ring drop at or after its claim start, or any ``ring_error_i``, which gives status OVERRUN.
+- a ring drop at or after its claim start, or any ``ring_error_i``, which gives status OVERRUN. These are also collected while the packet closes, up to and including the cycle of its push, because the claim is held until then;
+- a resume of capture (``capture_off_i`` falling), which gives status CAPTURE_GAP, because the samples of the packet then lie on both sides of the stop.
 
 DetPostamble closes the record with t_post and the value of ``cycle_i`` in the event's cycle (post_cycle). DetTimeout closes it with status NO_POSTAMBLE. DetDrop raises IrqQueueFull. A DetPreamble for a slot that is still open, or still closing, is refused and also raises IrqQueueFull. Closing takes 154 cycles without the pass and 176 with it, and the detector's events are at least one baseband sample (over a thousand cycles) apart, so this does not happen in normal operation.
 
@@ -1612,7 +1615,7 @@ The record fields that differ from a plain copy are:
    * - t_pre, t_post with status NO_POSTAMBLE
      - t_pre is the detector's fine-timed preamble time without the sweep-bias correction, because the correction needs the scale, and t_post is zero. This holds for a timeout and for an unusable interval.
 
-A queued job that has not started is marked OVERRUN when a ring drop falls in [claim_start, claim_end) or a ring error arrives while claim_end is beyond the committed pointer.
+A job is marked OVERRUN when a ring drop falls in [claim_start, claim_end) or a ring error arrives while claim_end is beyond the committed pointer, while it is queued and also while it runs its refinement pass, from its start cycle until the pass answers. The pass may read any frame of the postamble span in that time. A job that runs without the pass, or whose pass has answered, reads only committed frames and is not marked. A marked job that has not started gives its claim back at once, and a running one keeps it until its completion (see Abort, watchdog and AXI errors).
 
 ``bank_use_o`` has a bit set for each table bank that the snapshot of an open packet or of a queued or running job selects.
 
@@ -1653,7 +1656,7 @@ Claims are released as follows:
 
 - at the job's completion, after ``cpl_done_i``;
 - at the close of a packet whose status is not OK, because such a job reads no samples;
-- when a queued job is marked OVERRUN;
+- when a queued job is marked OVERRUN or CAPTURE_GAP;
 - when a closing packet is dropped for a full queue.
 
 Job start
@@ -1693,6 +1696,14 @@ The closing packets and the recomputation share the estimator. A closing packet 
 
 The estimator computes t_pre - W·ratio with its multiplier when it closes a packet with the pass enabled, so the first rule is exact for every ratio from 1/2 to 2. For example, with W = 160, T = 64 and a ratio of 1, the pass runs when the corrected preamble lies at frame 191 or later. With d0 >= OSR·Lpc the first block starts after the preamble span, so a first block below frame 0 implies a skipped pass, and the OVERRUN after a pass needs a smaller d0.
 
+**Stop of capture.** When CTRL.CAPTURE_EN is cleared, baseband frames end at once and the ring writer holds the burst it was filling, so no frame from the start of that burst on is committed until capture resumes. We call that frame the capture end. The sequencer takes ``capture_off_i`` into a register and computes the capture end as the index after the last ``frame_index_i`` rounded down to a multiple of 8. While capture is off, every job with status OK whose claim_end is at or beyond the capture end is marked CAPTURE_GAP. The rule is the same as for a ring drop:
+
+- A queued job is marked, gives its claim back at once and completes with no block when it reaches the head.
+- A running job with the pass is marked from its start cycle until the pass answers. It stops as on an abort, and the drain waits for the pass and for its resampler reads, which give up their wait on the committed pointer when ``job_abort_o`` is seen. It then completes with CAPTURE_GAP, no block and its coarse values.
+- A job without the pass, or whose pass has answered, reads only committed frames and is not marked.
+
+A job whose claim_end lies below the capture end is not marked, because its frames are still committed from the bursts already on their way. The mark is set two cycles after ``capture_off_i`` rises, so a waiting pass ends within the drain time of an abort.
+
 A frame index with the top bit set counts as below frame 0 in every rule, because real indices stay below 2^47 and such a value comes from a sweep correction that went below zero. The flags of the first and the third rule are registered from the estimator's outputs when the packet closes and are queued with the record. The second is registered from the recomputed rs_start, which is settled several cycles before the estimator finishes, so no rule adds a cycle. The resampler asserts in simulation that no read starts below frame 0.
 
 .. list-table::
@@ -1730,6 +1741,18 @@ A frame index with the top bit set counts as below frame 0 in every rule, becaus
      - out
      - logic [1:0]
      - packets lost in the cycle, 0 to 2, registered with ``irq_events_o``
+   * - ``capture_off_i``
+     - in
+     - logic
+     - CTRL.CAPTURE_EN is clear
+   * - ``frame_valid_i``
+     - in
+     - logic
+     - a baseband frame enters the ring writer
+   * - ``frame_index_i``
+     - in
+     - frame_idx_t
+     - its frame index
 
 Inside the sequencer, eu_doppler_est takes ``ratio_base_i`` (unsigned 4.32) and ``span_i`` (outputs read from t_post on, 0 for none), and eu_job_queue takes ``update_i``, ``update_job_i`` and ``update_blk_step_i``, which rewrite the record of the running head job. eu_regs takes ``refine_no_peak_i``, and ``packet_drop_i`` (2 bits) from ``drop_o``.
 
@@ -1754,6 +1777,10 @@ The watchdog counts from the start of the job, through the pass and the recomput
      - not possible
      - the pass answers RefineAxiError, AXI_ERROR
      - not possible
+   * - ring loss or capture stop in the postamble span
+     - request withdrawn, OVERRUN or CAPTURE_GAP
+     - as the abort, with OVERRUN or CAPTURE_GAP
+     - only for a mark from the cycle of the answer, then OVERRUN or CAPTURE_GAP at once
 
 The first event decides the status, as for the blocks. An abort or a watchdog expiry in the cycle of an OK or no-peak answer wins over the answer, and an AXI error answer wins over an abort in its cycle.
 
@@ -1788,11 +1815,12 @@ When the combiner is done with the last block and no command is outstanding, we 
 Abort, watchdog and AXI errors
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Three events stop the running job:
+Four events stop the running job:
 
 - ``host_abort_i`` gives ABORTED;
 - the watchdog gives TIMEOUT when the job has been running for ``job_watchdog`` cycles (0 turns it off);
-- a done with ``axi_error`` set gives AXI_ERROR.
+- a done with ``axi_error`` set gives AXI_ERROR;
+- a mark of the running job by a ring loss or a capture stop during its pass gives OVERRUN or CAPTURE_GAP.
 
 The first event decides the status. No new command is offered from the cycle of the event, and ``job_abort_o`` is held from the next cycle until every command that a stage took has its done and no command is waiting. A unit that sees ``job_abort_o`` must stop issuing, drain its outstanding bursts, and then report done for the block it holds. A command that was offered before the stop is still taken, and the unit reports it done at once. The completion follows the drain as above, and the queued jobs go on. An abort while no job runs has no effect.
 
@@ -1847,6 +1875,10 @@ The unit tests drive eu_job_seq at its ports with four stub stages that answer a
      - 60 random jobs per seed, two thirds with the pass. The coarse record and the record at the first block are checked against exact rationals, including the residual sweep correction, the postamble span in claim_end and a refined interval of exactly 256·L_nom giving a zero scale. No block before the answer, one request per job with the pass and none without, RefineNoPeak keeps the coarse record and pulses once, and the completion reports the refined values. 26 more jobs per seed sit at the start of capture, one frame below and exactly at the limit of each rule. They are taken without and with a sweep correction of up to about 2,600 frames, at ratios near 1 and from 1/2 to 2, with the first block after t_pre and ahead of it, and once with a refined rs_start below frame 0. The test decides every rule from its own exact values and refuses a case whose rounding bound crosses a frame edge. Below the span limit the job makes no request, keeps the coarse record and pulses once. Below the refined start limit it keeps the coarse record after RefineOk and pulses once. Below the block start limit it completes OVERRUN with no block and no claim left, with the status in the queued record when it cannot refine and after the pass otherwise.
    * - seq_refine_stop
      - host abort while the pass runs and before it takes the request, watchdog during the pass, AXI error from the pass, abort while an AXI error answer is on its way, watchdog and abort during the recomputation. Each ends with the expected status, no block, no claim and an idle pass, and the next job completes with every block.
+   * - seq_refine_overrun
+     - a ring drop in the postamble span, in its last burst and a ring error, each while the pass waits, end the job with OVERRUN, no block and a pass that saw the abort within 400 cycles. A drop in the first burst past the claim end, or after the pass has answered, leaves the job OK with every block. A drop while a packet closes, with its claim set and before it, gives OVERRUN
+   * - seq_capture_stop
+     - capture stopped while the pass waits, and with the span's last frames in a held burst, ends the job with CAPTURE_GAP, no block and no claim within 400 cycles. Queued jobs with and without the pass whose frames are not written complete with CAPTURE_GAP and make no request. A stop after the whole claim was captured leaves the job OK once its bursts commit. A packet open across a resume gives CAPTURE_GAP, and one that closes while capture is off with its frames written is decoded
    * - seq_refine_claims
      - burst-aligned widened claim of open and queued packets against the claim formula, claim end covering the postamble span and four lags at scale 1 and 1.005, job start held until the committed pointer passes the block reads' end and not longer, the claim moving to the next widened claim at completion, and no widening without the pass
    * - seq_claim_edge

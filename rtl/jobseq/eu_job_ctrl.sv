@@ -22,6 +22,7 @@ module eu_job_ctrl
     output job_state_e            state_o,
     output logic                  watchdog_expired_o,
     output logic                  job_start_o,
+    output logic                  reading_ahead_o,      // the head may read uncommitted frames
     output logic                  pop_o,
     output eu_job_t               job_o,
     output logic                  job_active_o,
@@ -73,6 +74,7 @@ module eu_job_ctrl
   logic              cpl_sent;
   logic              stop_request;
   logic              head_ready;
+  logic              head_marked;  // the queue marked the running job
 
   logic              refine_taken;  // request accepted, response still due
   logic              rescale_started;
@@ -124,6 +126,12 @@ module eu_job_ctrl
 
   // The descriptor is taken in the cycle its fields are copied.
   assign desc_take_o = job_start_o;
+
+  // Only the pass reads frames that may not be committed yet, the postamble span.
+  assign reading_ahead_o = (job_state == JobRefine) || (job_start_o && head_status_i == StatusOk
+      && head_job_i.mode.refine_enable && !head_span_low_i);
+  assign head_marked = (job_state inside {JobRefine, JobRescale, JobRun})
+                       && head_status_i != StatusOk;
 
   assign no_desc_o = (job_state == JobIdle) && head_ready && !desc_valid_i && !desc_error_i
                      && !no_desc_raised;
@@ -245,6 +253,9 @@ module eu_job_ctrl
           end else if (watchdog_expired) begin
             run_status_d = StatusTimeout;
             job_state_d  = JobCpl;
+          end else if (head_marked) begin
+            run_status_d = head_status_i;
+            job_state_d  = JobCpl;
           end else if (refine_rsp_i.status == RefineOk) begin
             job_state_d = JobRescale;
           end else begin
@@ -260,6 +271,9 @@ module eu_job_ctrl
         end else if (watchdog_expired) begin
           run_status_d = StatusTimeout;
           job_state_d  = JobDrain;
+        end else if (head_marked) begin
+          run_status_d = head_status_i;
+          job_state_d  = JobDrain;
         end
       end
 
@@ -271,6 +285,9 @@ module eu_job_ctrl
           job_state_d  = JobCpl;
         end else if (watchdog_expired) begin
           run_status_d = StatusTimeout;
+          job_state_d  = JobCpl;
+        end else if (head_marked) begin
+          run_status_d = head_status_i;
           job_state_d  = JobCpl;
         end else if (rescale_done && est_valid_i && !rescale_start_low) begin
           job_state_d = JobRun;
@@ -299,6 +316,9 @@ module eu_job_ctrl
           job_state_d  = JobDrain;
         end else if (watchdog_expired) begin
           run_status_d = StatusTimeout;
+          job_state_d  = JobDrain;
+        end else if (head_marked) begin
+          run_status_d = head_status_i;
           job_state_d  = JobDrain;
         end
       end
@@ -384,7 +404,7 @@ module eu_job_ctrl
   end
 
   // Issue nothing in the cycle that a stop is seen.
-  assign stop_request       = host_abort_i || sched_axi_error_i || watchdog_expired;
+  assign stop_request       = host_abort_i || sched_axi_error_i || watchdog_expired || head_marked;
   assign sched_enable_o     = (job_state == JobRun) && !stop_request;
 
   assign state_o            = job_state;

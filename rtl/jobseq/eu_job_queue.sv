@@ -13,10 +13,14 @@ module eu_job_queue
     input  logic                               start_low_i,         // first block below frame 0
     input  logic                               pop_i,
     input  logic                               running_i,           // the head job has started
+    input  logic                               start_i,             // the head job starts
+    input  logic                               reading_ahead_i,     // head reads above the commit
     input  logic                               ring_drop_i,
     input  frame_idx_t                         ring_drop_index_i,
     input  logic                               ring_error_i,
     input  frame_idx_t                         commit_ptr_i,
+    input  logic                               capture_off_i,
+    input  frame_idx_t                         capture_end_i,       // first frame held back
     input  logic                               advance_i,
     input  frame_idx_t                         advance_claim_i,
     input  logic                               update_i,            // refined head record
@@ -58,8 +62,25 @@ module eu_job_queue
   ptr_t                            tail;
   logic       [CntWidth-1:0]       count;
 
+  // RING LOSSES
   // A dropped burst touches a claim that starts anywhere inside it.
   assign drop_last = {ring_drop_index_i[FrameIdxWidth-1:3], 3'd7};
+
+  // The head counts as running from its start cycle, so a loss in that cycle cannot release the
+  // claim of a job that is about to read.
+  logic [Depth-1:0] head_running;
+  logic [Depth-1:0] ring_hit;  // frames of the claim dropped or failed
+  logic [Depth-1:0] capture_hit;  // frames of the claim not captured
+
+  always_comb begin
+    for (int q = 0; q < Depth; q++) begin
+      head_running[q] = (ptr_t'(q) == head) && (running_i || start_i);
+      ring_hit[q] = (ring_drop_i && drop_last >= entry_claim[q]
+                     && ring_drop_index_i < entry[q].claim_end)
+                    || (ring_error_i && entry[q].claim_end > commit_ptr_i);
+      capture_hit[q] = capture_off_i && entry[q].claim_end >= capture_end_i;
+    end
+  end
 
   // RECORDS
   // The refinement pass rewrites the scale fields of the running job.
@@ -89,15 +110,18 @@ module eu_job_queue
     end else begin
       entry <= entry_next;
 
-      // Queued jobs hit by a drop or a ring error will not be processed, so
-      // their claims go at once.
+      // A queued job hit by a drop, a ring error or a capture stop will not be processed, so
+      // its claim goes at once. A running job with the pass still reads frames that are not
+      // committed. It is marked as well and keeps its claim until it has drained.
       for (int q = 0; q < Depth; q++) begin
         if (entry_valid[q] && entry_status[q] == StatusOk
-            && !(ptr_t'(q) == head && running_i)) begin
-          if ((ring_drop_i && drop_last >= entry_claim[q]
-               && ring_drop_index_i < entry[q].claim_end)
-              || (ring_error_i && entry[q].claim_end > commit_ptr_i)) begin
-            entry_status[q]      <= StatusOverrun;
+            && (!head_running[q] || reading_ahead_i)) begin
+          if (ring_hit[q]) begin
+            entry_status[q] <= StatusOverrun;
+          end else if (capture_hit[q]) begin
+            entry_status[q] <= StatusCaptureGap;
+          end
+          if ((ring_hit[q] || capture_hit[q]) && !head_running[q]) begin
             entry_claim_valid[q] <= 1'b0;
           end
         end

@@ -16,6 +16,10 @@ module eu_job_seq
     input  frame_idx_t            ring_drop_index_i,
     input  logic                  ring_error_i,
     input  frame_idx_t            commit_ptr_i,
+    // Benches without a capture model leave these ports open, so the stop defaults to low.
+    input  logic                  capture_off_i = 1'b0,  // CTRL.CAPTURE_EN clear
+    input  logic                  frame_valid_i,
+    input  frame_idx_t            frame_index_i,
     output logic                  protect_valid_o,
     output frame_idx_t            protect_ptr_o,
     output logic                  claims_held_o,
@@ -52,14 +56,14 @@ module eu_job_seq
     input  logic                  refine_rsp_valid_i,
     input  eu_refine_rsp_t        refine_rsp_i,
     input  logic                  refine_busy_i,
-    output logic                  refine_no_peak_o,    // pass kept the coarse times
+    output logic                  refine_no_peak_o,      // pass kept the coarse times
     output logic                  cpl_valid_o,
     input  logic                  cpl_ready_i,
     output eu_cpl_t               cpl_o,
     input  logic                  cpl_done_i,
     input  logic                  desc_error_i,
     output irq_vec_t              irq_events_o,
-    output logic           [ 1:0] drop_o               // packets lost in the cycle, 0 to 2
+    output logic           [ 1:0] drop_o                 // packets lost in the cycle, 0 to 2
 );
 
   // RESET RELEASE
@@ -85,9 +89,36 @@ module eu_job_seq
     return mode.refine_enable ? 16'(window) : '0;
   endfunction
 
+  // CAPTURE STOP
+  // Baseband frames end in the cycle the enable falls, so the registered stop sees the last
+  // frame. The ring writer then holds the part-filled burst, and no frame from its start on is
+  // committed until capture resumes.
+  logic                           capture_off;
+  logic                           capture_resume;
+  logic       [FrameIdxWidth-4:0] filling_burst;  // burst of the next frame
+  frame_idx_t                     capture_end;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_off    <= 1'b0;
+      capture_resume <= 1'b0;
+      filling_burst  <= '0;
+    end else begin
+      capture_off    <= capture_off_i;
+      capture_resume <= capture_off && !capture_off_i;
+      if (frame_valid_i) begin
+        filling_burst <= frame_index_i[FrameIdxWidth-1:3] + (FrameIdxWidth - 3)'(
+            frame_index_i[2:0] == 3'd7);
+      end
+    end
+  end
+
+  assign capture_end = {filling_burst, 3'd0};
+
   // QUEUE HEAD AND CONTROL
   logic                       pop;
   logic                       job_start;
+  logic                       reading_ahead;
   logic                       refine_update;
   eu_job_t                    refined_job;
   logic                       advance_apply;
@@ -167,6 +198,7 @@ module eu_job_seq
       .ring_drop_i      (ring_drop_i),
       .ring_drop_index_i(ring_drop_index_i),
       .ring_error_i     (ring_error_i),
+      .capture_resume_i (capture_resume),
       .protect_valid_i  (protect_valid_o),
       .protect_ptr_i    (protect_ptr_o),
       .claim_added_o    (claim_added),
@@ -272,10 +304,14 @@ module eu_job_seq
       .start_low_i       (close_start_low),
       .pop_i             (pop),
       .running_i         (job_active_o),
+      .start_i           (job_start),
+      .reading_ahead_i   (reading_ahead),
       .ring_drop_i       (ring_drop_i),
       .ring_drop_index_i (ring_drop_index_i),
       .ring_error_i      (ring_error_i),
       .commit_ptr_i      (commit_ptr_i),
+      .capture_off_i     (capture_off),
+      .capture_end_i     (capture_end),
       .advance_i         (advance_apply),
       .advance_claim_i   (advance_claim),
       .update_i          (refine_update),
@@ -327,6 +363,7 @@ module eu_job_seq
       .state_o            (job_state),
       .watchdog_expired_o (watchdog_expired),
       .job_start_o        (job_start),
+      .reading_ahead_o    (reading_ahead),
       .pop_o              (pop),
       .job_o              (job_o),
       .job_active_o       (job_active_o),

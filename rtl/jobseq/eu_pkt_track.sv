@@ -16,6 +16,7 @@ module eu_pkt_track
     input  logic                       ring_drop_i,
     input  frame_idx_t                 ring_drop_index_i,
     input  logic                       ring_error_i,
+    input  logic                       capture_resume_i,
     input  logic                       protect_valid_i,
     input  frame_idx_t                 protect_ptr_i,
     output logic                       claim_added_o,
@@ -318,13 +319,17 @@ module eu_pkt_track
       slot_mode        <= '0;
       claim_pending    <= '0;
     end else begin
-      // flags gathered between preamble and postamble
+      // Health flags are gathered between preamble and postamble. A packet still open when
+      // capture resumes has samples on both sides of the stop. Ring losses count until the push,
+      // because the claim is held while the packet closes.
       for (int s = 0; s < NumSlots; s++) begin
         if (slot_open[s] && !slot_closing[s]) begin
           slot_flagged[s] <= slot_flagged[s] | health_i.dead | health_i.clip;
-          if (health_i.gap) begin
+          if (health_i.gap || capture_resume_i) begin
             slot_gap[s] <= 1'b1;
           end
+        end
+        if (slot_open[s]) begin
           if (ring_error_i || (ring_drop_i && slot_claim_ready[s] && drop_last >= slot_claim[s]))
           begin
             slot_overrun[s] <= 1'b1;
@@ -425,6 +430,11 @@ module eu_pkt_track
     end
   end
 
+  // A loss in the push cycle itself reaches neither the slot nor the queue entry.
+  logic close_ring_hit;
+
+  assign close_ring_hit = ring_error_i || (ring_drop_i && drop_last >= slot_claim[close_sel]);
+
   // CLOSING
   typedef enum logic [1:0] {
     CloseIdle,
@@ -497,7 +507,7 @@ module eu_pkt_track
     // status in order of precedence
     if (!estimate_used) begin
       job_o.status = StatusNoPostamble;
-    end else if (slot_overrun[close_sel] || close_never_held) begin
+    end else if (slot_overrun[close_sel] || close_ring_hit || close_never_held) begin
       job_o.status = StatusOverrun;
     end else if (slot_gap[close_sel]) begin
       job_o.status = StatusCaptureGap;

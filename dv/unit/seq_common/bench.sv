@@ -8,6 +8,10 @@ module tb;
     `include "seq_claim_edge/test.svh"
   end
 
+  if (1) begin : g_capture_stop
+    `include "seq_capture_stop/test.svh"
+  end
+
   if (1) begin : g_claims
     `include "seq_claims/test.svh"
   end
@@ -34,6 +38,10 @@ module tb;
 
   if (1) begin : g_refine_claims
     `include "seq_refine_claims/test.svh"
+  end
+
+  if (1) begin : g_refine_overrun
+    `include "seq_refine_overrun/test.svh"
   end
 
   if (1) begin : g_refine_stop

@@ -40,6 +40,9 @@ logic                 ring_drop = 1'b0;
 frame_idx_t           ring_drop_index = '0;
 logic                 ring_error = 1'b0;
 frame_idx_t           commit_ptr = 48'h7fff_ffff_ffff;
+logic                 capture_off = 1'b0;
+logic                 frame_valid = 1'b0;
+frame_idx_t           frame_index = '0;
 logic                 protect_valid;
 frame_idx_t           protect_ptr;
 logic                 claims_held;
@@ -84,6 +87,9 @@ eu_job_seq u_dut (
     .ring_drop_index_i (ring_drop_index),
     .ring_error_i      (ring_error),
     .commit_ptr_i      (commit_ptr),
+    .capture_off_i     (capture_off),
+    .frame_valid_i     (frame_valid),
+    .frame_index_i     (frame_index),
     .protect_valid_o   (protect_valid),
     .protect_ptr_o     (protect_ptr),
     .claims_held_o     (claims_held),
