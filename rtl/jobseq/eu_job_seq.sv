@@ -16,8 +16,7 @@ module eu_job_seq
     input  frame_idx_t            ring_drop_index_i,
     input  logic                  ring_error_i,
     input  frame_idx_t            commit_ptr_i,
-    // Benches without a capture model leave these ports open, so the stop defaults to low.
-    input  logic                  capture_off_i = 1'b0,  // CTRL.CAPTURE_EN clear
+    input  logic                  capture_off_i,       // CTRL.CAPTURE_EN clear
     input  logic                  frame_valid_i,
     input  frame_idx_t            frame_index_i,
     output logic                  protect_valid_o,
@@ -56,14 +55,14 @@ module eu_job_seq
     input  logic                  refine_rsp_valid_i,
     input  eu_refine_rsp_t        refine_rsp_i,
     input  logic                  refine_busy_i,
-    output logic                  refine_no_peak_o,      // pass kept the coarse times
+    output logic                  refine_no_peak_o,    // pass kept the coarse times
     output logic                  cpl_valid_o,
     input  logic                  cpl_ready_i,
     output eu_cpl_t               cpl_o,
     input  logic                  cpl_done_i,
     input  logic                  desc_error_i,
     output irq_vec_t              irq_events_o,
-    output logic           [ 1:0] drop_o                 // packets lost in the cycle, 0 to 2
+    output logic           [ 1:0] drop_o               // packets lost in the cycle, 0 to 2
 );
 
   // RESET RELEASE
