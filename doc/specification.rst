@@ -848,8 +848,9 @@ first 128 core cycles after reset, and frames wait in the FIFO meanwhile.
 
 Changes of ``nco_word``, ``cic_ratio``, ``cic_shift`` and the taps take effect at the next frame
 (the taps at the next multiply), without a restart, so the host must leave the settling gap given
-under configuration. While ``enable_i`` is low, ADC frames are read from the FIFO and discarded, no
-baseband frame is produced and the index holds.
+under configuration. While ``enable_i`` is low, ADC frames are read from the FIFO and discarded.
+A frame read while ``enable_i`` is low produces no baseband frame, but a taken frame still produces
+its output when its FIR pass ends after the fall. The index then holds until capture resumes.
 
 Throughput
 """"""""""
@@ -1012,7 +1013,10 @@ Measured results
      - Result
      - Test
    * - DDC output against the bit-exact NumPy model with the pruned CIC, ``R = 1, 2, 3, 24``
-     - every frame identical, eleven cases on two seeds
+     - every frame identical, sixteen cases on two seeds
+     - ``capture_ddc``
+   * - ``enable_i`` falling 0 to 68 cycles after the FIR pass of a taken frame starts, ``R = 1, 2, 3``
+     - that frame's output produced, every frame identical to the model
      - ``capture_ddc``
    * - ``nco_word`` and ``cic_ratio`` changed between two frames, output saturating
      - every frame identical to the model

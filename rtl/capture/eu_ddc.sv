@@ -584,6 +584,7 @@ module eu_ddc
   end
 
   // OUTPUT FRAMES
+  // Only taken frames reach the FIR, so its output leaves whatever enable_i has done since.
   frame_idx_t index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -591,7 +592,7 @@ module eu_ddc
       index_q    <= '0;
       bb_valid_o <= 1'b0;
     end else begin
-      bb_valid_o <= fir_done_q && enable_i;
+      bb_valid_o <= fir_done_q;
       if (bb_valid_o) begin
         index_q <= index_q + 1'b1;
       end

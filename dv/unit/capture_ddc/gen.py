@@ -9,7 +9,9 @@ from ddc_model import ddc  # noqa: E402
 
 # ratio, cic_shift, carrier as a fraction of fs, frames, bit-clock half period in ps, signal, taps,
 # and optionally a dict with the frame from which a new carrier and ratio apply ("change") and the
-# frames sent while capture is disabled ("discard" at the start, "gap" as a half-open range)
+# frames sent while capture is disabled ("discard" at the start, "gap" as a half-open range). With
+# "fall", the enable falls that many core cycles after the FIR of the frame before the gap starts,
+# and that frame must complete an FIR pair. A gap of no frames is then a dip of the enable.
 CASES = [
     (1, 0, 0.1234, 240, 6000, "random", "random"),
     (2, 5, 0.2000, 400, 6000, "tone", "lowpass"),
@@ -25,6 +27,12 @@ CASES = [
     (2, 5, 0.2000, 240, 6000, "random", "random", {"discard": 3}),
     (1, 0, 0.1234, 120, 6000, "random", "random", {"discard": 2, "gap": (61, 64)}),
     (3, 8, 0.0800, 360, 6000, "random", "random", {"discard": 5, "gap": (151, 155)}),
+    # enable falling while the FIR computes the output of a taken frame
+    (1, 0, 0.1234, 160, 6000, "random", "random", {"gap": (64, 67), "fall": 0}),
+    (1, 0, 0.0700, 160, 6000, "random", "random", {"gap": (90, 92), "fall": 68}),
+    (2, 5, 0.2000, 200, 6000, "random", "random", {"gap": (100, 104), "fall": 30}),
+    (3, 8, 0.0800, 240, 6000, "random", "random", {"discard": 1, "gap": (120, 126), "fall": 40}),
+    (1, 0, 0.1234, 120, 6000, "random", "random", {"gap": (70, 70), "fall": 20}),
 ]
 
 
@@ -49,6 +57,9 @@ def main():
             new_ratio = extra["change"][2]
         discard = extra.get("discard", 0)
         gap_start, gap_end = extra.get("gap", (0, 0))
+        fall = extra.get("fall", -1)
+        if fall >= 0 and (gap_start - 1) % (2 * ratio) != 2 * ratio - 1:
+            sys.exit(f"case {number}: frame {gap_start - 1} completes no FIR pair")
         skipped = ((0, discard), (gap_start, gap_end))
         if tap_kind == "random":
             taps = [int(v) for v in rng.integers(-(1 << 14), 1 << 14, 32)]
@@ -67,7 +78,7 @@ def main():
         expected = len(ddc([[int(v) for v in row] for row in samples], word, ratio, shift, taps,
                            change_at, new_word, new_ratio, skipped))
         lines.append(f"{ratio} {shift} {word:08x} {frames} {half} {change_at} {new_word:08x} "
-                     f"{new_ratio} {expected} {discard} {gap_start} {gap_end}")
+                     f"{new_ratio} {expected} {discard} {gap_start} {gap_end} {fall}")
         (out / f"taps_{number}.hex").write_text("".join(f"{t & 0x3FFFF:05x}\n" for t in taps))
         junk = rng.integers(0, 256, (frames, 8))
         (out / f"adc_{number}.hex").write_text(

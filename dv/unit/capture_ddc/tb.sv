@@ -119,24 +119,46 @@ module tb;
     end
   end
 
-  // Enable falls well after the last frame before the gap, so its FIR output is not dropped, and
-  // well before the first frame of the gap arrives.
+  // With fall below 0, enable falls well after the last frame before the gap and well before the
+  // first frame of the gap arrives. Otherwise it falls fall cycles after the FIR of that last
+  // frame starts, and a gap of no frames is a dip that ends 80 cycles after that start.
+  int          fall;
+  int unsigned outputs_at_start;
+
   task automatic steer_enable();
     if (discard > 0) begin
       wait (popped == discard);
       @(negedge clk);
       enable = 1'b1;
     end
-    if (gap_end > gap_start) begin
+    if (gap_end > gap_start || fall >= 0) begin
       wait (popped == gap_start);
-      repeat (200) @(negedge clk);
+      if (fall < 0) begin
+        repeat (200) @(negedge clk);
+      end else begin
+        do @(negedge clk); while (!u_dut.u_ddc.fir_start);
+        outputs_at_start = out_count;
+        repeat (fall) @(negedge clk);
+        if (out_count != outputs_at_start) begin
+          $display("ERROR: output of frame %0d left before the enable fell", gap_start - 1);
+          errors++;
+        end
+      end
       if (popped != gap_start) begin
         $display("ERROR: frame %0d arrived before the enable fell", gap_start);
         errors++;
       end
       enable = 1'b0;
-      wait (popped == gap_end);
-      @(negedge clk);
+      if (gap_end > gap_start) begin
+        wait (popped == gap_end);
+        @(negedge clk);
+      end else begin
+        repeat (80 - fall) @(negedge clk);
+        if (popped != gap_start) begin
+          $display("ERROR: a frame arrived during the enable dip");
+          errors++;
+        end
+      end
       enable = 1'b1;
     end
   endtask
@@ -235,7 +257,7 @@ module tb;
     for (int number = 0; number < case_count; number++) begin
       void'($fscanf(
           fd,
-          "%d %d %h %d %d %d %h %d %d %d %d %d",
+          "%d %d %h %d %d %d %h %d %d %d %d %d %d",
           ratio,
           shift,
           word,
@@ -247,7 +269,8 @@ module tb;
           expected,
           discard,
           gap_start,
-          gap_end
+          gap_end,
+          fall
       ));
       change_word  = new_word;
       change_ratio = 7'(new_ratio);
