@@ -1155,11 +1155,11 @@ Where requests meet
    * - DESC_BASE written while a descriptor read is offered
      - the offered read keeps the address it was raised with, and the next read uses the new base
    * - descriptor read returns SLVERR or DECERR on any beat
-     - the descriptor is discarded, desc_error_o is set and held, and nothing more is read until
-       desc_clear_i, after which the same ring index is read again
+     - the descriptor is discarded, desc_error_o is set and held, desc_failed_o pulses once, and
+       nothing more is read until desc_clear_i, after which the same ring index is read again
    * - write-back returns an error
-     - cpl_done_o still pulses and the head advances, desc_error_o is set and fetching stops
-       until desc_clear_i
+     - cpl_done_o still pulses and the head advances, desc_error_o is set, desc_failed_o pulses
+       once, and fetching stops until desc_clear_i
    * - job aborted with output bursts still outstanding
      - the completion (ABORTED) waits until every output burst already issued has its B
        response, partial words are written first, and no AXI transaction is dropped
@@ -1195,6 +1195,9 @@ was refused.
      - core reset with output writes in flight, then a fetch in the first cycle after it
    * - ``dma_fetch_error``
      - a failed descriptor read holds ``desc_error_o`` until ``desc_clear_i``
+   * - ``dma_desc_error``
+     - as ``dma_fetch_error``, with the first read after ``desc_clear_i`` refused as well, and
+       ``desc_failed_o`` high for exactly one cycle per refused read
    * - ``dma_llr_error``
      - twelve jobs, of which three in four with at least 600 LLR bytes get one refused 16-byte
        word (SLVERR or DECERR) 256 bytes or more into the buffer, and one in three of those a

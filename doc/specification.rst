@@ -118,7 +118,7 @@ The first audit was taken with Yosys on the previous release's RTL. Each unit wa
      - ``done_valid_o``, ``done_o``, ``stats_valid_o``, ``stats_o``, ``snap_valid_o``, ``snap_data_o``, ``rd_req_o``, ``llr_o``, ``map_req_o``
    * - eu_dma
      - ``cycle_i``, ``job_i``, ``job_active_i``, ``stats_i``, ``cpl_i``
-     - ``desc_head_o``, ``desc_valid_o``, ``desc_o``, ``desc_error_o``, ``cpl_done_o``, ``rd_req_o``, ``wr_req_o``
+     - ``desc_head_o``, ``desc_valid_o``, ``desc_o``, ``desc_error_o``, ``desc_failed_o``, ``cpl_done_o``, ``rd_req_o``, ``wr_req_o``
    * - eu_axi_mgr
      - none
      - ``mem_rsp_o`` except aw_ready, w_ready and ar_ready, ``axi_req_o`` except b_ready and r_ready
@@ -173,7 +173,7 @@ The registers added in this release and the cycles they moved are below. A next-
    * - eu_job_seq ``refine_req_valid_o``
      - flop
      - a stop withdraws the request one cycle later
-   * - eu_dma ``desc_valid_o``, ``desc_error_o``
+   * - eu_dma ``desc_valid_o``, ``desc_error_o``, ``desc_failed_o``
      - next-state flops
      - none
    * - eu_cfo ``done_valid_o``
@@ -4284,6 +4284,9 @@ no cycle moves at the ports and the DMA unit tests run unchanged.
   push and take.
 - ``desc_error_o`` is loaded with the next values of the fetch error and the write-back error,
   and an assertion checks that it equals their OR in every cycle.
+- ``desc_failed_o`` is loaded with the rise of the next fetch error or a refused write-back, so
+  it pulses for one cycle per failure on the edge where that failure sets the error flags. The
+  top drives the IrqDescError event from it.
 - The write engine loads ``aw_valid`` and ``w_valid`` from its next burst counts and the next
   occupancy of its read-ahead queue, so the AW still leaves once the first beat is read and W
   still follows in the next cycle.

@@ -19,6 +19,7 @@ module eu_dma
     output eu_desc_t             desc_o,
     input  logic                 desc_take_i,
     output logic                 desc_error_o,
+    output logic                 desc_failed_o,
     // job outputs
     input  eu_job_t              job_i,
     input  logic                 job_active_i,
@@ -85,7 +86,10 @@ module eu_dma
   logic        wb_error_d;
   logic        fetch_error;
   logic        fetch_error_next;
+  logic        fetch_failed;
+  logic        wb_failed;
   logic        desc_error_q;
+  logic        desc_failed_q;
 
   assign index_mask = desc_count_i - 16'd1;
 
@@ -110,17 +114,23 @@ module eu_dma
   );
 
   // The error flag is registered from both next values, so it rises and falls on the same edge
-  // as the fetch and write-back flags.
+  // as the fetch and write-back flags. No fetch starts while the fetch error is held, so its rise
+  // marks exactly one failed fetch.
+  assign fetch_failed = fetch_error_next && !fetch_error;
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      desc_error_q <= 1'b0;
+      desc_error_q  <= 1'b0;
+      desc_failed_q <= 1'b0;
     end else begin
-      desc_error_q <= fetch_error_next || wb_error_d;
+      desc_error_q  <= fetch_error_next || wb_error_d;
+      desc_failed_q <= fetch_failed || wb_failed;
     end
   end
 
-  assign desc_error_o = desc_error_q;
-  assign desc_head_o  = head_q;
+  assign desc_error_o  = desc_error_q;
+  assign desc_failed_o = desc_failed_q;
+  assign desc_head_o   = head_q;
 
   // ACTIVE DESCRIPTOR
   cpl_state_e        cpl_state_q;
@@ -472,10 +482,12 @@ module eu_dma
   end
 
   // A failed write-back stops the fetch until the host clears the ring.
+  assign wb_failed = (cpl_state_q == CplWait) && cpl_b && b_error;
+
   always_comb begin
     wb_error_d = wb_error_q;
     if (desc_clear_i) wb_error_d = 1'b0;
-    if (cpl_state_q == CplWait && cpl_b && b_error) wb_error_d = 1'b1;
+    if (wb_failed) wb_error_d = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -626,6 +638,9 @@ module eu_dma
   assert property (@(posedge clk_i) disable iff (!rst_n)
       desc_error_q == (fetch_error || wb_error_q))
   else $error("eu_dma descriptor error disagrees with the fetch and write-back flags");
+  failed_with_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !desc_failed_q || desc_error_q)
+  else $error("eu_dma failure pulse without the held descriptor error");
   ring_size :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       !rd_req_o.ar_valid || ((desc_count_i & index_mask) == '0 && desc_count_i != 16'd1))

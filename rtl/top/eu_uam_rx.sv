@@ -78,6 +78,7 @@ module eu_uam_rx
   logic                desc_valid;
   logic                desc_take;
   logic                desc_error;
+  logic                desc_failed;
   logic         [15:0] desc_head;
   addr_t               desc_base;
   logic         [15:0] desc_count;
@@ -305,7 +306,7 @@ module eu_uam_rx
   always_comb begin
     irq_events = seq_irq;
     irq_events[IrqRingError] = seq_irq[IrqRingError] | ring_error;
-    irq_events[IrqDescError] = seq_irq[IrqDescError] | desc_error;
+    irq_events[IrqDescError] = seq_irq[IrqDescError] | desc_failed;
   end
 
   // PACKET HALF
@@ -494,6 +495,7 @@ module eu_uam_rx
       .desc_o       (desc),
       .desc_take_i  (desc_take),
       .desc_error_o (desc_error),
+      .desc_failed_o(desc_failed),
       .job_i        (job),
       .job_active_i (job_active),
       .llr_i        (llr_beat),

@@ -12,6 +12,7 @@ module dma_harness
   endfunction
 
   bit fetch_error = 1'(plusarg_or("fetch_error", 0));  // fail one descriptor fetch, then clear it
+  bit refetch_error = 1'(plusarg_or("refetch_error", 0));  // and fail its first refetch as well
   int num_jobs = plusarg_or("jobs", 10);
   int ring_count = plusarg_or("ring_count", 4);
   int reset_job = plusarg_or("reset_job", -1);  // core reset in the middle of this job
@@ -61,6 +62,7 @@ module dma_harness
   eu_desc_t             desc;
   logic                 desc_take;
   logic                 desc_error;
+  logic                 desc_failed;
   eu_job_t              job;
   logic                 job_active;
   eu_llr_beat_t         llr;
@@ -93,6 +95,7 @@ module dma_harness
       .desc_o       (desc),
       .desc_take_i  (desc_take),
       .desc_error_o (desc_error),
+      .desc_failed_o(desc_failed),
       .job_i        (job),
       .job_active_i (job_active),
       .llr_i        (llr),
@@ -360,6 +363,9 @@ module dma_harness
   int           fetches_started;
   int           fetches_done;
   int           fetches_failed;
+  int           wb_failed = 0;
+  int           failed_pulses = 0;
+  bit           failed_last = 1'b0;
   bit           fetch_bad;
   int           takes;
   int           done_count;
@@ -426,6 +432,7 @@ module dma_harness
           wb_in_flight--;
           wb_b_count++;
           wb_b_cycle = cycle;
+          if (mem_rsp[1].b_resp != AxiRespOkay) wb_failed++;
         end else begin
           log_llr_response(resp_addr.pop_front(), resp_beats.pop_front(), mem_rsp[1].b_resp);
           out_in_flight--;
@@ -458,6 +465,13 @@ module dma_harness
       end
       if (fetches_started - fetches_failed - takes > 2)
         fail("more than two descriptors fetched ahead");
+      // one failure pulse per refused fetch or write-back, in the cycle desc_error_o rises
+      if (desc_failed) begin
+        failed_pulses++;
+        if (failed_last) fail("desc_failed_o high for more than one cycle");
+        if (!desc_error) fail("desc_failed_o without desc_error_o");
+      end
+      failed_last = desc_failed;
     end
   end
 
@@ -843,14 +857,24 @@ module dma_harness
   // A descriptor read that fails halts fetching until desc_clear_i.
   task automatic fetch_error_phase();
     int started;
-    while (!desc_error) @(posedge clk);
-    started = fetches_started;
-    if (desc_valid) fail("descriptor presented after a failed fetch");
-    repeat (500) begin
-      @(posedge clk);
-      if (!desc_error) fail("desc_error_o dropped before desc_clear_i");
+    for (int attempt = 0; attempt <= int'(refetch_error); attempt++) begin
+      while (!desc_error) @(posedge clk);
+      started = fetches_started;
+      if (desc_valid) fail("descriptor presented after a failed fetch");
+      repeat (500) begin
+        @(posedge clk);
+        if (!desc_error) fail("desc_error_o dropped before desc_clear_i");
+      end
+      if (fetches_started != started) fail("fetches issued while desc_error_o was set");
+      if (failed_pulses != attempt + 1)
+        fail($sformatf("%0d failure pulses after %0d failed fetches", failed_pulses, attempt + 1));
+      if (attempt < int'(refetch_error)) begin
+        @(negedge clk);
+        desc_clear = 1'b1;
+        @(negedge clk);
+        desc_clear = 1'b0;
+      end
     end
-    if (fetches_started != started) fail("fetches issued while desc_error_o was set");
     u_mem.clear_error_ranges();
     @(negedge clk);
     desc_clear = 1'b1;
@@ -953,6 +977,17 @@ module dma_harness
              error_jobs, aborted_jobs);
     $display("%0d jobs with an LLR count cut at a refused burst", llr_cut_jobs);
     if (fetch_error && !error_phase_done) fail("fetch error phase did not run");
+    if (fetch_error && fetches_failed != 1 + int'(refetch_error))
+      fail($sformatf("%0d descriptor fetches refused", fetches_failed));
+    if (failed_pulses != fetches_failed + wb_failed)
+      fail($sformatf(
+           "%0d failure pulses for %0d refused fetches and %0d refused write-backs",
+           failed_pulses,
+           fetches_failed,
+           wb_failed
+           ));
+    $display("%0d failure pulses, %0d refused fetches, %0d refused write-backs", failed_pulses,
+             fetches_failed, wb_failed);
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d failures", failures);
     $finish;
