@@ -1030,6 +1030,11 @@ Measured results
    * - core cycles the DDC needs under backlog, ``R = 2``
      - 17 per frame
      - ``capture_ddc``
+   * - TDM reset alone with two or more frames waiting in the FIFO, 32 phases against ``clk_i``
+       (four of them on a rising edge), ``R = 1, 2, 3``
+     - one gap per reset, only the last frames written before it lost, the index continuous and
+       every output identical to the model
+     - ``capture_tdm_reset``
    * - framing errors, TDM reset, core reset, overflow, capture disabled
      - counted and resynchronized as specified, first sync after each reset taken, index held
        while disabled

@@ -1,0 +1,5 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/macros/macros.f
+-F ../../../rtl/capture/capture.f
+../../tb/eu_tb_watchdog.sv
+tb.sv
