@@ -118,7 +118,7 @@ The first audit was taken with Yosys on the previous release's RTL. Each unit wa
      - ``done_valid_o``, ``done_o``, ``stats_valid_o``, ``stats_o``, ``snap_valid_o``, ``snap_data_o``, ``rd_req_o``, ``llr_o``, ``map_req_o``
    * - eu_dma
      - ``cycle_i``, ``job_i``, ``job_active_i``, ``stats_i``, ``cpl_i``
-     - ``desc_head_o``, ``desc_valid_o``, ``desc_o``, ``desc_error_o``, ``cpl_done_o``, ``rd_req_o``, ``wr_req_o``
+     - ``desc_head_o``, ``desc_valid_o``, ``desc_o``, ``desc_error_o``, ``desc_failed_o``, ``cpl_done_o``, ``rd_req_o``, ``wr_req_o``
    * - eu_axi_mgr
      - none
      - ``mem_rsp_o`` except aw_ready, w_ready and ar_ready, ``axi_req_o`` except b_ready and r_ready
@@ -173,7 +173,7 @@ The registers added in this release and the cycles they moved are below. A next-
    * - eu_job_seq ``refine_req_valid_o``
      - flop
      - a stop withdraws the request one cycle later
-   * - eu_dma ``desc_valid_o``, ``desc_error_o``
+   * - eu_dma ``desc_valid_o``, ``desc_error_o``, ``desc_failed_o``
      - next-state flops
      - none
    * - eu_cfo ``done_valid_o``
@@ -861,8 +861,9 @@ first 128 core cycles after reset, and frames wait in the FIFO meanwhile.
 
 Changes of ``nco_word``, ``cic_ratio``, ``cic_shift`` and the taps take effect at the next frame
 (the taps at the next multiply), without a restart, so the host must leave the settling gap given
-under configuration. While ``enable_i`` is low, ADC frames are read from the FIFO and discarded, no
-baseband frame is produced and the index holds.
+under configuration. While ``enable_i`` is low, ADC frames are read from the FIFO and discarded.
+A frame read while ``enable_i`` is low produces no baseband frame, but a taken frame still produces
+its output when its FIR pass ends after the fall. The index then holds until capture resumes.
 
 Throughput
 """"""""""
@@ -1025,7 +1026,10 @@ Measured results
      - Result
      - Test
    * - DDC output against the bit-exact NumPy model with the pruned CIC, ``R = 1, 2, 3, 24``
-     - every frame identical, eleven cases on two seeds
+     - every frame identical, sixteen cases on two seeds
+     - ``capture_ddc``
+   * - ``enable_i`` falling 0 to 68 cycles after the FIR pass of a taken frame starts, ``R = 1, 2, 3``
+     - that frame's output produced, every frame identical to the model
      - ``capture_ddc``
    * - ``nco_word`` and ``cic_ratio`` changed between two frames, output saturating
      - every frame identical to the model
@@ -1039,6 +1043,11 @@ Measured results
    * - core cycles the DDC needs under backlog, ``R = 2``
      - 17 per frame
      - ``capture_ddc``
+   * - TDM reset alone with two or more frames waiting in the FIFO, 32 phases against ``clk_i``
+       (four of them on a rising edge), ``R = 1, 2, 3``
+     - one gap per reset, only the last frames written before it lost, the index continuous and
+       every output identical to the model
+     - ``capture_tdm_reset``
    * - framing errors, TDM reset, core reset, overflow, capture disabled
      - counted and resynchronized as specified, first sync after each reset taken, index held
        while disabled
@@ -4329,6 +4338,9 @@ no cycle moves at the ports and the DMA unit tests run unchanged.
   push and take.
 - ``desc_error_o`` is loaded with the next values of the fetch error and the write-back error,
   and an assertion checks that it equals their OR in every cycle.
+- ``desc_failed_o`` is loaded with the rise of the next fetch error or a refused write-back, so
+  it pulses for one cycle per failure on the edge where that failure sets the error flags. The
+  top drives the IrqDescError event from it.
 - The write engine loads ``aw_valid`` and ``w_valid`` from its next burst counts and the next
   occupancy of its read-ahead queue, so the AW still leaves once the first beat is read and W
   still follows in the next cycle.
