@@ -28,6 +28,7 @@ module eu_tb_env #(
   logic                                  irq;
 
   longint unsigned                       cycle;
+  longint unsigned                       release_cycle;  // cycle of the last rise of rst_n
   int unsigned                           bclk_ratio;  // bit clock period in core clock periods
   logic            [               31:0] irq_causes;  // every cause seen by wait_jobs
 
@@ -35,12 +36,13 @@ module eu_tb_env #(
   // zero would give no negative edge, and the random flop state would reach the ports until
   // the first rising edge.
   initial begin
-    clk        = 1'b0;
-    rst_n      = 1'b1;
-    tdm_rst_n  = 1'b1;
-    cycle      = 0;
-    irq_causes = '0;
-    bclk_ratio = 0;
+    clk           = 1'b0;
+    rst_n         = 1'b1;
+    tdm_rst_n     = 1'b1;
+    cycle         = 0;
+    release_cycle = 0;
+    irq_causes    = '0;
+    bclk_ratio    = 0;
     void'($value$plusargs("bclk_ratio=%d", bclk_ratio));
     if (bclk_ratio != 0) adc.set_rate(CorePeriod * bclk_ratio);
     fork
@@ -146,6 +148,7 @@ module eu_tb_env #(
     tdm_rst_n = 1'b1;
     @(posedge clk);
     rst_n <= 1'b1;
+    release_cycle = cycle;
   endtask
 
   // Leaves the caller on the rising edge where the reset is released, so an access
@@ -155,6 +158,7 @@ module eu_tb_env #(
     rst_n = 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
+    release_cycle = cycle;
   endtask
 
   task automatic tdm_reset(input int unsigned bit_clocks);

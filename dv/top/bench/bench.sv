@@ -511,12 +511,21 @@ module tb;
   // CAPTURE STOP
   // STATUS is polled from stop_watch_frame on until BOUNDARY shows the first packet closed, then
   // CTRL is written with the detector on and capture off. The close and the stop go to
-  // capture_stop.txt: name, cycle, ADC frame, COMMIT_PTR_LO and STATUS.
+  // The block leaves reset on the third rising edge after rst_n rises.
+  function automatic longint block_cycle();
+    return longint'(env.cycle - env.release_cycle) - 3;
+  endfunction
+
+  // capture_stop.txt: name, cycle, ADC frame, COMMIT_PTR_LO and STATUS. Cycles count from the
+  // block's release of the core reset, as the completion's time stamps do, and the stop is logged
+  // at the cycle its CTRL write starts.
   task automatic capture_stop_event();
     logic   [31:0] status;
     logic   [31:0] commit_lo;
     logic   [31:0] ctrl;
     longint        close_frame;
+    longint        stop_cycle;
+    longint        stop_frame;
     int            fd;
     fd = $fopen("capture_stop.txt", "w");
     if (fd == 0) $fatal(1, "tb: cannot open capture_stop.txt");
@@ -527,16 +536,18 @@ module tb;
     end while (!status[EuStatusBoundaryLsb]);
     close_frame = longint'(env.adc.frames_sent);
     env.host.read_ok(EuRegCommitPtrLo, commit_lo);
-    $fdisplay(fd, "close %0d %0d %08h %08h", env.cycle, close_frame, commit_lo, status);
+    $fdisplay(fd, "close %0d %0d %08h %08h", block_cycle(), close_frame, commit_lo, status);
 
     while (longint'(env.adc.frames_sent) < close_frame + stop_after_frames) @(posedge env.clk);
     ctrl = '0;
     ctrl[EuCtrlDetEnLsb] = 1'b1;
+    stop_cycle = block_cycle();
+    stop_frame = longint'(env.adc.frames_sent);
     env.host.write_ok(EuRegCtrl, ctrl);
-    $fdisplay(fd, "stop %0d %0d", env.cycle, env.adc.frames_sent);
+    $fdisplay(fd, "stop %0d %0d", stop_cycle, stop_frame);
     env.host.read_ok(EuRegCommitPtrLo, commit_lo);
     env.host.read_ok(EuRegStatus, status);
-    $fdisplay(fd, "after %0d %0d %08h %08h", env.cycle, env.adc.frames_sent, commit_lo, status);
+    $fdisplay(fd, "after %0d %0d %08h %08h", block_cycle(), env.adc.frames_sent, commit_lo, status);
     $fclose(fd);
   endtask
 
