@@ -282,13 +282,19 @@ Tests
      - just before the abort the job is active with status OK and JOB_RATIO still holds the coarse ratio, packet 0 completes with ABORTED, no block and no output, the job leaves within 2,000 cycles of the abort, CLAIMS_HELD clears before packet 1 opens, REFINE_NO_PEAK stays 0, no AXI transaction is left open, and packet 1 is checked as in ``dop_scale``. Seed 1 passes: the job ended 78 cycles after the abort with every claim released, packet 1's refined scale +0.0049795 against the model's +0.0049849 (0.0042 samples over L_nom 768), sign agreement 1.000 on 191 LLRs, 0.05 LSB mean difference, OMP 8 of 8
    * - ``dv/top/desc_error_clear``
      - one one-block packet of the ``status_errors`` mode. The memory answers SLVERR to every read of descriptor 0 (``+axi_mem_rd_err_*``), and IrqDescError is left out of IRQ_ENABLE. Before the packet the host reads IRQ_STATUS and clears every pending cause, reads it again, writes DESC_CLEAR with the window still in place, reads and clears again, lifts the window (scene event ``reads_ok``) and writes DESC_CLEAR once more
-     - IRQ_STATUS bit 7 is set after each failed fetch and reads 0 after its W1C while the error is held, STATUS.DESC_ERROR stays set until the good fetch and reads 0 after it and after the job, the memory refused exactly two reads, and the packet is held to ``Checker.check_packet``. On this release's RTL bit 7 reads set again after both W1Cs and STATUS reads 0x28 after the good fetch and after the job, while the packet matches the model. Seed 1 takes 74 s of processor time
+     - IRQ_STATUS bit 7 is set after each failed fetch and reads 0 after its W1C while the error is held, STATUS.DESC_ERROR stays set until the good fetch and reads 0 after it and after the job, the memory refused exactly two reads, and the packet is held to ``Checker.check_packet``. Seed 1 passes in 74 s of processor time
    * - ``dv/top/cfo_slow_scratch``
      - N 128 at OSR 2 and R 2, Lg 16, Dp 2, one block, a CFO grid of one candidate, statistics on, 8 hydrophones at 15 dB, five paths at 0.4%. Every ID answers in 2 to 20 cycles except one (scene key ``latency``): B on the CFO scratch-write ID 4 150 to 600 cycles after the last W beat (seed 1), or R on the CFO scratch-read ID 3 as late after its AR (seed 2)
-     - no assertion, status OK, and scale, LLRs, OMP response, latency and statistics against the model. On this release's RTL seed 1 stops on ``a_end_overlap`` in eu_cfo_noise, and seed 2 passes (also with reads at 400 to 1,500 cycles). Both seeds take 138 s of processor time
+     - no assertion, status OK, and scale, LLRs, OMP response, latency and statistics against the model. Both seeds pass in 138 s of processor time. The late reads of seed 2 alone never brought the failure that seed 1 finds
    * - ``dv/top/refine_wide_window``
      - N 128 at OSR 4 and R 2 (fc 60.5 kHz), Lg 16, Dp 2, one block, hyperbolic references of 128 samples (L_nom 768), one path that does not fade, 8 hydrophones at 20 dB. Seed 2 (CI) is at a = 0 with W_r 290, seeds 1 and 3 at ±0.4% with W_r 300
-     - the job keeps its coarse ratio with REFINE_NO_PEAK 1 and is then held to ``Checker.check_packet`` against the model run without the pass, or its refined scale lies within 64 / L_nom of the coarse one (a coarse peak error of 32 samples at each end, as the REFINE rule takes it) and within 2e-4 of the plant, with at most 1% of its bits wrong. On this release's RTL every seed completes OK with a refined scale near -0.37 (-0.3737 on seed 2, coarse +0.0000305), and the model's pass on the bench's samples gives the same scale from W_r 290 on. Each seed takes about 99 s of processor time
+     - the job keeps its coarse ratio with REFINE_NO_PEAK 1 and is then held to ``Checker.check_packet`` against the model run without the pass, or its refined scale lies within 64 / L_nom of the coarse one (a coarse peak error of 32 samples at each end, as the REFINE rule takes it) and within 2e-4 of the plant, with at most 1% of its bits wrong. The specified alignment on the bench's samples moves the interval by about 280 lags from W_r 290 on, so the interval bound refuses it. Seed 2 keeps its coarse ratio (+0.0000305, model without the pass +0.0000356) with REFINE_NO_PEAK 1, sign agreement 1.000 on 84 LLRs, and misses the OMP response in one of 8 pairs (worst +3.83 dB), listed in the known issues. Each seed takes about 99 s of processor time
+   * - ``dv/top/ring_error_span``
+     - N 128, one block, W_r 123, a descriptor posted ahead and one packet. The ring burst of frames 792 to 799, 64 frames past the postamble's end and inside the postamble span, is answered SLVERR about 1,700 cycles after the job's first ring read (scene keys ``write_error`` and ``tag_ring_errors``)
+     - status OVERRUN with no block, no LLR and nothing written to the LLR or CIR buffers, DROP_FRAMES 8 and DROP_PACKETS 0, RingError, Overrun, JobDone and JobError raised, and no claim held at the end. Seed 1 passes in about 0.6 core-minutes
+   * - ``dv/top/capture_stop_refine``
+     - N 128, one block, one packet and a descriptor posted. The host polls STATUS until BOUNDARY shows the packet closed and writes CTRL 2 (capture off, detector on) 37 samples after the postamble event while the TDM lines run on (scene key ``capture_stop``). Seed 1 runs the pass at W_r 123 (2 Lg + 91), seed 2 makes the same stop without the pass
+     - the job completes within 150,000 cycles of the stop, in the block's own cycles from the start of the CTRL write, with JobDone and no claim held, either as CAPTURE_GAP with no block, an LLR count of 0 and an untouched LLR buffer (seed 1 only), or as OK against the model with the coarse scale and REFINE_NO_PEAK as the pass gives. Seed 1 completes CAPTURE_GAP 21 cycles after the stop, and seed 2 OK after 45,587 cycles. Both seeds take about 2.1 core-minutes
    * - ``dv/top/refine_latency``
      - the ``lat_n256`` mode (N 256, Dp 2, P 128, O 2, S_max 32 with eta 1/256, Lg 48, B 96 kHz at R 1, fc 60 kHz, two blocks, 8 hydrophones at 20 dB, 8 paths at 0.5%) with hyperbolic references of 512 samples and W_r 1,024, in a ring of 2^17 frames (seed 1) and 2^14 frames (seed 2). Seed 1 plays the frames from a tenth of L_nom before the postamble on at the real bit clock (scene key ``real_bclk_frame``), so the wait for the postamble span, the pass and the blocks run at their real lengths. Seed 2 stays at the fast clock, at which the writer wraps its ring onto the job's claim during the pass
      - as ``dop_scale``, and on seed 1 the cycles from the postamble event to the completion against the packet's air time (3.996 M cycles), as measured, with the wait to the job's start, the pass and the blocks printed apart. Seed 1 passes: 3.27 M cycles (0.82 of the air time). The job starts 424 cycles after the postamble event and works on the preamble span while the writer commits the postamble span. Before the job started ahead of the postamble span the same seed took 4.05 M cycles (1.01), 1.77 M of them before the start, and with the pass on the MAC lanes 4.40 M at the fast clock. Its refined scale is +0.0049983 against the model's +0.0049962 (0.0038 samples). Seed 2 passes, with the refined scale +0.0050027 against +0.0050022 and its latency (2.28 M cycles at the fast clock) printed but not compared. Seed 1 simulates 6.1 M cycles in about 14 minutes
@@ -2496,8 +2502,9 @@ Weak points
   at the window's end with the peak a hold window later on a later path.
 - ``det_drop`` drops one packet. Two drops in one cycle, a preamble refused because its slot is
   still closing, and a queue-full drop next to a DetDrop are not made at the top level.
-- ``ring_error`` fails a burst while only its own packet is open. A failed burst that touches a
-  queued job, or the postamble span of a job that has already started its pass, is not covered.
+- ``ring_error`` fails a burst while only its own packet is open, and ``ring_error_span`` one in the
+  postamble span of a job that has started its pass. A failed burst that touches a queued job is
+  not covered at the top level.
 - The frame-tag check takes a job's first read as its lowest frame and works the written frame
   out from the ADC frames. A design that read below its first read, or a bench that played ADC
   frames with capture disabled and enabled through another path than CTRL, would give errors that
@@ -3740,6 +3747,14 @@ and times that the test plans, and shortens its work to a drain when it sees ``j
        AXI error from the pass, abort while an AXI error answer is on its way, watchdog and abort
        during the recomputation; each ends with the expected status, no block, no claim and an
        idle pass, and the next job completes with every block
+   * - seq_refine_overrun
+     - a ring drop or a failed ring write in the frames that a running pass has still to read,
+       and drops while a packet closes: the running job stops through the abort path and
+       completes OVERRUN with no block, and a closing packet carries the drop into its job
+   * - seq_capture_stop
+     - CTRL.CAPTURE_EN cleared while a queued job or a running pass still needs frames past the
+       burst the ring writer is filling: each completes CAPTURE_GAP with no block within the
+       bound, its claim released, and a job whose frames were all captured runs on
    * - seq_refine_claims
      - burst-aligned widened claim of open and queued packets against the claim formula, job
        start held until the committed pointer passes the postamble span at scale 1 and 1.005,
