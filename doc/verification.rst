@@ -273,7 +273,7 @@ Tests
      - packets 0, 1, 2 and 5 against the model in descriptors 0, 1, 2 and 4, packet 3 completes with OVERRUN and no block, and before the posting STATUS shows claims held and no job running, DESC_HEAD is 0, and NoDesc, QueueFull and Overrun have been raised but not JobDone. Seed 1 passes: packets 0, 1, 2 and 5 agree with the model (sign agreement 1.000), packet 3 completes with OVERRUN and no block, and STATUS is 0x30 with DESC_HEAD 0 before the posting. An earlier run stopped on the top-level assertion that no ring burst lands on a claimed frame: packet 0's claim started inside burst 528, and the writer sent that burst with the claimed frames' strobes low. The writer now refuses a whole burst whose last frame reaches the claim limit. With ``--coverage`` it hits cover_no_descriptor, cover_queue_full and cover_status_overrun once each and cover_ring_wrap_claimed twice.
    * - ``dv/top/dop_scale``
      - fc 140 kHz, B 4 kHz at OSR 2 (R 24, fc/B = 35), N 128, Lg 16, Lpc 4, Dp 2, P 48, S_max 12, one block, hyperbolic references of 96 samples (sweep_delay 4,314.67), W_r 96, L_nom 488, a direct path and two surface paths (1 to 3 Hz, depth 0.5) inside the guard, every path at a plant scale of exactly -1% (seed 1), 0 (seed 2) and +1% (seed 3), 8 hydrophones at 15 dB, the signal at -45 dBFS at the ADC
-     - status, the refined interval L_nom (1 + a) within 0.025 samples of the model's refined one and the scale within 1e-4 of the plant, t_pre and t_post at one offset to the model's within the same 0.025 samples, REFINE_NO_PEAK 0, JOB_RATIO after the pass equal to the completion's, LLRs, OMP response and latency with ``topcheck.Checker``. Seeds 2 and 3 pass. At a = 0 the device refined -0.0000240 to -0.0000320 (model -0.0000356, 0.0017 samples apart). At +1% it refined +0.0101979 to +0.0100618 (model +0.0102227 to +0.0100529, 0.0044 samples apart, 6.2e-5 from the plant), and both times moved by about one sample to within 0.02 samples of the model's. Seed 1 (-1%) fails the OMP response in 7 of 8 pairs: on channel 0 the device stops at three atoms and the model takes four, 1.01 dB apart, and the model run at the device's scale is no closer. Its refined scale -0.0099577 (model -0.0099628) equals its coarse one, so JOB_RATIO never changed. Every other check of seed 1 holds. Sign agreement is 1.000 in all three, with mean differences of 0.21 to 0.36 LSB. The host saw 136.7 k cycles from the job's start to the refined ratio, against about 131 k from the cycle formula, and the last LLR came 0.59 M to 1.11 M cycles after the postamble (air time 24.3 M). Each seed simulates 5.7 M cycles, 565 to 712 s on the loaded machine
+     - status, the refined interval L_nom (1 + a) within 0.025 samples of the model's refined one and the scale within 1e-4 of the plant, t_pre and t_post at one offset to the model's within the same 0.025 samples, REFINE_NO_PEAK 0, JOB_RATIO after the pass equal to the completion's, LLRs, OMP response and latency with ``topcheck.Checker``. CI runs seeds 2 and 3, and seed 1 runs in ``make regress``. Seeds 1 and 3 pass. At -1% the device refined -0.0099737 to -0.0099657 (model -0.0099653, 0.0002 samples apart, 3.4e-5 from the plant) with OMP 8 of 8 (worst +0.64 dB). At +1% it refined +0.0101819 to +0.0100618 (model +0.0100602, 0.0008 samples apart, 6.2e-5 from the plant), so a job that kept its coarse ratio would fail both the interval and the plant check. Seed 2 (a = 0) keeps its coarse ratio -0.0000240 (model refined -0.0000320, 0.0039 samples apart) and fails the OMP response with 5 of 8 pairs within 1 dB (worst +3.03 dB), which is listed in ``dv/known_issues.txt``. Every other check of seed 2 holds. Sign agreement is 1.000 in all three, with mean differences of 0.20 to 0.29 LSB. The host saw 136.7 k cycles from the job's start to the refined ratio, against about 131 k from the cycle formula, and the last LLR came 0.59 M to 1.11 M cycles after the postamble (air time 24.3 M). Each seed simulates 5.7 M cycles, 565 to 712 s on the loaded machine
    * - ``dv/top/scale_edges``
      - N 512, B 48 kHz at OSR 4 (R 1), fc 60 kHz, Lg 32, Lpc 8, Dp 8, P 60, O 2, S_max 15, QPSK, one block, one 256-sample up-chirp as both references (sweep_delay 462.43, L_nom 2,496), 8 hydrophones at 15 dB, four paths within 7 samples that share the plant scale and do not fade, the scale exactly +1% on seed 1 and -1% on seed 2, bit clock at two core clocks
      - LLRs, Doppler, OMP response, peak times and latency against the model, and the cover points of OSR 4 and of ±1%. Seed 2 passes with the scale -0.010005 (model -0.010005, plant -0.010000), sign agreement 1.000 on 506 strong bits, 0.23 LSB mean difference, OMP 8 of 8 (worst +0.11 dB) and the last LLR 216 k cycles after the postamble. Seed 1 misses the OMP response with 7 of 8 pairs within 1 dB (worst +1.50 dB) and is listed in ``dv/known_issues.txt``. Its scale is +0.009996 (model +0.010001), with sign agreement 1.000 on 548 bits and 0.37 LSB. Each seed simulates about 0.99 M cycles in 89 to 103 s of processor time
@@ -1095,7 +1095,7 @@ Cover points
      - model and RTL: packets closer than the postamble window, with equal references
      - not written
    * - scale exactly 0 and ±1%
-     - ``scale_edges`` (±1%) and ``dop_scale`` seed 2 (0) at the top level, ``seq_doppler`` and ``rs_scale`` on the units, ``doppler_trials``, the model's ``selftest.py`` and the sweep
+     - ``scale_edges`` (±1%) and ``dop_scale`` seeds 2 (0, a listed OMP failure, so not counted in CI) and 3 (+1%) at the top level, ``seq_doppler`` and ``rs_scale`` on the units, ``doppler_trials``, the model's ``selftest.py`` and the sweep
      - written
    * - path at the edge of the guard
      - ``selftest.py`` OMP check (delay Lg); at top level the plant's paths reach Lg - Lpc - 1, and a path exactly at Lg - Lpc is not yet placed
@@ -1239,12 +1239,23 @@ so CI runs a core set of them and ``make regress`` runs the rest.
   generates the same C++ for every unchanged module and its build reuses the test's compiled parts.
   The mutants therefore run after the tests, with the same flags, and each stops at its test's first
   failing seed.
-- The CI set of top-level tests reaches every completion status and every cover point.
-  ``n8192_osr2`` reaches N 8,192 and ``scale_edges`` reaches OSR 4 and the scales of ±1%, which
-  ``n8192_osr4`` and ``dop_scale`` seeds 1 and 3 also reach in ``make regress``. Each test left out
+- The CI set of top-level tests reaches every completion status and every cover point, but the
+  report counts passed runs only. ``n8192_osr2`` reaches N 8,192, ``scale_edges`` seed 2 reaches
+  OSR 4 and -1%, and ``dop_scale`` seed 3 reaches +1%. ``scale_edges`` seed 1 (+1% at OSR 4) and
+  ``dop_scale`` seed 2, the only CI run at a scale of 0, fail their OMP check as listed, so
+  ``cover_scale_zero`` is missed in CI and listed in ``dv/known_issues.txt``. ``n8192_osr4`` and
+  ``dop_scale`` seed 1 add N 8,192 at OSR 4 and -1% in ``make regress``. Each test left out
   of CI is named in ``dv/regress_only.txt`` with the CI test that runs the same case or the reason
   it is long. A test's ``regress_seeds`` file adds seeds that only ``make regress`` runs, and a
   name in ``dv/regress_only.txt`` that matches no test folder fails the run.
+- ``dv/known_issues.txt`` keys a failing check as ``test/seed/check``, with several checks of one
+  seed separated by commas. A check script that names its checks prints
+  ``CHECK FAIL <check>: <detail>`` for every failure and ``CHECK END <n> failed`` as its verdict
+  (``topcheck.Checker`` and ``ompcase.check_case`` do). The runner marks a seed KNOWN only when its
+  simulation passed, the check output reads as such a verdict and every failed check is listed for
+  that seed. Any other outcome of a listed test fails. A listed check that passes also fails the
+  run until its line is removed, and a line that names a CI test without a seed and a check is
+  refused.
 
 Full runs of ``.ci/run`` were made on clean clones with ``CI=true`` and an empty ``HOME`` on the
 eight-core machine.
@@ -1665,7 +1676,7 @@ Status
 ------
 
 - ``model_selftest`` passes its 26 checks.
-- Fourteen top-level tests run in CI: ``smoke_regs`` on its own bench, and ``claim_edge_up``, ``cp_modes`` (three seeds), the status tests ``status_errors``, ``status_queue`` and ``ring_error``, ``dop_scale`` (seed 2), ``faults``, ``lat_n256``, ``mode_change``, ``n8192_osr2``, ``refine_abort``, ``reset_tdm`` and ``scale_edges`` (two seeds) on the shared bench. The others run in ``make regress`` and are named, each with its reason, in ``dv/regress_only.txt``. Before this release every top-level test except ``refine_worst`` ran in CI. In the last full run of that suite ``smoke_regs``, ``e2e_qpsk``, ``e2e_sv``, ``reset_tdm``, ``reset_core``, ``faults``, ``lat_n256``, ``guard_edge``, ``stats_snap``, ``cp_modes`` (all three seeds), ``omp_dense_dict``, ``post_equal``, ``faded_direct``, ``held_wrap``, ``refine_abort``, ``refine_early``, ``status_errors`` and ``status_queue`` passed. ``mode_change``, ``ring_wrap``, ``post_missing`` and ``dop_scale`` (seeds 1 and 2) miss OMP pairs, ``lat_long_short`` misses its latency and scale and ``bclk_real`` its scale, all listed in ``dv/known_issues.txt`` with their figures.
+- Fourteen top-level tests run in CI: ``smoke_regs`` on its own bench, and ``claim_edge_up``, ``cp_modes`` (three seeds), the status tests ``status_errors``, ``status_queue`` and ``ring_error``, ``dop_scale`` (seeds 2 and 3), ``faults``, ``lat_n256``, ``mode_change``, ``n8192_osr2``, ``refine_abort``, ``reset_tdm`` and ``scale_edges`` (two seeds) on the shared bench. The others run in ``make regress`` and are named, each with its reason, in ``dv/regress_only.txt``. Before this release every top-level test except ``refine_worst`` ran in CI. In the last full run of that suite ``smoke_regs``, ``e2e_qpsk``, ``e2e_sv``, ``reset_tdm``, ``reset_core``, ``faults``, ``lat_n256``, ``guard_edge``, ``stats_snap``, ``cp_modes`` (all three seeds), ``omp_dense_dict``, ``post_equal``, ``faded_direct``, ``held_wrap``, ``refine_abort``, ``refine_early``, ``status_errors`` and ``status_queue`` passed. ``mode_change``, ``ring_wrap``, ``post_missing`` and ``dop_scale`` (seeds 1 and 2) miss OMP pairs, ``lat_long_short`` misses its latency and scale and ``bclk_real`` its scale, all listed in ``dv/known_issues.txt`` with their figures.
 - On this release's final model (job times rounded to 1/256) the CI top-level set passed except ``cp_modes`` seed 1, ``dop_scale`` seed 2, ``ring_error`` packet 2 and ``scale_edges`` seed 1, which each miss OMP pairs and are listed. ``mode_change`` passes on that model. On the final model the 20 regress-only tests were run with ``dv/run_tests.py --regress`` and their names. Sixteen passed (``ring_wrap``, ``post_missing`` and ``claim_edge_down`` among them, which had missed an OMP pair before), and ``bclk_real``, ``det_drop``, ``lat_long_short`` and ``doppler_coarse`` failed as listed. A full ``make regress`` on the tree before the rounding was stopped in its test phase, so the long benches and the extra seeds did not run on this release (``dop_scale`` seeds 1 and 2 failed there as listed).
 - In ``e2e_qpsk`` the LLR signs agree with the model on every strong bit, the scale estimates are +0.005011 and +0.004995 against a plant of +0.005005, and the last LLR lands 234 k and 232 k cycles after the postamble event against 7.10 M cycles of air time.
 - The top-level tests pin the capture start, so the model decimates on the device's grid, and ``check_times`` compares t_pre and t_post with the model's job times (which carry the sweep-bias correction, as the completion does) to within a quarter of an ADC frame. With the DDC's phase taken from the frame count since the core reset, every pinned test lies on the grid.
@@ -2987,7 +2998,7 @@ detector's peak rules on the hydrophone sum, the sequencer's sweep-bias correcti
 refinement pass on every hydrophone. The figures below are for the reference model, and the
 trials on the RTL with the refinement pass follow them. The CI test ``doppler_trials`` runs the
 test plan's points on the RTL streaming and refinement path (see "Trials on the RTL with the
-refinement pass"). The CI test ``doppler_coarse`` runs the detector and the sequencer alone in RTL
+refinement pass"). ``doppler_coarse``, in ``make regress``, runs the detector and the sequencer alone in RTL
 on 12 trials, so it measures the coarse scale only, and reports the floating-point refinement of
 the same trials beside it.
 
@@ -3180,7 +3191,7 @@ interpolator does no better than the specified 8-tap grid in either pass, so the
 the limit. The refined preamble time lies within 0.46 sample of the true start at 140 kHz
 (standard deviation 0.15) and within 0.15 sample at 10 kHz.
 
-``doppler_coarse`` (CI, 12 trials at 140 kHz on seed 1, the detector and the sequencer in RTL)
+``doppler_coarse`` (``make regress``, 12 trials at 140 kHz on seed 1, the detector and the sequencer in RTL)
 gives 9 of 12 for the RTL coarse estimate, the same 9 as the floating-point coarse estimate (the
 two agree within 2.8e-6), and 12 of 12 for the floating-point refinement of the same trials. It
 has no refinement pass, so it stays a known issue. The target is checked on the RTL by
@@ -3363,7 +3374,7 @@ record (column "stage"). It was within 1.2e-6 of the design on every trial we ra
 Results
 ^^^^^^^
 
-CI, 4 trials at 140 kHz on seed 1:
+``make regress``, 4 trials at 140 kHz on seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -3563,8 +3574,9 @@ Weak points
   mask of the pass is covered by the unit tests of eu_dop_refine only.
 - Packets are 1,100 frames apart, so a second packet never waits in the queue while the pass
   runs, and neither an abort nor the job watchdog is exercised here.
-- In CI, ``doppler_refine`` has 4 trials at one carrier and ``doppler_trials`` one trial at each
-  of the six points, so the 95% rule is not measured as a fraction there. The two-path case is in
+- ``doppler_refine`` (in ``make regress``) has 4 trials at one carrier, and in CI ``doppler_trials``
+  runs one trial at each of the three points at fc 140 kHz, so the 95% rule is not measured as a
+  fraction there. The two-path case is in
   the long run only.
 - The bound against the model (4e-6) is a little over twice the largest difference seen
   (1.7e-6), so a design error of a few 1/256 sample at one end would still pass.
@@ -4143,8 +4155,10 @@ Cover points
 
 The cover points of the test plan are ``cover property`` statements in
 ``dv/coverage/eu_cov_points.sv``, bound into ``eu_uam_rx`` in every top-level coverage build. The
-report fails a point that no simulation hit, unless the point's label is listed in
-``dv/known_issues.txt``. On a run of selected tests it still fails the points that those tests
+report counts a run only if ``dv/run_tests.py`` passed it (its ``verdicts.txt``), for lines and
+branches as well as cover points, and lists the KNOWN and failed runs it leaves out. It fails a
+point that no passed simulation hit, unless the point's label is listed in
+``dv/known_issues.txt``, and a listed point that one hit. On a run of selected tests it still fails the points that those tests
 do not reach.
 
 Cost

@@ -143,7 +143,42 @@ LOCKS_GUARD = threading.Lock()
 
 
 def read_known_issues():
+    """Every line of dv/known_issues.txt by its first word, its key."""
     return read_listing("known_issues.txt")
+
+
+def read_known_checks(every, regress_only):
+    """Known failing checks as {(test, seed): {check: reason}}, the tests listed whole, and the
+    problems of the listing.
+
+    A test's line is keyed test/seed/check, with several checks of one seed separated by commas.
+    A line keyed by a test name alone masks every failure of that test, so it is taken only for a
+    test that CI does not run. Other keys (gate-level kinds, coverage units, cover points, sweep
+    points) belong to other scripts."""
+    checks, whole, problems = {}, {}, []
+    for key, reason in read_known_issues().items():
+        test, slash, rest = key.partition("/")
+        seed, _, names = rest.partition("/")
+        if not slash:
+            if key in every and key not in regress_only:
+                problems.append(f"{key} is a CI test and must be listed by seed and check")
+            elif key in every:
+                whole[key] = reason
+            continue
+        if test not in every:
+            problems.append(f"{key} names no test folder")
+        elif not seed or not names or "" in names.split(","):
+            problems.append(f"{key} is not test/seed/check")
+        else:
+            listed = checks.setdefault((test, seed), {})
+            listed.update((name, reason) for name in names.split(","))
+    return checks, whole, problems
+
+
+# Lines of a check script's verdict. A script that names its checks prints one failure line for
+# each failing check and then the count of them.
+CHECK_FAIL = re.compile(r"^CHECK FAIL (\S+): ", re.M)
+CHECK_END = re.compile(r"^CHECK END (\d+) failed$", re.M)
 
 
 # Processor seconds of every command, by test name, so the suite's cost is known in core-minutes
@@ -227,6 +262,17 @@ def build_model(bench, build, extra_defines, timeout, coverage, log):
 
 def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD, regress=False,
              first_failure=False):
+    """Build and run every seed of one test with no failure listed. Returns its name, whether it
+    passed and why not."""
+    name, verdict, why, _, _ = run_test_verdict(test_dir, extra_defines, timeout, coverage, build,
+                                                regress, first_failure, {})
+    return name, verdict == "PASS", why
+
+
+def run_test_verdict(test_dir, extra_defines, timeout, coverage, build, regress, first_failure,
+                     known):
+    """Build and run every seed of one test. Returns its name, PASS, KNOWN or FAIL, the reason,
+    the listed checks that passed and the seeds that failed as listed."""
     name = test_dir.name
     out = build / name
     out.mkdir(parents=True, exist_ok=True)
@@ -234,6 +280,8 @@ def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD, regr
     log.write_text("")
     for stale in out.glob("coverage*.dat"):
         stale.unlink()
+    verdicts = out / "verdicts.txt"
+    verdicts.write_text("")
     seeds = seeds_of(test_dir, regress)
     plusargs_file = test_dir / "plusargs"
     plusargs = plusargs_file.read_text().split() if plusargs_file.exists() else []
@@ -246,30 +294,70 @@ def run_test(test_dir, extra_defines, timeout, coverage=False, build=BUILD, regr
             BUILD_RESULTS[bench] = build_model(bench, build, extra_defines, timeout, coverage, log)
     model, build_ok = BUILD_RESULTS[bench]
     if not build_ok:
-        return name, False, "build failed" + ("" if bench == test_dir else f" (bench {bench.name})")
+        why = "build failed" + ("" if bench == test_dir else f" (bench {bench.name})")
+        return name, "FAIL", why, [], []
     if coverage:
         timeout *= COVERAGE_TIMEOUT_SCALE
 
     # Every seed runs even after one fails, so a listed failure cannot hide the cover points and
     # results of the seeds after it. A mutant run needs only the first failure.
-    failures = []
+    failures, listed_failures, passed_checks, known_seeds = [], [], [], []
     for seed in seeds:
-        why = run_seed(test_dir, out, log, model, seed, plusargs, coverage, timeout)
-        if why:
-            failures.append(why)
-            if first_failure:
-                break
+        listed = known.get((name, seed), {})
+        why, failed_checks = run_seed_verdict(test_dir, out, log, model, seed, plusargs, coverage,
+                                              timeout)
+        if failed_checks is not None:
+            passed_checks += [f"{name}/{seed}/{check}"
+                              for check in sorted(set(listed) - failed_checks)]
+        unlisted = sorted(failed_checks - set(listed)) if failed_checks else []
+        if why and failed_checks and not unlisted:
+            verdict = "KNOWN"
+            known_seeds.append(seed)
+            listed_failures.append(f"seed {seed} {','.join(sorted(failed_checks))} as listed")
+        elif why:
+            verdict = "FAIL"
+            failures.append(f"{why}, seed {seed}" + (f": {','.join(unlisted)} not listed"
+                                                      if unlisted else ""))
+        else:
+            verdict = "PASS"
+        with open(verdicts, "a") as record:
+            record.write(f"{seed} {verdict}\n")
+        if verdict == "FAIL" and first_failure:
+            break
     if failures:
-        return name, False, "; ".join(failures)
-    return name, True, ""
+        return name, "FAIL", "; ".join(failures + listed_failures), passed_checks, known_seeds
+    if listed_failures:
+        return name, "KNOWN", "; ".join(listed_failures), passed_checks, known_seeds
+    return name, "PASS", "", passed_checks, known_seeds
+
+
+def read_check(text, rc):
+    """The checks a check script names as failed, or None when its output cannot be read as a
+    verdict: no count line, a count that differs from the failure lines, or failure lines with a
+    zero exit status."""
+    names = CHECK_FAIL.findall(text)
+    ends = CHECK_END.findall(text)
+    if not ends:
+        return None if rc != 0 or names else set()
+    if len(ends) != 1 or int(ends[0]) != len(names) or (rc == 0) != (not names):
+        return None
+    return set(names)
 
 
 def run_seed(test_dir, out, log, model, seed, plusargs, coverage, timeout):
     """Generate, simulate and check one seed; the reason it failed, or an empty string."""
+    why, _ = run_seed_verdict(test_dir, out, log, model, seed, plusargs, coverage, timeout)
+    return f"{why}, seed {seed}" if why else ""
+
+
+def run_seed_verdict(test_dir, out, log, model, seed, plusargs, coverage, timeout):
+    """Generate, simulate and check one seed. Returns why it failed (empty if it passed) and the
+    set of failed checks the check script named, which is None when they are unknown. Only a
+    failure of named checks alone, after a clean simulation, can be a listed one."""
     if (test_dir / "gen.py").exists():
         rc = run([sys.executable, str(test_dir / "gen.py"), str(out), seed], out, log, timeout)
         if rc != 0:
-            return f"gen.py exit {rc}, seed {seed}"
+            return f"gen.py exit {rc}", None
     sim_log = out / f"sim_{seed}.log"
     sim_log.write_text("")
     sim = [str(model), f"+seed={seed}", "+verilator+rand+reset+2",
@@ -281,14 +369,24 @@ def run_seed(test_dir, out, log, model, seed, plusargs, coverage, timeout):
     with open(log, "a") as f:
         f.write(text)
     if rc != 0:
-        return f"simulation exit {rc}, seed {seed}"
+        return f"simulation exit {rc}", None
     if "TEST FAILED" in text or "%Error" in text or "TEST PASSED" not in text:
-        return f"no pass line or a failure reported, seed {seed}"
-    if (test_dir / "check.py").exists():
-        rc = run([sys.executable, str(test_dir / "check.py"), str(out), seed], out, log, timeout)
-        if rc != 0:
-            return f"check.py exit {rc}, seed {seed}"
-    return ""
+        return "no pass line or a failure reported", None
+    if not (test_dir / "check.py").exists():
+        return "", set()
+    check_log = out / f"check_{seed}.log"
+    check_log.write_text("")
+    check = [sys.executable, str(test_dir / "check.py"), str(out), seed]
+    rc = run(check, out, check_log, timeout)
+    text = check_log.read_text()
+    with open(log, "a") as f:
+        f.write(text)
+    failed = read_check(text, rc)
+    if failed is None:
+        return f"check.py exit {rc} without a verdict that names every failed check", None
+    if rc != 0:
+        return f"check.py exit {rc}", failed
+    return "", failed
 
 
 def main():
@@ -308,13 +406,19 @@ def main():
     args = parser.parse_args()
 
     every = {t.name for t in find_tests([], regress=True)}
-    stale = sorted(set(read_regress_only()) - every)
+    regress_only = read_regress_only()
+    stale = sorted(set(regress_only) - every)
     if stale:
         print(f"dv/regress_only.txt names no test folder: {' '.join(stale)}")
         print("0 passed, 1 failed")
         return 1
+    known_checks, known_tests, problems = read_known_checks(every, regress_only)
+    if problems:
+        for problem in problems:
+            print(f"dv/known_issues.txt: {problem}")
+        print("0 passed, 1 failed")
+        return 1
     tests = schedule(find_tests(args.select, args.regress))
-    known = read_known_issues()
     defines = [f"+define+{d}" for d in args.define]
     if not tests:
         print("no tests found")
@@ -325,30 +429,40 @@ def main():
     results = []
     cost = args.build_dir.resolve() / "cpu_seconds.tsv"
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_test, t, defines, args.timeout, args.coverage,
-                               args.build_dir.resolve(), args.regress, args.first_failure)
+        futures = [pool.submit(run_test_verdict, t, defines, args.timeout, args.coverage,
+                               args.build_dir.resolve(), args.regress, args.first_failure,
+                               known_checks)
                    for t in tests]
         for fut in concurrent.futures.as_completed(futures):
-            name, ok, why = fut.result()
-            tag = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
+            name, tag, why, passed_checks, known_seeds = fut.result()
+            if tag == "FAIL" and name in known_tests:
+                tag = "KNOWN"
+            if tag == "PASS" and name in known_tests:
+                passed_checks.append(name)
             print(f"{tag:5} {name} {why}".rstrip(), flush=True)
-            results.append((name, ok, why))
+            results.append((name, tag, passed_checks, known_seeds))
             write_cpu_seconds(cost)
 
-    passed = sum(1 for _, ok, _ in results if ok)
-    known_failed = [n for n, ok, _ in results if not ok and n in known]
-    failed = [n for n, ok, _ in results if not ok and n not in known]
-    stale = [n for n, ok, _ in results if ok and n in known]
-    for n in known_failed:
-        print(f"known issue, still failing: {n}: {known[n]}")
-    for n in stale:
-        print(f"listed as a known issue but passed: {n}")
+    # A listed check that passes fails the run until its line is removed, because the line would
+    # otherwise let that check fail again unnoticed.
+    passed = sum(1 for _, tag, _, _ in results if tag == "PASS")
+    known_failed = [name for name, tag, _, _ in results if tag == "KNOWN"]
+    failed = [name for name, tag, _, _ in results if tag == "FAIL"]
+    stale = [key for _, _, keys, _ in results for key in keys]
+    for name, tag, _, seeds in results:
+        if tag == "KNOWN" and name in known_tests:
+            print(f"known issue, still failing: {name}: {known_tests[name]}")
+        for seed in seeds:
+            for reason in dict.fromkeys(known_checks[(name, seed)].values()):
+                print(f"known issue, still failing: {name}/{seed}: {reason}")
+    for key in stale:
+        print(f"FAIL  listed in dv/known_issues.txt but passed: {key}")
     print(f"elapsed {time.time() - start:.0f} s")
     write_cpu_seconds(cost)
     print(f"processor time {sum(CPU_SECONDS.values()) / 60:.1f} core-minutes, by test in {cost}")
-    print(f"{len(known_failed)} known issues failed as listed in dv/known_issues.txt")
-    print(f"{passed} passed, {len(failed)} failed")
-    return 1 if failed else 0
+    print(f"{len(known_failed)} tests failed only in checks listed in dv/known_issues.txt")
+    print(f"{passed} passed, {len(failed) + len(stale)} failed")
+    return 1 if failed or stale else 0
 
 
 if __name__ == "__main__":

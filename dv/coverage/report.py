@@ -43,11 +43,15 @@ def unit_of(path):
 
 def expected_runs(build, selected=()):
     """Every simulation of the CI test set, which is the set that make coverage runs, or of the
-    tests whose names match one of the selected patterns."""
+    tests whose names match one of the selected patterns, with the verdict run_tests.py gave it."""
     runs = []
     for folder in find_tests(list(selected)):
+        record = build / folder.name / "verdicts.txt"
+        verdicts = dict(line.split() for line in record.read_text().splitlines()
+                        if line.strip()) if record.exists() else {}
         for seed in seeds_of(folder):
-            runs.append((folder.name, seed, build / folder.name / f"coverage_{seed}.dat"))
+            runs.append((folder.name, seed, verdicts.get(seed),
+                         build / folder.name / f"coverage_{seed}.dat"))
     return runs
 
 
@@ -229,19 +233,23 @@ def main():
     failed = 0
 
     # COVERAGE FILES
+    # Only runs that passed are counted. A KNOWN or failed run is listed and left out, because
+    # its verdict says nothing about what it reached.
     runs = expected_runs(build, args.select)
-    present = [path for _, _, path in runs if path.exists()]
     known = read_known_issues()
-    missing = [(name, seed) for name, seed, path in runs if not path.exists()]
-    for name, seed in missing:
-        # A listed failing test can end a seed before its simulation writes coverage (a crash or a
-        # time-out), so its missing file is reported as known.
-        if name in known:
-            print(f"KNOWN {name} seed {seed}: no coverage data, the test is a known issue")
-            continue
-        print(f"FAIL  {name} seed {seed}: no coverage data")
-        failed += 1
-    print(f"{len(present)} of {len(runs)} simulations wrote coverage data")
+    present = []
+    for name, seed, verdict, path in runs:
+        if verdict is None:
+            print(f"FAIL  {name} seed {seed}: no verdict from run_tests.py")
+            failed += 1
+        elif verdict != "PASS":
+            print(f"{verdict:5} {name} seed {seed}: not counted")
+        elif not path.exists():
+            print(f"FAIL  {name} seed {seed}: passed but wrote no coverage data")
+            failed += 1
+        else:
+            present.append(path)
+    print(f"{len(present)} of {len(runs)} simulations passed and are counted")
     if not present:
         print(f"{passed} passed, {failed + 1} failed")
         return 1
@@ -389,18 +397,21 @@ def main():
     # USER COVER POINTS
     print()
     # A cover point is named by its label, and a missed one listed in the known issues under that
-    # label is reported as known instead of failing.
+    # label is reported as known instead of failing. A listed point that a passed run hits fails,
+    # so that its line is removed.
     top_selected = any(folder.parent.name == "top" for folder in find_tests(args.select))
     if not top_selected:
         print("cover points not checked: only top-level builds count them, and none was selected")
     elif user_points:
+        print("cover points, hits in passed runs only")
         for point, count in sorted(user_points.items(), key=lambda item: item[0].kind):
             ok = count > 0
-            listed = not ok and point.kind in known
-            passed += ok
-            failed += not ok and not listed
-            tag = "PASS" if ok else ("KNOWN" if listed else "FAIL")
-            print(f"{tag:5} {point.kind} hit {count}")
+            listed = point.kind in known
+            passed += ok and not listed
+            failed += ok == listed
+            tag = ("FAIL" if listed else "PASS") if ok else ("KNOWN" if listed else "FAIL")
+            note = ", listed in dv/known_issues.txt" if listed else ""
+            print(f"{tag:5} {point.kind} hit {count}{note}")
     else:
         print("FAIL  no user cover points (covergroup or cover property) in the coverage database")
         failed += 1

@@ -99,9 +99,11 @@ class Checker:
         self.failures = []
         self.rows = []
 
-    def fail(self, text):
-        self.failures.append(text)
-        print("FAIL " + text)
+    def fail(self, text, check=None):
+        """A failure that names its check can be listed in the known issues by test, seed and
+        check. One without a name always fails the test."""
+        self.failures.append((check, text))
+        print(f"CHECK FAIL {check}: {text}" if check else "FAIL " + text)
 
     def check_packet(self, index, desc_slot, status_ok=True, chan_mask=None):
         mode = self.mode
@@ -111,19 +113,23 @@ class Checker:
         raw = descriptor.read_dump(self.build / f"desc_{desc_slot}.hex")
         cpl = descriptor.unpack_completion(raw)
         tag = f"packet {index}"
+        name = f"packet{index}"
 
         if info["status"] == "overrun":
             self.check_overrun(index, desc_slot)
             return
         if status_ok and cpl["status"] != 0:
-            self.fail(f"{tag}: completion status {cpl['status']}, expected OK")
+            self.fail(f"{tag}: completion status {cpl['status']}, expected OK", f"{name}.status")
             return
         if cpl["flags"] >> 4:
-            self.fail(f"{tag}: output overflow bits {cpl['flags'] >> 4:04b} in the completion")
+            self.fail(f"{tag}: output overflow bits {cpl['flags'] >> 4:04b} in the completion",
+                      f"{name}.overflow")
         if chan_mask is not None and cpl["chan_mask"] != chan_mask:
-            self.fail(f"{tag}: channel mask {cpl['chan_mask']:02x}, expected {chan_mask:02x}")
+            self.fail(f"{tag}: channel mask {cpl['chan_mask']:02x}, expected {chan_mask:02x}",
+                      f"{name}.channel_mask")
         if cpl["blocks"] != mode.nblk:
-            self.fail(f"{tag}: {cpl['blocks']} blocks processed, expected {mode.nblk}")
+            self.fail(f"{tag}: {cpl['blocks']} blocks processed, expected {mode.nblk}",
+                      f"{name}.blocks")
 
         # Doppler scale
         scale = cpl["ratio"] / 2 ** 32 - 1
@@ -131,25 +137,31 @@ class Checker:
         to_plant = scale - info["plant_scale"]
         self.rows.append((tag, "scale", f"{scale:+.6f}", f"model {info['scale']:+.6f} plant {info['plant_scale']:+.6f}"))
         if abs(to_model) > SCALE_TO_MODEL:
-            self.fail(f"{tag}: scale {scale:+.6f} is {to_model:+.2e} from the model")
+            self.fail(f"{tag}: scale {scale:+.6f} is {to_model:+.2e} from the model",
+                      f"{name}.scale_model")
         if abs(to_plant) > SCALE_TO_PLANT:
-            self.fail(f"{tag}: scale {scale:+.6f} is {to_plant:+.2e} from the plant")
+            self.fail(f"{tag}: scale {scale:+.6f} is {to_plant:+.2e} from the plant",
+                      f"{name}.scale_plant")
 
         # LLRs
         ref = self.expected[f"llr_{index}"]
         if cpl["llr_bytes"] != len(ref):
-            self.fail(f"{tag}: {cpl['llr_bytes']} LLR bytes written, expected {len(ref)}")
+            self.fail(f"{tag}: {cpl['llr_bytes']} LLR bytes written, expected {len(ref)}",
+                      f"{name}.llr_bytes")
         got = descriptor.llr_bytes_to_int(descriptor.read_dump(self.build / f"llr_{desc_slot}.hex"), len(ref))
         strong = np.abs(ref) >= SIGN_MAGNITUDE
         agree = float(np.mean(np.sign(got[strong]) == np.sign(ref[strong]))) if strong.any() else 0.0
         mad = float(np.mean(np.abs(got - ref)))
         self.rows.append((tag, "LLR", f"sign {agree:.4f} on {int(strong.sum())}", f"mean |diff| {mad:.2f} LSB"))
         if not strong.any():
-            self.fail(f"{tag}: no reference LLR reaches {SIGN_MAGNITUDE}, the sign check cannot run")
+            self.fail(f"{tag}: no reference LLR reaches {SIGN_MAGNITUDE}, the sign check cannot run",
+                      f"{name}.llr_sign")
         if agree < SIGN_AGREEMENT:
-            self.fail(f"{tag}: LLR sign agreement {agree:.4f} below {SIGN_AGREEMENT}")
+            self.fail(f"{tag}: LLR sign agreement {agree:.4f} below {SIGN_AGREEMENT}",
+                      f"{name}.llr_sign")
         if mad > MEAN_ABS_LIMIT:
-            self.fail(f"{tag}: mean LLR difference {mad:.2f} above {MEAN_ABS_LIMIT}")
+            self.fail(f"{tag}: mean LLR difference {mad:.2f} above {MEAN_ABS_LIMIT}",
+                      f"{name}.llr_difference")
 
         # OMP frequency response
         active = mode.hydro_mask if chan_mask is None else chan_mask
@@ -174,14 +186,16 @@ class Checker:
         self.rows.append((tag, "OMP", f"{fraction:.3f} of blocks within {OMP_MARGIN_DB} dB",
                           f"worst excess {worst:+.2f} dB, {len(groups)} CIR groups"))
         if fraction < OMP_FRACTION:
-            self.fail(f"{tag}: OMP response within {OMP_MARGIN_DB} dB in {fraction:.3f} of blocks")
+            self.fail(f"{tag}: OMP response within {OMP_MARGIN_DB} dB in {fraction:.3f} of blocks",
+                      f"{name}.omp")
 
         # latency against the packet's own air time at 333 MHz
         air = info.get("packet_fb", self.meta["packet_fb"]) / self.meta["fb"] * self.meta["core_hz"]
         cycles = cpl["done_cycle"] - cpl["post_cycle"]
         self.rows.append((tag, "latency", f"{cycles} cycles", f"air time {air:.0f} cycles"))
         if not 0 < cycles <= air:
-            self.fail(f"{tag}: {cycles} cycles from postamble to completion, air time {air:.0f}")
+            self.fail(f"{tag}: {cycles} cycles from postamble to completion, air time {air:.0f}",
+                      f"{name}.latency")
 
     def check_overrun(self, index, desc_slot):
         """A job that the model ends OVERRUN because its first block would read below frame 0.
@@ -194,15 +208,19 @@ class Checker:
                           f"expected {STATUS_CODES['overrun']} (first block below frame 0), scale "
                           f"{scale:+.6f} model {info['scale']:+.6f}"))
         if cpl["status"] != STATUS_CODES["overrun"]:
-            self.fail(f"{tag}: completion status {cpl['status']}, the model expects OVERRUN")
-        for name in OUTPUT_FIELDS:
-            if cpl[name] != 0:
-                self.fail(f"{tag}: completion field {name} is {cpl[name]} for an OVERRUN job")
-        for name in ("llr", "cir"):
-            if any(descriptor.read_dump(self.build / f"{name}_{desc_slot}.hex")):
-                self.fail(f"{tag}: the {name.upper()} buffer of descriptor {desc_slot} was written")
+            self.fail(f"{tag}: completion status {cpl['status']}, the model expects OVERRUN",
+                      f"packet{index}.status")
+        for field in OUTPUT_FIELDS:
+            if cpl[field] != 0:
+                self.fail(f"{tag}: completion field {field} is {cpl[field]} for an OVERRUN job",
+                          f"packet{index}.output_fields")
+        for buffer in ("llr", "cir"):
+            if any(descriptor.read_dump(self.build / f"{buffer}_{desc_slot}.hex")):
+                self.fail(f"{tag}: the {buffer.upper()} buffer of descriptor {desc_slot} was written",
+                          f"packet{index}.buffers")
         if abs(scale - info["scale"]) > SCALE_TO_MODEL:
-            self.fail(f"{tag}: scale {scale:+.6f} is {scale - info['scale']:+.2e} from the model")
+            self.fail(f"{tag}: scale {scale:+.6f} is {scale - info['scale']:+.2e} from the model",
+                      f"packet{index}.scale_model")
 
     def check_times(self, indices_slots):
         """Peak times against the model. The completion reports the job record's times, which
@@ -221,13 +239,15 @@ class Checker:
             cpl = descriptor.unpack_completion(descriptor.read_dump(self.build / f"desc_{slot}.hex"))
             for name in ("t_pre", "t_post"):
                 device = (cpl[name] & ((1 << 56) - 1)) / 256
-                offsets.append((f"packet {index} {name}", device - info[f"job_{name}"]))
-        whole = round(offsets[0][1])
-        for tag, offset in offsets:
+                offsets.append((f"packet {index} {name}", f"packet{index}.{name}",
+                                device - info[f"job_{name}"]))
+        whole = round(offsets[0][2])
+        for tag, check, offset in offsets:
             self.rows.append((tag, "time", f"{offset:+.4f} samples from the model", f"grid {whole:+d}"))
             if abs(offset - whole) > limit:
                 self.fail(f"{tag}: {offset - whole:+.4f} samples off the model's grid after "
-                          f"{whole:+d} baseband frames, one ADC frame is {1 / frames_per_sample} samples")
+                          f"{whole:+d} baseband frames, one ADC frame is {1 / frames_per_sample} samples",
+                          check)
 
     def check_lost_frames(self, before, after, allowed):
         """ADC frames lost to a TDM reset move the decimation grid of every later packet by
@@ -244,7 +264,7 @@ class Checker:
         self.rows.append(("grid", "lost frames", f"{lost:.2f}", f"allowed {allowed}, moved {moved:+.4f} samples"))
         if min(abs(lost - count) for count in allowed) > 0.5:
             self.fail(f"the grid moved {moved:+.4f} samples over the TDM reset, {lost:.2f} ADC frames, "
-                      f"allowed {allowed}")
+                      f"allowed {allowed}", "lost_frames")
 
     def check_stats(self, index, desc_slot, chan_mask=None):
         mode = self.mode
@@ -258,9 +278,9 @@ class Checker:
         channels = [c for c in range(8) if (active >> c) & 1]
         if cpl["stats_bytes"] != mode.nblk * toptest.STATS_RECORD_BYTES:
             self.fail(f"{tag}: {cpl['stats_bytes']} statistics bytes, expected "
-                      f"{mode.nblk * toptest.STATS_RECORD_BYTES}")
+                      f"{mode.nblk * toptest.STATS_RECORD_BYTES}", f"packet{index}.stats")
         if (cpl["flags"] >> STATS_FLAG_BIT) & 1:
-            self.fail(f"{tag}: statistics overflow bit set")
+            self.fail(f"{tag}: statistics overflow bit set", f"packet{index}.stats")
         raw = descriptor.read_dump(self.build / f"stats_{desc_slot}.hex")
         cir = descriptor.unpack_cir(descriptor.read_dump(self.build / f"cir_{desc_slot}.hex"),
                                     cpl["cir_bytes"] // descriptor.CIR_ENTRY_BYTES)
@@ -271,38 +291,43 @@ class Checker:
             rec = unpack_stats(raw[blk * toptest.STATS_RECORD_BYTES:])
             where = f"{tag} block {blk}"
             if rec["blk"] != blk:
-                self.fail(f"{where}: record holds block {rec['blk']}")
+                self.fail(f"{where}: record holds block {rec['blk']}", f"packet{index}.stats")
             if rec["reserved"]:
-                self.fail(f"{where}: reserved bytes not zero")
+                self.fail(f"{where}: reserved bytes not zero", f"packet{index}.stats")
             if rec["map_mismatch"]:
-                self.fail(f"{where}: map mismatch flag set for a map on the comb")
+                self.fail(f"{where}: map mismatch flag set for a map on the comb",
+                          f"packet{index}.stats")
             if rec["cfo_index"] != want["cfo_index"][blk]:
-                self.fail(f"{where}: CFO grid index {rec['cfo_index']}, model {want['cfo_index'][blk]}")
+                self.fail(f"{where}: CFO grid index {rec['cfo_index']}, model {want['cfo_index'][blk]}",
+                          f"packet{index}.stats")
             cfo_error = rec["cfo_offset"] - int(want["cfo_offset"][blk])
             cfo_worst = max(cfo_worst, abs(cfo_error))
             if abs(cfo_error) > CFO_TO_MODEL:
-                self.fail(f"{where}: CFO offset {rec['cfo_offset']}/256, model {want['cfo_offset'][blk]}/256")
+                self.fail(f"{where}: CFO offset {rec['cfo_offset']}/256, model {want['cfo_offset'][blk]}/256",
+                          f"packet{index}.stats")
             for channel in range(8):
                 paths, noise = rec["paths"][channel], rec["noise"][channel]
                 if channel not in channels:
                     if paths or noise:
-                        self.fail(f"{where}: channel {channel} is not active but has fields {paths} {noise}")
+                        self.fail(f"{where}: channel {channel} is not active but has fields {paths} {noise}",
+                                  f"packet{index}.stats")
                     continue
                 listed = len(groups.get((blk, channel), []))
                 if paths != listed or not 1 <= paths <= mode.s_max:
                     self.fail(f"{where} channel {channel}: {paths} paths, {listed} CIR entries, "
-                              f"S_max {mode.s_max}")
+                              f"S_max {mode.s_max}", f"packet{index}.stats")
                 pairs += 1
                 same_paths += paths == want["paths"][blk][channel]
                 error_db = 10 * np.log10(2) * (noise - want["noise_log2"][blk][channel] - NOISE_LOG2_OFFSET)
                 noise_worst = max(noise_worst, abs(error_db))
                 if abs(error_db) > POST_SNR_DB:
                     self.fail(f"{where} channel {channel}: noise log2 {noise:.3f}, model "
-                              f"{want['noise_log2'][blk][channel] + NOISE_LOG2_OFFSET:.3f}")
+                              f"{want['noise_log2'][blk][channel] + NOISE_LOG2_OFFSET:.3f}", f"packet{index}.stats")
             snr_db = 10 * np.log10(max(rec["post_snr"], 1e-30) / want["post_snr"][blk])
             snr_worst = max(snr_worst, abs(snr_db))
             if abs(snr_db) > POST_SNR_DB:
-                self.fail(f"{where}: SNR sum {rec['post_snr']:.4g}, model {want['post_snr'][blk]:.4g}")
+                self.fail(f"{where}: SNR sum {rec['post_snr']:.4g}, model {want['post_snr'][blk]:.4g}",
+                          f"packet{index}.stats")
         # A path count one off the model's is normal near the stop threshold, and the CIR it
         # describes is held to the OMP response rule, so the count is reported and not limited.
         fraction = same_paths / max(pairs, 1)
@@ -320,31 +345,34 @@ class Checker:
         sent = self.expected[f"tx_data_{index}"]
         if cpl["snap_bytes"] != len(model_x) * toptest.SNAP_SYMBOL_BYTES:
             self.fail(f"{tag}: {cpl['snap_bytes']} snapshot bytes, expected "
-                      f"{len(model_x) * toptest.SNAP_SYMBOL_BYTES}")
+                      f"{len(model_x) * toptest.SNAP_SYMBOL_BYTES}", f"packet{index}.snapshot")
         if (cpl["flags"] >> SNAP_FLAG_BIT) & 1:
-            self.fail(f"{tag}: snapshot overflow bit set")
+            self.fail(f"{tag}: snapshot overflow bit set", f"packet{index}.snapshot")
         x = unpack_snapshot(descriptor.read_dump(self.build / f"snap_{desc_slot}.hex"),
                                        len(model_x))
         if not np.all(np.isfinite(x)):
-            self.fail(f"{tag}: snapshot holds a value that is not finite")
+            self.fail(f"{tag}: snapshot holds a value that is not finite",
+                      f"packet{index}.snapshot")
             return
         snr_db = 10 * np.log10(np.sum(np.abs(sent) ** 2) / max(np.sum(np.abs(x - sent) ** 2), 1e-30))
         to_model = float(np.sqrt(np.mean(np.abs(x - model_x) ** 2) / np.mean(np.abs(model_x) ** 2)))
         self.rows.append((tag, "snapshot", f"post-EQ SNR {snr_db:.2f} dB, model {info['post_snr_db']:.2f} dB",
                           f"rms difference to the model {to_model:.4f}"))
         if abs(snr_db - info["post_snr_db"]) > POST_SNR_DB:
-            self.fail(f"{tag}: post-EQ SNR {snr_db:.2f} dB from the snapshot, model {info['post_snr_db']:.2f} dB")
+            self.fail(f"{tag}: post-EQ SNR {snr_db:.2f} dB from the snapshot, model {info['post_snr_db']:.2f} dB",
+                      f"packet{index}.snapshot")
 
-    def check_status(self, desc_slot, status, tag):
+    def check_status(self, desc_slot, status, tag, check=None):
         cpl = descriptor.unpack_completion(descriptor.read_dump(self.build / f"desc_{desc_slot}.hex"))
         self.rows.append((tag, "status", str(cpl["status"]), f"expected {status}"))
         if cpl["status"] != status:
-            self.fail(f"{tag}: completion status {cpl['status']}, expected {status}")
+            self.fail(f"{tag}: completion status {cpl['status']}, expected {status}",
+                      check or f"descriptor{desc_slot}.status")
 
     def verdict(self):
         for row in self.rows:
             print("  ".join(str(x) for x in row))
-        print(f"{len(self.failures)} check failures")
+        print(f"CHECK END {len(self.failures)} failed")
         return 1 if self.failures else 0
 
 

@@ -87,14 +87,16 @@ def check_refined(checker, index, slot, m_limit, plant_limit, offset_limit=2.0):
                          f"spread {post - pre:+.4f}"))
     if abs(m_error) > m_limit:
         checker.fail(f"{tag}: refined interval {m_error:+.4f} samples from the model's, "
-                     f"scale {scale:+.7f} against {info['scale']:+.7f}")
+                     f"scale {scale:+.7f} against {info['scale']:+.7f}", f"packet{index}.interval")
     if abs(to_plant) > plant_limit:
         checker.fail(f"{tag}: refined scale {scale:+.7f} is {to_plant:+.2e} from the plant, "
-                     f"limit {plant_limit:.1e}")
+                     f"limit {plant_limit:.1e}", f"packet{index}.refined_plant")
     if abs(post - pre) > m_limit:
-        checker.fail(f"{tag}: t_pre and t_post keep offsets {pre:+.4f} and {post:+.4f} to the model")
+        checker.fail(f"{tag}: t_pre and t_post keep offsets {pre:+.4f} and {post:+.4f} to the model",
+                     f"packet{index}.time_spread")
     if max(abs(pre), abs(post)) > offset_limit:
-        checker.fail(f"{tag}: peak times {pre:+.4f} and {post:+.4f} samples from the model's")
+        checker.fail(f"{tag}: peak times {pre:+.4f} and {post:+.4f} samples from the model's",
+                     f"packet{index}.time_offset")
     return scale
 
 
@@ -107,7 +109,7 @@ def check_watch(checker, rows, index, no_peak=0):
     active, refined = first(rows, "active"), first(rows, "refined")
     last = refined or first(rows, "ended")
     if active is None or last is None:
-        checker.fail(f"{tag}: the host saw no start or end of the job")
+        checker.fail(f"{tag}: the host saw no start or end of the job", f"packet{index}.watch")
         return None
     coarse = active["ratio"] / 2 ** 32 - 1
     final = completion(checker, index)["ratio"]
@@ -115,16 +117,19 @@ def check_watch(checker, rows, index, no_peak=0):
                          f"model coarse {info['coarse_scale']:+.7f}, device minus model "
                          f"{coarse - info['coarse_scale']:+.2e}"))
     if last["no_peak"] != no_peak:
-        checker.fail(f"{tag}: REFINE_NO_PEAK {last['no_peak']}, the model expects {no_peak}")
+        checker.fail(f"{tag}: REFINE_NO_PEAK {last['no_peak']}, the model expects {no_peak}",
+                     f"packet{index}.no_peak")
     if refined is None:
         checker.rows.append((tag, "pass", "refined ratio equal to the coarse one",
                              f"{last['cycle'] - active['cycle']} cycles from the start to the job's end"))
         if final != active["ratio"]:
-            checker.fail(f"{tag}: JOB_RATIO never left {active['ratio']:09x}, completion {final:09x}")
+            checker.fail(f"{tag}: JOB_RATIO never left {active['ratio']:09x}, completion {final:09x}",
+                         f"packet{index}.job_ratio")
         return None
     cycles = refined["cycle"] - active["cycle"]
     checker.rows.append((tag, "pass", f"{cycles} cycles from the start to the refined ratio",
                          "host polls every 256 and 32 cycles"))
     if refined["ratio"] != final:
-        checker.fail(f"{tag}: JOB_RATIO after the pass {refined['ratio']:09x}, completion {final:09x}")
+        checker.fail(f"{tag}: JOB_RATIO after the pass {refined['ratio']:09x}, completion {final:09x}",
+                     f"packet{index}.job_ratio")
     return cycles

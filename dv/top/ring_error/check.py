@@ -34,7 +34,8 @@ def check_error_burst(checker, out, meta, mode):
     checker.rows.append(("ring error", "frames", f"{ERROR_FRAME} to {ERROR_FRAME + 7}",
                          f"packet 0 in frames {first:.1f} to {last:.1f}"))
     if not (first <= ERROR_FRAME and ERROR_FRAME + BURST_FRAMES - 1 <= last):
-        checker.fail("the failed ring burst lies outside packet 0, the scene did not run")
+        checker.fail("the failed ring burst lies outside packet 0, the scene did not run",
+                     "ring.burst_place")
 
 
 def check_ring_counts(checker, out):
@@ -45,36 +46,38 @@ def check_ring_counts(checker, out):
     checker.rows.append(("drop counters", "DROP_FRAMES", str(frames),
                          f"{errors} ring bursts with an error, DROP_PACKETS {packets}"))
     if errors != 1:
-        checker.fail(f"{errors} ring bursts answered with an error, the scene plants one")
+        checker.fail(f"{errors} ring bursts answered with an error, the scene plants one",
+                     "ring.error_bursts")
     if frames != BURST_FRAMES * errors:
-        checker.fail(f"DROP_FRAMES {frames}, expected {BURST_FRAMES * errors}")
+        checker.fail(f"DROP_FRAMES {frames}, expected {BURST_FRAMES * errors}", "ring.drop_frames")
     if packets != 0:
-        checker.fail(f"DROP_PACKETS {packets}, no packet is dropped")
+        checker.fail(f"DROP_PACKETS {packets}, no packet is dropped", "ring.drop_packets")
 
 
 def check_overrun_job(checker, out):
     cpl = completion(out, 0)
-    checker.check_status(0, STATUS_OVERRUN, "packet 0 (ring write SLVERR)")
+    checker.check_status(0, STATUS_OVERRUN, "packet 0 (ring write SLVERR)", "packet0.status")
     checker.rows.append(("packet 0", "overrun job",
                          f"{cpl['blocks']} blocks, {cpl['llr_bytes']} LLR bytes", ""))
     for name in ("blocks", "llr_count", "llr_bytes", "cir_bytes"):
         if cpl[name] != 0:
-            checker.fail(f"packet 0: completion field {name} is {cpl[name]} for an OVERRUN job")
+            checker.fail(f"packet 0: completion field {name} is {cpl[name]} for an OVERRUN job",
+                         "packet0.output_fields")
     for name in ("llr", "cir"):
         if any(descriptor.read_dump(out / f"{name}_0.hex")):
-            checker.fail(f"packet 0: the {name.upper()} buffer was written")
+            checker.fail(f"packet 0: the {name.upper()} buffer was written", "packet0.buffers")
 
 
 def check_refused_llr(checker, out):
     """AXI_ERROR after refused LLR writes: the LLR bytes count up to the first burst with an
     error response, and the bytes before it hold the model's LLRs."""
     cpl = completion(out, 1)
-    checker.check_status(1, STATUS_AXI_ERROR, "packet 1 (LLR write SLVERR)")
+    checker.check_status(1, STATUS_AXI_ERROR, "packet 1 (LLR write SLVERR)", "packet1.status")
     checker.rows.append(("packet 1", "LLR bytes", str(cpl["llr_bytes"]),
                          f"expected {LLR_GOOD_BYTES}, {cpl['blocks']} blocks"))
     if cpl["llr_bytes"] != LLR_GOOD_BYTES:
         checker.fail(f"packet 1: {cpl['llr_bytes']} LLR bytes reported, the first refused "
-                     f"burst starts at byte {LLR_GOOD_BYTES}")
+                     f"burst starts at byte {LLR_GOOD_BYTES}", "packet1.llr_bytes")
     ref = checker.expected["llr_1"][:LLR_GOOD_BYTES]
     got = descriptor.llr_bytes_to_int(descriptor.read_dump(out / "llr_1.hex"), LLR_GOOD_BYTES)
     strong = np.abs(ref) >= SIGN_MAGNITUDE
@@ -82,7 +85,8 @@ def check_refused_llr(checker, out):
     checker.rows.append(("packet 1", "LLR before the error", f"sign {agree:.4f}",
                          f"on {int(strong.sum())} of {LLR_GOOD_BYTES}"))
     if agree < SIGN_AGREEMENT:
-        checker.fail(f"packet 1: sign agreement {agree:.4f} on the LLRs written before the error")
+        checker.fail(f"packet 1: sign agreement {agree:.4f} on the LLRs written before the error",
+                     "packet1.llr_sign")
 
 
 def main():

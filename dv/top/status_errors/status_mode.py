@@ -102,7 +102,8 @@ def check_interrupts(checker, regs, log, wanted, unwanted):
     checker.rows.append(("interrupts", "causes", f"{causes:08x}", f"wanted {', '.join(wanted)}"))
     for name in wanted:
         if not causes & irq_bit(regs, name):
-            checker.fail(f"interrupt cause {name} never seen, causes {causes:08x}")
+            checker.fail(f"interrupt cause {name} never seen, causes {causes:08x}", f"irq.{name}")
     for name in unwanted:
         if causes & irq_bit(regs, name):
-            checker.fail(f"interrupt cause {name} seen, nothing in the scene raises it")
+            checker.fail(f"interrupt cause {name} seen, nothing in the scene raises it",
+                         f"irq.{name}")

@@ -13,6 +13,7 @@ measured = cycles[0][1]
 share = SHARE[sys.argv[2]]
 print(f"block cycles {measured}, share {share}, {measured / share:.2f} of it")
 if measured > share:
-    print("FAIL block cycles over the share")
+    print(f"CHECK FAIL cycles: block cycles {measured} over the share {share}")
     failures += 1
+print(f"CHECK END {failures} failed")
 sys.exit(1 if failures else 0)

@@ -200,23 +200,31 @@ def db(num, den):
     return 10.0 * np.log10(max(num, 1e-30) / max(den, 1e-30))
 
 
+def block_name(key):
+    blk, channel = key
+    return f"block{blk}.channel{channel}"
+
+
 def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fraction=0.95,
                h_pair_db=-40.0, energy_tol=1e-4):
-    """Compare the estimator's outputs with the reference. Returns the number of failures."""
+    """Compare the estimator's outputs with the reference. Returns the number of failures, each
+    printed as a named check."""
     out = pathlib.Path(builddir)
     ref = json.loads((out / "ref.json").read_text())
     cfg = ref["cfg"]
     blocks, aborted, cir, cycles = read_outputs(builddir)
     energies = read_energies(builddir)
+    failed = []
+
+    def fail(name, text):
+        failed.append(name)
+        print(f"CHECK FAIL {name}: {text}")
+
     if not cfg["cir_enable"] and cir:
-        print("FAIL CIR entries with the CIR output disabled")
-        failures_cir = 1
-    else:
-        failures_cir = 0
+        fail("cir_disabled", "CIR entries with the CIR output disabled")
     n = 1 << cfg["n_log2"]
     dp = 1 << cfg["dp_log2"]
     band = np.arange(cfg["k0"], cfg["k0"] + dp * (cfg["P"] - 1) + 1) % n
-    failures = failures_cir
     ties = 0
     within = 0
     counted = 0
@@ -230,20 +238,17 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
     for key, trace in sorted(energies.items()):
         counts = [t[0] for t in trace]
         if counts != list(range(len(counts))):
-            print(f"FAIL block {key}: energy updates out of order {counts}")
-            failures += 1
+            fail(f"{block_name(key)}.energy_order", f"energy updates out of order {counts}")
         for (k, before, _), (_, after, _) in zip(trace, trace[1:]):
             if after > before:
-                print(f"FAIL block {key}: residual energy rose from {before:.6g} to {after:.6g} at "
-                      f"atom {k + 1}")
-                failures += 1
+                fail(f"{block_name(key)}.energy_rise",
+                     f"residual energy rose from {before:.6g} to {after:.6g} at atom {k + 1}")
     for entry in ref["blocks"]:
         key = (entry["blk"], entry["ch"])
         if entry["blk"] in aborted:
             continue
         if key not in blocks:
-            print(f"FAIL block {key}: no output")
-            failures += 1
+            fail(f"{block_name(key)}.output", "no output")
             continue
         dut = blocks[key]
         chosen = entry["chosen"]
@@ -254,38 +259,34 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
         entries = [cir[i][1:] for i in picked]
         delays = [e[1] for e in entries]
         if cfg["cir_enable"] and len(entries) != paths:
-            print(f"FAIL block {key}: CIR entries do not match paths {paths}")
-            failures += 1
+            fail(f"{block_name(key)}.cir_count", f"CIR entries do not match paths {paths}")
             continue
         if cfg["cir_enable"] and len(set(delays)) != len(delays):
-            print(f"FAIL block {key}: an atom was picked twice {delays}")
-            failures += 1
+            fail(f"{block_name(key)}.atoms", f"an atom was picked twice {delays}")
         # Stop rule on the design's own energies, and the energies against the model's
         trace = energies.get(key, [])
         if len(trace) != paths + 1:
-            print(f"FAIL block {key}: {len(trace)} energy updates for {paths} paths")
-            failures += 1
+            fail(f"{block_name(key)}.energy_count",
+                 f"{len(trace)} energy updates for {paths} paths")
         else:
             for k, energy, threshold in trace[:-1]:
                 if energy < threshold:
-                    print(f"FAIL block {key}: went on after E {energy:.6g} < T {threshold:.6g} "
-                          f"at {k}")
-                    failures += 1
+                    fail(f"{block_name(key)}.stop",
+                         f"went on after E {energy:.6g} < T {threshold:.6g} at {k}")
             last_k, last_energy, last_threshold = trace[-1]
             if last_k < cfg["s_max"] and last_energy >= last_threshold:
                 if dependent_stop(entry["steps"], last_k):
                     print(f"block {key}: stopped at a dependent atom after {last_k} atoms")
                 else:
-                    print(f"FAIL block {key}: stopped at {last_k} atoms with E {last_energy:.6g} >= T "
-                          f"{last_threshold:.6g}")
-                    failures += 1
+                    fail(f"{block_name(key)}.stop", f"stopped at {last_k} atoms with E "
+                         f"{last_energy:.6g} >= T {last_threshold:.6g}")
             model_threshold = entry["steps"][0]["threshold"]
             if model_threshold > 0:
                 error = abs(trace[0][2] - model_threshold) / model_threshold
                 worst_threshold = max(worst_threshold, error)
                 if error > 1e-5:
-                    print(f"FAIL block {key}: T {trace[0][2]:.6g} against {model_threshold:.6g}")
-                    failures += 1
+                    fail(f"{block_name(key)}.threshold",
+                         f"T {trace[0][2]:.6g} against {model_threshold:.6g}")
             same = 0
             while same < min(len(delays), len(chosen)) and delays[same] == chosen[same]:
                 same += 1
@@ -297,9 +298,8 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
                     error = abs(energy - entry["steps"][k]["energy"]) / start_energy
                     worst_energy = max(worst_energy, error)
                     if error > energy_tol:
-                        print(f"FAIL block {key}: E after {k} atoms {energy:.6g} against "
-                              f"{entry['steps'][k]['energy']:.6g}")
-                        failures += 1
+                        fail(f"{block_name(key)}.energy", f"E after {k} atoms {energy:.6g} "
+                             f"against {entry['steps'][k]['energy']:.6g}")
         tie = False
         if delays != chosen and cfg["cir_enable"]:
             steps = entry["steps"]
@@ -323,19 +323,16 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
                 ties += 1
                 print(f"near tie in block {key}: {why}")
             else:
-                print(f"FAIL block {key}: atoms {delays} against {chosen} ({why})")
-                failures += 1
+                fail(f"{block_name(key)}.atoms", f"atoms {delays} against {chosen} ({why})")
         elif not cfg["cir_enable"] and paths != len(chosen):
-            print(f"FAIL block {key}: {paths} paths against {len(chosen)}")
-            failures += 1
+            fail(f"{block_name(key)}.paths", f"{paths} paths against {len(chosen)}")
         if cfg["cir_enable"] and not tie and delays == chosen and chosen:
             ref_gains = np.array([g[0] + 1j * g[1] for g in entry["gains"]])
             dut_gains = np.array([e[2] + 1j * e[3] for e in entries])
             error = np.max(np.abs(dut_gains - ref_gains)) / np.max(np.abs(ref_gains))
             worst_gain = max(worst_gain, error)
             if error > gain_tol:
-                print(f"FAIL block {key}: gain error {error:.2e} of the largest gain")
-                failures += 1
+                fail(f"{block_name(key)}.gain", f"gain error {error:.2e} of the largest gain")
         # Frequency response against the true channel, over the pilot band
         h_dut = np.array(dut["h"]) * 2.0 ** dut["h_exp"]
         h_ref = np.array([v[0] + 1j * v[1] for v in entry["h_ref"]])
@@ -348,14 +345,13 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
         worst_margin = max(worst_margin, margin)
         # Every bin against the reference when the atoms agree
         if not chosen and np.any(h_dut != 0):
-            print(f"FAIL block {key}: nonzero H without paths")
-            failures += 1
+            fail(f"{block_name(key)}.response", "nonzero H without paths")
         elif cfg["cir_enable"] and not tie and delays == chosen and chosen:
             err_full = db(np.sum(np.abs(h_dut - h_ref) ** 2), np.sum(np.abs(h_ref) ** 2))
             worst_pair = max(worst_pair, err_full)
             if err_full > h_pair_db:
-                print(f"FAIL block {key}: H over all bins {err_full:.1f} dB from the reference")
-                failures += 1
+                fail(f"{block_name(key)}.response",
+                     f"H over all bins {err_full:.1f} dB from the reference")
         counted += 1
         within += margin <= h_margin_db
         print(f"block {key}: paths {paths}/{len(chosen)} H error {err_dut:.2f} dB, reference "
@@ -363,17 +359,14 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
     if cfg["cir_enable"]:
         stray = [i for i, e in enumerate(cir) if i not in used and e[0] not in aborted]
         if stray:
-            print(f"FAIL {len(stray)} CIR entries belong to no channel")
-            failures += 1
+            fail("cir_stray", f"{len(stray)} CIR entries belong to no channel")
         for blk in sorted({e[0] for e in cir} - aborted):
             flags = [e[5] for e in cir if e[0] == blk]
             if flags != [0] * (len(flags) - 1) + [1]:
-                print(f"FAIL block {blk}: last flags {flags}")
-                failures += 1
+                fail(f"block{blk}.last_flags", f"last flags {flags}")
         print(f"CIR entries {len(cir)}")
     if counted == 0 or within < h_fraction * counted:
-        print(f"FAIL H within {h_margin_db} dB in {within} of {counted} blocks")
-        failures += 1
+        fail("response_fraction", f"H within {h_margin_db} dB in {within} of {counted} blocks")
     for blk, count, was_aborted in cycles:
         print(f"cycles block {blk}: {count}{' (aborted)' if was_aborted else ''}")
     pair = f"{worst_pair:.1f} dB" if worst_pair > -999.0 else "not compared"
@@ -382,7 +375,7 @@ def check_case(builddir, near_tie=0.98, gain_tol=2e-3, h_margin_db=1.0, h_fracti
     print(f"summary: {counted} channel blocks, {within} within {h_margin_db} dB, worst margin "
           f"{worst_margin:.2f} dB, worst gain error {worst_gain:.2e}, worst H against reference "
           f"{pair}, near ties {ties}")
-    return failures
+    return len(failed)
 
 
 def write_replay(builddir, case):

@@ -65,13 +65,13 @@ Targets are the requirements' figures. Each result names the test or make target
 |---|---|---|---|
 | Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2, multipath | 95% of trials | RTL streaming and refinement path: 40 of 40 at fc = 140 kHz (95th percentile 8.7e-6) and 40 of 40 at fc = 10 kHz (1.5e-5), a drawn in ±1%, largest error 1.7e-5, the RTL within 2.0e-6 of the floating-point refinement; the design review's two-path point 21 of 39 (0.538, the model's figure too), listed below | `make doppler-refine` in this release's `make regress` (seed 11, 40 trials a point) |
 | same, the test plan's trials on the RTL, fc = 140 and 10 kHz, a = -1%, 0, +1% | 95% of trials a point | 6 of 6 (one trial a point), largest error 7.8e-6, within 7.7e-7 of the floating-point refinement, in the previous release's CI. CI now runs the three trials at fc = 140 kHz (seed 1), and `make regress` adds those at 10 kHz (seed 2) | `doppler_trials` |
-| same, CI run on the RTL at fc = 140 kHz (a = 0, +0.0002, ±1%) | every trial | 4 of 4, within 7.6e-7 of the floating-point refinement | `doppler_refine` |
+| same on the RTL at fc = 140 kHz (a = 0, +0.0002, ±1%) | every trial | 4 of 4, within 7.6e-7 of the floating-point refinement | `doppler_refine` (in `make regress`) |
 | same on the floating-point model, a = -1%, 0, +1% | 95% of trials | 600 of 600 at fc = 140 kHz and 600 of 600 at fc = 10 kHz | `make doppler` |
-| coarse estimate alone, CI run at fc = 140 kHz | | RTL 9 of 12 within 2e-5; floating-point refinement of the same trials 12 of 12 | `doppler_coarse` |
+| coarse estimate alone at fc = 140 kHz | | RTL 9 of 12 within 2e-5; floating-point refinement of the same trials 12 of 12 | `doppler_coarse` (in `make regress`) |
 | refinement lags, alignment and fine offsets against the floating-point refinement on the same span samples | lags equal, fine timing to 1/256 sample | equal in every case, profiles within 2.45e-5 of their peak | `dr_basic`, `dr_abort`, `dr_cycles`, `dr_resampled` |
 | refinement powers by transforms against the exact integer correlation | 2^-10 of the channel's peak plus 1e-3 | worst 5.05e-4 of the channel's peak | `dr_xcorr` |
 | refinement pass at W_r 1,024 and references of 4,096 (64 taps, eight hydrophones) | 4.06 M cycles (cost formula plus 10%) | 3.66 M cycles (11.0 ms), was 19.94 M on MAC lanes | `dr_cycles` |
-| refined scale at the top level, fc = 140 kHz, B = 4 kHz (fc/B = 35), HFM references of 96, W_r 96, short packets, a = -1%, 0, +1% | model's refined interval within 0.025 samples | -1%: 0.0014 samples from the model (scale -0.0099657, plant -0.01); 0: the refined interval equals the coarse one on the 1/256-sample grid, and the floating-point pass on the same samples also stays on the coarse lags with zero fine offsets, so the device reports the coarse ratio -2.40e-5, the model's; +1%: 0.0044 samples in an earlier build | `dop_scale` |
+| refined scale at the top level, fc = 140 kHz, B = 4 kHz (fc/B = 35), HFM references of 96, W_r 96, short packets, a = -1%, 0, +1% | model's refined interval within 0.025 samples | -1%: 0.0002 samples from the model (scale -0.0099657, plant -0.01); 0: the refined interval equals the coarse one on the 1/256-sample grid, and the floating-point pass on the same samples also stays on the coarse lags with zero fine offsets, so the device reports the coarse ratio -2.40e-5, the model's; +1%: 0.0008 samples (scale +0.0100618, 6.2e-5 from the plant, where the coarse +0.0101819 would miss both checks) | `dop_scale`, seeds 2 and 3 (0 and +1%) in CI, seed 1 in `make regress` |
 | same, 0.5 s packets at 5 dB per hydrophone | within 2e-5 of the plant | -1%: 1.65e-5, 0: 4.5e-6, +1%: 3.7e-6, each within 1.0e-6 of the model's refined scale | `make top-doppler` in this release's `make regress` |
 | last LLR after the postamble with the pass enabled, N 256, S 32, HFM references of 512, W_r 1,024, frames after the packet at the real bit clock | packet air time, 4.00 M cycles | 3.27 M cycles (was 4.05 M, missed, before the job started ahead of the postamble span) | `refine_latency` seed 1 |
 | same at the largest cost of the pass, references of 4,096 at fb 192 kS/s, W_r 1,024, one block of N 128, real bit clock | packet air time, 14.93 M cycles | 3.76 M cycles (0.25 of the air time: 487 cycles before the job started, 3.67 M in the pass, 0.10 M in the block), refined scale +0.0100062, the model's, 6.2e-6 from the plant; 5.52 M before the job's earlier start, 21.81 M with the pass on MAC lanes | `make top-refine-worst` in this release's `make regress` |
@@ -197,7 +197,7 @@ The reduced value takes macros off the resampler (two of four 2048x39) and the r
 
 ## Known issues
 
-Each failing test below stays in the suite and is listed, with its reason, in `dv/known_issues.txt`, so it does not fail CI. Tests that run only in `make regress` are listed with their reasons in `dv/regress_only.txt`.
+Each failing check below stays in the suite and is listed with its reason in `dv/known_issues.txt`, keyed by test, seed and check. `dv/run_tests.py` marks a seed KNOWN only when its simulation passed and every check that failed there is listed for that seed. Any other failure of a listed test (another seed or check, a simulation error, an assertion, a time-out or a build failure) still fails CI, and so does a listed check that passes, until its line is removed. Only tests outside CI may be listed by name alone. The coverage report counts lines, branches and cover points from passed runs only. Tests that run only in `make regress` are listed with their reasons in `dv/regress_only.txt`.
 
 Doppler and the refinement pass:
 - `doppler_coarse` (in `make regress`): this harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refined scale, measured by `doppler_trials`, `doppler_refine`, `dop_scale` and `make top-doppler`, meets it. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 21 of 39 RTL trials (0.538) in `make doppler-refine`, the same fraction as the model's, and one trial of 40 gave no refined job. The bench therefore returns non-zero, and it counts as the one expected failure of `make regress`.
@@ -214,7 +214,7 @@ Ring writer and drops:
 - `ring_error` covers one failed ring burst, on a packet that is only open. A queued job or a running job's postamble span is not covered.
 
 OMP and accuracy:
-- OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (229 of 235 pairs within 1 dB over the CI top-level set of this release's eight-job run), and in `make regress` `dop_scale` seed 1. `cp_modes` seed 1, listed in the previous release, passes on this release's RTL (16 of 16 pairs). `ring_wrap` and `post_missing`, listed since an earlier release, now pass. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
+- OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (229 of 235 pairs within 1 dB over the CI top-level set of this release's eight-job run). `dop_scale` seed 1, listed before, now passes (8 of 8 pairs, worst +0.64 dB). `cp_modes` seed 1, listed in the previous release, passes on this release's RTL (16 of 16 pairs). `ring_wrap` and `post_missing`, listed since an earlier release, now pass. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
 - `omp_dense`: in the 33-atom dictionary 12 of 24 channel blocks have gains further than 2e-3 from a double-precision reference with the same dependent-atom rule, because the chosen atoms are badly conditioned (up to 68). With the two-rotator phasor generator two blocks also part from the reference in the last steps of the pursuit (two atoms swapped, and a 20th atom at the dependence floor), with H within 1 dB in every block.
 - `omp_budget` seed 4: OMP takes 8.03 M cycles at N 8,192, Dp 4, O 4, S 32 against a 7.17 M share, because OMP's FFT client port carries one transform at a time from first input to last output.
 - OMP's second channel adds 217 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its Gram column and gains (4,096 bits) in flops, because they need more ports than a register-file macro has.
