@@ -1239,8 +1239,8 @@ so CI runs a core set of them and ``make regress`` runs the rest.
   generates the same C++ for every unchanged module and its build reuses the test's compiled parts.
   The mutants therefore run after the tests, with the same flags, and each stops at its test's first
   failing seed.
-- The CI set of top-level tests reaches every completion status and every cover point, but the
-  report counts passed runs only. ``n8192_osr2`` reaches N 8,192, ``scale_edges`` seed 2 reaches
+- The simulations of the CI top-level tests reach every completion status and every cover point,
+  and the report counts the points of passed runs only. ``n8192_osr2`` reaches N 8,192, ``scale_edges`` seed 2 reaches
   OSR 4 and -1%, and ``dop_scale`` seed 3 reaches +1%. ``scale_edges`` seed 1 (+1% at OSR 4) and
   ``dop_scale`` seed 2, the only CI run at a scale of 0, fail their OMP check as listed, so
   ``cover_scale_zero`` is missed in CI and listed in ``dv/known_issues.txt``. ``n8192_osr4`` and

@@ -100,7 +100,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,416 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.10 (1.08 before the Y and H fetch took 32-bin groups) | `comb_rate` |
 | line and branch coverage per unit | 90% each | line 96.2% or more and branch 93.5% or more in every unit (combiner 97.1% and 93.7%, the refinement unit the lowest at 96.2% and 93.5%); rtl/top 26 of 26 lines and 9 of 9 branches in every top-level test; 292 of 292 simulations wrote coverage | the eight-job `.ci/run` of this release |
-| cover points of the test plan in the top-level tests | every point | 30 of 30 hit in CI, N 8,192 by `n8192_osr2` and OSR 4 and scales of ±1% by `scale_edges`; the 15 status and mode points of the report too | the eight-job `.ci/run` of this release |
+| cover points of the test plan in the top-level tests, counted from passed runs | every point | 30 of 30 hit in this release's eight-job `.ci/run`, which still counted every run. Counted from passed runs only, `cover_scale_zero` is missed, because `dop_scale` seed 2 is the only CI run at a scale of 0 and it fails as listed (see Known issues). On `ring_error`, `scale_edges` and `dop_scale` run alone, OSR 4 and -1% are hit by `scale_edges` seed 2 and +1% by `dop_scale` seed 3, and N 8,192 is hit by `n8192_osr2` | the eight-job `.ci/run` of this release; `dv/run_tests.py --coverage` and `dv/coverage/report.py --unit top` on those three tests |
 | formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots, an AW first shown in a claim's first cycle counted as shown before it), blk_sched the longest at 107 s | `make formal`, in the eight-job `.ci/run` of this release |
 | mutants | 30 killed, at most 2 waived | 40 rows: 36 killed, 3 proved equivalent by eqy, 1 waived. Rows 8, 12, 20 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer, the job control's next-state decodes and the detector's profile RAMs; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs on this release's tree before its last document and flow-configuration commits: 27.4 minutes and 86.3 core-minutes (4,934 s user and 244 s system), 219 passed, 0 failed, beside a layout run and a four-job model sweep; two jobs (`taskset -c 0,1`, so `nproc` gives 2) on the final RTL with the regression beside it on the other cores: 38.0 minutes and 71.2 core-minutes, 219 passed, 1 failed, a coverage exclusion that the random start state reaches, removed in the next commit. The previous release took 75.4 core-minutes with eight jobs and 70.4 with two | `.ci/run` under `/usr/bin/time` |
@@ -223,6 +223,8 @@ OMP and accuracy:
 - RTL sweep (`make sweep`, RTL half, on this release's final RTL): the seven points run as the specification recommends for their carrier (hyperbolic references and the refinement pass above fc/B = 5), at 5 dB per hydrophone, seeds 1 to 3, the points with the pass on a CFO grid sized for a refined scale error of 6e-4 (±3 subcarriers at fc 140 kHz and N 128, ±4 at fc 100 kHz and N 512). `N8192_B96k_osr2_fc60k_O4_64qam_zp_h1` seed 2 gives no figures, because with one hydrophone at 5 dB the preamble metric peaks at 0.045 against a threshold of 0.06 and neither the device nor the model finds the packet. At 10 dB that seed meets every target. Two pairs (fc = 10 kHz seed 1 at +3.00 dB, fc = 140 kHz BPSK seed 3 at +1.46 dB) are outside 1 dB of the double-precision OMP, within the sweep's 95% rule. The refined scale of the short fc = 140 kHz packets lies up to 5.1e-4 from the plant on both device and model, and the 2e-5 target for 0.5 s packets is not measured by this sweep.
 
 Verification:
+- `cover_scale_zero` (a scale within 1e-4 of 0) is reached in CI only by `dop_scale` seed 2, which fails its OMP check as listed. The coverage report counts passed runs only, so the point is missed in CI and is listed in `dv/known_issues.txt`. Every other CI top-level test draws its scale near +0.4%, +0.5% or ±1%.
+- The regress-only tests `bclk_real`, `det_drop`, `doppler_coarse` and `lat_long_short` are still listed by name alone, so in `make regress` any failure of them counts as known. CI does not run them.
 - N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes about 510 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
 - The model took the specification's fine timing, the DDC's fine gain and the job record's rounding of t_pre and t_post to 1/256 in this release. After that `mode_change` passes where it missed one OMP pair before, and `ring_error` packet 2 and `scale_edges` seed 1 miss one. Every regress-only test ran in this release's `make regress` (see Measured results).
 - The `sweep` step of this release's `make regress` was stopped in its model half, so the regression's own line counts it as failed. The RTL half ran alone on the same tree, and the model half, run again with its rows in parallel, was stopped after four of its 15 rows (see the verification plan, Parameter sweep).
