@@ -100,7 +100,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,416 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.10 (1.08 before the Y and H fetch took 32-bin groups) | `comb_rate` |
 | line and branch coverage per unit | 90% each | line 96.2% or more and branch 93.5% or more in every unit (combiner 97.1% and 93.7%, the refinement unit the lowest at 96.2% and 93.5%); rtl/top 26 of 26 lines and 9 of 9 branches in every top-level test; 292 of 292 simulations wrote coverage | the eight-job `.ci/run` of this release |
-| cover points of the test plan in the top-level tests, counted from passed runs | every point | 30 of 30 hit in this release's eight-job `.ci/run`, which still counted every run. Counted from passed runs only, `cover_scale_zero` is missed, because `dop_scale` seed 2 is the only CI run at a scale of 0 and it fails as listed (see Known issues). On `ring_error`, `scale_edges` and `dop_scale` run alone, OSR 4 and -1% are hit by `scale_edges` seed 2 and +1% by `dop_scale` seed 3, and N 8,192 is hit by `n8192_osr2` | the eight-job `.ci/run` of this release; `dv/run_tests.py --coverage` and `dv/coverage/report.py --unit top` on those three tests |
+| cover points of the test plan in the top-level tests, counted from passed runs | every point | 30 of 30 hit in this release's eight-job `.ci/run`, which still counted every run. Counted from passed runs only, `cover_scale_zero` is missed, because `dop_scale` seed 2 is the only CI run at a scale of 0 and it fails as listed (see Known issues). On `ring_error`, `scale_edges` and `dop_scale` run alone, OSR 4 and -1% are hit by `scale_edges` seed 2 and +1% by `dop_scale` seed 3, and `n8192_osr2`, which passed in the eight-job run, hits N 8,192 | the eight-job `.ci/run` of this release; `dv/run_tests.py --coverage` and `dv/coverage/report.py --unit top` on those three tests |
 | formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots, an AW first shown in a claim's first cycle counted as shown before it), blk_sched the longest at 107 s | `make formal`, in the eight-job `.ci/run` of this release |
 | mutants | 30 killed, at most 2 waived | 40 rows: 36 killed, 3 proved equivalent by eqy, 1 waived. Rows 8, 12, 20 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer, the job control's next-state decodes and the detector's profile RAMs; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs on this release's tree before its last document and flow-configuration commits: 27.4 minutes and 86.3 core-minutes (4,934 s user and 244 s system), 219 passed, 0 failed, beside a layout run and a four-job model sweep; two jobs (`taskset -c 0,1`, so `nproc` gives 2) on the final RTL with the regression beside it on the other cores: 38.0 minutes and 71.2 core-minutes, 219 passed, 1 failed, a coverage exclusion that the random start state reaches, removed in the next commit. The previous release took 75.4 core-minutes with eight jobs and 70.4 with two | `.ci/run` under `/usr/bin/time` |
@@ -214,7 +214,7 @@ Ring writer and drops:
 - `ring_error` covers one failed ring burst, on a packet that is only open. A queued job or a running job's postamble span is not covered.
 
 OMP and accuracy:
-- OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (229 of 235 pairs within 1 dB over the CI top-level set of this release's eight-job run). `dop_scale` seed 1, listed before, now passes (8 of 8 pairs, worst +0.64 dB). `cp_modes` seed 1, listed in the previous release, passes on this release's RTL (16 of 16 pairs). `ring_wrap` and `post_missing`, listed since an earlier release, now pass. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
+- OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (229 of 235 pairs within 1 dB over the CI top-level set of this release's eight-job run). `dop_scale` seed 1 (in `make regress`) passes with 8 of 8 pairs (worst +0.64 dB). `cp_modes` seed 1, listed in the previous release, passes on this release's RTL (16 of 16 pairs). `ring_wrap` and `post_missing`, listed since an earlier release, now pass. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
 - `omp_dense`: in the 33-atom dictionary 12 of 24 channel blocks have gains further than 2e-3 from a double-precision reference with the same dependent-atom rule, because the chosen atoms are badly conditioned (up to 68). With the two-rotator phasor generator two blocks also part from the reference in the last steps of the pursuit (two atoms swapped, and a 20th atom at the dependence floor), with H within 1 dB in every block.
 - `omp_budget` seed 4: OMP takes 8.03 M cycles at N 8,192, Dp 4, O 4, S 32 against a 7.17 M share, because OMP's FFT client port carries one transform at a time from first input to last output.
 - OMP's second channel adds 217 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its Gram column and gains (4,096 bits) in flops, because they need more ports than a register-file macro has.
