@@ -42,7 +42,7 @@ Other targets: `make lint`, `make elab`, `make test`, `make coverage`, `make for
 
 Everything below is built, wired into `eu_uam_rx` and exercised by the tests named in `doc/verification.rst`.
 
-- Capture: TDM deserializer with framing-error detection, asynchronous FIFO flushed from either reset, one shared 32-bit NCO, fifth-order CIC with any ratio from 1 to 64, 32-tap host-loaded compensating FIR decimating by 2, channel health (clip count and window energy).
+- Capture: TDM deserializer with framing-error detection, asynchronous FIFO flushed from either reset, whose core side sees a TDM reset only on its own clock edges, one shared 32-bit NCO, fifth-order CIC with any ratio from 1 to 64, 32-tap host-loaded compensating FIR decimating by 2, channel health (clip count and window energy).
 - Ring writer: aligned 16-beat bursts, committed pointer on B responses, protection against overwriting claimed frames, with every queued burst checked again against a claim that appears before its AW.
 - Detector: channel sum, cumulative-energy history, eight-lane correlator over two reference banks, normalized threshold, hold-window peak, 1/16-sample fine timing, postamble window with both references interleaved, equal-reference rule, same-path alignment of the postamble peak, two open packets.
 - Job sequencer: Doppler ratio and carrier steps from two divisions, sweep-bias correction, four-deep job queue with configuration snapshots, ring claims with every term at the worst scale of the postamble window (the refinement window and fine-timing lags, the sweep-bias correction, the far end of the postamble span), descriptor binding, the refinement pass ahead of the first block with a recomputed scale, block scheduler with slot credits, abort, watchdog and error status.
@@ -206,12 +206,15 @@ Doppler and the refinement pass:
 - The refinement unit holds 152 kbit at the largest window, most of it the two profiles of 2,049 lags, against about 70 kbit in the memory budget, which assumed W_r up to 512. The design review's faded-direct-path case needs W_r of at least 544.
 - With the pass, a job cannot complete before the last W_r samples of its postamble span have arrived. A host that sets W_r far above the commit rule's lower bound (OSR·Lg + 32) can therefore make a short packet miss the latency target.
 - The claim's bound on the coarse interval (L_nom - E_lo to L_nom + E_hi) was derived from the detector's design and is checked by `seq_claim_edge` against the specification's formula, not measured against the detector. The four fine-timing lags in the claim are spare today, because the pass only picks peaks within W_r - 4. `claim_edge_up` and `claim_edge_down` put the postamble about 2.4 samples inside the widened window's edge, short of the worst case that the claim is sized for.
+- The interval bound refuses a refined interval that moved by more than OSR·Lg + 32 samples, and the job then keeps its coarse values. The same-path alignment itself is unchanged, so plateaus of block data that win at a shift inside the bound are still taken. The floating-point model showed that once (a packet with no gap after its preamble, alignment 29, scale about 1e-3 off), which the bound allows and the 2e-5 target does not.
+- `refine_wide_window` seed 2 (a = 0, W_r 290) keeps its coarse ratio as the interval bound requires, and one of its 8 block-channel pairs is +3.83 dB from the double-precision OMP against the model run without the pass. It was not traced.
 - The transform-based correlation needs eu_cfo and eu_omp to be idle while the pass runs, which holds because jobs run one at a time; an assertion in the top checks it.
 
 Ring writer and drops:
 - An AW that the writer has raised must stay raised until taken, so a claim that appears under a raised ring AW cannot stop that burst. The writer reports the burst as dropped, which marks its packets OVERRUN, but the frames are written, and the top-level assertion that no ring burst lands on a claimed frame can fire. A claim can only start that far below the writer when it starts more than a ring length back, which the ring-fit commit rule is meant to prevent. The proof covers every burst except such a raised AW. Since the AW valid leaves a flop loaded a cycle ahead, an AW shown in the first cycle of a claim counts as raised under it, so that window is one cycle longer than before (in the ring writer's randomized claim test 15 to 18 AWs a seed were up when a claim appeared, against 3 to 6, all reported). Writing such bursts with zero strobes would keep the claimed frames and is not built.
 - `det_drop` (in `make regress`): its mode is refused at commit by the WINDOW rule, which holds the postamble window margin to about L_nom/4. With that rule a third preamble cannot meet two open packets (that needs a window half-width above L_nom/3), so no legal mode makes the detector drop a preamble at the top level. The detector's unit tests reach the drop. An earlier run of `det_drop` on a tree without the rule read DROP_PACKETS 1 against the bench's count of 1.
-- `ring_error` covers one failed ring burst, on a packet that is only open. A queued job or a running job's postamble span is not covered.
+- `ring_error` covers one failed ring burst on a packet that is only open, and `ring_error_span` one in the postamble span of a job whose pass has started. A failed burst that touches a queued job is covered only by the sequencer's unit tests.
+- A capture stop is judged against the ring writer's part-filled burst and the claim's end, which holds four guard frames. A job whose own reads stop just short of that burst is therefore also completed CAPTURE_GAP. With capture off, an open packet keeps its claim until DET_EN is cleared or capture is turned on again.
 
 OMP and accuracy:
 - OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (229 of 235 pairs within 1 dB over the CI top-level set of this release's eight-job run). `dop_scale` seed 1 (in `make regress`) passes with 8 of 8 pairs (worst +0.64 dB). `cp_modes` seed 1, listed in the previous release, passes on this release's RTL (16 of 16 pairs). `ring_wrap` and `post_missing`, listed since an earlier release, now pass. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
@@ -232,6 +235,10 @@ Verification:
 - Mutant row 37 survived its first test, `det_slots`, and is run against `det_paths`, which kills it, rather than against a new case. Row 13's equivalence proof by eqy was made before the DDC's histories were packed and was not repeated (a second run was stopped after 493 of 20,236 partitions); its line is unchanged.
 - The long top-level benches of `make top-long` still play ADC files from the Python transmitter and plant. The float-only studies (`make doppler`, the model half of `make sweep`) use them too.
 - Most top-level tests run one seed.
+- `capture_tdm_reset` checks the specified outcome of a TDM reset at 32 phases of the core clock, but it also passes on the RTL before the TDM reset crossing was synchronized, because Verilator, a zero-delay simulator, resolves a reset that lands on a clock edge the same way in every flop. The crossing itself rests on its structure (one catch flop, two synchronizer stages, a write pointer crossing in three flops) and on the reset false path, which now covers only the synchronizers' reset pins.
+- The CFO's late-response case at the top level (`cfo_slow_scratch`) fails only with late write responses. Late read data alone never brought the failure, at the unit or at the top level.
+- A failed descriptor fetch and a refused write-back in the same cycle give one IrqDescError pulse, not two, and no unit test refuses a write-back.
+- The accuracy of OMP's residual energy against the exact one (specification, OMP, stop rule) is a first-order estimate from the phasors' 2^-16 error. It was not measured.
 - The reference model's preamble detector (`receiver.detect`) does not keep both ends of a packet on one path as the specification's detector does (Preamble detector, different paths at the two ends), its hold window ends one position early, and it cuts the hold window at the postamble window's close. Over 200 redraws of `bclk_real`'s noise its two peaks land on different paths in 53, where the specified rules stay on one path in all 200. The bench draws that the tests use are not affected, but a seed that splits the paths would fail the device's comparison with the model. The model was not changed in this release, because every top-level test takes its expected times from it.
 - The combiner's 20 missed branch arms are 19 on return statements, which Verilator 5.052 never counts, and one rounding overflow in `eu_comb_pkg` that needs an equalized symbol within 2^-15 of 512.
 
