@@ -473,8 +473,12 @@ reset, as it does for a read started during reset, returns 0x00000000.
      - INDEX
      - word index of the next TBL_DATA write
 
-Clearing CAPTURE_EN stops the baseband frames at once. The ring writer keeps the burst it was
-filling until capture resumes, so the frames from the start of that burst on are not in memory. A
+Clearing CAPTURE_EN stops the capture from taking ADC frames at once, and a frame already taken
+still gives its baseband frame when its FIR pass ends. The ring writer
+keeps the burst it was filling until capture resumes, so the frames from the start of that burst on
+are not in memory. The sequencer judges this at the stop and again after every later baseband
+frame, so a stop that falls in the FIR pass of a frame that completes a burst can give CAPTURE_GAP
+to a job whose frames are all written. A
 job that needs one of them completes with status CAPTURE_GAP and no block. A queued job does so
 when it reaches the head, and a job whose refinement pass is running does so once its outstanding
 reads have drained. Jobs whose frames are all written are decoded as usual. A packet that is still

@@ -89,9 +89,9 @@ module eu_job_seq
   endfunction
 
   // CAPTURE STOP
-  // Baseband frames end in the cycle the enable falls, so the registered stop sees the last
-  // frame. The ring writer then holds the part-filled burst, and no frame from its start on is
-  // committed until capture resumes.
+  // The ring writer holds the part-filled burst after a stop, and no frame from its start on is
+  // committed until capture resumes. A frame taken before the stop can still arrive during its
+  // FIR pass and move that burst on.
   logic                           capture_off;
   logic                           capture_resume;
   logic       [FrameIdxWidth-4:0] filling_burst;  // burst of the next frame
