@@ -214,7 +214,7 @@ Ring writer and drops:
 - An AW that the writer has raised must stay raised until taken, so a claim that appears under a raised ring AW cannot stop that burst. The writer reports the burst as dropped, which marks its packets OVERRUN, but the frames are written, and the top-level assertion that no ring burst lands on a claimed frame can fire. A claim can only start that far below the writer when it starts more than a ring length back, which the ring-fit commit rule is meant to prevent. The proof covers every burst except such a raised AW. Since the AW valid leaves a flop loaded a cycle ahead, an AW shown in the first cycle of a claim counts as raised under it, so that window is one cycle longer than before (in the ring writer's randomized claim test 15 to 18 AWs a seed were up when a claim appeared, against 3 to 6, all reported). Writing such bursts with zero strobes would keep the claimed frames and is not built.
 - `det_drop` (in `make regress`): its mode is refused at commit by the WINDOW rule, which holds the postamble window margin to about L_nom/4. With that rule a third preamble cannot meet two open packets (that needs a window half-width above L_nom/3), so no legal mode makes the detector drop a preamble at the top level. The detector's unit tests reach the drop. An earlier run of `det_drop` on a tree without the rule read DROP_PACKETS 1 against the bench's count of 1.
 - `ring_error` covers one failed ring burst on a packet that is only open, and `ring_error_span` one in the postamble span of a job whose pass has started. A failed burst that touches a queued job is covered only by the sequencer's unit tests.
-- A capture stop is judged against the ring writer's part-filled burst and the claim's end, which holds four guard frames. A job whose own reads stop just short of that burst is therefore also completed CAPTURE_GAP. With capture off, an open packet keeps its claim until DET_EN is cleared or capture is turned on again.
+- A capture stop is judged against the ring writer's part-filled burst and the claim's end, which holds four guard frames. A job whose own reads stop just short of that burst is therefore also completed CAPTURE_GAP, and so is one whose frames are all written when the stop falls in the FIR pass of a frame that completes the burst. With capture off, an open packet keeps its claim until DET_EN is cleared or capture is turned on again.
 
 OMP and accuracy:
 - OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (229 of 235 pairs within 1 dB over the CI top-level set of this release's eight-job run). `dop_scale` seed 1 (in `make regress`) passes with 8 of 8 pairs (worst +0.64 dB). `cp_modes` seed 1, listed in the previous release, passes on this release's RTL (16 of 16 pairs). `ring_wrap` and `post_missing`, listed since an earlier release, now pass. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
