@@ -112,28 +112,28 @@ Targets are the requirements' figures. Each result names the test or make target
 
 The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make synth`). Each unit is synthesized on its own, two at a time, the top is synthesized with the units as empty boxes, and the fourteen netlists are linked and timed as one design at 333 MHz at the slow corner (WC), data pins only, with ideal clocks and no wires. Synthesis uses the flow's ABC area script and Booth multipliers. Booth was kept by measured area: eu_rs_core (four signed 18x16 MAC lanes) takes 32,770 cells with it and 44,257 without, while a lone 16x16 or 18x18 eu_umul is about 4% larger with it. A unit's ports carry 1,200 ps of external delay on each side when it is timed alone.
 
-`make synth` ran on this release's final RTL (0fd656b) with `SYNTH_JOBS=2 NUM_CORES=1` in 26 minutes. The setup column gives each unit's worst path with the reset trees cut, as they will be once placement buffers them, and with the 1,200 ps port delays. The block row is the linked netlist, timed as one design with the reset trees cut, where the worst path of the whole block lies inside eu_omp's phasor generator.
+`make synth` ran on fd8ba82, whose RTL differs from the final tree's only in a comment, with `SYNTH_JOBS=2 NUM_CORES=1` in 50 minutes beside two layout runs and the CI run. The setup column gives each unit's worst path with the reset trees cut, as they will be once placement buffers them, and with the 1,200 ps port delays. The block row is the linked netlist, timed as one design with the reset trees cut, where the worst path of the whole block lies inside eu_omp's phasor generator.
 
 | unit | cells | area (um², without macros) | macros | setup WS, reset trees cut (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
-| eu_omp | 429,414 | 51,312 | 9: 2 fakeram7_2048x39, 4 fakeram7_256x256, 2 fakeram7_256x32, 1 fakeram7_64x256 | +823.0 | +823.0 |
-| eu_detector | 198,324 | 24,272 | 13: 3 fakeram7_2048x39, 6 fakeram7_256x256, 1 fakeram7_256x32, 1 fakeram7_128x64, 2 fakeregfile_128x64 | +355.2 | +1,031.0 |
-| eu_dop_refine | 183,077 | 21,533 | 9: 2 fakeram7_2048x39, 3 fakeram7_64x256, 4 fakeregfile_64x64 | +309.4 | +1,484.1 |
-| eu_combiner | 146,860 | 17,476 | 6: 4 fakeregfile_128x64, 2 fakeregfile_64x64 | +523.1 | +1,304.3 |
-| eu_resampler | 134,899 | 16,694 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +411.1 | +1,619.8 |
-| eu_capture | 117,214 | 15,082 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +633.8 | +1,719.9 |
-| eu_job_seq | 99,748 | 12,416 | none | +415.2 | +1,519.9 |
-| eu_cfo | 84,368 | 10,925 | 6 fakeregfile_64x64 | +1,193.5 | +1,842.8 |
-| eu_fft | 78,719 | 8,912 | 12 fakeram7_2048x39 | +1,537.7 | +1,854.8 |
-| eu_regs | 37,044 | 4,476 | 4 fakeram_256x128 | +1,166.3 | +1,513.2 |
-| eu_dma | 25,702 | 3,545 | 2 fakeregfile_64x64 | +688.0 | +1,782.7 |
-| eu_ring_wr | 13,778 | 1,779 | 2 fakeregfile_128x64 | +1,123.6 | +2,196.7 |
-| eu_axi_mgr | 10,187 | 1,234 | none | +63.2 | +2,179.8 |
-| block, linked netlist | 1,560,118 | 189,746 | 78 | +823.0 | +823.0 |
+| eu_omp | 429,114 | 51,281 | 9: 2 fakeram7_2048x39, 4 fakeram7_256x256, 2 fakeram7_256x32, 1 fakeram7_64x256 | +823.0 | +823.0 |
+| eu_detector | 198,088 | 24,255 | 13: 3 fakeram7_2048x39, 6 fakeram7_256x256, 1 fakeram7_256x32, 1 fakeram7_128x64, 2 fakeregfile_128x64 | +355.2 | +1,031.0 |
+| eu_dop_refine | 183,648 | 21,582 | 9: 2 fakeram7_2048x39, 3 fakeram7_64x256, 4 fakeregfile_64x64 | +362.7 | +1,451.4 |
+| eu_combiner | 146,723 | 17,463 | 6: 4 fakeregfile_128x64, 2 fakeregfile_64x64 | +523.1 | +1,304.3 |
+| eu_resampler | 135,101 | 16,708 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +359.3 | +1,596.7 |
+| eu_capture | 117,734 | 15,134 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +694.6 | +1,719.3 |
+| eu_job_seq | 101,628 | 12,515 | none | +359.9 | +1,460.4 |
+| eu_cfo | 84,889 | 10,980 | 6 fakeregfile_64x64 | +1,090.1 | +1,867.0 |
+| eu_fft | 78,665 | 8,908 | 12 fakeram7_2048x39 | +1,537.7 | +1,854.8 |
+| eu_regs | 38,126 | 4,531 | 4 fakeram_256x128 | +1,155.9 | +1,513.2 |
+| eu_dma | 25,679 | 3,542 | 2 fakeregfile_64x64 | +711.5 | +1,778.6 |
+| eu_ring_wr | 13,731 | 1,772 | 2 fakeregfile_128x64 | +1,120.6 | +2,193.7 |
+| eu_axi_mgr | 10,428 | 1,262 | none | +178.2 | +2,281.7 |
+| block, linked netlist | 1,564,333 | 190,022 | 78 | +823.0 | +823.0 |
 
-The block is within its budget of 1.6 M cells and 80 macros (1,560,118 cells and 78 macros against 1,798,213 and 190 in the previous linked run), and no macro is under 4 kbit, because the RAM wrappers never take a shape under 4,096 bits. No path of the linked netlist has negative slack with the reset trees cut. Its worst paths, at +823.0 ps, run inside eu_omp's phasor generator, and every path between two units has more slack than that, because every connection between units is now registered on one side. Hold at the fast corner before clock-tree synthesis and repair is -0.8 to -2.3 ps in seven units (eu_omp, eu_detector, eu_dop_refine, eu_combiner, eu_resampler, eu_capture, eu_cfo) and positive in the other six. The layout runs repair it (see Layout).
+The block is within its budget of 1.6 M cells and 80 macros (1,564,333 cells and 78 macros, against 1,560,118 cells before this release's repairs of the capture, sequencer, refinement, CFO and DMA units), and no macro is under 4 kbit, because the RAM wrappers never take a shape under 4,096 bits. No path of the linked netlist has negative slack with the reset trees cut. Its worst paths, at +823.0 ps, run inside eu_omp's phasor generator, and every path between two units has more slack than that, because every connection between units is now registered on one side. Hold at the fast corner before clock-tree synthesis and repair is -0.8 to -2.3 ps in seven units (eu_omp, eu_detector, eu_dop_refine, eu_combiner, eu_resampler, eu_capture, eu_cfo) and positive in the other six. The layout runs repair it (see Layout).
 
-The largest cell owners of the linked run, from the flow's cell count by module (submodules under 1,000 NAND2 merged upward, the block's 40 largest owners):
+The largest cell owners of the previous release's linked run (0fd656b, whose unit totals lie within 3% of this run's), from the flow's cell count by module (submodules under 1,000 NAND2 merged upward, the block's 40 largest owners):
 
 | unit | largest contributors (cells) |
 |---|---|
