@@ -300,7 +300,7 @@ Tests
      - as ``dop_scale``, and on seed 1 the cycles from the postamble event to the completion against the packet's air time (3.996 M cycles), as measured, with the wait to the job's start, the pass and the blocks printed apart. Seed 1 passes: 3.27 M cycles (0.82 of the air time). The job starts 424 cycles after the postamble event and works on the preamble span while the writer commits the postamble span. Before the job started ahead of the postamble span the same seed took 4.05 M cycles (1.01), 1.77 M of them before the start, and with the pass on the MAC lanes 4.40 M at the fast clock. Its refined scale is +0.0049983 against the model's +0.0049962 (0.0038 samples). Seed 2 passes, with the refined scale +0.0050027 against +0.0050022 and its latency (2.28 M cycles at the fast clock) printed but not compared. Seed 1 simulates 6.1 M cycles in about 14 minutes
    * - ``dv/top/refine_worst`` (``make top-refine-worst``, not in CI)
      - the largest cost of the pass on the shortest packet it allows: fb 192 kS/s (B 96 kHz at R 1, OSR 2), fc 60 kHz, hyperbolic references of 4,096 samples at both ends (sweep_delay 5,298.8), W_r 1,024, gaps of 65 samples, one block of N 128 with Lg 16, Lpc 4, Dp 2, no band-edge nulls, P 64, O 2 and S_max 16, a packet of 8,610 samples (air time 14.93 M cycles), 8 hydrophones at 20 dB, 5 paths at +1%, ring of 2^17 frames, scratch area of 229,888 bytes. The bench runs the real bit clock, because the detector needs 1,024 cycles per sample with these references and the faster clock of the other tests overflowed its input FIFO
-     - as ``dop_scale``, and the cycles from the postamble event to the completion against the air time, with the wait for the ring writer, the pass and the block printed apart. With the pass on eu_fft seed 1 passes: 3.76 M cycles (0.25 of the air time) in this release's ``make regress``, of which 487 pass before the job starts, 3.67 M go to the pass and 0.10 M to the block (5.52 M, 1.76 M of them before the start, before the job's earlier start). The refined scale is +0.0100062 against the model's +0.0100057 (0.0023 samples of L_nom) and 6.2e-6 from the plant, sign agreement 1.000 on 67 strong bits, 0.20 LSB, OMP 8 of 8. It simulates 22.9 M cycles in 48 minutes, 53 with the build and the check. That run was made on a tree in which the eu_fft pass was still being changed. The design with the pass on the MAC lanes gave the same scale, times, LLRs and OMP figures and failed the latency alone, 21.81 M cycles (1.46 of the air time) with 19.95 M in the pass (19.94 M from the cycle formula), in 39.2 M simulated cycles and 53 minutes
+     - as ``dop_scale``, and the cycles from the postamble event to the completion against the air time, with the wait for the ring writer, the pass and the block printed apart. With the pass on eu_fft seed 1 passes: 3.76 M cycles (0.25 of the air time) in the previous release's ``make regress`` (0fd656b), of which 487 pass before the job starts, 3.67 M go to the pass and 0.10 M to the block (5.52 M, 1.76 M of them before the start, before the job's earlier start). The refined scale is +0.0100062 against the model's +0.0100057 (0.0023 samples of L_nom) and 6.2e-6 from the plant, sign agreement 1.000 on 67 strong bits, 0.20 LSB, OMP 8 of 8. It simulates 22.9 M cycles in 48 minutes, 53 with the build and the check. That run was made on a tree in which the eu_fft pass was still being changed. The design with the pass on the MAC lanes gave the same scale, times, LLRs and OMP figures and failed the latency alone, 21.81 M cycles (1.46 of the air time) with 19.95 M in the pass (19.94 M from the cycle formula), in 39.2 M simulated cycles and 53 minutes
 
 After a core reset every register is back at reset, so the first AXI transfer after it can only come
 once the host has set up a descriptor. The reset tests therefore check the first-cycle access on APB
@@ -340,7 +340,7 @@ With the pass on the MAC lanes the latency target could not hold at the largest 
 references: W_r 1,024 and references of 4,096 samples at fb = 192 kS/s cost 19.94 M cycles in
 the pass, against a packet of about 16.5 M cycles of air time. With the correlation by transforms
 the pass takes 3.66 M cycles there (``dr_cycles``). ``refine_worst`` measures the one-block form
-of this case at the real bit clock. In this release's ``make regress`` the last LLR came 3.76 M
+of this case at the real bit clock. In the previous release's ``make regress`` (0fd656b) the last LLR came 3.76 M
 cycles after the postamble (0.25 of the air time): 487 cycles before the job's start, 3.67 M in the
 pass and 0.10 M in the block, with the refined scale equal to the model's (+0.0100062). On a tree in
 which the job still waited for the postamble span before it started, it came 5.52 M cycles after
@@ -499,7 +499,7 @@ differently at the two ends. With the default threshold of 0.25 two of four pack
 not detected. We expect the target to need longer, Doppler-invariant (hyperbolic) references at
 this point, which the host can load without a design change.
 
-In this release the model half of ``make sweep`` ran with its default of 20 trials a row and four
+In the previous release the model half of ``make sweep`` ran with its default of 20 trials a row and four
 rows at a time (``dv/model/sweep.py -j 4``), and was stopped after four of its 15 rows to free the
 machine for the final CI run. Those rows confirm the finding above with more trials.
 
@@ -703,7 +703,7 @@ Results
 ^^^^^^^
 
 Results of the RTL half of ``make sweep`` (``dv/top/sweep/run.py -j 3``, seeds 1 to 3) on the
-final RTL of this release (0fd656b), with the CFO grids sized for the refined scale error (see
+final RTL of the previous release (0fd656b), with the CFO grids sized for the refined scale error (see
 Points). The regression's own sweep step was stopped in its model half (see Regression),
 and this run was made by hand on the same tree beside the rest of ``make regress``, a
 layout run and a synthesis run. All 21 runs were made, and 20 of them give figures. The times are
@@ -1282,7 +1282,7 @@ eight-core machine.
      - Wall time
      - Processor time
      - Result
-   * - two jobs (``taskset -c 0,1``, so ``nproc`` gives 2), 0fd656b, this release's final RTL, with the regression, a layout run and a synthesis run pinned to the other six cores
+   * - two jobs (``taskset -c 0,1``, so ``nproc`` gives 2), 0fd656b, the previous release's final RTL, with the regression, a layout run and a synthesis run pinned to the other six cores
      - 38.0 minutes
      - 71.2 core-minutes (4,051 s user and 221 s system, ``/usr/bin/time``)
      - 219 passed, 1 failed: the coverage report refused the exclusion of the job state's default arm, which the random start state reaches before reset. The exclusion was removed (318900d), and the report run again on the same coverage data passed, 45 of 45, with every proof, mutant and cover point included
@@ -1311,7 +1311,7 @@ not separate.
 Regression
 ----------
 
-``make regress`` ran on this release's final RTL (0fd656b) with ``TEST_JOBS=4 BENCH_JOBS=4
+``make regress`` ran on the previous release's final RTL (0fd656b) with ``TEST_JOBS=4 BENCH_JOBS=4
 SWEEP_JOBS=3``, beside a layout run, a synthesis run and, for its first 30 minutes, the two-job CI
 run above. It ended with 144 passed, 3 failed after 1 h 29 min, in 225 core-minutes (12,926 s user
 and 588 s system).
@@ -1968,11 +1968,11 @@ CPU time is given as well. A top-level build takes about 150 s of CPU on an idle
    * - same, six blocks
      - 6.88 M cycles
      - 2.03 M cycles (0.30)
-     - ``dv/top/long/run.py lat_n256_long`` in this release's ``make regress``, 560 s
+     - ``dv/top/long/run.py lat_n256_long`` in the previous release's ``make regress`` (0fd656b), 560 s
    * - same, N 8,192, Dp 4, P 2,048, O 4, every channel at S_max 32, one block
      - 29.19 M cycles
      - 11.32 M cycles (0.39)
-     - ``long/lat_n8192`` in this release's ``make regress``, 1,621 s (13.83 M cycles, 0.47, before
+     - ``long/lat_n8192`` in the previous release's ``make regress`` (0fd656b), 1,621 s (13.83 M cycles, 0.47, before
        the two-channel OMP)
    * - latency of a one-block packet of N 128 sent at once after the four-block packet
      - 0.83 M cycles
@@ -4516,7 +4516,7 @@ Not run
 
 - Layout of every unit above 40,000 cells, at full or reduced size, and of the block from
   abstracts of its units (the flow's BLOCKS list).
-- Synthesis of the linked block on this release's final RTL (see above).
+- Synthesis of the linked block on the previous release's final RTL (0fd656b) (see above).
 - The gate-level runs of the reduced block (see Gate-level runs).
 - The flow's latch check on the block netlist. ``make elab`` covers latches on the RTL.
 

@@ -63,7 +63,7 @@ Targets are the requirements' figures. Each result names the test or make target
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
-| Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2, multipath | 95% of trials | RTL streaming and refinement path: 40 of 40 at fc = 140 kHz (95th percentile 8.7e-6) and 40 of 40 at fc = 10 kHz (1.5e-5), a drawn in ±1%, largest error 1.7e-5, the RTL within 2.0e-6 of the floating-point refinement; the design review's two-path point 21 of 39 (0.538, the model's figure too), listed below | `make doppler-refine` in this release's `make regress` (seed 11, 40 trials a point) |
+| Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2, multipath | 95% of trials | RTL streaming and refinement path: 40 of 40 at fc = 140 kHz (95th percentile 8.7e-6) and 40 of 40 at fc = 10 kHz (1.5e-5), a drawn in ±1%, largest error 1.7e-5, the RTL within 2.0e-6 of the floating-point refinement; the design review's two-path point 21 of 39 (0.538, the model's figure too), listed below | `make doppler-refine` in the previous release's `make regress` (0fd656b) (seed 11, 40 trials a point) |
 | same, the test plan's trials on the RTL, fc = 140 and 10 kHz, a = -1%, 0, +1% | 95% of trials a point | 6 of 6 (one trial a point), largest error 7.8e-6, within 7.7e-7 of the floating-point refinement, in the previous release's CI. CI now runs the three trials at fc = 140 kHz (seed 1), and `make regress` adds those at 10 kHz (seed 2) | `doppler_trials` |
 | same on the RTL at fc = 140 kHz (a = 0, +0.0002, ±1%) | every trial | 4 of 4, within 7.6e-7 of the floating-point refinement | `doppler_refine` (in `make regress`) |
 | same on the floating-point model, a = -1%, 0, +1% | 95% of trials | 600 of 600 at fc = 140 kHz and 600 of 600 at fc = 10 kHz | `make doppler` |
@@ -72,22 +72,22 @@ Targets are the requirements' figures. Each result names the test or make target
 | refinement powers by transforms against the exact integer correlation | 2^-10 of the channel's peak plus 1e-3 | worst 5.05e-4 of the channel's peak | `dr_xcorr` |
 | refinement pass at W_r 1,024 and references of 4,096 (64 taps, eight hydrophones) | 4.06 M cycles (cost formula plus 10%) | 3.66 M cycles (11.0 ms), was 19.94 M on MAC lanes | `dr_cycles` |
 | refined scale at the top level, fc = 140 kHz, B = 4 kHz (fc/B = 35), HFM references of 96, W_r 96, short packets, a = -1%, 0, +1% | model's refined interval within 0.025 samples | -1%: 0.0002 samples from the model (scale -0.0099657, plant -0.01); 0: the refined interval equals the coarse one on the 1/256-sample grid, and the floating-point pass on the same samples also stays on the coarse lags with zero fine offsets, so the device reports the coarse ratio -2.40e-5, the model's; +1%: 0.0008 samples (scale +0.0100618, 6.2e-5 from the plant, where the coarse +0.0101819 would miss both checks) | `dop_scale`, seeds 2 and 3 (0 and +1%) in CI, seed 1 in `make regress` |
-| same, 0.5 s packets at 5 dB per hydrophone | within 2e-5 of the plant | -1%: 1.65e-5, 0: 4.5e-6, +1%: 3.7e-6, each within 1.0e-6 of the model's refined scale | `make top-doppler` in this release's `make regress` |
+| same, 0.5 s packets at 5 dB per hydrophone | within 2e-5 of the plant | -1%: 1.65e-5, 0: 4.5e-6, +1%: 3.7e-6, each within 1.0e-6 of the model's refined scale | `make top-doppler` in the previous release's `make regress` (0fd656b) |
 | last LLR after the postamble with the pass enabled, N 256, S 32, HFM references of 512, W_r 1,024, frames after the packet at the real bit clock | packet air time, 4.00 M cycles | 3.27 M cycles (was 4.05 M, missed, before the job started ahead of the postamble span) | `refine_latency` seed 1 |
-| same at the largest cost of the pass, references of 4,096 at fb 192 kS/s, W_r 1,024, one block of N 128, real bit clock | packet air time, 14.93 M cycles | 3.76 M cycles (0.25 of the air time: 487 cycles before the job started, 3.67 M in the pass, 0.10 M in the block), refined scale +0.0100062, the model's, 6.2e-6 from the plant; 5.52 M before the job's earlier start, 21.81 M with the pass on MAC lanes | `make top-refine-worst` in this release's `make regress` |
-| OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit); 229 of 235 block-channel pairs (97.4%) over the CI top-level set of this release; on the device's own recorded inputs every stop and atom equals a double-precision OMP's (88 pairs) | `omp_behav`; the top-level tests in `make ci`; `omp_stop` |
+| same at the largest cost of the pass, references of 4,096 at fb 192 kS/s, W_r 1,024, one block of N 128, real bit clock | packet air time, 14.93 M cycles | 3.76 M cycles (0.25 of the air time: 487 cycles before the job started, 3.67 M in the pass, 0.10 M in the block), refined scale +0.0100062, the model's, 6.2e-6 from the plant; 5.52 M before the job's earlier start, 21.81 M with the pass on MAC lanes | `make top-refine-worst` in the previous release's `make regress` (0fd656b) |
+| OMP frequency-response error within 1 dB of double-precision OMP | 95% of blocks | 96 of 96 blocks (unit); 229 of 235 block-channel pairs (97.4%) over the CI top-level set of the previous release; on the device's own recorded inputs every stop and atom equals a double-precision OMP's (88 pairs) | `omp_behav`; the top-level tests in `make ci`; `omp_stop` |
 | LLRs against the reference receiver | sign agreement 0.98, mean difference 6 LSB | 1.000 in every top-level test, worst mean difference 1.23 LSB | top-level tests |
 | Doppler estimate in the e2e mode (plant +0.005005) | | +0.005011 and +0.004995 | `e2e_qpsk` |
 | last LLR after the postamble, e2e mode with 8 hydrophones and S_max 14 | packet air time, 7.10 M cycles | 234 k and 232 k cycles | `e2e_qpsk` |
-| last LLR after the postamble, N 256, Dp 2, P 128, O 2, S 32 (every channel at 32 atoms), 8 hydrophones, B 96 kHz, slow memory with backpressure | packet air time | 0.72 M of 2.66 M cycles (2 blocks), 1.40 M of 4.77 M (4 blocks), 2.03 M of 6.88 M (6 blocks) | `lat_n256`, `lat_long_short`, `make top-long` in this release's `make regress` |
-| same, N 8,192, Dp 4, P 2,048, O 4, S 32, 8 hydrophones, one block | packet air time | 11.32 M of 29.19 M cycles | the `lat_n8192` bench of `make top-long` in this release's `make regress` |
+| last LLR after the postamble, N 256, Dp 2, P 128, O 2, S 32 (every channel at 32 atoms), 8 hydrophones, B 96 kHz, slow memory with backpressure | packet air time | 0.72 M of 2.66 M cycles (2 blocks), 1.40 M of 4.77 M (4 blocks), 2.03 M of 6.88 M (6 blocks) | `lat_n256`, `lat_long_short`, `make top-long` in the previous release's `make regress` (0fd656b) |
+| same, N 8,192, Dp 4, P 2,048, O 4, S 32, 8 hydrophones, one block | packet air time | 11.32 M of 29.19 M cycles | the `lat_n8192` bench of `make top-long` in the previous release's `make regress` (0fd656b) |
 | same, a one-block N 128 packet queued at once behind the four-block packet above | packet air time, 0.83 M cycles | 1.24 M cycles (missed, jobs run one at a time) | `lat_long_short` |
 | SystemVerilog signal models against simple expectations | | dilation exact to 1e-9, noise slope -16.6 to -16.7 dB per decade against -17, fading statistics within 0.033 of J0, transmitter within 1.7e-15 of the reference model | `tbm_plant`, `tbm_noise`, `tbm_fading`, `tbm_tx`, `tbm_link` |
 | post-equalization SNR within 0.5 dB of the double-precision model | every sweep point | 17.29 dB against 17.34 dB in one ZP QPSK mode; RTL sweep at 5 dB per hydrophone: 20 of 20 runs that decode within 0.40 dB of the model | `stats_snap`; `make sweep` (RTL half) |
-| RTL sweep over the test plan's range bounds, 7 points, seeds 1 to 3, one packet a run | OMP response within 1 dB in 95% of block-channel pairs; status, LLRs, scale within 5e-5 of the model and last LLR within air time in every run | 120 of 122 pairs within 1 dB (98.4%). Of 21 runs, 20 meet every target and one (N 8,192, one hydrophone, seed 2) completes no job, because neither the device nor the model detects the packet at 5 dB. Device scale within 1.4e-5 of the model's, last LLR within 0.049 of the air time | `dv/top/sweep/run.py -j 3` (the RTL half of `make sweep`) on this release's final RTL |
+| RTL sweep over the test plan's range bounds, 7 points, seeds 1 to 3, one packet a run | OMP response within 1 dB in 95% of block-channel pairs; status, LLRs, scale within 5e-5 of the model and last LLR within air time in every run | 120 of 122 pairs within 1 dB (98.4%). Of 21 runs, 20 meet every target and one (N 8,192, one hydrophone, seed 2) completes no job, because neither the device nor the model detects the packet at 5 dB. Device scale within 1.4e-5 of the model's, last LLR within 0.049 of the air time | `dv/top/sweep/run.py -j 3` (the RTL half of `make sweep`) on the previous release's final RTL (0fd656b) |
 | no ring sample overwritten before its job has read it | every ring read carries its own frame | 0 wrong beats in every top-level test run; a planted move of a scratch area onto the ring gave 802 of 2,556 beats from other frames | the memory model's frame tags, in every top-level test |
 | ring claim at the worst scale of the postamble window | claim at or below the lowest read, fine-timing lags included | 18 frames below the lowest fine-timing read at W_r 64, L_nom 4,096, sweep delay ±26,400, peak at both window edges (the 1/64 claim sat about 1,240 frames above it) | `seq_claim_edge` |
-| writer pressed against a claim, postamble near the window edge | status, scale, LLRs | `claim_edge_up` passes: 184 frames dropped before the descriptor came, refined scale +0.0098572 against the model's +0.0098566, sign agreement 1.000; `claim_edge_down` passes (in the stopped `make regress` of this release's first tree) | `claim_edge_up`, `claim_edge_down` |
+| writer pressed against a claim, postamble near the window edge | status, scale, LLRs | `claim_edge_up` passes: 184 frames dropped before the descriptor came, refined scale +0.0098572 against the model's +0.0098566, sign agreement 1.000; `claim_edge_down` passes (in the stopped `make regress` of the previous release's first tree) | `claim_edge_up`, `claim_edge_down` |
 | ring write error, AXI error on LLR writes | statuses and counts of the interface specification | packet 0 OVERRUN with DROP_FRAMES 8, RingError and Overrun raised, packet 1 AXI_ERROR with the LLR count ending at its first refused burst | `ring_error`, `status_errors`, `dma_llr_error` |
 | FFT cycles per back-to-back transform | 1.75 N + 100 | 171 (N 128), 1,333 (N 1,024), 14,409 (N 8,192) | `fft_cycles` |
 | FFT SNR against numpy.fft, full-scale random input | | 81 dB or better at every size | `fft_snr`, `make fft-sweep` |
@@ -99,12 +99,12 @@ Targets are the requirements' figures. Each result names the test or make target
 | OMP cycles per block in the other budget rows, 8 channels | 80 k (N 128), 1.18 M (N 1,024), 4.65 M (N 4,096), 7.17 M (N 8,192) | 70.9 k, 1.00 M, 3.89 M, 8.03 M (N 8,192 missed) | `omp_budget` |
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,416 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.10 (1.08 before the Y and H fetch took 32-bin groups) | `comb_rate` |
-| line and branch coverage per unit | 90% each | line 96.2% or more and branch 93.5% or more in every unit (combiner 97.1% and 93.7%, the refinement unit the lowest at 96.2% and 93.5%); rtl/top 26 of 26 lines and 9 of 9 branches in every top-level test; 292 of 292 simulations wrote coverage | the eight-job `.ci/run` of this release |
-| cover points of the test plan in the top-level tests, counted from passed runs | every point | 30 of 30 hit in this release's eight-job `.ci/run`, which still counted every run. Counted from passed runs only, `cover_scale_zero` is missed, because `dop_scale` seed 2 is the only CI run at a scale of 0 and it fails as listed (see Known issues). On `ring_error`, `scale_edges` and `dop_scale` run alone, OSR 4 and -1% are hit by `scale_edges` seed 2 and +1% by `dop_scale` seed 3, and `n8192_osr2`, which passed in the eight-job run, hits N 8,192 | the eight-job `.ci/run` of this release; `dv/run_tests.py --coverage` and `dv/coverage/report.py --unit top` on those three tests |
-| formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots, an AW first shown in a claim's first cycle counted as shown before it), blk_sched the longest at 107 s | `make formal`, in the eight-job `.ci/run` of this release |
-| mutants | 30 killed, at most 2 waived | 40 rows: 36 killed, 3 proved equivalent by eqy, 1 waived. Rows 8, 12, 20 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer, the job control's next-state decodes and the detector's profile RAMs; rows that moved with their code were moved by their text | `make mutants`, in the eight-job `.ci/run` of this release |
+| line and branch coverage per unit, counted from passed runs | 90% each | line 95.7% or more and branch 93.4% or more in every unit (OMP the lowest in lines at 95.7%, the refinement unit in branches at 93.4%); rtl/top 26 of 26 lines and 9 of 9 branches; the seven KNOWN seeds of `omp_dense`, `dop_scale`, `refine_wide_window`, `ring_error` and `scale_edges` not counted | the eight-job `.ci/run` on fd8ba82 |
+| cover points of the test plan in the top-level tests, counted from passed runs | every point | 29 of 30. `cover_scale_zero` is missed, because the only CI runs at a scale of 0 (`dop_scale` seed 2, `refine_wide_window` seed 2) fail their OMP checks as listed (see Known issues). OSR 4 and -1% are hit by `scale_edges` seed 2, +1% by `dop_scale` seed 3, CAPTURE_GAP by `capture_stop_refine` and `reset_tdm` | the eight-job `.ci/run` on fd8ba82 |
+| formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots, an AW first shown in a claim's first cycle counted as shown before it), blk_sched the longest at 166 s | `make formal`, in the eight-job `.ci/run` on fd8ba82 |
+| mutants | 30 killed, at most 2 waived | 40 rows: 36 killed, 3 proved equivalent by eqy, 1 waived. Rows 8, 12, 20 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer, the job control's next-state decodes and the detector's profile RAMs; rows that moved with their code were moved by their text, and every active row's line still holds its text | `make mutants`, in the eight-job `.ci/run` on fd8ba82 |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs on this release's tree before its last document and flow-configuration commits: 27.4 minutes and 86.3 core-minutes (4,934 s user and 244 s system), 219 passed, 0 failed, beside a layout run and a four-job model sweep; two jobs (`taskset -c 0,1`, so `nproc` gives 2) on the final RTL with the regression beside it on the other cores: 38.0 minutes and 71.2 core-minutes, 219 passed, 1 failed, a coverage exclusion that the random start state reaches, removed in the next commit. The previous release took 75.4 core-minutes with eight jobs and 70.4 with two | `.ci/run` under `/usr/bin/time` |
-| `make regress` | every test and bench passes or is listed | on this release's final RTL (0fd656b), `TEST_JOBS=4 BENCH_JOBS=4 SWEEP_JOBS=3`: 144 passed, 3 failed, in 1 h 29 min and 225 core-minutes. The tests gave 140 passed, 0 failed, with the 9 listed known issues failing as listed. `top-refine-worst`, `top-long`, `doppler` and `fft-sweep` pass. `doppler-refine` fails on its two-path point (21 of 39, the model's fraction too) and `top-doppler` on the OMP response of its three seeds (0.875, 0.917 and 0.917 of blocks within 1 dB), both listed below. The `sweep` step was stopped in its model half, which then ran its 15 rows one after another and would have taken hours; the model half now runs its rows in parallel, and the RTL half ran alone on the same tree (see the sweep rows) | `make regress` |
+| `make regress` | every test and bench passes or is listed | not run on this release's tree. Of its regress-only tests only `faded_direct` ran, and passed with the refinement interval bound. On the previous release's final RTL (0fd656b), `TEST_JOBS=4 BENCH_JOBS=4 SWEEP_JOBS=3`: 144 passed, 3 failed, in 1 h 29 min and 225 core-minutes. The tests gave 140 passed, 0 failed, with the 9 listed known issues failing as listed. `top-refine-worst`, `top-long`, `doppler` and `fft-sweep` passed there. `doppler-refine` failed on its two-path point (21 of 39, the model's fraction too) and `top-doppler` on the OMP response of its three seeds (0.875, 0.917 and 0.917 of blocks within 1 dB), both listed below. Its `sweep` step was stopped in its model half, and the RTL half ran alone on the same tree (see the sweep rows) | `make regress`; `dv/run_tests.py --regress faded_direct` |
 | layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_ring_wr, eu_axi_mgr and eu_regs pass at full size on this release's RTL. eu_regs passes since its APB response was registered (setup +721.5 ps at WC against -18.8 ps before), and eu_ring_wr on its second run, with hold repaired to 20 ps of slack, after the first missed hold by 2.5 ps. The block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
 | gate-level runs | the reduced block's netlist passes one top-level test, and every netlist leaves reset from X with every control output known | reset check passes on the routed full-size eu_ring_wr, eu_axi_mgr and eu_regs of this release, on eu_ring_wr (synthesized and routed, previous RTL), on eu_regs (synthesized, before its tables were packed) and on eu_axi_mgr (synthesized, after its reset fix); `e2e_reduced` with those three unit netlists in the RTL block gives memory dumps, interrupt log and ring bursts equal to the RTL run's; the reduced block's netlist was not simulated (see Known issues) | `make gates` (`dv/gate/run.py`, `dv/gate/top.py`) |
 
@@ -223,14 +223,14 @@ OMP and accuracy:
 - OMP's second channel adds 217 kbit of arrays against about 175 kbit in the memory budget. eu_omp_qr keeps its Gram column and gains (4,096 bits) in flops, because they need more ports than a register-file macro has.
 - `bclk_real`: the device's peak times and scale equal the model's (+0.003803), and both lie 3.52e-4 from the plant's against the check's 2e-4. This is the noise of the coarse estimate of its 64-sample references at 15 dB. Over 200 redraws of the bench's own noise the specified detector rules exceed 2e-4 in 28, and on the noise-free samples they give 2.1e-5. The model's detector lacks the specified same-path rule, which the bench's own draw does not need.
 - `lat_long_short`: a one-block packet queued at once behind a four-block packet completes 1.24 M cycles after its postamble against 0.83 M of air time, because jobs run one at a time. Decoding two packets at once is later work. Its scale is also 1.22e-4 from the model's.
-- RTL sweep (`make sweep`, RTL half, on this release's final RTL): the seven points run as the specification recommends for their carrier (hyperbolic references and the refinement pass above fc/B = 5), at 5 dB per hydrophone, seeds 1 to 3, the points with the pass on a CFO grid sized for a refined scale error of 6e-4 (±3 subcarriers at fc 140 kHz and N 128, ±4 at fc 100 kHz and N 512). `N8192_B96k_osr2_fc60k_O4_64qam_zp_h1` seed 2 gives no figures, because with one hydrophone at 5 dB the preamble metric peaks at 0.045 against a threshold of 0.06 and neither the device nor the model finds the packet. At 10 dB that seed meets every target. Two pairs (fc = 10 kHz seed 1 at +3.00 dB, fc = 140 kHz BPSK seed 3 at +1.46 dB) are outside 1 dB of the double-precision OMP, within the sweep's 95% rule. The refined scale of the short fc = 140 kHz packets lies up to 5.1e-4 from the plant on both device and model, and the 2e-5 target for 0.5 s packets is not measured by this sweep.
+- RTL sweep (`make sweep`, RTL half, on the previous release's final RTL (0fd656b)): the seven points run as the specification recommends for their carrier (hyperbolic references and the refinement pass above fc/B = 5), at 5 dB per hydrophone, seeds 1 to 3, the points with the pass on a CFO grid sized for a refined scale error of 6e-4 (±3 subcarriers at fc 140 kHz and N 128, ±4 at fc 100 kHz and N 512). `N8192_B96k_osr2_fc60k_O4_64qam_zp_h1` seed 2 gives no figures, because with one hydrophone at 5 dB the preamble metric peaks at 0.045 against a threshold of 0.06 and neither the device nor the model finds the packet. At 10 dB that seed meets every target. Two pairs (fc = 10 kHz seed 1 at +3.00 dB, fc = 140 kHz BPSK seed 3 at +1.46 dB) are outside 1 dB of the double-precision OMP, within the sweep's 95% rule. The refined scale of the short fc = 140 kHz packets lies up to 5.1e-4 from the plant on both device and model, and the 2e-5 target for 0.5 s packets is not measured by this sweep.
 
 Verification:
 - `cover_scale_zero` (a scale within 1e-4 of 0) is reached in CI only by `dop_scale` seed 2, which fails its OMP check as listed. The coverage report counts passed runs only, so the point is missed in CI and is listed in `dv/known_issues.txt`. Every other CI top-level test draws its scale near +0.4%, +0.5% or ±1%.
 - The regress-only tests `bclk_real`, `det_drop`, `doppler_coarse` and `lat_long_short` are still listed by name alone, so in `make regress` any failure of them counts as known. CI does not run them.
 - N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes about 510 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
-- The model took the specification's fine timing, the DDC's fine gain and the job record's rounding of t_pre and t_post to 1/256 in this release. After that `mode_change` passes where it missed one OMP pair before, and `ring_error` packet 2 and `scale_edges` seed 1 miss one. Every regress-only test ran in this release's `make regress` (see Measured results).
-- The `sweep` step of this release's `make regress` was stopped in its model half, so the regression's own line counts it as failed. The RTL half ran alone on the same tree, and the model half, run again with its rows in parallel, was stopped after four of its 15 rows (see the verification plan, Parameter sweep).
+- The model took the specification's fine timing, the DDC's fine gain and the job record's rounding of t_pre and t_post to 1/256 in this release. After that `mode_change` passes where it missed one OMP pair before, and `ring_error` packet 2 and `scale_edges` seed 1 miss one. Every regress-only test ran in the previous release's `make regress` (0fd656b) (see Measured results).
+- The `sweep` step of the previous release's `make regress` (0fd656b) was stopped in its model half, so the regression's own line counts it as failed. The RTL half ran alone on the same tree, and the model half, run again with its rows in parallel, was stopped after four of its 15 rows (see the verification plan, Parameter sweep).
 - Watchdogs were sized to about 3.5 times each test's run for the tests that existed at the start of the previous release, and the tests added since carry limits of a few times their own runs, except the top-level tests of the previous release that keep the bench's default.
 - Mutant row 37 survived its first test, `det_slots`, and is run against `det_paths`, which kills it, rather than against a new case. Row 13's equivalence proof by eqy was made before the DDC's histories were packed and was not repeated (a second run was stopped after 493 of 20,236 partitions); its line is unchanged.
 - The long top-level benches of `make top-long` still play ADC files from the Python transmitter and plant. The float-only studies (`make doppler`, the model half of `make sweep`) use them too.
