@@ -100,7 +100,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,416 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.10 (1.08 before the Y and H fetch took 32-bin groups) | `comb_rate` |
 | line and branch coverage per unit, counted from passed runs | 90% each | line 95.7% or more and branch 93.4% or more in every unit (OMP the lowest in lines at 95.7%, the refinement unit in branches at 93.4%); rtl/top 26 of 26 lines and 9 of 9 branches; the seven KNOWN seeds of `omp_dense`, `dop_scale`, `refine_wide_window`, `ring_error` and `scale_edges` not counted | the eight-job `.ci/run` on fd8ba82 |
-| cover points of the test plan in the top-level tests, counted from passed runs | every point | 29 of 30. `cover_scale_zero` is missed, because the only CI runs at a scale of 0 (`dop_scale` seed 2, `refine_wide_window` seed 2) fail their OMP checks as listed (see Known issues). OSR 4 and -1% are hit by `scale_edges` seed 2, +1% by `dop_scale` seed 3, CAPTURE_GAP by `capture_stop_refine` and `reset_tdm` | the eight-job `.ci/run` on fd8ba82 |
+| cover points of the test plan in the top-level tests, counted from passed runs | every point | 29 of 30. `cover_scale_zero` is missed, because the only CI runs at a scale of 0 (`dop_scale` seed 2, `refine_wide_window` seed 2) fail their OMP checks as listed (see Known issues). OSR 4 and -1% are hit by `scale_edges` seed 2, and +1% by `dop_scale` seed 3 | the eight-job `.ci/run` on fd8ba82 |
 | formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots, an AW first shown in a claim's first cycle counted as shown before it), blk_sched the longest at 166 s | `make formal`, in the eight-job `.ci/run` on fd8ba82 |
 | mutants | 30 killed, at most 2 waived | 40 rows: 36 killed, 3 proved equivalent by eqy, 1 waived. Rows 8, 12, 20 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer, the job control's next-state decodes and the detector's profile RAMs; rows that moved with their code were moved by their text, and every active row's line still holds its text | `make mutants`, in the eight-job `.ci/run` on fd8ba82 |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs on this release's tree before its last document and flow-configuration commits: 27.4 minutes and 86.3 core-minutes (4,934 s user and 244 s system), 219 passed, 0 failed, beside a layout run and a four-job model sweep; two jobs (`taskset -c 0,1`, so `nproc` gives 2) on the final RTL with the regression beside it on the other cores: 38.0 minutes and 71.2 core-minutes, 219 passed, 1 failed, a coverage exclusion that the random start state reaches, removed in the next commit. The previous release took 75.4 core-minutes with eight jobs and 70.4 with two | `.ci/run` under `/usr/bin/time` |
