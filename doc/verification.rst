@@ -4443,69 +4443,42 @@ and ``e2e_qpsk`` and ``stats_snap`` pass with the new table.
 Unit layout
 ^^^^^^^^^^^
 
-Each full-size run below is ``make pnr`` with ``NUM_CORES=2`` on its own clone of the tree named,
-one run at a time, with the summary line of syn/pnr_summary.py. Slack is taken on parasitics
-extracted by OpenRCX after detailed routing, with propagated clocks. Cells, area, utilization,
-macros and power are the flow's metrics after global routing.
+Each run below is ``make pnr`` with ``NUM_CORES=4`` on a clone of d4f6682, one run at a time
+except that eu_axi_mgr started while eu_ring_wr was in detailed routing, with the summary line of
+syn/pnr_summary.py. The three units' RTL, the RAM models they use and syn/ are the same in the final
+tree. The runs follow the change of eu_rst_sync, which drives its output from its last flop in
+synthesis, and of the constraint file, whose reset false path now covers only paths into and
+through the reset pins of the synchronizers. No ECO was made, because each unit was laid out
+again. Slack is taken on parasitics extracted by OpenRCX after detailed routing, with propagated
+clocks. Cells, area, utilization, macros and power are the flow's metrics after global routing.
 
-=================  ============  ============  ============  ============  ============  ============  ============
-Measure            eu_ring_wr    eu_ring_wr    eu_ring_wr    eu_axi_mgr    eu_axi_mgr    eu_regs       eu_regs
-=================  ============  ============  ============  ============  ============  ============  ============
-tree               7725ada [1]_  0fd656b [3]_  8d5525b [4]_  4834381       5faf8e3 [3]_  182d3cd       befe0e3 [3]_
-target use         40%           40%           40%           40%           7%            40%           40%
-standard cells     15,658        16,421        16,712        9,976 [2]_    17,575        44,483        44,517
-area               2,447 um2     2,521 um2     2,543 um2     1,187 um2     1,718 um2     10,576 um2    10,524 um2
-utilization        43.1%         43.2%         43.5%         40.5%         9.8%          41.9%         41.7%
-macros             2             2             2             0             0             4             4
-setup WNS, WC      +269.4 ps     +1,166.6 ps   +1,132.6 ps                 +29.3 ps      -18.8 ps      +721.5 ps
-setup TNS, WC      0 ps          0 ps          0 ps                        0 ps          -129.2 ps     0 ps
-hold WNS, BC       +19.2 ps      -2.5 ps       +11.4 ps                    +37.1 ps      +31.7 ps      +25.4 ps
-routed nets        15,827        16,576        16,867                      18,301        43,762        43,308
-router DRC         0             0             0                           0             0             0
-power              11.9 mW       12.2 mW       12.2 mW                     6.5 mW        6.9 mW        7.4 mW
-result             pass          missed        pass          missed        pass          missed        pass
-=================  ============  ============  ============  ============  ============  ============  ============
+=================  ============  ============  ============
+Measure            eu_ring_wr    eu_axi_mgr    eu_regs
+=================  ============  ============  ============
+target use         40%           7%            40%
+standard cells     16,652        19,059        46,105
+area               2,529 um2     1,829 um2     10,610 um2
+utilization        43.5%         10.2%         41.9%
+macros             2             0             4
+setup WNS, WC      +1,002.7 ps   +50.5 ps      +712.7 ps
+setup TNS, WC      0 ps          0 ps          0 ps
+hold WNS, BC       +8.1 ps       +37.3 ps      +36.4 ps
+hold WNS, WC       +27.1 ps      +73.1 ps      +81.1 ps
+setup WNS, BC      +1,442.4 ps   +342.1 ps     +1,248.2 ps
+recovery, WC       +2,392.6 ps   +2,535.1 ps   +1,929.2 ps
+removal, BC        +41.5 ps      +89.4 ps      +57.9 ps
+routed nets        16,805        19,763        44,723
+router DRC         0             0             0
+power              12.1 mW       7.1 mW        7.5 mW
+result             pass          pass          pass
+=================  ============  ============  ============
 
-.. [1] with two script and document commits on top, the previous RTL, before the ring writer's AW
-   and W valids were registered.
-.. [4] the RTL of 0fd656b with hold repaired to 20 ps of slack (``HOLD_SLACK_MARGIN`` in
-   ``syn/config.mk``).
-.. [2] after synthesis, with 1,187 um2 of cells at floorplan. Pin placement stopped the run
-   (PPL-0024): 4,948 pins against 2,284 positions on a die perimeter of 225 um, where 475 um
-   are needed. The configuration now gives eu_axi_mgr 7% utilization.
-.. [3] the unit's RTL is the same in this release's final tree.
-
-On the previous RTL eu_ring_wr met every criterion, with all of its 15,827 nets routed. Its hold at WC is +13.8 ps
-and its setup at BC +450.3 ps. The router needed seven iterations (2,703, 300, 184, 7, 2, 2 and
-0 violations), and detailed routing took 5,820 s on two threads on the loaded machine, the whole
-run 1 h 52 min. We timed the routed design again with the current report script on the run's own
-constraints. Recovery and removal are on, with +2,338.5 ps of recovery slack at WC and +44.4 ps
-of removal slack at BC. The current constraint file gives a unit run alone the same port delays
-as the one the run used, so the run stands for the RTL it was run on.
-
-eu_ring_wr on this release's RTL routed all 16,576 nets with no DRC violation and missed hold at
-BC by 2.5 ps (TNS -4.0 ps) on the address and write-enable pins of one fakeregfile_128x64, which the
-flow's repair after clock-tree synthesis had left at 0 ps of slack before routing parasitics moved
-them. The flow now repairs hold to 20 ps of slack for every run, and the second run met every
-criterion, with hold +34.7 ps at WC, setup +1,480.0 ps at BC, recovery +2,215.3 ps (WC) and removal
-+45.2 ps (BC). The router needed four iterations (2,593, 239, 117 and 0 violations), and the run
-took 25 minutes on three threads.
-
-eu_axi_mgr at 7% utilization met every criterion. Its hold at WC is +45.2 ps and its setup at BC
-+336.2 ps, recovery +2,463.2 ps (WC) and removal +42.1 ps (BC). The router needed five iterations
-(2,386, 303, 211, 1 and 0 violations), detailed routing took 2,041 s, and the whole run 47 minutes
-on two threads. The first run at 40% stopped in pin placement, and a second at 7% was stopped
-after placement, unfinished.
-
-eu_regs first ran from 182d3cd, which holds the packing of the subcarrier map into one 256x128
-macro per bank and read port. It routed all 43,762 nets with no DRC violation and missed setup at
-WC by 18.8 ps (TNS -129.2 ps) on ``apb_rsp_o``, the APB read data from the register read
-multiplexer to the port against the port's 40% output delay. The APB response now leaves flops,
-with one wait state on every read (interface specification, APB4 register port), and the second
-run from befe0e3 met every criterion with +721.5 ps of setup slack at WC. Its hold at WC is
-+60.9 ps and its setup at BC +1,246.9 ps, recovery +1,892.7 ps (WC) and removal +38.4 ps (BC).
-The router needed five iterations (6,804, 631, 284, 13 and 0 violations), and the whole run took
-64 minutes on two threads.
+The router needed three iterations on eu_ring_wr and four on eu_axi_mgr and eu_regs. The runs
+took 38 minutes (eu_ring_wr, 24 of them in detailed routing, 6.2 GB at its peak), 48 minutes
+(eu_axi_mgr, 27 in detailed routing, 11.5 GB) and 94 minutes (eu_regs, 55 in detailed routing,
+14.9 GB), beside the tests and the block synthesis. The worst recovery and removal paths of every
+report start at a unit's reset synchronizer flop. The reset check from X passes on the routed
+netlists of all three (see Gate-level runs).
 
 At the reduced size ten of the thirteen units stay above 40,000 cells (see the README's reduced
 configuration table), so no unit of the reduced block was hardened and the block was not
@@ -4612,10 +4585,10 @@ Results
 The full-size eu_ring_wr came from the layout run, synthesized and then routed. eu_axi_mgr
 (9,976 cells) and eu_regs (32,964 cells, 16 macros) at full size were synthesized alone for these
 runs with ``syn/run_flow.sh synth``, because their layout had not started. The reduced netlists
-come from the reduced block's run by parts. The two rows with a tree name are the routed netlists
+come from the reduced block's run by parts. The three rows with a tree name are the routed netlists
 of this release's full-size layouts (``python3 dv/gate/run.py eu_axi_mgr --unit-flow`` and the
-same for eu_regs, on the flow folders of those runs). The two eu_ring_wr rows without a tree name are those of the
-previous RTL. The RTL run of a unit's reset check is at full size
+same for eu_regs and eu_ring_wr, on the flow folder of those runs). The rows without a tree name
+are those of earlier RTL. The RTL run of a unit's reset check is at full size
 in every row.
 
 ==========================================  ==============  ======================================
@@ -4625,9 +4598,9 @@ reset check, eu_ring_wr                     1_2_yosys.v     pass, 252 cycles aft
 reset check, eu_ring_wr                     5_route.odb     pass, 252 cycles after reset, 2 macros
 reset check, eu_axi_mgr                     1_2_yosys.v     pass after the fix below (RTL and a new netlist)
 reset check, eu_regs                        1_2_yosys.v     pass, 141 cycles after reset, 16 macros
-reset check, eu_axi_mgr (5faf8e3)           5_route.odb     pass, routed at full size
-reset check, eu_regs (befe0e3)              5_route.odb     pass, routed at full size, 4 macros
-reset check, eu_ring_wr (8d5525b)           5_route.odb     pass, routed at full size, 2 macros
+reset check, eu_axi_mgr (d4f6682)           5_route.odb     pass, routed at full size
+reset check, eu_regs (d4f6682)              5_route.odb     pass, routed at full size, 4 macros
+reset check, eu_ring_wr (d4f6682)           5_route.odb     pass, routed at full size, 2 macros
 reset check, reduced eu_ring_wr, eu_regs    1_2_yosys.v     pass
 reset check, reduced eu_axi_mgr             1_2_yosys.v     failed as below, not run again
 reset check, reduced eu_uam_rx              1_2_yosys.v     RTL passes (8,073 cycles, 2 ring

@@ -105,8 +105,8 @@ Targets are the requirements' figures. Each result names the test or make target
 | mutants | 30 killed, at most 2 waived | 40 rows: 36 killed, 3 proved equivalent by eqy, 1 waived. Rows 8, 12, 20 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer, the job control's next-state decodes and the detector's profile RAMs; rows that moved with their code were moved by their text, and every active row's line still holds its text | `make mutants`, in the eight-job `.ci/run` on fd8ba82 |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs on this release's tree before its last document and flow-configuration commits: 27.4 minutes and 86.3 core-minutes (4,934 s user and 244 s system), 219 passed, 0 failed, beside a layout run and a four-job model sweep; two jobs (`taskset -c 0,1`, so `nproc` gives 2) on the final RTL with the regression beside it on the other cores: 38.0 minutes and 71.2 core-minutes, 219 passed, 1 failed, a coverage exclusion that the random start state reaches, removed in the next commit. The previous release took 75.4 core-minutes with eight jobs and 70.4 with two | `.ci/run` under `/usr/bin/time` |
 | `make regress` | every test and bench passes or is listed | not run on this release's tree. Of its regress-only tests only `faded_direct` ran, and passed with the refinement interval bound. On the previous release's final RTL (0fd656b), `TEST_JOBS=4 BENCH_JOBS=4 SWEEP_JOBS=3`: 144 passed, 3 failed, in 1 h 29 min and 225 core-minutes. The tests gave 140 passed, 0 failed, with the 9 listed known issues failing as listed. `top-refine-worst`, `top-long`, `doppler` and `fft-sweep` passed there. `doppler-refine` failed on its two-path point (21 of 39, the model's fraction too) and `top-doppler` on the OMP response of its three seeds (0.875, 0.917 and 0.917 of blocks within 1 dB), both listed below. Its `sweep` step was stopped in its model half, and the RTL half ran alone on the same tree (see the sweep rows) | `make regress`; `dv/run_tests.py --regress faded_direct` |
-| layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_ring_wr, eu_axi_mgr and eu_regs pass at full size on this release's RTL. eu_regs passes since its APB response was registered (setup +721.5 ps at WC against -18.8 ps before), and eu_ring_wr on its second run, with hold repaired to 20 ps of slack, after the first missed hold by 2.5 ps. The block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
-| gate-level runs | the reduced block's netlist passes one top-level test, and every netlist leaves reset from X with every control output known | reset check passes on the routed full-size eu_ring_wr, eu_axi_mgr and eu_regs of this release, on eu_ring_wr (synthesized and routed, previous RTL), on eu_regs (synthesized, before its tables were packed) and on eu_axi_mgr (synthesized, after its reset fix); `e2e_reduced` with those three unit netlists in the RTL block gives memory dumps, interrupt log and ring bursts equal to the RTL run's; the reduced block's netlist was not simulated (see Known issues) | `make gates` (`dv/gate/run.py`, `dv/gate/top.py`) |
+| layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_ring_wr, eu_axi_mgr and eu_regs pass at full size on d4f6682, whose RTL of those units and whose constraint file equal the final tree's (synchronizer outputs from their last flop, the reset false path limited to the synchronizers' reset pins). No ECO was made. The block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
+| gate-level runs | the reduced block's netlist passes one top-level test, and every netlist leaves reset from X with every control output known | reset check passes on the routed full-size eu_ring_wr, eu_axi_mgr and eu_regs of this release (d4f6682), on eu_ring_wr (synthesized and routed, previous RTL), on eu_regs (synthesized, before its tables were packed) and on eu_axi_mgr (synthesized, after its reset fix); `e2e_reduced` with those three unit netlists in the RTL block gives memory dumps, interrupt log and ring bursts equal to the RTL run's; the reduced block's netlist was not simulated (see Known issues) | `make gates` (`dv/gate/run.py`, `dv/gate/top.py`) |
 
 ## Synthesis
 
@@ -165,12 +165,11 @@ Units are laid out alone with `make pnr` from the same configuration and constra
 
 | run (`make pnr`) | size, tree | cells | area (um²) | utilization | macros | setup WNS and TNS, WC (ps) | hold WNS, BC (ps) | routed nets | DRC | power (mW) | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| eu_ring_wr | full, 8d5525b (registered AW and W valids, the RTL of this release's final tree, hold repaired to 20 ps) | 16,712 | 2,543 | 43.5% | 2 | +1,132.6, 0 | +11.4 | 16,867 of 16,867 | 0 | 12.2 | pass |
-| eu_ring_wr | full, 0fd656b, hold repaired to 0 ps | 16,421 | 2,521 | 43.2% | 2 | +1,166.6, 0 | -2.5 | 16,576 of 16,576 | 0 | 12.2 | missed: hold at BC on a fakeregfile address pin after routing |
-| eu_axi_mgr | full, 5faf8e3 (registered B and R, the RTL of this release's final tree) | 17,575 | 1,718 | 9.8% | 0 | +29.3, 0 | +37.1 | 18,301 of 18,301 | 0 | 6.5 | pass |
-| eu_regs | full, befe0e3 (registered APB response, the RTL of this release's final tree) | 44,517 | 10,524 | 41.7% | 4 | +721.5, 0 | +25.4 | 43,308 of 43,308 | 0 | 7.4 | pass |
+| eu_ring_wr | full, d4f6682 | 16,652 | 2,529 | 43.5% | 2 | +1,002.7, 0 | +8.1 | 16,805 of 16,805 | 0 | 12.1 | pass |
+| eu_axi_mgr | full, d4f6682, 7% target use | 19,059 | 1,829 | 10.2% | 0 | +50.5, 0 | +37.3 | 19,763 of 19,763 | 0 | 7.1 | pass |
+| eu_regs | full, d4f6682 | 46,105 | 10,610 | 41.9% | 4 | +712.7, 0 | +36.4 | 44,723 of 44,723 | 0 | 7.5 | pass |
 
-Cells, area, utilization, macros and power are the flow's figures after global routing. The verification plan's Synthesis and layout section gives the other corners, recovery and removal, and the router's iterations.
+Cells, area, utilization, macros and power are the flow's figures after global routing. The three runs used `NUM_CORES=4` on a clone of d4f6682, and the units' RTL, the RAM models and `syn/` are the same in the final tree. No ECO or metal change was made, so no ECO script is kept. The verification plan's Synthesis and layout section gives the other corners, recovery and removal, and the router's iterations.
 
 ### Reduced configuration
 
@@ -244,11 +243,11 @@ Verification:
 
 Synthesis and style:
 - The block has 78 macros against a budget of 80 and 1,560,118 cells against 1.6 M (`make synth`), so both budgets hold with little room. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. A one-port burst buffer would save three macros but, with eight channels, needs four accesses an output, which at OSR 2 with one or two taps a phase fills the port. The combiner's slot RAMs hold 16 pairs, and three register files would hold 12, which makes every 32-bin group wait for eight bursts.
-- Hold at the fast corner is -0.8 to -2.3 ps in seven unit runs before clock-tree synthesis and repair. The flow's repair after clock-tree synthesis left positive hold slack in the three unit layouts.
+- Hold at the fast corner is -0.8 to -2.3 ps in seven units of this release's `make synth` before clock-tree synthesis and repair (eu_omp, eu_detector, eu_dop_refine, eu_combiner, eu_resampler, eu_capture, eu_cfo). The flow's repair after clock-tree synthesis left positive hold slack in the three unit layouts.
 - The CIC registers are pruned only as far as R = 2 allows (5 bits at the first integrator and 6 at each later stage). The larger cuts that hold at large R need widths that change with R.
 - Every connection between units now has a register on at least one side (specification, Port registering). Each changed unit was read again alone with Yosys, but the walk through the top's own logic was not taken again after the change.
 - Files over 600 lines counting comments and assertions, each under 600 lines of logic: eu_combiner (676 lines, 561 of logic), eu_dma (638), eu_ddc (633), eu_omp (631), eu_ring_wr (621), eu_fft (616), eu_detector (605) and eu_regs (601), the package and the generated twiddle ROM aside.
-- eu_axi_mgr and eu_regs were laid out before the flow repaired hold to 20 ps of slack, which their runs did not need. The reduced block is not laid out, because ten units stay above 40,000 cells in the reduced configuration (the struct does not set their lanes) and BLOCKS was not run.
+- The reduced block is not laid out, because ten units stay above 40,000 cells in the reduced configuration (the struct does not set their lanes) and BLOCKS was not run.
 - The reduced block's netlist was not simulated at gate level. The Icarus reset check needs about 20 GB to compile it (5.3 GB for the reduced eu_omp alone), and `e2e_reduced` stopped on the reduced RTL, because that value then had 32 prototype taps a phase and refused the table as the host loads it. The value now keeps 64 taps, and `e2e_reduced` was not run on it again. The block run with the routed eu_axi_mgr and eu_regs netlists does not build, because the gate stand-ins read the unit's synchronized reset by the name that synthesis keeps and routing renames.
 
 Other notes:
