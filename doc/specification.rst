@@ -1045,8 +1045,9 @@ Measured results
      - ``capture_ddc``
    * - TDM reset alone with two or more frames waiting in the FIFO, 32 phases against ``clk_i``
        (four of them on a rising edge), ``R = 1, 2, 3``
-     - one gap per reset, only the last frames written before it lost, the index continuous and
-       every output identical to the model
+     - one gap per reset, only the last frames written before it lost, the index continuous,
+       every output identical to the model, and the FIFO's empty flag changing only on ``clk_i``
+       edges while the core runs
      - ``capture_tdm_reset``
    * - framing errors, TDM reset, core reset, overflow, capture disabled
      - counted and resynchronized as specified, first sync after each reset taken, index held

@@ -108,6 +108,21 @@ module tb;
     if (rst_n && health.gap) gap_pulses++;
   end
 
+  // CORE CLOCK EDGES
+  // While the core runs, the FIFO's empty flag that the DDC reads may change only on a core clock
+  // edge, whatever the phase of a TDM reset.
+  realtime clk_rise;
+
+  always @(posedge clk) clk_rise = $realtime;
+
+  always @(u_dut.fifo_empty) begin
+    if (rst_n && $realtime != clk_rise) begin
+      $display("ERROR: FIFO empty flag changed at %0t, off the core clock edge at %0t", $realtime,
+               clk_rise);
+      errors++;
+    end
+  end
+
   // BASEBAND OUTPUT
   frame_idx_t next_index;
 

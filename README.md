@@ -234,7 +234,6 @@ Verification:
 - Mutant row 37 survived its first test, `det_slots`, and is run against `det_paths`, which kills it, rather than against a new case. Row 13's equivalence proof by eqy was made before the DDC's histories were packed and was not repeated (a second run was stopped after 493 of 20,236 partitions); its line is unchanged.
 - The long top-level benches of `make top-long` still play ADC files from the Python transmitter and plant. The float-only studies (`make doppler`, the model half of `make sweep`) use them too.
 - Most top-level tests run one seed.
-- `capture_tdm_reset` checks the specified outcome of a TDM reset at 32 phases of the core clock, but it also passes on the RTL before the TDM reset crossing was synchronized, because Verilator, a zero-delay simulator, resolves a reset that lands on a clock edge the same way in every flop. The crossing itself rests on its structure (one catch flop, two synchronizer stages, a write pointer crossing in three flops) and on the reset false path, which now covers only the synchronizers' reset pins.
 - The CFO's late-response case at the top level (`cfo_slow_scratch`) fails only with late write responses. Late read data alone never brought the failure, at the unit or at the top level.
 - A failed descriptor fetch and a refused write-back in the same cycle give one IrqDescError pulse, not two, and no unit test refuses a write-back.
 - The accuracy of OMP's residual energy against the exact one (specification, OMP, stop rule) is a first-order estimate from the phasors' 2^-16 error. It was not measured.
