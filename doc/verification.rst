@@ -1282,6 +1282,14 @@ eight-core machine.
      - Wall time
      - Processor time
      - Result
+   * - eight jobs, 0c0f68c (the final RTL and tests but for one check added to ``capture_tdm_reset``), alone on the machine but for a one-minute unit test run
+     - 25.9 minutes
+     - 156.9 core-minutes (9,171 s user and 245 s system, ``/usr/bin/time``), tests 130.9
+     - 229 passed, 0 failed, every proof, mutant and cover point included (``cover_scale_zero`` missed as listed)
+   * - eight jobs, fd8ba82 (the same RTL, documents apart), beside two layout runs (four threads each) and ``make synth`` (two units at a time)
+     - 47.6 minutes
+     - 166.8 core-minutes (9,740 s user and 268 s system), tests 137.1, over the budget under that load
+     - 229 passed, 0 failed
    * - two jobs (``taskset -c 0,1``, so ``nproc`` gives 2), 0fd656b, the previous release's final RTL, with the regression, a layout run and a synthesis run pinned to the other six cores
      - 38.0 minutes
      - 71.2 core-minutes (4,051 s user and 221 s system, ``/usr/bin/time``)
