@@ -400,11 +400,17 @@ with t_c = t_pre for the preamble span and t_c = t_post for the postamble span. 
 
 The active channels are those of the job's channel mask (``hydro_mask`` less the channels flagged by channel health), not det_mask.
 
-**Same-path alignment.** The two profiles are compared as amplitudes, A(l) = sqrt(P(l)). For every shift d from -W to W ::
+**Same-path alignment.** The two profiles are compared as amplitudes above a floor. With P_max the largest entry of the profile, each entry counts as ::
+
+   A(l) = max(0, sqrt(P(l) / P_max) - 1/4)
+
+For every shift d from -W to W ::
 
    S(d) = sum over l of A_pre(l) A_post(l + d),   over the l where both lags lie in -W to W
 
-The first d, counting up from -W, with the largest S(d) is the alignment d*. Amplitudes are used instead of powers so that one strong path cannot outweigh the others. Two paths whose powers swap between the ends mislead an alignment on powers once the swap exceeds 3 dB, and an alignment on amplitudes only beyond 6 dB. In a window much wider than the references, the sum also takes in the block data beside each reference. The preamble profile then has a broad plateau at positive lags and the postamble profile one at negative lags, and their products can outweigh the two peaks at a shift near -W. The interval bound below refuses such a result.
+The first d, counting up from -W, with the largest S(d) is the alignment d*. Amplitudes are used instead of powers so that one strong path cannot outweigh the others. Two paths of amplitudes 1 and b at one end and a and 1 at the other keep the alignment on one path while a + b > 1 + 1/4, so a symmetric swap between the ends is tolerated up to 4.1 dB.
+
+The floor keeps the block data beside each reference out of the scores. Over a window wider than the reference, the preamble profile also covers the data after the preamble and the postamble profile the data before the postamble. Data correlates with a reference as noise does, so there each profile has a broad plateau with a mean near 1 / (L g^2 rho) of the largest entry, where g^2 is the share of the received power in the strongest path and rho = S / (S + N). Summed without a floor, the products of the two plateaus (amplitudes near (L g^2 rho)^-1/2) outweigh the product of the two peaks once they overlap on more than about L g^2 rho lags, at a negative shift that the interval bound below can still allow. With the floor, a plateau entry counts only where its amplitude exceeds a quarter of the peak's, that is within 12 dB of the strongest path. For a reference of L samples this leaves the plateau's mean L g^2 rho / 16 below the floor, 7.8 dB at L = 128, g^2 = 1 and rho = 0.76 (5 dB per hydrophone), and a plateau entry that still crosses it counts only by its excess. Paths more than 12 dB below the strongest path of their end do not take part in the alignment. They can still be chosen below, where the full powers are compared.
 
 **Path choice.** The candidates are the lags l with \|l\| <= W - 4 and \|l + d*\| <= W - 4. The chosen path is the first l0 with the largest P_pre(l0) + P_post(l0 + d*). Each end then takes the first largest entry of its own profile within two lags of its position, l_pre among l0 - 2 to l0 + 2 and l_post among l0 + d* - 2 to l0 + d* + 2, both limited to \|l\| <= W - 4.
 
@@ -442,7 +448,7 @@ the pass answers RefineNoPeak and the job keeps its coarse values. A refined sca
    * - lags
      - -W_r to W_r, peaks only within W_r - 4 of zero
    * - alignment shifts
-     - -W_r to W_r on amplitude profiles, first largest
+     - -W_r to W_r on amplitude profiles less a floor of a quarter of the peak amplitude, first largest
    * - peak reach around the chosen path
      - ±2 lags
    * - fine grid
@@ -2609,7 +2615,7 @@ Number formats
 
 - A channel power comes from ``eu_dr_xcorr`` as a 7-bit exponent and a 24-bit mantissa with the leading one at bit 23, in units of the exact integer correlation, and zero as the exponent code PowZeroExp (127). A word compares as its value.
 - The channel sum aligns the smaller of two words to the larger exponent (mantissa bits shifted out are dropped), adds the mantissas, shifts the sum right by one place with the exponent raised by one when it carries, and truncates. Over eight channels the truncation moves a profile entry by less than 8 · 2^-23 of its value. The profile RAM leaves the leading one implicit (see Storage).
-- For the alignment each profile is scaled to a 48-bit fraction of its own largest entry, and a 24-bit integer square root gives the amplitude. Scores are exact sums of 48-bit products in 60 bits. Shifts are taken in increasing order, and a score must be strictly larger to win.
+- For the alignment each profile is scaled to a 48-bit fraction of its own largest entry, and a 24-bit integer square root gives the amplitude. The floor is the root of the largest entry's own scaled value shifted right by two places, and it is subtracted from every amplitude with a result of at least zero. Scores are exact sums of 48-bit products in 60 bits. Shifts are taken in increasing order, and a score must be strictly larger to win.
 - For the path choice both profiles are scaled to 24-bit fractions of the larger of their two largest entries and added.
 - The snapshot correlation is exact: 16-bit samples times 8-bit references, summed over up to 4,096 terms in 37 bits.
 - The fine stage shifts the nine snapshot values of all hydrophones right by one common amount, so that the largest part fits 18 bits, and then uses the detector's arithmetic: 2.14 taps, 19-bit interpolated values, their squares summed over hydrophones in 42 bits, and the parabola vertex from a 6-bit quotient rounded to the nearest half step with halves away from zero.
