@@ -115,12 +115,12 @@ module eu_job_ctrl
     if (!rst_ni) begin
       head_data_in <= 1'b0;
     end else begin
-      head_data_in <= head_valid_i && !pop_o && (commit_ptr_q > head_data_end);
+      head_data_in <= head_valid_i && !pop_o && (commit_ptr_q >= head_data_end);
     end
   end
 
   assign head_ready = head_valid_i && (head_status_i != StatusOk
-      || (head_job_i.mode.refine_enable ? head_data_in : commit_ptr_q > head_job_i.claim_end));
+      || (head_job_i.mode.refine_enable ? head_data_in : commit_ptr_q >= head_job_i.claim_end));
   assign job_start_o = (job_state == JobIdle) && head_ready && desc_valid_i && !desc_error_i;
   assign pop_o = (job_state == JobWait) && cpl_done_i;
 
@@ -427,7 +427,7 @@ module eu_job_ctrl
   start_after_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_o && head_status_i == StatusOk |->
-      commit_ptr_i > (head_job_i.mode.refine_enable ? head_data_end : head_job_i.claim_end));
+      commit_ptr_i >= (head_job_i.mode.refine_enable ? head_data_end : head_job_i.claim_end));
   pass_only_when_enabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     refine_req_valid_o |-> head_job_i.mode.refine_enable && run_status == StatusOk);

@@ -19,7 +19,7 @@ module eu_job_queue
     input  frame_idx_t                         ring_drop_index_i,
     input  logic                               ring_error_i,
     input  frame_idx_t                         commit_ptr_i,
-    input  logic                               capture_off_i,
+    input  logic                               capture_stop_i,      // judge the capture end
     input  frame_idx_t                         capture_end_i,       // first frame held back
     input  logic                               advance_i,
     input  frame_idx_t                         advance_claim_i,
@@ -78,7 +78,7 @@ module eu_job_queue
       ring_hit[q] = (ring_drop_i && drop_last >= entry_claim[q]
                      && ring_drop_index_i < entry[q].claim_end)
                     || (ring_error_i && entry[q].claim_end > commit_ptr_i);
-      capture_hit[q] = capture_off_i && entry[q].claim_end >= capture_end_i;
+      capture_hit[q] = capture_stop_i && entry[q].claim_end > capture_end_i;
     end
   end
 

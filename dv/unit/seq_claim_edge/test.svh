@@ -171,17 +171,17 @@ task automatic run_packet(input longint unsigned frame, input longint excess,
   // resampler waits for the rest of the postamble span.
   data_end   = floor_div(t_post_c, 256) + margin + 1;
   desc_avail = 1'b1;
-  commit_ptr = FrameIdxWidth'(data_end);
+  commit_ptr = FrameIdxWidth'(data_end - 1);
   for (int i = 0; i < 400; i++) begin
     @(posedge clk);
     if (job_active) begin
-      fail($sformatf("%s: job started with the commit at its data end", what));
+      fail($sformatf("%s: job started with the commit one frame short of its data end", what));
       break;
     end
   end
-  commit_ptr = FrameIdxWidth'(data_end + 1);
+  commit_ptr = FrameIdxWidth'(data_end);
   wait_cycles(5);
-  if (!job_active) fail($sformatf("%s: job did not start once the commit covered it", what));
+  if (!job_active) fail($sformatf("%s: job did not start with the commit at its data end", what));
   done_before = cpl_done_count;
   wait_completions(done_before + 1, 60_000);
   if (cpl_log[$].status != StatusOk) fail($sformatf("%s: status %s", what, cpl_log[$].status));

@@ -98,11 +98,11 @@ initial
 
     // START WAITS FOR THE COMMITTED POINTER
     end_a = claim_end_model(frame_a, 1.0);
+    commit_ptr = FrameIdxWidth'(end_a - 1);
+    expect_no_start(400, "commit one frame short of the claim end");
     commit_ptr = FrameIdxWidth'(end_a);
-    expect_no_start(400, "commit at the claim end");
-    commit_ptr = FrameIdxWidth'(end_a + 1);
     wait_cycles(5);
-    if (!job_active) fail("job did not start once the commit covered it");
+    if (!job_active) fail("job did not start with the commit at the claim end");
     else if (longint'(job.claim_end) != end_a)
       fail($sformatf("claim end %0d, expected %0d", job.claim_end, end_a));
 

@@ -45,17 +45,17 @@ endtask
 // A job with the pass starts once the commit passes its postamble frame and the filter
 // margin. The postamble span beyond is read while the writer commits it.
 task automatic expect_start_at(input longint data_end, input string what);
-  commit_ptr = FrameIdxWidth'(data_end);
+  commit_ptr = FrameIdxWidth'(data_end - 1);
   for (int i = 0; i < 400; i++) begin
     @(posedge clk);
     if (job_active) begin
-      fail($sformatf("%s: job started with the commit at its data end", what));
+      fail($sformatf("%s: job started with the commit one frame short of its data end", what));
       break;
     end
   end
-  commit_ptr = FrameIdxWidth'(data_end + 1);
+  commit_ptr = FrameIdxWidth'(data_end);
   wait_cycles(5);
-  if (!job_active) fail($sformatf("%s: job did not start once the commit covered it", what));
+  if (!job_active) fail($sformatf("%s: job did not start with the commit at its data end", what));
 endtask
 
 initial
