@@ -16,6 +16,7 @@ module eu_capture
     input  eu_tbl_wr_t                         tbl_wr_i,
     output logic                               bb_valid_o,
     output eu_bb_frame_t                       bb_frame_o,
+    output logic                               bb_pending_o,  // a taken frame is still on its way
     output eu_health_t                         health_o,
     output logic         [               31:0] gap_count_o
 );
@@ -205,7 +206,8 @@ module eu_capture
       .frame_pop_o  (frame_pop),
       .frame_take_o (frame_take),
       .bb_valid_o   (bb_valid_o),
-      .bb_frame_o   (bb_frame_o)
+      .bb_frame_o   (bb_frame_o),
+      .bb_pending_o (bb_pending_o)
   );
 
   // CHANNEL HEALTH

@@ -16,7 +16,8 @@ module eu_ddc
     output logic          frame_take_o,   // popped and processed, not discarded
     // baseband
     output logic          bb_valid_o,
-    output eu_bb_frame_t  bb_frame_o
+    output eu_bb_frame_t  bb_frame_o,
+    output logic          bb_pending_o    // a taken frame's baseband frame has not left yet
 );
 
   // WIDTHS AND CONSTANTS
@@ -602,6 +603,26 @@ module eu_ddc
   assign bb_frame_o.index  = index_q;
   assign bb_frame_o.sample = result_q;
 
+  // OUTPUTS DUE
+  // A taken frame that completes an FIR pair owes one baseband frame, which is counted until the
+  // cycle after it leaves. A low bb_pending_o with enable_i low therefore means no frame follows.
+  localparam int unsigned DueWidth = 2;  // three at most, in the CIC, the FIR and the output
+
+  logic [DueWidth-1:0] due_q;
+  logic [DueWidth-1:0] due_next;
+
+  assign due_next = due_q + DueWidth'(accept && fir_frame) - DueWidth'(bb_valid_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q        <= '0;
+      bb_pending_o <= 1'b0;
+    end else begin
+      due_q        <= due_next;
+      bb_pending_o <= (due_next != '0);
+    end
+  end
+
   // ASSERTIONS
   // Yosys reads no implications, so synthesis skips them.
 `ifndef SYNTHESIS
@@ -625,6 +646,13 @@ module eu_ddc
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fir_input_valid_q && fir_input_stream != '0 |-> previous_stream_q == fir_input_stream - 1'b1)
   else $error("eu_ddc FIR input streams out of order");
+  outputs_due_no_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept && fir_frame && !bb_valid_o |-> due_q != '1)
+  else $error("eu_ddc count of outputs due wrapped");
+  output_was_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bb_valid_o |-> due_q != '0)
+  else $error("eu_ddc output with no taken frame due");
   history_not_overwritten :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fir_busy_q && fir_input_valid_q |-> write_slot_q != read_slot)

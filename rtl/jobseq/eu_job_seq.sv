@@ -19,6 +19,7 @@ module eu_job_seq
     input  logic                  capture_off_i,       // CTRL.CAPTURE_EN clear
     input  logic                  frame_valid_i,
     input  frame_idx_t            frame_index_i,
+    input  logic                  frame_pending_i,     // a taken frame is still in the capture
     output logic                  protect_valid_o,
     output frame_idx_t            protect_ptr_o,
     output logic                  claims_held_o,
@@ -90,21 +91,34 @@ module eu_job_seq
 
   // CAPTURE STOP
   // The ring writer holds the part-filled burst after a stop, and no frame from its start on is
-  // committed until capture resumes. A frame taken before the stop can still arrive during its
-  // FIR pass and move that burst on.
+  // committed until capture resumes. Frames taken before the stop still leave the capture after
+  // it, so the stop is judged once none is pending, when the next frame's burst is the held one.
+  // A resume that comes first is judged on the frames out so far, which may mark a job whose last
+  // frames were still pending but never misses one that reads across the stop.
   logic                           capture_off;
   logic                           capture_resume;
+  logic                           capture_drained;  // off, and no taken frame on its way
+  logic                           stop_judged;
+  logic                           capture_judge;
   logic       [FrameIdxWidth-4:0] filling_burst;  // burst of the next frame
   frame_idx_t                     capture_end;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      capture_off    <= 1'b0;
-      capture_resume <= 1'b0;
-      filling_burst  <= '0;
+      capture_off     <= 1'b0;
+      capture_resume  <= 1'b0;
+      capture_drained <= 1'b0;
+      stop_judged     <= 1'b0;
+      filling_burst   <= '0;
     end else begin
-      capture_off    <= capture_off_i;
-      capture_resume <= capture_off && !capture_off_i;
+      capture_off     <= capture_off_i;
+      capture_resume  <= capture_off && !capture_off_i;
+      capture_drained <= capture_off_i && !frame_pending_i;
+      if (capture_drained) begin
+        stop_judged <= 1'b1;
+      end else if (capture_resume) begin
+        stop_judged <= 1'b0;
+      end
       if (frame_valid_i) begin
         filling_burst <= frame_index_i[FrameIdxWidth-1:3] + (FrameIdxWidth - 3)'(
             frame_index_i[2:0] == 3'd7);
@@ -112,7 +126,8 @@ module eu_job_seq
     end
   end
 
-  assign capture_end = {filling_burst, 3'd0};
+  assign capture_judge = capture_drained || (capture_resume && !stop_judged);
+  assign capture_end   = {filling_burst, 3'd0};
 
   // QUEUE HEAD AND CONTROL
   logic                       pop;
@@ -309,7 +324,7 @@ module eu_job_seq
       .ring_drop_index_i (ring_drop_index_i),
       .ring_error_i      (ring_error_i),
       .commit_ptr_i      (commit_ptr_i),
-      .capture_off_i     (capture_off),
+      .capture_stop_i    (capture_judge),
       .capture_end_i     (capture_end),
       .advance_i         (advance_apply),
       .advance_claim_i   (advance_claim),
@@ -560,6 +575,9 @@ module eu_job_seq
   drops_raise_queue_full :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     (drop_o != '0) == irq_events_o[IrqQueueFull]);
+  no_frame_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    capture_drained && capture_off_i |-> !frame_valid_i);
   no_block_below_frame_zero :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     rs_cmd_valid_o && rs_cmd_o.first |-> !read_below_zero(

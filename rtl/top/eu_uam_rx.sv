@@ -62,6 +62,7 @@ module eu_uam_rx
 
   logic                bb_valid;
   eu_bb_frame_t        bb_frame;
+  logic                bb_pending;
   eu_health_t          health;
   logic         [31:0] capture_gaps;
 
@@ -192,19 +193,20 @@ module eu_uam_rx
   eu_capture #(
       .Cfg(Cfg)
   ) u_capture (
-      .tdm_bclk_i (tdm_bclk_i),
-      .tdm_rst_ni (tdm_rst_ni),
-      .tdm_fsync_i(tdm_fsync_i),
-      .tdm_data_i (tdm_data_i),
-      .clk_i      (clk_i),
-      .rst_ni     (rst_core_n),
-      .enable_i   (capture_en),
-      .mode_i     (mode),
-      .tbl_wr_i   (tbl_wr),
-      .bb_valid_o (bb_valid),
-      .bb_frame_o (bb_frame),
-      .health_o   (health),
-      .gap_count_o(capture_gaps)
+      .tdm_bclk_i  (tdm_bclk_i),
+      .tdm_rst_ni  (tdm_rst_ni),
+      .tdm_fsync_i (tdm_fsync_i),
+      .tdm_data_i  (tdm_data_i),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .enable_i    (capture_en),
+      .mode_i      (mode),
+      .tbl_wr_i    (tbl_wr),
+      .bb_valid_o  (bb_valid),
+      .bb_frame_o  (bb_frame),
+      .bb_pending_o(bb_pending),
+      .health_o    (health),
+      .gap_count_o (capture_gaps)
   );
 
   eu_ring_wr #(
@@ -259,6 +261,7 @@ module eu_uam_rx
       .capture_off_i     (!capture_en),
       .frame_valid_i     (bb_valid),
       .frame_index_i     (bb_frame.index),
+      .frame_pending_i   (bb_pending),
       .protect_valid_o   (protect_valid),
       .protect_ptr_o     (protect_ptr),
       .claims_held_o     (claims_held),

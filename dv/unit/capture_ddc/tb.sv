@@ -18,6 +18,7 @@ module tb;
   eu_tbl_wr_t             tbl_wr;
   logic                   bb_valid;
   eu_bb_frame_t           bb_frame;
+  logic                   bb_pending;
   eu_health_t             health;
   logic            [31:0] gap_count;
 
@@ -28,8 +29,8 @@ module tb;
   int unsigned            out_count;
   logic                   driving;
 
-  logic            [31:0] slot_word [MaxFrames*8];
-  logic            [17:0] taps      [         32];
+  logic            [31:0] slot_word  [MaxFrames*8];
+  logic            [17:0] taps       [         32];
 
   // CLOCKS
   initial begin
@@ -50,19 +51,20 @@ module tb;
 
   // DUT
   eu_capture u_dut (
-      .tdm_bclk_i (bclk),
-      .tdm_rst_ni (tdm_rst_n),
-      .tdm_fsync_i(fsync),
-      .tdm_data_i (tdm_data),
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .enable_i   (enable),
-      .mode_i     (mode),
-      .tbl_wr_i   (tbl_wr),
-      .bb_valid_o (bb_valid),
-      .bb_frame_o (bb_frame),
-      .health_o   (health),
-      .gap_count_o(gap_count)
+      .tdm_bclk_i  (bclk),
+      .tdm_rst_ni  (tdm_rst_n),
+      .tdm_fsync_i (fsync),
+      .tdm_data_i  (tdm_data),
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .enable_i    (enable),
+      .mode_i      (mode),
+      .tbl_wr_i    (tbl_wr),
+      .bb_valid_o  (bb_valid),
+      .bb_frame_o  (bb_frame),
+      .bb_pending_o(bb_pending),
+      .health_o    (health),
+      .gap_count_o (gap_count)
   );
 
   // OUTPUT DUMP
@@ -163,6 +165,44 @@ module tb;
     end
   endtask
 
+  // OUTPUTS DUE
+  // Frame n from the core reset, discarded frames included, owes one output when it is taken and
+  // n mod 2R is 2R - 1. The pending level must be high from the cycle after such a take through
+  // the cycle of its output, and low otherwise.
+  longint unsigned take_cycle                                                          [$];
+  int unsigned     due_max;  // take to output, core cycles
+  int unsigned     drain_max;  // enable fall to the last output before it, core cycles
+  longint unsigned fall_cycle;
+  logic            enable_q;
+
+  always @(posedge clk) begin
+    int unsigned two_r;
+    two_r = 2 * ((mode.cic_ratio == 0) ? 1 : int'(mode.cic_ratio));
+    enable_q <= enable;
+    if (!rst_n) begin
+      take_cycle.delete();
+    end else begin
+      if (bb_pending !== (take_cycle.size() != 0)) begin
+        $display("ERROR: pending %b with %0d outputs due at cycle %0d", bb_pending,
+                 take_cycle.size(), cycle);
+        errors++;
+      end
+      if (enable_q && !enable) fall_cycle = cycle;
+      if (bb_valid) begin
+        if (take_cycle.size() == 0) begin
+          $display("ERROR: output with no taken frame due at cycle %0d", cycle);
+          errors++;
+        end else begin
+          if (cycle - take_cycle[0] > due_max) due_max = int'(cycle - take_cycle[0]);
+          if (!enable && take_cycle[0] < fall_cycle && cycle - fall_cycle > drain_max)
+            drain_max = int'(cycle - fall_cycle);
+          void'(take_cycle.pop_front());
+        end
+      end
+      if (u_dut.u_ddc.accept && popped % two_r == two_r - 1) take_cycle.push_back(cycle);
+    end
+  end
+
   // THROUGHPUT PROBE
   // Accept-to-accept intervals while the FIFO never ran empty show what the DDC itself needs.
   int unsigned     since_accept;
@@ -243,6 +283,9 @@ module tb;
     busy_max   = 0;
     busy_sum   = 0;
     busy_count = 0;
+    due_max    = 0;
+    drain_max  = 0;
+    fall_cycle = 0;
     rst_n      = 1'b0;
     tdm_rst_n  = 1'b0;
     enable     = 1'b0;
@@ -326,6 +369,11 @@ module tb;
       end
       $display("case %0d: R=%0d bit period %0.2f core clocks, %0d frames in, %0d out, %0d gaps",
                number, ratio, real'(2 * half) / CorePeriod, frames, out_count, gaps_while);
+      $display(
+          "case %0d: take to output at most %0d core cycles, enable fall to the last output %0d",
+          number, due_max, drain_max);
+      due_max   = 0;
+      drain_max = 0;
       if (busy_count > 0) begin
         $display(
             "case %0d: DDC under backlog took at most %0d core cycles per frame, mean %0.1f over %0d frames",

@@ -91,6 +91,7 @@ eu_job_seq u_job_seq (
     .capture_off_i     (1'b0),
     .frame_valid_i     (bb_valid),
     .frame_index_i     (bb_frame.index),
+    .frame_pending_i   (1'b0),
     .protect_valid_o   (protect_valid),
     .protect_ptr_o     (protect_ptr),
     .claims_held_o     (claims_held),

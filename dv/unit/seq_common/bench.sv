@@ -12,6 +12,10 @@ module tb;
     `include "seq_capture_stop/test.svh"
   end
 
+  if (1) begin : g_capture_drain
+    `include "seq_capture_drain/test.svh"
+  end
+
   if (1) begin : g_claims
     `include "seq_claims/test.svh"
   end

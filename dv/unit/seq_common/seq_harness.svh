@@ -43,6 +43,7 @@ frame_idx_t           commit_ptr = 48'h7fff_ffff_ffff;
 logic                 capture_off = 1'b0;
 logic                 frame_valid = 1'b0;
 frame_idx_t           frame_index = '0;
+logic                 frame_pending = 1'b0;
 logic                 protect_valid;
 frame_idx_t           protect_ptr;
 logic                 claims_held;
@@ -90,6 +91,7 @@ eu_job_seq u_dut (
     .capture_off_i     (capture_off),
     .frame_valid_i     (frame_valid),
     .frame_index_i     (frame_index),
+    .frame_pending_i   (frame_pending),
     .protect_valid_o   (protect_valid),
     .protect_ptr_o     (protect_ptr),
     .claims_held_o     (claims_held),
