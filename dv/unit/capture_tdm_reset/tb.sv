@@ -21,6 +21,7 @@ module tb;
   eu_tbl_wr_t             tbl_wr;
   logic                   bb_valid;
   eu_bb_frame_t           bb_frame;
+  logic                   bb_pending;
   eu_health_t             health;
   logic            [31:0] gap_count;
 
@@ -63,7 +64,7 @@ module tb;
       .tbl_wr_i    (tbl_wr),
       .bb_valid_o  (bb_valid),
       .bb_frame_o  (bb_frame),
-      .bb_pending_o(),
+      .bb_pending_o(bb_pending),
       .health_o    (health),
       .gap_count_o (gap_count)
   );
@@ -107,6 +108,34 @@ module tb;
     end
     if (rst_n && health.frame_err) frame_errs++;
     if (rst_n && health.gap) gap_pulses++;
+  end
+
+  // OUTPUTS DUE
+  // The enable stays high, so every frame is taken, and the n-th owes an output when n mod 2R is
+  // 2R - 1. The pending level must be high from the cycle after such a take through the cycle of
+  // its output, across every TDM reset.
+  int unsigned taken;
+  int unsigned due;
+
+  always @(posedge clk) begin
+    int unsigned two_r;
+    two_r = 2 * ((mode.cic_ratio == 0) ? 1 : int'(mode.cic_ratio));
+    if (!rst_n) begin
+      taken <= 0;
+      due   <= 0;
+    end else begin
+      if (bb_pending !== (due != 0)) begin
+        $display("ERROR: pending %b with %0d outputs due at cycle %0d", bb_pending, due, cycle);
+        errors++;
+      end
+      if (bb_valid && due == 0) begin
+        $display("ERROR: output with no taken frame due at cycle %0d", cycle);
+        errors++;
+      end
+      if (u_dut.u_ddc.accept) taken <= taken + 1;
+      due <= due + ((u_dut.u_ddc.accept && taken % two_r == two_r - 1) ? 1 : 0)
+             - ((bb_valid && due != 0) ? 1 : 0);
+    end
   end
 
   // CORE CLOCK EDGES

@@ -105,6 +105,18 @@ task automatic expect_kept(input string what, input int cycles);
   if (cpl_log.size() != completions) fail($sformatf("%s: completed early", what));
 endtask
 
+// The mark comes two cycles after the capture is off with nothing pending, and the release
+// reaches the protection pointer three cycles after that.
+task automatic expect_release(input string what);
+  int n;
+  n = 0;
+  while (claims_held && n < 8) begin
+    @(posedge clk);
+    n++;
+  end
+  if (claims_held) fail($sformatf("%s: claim not released at the mark", what));
+endtask
+
 // Queued job without the pass, stopped with frames up to last_index out of the capture. With
 // late_index above last_index that frame leaves the capture after the stop.
 task automatic queued_stop(input string what, input int unsigned end_residue,
@@ -130,6 +142,7 @@ task automatic queued_stop(input string what, input int unsigned end_residue,
   end
 
   if (expect_mark) begin
+    expect_release(what);
     expect_status(what, StatusCaptureGap, 0, MarkBound);
   end else begin
     expect_kept(what, 200);
