@@ -474,17 +474,17 @@ reset, as it does for a read started during reset, returns 0x00000000.
      - word index of the next TBL_DATA write
 
 Clearing CAPTURE_EN stops the capture from taking ADC frames at once, and a frame already taken
-still gives its baseband frame when its FIR pass ends. The ring writer
-keeps the burst it was filling until capture resumes, so the frames from the start of that burst on
-are not in memory. The sequencer judges this at the stop and again after every later baseband
-frame, so a stop that falls in the FIR pass of a frame that completes a burst can give CAPTURE_GAP
-to a job whose frames are all written. A
-job that needs one of them completes with status CAPTURE_GAP and no block. A queued job does so
-when it reaches the head, and a job whose refinement pass is running does so once its outstanding
-reads have drained. Jobs whose frames are all written are decoded as usual. A packet that is still
-open when CAPTURE_EN is set again completes with CAPTURE_GAP, because its samples lie on both sides
-of the stop. While capture is off the detector sees no samples, so an open packet keeps its claim
-(CLAIMS_HELD) until DET_EN is cleared, which closes it with NO_POSTAMBLE.
+still gives its baseband frame when its FIR pass ends, at most 133 core cycles later. The ring
+writer keeps the burst it is filling when the last of these frames has arrived until capture
+resumes, so the frames from the start of that burst on are not in memory. The sequencer judges this
+once no taken frame is left in the capture. A job that needs one of the held frames completes with
+status CAPTURE_GAP and no block. A queued job does so when it reaches the head, and a job whose
+refinement pass is running does so once its outstanding reads have drained. Jobs whose frames are
+all written are decoded as usual. If CAPTURE_EN is set again before the taken frames have left, the
+stop is judged then on the frames out so far, so a job whose last frames were still in the capture
+may complete with CAPTURE_GAP. A packet that is still open when CAPTURE_EN is set again completes
+with CAPTURE_GAP, because its samples lie on both sides of the stop. While capture is off the
+detector sees no samples, so an open packet keeps its claim (CLAIMS_HELD) until DET_EN is cleared, which closes it with NO_POSTAMBLE.
 
 Shadow set
 ~~~~~~~~~~

@@ -88,7 +88,7 @@ The first audit was taken with Yosys on the previous release's RTL. Each unit wa
      - Registered at the output
    * - eu_capture
      - ``tdm_data_i``, ``tbl_wr_i``
-     - ``bb_valid_o``, ``bb_frame_o``, ``health_o``, ``gap_count_o``
+     - ``bb_valid_o``, ``bb_frame_o``, ``bb_pending_o``, ``health_o``, ``gap_count_o``
    * - eu_ring_wr
      - none
      - ``commit_ptr_o``, ``drop_o``, ``drop_index_o``, ``error_o``, ``mem_req_o``
@@ -870,6 +870,10 @@ Changes of ``nco_word``, ``cic_ratio``, ``cic_shift`` and the taps take effect a
 under configuration. While ``enable_i`` is low, ADC frames are read from the FIFO and discarded.
 A frame read while ``enable_i`` is low produces no baseband frame, but a taken frame still produces
 its output when its FIR pass ends after the fall. The index then holds until capture resumes.
+``bb_pending_o`` is high, from a flop, while a taken frame that completes an FIR pair has not yet
+given its baseband frame, from the cycle after the take through the cycle in which its frame is on
+``bb_valid_o``. The output comes at most 133 core cycles after the take, for a frame that waits for
+the whole FIR pass of the previous pair.
 
 Throughput
 """"""""""
@@ -1055,6 +1059,10 @@ Measured results
        every output identical to the model, and the FIFO's empty flag changing only on ``clk_i``
        edges while the core runs
      - ``capture_tdm_reset``
+   * - ``bb_pending_o`` against the frames fed, ``R = 1, 2, 3, 24`` and across TDM resets
+     - high from the cycle after each take that owes an output through that output, low
+       otherwise, take to output at most 133 core cycles
+     - ``capture_ddc``, ``capture_tdm_reset``
    * - framing errors, TDM reset, core reset, overflow, capture disabled
      - counted and resynchronized as specified, first sync after each reset taken, index held
        while disabled
@@ -1583,7 +1591,7 @@ At the close we run the estimator on the record's t_pre, t_post and snapshot. It
      - floor(t_pre - W_r · ratio), with the pass enabled
      - frame index
 
-Both carrier steps describe the turn of the received carrier after mixing, which arrives at fc / (1 + a). The input step comes from the second division, so no 1/(1 + a) term is approximated. The steps wrap modulo one cycle. A step of 0.6 cycles is therefore held as -0.4 cycles, which is the same rotation. The margin in claim_end is ``ceil(rs_taps / 2) + 4`` frames, so claim_end is one past the last frame that the job reads. The job record carries the corrected t_pre and t_post, and the completion reports them.
+Both carrier steps describe the turn of the received carrier after mixing, which arrives at fc / (1 + a). The input step comes from the second division, so no 1/(1 + a) term is approximated. The steps wrap modulo one cycle. A step of 0.6 cycles is therefore held as -0.4 cycles, which is the same rotation. The margin in claim_end is ``ceil(rs_taps / 2) + 4`` frames, so claim_end is one past the last frame that the job reads. Every rule takes it as an exclusive end: the job needs frame f exactly when f < claim_end, so its frames are all in memory once the committed pointer reaches claim_end. The job record carries the corrected t_pre and t_post, and the completion reports them.
 
 With the pass enabled, the claim end of a new job also covers the postamble span and four lags beyond its window, computed from the sweep-corrected coarse t_post and ratio, so the writer cannot overwrite a frame of the span before the pass reads it. The scale is known once the packet closes, so the far end needs no worst case. Its rounding is down on the position and up by the margin, whose four guard frames cover the estimator's rounding. The job does not wait for the committed pointer to pass that end (see "Job start" below). After the recomputation claim_end describes the block reads again.
 
@@ -1692,7 +1700,7 @@ Job start
 The head job starts when all of these hold:
 
 - ``desc_valid_i`` is set and ``desc_error_i`` is clear;
-- its status is not OK, or, without the pass, ``commit_ptr_i > claim_end`` held in the cycle before, or, with the pass, ``commit_ptr_i > floor(t_post) + ceil(rs_taps / 2) + 5`` held in the cycle before (the block reads' end, without the postamble span).
+- its status is not OK, or, without the pass, ``commit_ptr_i >= claim_end`` held in the cycle before, or, with the pass, ``commit_ptr_i >= floor(t_post) + ceil(rs_taps / 2) + 5`` held in the cycle before (one past the last frame of the block reads, without the postamble span).
 
 A job with the pass therefore starts about W_r fb samples earlier than its claim end would allow. Its preamble span is read and correlated while the writer commits the rest of the postamble span, and the resampler's reads of that span wait on the committed pointer. The latency from the postamble event is then about the time for the last W_r samples to arrive plus the work on the postamble span, the peak search, the snapshots and the blocks.
 
@@ -1723,13 +1731,13 @@ The closing packets and the recomputation share the estimator. A closing packet 
 
 The estimator computes t_pre - W·ratio with its multiplier when it closes a packet with the pass enabled, so the first rule is exact for every ratio from 1/2 to 2. For example, with W = 160, T = 64 and a ratio of 1, the pass runs when the corrected preamble lies at frame 191 or later. With d0 >= OSR·Lpc the first block starts after the preamble span, so a first block below frame 0 implies a skipped pass, and the OVERRUN after a pass needs a smaller d0.
 
-**Stop of capture.** When CTRL.CAPTURE_EN is cleared, baseband frames end at once and the ring writer holds the burst it was filling, so no frame from the start of that burst on is committed until capture resumes. We call that frame the capture end. The sequencer takes ``capture_off_i`` into a register and computes the capture end as the index after the last ``frame_index_i`` rounded down to a multiple of 8. While capture is off, every job with status OK whose claim_end is at or beyond the capture end is marked CAPTURE_GAP. The rule is the same as for a ring drop:
+**Stop of capture.** When CTRL.CAPTURE_EN is cleared, the DDC takes no more ADC frames, but a frame it has already taken still gives its baseband frame when its FIR pass ends. The ring writer holds the burst it is filling when the last of these frames has arrived, so no frame from the start of that burst on is committed until capture resumes. We call that frame the capture end. ``frame_pending_i`` (``bb_pending_o`` of the capture) is high while a taken frame still owes its baseband frame, through the cycle in which that frame is on ``frame_valid_i``. The sequencer registers ``capture_off_i`` together with a low ``frame_pending_i``, and from then on it computes the capture end as the index after the last ``frame_index_i`` rounded down to a multiple of 8. No frame can follow, so this is the start of the held burst. While capture is off and no frame is pending, every job with status OK whose claim_end is beyond the capture end is marked CAPTURE_GAP. The rule is the same as for a ring drop:
 
 - A queued job is marked, gives its claim back at once and completes with no block when it reaches the head.
 - A running job with the pass is marked from its start cycle until the pass answers. It stops as on an abort, and the drain waits for the pass and for its resampler reads, which give up their wait on the committed pointer when ``job_abort_o`` is seen. It then completes with CAPTURE_GAP, no block and its coarse values.
 - A job without the pass, or whose pass has answered, reads only committed frames and is not marked.
 
-A job whose claim_end lies below the capture end is not marked, because its frames are still committed from the bursts already on their way. The mark is set two cycles after ``capture_off_i`` rises, so a waiting pass ends within the drain time of an abort.
+A job whose claim_end is at or below the capture end is not marked, because every frame it reads lies below the held burst and is committed from the bursts already on their way. If capture resumes while frames are still pending, the stop is judged once, in the cycle after the resume, against the frames out so far. This may mark a job whose last frames were still pending, but it never leaves unmarked a job that reads frames from both sides of the stop. The mark is set two cycles after the first cycle with ``capture_off_i`` high and ``frame_pending_i`` low. The DDC gives a taken frame's output at most 133 cycles after the take, so the mark comes at most 135 cycles after ``capture_off_i`` rises, and a waiting pass ends within 135 cycles plus the drain time of an abort.
 
 A frame index with the top bit set counts as below frame 0 in every rule, because real indices stay below 2^47 and such a value comes from a sweep correction that went below zero. The flags of the first and the third rule are registered from the estimator's outputs when the packet closes and are queued with the record. The second is registered from the recomputed rs_start, which is settled several cycles before the estimator finishes, so no rule adds a cycle. The resampler asserts in simulation that no read starts below frame 0.
 
@@ -1780,6 +1788,10 @@ A frame index with the top bit set counts as below frame 0 in every rule, becaus
      - in
      - frame_idx_t
      - its frame index
+   * - ``frame_pending_i``
+     - in
+     - logic
+     - a frame taken by the DDC has not yet reached ``frame_valid_i``
 
 Inside the sequencer, eu_doppler_est takes ``ratio_base_i`` (unsigned 4.32) and ``span_i`` (outputs read from t_post on, 0 for none), and eu_job_queue takes ``update_i``, ``update_job_i`` and ``update_blk_step_i``, which rewrite the record of the running head job. eu_regs takes ``refine_no_peak_i``, and ``packet_drop_i`` (2 bits) from ``drop_o``.
 
@@ -1895,7 +1907,7 @@ The unit tests drive eu_job_seq at its ports with four stub stages that answer a
    * - seq_sched
      - credit rules and slot use, completion after the last combiner done and after the write-back, abort in mid-job with the next job going on, watchdog, AXI error
    * - seq_claims
-     - oldest claim protected, advance per resampler block at scale 0 and 1.005, release at completion, no start until the committed pointer passes claim_end
+     - oldest claim protected, advance per resampler block at scale 0 and 1.005, release at completion, no start until the committed pointer reaches claim_end
    * - seq_reset
      - core reset in mid-job, nothing offered across reset, a preamble in the first cycle after it
    * - seq_refine
@@ -1906,8 +1918,10 @@ The unit tests drive eu_job_seq at its ports with four stub stages that answer a
      - a ring drop in the postamble span, in its last burst and a ring error, each while the pass waits, end the job with OVERRUN, no block and a pass that saw the abort within 400 cycles. A drop in the first burst past the claim end, or after the pass has answered, leaves the job OK with every block. A drop while a packet closes, with its claim set and before it, gives OVERRUN
    * - seq_capture_stop
      - capture stopped while the pass waits, and with the span's last frames in a held burst, ends the job with CAPTURE_GAP, no block and no claim within 400 cycles. Queued jobs with and without the pass whose frames are not written complete with CAPTURE_GAP and make no request. A stop after the whole claim was captured leaves the job OK once its bursts commit. A packet open across a resume gives CAPTURE_GAP, and one that closes while capture is off with its frames written is decoded
+   * - seq_capture_drain
+     - a stop with claim_end at the capture end, and one with the last burst completed by a frame that leaves the capture after the stop, queued and during the pass, decode with every block, the queued job held one frame short of the commit and started at claim_end. One frame further in each case the job completes CAPTURE_GAP with no block, a queued job keeping its claim while a frame is pending and releasing it within 8 cycles of the drain. A resume before the drain marks a job that needs frames taken after it
    * - seq_refine_claims
-     - burst-aligned widened claim of open and queued packets against the claim formula, claim end covering the postamble span and four lags at scale 1 and 1.005, job start held until the committed pointer passes the block reads' end and not longer, the claim moving to the next widened claim at completion, and no widening without the pass
+     - burst-aligned widened claim of open and queued packets against the claim formula, claim end covering the postamble span and four lags at scale 1 and 1.005, job start held until the committed pointer reaches the block reads' end and not longer, the claim moving to the next widened claim at completion, and no widening without the pass
    * - seq_claim_edge
      - L_nom 4,096, post_margin 80, det_hold 128, W_r at its commit minimum OSR·Lg + 32 and sweep_delay of ±26,400 samples, with the postamble at the largest and at the smallest interval the window admits (256·(L_nom + E_hi) and 256·(L_nom - E_lo)). The claim of the open and the queued packet, the record's claim start, claim end, t_pre and ratio and the job start on the committed pointer are checked against values that the test computes from the formulas above. The claim must lie at or below the first frame read for lag -W_r - 4, and at the worst end of each sweep sign that frame must lie below a claim sized for scales up to 1/64 (W_r / 64 and 1/64 of sweep_delay), so the case needs the worst-case terms. The claim is written 33 cycles after the preamble.
    * - seq_nopost

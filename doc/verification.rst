@@ -3775,9 +3775,15 @@ and times that the test plans, and shortens its work to a drain when it sees ``j
      - CTRL.CAPTURE_EN cleared while a queued job or a running pass still needs frames past the
        burst the ring writer is filling: each completes CAPTURE_GAP with no block within the
        bound, its claim released, and a job whose frames were all captured runs on
+   * - seq_capture_drain
+     - a stop with claim_end exactly at the capture end, and a stop while the frame that completes
+       the job's last burst is still in the DDC, queued and during the pass: both decode with
+       every block, and a queued job starts when the committed pointer reaches claim_end. One
+       frame further the job completes CAPTURE_GAP with no block, and a resume before the drain
+       marks a job that needs frames taken after it
    * - seq_refine_claims
      - burst-aligned widened claim of open and queued packets against the claim formula, job
-       start held until the committed pointer passes the postamble span at scale 1 and 1.005,
+       start held until the committed pointer reaches the postamble span at scale 1 and 1.005,
        the claim moving to the next widened claim at completion, and no widening without the
        pass
    * - regs_refine
