@@ -613,6 +613,10 @@ module eu_omp #(
   assert property (@(posedge clk_i) disable iff (!rst_n) !(loaded && threshold_want_q))
   else $error("channel loaded before the stop threshold of the last one was taken");
 
+  a_loaded_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !loaded || load_busy_q)
+  else $error("pilot load ended with no load granted");
+
   a_ar_slice_empty :
   assert property (@(posedge clk_i) disable iff (!rst_n) !done_valid_o || !rd_req_o.ar_valid)
   else $error("done with an AR in its slice");

@@ -127,7 +127,9 @@ module eu_omp_load #(
             beats_got_q <= beats_got_q + 1'b1;
           end
         end
-        if (loaded_o) active_q <= 1'b0;
+        // An abort ends the load, so no burst is asked for after the drain and no loaded pulse
+        // follows the release of the loader.
+        if (loaded_o || abort_i) active_q <= 1'b0;
       end
       if (error_clear_i) begin
         error_o <= 1'b0;

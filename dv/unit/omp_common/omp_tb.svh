@@ -11,6 +11,7 @@ module tb;
   int unsigned     abort_block;  // block index to abort, -1 for none
   int unsigned     abort_delay;
   int unsigned     abort_span;  // random abort delay below this, 0 keeps abort_delay
+  int unsigned     abort_reads;  // abort once this many reads of the block are taken, 0 for none
   int unsigned     error_block;  // block whose pilot reads return SLVERR, -1 for none
   int unsigned     reset_block;  // block cut by a core reset, -1 for none
   int unsigned     reset_delay;
@@ -112,6 +113,27 @@ module tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     cir_ready <= (next_random() % 100) >= cir_stall;
+  end
+
+  // PORT ACTIVITY
+  // Reads accepted in the running block time the read-counted abort. Between a done and the next
+  // command the unit holds no block, so it must offer no request on either port.
+  int block_reads;
+  bit unit_idle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unit_idle <= 1'b1;
+    end else begin
+      if (mem_req[0].ar_valid && mem_rsp[0].ar_ready) block_reads++;
+      if (unit_idle && (mem_req[0].ar_valid || mem_req[1].aw_valid || mem_req[1].w_valid)) begin
+        $error("request on a memory port with no block held (AR %0b AW %0b W %0b)",
+               mem_req[0].ar_valid, mem_req[1].aw_valid, mem_req[1].w_valid);
+        errors++;
+      end
+      if (cmd_valid && cmd_ready) unit_idle <= 1'b0;
+      else if (done_valid) unit_idle <= 1'b1;
+    end
   end
 
   // CIR SINK
@@ -266,6 +288,10 @@ module tb;
     abort_span  = 0;
     error_block = 32'hffff_ffff;
     void'($value$plusargs("abort_span=%d", abort_span));
+    abort_reads = 0;
+    void'($value$plusargs("abort_reads=%d", abort_reads));
+    // Even seeds may take a read count of their own, so that one test times two windows.
+    if (seed % 2 == 0) void'($value$plusargs("abort_reads_even=%d", abort_reads));
     void'($value$plusargs("error_block=%d", error_block));
     reset_block = 32'hffff_ffff;
     reset_delay = 0;
@@ -314,6 +340,7 @@ module tb;
       @(posedge clk);
       while (!cmd_ready) @(posedge clk);
       start = cycle;
+      block_reads = 0;
       cmd_valid <= 1'b0;
       aborted   = 1'b0;
       reset_hit = 1'b0;
@@ -331,6 +358,9 @@ module tb;
         end
         begin
           if (b == int'(abort_block)) begin
+            if (abort_reads != 0) begin
+              while (block_reads < int'(abort_reads)) @(posedge clk);
+            end
             repeat (abort_delay) @(posedge clk);
             if (!done_valid) begin
               abort <= 1'b1;
