@@ -589,27 +589,29 @@ module eu_dma
       cpl_i
   )))
   else $error("eu_dma completion withdrawn before it was taken");
+  // The combiner and eu_omp_cir drop an item not yet taken when their job is aborted, so a valid
+  // may fall without a handshake and only a change under a held valid is flagged.
   cir_held :
   assert property (@(posedge clk_i) disable iff (!rst_n) !$past(
       cir_i.valid && !cir_ready_o
-  ) || (cir_i.valid && cir_i == $past(
+  ) || !cir_i.valid || cir_i == $past(
       cir_i
-  )))
-  else $error("eu_dma CIR entry withdrawn before it was taken");
+  ))
+  else $error("eu_dma CIR entry changed while stalled");
   stats_held :
   assert property (@(posedge clk_i) disable iff (!rst_n) !$past(
       stats_valid_i && !stats_ready_o
-  ) || (stats_valid_i && stats_i == $past(
+  ) || !stats_valid_i || stats_i == $past(
       stats_i
-  )))
-  else $error("eu_dma statistics withdrawn before they were taken");
+  ))
+  else $error("eu_dma statistics changed while stalled");
   snap_held :
   assert property (@(posedge clk_i) disable iff (!rst_n) !$past(
       snap_valid_i && !snap_ready_o
-  ) || (snap_valid_i && snap_data_i == $past(
+  ) || !snap_valid_i || snap_data_i == $past(
       snap_data_i
-  )))
-  else $error("eu_dma snapshot word withdrawn before it was taken");
+  ))
+  else $error("eu_dma snapshot word changed while stalled");
   writeback_after_outputs :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       !src_take[SrcCpl] || (in_flight == '0 && outputs_idle))

@@ -101,13 +101,15 @@ module eu_dma_llr
   assign overflow_o = overflow_q;
 
   // ASSERTIONS
+  // The combiner drops an LLR word not yet taken when its job is aborted, so the valid may fall
+  // without a handshake and only a change under a held valid is flagged.
   llr_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       llr_i.valid && !llr_ready_o
-  ) || (llr_i.valid && llr_i == $past(
+  ) || !llr_i.valid || llr_i == $past(
       llr_i
-  )))
-  else $error("eu_dma_llr LLR beat withdrawn before it was taken");
+  ))
+  else $error("eu_dma_llr LLR beat changed while stalled");
   llr_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !llr_i.valid || (llr_i.count >= 5'd1 && llr_i.count <= 5'd16))

@@ -19,6 +19,7 @@ module dma_harness
   bit llr_errors = 1'(plusarg_or(
       "llr_errors", 0
   ));  // refuse LLR words in most jobs, not only job 3
+  bit withdraw = 1'(plusarg_or("withdraw", 0));  // aborted jobs discard a stalled item
 
   localparam addr_t RingBase = 40'h00_0010_0000;
   localparam addr_t OutBase = 40'h00_0100_0000;
@@ -230,7 +231,8 @@ module dma_harness
     d.scratch_addr = 40'h20_0000_0000 + addr_t'(k) * 40'h100000;
     d.scratch_size = $urandom;
 
-    aborted        = (k != 3) && (($urandom % 5) == 0);
+    // Job 1 keeps its whole LLR stream under withdraw, because it is the job that overflows.
+    aborted        = (k != 3) && !(withdraw && k == 1) && (($urandom % (withdraw ? 2 : 5)) == 0);
 
     // LLRs, mostly whole words, with a short word now and then
     total          = (k == 3) ? 1000 + ($urandom % 2000) : 200 + ($urandom % 3000);
@@ -476,6 +478,15 @@ module dma_harness
   end
 
   // OUTPUT PRODUCERS
+  // With withdraw set, a producer of an aborted job drops the first item that eu_dma stalls, and
+  // every item after it, as the combiner and eu_omp_cir discard what is not yet taken when the
+  // abort comes. The dropped items leave the expected memory image.
+  int withdrawn[4];
+
+  function automatic bit withdraws(input int k);
+    return withdraw && job_cpl[k].status == StatusAborted;
+  endfunction
+
   task automatic drive_llr(input int k);
     int pos = 0;
     int n;
@@ -488,43 +499,76 @@ module dma_harness
       for (int i = 0; i < n; i++) llr.data[8*i+:8] = llr_bytes[k][pos+i];
       llr.count = 5'(n);
       llr.last  = (b == llr_beat_counts[k].size() - 1) && job_cpl[k].status != StatusAborted;
+      @(posedge clk);
+      if (!llr_ready && withdraws(k)) begin
+        @(negedge clk);
+        llr = '0;
+        while (llr_bytes[k].size() > pos) void'(llr_bytes[k].pop_back());
+        while (llr_beat_counts[k].size() > b) void'(llr_beat_counts[k].pop_back());
+        withdrawn[0]++;
+        break;
+      end
       pos += n;
-      do @(posedge clk); while (!llr_ready);
+      while (!llr_ready) @(posedge clk);
       @(negedge clk);
       llr = '0;
     end
   endtask
 
   task automatic drive_cir(input int k);
-    foreach (cir_records[k][i]) begin
+    for (int i = 0; i < cir_records[k].size(); i++) begin
       @(negedge clk);
       repeat ($urandom % 20) @(negedge clk);
       cir = cir_records[k][i];
-      do @(posedge clk); while (!cir_ready);
+      @(posedge clk);
+      if (!cir_ready && withdraws(k)) begin
+        @(negedge clk);
+        cir = '0;
+        while (cir_records[k].size() > i) void'(cir_records[k].pop_back());
+        withdrawn[1]++;
+        break;
+      end
+      while (!cir_ready) @(posedge clk);
       @(negedge clk);
       cir = '0;
     end
   endtask
 
   task automatic drive_stats(input int k);
-    foreach (stats_records[k][i]) begin
+    for (int i = 0; i < stats_records[k].size(); i++) begin
       @(negedge clk);
       repeat ($urandom % 60) @(negedge clk);
       stats       = stats_records[k][i];
       stats_valid = 1'b1;
-      do @(posedge clk); while (!stats_ready);
+      @(posedge clk);
+      if (!stats_ready && withdraws(k)) begin
+        @(negedge clk);
+        stats_valid = 1'b0;
+        while (stats_records[k].size() > i) void'(stats_records[k].pop_back());
+        withdrawn[2]++;
+        break;
+      end
+      while (!stats_ready) @(posedge clk);
       @(negedge clk);
       stats_valid = 1'b0;
     end
   endtask
 
   task automatic drive_snap(input int k);
-    foreach (snap_words[k][i]) begin
+    for (int i = 0; i < snap_words[k].size(); i++) begin
       @(negedge clk);
       repeat ($urandom % 8) @(negedge clk);
       snap_data  = snap_words[k][i];
       snap_valid = 1'b1;
-      do @(posedge clk); while (!snap_ready);
+      @(posedge clk);
+      if (!snap_ready && withdraws(k)) begin
+        @(negedge clk);
+        snap_valid = 1'b0;
+        while (snap_words[k].size() > i) void'(snap_words[k].pop_back());
+        withdrawn[3]++;
+        break;
+      end
+      while (!snap_ready) @(posedge clk);
       @(negedge clk);
       snap_valid = 1'b0;
     end
@@ -976,6 +1020,11 @@ module dma_harness
     $display("%0d jobs overflowed LLRs, %0d saw a write error, %0d aborted", overflow_jobs,
              error_jobs, aborted_jobs);
     $display("%0d jobs with an LLR count cut at a refused burst", llr_cut_jobs);
+    if (withdraw) begin
+      $display("items dropped while stalled: %0d LLR, %0d CIR, %0d statistics, %0d snapshot",
+               withdrawn[0], withdrawn[1], withdrawn[2], withdrawn[3]);
+      if (withdrawn[0] == 0) fail("no LLR beat was dropped while stalled");
+    end
     if (fetch_error && !error_phase_done) fail("fetch error phase did not run");
     if (fetch_error && fetches_failed != 1 + int'(refetch_error))
       fail($sformatf("%0d descriptor fetches refused", fetches_failed));
