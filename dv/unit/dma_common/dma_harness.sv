@@ -478,9 +478,9 @@ module dma_harness
   end
 
   // OUTPUT PRODUCERS
-  // With withdraw set, a producer of an aborted job drops the first item that eu_dma stalls, and
-  // every item after it, as the combiner and eu_omp_cir discard what is not yet taken when the
-  // abort comes. The dropped items leave the expected memory image.
+  // With withdraw set, a producer of an aborted job offers its items back to back and drops the
+  // first one that eu_dma stalls, and every item after it, as the combiner and eu_omp_cir discard
+  // what is not yet taken when the abort comes. The dropped items leave the expected memory image.
   int withdrawn[4];
 
   function automatic bit withdraws(input int k);
@@ -518,7 +518,7 @@ module dma_harness
   task automatic drive_cir(input int k);
     for (int i = 0; i < cir_records[k].size(); i++) begin
       @(negedge clk);
-      repeat ($urandom % 20) @(negedge clk);
+      if (!withdraws(k)) repeat ($urandom % 20) @(negedge clk);
       cir = cir_records[k][i];
       @(posedge clk);
       if (!cir_ready && withdraws(k)) begin
@@ -537,7 +537,7 @@ module dma_harness
   task automatic drive_stats(input int k);
     for (int i = 0; i < stats_records[k].size(); i++) begin
       @(negedge clk);
-      repeat ($urandom % 60) @(negedge clk);
+      if (!withdraws(k)) repeat ($urandom % 60) @(negedge clk);
       stats       = stats_records[k][i];
       stats_valid = 1'b1;
       @(posedge clk);
@@ -557,7 +557,7 @@ module dma_harness
   task automatic drive_snap(input int k);
     for (int i = 0; i < snap_words[k].size(); i++) begin
       @(negedge clk);
-      repeat ($urandom % 8) @(negedge clk);
+      if (!withdraws(k)) repeat ($urandom % 8) @(negedge clk);
       snap_data  = snap_words[k][i];
       snap_valid = 1'b1;
       @(posedge clk);
@@ -1023,7 +1023,8 @@ module dma_harness
     if (withdraw) begin
       $display("items dropped while stalled: %0d LLR, %0d CIR, %0d statistics, %0d snapshot",
                withdrawn[0], withdrawn[1], withdrawn[2], withdrawn[3]);
-      if (withdrawn[0] == 0) fail("no LLR beat was dropped while stalled");
+      if (withdrawn[0] == 0 || withdrawn[1] == 0 || withdrawn[2] == 0)
+        fail("no LLR beat, CIR entry or statistics record dropped while stalled");
     end
     if (fetch_error && !error_phase_done) fail("fetch error phase did not run");
     if (fetch_error && fetches_failed != 1 + int'(refetch_error))
