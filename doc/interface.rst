@@ -1224,6 +1224,10 @@ was refused.
      - as ``dma_ring``, through ``eu_axi_mgr`` and the AXI memory model, with a core reset in job 6
    * - ``dma_reset``
      - core reset with output writes in flight, then a fetch in the first cycle after it
+   * - ``dma_withdraw``
+     - ten jobs on a ring of four, half of them aborted, memory ready 35% of cycles. The producers
+       of an aborted job offer items back to back and drop the first item that eu_dma stalls and
+       every later one, so each seed drops at least one LLR beat, CIR entry and statistics record
    * - ``dma_fetch_error``
      - a failed descriptor read holds ``desc_error_o`` until ``desc_clear_i``
    * - ``dma_desc_error``

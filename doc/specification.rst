@@ -3727,7 +3727,9 @@ Abort, errors and reset
 
 - abort_i stops new read and write bursts at once. Outstanding bursts complete, a transform
   already requested on the FFT port is streamed and drained to its last point, and done follows
-  for the current command with no further output for the remaining channels.
+  for the current command with no further output for the remaining channels. A pilot load that
+  the abort cuts asks for no further burst and takes the beats still owed. The channel is not
+  reported loaded, so nothing of the load reaches a context or the stop threshold after done.
 - An R or B error response sets axi_error in the done of the block. Processing goes on with
   whatever data arrived.
 - A reset discards the command in progress. cmd_ready_o stays low in the first cycle after reset.
@@ -3778,6 +3780,10 @@ omp_fft        4 modes on eu_fft, 2 blocks, 1 to 8 channels, one mode      32 ch
                                                                            -72.6 dB from the reference
 omp_abort      8 seeds, abort at a random cycle of block 1, SLVERR on the  76 channel blocks checked, all atoms equal,
                pilots of block 2, CIR ready 40%                            worst gain error 4.5e-5, all H within 1 dB
+omp_abort_     4 seeds, abort of block 1 during the pilot reads of its     32 channel blocks, all atoms equal, worst gain
+load           first channel (N 256, P 250), read latency 40 to 300        error 2.5e-5, all H within 1 dB, no request
+               cycles, odd seeds with bursts still to ask for, even seeds  between a done and the next command
+               with beats still due
 omp_reset      4 seeds on eu_fft, core reset at a random cycle of block 1  32 channel blocks, 1 near tie at the stop (E/T
                and the next command in the first cycle after it            0.9964), worst gain error 1.8e-4, all H within
                                                                            1 dB
@@ -4344,6 +4350,11 @@ eu_dma fetches job descriptors from the host's ring (``eu_dma_fetch``), packs th
 snapshot) and writes them out in bursts, and writes each completion record back into its
 descriptor. The descriptor ring, the output buffers and the completion record are described in
 the interface specification.
+
+The LLR, CIR, statistics and snapshot inputs are valid and ready pairs, and eu_dma takes an item
+only at its handshake. An item stays unchanged while it is offered. Its valid may fall without a
+handshake, because the combiner and eu_omp drop an item not yet taken when their job is aborted.
+The assertions of eu_dma and eu_dma_llr therefore flag only a change of a held item.
 
 Port registers
 ^^^^^^^^^^^^^^
