@@ -3768,41 +3768,41 @@ throughout (dictionary, true channel and H). The checks are:
 - Where the atoms match, H over all N bins must lie within -40 dB of the reference H, and a
   channel without paths must have an all-zero H.
 
-=============  ==========================================================  =================================================
-Test           Cases                                                       Result of the last run
-=============  ==========================================================  =================================================
-omp_behav      8 modes (N 256, 1,024 and 4,096, Dp 2 and 4, O 1, 2 and     96 channel blocks, all atoms equal, worst gain
-               4), 3 blocks of 4 channels, behavioral IFFT in the          error 1.1e-4, all H within 1 dB, H at most
-               testbench, one mode at 3 dB SNR that stops at 0 or 1 atom,  -71.2 dB from the reference
-               one mode with O N = 2^14
-omp_fft        4 modes on eu_fft, 2 blocks, 1 to 8 channels, one mode      32 channel blocks, all atoms equal, worst gain
-               with the CIR output off                                     error 1.1e-4, all H within 1 dB, H at most
-                                                                           -72.6 dB from the reference
-omp_abort      8 seeds, abort at a random cycle of block 1, SLVERR on the  76 channel blocks checked, all atoms equal,
-               pilots of block 2, CIR ready 40%                            worst gain error 4.5e-5, all H within 1 dB
-omp_abort_     4 seeds, abort of block 1 during the pilot reads of its     32 channel blocks, all atoms equal, worst gain
-load           first channel (N 256, P 250), read latency 40 to 300        error 2.5e-5, all H within 1 dB, no request
-               cycles, odd seeds with bursts still to ask for, even seeds  between a done and the next command
-               with beats still due
-omp_reset      4 seeds on eu_fft, core reset at a random cycle of block 1  32 channel blocks, 1 near tie at the stop (E/T
-               and the next command in the first cycle after it            0.9964), worst gain error 1.8e-4, all H within
-                                                                           1 dB
-omp_cycles     N 256, Dp 2, P 128, O 2, S 32 on 8 channels, eu_fft         8 channel blocks, 2 near ties (0.9995, 0.9994),
-                                                                           worst gain error 1.3e-4, all H within 1 dB
-omp_dense      N 256, Dp 2, P 128, O 2, Lg 16 (33 atoms), S 32, eta        Fails. 24 channel blocks, each stopped at a
-               1/256, 3 seeds at 25, 15 and 35 dB SNR, 2 blocks of 4       dependent atom after 19 to 21 atoms, all H
-               channels, behavioral IFFT                                   within 1 dB (worst +0.07 dB), H at most
-                                                                           -62.8 dB from the reference, but 12 blocks
-                                                                           with a gain error above 2e-3 (worst 1.4e-2),
-                                                                           one block with its last two atoms swapped
-                                                                           and one that takes a 20th atom at the
-                                                                           dependence floor (a near tie)
-omp_phasor     eu_omp_phasor alone, 3 seeds of 40,000 groups, W 7 to 15,   Worst error 0.82 LSB, rms 0.40 LSB
-               lane step 2^0 to 2^3, against double-precision rotation
-omp_stop       pilots and noise words that eu_omp read in mode_change      40 channel blocks, all atoms and stops equal,
-               packet 0 and cp_modes seed 3 (N 256, Dp 4, P 56, O 2, S     E/T within 1.6e-3 of the reference, closest
-               14, eta 1.5), eu_fft                                        reference stop margin 0.0039
-=============  ==========================================================  =================================================
+==============  ==========================================================  =================================================
+Test            Cases                                                       Result of the last run
+==============  ==========================================================  =================================================
+omp_behav       8 modes (N 256, 1,024 and 4,096, Dp 2 and 4, O 1, 2 and     96 channel blocks, all atoms equal, worst gain
+                4), 3 blocks of 4 channels, behavioral IFFT in the          error 1.1e-4, all H within 1 dB, H at most
+                testbench, one mode at 3 dB SNR that stops at 0 or 1 atom,  -71.2 dB from the reference
+                one mode with O N = 2^14
+omp_fft         4 modes on eu_fft, 2 blocks, 1 to 8 channels, one mode      32 channel blocks, all atoms equal, worst gain
+                with the CIR output off                                     error 1.1e-4, all H within 1 dB, H at most
+                                                                            -72.6 dB from the reference
+omp_abort       8 seeds, abort at a random cycle of block 1, SLVERR on the  76 channel blocks checked, all atoms equal,
+                pilots of block 2, CIR ready 40%                            worst gain error 4.5e-5, all H within 1 dB
+omp_abort_load  4 seeds, abort of block 1 during the pilot reads of its     32 channel blocks, all atoms equal, worst gain
+                first channel (N 256, P 250), read latency 40 to 300        error 2.5e-5, all H within 1 dB, no request
+                cycles, odd seeds with bursts still to ask for, even seeds  between a done and the next command
+                with beats still due
+omp_reset       4 seeds on eu_fft, core reset at a random cycle of block 1  32 channel blocks, 1 near tie at the stop (E/T
+                and the next command in the first cycle after it            0.9964), worst gain error 1.8e-4, all H within
+                                                                            1 dB
+omp_cycles      N 256, Dp 2, P 128, O 2, S 32 on 8 channels, eu_fft         8 channel blocks, 2 near ties (0.9995, 0.9994),
+                                                                            worst gain error 1.3e-4, all H within 1 dB
+omp_dense       N 256, Dp 2, P 128, O 2, Lg 16 (33 atoms), S 32, eta        Fails. 24 channel blocks, each stopped at a
+                1/256, 3 seeds at 25, 15 and 35 dB SNR, 2 blocks of 4       dependent atom after 19 to 21 atoms, all H
+                channels, behavioral IFFT                                   within 1 dB (worst +0.07 dB), H at most
+                                                                            -62.8 dB from the reference, but 12 blocks
+                                                                            with a gain error above 2e-3 (worst 1.4e-2),
+                                                                            one block with its last two atoms swapped
+                                                                            and one that takes a 20th atom at the
+                                                                            dependence floor (a near tie)
+omp_phasor      eu_omp_phasor alone, 3 seeds of 40,000 groups, W 7 to 15,   Worst error 0.82 LSB, rms 0.40 LSB
+                lane step 2^0 to 2^3, against double-precision rotation
+omp_stop        pilots and noise words that eu_omp read in mode_change      40 channel blocks, all atoms and stops equal,
+                packet 0 and cp_modes seed 3 (N 256, Dp 4, P 56, O 2, S     E/T within 1.6e-3 of the reference, closest
+                14, eta 1.5), eu_fft                                        reference stop margin 0.0039
+==============  ==========================================================  =================================================
 
 The omp_abort row is from all eight seeds, run before the phasor generator took its present form.
 Seeds 1 to 4 on the present generator give 40 channel blocks, all atoms equal, worst gain error
