@@ -10,6 +10,7 @@ FINE_STEPS = 16
 FD_TAPS = 8
 FD_FRAC = 14
 SNAPSHOT = 4               # lags kept on each side of a chosen peak
+ALIGN_FLOOR = 0.25         # of the peak amplitude, under the alignment
 
 
 # HYPERBOLIC SWEEPS
@@ -110,14 +111,23 @@ def interval_bound(mode):
     return mode.osr * mode.lg + modes.REFINE_COARSE_ERROR
 
 
+def aligned_shape(profile, floor):
+    """Amplitude relative to the profile's largest entry, less floor, at least zero."""
+    peak = profile.max()
+    if peak <= 0:
+        return np.zeros_like(profile)
+    return np.maximum(np.sqrt(profile / peak) - floor, 0.0)
+
+
 def refine_profile(spans_pre, spans_post, ref_pre, ref_post, w_r, chan_mask, reach=2,
-                   compress="amplitude", bound=None):
+                   compress="amplitude", bound=None, floor=ALIGN_FLOOR):
     """Same-path peaks and fine offsets of both spans.
 
     spans_pre and spans_post hold one row per channel of length L + 2 w_r, sample w_r being the
     coarse reference start. Lags and profiles are indexed from -w_r, so entry i is lag i - w_r.
     With a bound, peaks whose distance differs from the coarse interval by more than bound lags
-    give NoPeak.
+    give NoPeak. floor applies to the amplitude alignment only, and floor=0 with
+    compress="amplitude" is the rule without a floor.
     """
     channels = [h for h in range(spans_pre.shape[0]) if (chan_mask >> h) & 1]
     if w_r < SNAPSHOT or not channels:
@@ -128,11 +138,12 @@ def refine_profile(spans_pre, spans_post, ref_pre, ref_post, w_r, chan_mask, rea
     profile_post = np.sum(np.abs(c_post) ** 2, axis=0)
     size = 2 * w_r + 1
 
-    # Square roots keep one strong path from outweighing the others, so a path that fades by
-    # more than 3 dB between the ends does not pull the alignment onto its neighbour.
+    # Square roots keep one strong path from outweighing the others, and the floor keeps the
+    # data plateaus beside each reference out of the scores.
     shape_pre, shape_post = profile_pre, profile_post
     if compress == "amplitude":
-        shape_pre, shape_post = np.sqrt(profile_pre), np.sqrt(profile_post)
+        shape_pre = aligned_shape(profile_pre, floor)
+        shape_post = aligned_shape(profile_post, floor)
     scores = np.zeros(size)
     for index, shift in enumerate(range(-w_r, w_r + 1)):
         first, last = max(0, -shift), min(size, size - shift)
