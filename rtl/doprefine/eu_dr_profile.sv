@@ -127,22 +127,25 @@ module eu_dr_profile
 
   assign idle_o = sum_idle;
 
-  // LARGEST EXPONENT OF EACH PROFILE
-  // Sums only grow, so the largest exponent written is that of the largest final entry.
-  logic [1:0][ExpWidth-1:0] top_exp_q;
+  // LARGEST ENTRY OF EACH PROFILE
+  // Sums only grow, so the largest word written is the largest final entry.
+  word_t [1:0] top_word_q;
+  logic [1:0][ExpWidth-1:0] top_exp;
   logic [ExpWidth-1:0] common_exp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      top_exp_q <= '0;
+      top_word_q <= '0;
     end else if (clear_i) begin
-      top_exp_q <= '0;
-    end else if (word_valid && sum_word[WordWidth-1:ManWidth] > top_exp_q[word_post]) begin
-      top_exp_q[word_post] <= sum_word[WordWidth-1:ManWidth];
+      top_word_q <= '0;
+    end else if (word_valid && sum_word > top_word_q[word_post]) begin
+      top_word_q[word_post] <= sum_word;
     end
   end
 
-  assign common_exp = (top_exp_q[0] > top_exp_q[1]) ? top_exp_q[0] : top_exp_q[1];
+  assign top_exp[0] = top_word_q[0][WordWidth-1:ManWidth];
+  assign top_exp[1] = top_word_q[1][WordWidth-1:ManWidth];
+  assign common_exp = (top_exp[0] > top_exp[1]) ? top_exp[0] : top_exp[1];
 
   // Mantissa as a fixed-point fraction of 2^top.
   function automatic man_t to_fixed(input word_t word, input logic [ExpWidth-1:0] top);
@@ -253,12 +256,13 @@ module eu_dr_profile
   ) u_align (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .load_i      (state_q == SrIdle && search_i),
       .run_i       (state_q == SrAlign),
       .keep_i      (state_q == SrCompare && !compare_done),
       .read_valid_i(read_valid_q),
       .read_ok_i   (read_ok_q),
       .word_i      (ram_rdata),
-      .top_exp_i   (top_exp_q),
+      .top_word_i  (top_word_q),
       .lane_i      (lane_q[LaneLog2-1:0]),
       .score_o     (lane_score)
   );
@@ -443,6 +447,13 @@ module eu_dr_profile
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(word_valid && state_q != SrIdle))
   else $error("%m: profile written during the search");
+
+  for (genvar which = 0; which < 2; which++) begin : g_top_check
+    top_entry_largest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_ok_q[which] |-> ram_rdata[which] <= top_word_q[which])
+    else $error("%m: profile entry above the largest entry taken for the floor");
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) word_valid |-> from_store(
       to_store(sum_word)

@@ -475,8 +475,7 @@ module eu_dr_seq
 
         // t = span start + (peak + fine) (1 + a), rounded to 1/256 sample. An interval that
         // moved by more than the coarse estimate can be off ends the pass with RefineNoPeak
-        // before the first time is written. In a wide window the block data beside a reference
-        // can outweigh the peaks in the alignment.
+        // before the first time is written.
         StConvert: begin
           step_q <= step_q + 1'b1;
           case (step_q)
