@@ -136,9 +136,11 @@ def expected_time(coarse, lag, fine, ratio):
     return exact
 
 
-def write_case(builddir, case):
+def write_case(builddir, case, built=None):
+    """Case files and the model's result; built gives the references and spans of a case made
+    elsewhere, as build() returns them."""
     out = pathlib.Path(builddir)
-    ref_pre, ref_post, spans_pre, spans_post = build(case)
+    ref_pre, ref_post, spans_pre, spans_post = build(case) if built is None else built
     no_peak = 1 if case.win < 4 or case.chan_mask == 0 else 0
     result = None
     if not no_peak:
@@ -207,16 +209,33 @@ def read_results(builddir):
     return values, profile, grids
 
 
-def alignment_scores(profile_pre, profile_post):
-    """S(d) on amplitudes, d = -W to W, as in the model."""
-    size = len(profile_pre)
+def alignment_scores(shape_pre, shape_post):
+    """S(d), d = -W to W, of two amplitude shapes."""
+    size = len(shape_pre)
     w_r = (size - 1) // 2
-    shape_pre, shape_post = np.sqrt(profile_pre), np.sqrt(profile_post)
     scores = np.zeros(size)
     for index, shift in enumerate(range(-w_r, w_r + 1)):
         first, last = max(0, -shift), min(size, size - shift)
         scores[index] = np.dot(shape_pre[first:last], shape_post[first + shift:last + shift])
     return scores
+
+
+# Truncation of the design's square roots and floor, against an amplitude of 1 at the peak.
+ROOT_STEP = 2.0 ** -20
+
+
+def shape_limits(profile, error):
+    """Least and largest floored amplitudes that a profile off by at most error of its largest
+    entry can give. Scaled to the largest entry, every entry then moves by at most
+    2 error / (1 - error), and the root and the floor keep the order."""
+    peak = np.max(profile)
+    if peak <= 0:
+        return np.zeros_like(profile), np.zeros_like(profile)
+    scaled = profile / peak
+    spread = 2 * error / (1 - error)
+    low = np.sqrt(np.maximum(scaled - spread, 0.0)) - refine.ALIGN_FLOOR - ROOT_STEP
+    high = np.sqrt(scaled + spread) - refine.ALIGN_FLOOR + ROOT_STEP
+    return np.maximum(low, 0.0), np.maximum(high, 0.0)
 
 
 def accept_choice(name, got, want, values, margin, used):
@@ -305,11 +324,18 @@ def compare(builddir, profile_bound=2.0 ** -22, normalized=False, fine_bound=1, 
           f"model {(align, lag_pre, lag_post)}")
     margin_pre, margin_post = tie_bound * np.max(pre), tie_bound * np.max(post)
 
-    # An amplitude moves by at most sqrt of its power's error, so a score by at most this.
-    amp_pre, amp_post = np.sqrt(margin_pre), np.sqrt(margin_post)
-    score_margin = 2 * (amp_post * np.sum(np.sqrt(pre)) + amp_pre * np.sum(np.sqrt(post))
-                        + size * amp_pre * amp_post)
-    scores = alignment_scores(pre, post)
+    # The design's shift may differ from the model's only where its score, at the most that the
+    # profile errors allow, reaches the least score of the model's shift.
+    scores = alignment_scores(refine.aligned_shape(pre, refine.ALIGN_FLOOR),
+                              refine.aligned_shape(post, refine.ALIGN_FLOOR))
+    low_pre, high_pre = shape_limits(pre, tie_bound)
+    low_post, high_post = shape_limits(post, tie_bound)
+    if not -win <= got_align <= win:
+        failures.append(f"alignment: design {got_align}, outside -{win} to {win}")
+        return failures
+    least = alignment_scores(low_pre, low_post)[align + win]
+    most = alignment_scores(high_pre, high_post)[got_align + win]
+    score_margin = (most - scores[got_align + win]) + (scores[align + win] - least)
     failure = accept_choice("alignment", got_align, align, lambda d: scores[d + win],
                             score_margin, used)
     if failure:
