@@ -408,7 +408,7 @@ For every shift d from -W to W ::
 
    S(d) = sum over l of A_pre(l) A_post(l + d),   over the l where both lags lie in -W to W
 
-The first d, counting up from -W, with the largest S(d) is the alignment d*. Amplitudes are used instead of powers so that one strong path cannot outweigh the others. Two paths of amplitudes 1 and b at one end and a and 1 at the other keep the alignment on one path while a + b > 1 + 1/4, so a symmetric swap between the ends is tolerated up to 4.1 dB.
+The first d, counting up from -W, with the largest S(d) is the alignment d*. Amplitudes are used instead of powers so that one strong path cannot outweigh the others. Two paths of amplitudes 1 and b at one end and a and 1 at the other keep the alignment on one path while a + b > 1 + 1/4, so a symmetric swap between the ends is tolerated up to 4.1 dB for isolated peaks. The model keeps two paths 16 lags apart on one path up to a swap of about 3.75 dB, where their sidelobes overlap.
 
 The floor keeps the block data beside each reference out of the scores. Over a window wider than the reference, the preamble profile also covers the data after the preamble and the postamble profile the data before the postamble. Data correlates with a reference as noise does, so there each profile has a broad plateau with a mean near 1 / (L g^2 rho) of the largest entry, where g^2 is the share of the received power in the strongest path and rho = S / (S + N). Summed without a floor, the products of the two plateaus (amplitudes near (L g^2 rho)^-1/2) outweigh the product of the two peaks once they overlap on more than about L g^2 rho lags, at a negative shift that the interval bound below can still allow. With the floor, a plateau entry counts only where its amplitude exceeds a quarter of the peak's, that is within 12 dB of the strongest path. For a reference of L samples this leaves the plateau's mean L g^2 rho / 16 below the floor, 7.8 dB at L = 128, g^2 = 1 and rho = 0.76 (5 dB per hydrophone), and a plateau entry that still crosses it counts only by its excess. Paths more than 12 dB below the strongest path of their end do not take part in the alignment. They can still be chosen below, where the full powers are compared.
 
@@ -2350,7 +2350,7 @@ The unit is built from these modules:
 
 - ``eu_dr_xcorr``, the correlation by transforms, with ``eu_dr_xrd``, ``eu_dr_xwr``, ``eu_dr_xmul`` and ``eu_dr_xpow`` (see Correlation by transforms);
 - ``eu_dr_seq``, the sequence of the pass: settings, correlation commands, span requests, the position multiplier and the response;
-- ``eu_dr_profile``, the two profile memories (``eu_dr_pmem``) and the peak search (alignment, path choice and the two ±2 neighbourhoods), with the channel sum in ``eu_dr_psum`` and the alignment lanes in ``eu_dr_align``;
+- ``eu_dr_profile``, the two profile memories (``eu_dr_pmem``) and the peak search (alignment, path choice and the two ±2 neighbourhoods), with the channel sum in ``eu_dr_psum`` and the alignment lanes in ``eu_dr_align``. eu_dr_profile also keeps the largest word of each profile as the channel sum writes it, and eu_dr_align takes the floor of the alignment from the root of that word;
 - ``eu_dr_isqrt``, the pipelined square root that turns profile powers into amplitudes for the alignment;
 - ``eu_dr_snap``, the snapshot correlator: ``eu_dr_mac`` with four lanes that serve the eight hydrophones over a chunk of up to 16 lags, the prefetch of the reference and the scale of the finished snapshot;
 - ``eu_dr_fine``, the fine timing over the hydrophones. Its grid and parabola are ``eu_fine_grid``, the module that the detector's ``eu_det_fine`` also uses, with the fractional-delay table (``eu_det_fd_rom``) and an ``eu_div`` divider.
@@ -2719,7 +2719,7 @@ The figures before the change are those of the unit in the last ``make synth`` o
 
 The spans and the reference spectrum are kept in the job's scratch area (see the interface specification, Scratch layout), 8 S_span + 4 Nf bytes after the info slots, 229,376 bytes at W = 1,024 and L = 4,096.
 
-The alignment correlates the whole postamble profile against the whole preamble profile, and it scales every power to a 48-bit fraction of its profile's largest entry, so it uses all 24 mantissa bits of entries up to 24 binades below the top. Neither profile can therefore be cut to the candidate region or narrowed without changing the scores.
+The alignment correlates the whole postamble profile against the whole preamble profile. Every power is scaled to a 48-bit fraction of its profile's largest entry and the floor is subtracted from its root, so only entries above 1/16 of the largest power add to a score. Such entries can lie anywhere in the window, so neither profile can be cut to the candidate region without changing the scores.
 
 Cycle cost
 ^^^^^^^^^^
@@ -2764,7 +2764,7 @@ The table gives the terms at the largest window and references (W = 1,024, L = 4
      -
      - 3.66 M (11.0 ms)
 
-The budget of ``dr_cycles`` is 1.1 C, 4.06 M cycles. The resampler's span writes and snapshots now take most of the pass, and the correlation itself takes 0.46 M cycles where the MAC lanes took 18.35 M.
+At the search start the largest entry of each profile takes one slot of the root pipeline while the first group of shifts is read, so the floor adds no cycle (``dr_cycles`` measures 3,663,872 cycles with and without it). The budget of ``dr_cycles`` is 1.1 C, 4.06 M cycles. The resampler's span writes and snapshots now take most of the pass, and the correlation itself takes 0.46 M cycles where the MAC lanes took 18.35 M.
 
 FFT engine
 ~~~~~~~~~~

@@ -3619,7 +3619,8 @@ random-phase references, two paths, fading between the ends and noise, and runs
 those samples and checks that the request is a whole number of steps into one of the two spans,
 stays inside it and carries the job's step, carrier step and mask. The reference port is ready at
 random (25% to 60% of cycles) and answers two cycles later. The points come with random gaps.
-check.py compares the design with the model.
+check.py compares the design with the model. ``dr_plateau`` instead reads its spans with the
+model's resampler from a packet of the model's transmitter through a one-path plant.
 
 .. list-table::
    :header-rows: 1
@@ -3630,7 +3631,8 @@ check.py compares the design with the model.
      - every entry of both within 2^-10 of the profile's largest entry, the rounding of the
        transforms (1e-3 + 2^-10 in ``dr_resampled``)
    * - alignment, chosen lags
-     - equal, or within the same bound of the model's best score, which no case needed
+     - equal, or a shift whose largest floored score under that profile bound reaches the least
+       floored score of the model's shift (lags likewise), which no case needed
    * - fine grids
      - normalized to their maxima, within 1e-3
    * - fine offsets
@@ -3670,6 +3672,13 @@ check.py compares the design with the model.
        in mid-stream, SLVERR on a read and on a write, an empty mask. Every power is compared with
        the exact integer correlation in NumPy within 2^-10 of the channel's largest power plus
        1e-3 of itself plus 1, and the lag, first and last order is checked
+   * - ``dr_plateau``
+     - one-block CP packets (N 512, OSR 2, Lpc 4, 128-sample references 3 samples from the block
+       window), one path at 17 dB. Seeds 1 and 2 are Lg 118 at W_r 268 (the commit rule's least
+       window) and 277 (a = +0.4%), seed 3 is Lg 118 at 277 (-0.4%), seed 4 is Lg 110 at 255
+       (+0.4%) and seed 5 is Lg 122 at 291 (-0.4%). The block data beside each reference forms
+       plateaus that, without the floor, win the alignment at a shift near -W inside the interval
+       bound; gen.py refuses a seed where the rule without the floor would find the true peaks
    * - ``rs_span_scratch``
      - spans written to scratch (counts of 1 to 16,384, masks with gaps, 16 and 64 taps, random
        memory latency and ready, a read error, a write error, an abort) against the resampler
