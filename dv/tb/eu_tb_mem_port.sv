@@ -63,6 +63,23 @@ module eu_tb_mem_port #(
     return sum;
   endfunction
 
+  // B LATENCY
+  // +mem_port_b_lat_min and +mem_port_b_lat_max give B a latency range of its own.
+  bit          b_lat_own;
+  int unsigned b_lat_min;
+  int unsigned b_lat_max;
+
+  initial begin
+    b_lat_own = $value$plusargs({PlusargPrefix, "b_lat_min=%d"}, b_lat_min) &&
+        $value$plusargs({PlusargPrefix, "b_lat_max=%d"}, b_lat_max);
+  end
+
+  function automatic int unsigned pick_b_latency();
+    if (!b_lat_own) return pick_latency();
+    if (b_lat_max <= b_lat_min) return b_lat_min;
+    return b_lat_min + (next_random() % (b_lat_max - b_lat_min + 1));
+  endfunction
+
   // CHANNEL ENGINE
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -119,7 +136,7 @@ module eu_tb_mem_port #(
           end
           if (aw_wait[p][0].beat == 5'(aw_wait[p][0].len)) begin
             burst     = aw_wait[p].pop_front();
-            burst.due = cycle + 64'(pick_latency());
+            burst.due = cycle + 64'(pick_b_latency());
             b_pend[p].push_back(burst);
           end else begin
             aw_wait[p][0].beat++;

@@ -251,6 +251,119 @@ module tb;
     end
   end
 
+  // W BEATS AGAINST AW
+  // Every burst must carry exactly its AW's beats, the last with WLAST, and every sample written
+  // in an aborted block goes to writes.txt for check.py.
+  typedef struct {
+    addr_t       addr;
+    int unsigned len;
+  } aw_rec_t;
+
+  aw_rec_t     w_owed        [$];
+  int unsigned w_beat;
+  int          write_fd;
+  bit          record_writes;
+
+  task automatic record_beat(input addr_t addr, input data_t data, input strb_t strb);
+    for (int ch = 0; ch < 8; ch++) begin
+      automatic addr_t base = array_base(cur_blk % 2, ch);
+      if (addr >= base && addr < base + addr_t'(stride)) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          if (strb[4*lane+:4] == 4'hf) begin
+            $fdisplay(write_fd, "%0d %0d %h", ch, int'(addr - base) / 4 + lane, data[32*lane+:32]);
+          end else if (strb[4*lane+:4] != 4'h0) begin
+            $display("ERROR: beat at %h with strobes %h inside a sample", addr, strb);
+            errors++;
+          end
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_owed.delete();
+      w_beat = 0;
+    end else begin
+      if (port_req[1].aw_valid && port_rsp[1].aw_ready) begin
+        w_owed.push_back('{port_req[1].aw_addr, int'(port_req[1].aw_len)});
+      end
+      if (port_req[1].w_valid && port_rsp[1].w_ready) begin
+        if (w_owed.size() == 0) begin
+          $display("ERROR: W beat with no burst taken");
+          errors++;
+        end else begin
+          if (port_req[1].w_last != (w_beat == w_owed[0].len)) begin
+            $display("ERROR: W beat %0d of a %0d-beat burst at %h has WLAST %0b", w_beat,
+                     w_owed[0].len + 1, w_owed[0].addr, port_req[1].w_last);
+            errors++;
+          end
+          if (record_writes) begin
+            record_beat(w_owed[0].addr + addr_t'(16 * w_beat), port_req[1].w_data,
+                        port_req[1].w_strb);
+          end
+          if (port_req[1].w_last || w_beat == w_owed[0].len) begin
+            void'(w_owed.pop_front());
+            w_beat = 0;
+          end else begin
+            w_beat++;
+          end
+        end
+      end
+    end
+  end
+
+  // NO BURST AFTER A STOP
+  // From the first edge that samples the abort to the block's done, no AW may rise.
+  bit stop_seen;
+  bit aw_valid_prev;
+
+  always @(posedge clk) begin
+    aw_valid_prev <= port_req[1].aw_valid;
+    if (!rst_n || block_done) begin
+      stop_seen <= 1'b0;
+    end else if (abort) begin
+      stop_seen <= 1'b1;
+    end
+    if (rst_n && stop_seen && port_req[1].aw_valid && !aw_valid_prev) begin
+      $display("ERROR: write burst at %h raised %0d cycles after the abort", port_req[1].aw_addr,
+               cycle - abort_cycle);
+      errors++;
+    end
+  end
+
+  // STOP TARGETS IN THE STORE
+  // With +rs_stop_target the abort waits, after its delay, for a state of the store's burst
+  // writer: 0 between channels, 1 feeding before AW with beats read, 2 the same while the
+  // burst limit holds AW back, 3 AW raised and not yet taken, 4 AW taken and W partly sent.
+  // With stop_last the writer must also be at the last channel of its group, or past it for 0.
+  int          stop_kind;
+  bit          stop_last;
+  int unsigned runs;  // aborted commands so far
+
+  function automatic int unsigned last_channel();
+    for (int ch = 7; ch > 0; ch--) if (chan_mask[ch]) return ch;
+    return 0;
+  endfunction
+
+  function automatic bit stop_target();
+    if (stop_last && int'(u_dut.u_store.chan_q) != (stop_kind == 0 ? 8 : last_channel())) begin
+      return 1'b0;
+    end
+    case (stop_kind)
+      0: return int'(u_dut.u_store.wr_state_q) == 1;
+      1:
+      return int'(u_dut.u_store.wr_state_q) == 2 && !u_dut.u_store.aw_valid_q
+          && !u_dut.u_store.aw_sent_q && u_dut.u_store.issued_q != '0;
+      2:
+      return int'(u_dut.u_store.wr_state_q) == 2 && !u_dut.u_store.aw_valid_q
+          && !u_dut.u_store.aw_sent_q && u_dut.u_store.issued_q > 5'd2
+          && int'(u_dut.u_store.b_owed_q) == int'(EuCfgDefault.MemOutstanding);
+      3: return port_req[1].aw_valid;
+      default: return w_owed.size() != 0 && w_beat != 0;
+    endcase
+  endfunction
+
   // TRAFFIC OF THE OPEN COMMAND
   // Bursts and error responses from the accept of a block or span to its done. An aborted
   // command must report exactly the errors that its own traffic met.
@@ -362,12 +475,24 @@ module tb;
     cmd_valid  = 1'b0;
     block_done = 1'b0;
     if (expect_abort) begin
+      record_writes = stop_kind >= 0;
+      runs++;
       fork
         begin
+          automatic int unsigned run = runs;
           repeat (abort_delay) @(negedge clk);
-          if (!block_done) begin
+          if (stop_kind >= 0) begin
+            while (!block_done && !stop_target()) @(negedge clk);
+          end
+          // The block may have ended, and the next one begun, while the abort waited.
+          if (!block_done && runs == run) begin
             abort       = 1'b1;
             abort_cycle = cycle;
+            if (stop_kind >= 0) begin
+              $display("stop of kind %0d in group %0d channel %0d, %0d beats read, %0d bursts owed",
+                       stop_kind, u_dut.u_store.group_head.group, u_dut.u_store.chan_q,
+                       u_dut.u_store.issued_q, u_dut.u_store.b_owed_q);
+            end
           end
         end
       join_none
@@ -377,7 +502,16 @@ module tb;
     cycles = cycle - start_cycle;
     if (expect_abort) begin
       check_abort_traffic("block", blk);
-      expect_error = cmd_error_responses != 0;
+      expect_error  = cmd_error_responses != 0;
+      record_writes = 1'b0;
+      if (stop_kind >= 0 && !abort) begin
+        $display("ERROR: block %0d ended before the store reached stop target %0d", blk, stop_kind);
+        errors++;
+      end
+    end
+    if (w_owed.size() != 0) begin
+      $display("ERROR: block %0d done with %0d bursts owed W beats", blk, w_owed.size());
+      errors++;
     end
     if (done.tag != job.tag || done.blk != 16'(blk) || done.slot != 1'(blk % 2)) begin
       $display("ERROR: done names tag %0d block %0d slot %0d", done.tag, done.blk, done.slot);
@@ -592,6 +726,16 @@ module tb;
     read_case();
     u_mem.set_timing(lat_min, lat_max, ready_pct, valid_pct);
 
+    stop_kind     = -1;
+    record_writes = 1'b0;
+    if ($test$plusargs("rs_stop_target")) begin
+      automatic int fd = $fopen("stop.txt", "r");
+      if (fd == 0 || $fscanf(fd, "%d %d", stop_kind, stop_last) != 2) begin
+        $fatal(1, "stop.txt missing or incomplete");
+      end
+      $fclose(fd);
+    end
+
     job.tag   = 2'd1;
     job.t_pre = t_pre;
     // A span takes its rotation origin from the request, so the job's t_pre is moved away.
@@ -619,8 +763,9 @@ module tb;
       commit_init = frame_idx_t'(commit_start);
     end
 
-    out_fd = $fopen("out.txt", "w");
-    pos_fd = $fopen("pos.txt", "w");
+    out_fd   = $fopen("out.txt", "w");
+    pos_fd   = $fopen("pos.txt", "w");
+    write_fd = $fopen("writes.txt", "w");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     load_tables();
@@ -651,6 +796,7 @@ module tb;
 
     $fclose(out_fd);
     $fclose(pos_fd);
+    $fclose(write_fd);
     repeat (20) @(posedge clk);
     $display("frames read %0d, read bursts %0d, write bursts %0d", reads_seen, u_mem.rd_bursts,
              u_mem.wr_bursts);

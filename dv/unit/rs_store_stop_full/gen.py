@@ -1,0 +1,8 @@
+#!/usr/bin/env python3
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "rs_common"))
+import store_stop  # noqa: E402
+
+store_stop.generate(sys.argv[1], int(sys.argv[2]))
