@@ -492,6 +492,10 @@ module eu_resampler
       span_done_o && !abort_q && !span_req_q.to_scratch |-> pushed_q == 16'(count_q))
   else $error("%m: span done after %0d of %0d points", pushed_q, count_q);
 
+  // The point queue is flushed for as long as the stop holds, so its register must stay empty.
+  assert property (@(posedge clk_i) disable iff (!rst_n) stop |=> !point_valid_o)
+  else $error("%m: span point offered after an abort");
+
   assert property (@(posedge clk_i) disable iff (!rst_n) points_mode |-> wr_req_o.aw_valid == 1'b0)
   else $error("%m: scratch write during a streamed span");
 

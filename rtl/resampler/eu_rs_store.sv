@@ -81,6 +81,23 @@ module eu_rs_store
   logic                          group_push;
   logic                          group_full;
 
+  // STOP
+  // A stop is held until the next start, so no burst opens after it whatever stop_i does.
+  logic                          stopped_q;
+  logic                          halt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stopped_q <= 1'b0;
+    end else if (start_i) begin
+      stopped_q <= 1'b0;
+    end else if (stop_i) begin
+      stopped_q <= 1'b1;
+    end
+  end
+
+  assign halt       = stop_i || stopped_q;
+
   assign quad_full  = res_valid_i && res_half_i && (quad_q == 2'd3 || res_final_i);
   assign drain_free = !draining_q || drain_chan_q == 3'd7;
   assign copy_now   = quad_full && drain_free;
@@ -153,7 +170,7 @@ module eu_rs_store
 
   assign buf_we     = draining_q;
   assign buf_waddr  = {drain_info_q.group.set, drain_chan_q, drain_info_q.beat};
-  assign group_push = draining_q && drain_chan_q == 3'd7 && drain_info_q.close && !stop_i;
+  assign group_push = draining_q && drain_chan_q == 3'd7 && drain_info_q.close && !halt;
 
   // BURST BUFFER
   logic                     buf_re;
@@ -174,7 +191,10 @@ module eu_rs_store
   );
 
   // CLOSED GROUPS
+  // The writer copies the head as it opens a group, and a stop flushes the queue. Only an idle
+  // writer looks at the head, and only while no stop is held.
   group_t group_head;
+  group_t group_q;  // group the writer holds
   logic   group_empty;
   logic   group_pop;
 
@@ -184,7 +204,7 @@ module eu_rs_store
   ) u_groups (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .flush_i(start_i || stop_i),
+      .flush_i(start_i || halt),
       .push_i (group_push),
       .data_i (drain_info_q.group),
       .full_o (group_full),
@@ -206,7 +226,7 @@ module eu_rs_store
       credit_q <= CreditWidth'(Sets * OutputsPerGroup);
     end else begin
       credit_q <= credit_q - CreditWidth'(take_i)
-                + (group_pop ? CreditWidth'(group_head.outputs) : '0);
+                + (group_pop ? CreditWidth'(group_q.outputs) : '0);
     end
   end
 
@@ -232,12 +252,18 @@ module eu_rs_store
   addr_t                               aw_addr_q;
   logic      [                    3:0] aw_len_q;
   logic      [   OutstandingWidth-1:0] b_owed_q;
+  logic      [   OutstandingWidth-1:0] released_q;  // raised bursts with words still queued
+  logic                                aw_raise;
+  logic                                aw_open;  // AW raised or taken for the burst in feed
+  logic                                abandon;
   logic                                aw_fire;
   logic                                b_fire;
   logic      [$clog2(WordDepth+1)-1:0] word_count;
   logic                                word_full;
   logic                                word_empty;
   logic                                word_pop;
+  logic                                word_to_w;
+  logic                                word_drop;
   word_t                               word_in;
   word_t                               word_head;
   logic                                w_valid;
@@ -248,17 +274,23 @@ module eu_rs_store
 
   assign aw_fire = aw_valid_q && wr_rsp_i.aw_ready;
   assign b_fire = wr_rsp_i.b_valid;
-  assign aw_threshold = (group_head.beats < 5'd2) ? group_head.beats : 5'd2;
-  assign buf_re       = wr_state_q == WrFeed && issued_q < group_head.beats
+  assign aw_open = aw_valid_q || aw_sent_q;
+  assign abandon = wr_state_q == WrFeed && halt && !aw_open;
+  assign aw_threshold = (group_q.beats < 5'd2) ? group_q.beats : 5'd2;
+  assign aw_raise     = wr_state_q == WrFeed && !halt && !aw_open && pushed_q >= aw_threshold
+                        && b_owed_q < OutstandingWidth'(Cfg.MemOutstanding);
+  assign buf_re       = wr_state_q == WrFeed && !abandon && issued_q < group_q.beats
                         && 32'(word_count) + 32'(read_pending_q) < WordDepth;
-  assign buf_raddr = {group_head.set, chan_q[2:0], issued_q[3:0]};
-  assign burst_done   = wr_state_q == WrFeed && pushed_q == group_head.beats
-                        && (aw_sent_q || aw_fire);
-  assign group_pop = wr_state_q == WrChannel && chan_q == 4'd8;
+  assign buf_raddr = {group_q.set, chan_q[2:0], issued_q[3:0]};
+  assign burst_done = wr_state_q == WrFeed && pushed_q == group_q.beats && (aw_sent_q || aw_fire);
+  assign group_pop = wr_state_q == WrChannel && chan_q == 4'd8 && !halt;
 
+  // A stop drops the burst in feed while its AW is still down, because no beat of it can have
+  // left. A raised AW must be taken, so that burst is read and sent to its end.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_state_q     <= WrIdle;
+      group_q        <= '0;
       chan_q         <= '0;
       chan_base_q    <= '0;
       issued_q       <= '0;
@@ -272,15 +304,16 @@ module eu_rs_store
       aw_len_q       <= '0;
     end else begin
       read_pending_q <= buf_re;
-      read_last_q    <= issued_q == group_head.beats - 5'd1;
-      read_tail_q    <= group_head.tail;
+      read_last_q    <= issued_q == group_q.beats - 5'd1;
+      read_tail_q    <= group_q.tail;
       if (read_pending_q) begin
         pushed_q <= pushed_q + 1'b1;
       end
 
       case (wr_state_q)
         WrIdle: begin
-          if (!group_empty && !stop_i) begin
+          if (!group_empty && !halt) begin
+            group_q     <= group_head;
             chan_q      <= '0;
             chan_base_q <= array_base_i + (addr_t'(group_head.group) << 8);
             wr_state_q  <= WrChannel;
@@ -288,7 +321,7 @@ module eu_rs_store
         end
 
         WrChannel: begin
-          if (chan_q == 4'd8 || stop_i) begin
+          if (chan_q == 4'd8 || halt) begin
             wr_state_q <= WrIdle;
           end else if (chan_mask_i[chan_q[2:0]]) begin
             issued_q   <= '0;
@@ -306,16 +339,17 @@ module eu_rs_store
           if (buf_re) begin
             issued_q <= issued_q + 1'b1;
           end
-          if (!aw_valid_q && !aw_sent_q && pushed_q >= aw_threshold
-              && b_owed_q < OutstandingWidth'(Cfg.MemOutstanding)) begin
+          if (aw_raise) begin
             aw_valid_q <= 1'b1;
-            aw_len_q   <= 4'(group_head.beats - 5'd1);
+            aw_len_q   <= 4'(group_q.beats - 5'd1);
           end
           if (aw_fire) begin
             aw_valid_q <= 1'b0;
             aw_sent_q  <= 1'b1;
           end
-          if (burst_done) begin
+          if (abandon) begin
+            wr_state_q <= WrIdle;
+          end else if (burst_done) begin
             chan_q      <= chan_q + 1'b1;
             chan_base_q <= chan_base_q + addr_t'(stride_i);
             wr_state_q  <= WrChannel;
@@ -352,7 +386,20 @@ module eu_rs_store
       .count_o(word_count)
   );
 
-  assign word_pop = !word_empty && w_ready;
+  // Words pass to W only once their burst's AW is up, so a burst that a stop drops never shows
+  // a beat on W. Its words sit behind every raised burst's and are popped and dropped there.
+  assign word_to_w = !word_empty && released_q != '0;
+  assign word_drop = !word_empty && released_q == '0 && halt;
+  assign word_pop  = (word_to_w && w_ready) || word_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '0;
+    end else begin
+      released_q <= released_q + OutstandingWidth'(aw_raise)
+                  - OutstandingWidth'(word_to_w && w_ready && word_head.last);
+    end
+  end
 
   // W OUTPUT REGISTER
   eu_skid #(
@@ -360,7 +407,7 @@ module eu_rs_store
   ) u_w_skid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(!word_empty),
+      .valid_i(word_to_w),
       .ready_o(w_ready),
       .data_i (word_head),
       .valid_o(w_valid),
@@ -399,8 +446,9 @@ module eu_rs_store
     wr_req_o.r_ready  = 1'b1;
   end
 
-  assign idle_o = wr_state_q == WrIdle && group_empty && word_empty && !w_valid && !draining_q
-                  && !defer_q && b_owed_q == '0 && !aw_valid_q;
+  assign idle_o = wr_state_q == WrIdle && group_empty && word_empty && !read_pending_q
+                  && released_q == '0 && !w_valid && !draining_q && !defer_q && b_owed_q == '0
+                  && !aw_valid_q;
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(quad_full && defer_q))
@@ -411,6 +459,9 @@ module eu_rs_store
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(group_push && group_full))
   else $error("%m: closed group with no place in the queue");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(group_pop && group_empty))
+  else $error("%m: group released with none queued");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_pending_q && word_full))
   else $error("%m: word FIFO overflow");
@@ -424,12 +475,23 @@ module eu_rs_store
   assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i || idle_o)
   else $error("%m: command accepted with writes outstanding");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halt && !aw_valid_q |=> !aw_valid_q)
+  else $error("%m: write burst raised after a stop");
+
+  // A raised burst holds its place in the limit until its B, so the count stays within it.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      released_q <= OutstandingWidth'(Cfg.MemOutstanding))
+  else $error("%m: %0d raised bursts with words queued", released_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !buf_re || !halt || aw_open)
+  else $error("%m: buffer read for a burst that the stop dropped");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       res_valid_i && res_half_i && stored_q == '1 |-> res_final_i)
   else $error("%m: more than 16,384 outputs in one block or span");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aw_valid_q |-> 13'(aw_addr_q[11:0]) + (13'(group_head.beats) << 4) <= 13'd4096)
+      aw_valid_q |-> 13'(aw_addr_q[11:0]) + ((13'(aw_len_q) + 13'd1) << 4) <= 13'd4096)
   else $error("%m: write burst at %h crosses a 4 KB line", aw_addr_q);
 
 `ifndef SYNTHESIS
@@ -440,6 +502,56 @@ module eu_rs_store
       aw_len_q
   ))
   else $error("%m: AW changed while stalled");
+
+  // W BEATS AGAINST AW
+  // Lengths of the taken bursts whose W beats are owed, oldest first.
+  localparam int unsigned OwedDepth = Cfg.MemOutstanding;
+
+  logic [OwedDepth-1:0][3:0] owed_len_q;
+  logic [3:0] owed_count_q;
+  logic [3:0] owed_next;  // free entry after this cycle's pop
+  logic [3:0] w_beat_q;
+  logic w_fire;
+  logic w_end;
+
+  assign w_fire    = w_valid && wr_rsp_i.w_ready;
+  assign w_end     = w_fire && w_word.last;
+  assign owed_next = owed_count_q - 4'(w_end);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_len_q   <= '0;
+      owed_count_q <= '0;
+      w_beat_q     <= '0;
+    end else begin
+      if (w_end) begin
+        owed_len_q <= owed_len_q >> 4;
+        w_beat_q   <= '0;
+      end else if (w_fire) begin
+        w_beat_q <= w_beat_q + 1'b1;
+      end
+      if (aw_fire && 32'(owed_next) < OwedDepth) begin
+        owed_len_q[owed_next] <= aw_len_q;
+      end
+      owed_count_q <= owed_next + 4'(aw_fire);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !w_fire || owed_count_q != '0)
+  else $error("%m: W beat with no burst taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_fire && owed_count_q != '0 |-> w_word.last == (w_beat_q == owed_len_q[0]))
+  else
+    $error(
+        "%m: W beat %0d of a burst of %0d beats, last %0b", w_beat_q, owed_len_q[0] + 1, w_word.last
+    );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !aw_fire || 32'(owed_next) < OwedDepth)
+  else $error("%m: more bursts owed W beats than may be in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !idle_o || owed_count_q == '0)
+  else $error("%m: idle with W beats owed");
 `endif
 
 endmodule

@@ -24,6 +24,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_rs_fetch.sv" -match "*'lane
 // The weight is used before the MAC stage, so its copy there is dropped.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_rs_core.sv" -match "*'mac_tag'*"
 
+// The writer's copy of its group is taken with the group's base address, so the copy's group
+// number stays unused.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resampler/eu_rs_store.sv" -match "*'group_q'*"
+
 // The group queue holds two entries by construction, so its count stays open.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/resampler/eu_rs_store.sv" -match "*'count_o'*"
 
