@@ -2114,8 +2114,9 @@ are not written, and the bytes of the array past sample N + Lg - 1 are never wri
 
 A write burst is requested only when its first two beats wait in a four-beat queue in front of W
 and the rest are in the buffer, which then keeps W busy on every cycle. The queue feeds W through a
-full-throughput register slice (``eu_skid``), and ``aw_len`` is loaded into a register together
-with ``aw_valid``, so every bit of ``wr_req_o`` comes from a flop. A block's done is sent once
+full-throughput register slice (``eu_skid``). A beat enters the slice only once the AW of its burst
+is raised, and eu_axi_mgr takes a port's W beats only after it grants that AW, so this costs no
+cycle. ``aw_len`` is loaded into a register together with ``aw_valid``, so every bit of ``wr_req_o`` comes from a flop. A block's done is sent once
 every write has its B response and every read its last beat.
 
 Throughput
@@ -2145,15 +2146,20 @@ With ``to_scratch`` clear, the outputs are streamed. Each output position of all
 
 With ``to_scratch`` set, no point is produced and the store unit writes the span as it writes a block. Output j of channel h goes to ``base + h stride + 4 j`` for every channel h in the request's ``chan_mask``, in the sample format, rounding and saturation of the block outputs. The writes follow the burst rules of the block pass, one 16-beat burst per channel and group of 64 outputs, with the strobes of the last beat limited to the span. ``base`` and ``stride`` must be multiples of 256 bytes, so no burst crosses a 4 KB line, and this is asserted in simulation. The refinement arrays of the scratch layout (channel c at 512 + c S_span) meet it whenever the scratch area is aligned to 256 bytes, which the block arrays need for the same reason. ``span_done_o`` follows once every ring read has returned and every write has its B response, and ``span_error_o`` is set with it if a read or a write answered with an error. A write that answered with an error does not stop the span.
 
-A span of either kind does not touch the job's position register, so a span between two blocks leaves the next block where the previous one ended. The positions inside a span are exact, as in a block. A block command takes precedence when both arrive together, and ``span_ready_o`` is low while anything runs and while ``abort_i`` is high. An abort during a span drops the queued points, or for a span written to scratch finishes only the burst already started, and then drains the reads and writes as in a block before ``span_done_o``. A span must have 1 to 16,384 outputs, and the store's output and group counters are sized for that limit.
+A span of either kind does not touch the job's position register, so a span between two blocks leaves the next block where the previous one ended. The positions inside a span are exact, as in a block. A block command takes precedence when both arrive together, and ``span_ready_o`` is low while anything runs and while ``abort_i`` is high. An abort during a span drops the queued points, or for a span written to scratch finishes only the bursts whose AW is already raised, and then drains the reads and writes as in a block before ``span_done_o``. A span must have 1 to 16,384 outputs, and the store's output and group counters are sized for that limit.
 
 Abort
 ^^^^^
 
-While ``abort_i`` is high, or after it was seen during a block, no new output is started and no
-new read is issued. A write burst whose first beats are already queued still goes out with all its
-beats, and nothing else is written. The unit then waits for every R beat and B response still owed,
-reports done for the block and goes idle. A block aborted before its setup ends issues no traffic.
+While ``abort_i`` is high, or after it was seen during a block, no new output is started, no new
+read is issued and no new write burst is requested. The store unit holds the stop until its next
+start. A write burst whose AW is already raised, taken or not, goes out with all its beats, which
+are read from the store's own copy of the group it writes, and nothing else is written. A burst
+whose AW is not yet raised is dropped. Its beats already read wait in the four-beat queue, which
+passes a beat to the W register only once the AW of its burst is raised, so none of them reaches W,
+and they are discarded behind the beats of the raised bursts. The abort clears the queue of closed
+groups, which is not read or popped again before the next start. The unit then waits for every R
+beat and B response still owed, reports done for the block and goes idle. A block aborted before its setup ends issues no traffic.
 An R or B response other than OKAY sets ``axi_error`` in the done of the block, and the block runs
 to its end. The error flags of the fetch and store units are cleared when a block or span is
 accepted, so a command aborted before its setup ends reports no error, whatever the command
@@ -2303,9 +2309,15 @@ latency of 2 to 24 cycles and backpressure unless noted.
      - no read beyond it, 0.97 LSB largest
      - ``rs_ring``
    * - abort 5, 3,000 and 8,500 cycles into a block, memory latency up to 80 cycles
-     - done 4, 10 and 62 cycles after the abort with nothing outstanding, next job correct (4, 59
-       and 59 before the first frame's phase product moved the block by 16 cycles)
+     - done 4, 14 and 98 cycles after the abort with nothing outstanding, next job correct
      - ``rs_abort``
+   * - aborts timed into the store's burst writer (between channels, feeding before AW, feeding
+       while the burst limit holds AW, AW raised, W partly sent, each also at a group's last
+       channel), B latency 3 to 600 cycles, two and four bursts in flight
+     - no AW after the abort, every burst's W beats equal to its AW length with WLAST last, every
+       completed burst whole and within 4 LSB of the model, done 10 to 642 cycles after the abort
+       with nothing outstanding, next job correct
+     - ``rs_store_stop``, ``rs_store_stop_full``
    * - SLVERR on eight ring frames of block 1, DECERR on the scratch writes of block 2
      - ``axi_error`` set for those two blocks only, blocks 0 and 3 within 1.00 LSB, accumulator
        exact through all four
@@ -2325,8 +2337,7 @@ latency of 2 to 24 cycles and backpressure unless noted.
        tables (56,272 and 56,330 reads)
      - ``rs_proto_tables``
    * - cycles per block, N = 256, Lg = 32, OSR 4, fast memory
-     - 37,179 at T = 64 (budget 36,864 plus 315), 4,810 at T = 8 (4,608 plus 202), 12 and
-       18 more than with a multiplier for the phase of every frame
+     - 37,170 at T = 64 (budget 36,864 plus 306), 4,797 at T = 8 (4,608 plus 189)
      - ``rs_cycles``
    * - N = 8,192, Lg = 1,000, OSR 2, T = 16, one block
      - 294,437 cycles (budget 294,144 plus 293), 1.15 LSB largest

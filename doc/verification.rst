@@ -1128,7 +1128,7 @@ Cover points
      - ``reset_core``, ``reset_tdm``
      - written
    * - AXI error on a job, abort, watchdog, queue full, no descriptor
-     - ``seq_sched``, ``seq_queue``, ``seq_nodesc``, ``rs_abort``, ``cfo_abort``, ``omp_abort``, ``omp_abort_load``, ``comb_abort``, ``dma_ring``, ``dma_withdraw`` and the units' AXI error tests
+     - ``seq_sched``, ``seq_queue``, ``seq_nodesc``, ``rs_abort``, ``rs_store_stop``, ``rs_store_stop_full``, ``cfo_abort``, ``omp_abort``, ``omp_abort_load``, ``comb_abort``, ``dma_ring``, ``dma_withdraw`` and the units' AXI error tests
      - units only, not at top level
    * - R backpressure and W stalls
      - counted by ``eu_tb_proto_chk`` in every top test
