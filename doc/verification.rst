@@ -108,7 +108,7 @@ tests.
    * - ``eu_tb_apb_host``
      - APB4 host. Read, write, expected-error write, read-and-compare, polling, table loading through TBL_SEL and TBL_DATA, commit with the COMMIT_STATUS result.
    * - ``eu_tb_axi_mem``, ``eu_tb_mem_port``
-     - AXI memory and internal-port memory with seeded random latency and backpressure, reset with the core. They share their storage, settings, random draws and error ranges (``eu_tb_mem_store.svh``). The AXI memory also tags every ring word with the frame written into it and checks the resampler's reads against them (see Ring frame tags and error statuses).
+     - AXI memory and internal-port memory with seeded random latency and backpressure, reset with the core. They share their storage, settings, random draws and error ranges (``eu_tb_mem_store.svh``). ``+mem_port_b_lat_min`` and ``+mem_port_b_lat_max`` give the internal port's B responses a latency range of their own, and without them the draws are unchanged. The AXI memory also tags every ring word with the frame written into it and checks the resampler's reads against them (see Ring frame tags and error statuses).
    * - ``eu_tb_proto_chk``
      - AXI and APB protocol assertions on the top's ports: handshake stability, INCR bursts of at most 16 beats of 16 bytes that never cross 4 KB, W bursts matching AW lengths, R and B only for open IDs, RLAST placement, nothing raised or accepted in reset, APB phases and PSTRB.
    * - ``eu_tb_cpl_chk``
