@@ -13,8 +13,8 @@ RING_LOG2 = 14
 SCALES = (0.0, -0.004, 0.004)
 SNR_DB = 30.0
 
-# Refinement window of each seed. At 280 and 300 lags the block data beside the references can
-# outweigh the two peaks in the alignment, at 220 it does not.
+# Refinement window of each seed. At 280 and 300 lags both profiles hold wide plateaus of the
+# block data beside the references, which the alignment floor must keep out of the scores.
 WINDOWS = {1: 280, 2: 300, 3: 220}
 
 
