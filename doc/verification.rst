@@ -288,7 +288,10 @@ Tests
      - no assertion, status OK, and scale, LLRs, OMP response, latency and statistics against the model. Both seeds pass in 138 s of processor time. The late reads of seed 2 alone never brought the failure that seed 1 finds
    * - ``dv/top/refine_wide_window``
      - N 128 at OSR 4 and R 2 (fc 60.5 kHz), Lg 16, Dp 2, one block, hyperbolic references of 128 samples (L_nom 768), one path that does not fade, 8 hydrophones at 20 dB. Seed 2 (CI) is at a = 0 with W_r 290, seeds 1 and 3 at ±0.4% with W_r 300
-     - the job keeps its coarse ratio with REFINE_NO_PEAK 1 and is then held to ``Checker.check_packet`` against the model run without the pass, or its refined scale lies within 64 / L_nom of the coarse one (a coarse peak error of 32 samples at each end, as the REFINE rule takes it) and within 2e-4 of the plant, with at most 1% of its bits wrong. The specified alignment on the bench's samples moves the interval by about 280 lags from W_r 290 on, so the interval bound refuses it. Seed 2 keeps its coarse ratio (+0.0000305, model without the pass +0.0000356) with REFINE_NO_PEAK 1, sign agreement 1.000 on 84 LLRs, and misses the OMP response in one of 8 pairs (worst +3.83 dB), listed in the known issues. Each seed takes about 99 s of processor time
+     - the model runs the pass. The job is held to ``Checker.check_packet``, to a refined interval within 0.025 samples of the model's and to REFINE_NO_PEAK 0, or, where the model keeps the coarse values, to REFINE_NO_PEAK 1 and its coarse record. All three seeds refine. Seed 2 (+0.0000509, the model's) misses the OMP response in one of 8 pairs (+3.59 dB), which is listed in the known issues. Each seed takes about 99 s of processor time
+   * - ``dv/top/refine_plateau``
+     - N 512 CP at OSR 2 and R 2 (fc 60.5 kHz), Lg 118, Lpc 4, one block, hyperbolic references of 128 samples, D0 139 (L_nom 1,410), W_r 277, one path at +0.4% that does not fade, 8 hydrophones at 17 dB, a descriptor posted ahead
+     - status OK, REFINE_NO_PEAK 0, the refined interval within 0.025 samples of the model's, the scale within 2e-4 of the plant, and LLRs and OMP as in ``Checker.check_packet``. The check also prints the model's result without the alignment floor (alignment -245, scale -0.170). Seed 1 passes with +0.0040004 against the model's +0.0040005 (plant +0.004), sign agreement 1.000 and OMP 8 of 8, in about 80 s of processor time. On the RTL without the floor it completed OK with 1 + a = 0.829638 at alignment -245, the model's result without the floor
    * - ``dv/top/ring_error_span``
      - N 128, one block, W_r 123, a descriptor posted ahead and one packet. The ring burst of frames 792 to 799, 64 frames past the postamble's end and inside the postamble span, is answered SLVERR about 1,700 cycles after the job's first ring read (scene keys ``write_error`` and ``tag_ring_errors``)
      - status OVERRUN with no block, no LLR and nothing written to the LLR or CIR buffers, DROP_FRAMES 8 and DROP_PACKETS 0, RingError, Overrun, JobDone and JobError raised, and no claim held at the end. Seed 1 passes in about 0.6 core-minutes
@@ -3691,11 +3694,21 @@ model's resampler from a packet of the model's transmitter through a one-path pl
    * - ``doppler_wide_window``
      - the ``doppler_refine`` testbench with N 128 at OSR 4, one block, hyperbolic references of
        128 samples 8 samples from the block, one path at 30 dB and a = 0, -0.4% and +0.4%, with
-       W_r 280, 300 and 220 (seeds 1 to 3). At the two wider windows block data can outweigh the
-       peaks in the alignment. Each job must keep its exact coarse record where the
+       W_r 280, 300 and 220 (seeds 1 to 3). At the two wider windows both profiles hold wide plateaus
+       of block data, which the alignment floor keeps out, and every trial refines. Each job must keep its exact coarse record where the
        model refuses the interval. Otherwise its scale must lie within the interval bound of the
        coarse scale, within 0.014 samples over L_nom of the model's and within 2e-5 of the plant.
        The coarse scale must be within 1e-4 of the plant
+   * - ``doppler_plateau``
+     - the ``doppler_refine`` testbench with N 512 CP at OSR 2, Lg 118, one block, hyperbolic
+       references of 128 samples with the first block window 3 samples after the preamble, one
+       path at ±0.4%, 17 dB (signal 8,500 and noise 1,200 LSB rms), W_r 268 (odd seeds, the
+       commit rule's least window) and 277 (even). Each job must follow the model's pass on its
+       own coarse record, within 0.014 samples over L_nom. A refined scale must be within 2e-4 of
+       the plant, and a kept job keeps its exact coarse record. Seeds 1 to 4 run in CI (about 50 s)
+       and 5 to 8 in ``make regress``. All eight pass, every refined scale within 1.1e-5 of the
+       plant. On the RTL without the floor 10 of 16 trials completed OK with 1 + a between 0.807
+       and 0.826
    * - ``rs_span``
      - three spans of 189 points at step 1 + a against the resampler model (seed 1); an abort in
        mid-span, then a fresh span (seed 2)

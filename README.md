@@ -45,8 +45,8 @@ Everything below is built, wired into `eu_uam_rx` and exercised by the tests nam
 - Capture: TDM deserializer with framing-error detection, asynchronous FIFO flushed from either reset, whose core side sees a TDM reset only on its own clock edges, one shared 32-bit NCO, fifth-order CIC with any ratio from 1 to 64, 32-tap host-loaded compensating FIR decimating by 2, channel health (clip count and window energy).
 - Ring writer: aligned 16-beat bursts, committed pointer on B responses, protection against overwriting claimed frames, with every queued burst checked again against a claim that appears before its AW.
 - Detector: channel sum, cumulative-energy history, eight-lane correlator over two reference banks, normalized threshold, hold-window peak, 1/16-sample fine timing, postamble window with both references interleaved, equal-reference rule, same-path alignment of the postamble peak, two open packets.
-- Job sequencer: Doppler ratio and carrier steps from two divisions, sweep-bias correction, four-deep job queue with configuration snapshots, ring claims with every term at the worst scale of the postamble window (the refinement window and fine-timing lags, the sweep-bias correction, the far end of the postamble span), descriptor binding, the refinement pass ahead of the first block with a recomputed scale, block scheduler with slot credits, abort, watchdog and error status.
-- Doppler refinement: preamble and postamble spans read back at step 1 + a with the carrier Doppler removed and written to the job's scratch area, correlation of every hydrophone against the stored references by forward and inverse transforms on the shared FFT engine over a host-set window of up to ±1,024 lags, hydrophone-summed profiles aligned on amplitudes so both ends take one path, exact nine-lag snapshots on eight MAC lanes and fine timing to 1/256 sample.
+- Job sequencer: Doppler ratio and carrier steps from two divisions, sweep-bias correction, four-deep job queue with configuration snapshots, ring claims with every term at the worst scale of the postamble window (the refinement window and fine-timing lags, the sweep-bias correction, the far end of the postamble span), descriptor binding, the refinement pass ahead of the first block with a recomputed scale, block scheduler with slot credits, abort, watchdog and error status, and a capture stop judged once no taken frame is left in the capture.
+- Doppler refinement: preamble and postamble spans read back at step 1 + a with the carrier Doppler removed and written to the job's scratch area, correlation of every hydrophone against the stored references by forward and inverse transforms on the shared FFT engine over a host-set window of up to ±1,024 lags, hydrophone-summed profiles aligned on amplitudes above a floor of a quarter of the peak amplitude, so both ends take one path and the block data beside the references stays out of the alignment, exact nine-lag snapshots on eight MAC lanes and fine timing to 1/256 sample.
 - Resampler: carrier Doppler removal ahead of the filter, 65-phase prototype with linear coefficient interpolation, phase accumulator with 32 fractional bits running across a job, four MAC lanes, and a span mode at rate fb for the refinement pass, streamed or written to scratch.
 - FFT: 32 to 8,192 points, radix-4 with a radix-2 pass, three buffers of four one-port banks, block floating point, two client ports, port A lent to the refinement pass while it runs.
 - Residual CFO: candidate grid and Fibonacci refinement to 1/256 subcarrier, ZP overlap-add or CP removal, demodulation with pilot array and noise estimate, map check against the comb.
@@ -205,15 +205,15 @@ Doppler and the refinement pass:
 - The refinement unit holds 152 kbit at the largest window, most of it the two profiles of 2,049 lags, against about 70 kbit in the memory budget, which assumed W_r up to 512. The design review's faded-direct-path case needs W_r of at least 544.
 - With the pass, a job cannot complete before the last W_r samples of its postamble span have arrived. A host that sets W_r far above the commit rule's lower bound (OSR·Lg + 32) can therefore make a short packet miss the latency target.
 - The claim's bound on the coarse interval (L_nom - E_lo to L_nom + E_hi) was derived from the detector's design and is checked by `seq_claim_edge` against the specification's formula, not measured against the detector. The four fine-timing lags in the claim are spare today, because the pass only picks peaks within W_r - 4. `claim_edge_up` and `claim_edge_down` put the postamble about 2.4 samples inside the widened window's edge, short of the worst case that the claim is sized for.
-- The interval bound refuses a refined interval that moved by more than OSR·Lg + 32 samples, and the job then keeps its coarse values. The same-path alignment itself is unchanged, so plateaus of block data that win at a shift inside the bound are still taken. The floating-point model showed that once (a packet with no gap after its preamble, alignment 29, scale about 1e-3 off), which the bound allows and the 2e-5 target does not.
-- `refine_wide_window` seed 2 (a = 0, W_r 290) keeps its coarse ratio as the interval bound requires, and one of its 8 block-channel pairs is +3.83 dB from the double-precision OMP against the model run without the pass. It was not traced.
+- The same-path alignment subtracts a floor of a quarter of the peak amplitude from each profile, so the plateaus of block data beside the references stay out of the scores. The floor narrows the path swap that the alignment tolerates to about 3.75 dB for two paths 16 lags apart (5.7 dB without it, floating-point model). In 840 floating-point Doppler trials at W_r 160 it changed one alignment: a fading two-path trial that was 2.6e-5 from the plant now completes OK with its ends on different paths, 4.6e-3 off, which the interval bound (OSR·Lg + 32 samples) allows and the 2e-5 target does not. Paths more than 12 dB below the strongest path of their end take no part in the alignment, and with references of 64 samples at low SNR a plateau can still reach the floor, where it counts only by its excess.
+- `refine_wide_window` seed 2 (a = 0, W_r 290) refines to the model's +0.0000509, and one of its 8 block-channel pairs is +3.59 dB from the double-precision OMP of the model run with the pass. It was not traced.
 - The transform-based correlation needs eu_cfo and eu_omp to be idle while the pass runs, which holds because jobs run one at a time; an assertion in the top checks it.
 
 Ring writer and drops:
 - An AW that the writer has raised must stay raised until taken, so a claim that appears under a raised ring AW cannot stop that burst. The writer reports the burst as dropped, which marks its packets OVERRUN, but the frames are written, and the top-level assertion that no ring burst lands on a claimed frame can fire. A claim can only start that far below the writer when it starts more than a ring length back, which the ring-fit commit rule is meant to prevent. The proof covers every burst except such a raised AW. Since the AW valid leaves a flop loaded a cycle ahead, an AW shown in the first cycle of a claim counts as raised under it, so that window is one cycle longer than before (in the ring writer's randomized claim test 15 to 18 AWs a seed were up when a claim appeared, against 3 to 6, all reported). Writing such bursts with zero strobes would keep the claimed frames and is not built.
 - `det_drop` (in `make regress`): its mode is refused at commit by the WINDOW rule, which holds the postamble window margin to about L_nom/4. With that rule a third preamble cannot meet two open packets (that needs a window half-width above L_nom/3), so no legal mode makes the detector drop a preamble at the top level. The detector's unit tests reach the drop. An earlier run of `det_drop` on a tree without the rule read DROP_PACKETS 1 against the bench's count of 1.
 - `ring_error` covers one failed ring burst on a packet that is only open, and `ring_error_span` one in the postamble span of a job whose pass has started. A failed burst that touches a queued job is covered only by the sequencer's unit tests.
-- A capture stop is judged against the ring writer's part-filled burst and the claim's end, which holds four guard frames. A job whose own reads stop just short of that burst is therefore also completed CAPTURE_GAP, and so is one whose frames are all written when the stop falls in the FIR pass of a frame that completes the burst. With capture off, an open packet keeps its claim until DET_EN is cleared or capture is turned on again.
+- A capture stop is judged against the ring writer's held burst and the claim's end, which holds four guard frames for the estimator's rounding. A job whose own reads stop within those four frames of the held burst is therefore also completed CAPTURE_GAP. If capture resumes before the frames taken before the stop have left the DDC, the stop is judged on the frames out so far, which can mark a job whose last frames were still in the DDC. A packet that closes while capture is off but whose job is queued only after a resume is not judged against the stop. With capture off, an open packet keeps its claim until DET_EN is cleared or capture is turned on again.
 
 OMP and accuracy:
 - OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (229 of 235 pairs within 1 dB over the CI top-level set of this release's eight-job run). `dop_scale` seed 1 (in `make regress`) passes with 8 of 8 pairs (worst +0.64 dB). `cp_modes` seed 1, listed in the previous release, passes on this release's RTL (16 of 16 pairs). `ring_wrap` and `post_missing`, listed since an earlier release, now pass. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
@@ -225,7 +225,7 @@ OMP and accuracy:
 - RTL sweep (`make sweep`, RTL half, on the previous release's final RTL (0fd656b)): the seven points run as the specification recommends for their carrier (hyperbolic references and the refinement pass above fc/B = 5), at 5 dB per hydrophone, seeds 1 to 3, the points with the pass on a CFO grid sized for a refined scale error of 6e-4 (±3 subcarriers at fc 140 kHz and N 128, ±4 at fc 100 kHz and N 512). `N8192_B96k_osr2_fc60k_O4_64qam_zp_h1` seed 2 gives no figures, because with one hydrophone at 5 dB the preamble metric peaks at 0.045 against a threshold of 0.06 and neither the device nor the model finds the packet. At 10 dB that seed meets every target. Two pairs (fc = 10 kHz seed 1 at +3.00 dB, fc = 140 kHz BPSK seed 3 at +1.46 dB) are outside 1 dB of the double-precision OMP, within the sweep's 95% rule. The refined scale of the short fc = 140 kHz packets lies up to 5.1e-4 from the plant on both device and model, and the 2e-5 target for 0.5 s packets is not measured by this sweep.
 
 Verification:
-- `cover_scale_zero` (a scale within 1e-4 of 0) is reached in CI only by `dop_scale` seed 2, which fails its OMP check as listed. The coverage report counts passed runs only, so the point is missed in CI and is listed in `dv/known_issues.txt`. Every other CI top-level test draws its scale near +0.4%, +0.5% or ±1%.
+- `cover_scale_zero` (a scale within 1e-4 of 0) is reached in CI only by `dop_scale` seed 2 and `refine_wide_window` seed 2, which both fail their OMP check as listed. The coverage report counts passed runs only, so the point is missed in CI and is listed in `dv/known_issues.txt`. Every other CI top-level test draws its scale near +0.4%, +0.5% or ±1%.
 - The regress-only tests `bclk_real`, `det_drop`, `doppler_coarse` and `lat_long_short` are still listed by name alone, so in `make regress` any failure of them counts as known. CI does not run them.
 - N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes about 510 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
 - The model took the specification's fine timing, the DDC's fine gain and the job record's rounding of t_pre and t_post to 1/256 in this release. After that `mode_change` passes where it missed one OMP pair before, and `ring_error` packet 2 and `scale_edges` seed 1 miss one. Every regress-only test ran in the previous release's `make regress` (0fd656b) (see Measured results).
