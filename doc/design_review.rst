@@ -163,12 +163,12 @@ Fourth review
      - A layout of every full-size unit cannot finish here. eu_omp alone is about 467 k cells, which at about 0.3 GB per thousand cells needs some 90 GB and days of routing, and ten of the thirteen units are above 60 k cells.
      - high
      - The full-size block is synthesized and timed. eu_ring_wr, eu_axi_mgr and eu_regs are laid out at full size, and the block is laid out at a reduced size that changes only the configuration struct, every unit at most about 40 k cells, hardened unit by unit and assembled from their abstracts. The reduced netlist passes one top-level test and leaves reset from X in Icarus.
-     - Partly covered. The README's layout table (``make pnr``): eu_ring_wr, eu_axi_mgr and eu_regs pass at full size on this release's RTL, eu_regs after its APB response was registered and eu_ring_wr once hold was repaired to 20 ps of slack. ``make synth`` synthesized and timed the full-size block (1,560,118 cells, +823.0 ps with the reset trees cut). The reduced configuration (``CFG_SIZE=reduced``) builds, but ten units stay above 40 k cells in it, because the lanes are not yet set by the struct, so no reduced unit was hardened and the block was not assembled. ``dv/gate/run.py``: the routed eu_ring_wr, eu_axi_mgr and eu_regs of this release leave reset from X in Icarus, and ``e2e_reduced`` with synthesized unit netlists in the block matched the RTL run in the previous release. The reduced block's netlist was not simulated.
+     - Partly covered. The README's layout table (``make pnr``): eu_ring_wr, eu_axi_mgr and eu_regs pass at full size on this release's RTL, eu_regs after its APB response was registered and eu_ring_wr once hold was repaired to 20 ps of slack. ``make synth`` synthesized and timed the full-size block (1,564,132 cells, +823.0 ps with the reset trees cut). The reduced configuration (``CFG_SIZE=reduced``) builds, but ten units stay above 40 k cells in it, because the lanes are not yet set by the struct, so no reduced unit was hardened and the block was not assembled. ``dv/gate/run.py``: the routed eu_ring_wr, eu_axi_mgr and eu_regs of this release leave reset from X in Icarus, and ``e2e_reduced`` with synthesized unit netlists in the block matched the RTL run in the previous release. The reduced block's netlist was not simulated.
    * - 17
      - A budget of 1.2 M cells from 1.98 M is not reachable with today's lanes. Removing the CORDIC copies and the flop-held arrays leaves about 1.5 to 1.6 M cells, and halving OMP's lanes to go further takes the N 256, Dp 2, S 32 mode from 58% to 73% of its air time.
      - medium
      - The budget is 1.6 M cells and 80 macros, with each unit's lanes still sized by the budget table.
-     - The synthesis table of the README, from ``make synth`` on this release's final RTL: 1,560,118 cells and 78 macros in the linked netlist, so both budgets are met, with no negative setup slack at 333 MHz once the reset trees are cut (+823.0 ps). The detector, OMP, refinement, resampler, CFO, register, DMA and combiner memories are packed, and no macro is under 4 kbit.
+     - The synthesis table of the README, from ``make synth`` on this release's final RTL: 1,564,132 cells and 78 macros in the linked netlist, so both budgets are met, with no negative setup slack at 333 MHz once the reset trees are cut (+823.0 ps). The detector, OMP, refinement, resampler, CFO, register, DMA and combiner memories are packed, and no macro is under 4 kbit.
    * - 18
      - Moving coverage and mutants out of CI lets a landing drop coverage below 90% or leave a mutant alive and still pass. A suite of 30 minutes on eight cores is 240 core-minutes, which is over two hours on two cores.
      - medium
