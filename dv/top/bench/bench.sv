@@ -5,6 +5,7 @@ module tb;
   eu_tb_env #(.WatchdogCycles(12_000_000)) env ();
 
   localparam realtime RealBitPeriod = 40.690ns;  // 24.576 MHz
+  localparam realtime CorePeriod = 3.0ns;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "eu_reg_map.svh"
@@ -62,28 +63,34 @@ module tb;
   longint stop_watch_frame;  // look for the first packet's close from this frame on, -1 for never
   longint stop_after_frames;  // then clear CTRL.CAPTURE_EN this many frames after the close
   bit tag_ring_errors;  // tag the slots of a ring burst answered with an error
+  longint stop_frame_planned;  // stimulus frame on whose bit the capture stops, -1 for never
+  int stop_bit_planned;
+  longint stop_settle_cycles;  // from the stop to the second COMMIT_PTR read
+  longint bit_period_ps;  // bit clock period, 0 for the plusarg's or the default
 
   task automatic read_scene(input string file_name);
     int    fd;
     string key;
     real   value[6];
     int    number;
-    pinned           = 1'b0;
-    wait_cycles      = 1_000_000;
-    next_mode_from   = -1;
-    change_frame     = -1;
-    jobs             = 0;
-    events_played    = 0;
-    tdm_reset_frame  = -1;
-    core_reset_frame = -1;
-    settle           = 1'b0;
-    final_config     = "";
-    watch_job        = 1'b0;
-    adc_level_dbfs   = -30.0;
-    abort_in_pass    = -1;
-    real_bclk_frame  = -1;
-    stop_watch_frame = -1;
-    tag_ring_errors  = 1'b0;
+    pinned             = 1'b0;
+    wait_cycles        = 1_000_000;
+    next_mode_from     = -1;
+    change_frame       = -1;
+    jobs               = 0;
+    events_played      = 0;
+    tdm_reset_frame    = -1;
+    core_reset_frame   = -1;
+    settle             = 1'b0;
+    final_config       = "";
+    watch_job          = 1'b0;
+    adc_level_dbfs     = -30.0;
+    abort_in_pass      = -1;
+    real_bclk_frame    = -1;
+    stop_watch_frame   = -1;
+    tag_ring_errors    = 1'b0;
+    stop_frame_planned = -1;
+    bit_period_ps      = 0;
     foreach (level[h]) level[h] = 1.0;
     fd = $fopen(file_name, "r");
     if (fd == 0) $fatal(1, "tb: cannot open %s", file_name);
@@ -122,6 +129,14 @@ module tb;
             $fatal(1, "tb: bad capture_stop line");
           end
         end
+        "capture_stop_at": begin
+          if ($fscanf(
+                  fd, "%d %d %d", stop_frame_planned, stop_bit_planned, stop_settle_cycles
+              ) != 3 || stop_bit_planned < 4 || stop_bit_planned > 63) begin
+            $fatal(1, "tb: bad capture_stop_at line");
+          end
+        end
+        "bit_period_ps":   void'($fscanf(fd, "%d", bit_period_ps));
         "tdm_reset": begin
           if ($fscanf(fd, "%d %d", tdm_reset_frame, tdm_reset_held) != 2) begin
             $fatal(1, "tb: bad tdm_reset line");
@@ -551,6 +566,55 @@ module tb;
     $fclose(fd);
   endtask
 
+  // CAPTURE STOP ON A BIT
+  // CTRL is written with the detector on and capture off, timed so that the write completes on a
+  // core edge inside the bit clock period that starts with the rising edge sampling bit
+  // stop_bit_planned of stimulus frame stop_frame_planned. COMMIT_PTR_LO and STATUS are read right
+  // after the write and again stop_settle_cycles later. Rows of capture_stop.txt: name, block
+  // cycle, core cycle, then the stimulus frame and the bit position of the write's completion
+  // (stop), or COMMIT_PTR_LO and STATUS (after, settled).
+  localparam int unsigned WriteEdges = 3;  // from the edge a write starts on to its completion
+
+  task automatic capture_stop_on_bit();
+    logic    [31:0] ctrl;
+    logic    [31:0] commit_lo;
+    logic    [31:0] status;
+    realtime        sync_time;
+    realtime        target;
+    realtime        done_time;
+    int             fd;
+    fd = $fopen("capture_stop.txt", "w");
+    if (fd == 0) $fatal(1, "tb: cannot open capture_stop.txt");
+    while (longint'(env.adc.frames_sent) < stop_frame_planned + 1) @(posedge env.clk);
+    do @(posedge env.tdm_bclk); while (!env.tdm_fsync);
+    if (longint'(env.adc.frames_sent) != stop_frame_planned + 1) begin
+      $fatal(1, "tb: frame %0d is on the lines, the stop was planned in frame %0d",
+             longint'(env.adc.frames_sent) - 1, stop_frame_planned);
+    end
+    sync_time = $realtime;
+    target = sync_time + stop_bit_planned * 2 * env.adc.half_period;
+    do @(posedge env.clk); while ($realtime + WriteEdges * CorePeriod < target);
+    done_time = $realtime + WriteEdges * CorePeriod;
+
+    ctrl = '0;
+    ctrl[EuCtrlDetEnLsb] = 1'b1;
+    env.host.write_ok(EuRegCtrl, ctrl);
+    if ($realtime < done_time || $realtime >= done_time + CorePeriod / 2) begin
+      $fatal(1, "tb: the CTRL write returned at %t, its completion was planned at %t", $realtime,
+             done_time);
+    end
+    $fdisplay(fd, "stop %0d %0d %0d %.3f", block_cycle(), env.cycle, stop_frame_planned,
+              (done_time - sync_time) / (2 * env.adc.half_period));
+    env.host.read_ok(EuRegCommitPtrLo, commit_lo);
+    env.host.read_ok(EuRegStatus, status);
+    $fdisplay(fd, "after %0d %0d %08h %08h", block_cycle(), env.cycle, commit_lo, status);
+    repeat (stop_settle_cycles) @(posedge env.clk);
+    env.host.read_ok(EuRegCommitPtrLo, commit_lo);
+    env.host.read_ok(EuRegStatus, status);
+    $fdisplay(fd, "settled %0d %0d %08h %08h", block_cycle(), env.cycle, commit_lo, status);
+    $fclose(fd);
+  endtask
+
   // FIRST JOB SEEN FROM THE HOST
   // STATUS is polled until the first job is active. JOB_RATIO then holds the coarse ratio until
   // the sequencer writes the refined one, so its first change marks the end of the pass. With
@@ -651,6 +715,7 @@ module tb;
 
     void'($value$plusargs("seed=%d", seed));
     read_scene("scene.txt");
+    if (bit_period_ps > 0) env.adc.set_rate(real'(bit_period_ps) * 1ps);
     if (pinned) start_up_counted(20 + seed % 7);
     else env.start_up(20 + seed % 7);
     foreach (latency_id[i]) begin
@@ -714,6 +779,7 @@ module tb;
     if (tdm_reset_frame >= 0) tdm_reset_event(event_ok);
     if (core_reset_frame >= 0) core_reset_event(event_ok);
     if (stop_watch_frame >= 0) capture_stop_event();
+    if (stop_frame_planned >= 0) capture_stop_on_bit();
     if (watch_job || abort_in_pass >= 0) begin
       watch_first_job(play_cycles(frames) + wait_cycles);
     end

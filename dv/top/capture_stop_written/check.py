@@ -1,0 +1,217 @@
+#!/usr/bin/env python3
+import json
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "status_errors"))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import testscript  # noqa: E402
+import numpy as np  # noqa: E402
+import benchtest  # noqa: E402
+import descriptor  # noqa: E402
+import receiver  # noqa: E402
+import refine  # noqa: E402
+import setting  # noqa: E402
+import toptest  # noqa: E402
+from status_mode import check_interrupts, read_log  # noqa: E402
+from topcheck import SCALE_TO_MODEL, Checker  # noqa: E402
+from topscene import STATUS_CLAIMS_HELD, STATUS_JOB_ACTIVE, TIME_MASK, completion  # noqa: E402
+
+STATUS_OK = 0
+STATUS_CAPTURE_GAP = 3
+FRAME_BYTES = 32
+BURST_FRAMES = 8
+# half an ADC frame at R 1, in samples
+TIME_LIMIT = 0.25
+
+
+def model_claim_end(mode, setup, plan):
+    """claim_end from the model's coarse peaks on the bench's samples, in device frames, and the
+    scenario problems: a position within EDGE_MARGIN of a frame edge, or one that differs from
+    the plan that placed the stop."""
+    found = [d for d in receiver.detect(mode, setup.bb) if d.status == "ok"]
+    span, blocks = setting.claim_end_position(mode, found[0].t_pre, found[0].t_post)
+    coarse = receiver.doppler_scale(mode, found[0].t_pre, found[0].t_post)
+    t_post = receiver.corrected_time(mode, found[0].t_post, coarse)
+    position = max(span, blocks) + setting.DEVICE_OFFSET
+    claim_end = int(np.floor(position))
+    print(f"model: claim end {claim_end} ({position:.3f} before the floor, block reads end at "
+          f"{blocks + setting.DEVICE_OFFSET:.3f}), planned {plan['claim_end']}")
+    problems = []
+    if refine.postamble_span_end(mode, t_post, coarse) + setting.DEVICE_OFFSET != claim_end:
+        problems.append("refine.postamble_span_end disagrees with the claim end formula")
+    edge = min(position - claim_end, claim_end + 1 - position)
+    if edge < setting.EDGE_MARGIN:
+        problems.append(f"claim end position {position:.3f} within {setting.EDGE_MARGIN} of a "
+                        f"frame edge")
+    if claim_end != plan["claim_end"] or claim_end % BURST_FRAMES:
+        problems.append(f"claim end {claim_end} on the bench's samples, the stop was planned for "
+                        f"{plan['claim_end']}")
+    times = {"t_pre": receiver.corrected_time(mode, found[0].t_pre, coarse), "t_post": t_post}
+    return claim_end, times, coarse, problems
+
+
+def read_stop(out):
+    rows = {}
+    for line in (out / "capture_stop.txt").read_text().splitlines():
+        name, *fields = line.split()
+        rows[name] = fields
+    return rows
+
+
+def ring_bursts(out):
+    """Ring AWs as (cycle, first frame of the burst), in order."""
+    bursts = []
+    for line in (out / "ring_bursts.txt").read_text().splitlines():
+        kind, *fields = line.split()
+        if kind == "aw":
+            offset = int(fields[2], 16) - toptest.RING_BASE
+            bursts.append((int(fields[0]), offset // FRAME_BYTES))
+    return bursts
+
+
+def check_stop(checker, out, plan, capture_end):
+    """The write completed on the planned bit, COMMIT_PTR settles on the capture end, and no
+    burst from the capture end on was written. Returns the stop's block cycle."""
+    rows = read_stop(out)
+    if not {"stop", "after", "settled"} <= set(rows):
+        checker.fail(f"capture_stop.txt holds {sorted(rows)}, the stop was not played")
+        return None
+    block_cycle, cycle, frame = (int(v) for v in rows["stop"][:3])
+    position = float(rows["stop"][3])
+    after = int(rows["after"][2], 16)
+    settled = int(rows["settled"][2], 16)
+    checker.rows.append(("capture stop", "CTRL write", f"stimulus frame {frame} at bit "
+                         f"{position:.2f}", f"block cycle {block_cycle}"))
+    checker.rows.append(("capture stop", "COMMIT_PTR_LO", f"{after} after the write, {settled} "
+                         f"{setting.SETTLE_CYCLES} cycles later", f"expected {capture_end}"))
+    if frame != plan["stop_frame"] or not plan["stop_bit"] <= position < plan["stop_bit"] + 1:
+        checker.fail(f"the CTRL write completed at bit {position:.2f} of frame {frame}, planned "
+                     f"bit {plan['stop_bit']} of frame {plan['stop_frame']}")
+    if settled != capture_end:
+        checker.fail(f"COMMIT_PTR_LO settled at {settled} after the stop, expected the capture "
+                     f"end {capture_end}", "commit_ptr")
+
+    # the last burst below the capture end, and nothing from it on
+    bursts = ring_bursts(out)
+    last = [c for c, first in bursts if first == capture_end - BURST_FRAMES]
+    beyond = sorted({first for _, first in bursts if first >= capture_end})
+    if beyond:
+        checker.fail(f"ring bursts from frame {beyond[0]} written, at or past the capture end "
+                     f"{capture_end}", "held_burst")
+    if not last:
+        checker.fail(f"no ring burst of frames {capture_end - BURST_FRAMES} to {capture_end - 1}",
+                     "held_burst")
+        return block_cycle
+    lead = last[0] - cycle
+    checker.rows.append(("capture stop", "last ring AW", f"{lead:+d} cycles from the stop",
+                         f"frames {capture_end - BURST_FRAMES} to {capture_end - 1}"))
+
+    # In the late frame case that burst leaves after the stop, so COMMIT_PTR is below claim_end
+    # at the stop. In the other cases the burst left before it.
+    if (lead > 0) != (plan["case"] == "late_frame"):
+        checker.fail(f"scenario: the burst below the capture end left {lead:+d} cycles from the "
+                     f"stop, which does not make the case {plan['case']}")
+    return block_cycle
+
+
+def check_times(checker, names_times):
+    """Completion times against the model's on the device's frame grid."""
+    cpl = completion(checker, 0)
+    for name, expected in names_times.items():
+        offset = (cpl[name] & TIME_MASK) / 256 - expected - setting.DEVICE_OFFSET
+        checker.rows.append(("packet 0", name, f"{offset:+.4f} samples from the model",
+                             f"limit {TIME_LIMIT}"))
+        if abs(offset) > TIME_LIMIT:
+            checker.fail(f"packet 0: {name} {offset:+.4f} samples from the model's on the device "
+                         f"grid", f"packet0.{name}")
+
+
+def check_capture_gap(checker, out, stop_cycle, coarse_scale):
+    """CAPTURE_GAP soon after the stop, with no block, no output and the coarse scale."""
+    cpl = completion(checker, 0)
+    latency = cpl["done_cycle"] - stop_cycle
+    scale = cpl["ratio"] / 2 ** 32 - 1
+    checker.rows.append(("packet 0", "coarse scale", f"{scale:+.7f}", f"model {coarse_scale:+.7f}"))
+    if abs(scale - coarse_scale) > SCALE_TO_MODEL:
+        checker.fail(f"packet 0: scale {scale:+.7f} is {scale - coarse_scale:+.2e} from the "
+                     f"model's coarse scale", "packet0.scale_model")
+    checker.rows.append(("packet 0", "completion", f"status {cpl['status']} with {cpl['blocks']} "
+                         f"blocks, {latency} cycles after the stop",
+                         f"{cpl['llr_count']} LLRs, {cpl['llr_bytes']} LLR bytes"))
+    if cpl["status"] != STATUS_CAPTURE_GAP:
+        checker.fail(f"packet 0: completion status {cpl['status']}, expected CAPTURE_GAP",
+                     "packet0.status")
+    for name in ("blocks", "llr_count", "llr_bytes", "cir_bytes"):
+        if cpl[name] != 0:
+            checker.fail(f"packet 0: completion field {name} is {cpl[name]} for a CAPTURE_GAP job",
+                         "packet0.output_fields")
+    for name in ("llr", "cir"):
+        if any(descriptor.read_dump(out / f"{name}_0.hex")):
+            checker.fail(f"packet 0: the {name.upper()} buffer was written", "packet0.buffers")
+    if not 0 < latency <= setting.STOP_BOUND_CYCLES:
+        checker.fail(f"packet 0: completed {latency} cycles after the stop, bound "
+                     f"{setting.STOP_BOUND_CYCLES}", "packet0.stop_latency")
+
+
+def main():
+    out, _ = testscript.arguments()
+    plan = json.loads((out / "plan.json").read_text())
+    mode = setting.test_mode(plan["refine_win"])
+    mode.llr_gain = plan["llr_gain"] / 256
+
+    setup = toptest.Setup(mode, [])
+    problems = benchtest.reference(out, setup) + benchtest.decoded(setup)
+    if not problems and setup.results[0].refine != "ok":
+        problems.append(f"the model's pass ended {setup.results[0].refine or 'skipped'}")
+    claim_end = None
+    if not problems:
+        claim_end, coarse_times, coarse_scale, more = model_claim_end(mode, setup, plan)
+        problems += more
+    if benchtest.report(problems):
+        return 1
+
+    toptest.save_expected(setup, out, {"expected_jobs": setting.PACKETS})
+    checker = Checker(out)
+    capture_end = claim_end + setting.CAPTURE_END[plan["case"]]
+    checker.rows.append(("plan", plan["case"], f"claim end {claim_end}, capture end {capture_end}",
+                         f"W_r {plan['refine_win']}"))
+    cpl = completion(checker, 0)
+    if cpl["done_cycle"] == 0:
+        checker.fail("packet 0: no completion written back")
+        return checker.verdict()
+    stop_cycle = check_stop(checker, out, plan, capture_end)
+
+    log = read_log(out / "irq.txt")
+    no_peak = int(log["refine_no_peak"][0])
+    if plan["case"] == "needed":
+        if stop_cycle is not None:
+            check_capture_gap(checker, out, stop_cycle, coarse_scale)
+        check_times(checker, coarse_times)
+        wanted = ("JobDone", "JobError")
+    else:
+        latency = cpl["done_cycle"] - stop_cycle if stop_cycle is not None else None
+        checker.rows.append(("packet 0", "completion", f"status {cpl['status']} with "
+                             f"{cpl['blocks']} blocks, {latency} cycles after the stop",
+                             f"{cpl['llr_bytes']} LLR bytes"))
+        checker.check_packet(0, 0)
+        result = setup.results[0]
+        check_times(checker, {"t_pre": result.job_t_pre, "t_post": result.job_t_post})
+        wanted = ("JobDone",)
+    checker.rows.append(("packet 0", "REFINE_NO_PEAK", str(no_peak), "expected 0"))
+    if no_peak != 0:
+        checker.fail(f"REFINE_NO_PEAK {no_peak}, the model's pass found its peaks", "no_peak")
+    unwanted = ("NoPost", "RingError", "Overrun", "QueueFull")
+    if plan["case"] != "needed":
+        unwanted += ("JobError",)
+    check_interrupts(checker, toptest.load_regs(), log, wanted, unwanted)
+    status = int(log["status"][0], 16)
+    if (status >> STATUS_CLAIMS_HELD) & 1 or (status >> STATUS_JOB_ACTIVE) & 1:
+        checker.fail(f"a job or a claim is still held after the completion, STATUS {status:08x}")
+    return checker.verdict()
+
+
+if __name__ == "__main__":
+    sys.exit(main())
