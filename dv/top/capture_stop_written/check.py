@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import json
+import re
 import sys
 from pathlib import Path
 
@@ -51,6 +52,25 @@ def model_claim_end(mode, setup, plan):
                         f"{plan['claim_end']}")
     times = {"t_pre": receiver.corrected_time(mode, found[0].t_pre, coarse), "t_post": t_post}
     return claim_end, times, coarse, problems
+
+
+def read_frames(out, seed):
+    """First and last ring frame of the job's reads, from the memory model's tag check."""
+    found = re.findall(r"read frames (\d+) to (\d+)", (out / f"sim_{seed}.log").read_text())
+    return tuple(int(v) for v in found[-1]) if found else None
+
+
+def check_reads(checker, out, seed, limit, what):
+    """The job read no frame at or above limit."""
+    frames = read_frames(out, seed)
+    if frames is None:
+        checker.fail("no job reads found in the simulation log", "reads")
+        return
+    checker.rows.append(("packet 0", "ring reads", f"frames {frames[0]} to {frames[1]}",
+                         f"below {what} {limit}"))
+    if frames[1] >= limit:
+        checker.fail(f"packet 0: the job read frame {frames[1]}, at or above {what} {limit}",
+                     "reads")
 
 
 def read_stop(out):
@@ -157,7 +177,7 @@ def check_capture_gap(checker, out, stop_cycle, coarse_scale):
 
 
 def main():
-    out, _ = testscript.arguments()
+    out, seed = testscript.arguments()
     plan = json.loads((out / "plan.json").read_text())
     mode = setting.test_mode(plan["refine_win"])
     mode.llr_gain = plan["llr_gain"] / 256
@@ -190,6 +210,7 @@ def main():
         if stop_cycle is not None:
             check_capture_gap(checker, out, stop_cycle, coarse_scale)
         check_times(checker, coarse_times)
+        check_reads(checker, out, seed, capture_end, "the capture end")
         wanted = ("JobDone", "JobError")
     else:
         latency = cpl["done_cycle"] - stop_cycle if stop_cycle is not None else None
@@ -199,6 +220,7 @@ def main():
         checker.check_packet(0, 0)
         result = setup.results[0]
         check_times(checker, {"t_pre": result.job_t_pre, "t_post": result.job_t_post})
+        check_reads(checker, out, seed, claim_end, "claim_end")
         wanted = ("JobDone",)
     checker.rows.append(("packet 0", "REFINE_NO_PEAK", str(no_peak), "expected 0"))
     if no_peak != 0:

@@ -26,9 +26,11 @@ EDGE_MARGIN = 0.2
 DEVICE_OFFSET = 1
 CASE_OF_SEED = {1: "written", 2: "late_frame", 3: "needed"}
 # Baseband frame whose ADC frame carries the stop, from claim_end, and the capture end that
-# follows from it, also from claim_end.
-STOP_BB = {"written": 3, "late_frame": 0, "needed": -5}
-CAPTURE_END = {"written": 0, "late_frame": 0, "needed": -8}
+# follows from it, also from claim_end. The pass reads up to about ten frames below claim_end,
+# because the claim keeps four lags beyond its window, so the needed case ends capture two bursts
+# down, where the pass still waits for frames.
+STOP_BB = {"written": 3, "late_frame": 0, "needed": -13}
+CAPTURE_END = {"written": 0, "late_frame": 0, "needed": -16}
 STOP_BOUND_CYCLES = 2_000       # from the stop to a CAPTURE_GAP completion
 
 
