@@ -20,7 +20,6 @@ from status_mode import check_interrupts, read_log  # noqa: E402
 from topcheck import SCALE_TO_MODEL, Checker  # noqa: E402
 from topscene import STATUS_CLAIMS_HELD, STATUS_JOB_ACTIVE, TIME_MASK, completion  # noqa: E402
 
-STATUS_OK = 0
 STATUS_CAPTURE_GAP = 3
 FRAME_BYTES = 32
 BURST_FRAMES = 8
