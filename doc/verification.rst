@@ -1702,7 +1702,7 @@ Status
 ------
 
 - ``model_selftest`` passes its 26 checks.
-- Nineteen top-level tests run in CI: ``smoke_regs`` on its own bench, and ``claim_edge_up``, ``cp_modes`` (three seeds), the status tests ``status_errors``, ``status_queue``, ``ring_error`` and ``ring_error_span``, ``dop_scale`` (seeds 2 and 3), ``faults``, ``lat_n256``, ``mode_change``, ``n8192_osr2``, ``refine_abort``, ``reset_tdm``, ``scale_edges`` (two seeds), ``desc_error_clear``, ``cfo_slow_scratch`` (two seeds), ``refine_wide_window`` (seed 2) and ``capture_stop_refine`` (two seeds) on the shared bench. The others run in ``make regress`` and are named, each with its reason, in ``dv/regress_only.txt``. Before this release every top-level test except ``refine_worst`` ran in CI. In the last full run of that suite ``smoke_regs``, ``e2e_qpsk``, ``e2e_sv``, ``reset_tdm``, ``reset_core``, ``faults``, ``lat_n256``, ``guard_edge``, ``stats_snap``, ``cp_modes`` (all three seeds), ``omp_dense_dict``, ``post_equal``, ``faded_direct``, ``held_wrap``, ``refine_abort``, ``refine_early``, ``status_errors`` and ``status_queue`` passed. ``mode_change``, ``ring_wrap``, ``post_missing`` and ``dop_scale`` (seeds 1 and 2) miss OMP pairs, ``lat_long_short`` misses its latency and scale and ``bclk_real`` its scale, all listed in ``dv/known_issues.txt`` with their figures.
+- Twenty-one top-level tests run in CI: ``smoke_regs`` on its own bench, and ``claim_edge_up``, ``cp_modes`` (three seeds), the status tests ``status_errors``, ``status_queue``, ``ring_error`` and ``ring_error_span``, ``dop_scale`` (seeds 2 and 3), ``faults``, ``lat_n256``, ``mode_change``, ``n8192_osr2``, ``refine_abort``, ``reset_tdm``, ``scale_edges`` (two seeds), ``desc_error_clear``, ``cfo_slow_scratch`` (two seeds), ``refine_wide_window`` (seed 2), ``refine_plateau``, ``capture_stop_refine`` (two seeds) and ``capture_stop_written`` (three seeds) on the shared bench. The others run in ``make regress`` and are named, each with its reason, in ``dv/regress_only.txt``. Before this release every top-level test except ``refine_worst`` ran in CI. In the last full run of that suite ``smoke_regs``, ``e2e_qpsk``, ``e2e_sv``, ``reset_tdm``, ``reset_core``, ``faults``, ``lat_n256``, ``guard_edge``, ``stats_snap``, ``cp_modes`` (all three seeds), ``omp_dense_dict``, ``post_equal``, ``faded_direct``, ``held_wrap``, ``refine_abort``, ``refine_early``, ``status_errors`` and ``status_queue`` passed. ``mode_change``, ``ring_wrap``, ``post_missing`` and ``dop_scale`` (seeds 1 and 2) miss OMP pairs, ``lat_long_short`` misses its latency and scale and ``bclk_real`` its scale, all listed in ``dv/known_issues.txt`` with their figures.
 - On this release's final model (job times rounded to 1/256) the CI top-level set passed except ``cp_modes`` seed 1, ``dop_scale`` seed 2, ``ring_error`` packet 2 and ``scale_edges`` seed 1, which each miss OMP pairs and are listed. ``mode_change`` passes on that model. On the final model the 20 regress-only tests were run with ``dv/run_tests.py --regress`` and their names. Sixteen passed (``ring_wrap``, ``post_missing`` and ``claim_edge_down`` among them, which had missed an OMP pair before), and ``bclk_real``, ``det_drop``, ``lat_long_short`` and ``doppler_coarse`` failed as listed. A full ``make regress`` on the tree before the rounding was stopped in its test phase, so the long benches and the extra seeds did not run on this release (``dop_scale`` seeds 1 and 2 failed there as listed).
 - In ``e2e_qpsk`` the LLR signs agree with the model on every strong bit, the scale estimates are +0.005011 and +0.004995 against a plant of +0.005005, and the last LLR lands 234 k and 232 k cycles after the postamble event against 7.10 M cycles of air time.
 - The top-level tests pin the capture start, so the model decimates on the device's grid, and ``check_times`` compares t_pre and t_post with the model's job times (which carry the sweep-bias correction, as the completion does) to within a quarter of an ADC frame. With the DDC's phase taken from the frame count since the core reset, every pinned test lies on the grid.
