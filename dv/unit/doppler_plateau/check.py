@@ -1,4 +1,3 @@
-import importlib.util
 import json
 import pathlib
 import sys
@@ -8,6 +7,9 @@ sys.path.insert(0, str(HERE.parents[1] / "model"))
 import doppler_trials  # noqa: E402
 import refine  # noqa: E402
 
+sys.path.insert(0, str(HERE.parent / "doppler_common"))
+from refine_check import harness_reader, model_outcome  # noqa: E402
+
 import gen  # noqa: E402
 
 # The design and the model refine from coarse times that differ by a few hundredths of a sample,
@@ -16,26 +18,6 @@ import gen  # noqa: E402
 MODEL_SAMPLES = 0.014
 PLANT_BOUND = 2e-4         # refined or coarse scale against the plant
 START_REACH = 100          # coarse preamble time against the packet start, samples
-
-
-def harness_reader():
-    path = HERE.parent / "doppler_refine" / "check.py"
-    spec = importlib.util.spec_from_file_location("doppler_refine_check", path)
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module.read_passes
-
-
-def model_outcome(mode, bb, job, window, **options):
-    """Scale that the sequencer keeps after the pass, from the design's own coarse record."""
-    try:
-        found = refine.refine_job(mode, bb, job["coarse_t_pre"], job["coarse_t_post"],
-                                  job["coarse_scale"], window, **options)
-    except refine.NoPeak as refused:
-        return "kept", job["coarse_scale"], str(refused)
-    if not 0.5 <= 1 + found.scale < 2:
-        return "kept", job["coarse_scale"], f"ratio {1 + found.scale:.3f}"
-    return "refined", found.scale, f"alignment {found.result.align}"
 
 
 def main(out):
