@@ -298,6 +298,9 @@ Tests
    * - ``dv/top/capture_stop_refine``
      - N 128, one block, one packet and a descriptor posted. The host polls STATUS until BOUNDARY shows the packet closed and writes CTRL 2 (capture off, detector on) 37 samples after the postamble event while the TDM lines run on (scene key ``capture_stop``). Seed 1 runs the pass at W_r 123 (2 Lg + 91), seed 2 makes the same stop without the pass
      - the job completes within 150,000 cycles of the stop, in the block's own cycles from the start of the CTRL write, with JobDone and no claim held, either as CAPTURE_GAP with no block, an LLR count of 0 and an untouched LLR buffer (seed 1 only), or as OK against the model with the coarse scale and REFINE_NO_PEAK as the pass gives. Seed 1 completes CAPTURE_GAP 21 cycles after the stop, and seed 2 OK after 45,587 cycles. Both seeds take about 2.1 core-minutes
+   * - ``dv/top/capture_stop_written``
+     - N 128 at B 96 kHz (R 1, OSR 2), Lg 16, Dp 2, one block, chirps of 128 samples, the pass at W_r drawn from 96 to 127, 8 hydrophones at 15 dB, four paths near 0.5%, one packet with a descriptor posted ahead, capture started on the pinned grid and a bit clock of 3.15 ns against the 3 ns core clock (scene key ``bit_period_ps``). Every path is moved by one delay so that claim_end, from the job record's formula with the pass on the model's coarse peaks, lies half a frame past a multiple of 8 on the device's grid (the model's frame k is the device's frame k + 1). CTRL is written 2 so that the write completes on bit 30 of the ADC frame that gives baseband frame claim_end + 3 (seed 1), claim_end (seed 2, where frame claim_end - 1 is taken before the write and leaves the filter after it) or claim_end - 13 (seed 3, capture end claim_end - 16, below frames the pass still reads). The scene key ``capture_stop_at f b c`` places the write on bit b of stimulus frame f and reads COMMIT_PTR_LO and STATUS right after it and c cycles later
+     - the model's claim_end on the bench's samples equals the planned one and lies at least 0.2 samples from a frame edge, and the write completed on the planned bit. COMMIT_PTR_LO 3,000 cycles after the stop equals the capture end, no ring burst at or above it is written, and the burst below it leaves before the stop (seeds 1 and 3) or after it (seed 2). Seeds 1 and 2 complete OK and are held to ``Checker.check_packet`` against the model with the pass, with t_pre and t_post within 0.25 samples of the model's, ring reads below claim_end and REFINE_NO_PEAK 0. Seed 3 completes CAPTURE_GAP within 2,000 cycles of the stop with no block, no LLR, untouched LLR and CIR buffers, the model's coarse scale and times, and ring reads below the capture end. JobDone is raised (JobError on seed 3 only), and no claim or job is left. All three seeds pass: seeds 1 and 2 decode with sign agreement 1.000 (0.05 and 0.00 LSB mean difference) and seed 3 ends CAPTURE_GAP 30 cycles after the stop. Before the capture stop waited for the DDC and took claim_end as an exclusive end, seeds 1 and 2 completed CAPTURE_GAP with no block 17 cycles after the stop. The seeds take about 27, 20 and 10 s of processor time
    * - ``dv/top/refine_latency``
      - the ``lat_n256`` mode (N 256, Dp 2, P 128, O 2, S_max 32 with eta 1/256, Lg 48, B 96 kHz at R 1, fc 60 kHz, two blocks, 8 hydrophones at 20 dB, 8 paths at 0.5%) with hyperbolic references of 512 samples and W_r 1,024, in a ring of 2^17 frames (seed 1) and 2^14 frames (seed 2). Seed 1 plays the frames from a tenth of L_nom before the postamble on at the real bit clock (scene key ``real_bclk_frame``), so the wait for the postamble span, the pass and the blocks run at their real lengths. Seed 2 stays at the fast clock, at which the writer wraps its ring onto the job's claim during the pass
      - as ``dop_scale``, and on seed 1 the cycles from the postamble event to the completion against the packet's air time (3.996 M cycles), as measured, with the wait to the job's start, the pass and the blocks printed apart. Seed 1 passes: 3.27 M cycles (0.82 of the air time). The job starts 424 cycles after the postamble event and works on the preamble span while the writer commits the postamble span. Before the job started ahead of the postamble span the same seed took 4.05 M cycles (1.01), 1.77 M of them before the start, and with the pass on the MAC lanes 4.40 M at the fast clock. Its refined scale is +0.0049983 against the model's +0.0049962 (0.0038 samples). Seed 2 passes, with the refined scale +0.0050027 against +0.0050022 and its latency (2.28 M cycles at the fast clock) printed but not compared. Seed 1 simulates 6.1 M cycles in about 14 minutes
