@@ -251,6 +251,7 @@ Synthesis and style:
 - The reduced block's netlist was not simulated at gate level. The Icarus reset check needs about 20 GB to compile it (5.3 GB for the reduced eu_omp alone), and `e2e_reduced` stopped on the reduced RTL, because that value then had 32 prototype taps a phase and refused the table as the host loads it. The value now keeps 64 taps, and `e2e_reduced` was not run on it again. The block run with the routed eu_axi_mgr and eu_regs netlists does not build, because the gate stand-ins read the unit's synchronized reset by the name that synthesis keeps and routing renames.
 
 Other notes:
+- The combiner's check that its block addresses follow the scratch layout is an immediate assertion in `always_comb`, guarded by the unit's synchronized reset, which starts high in simulation. From some random initial states it fires at time 0, before the bench asserts the core reset: `capture_stop_written` stops there with seeds 4 and 8 (its CI seeds 1 to 3 and seeds 5, 6, 7 and 9 pass). It was not changed in this release, and it fails no CI seed.
 - The first APB access after a core reset completes with up to three wait states while the reset synchronizers release the block.
 - The DDC's FIR taps are held in a RAM that reset does not clear, so the host must load them before it enables capture.
 - `eu_rst_sync` starts its chain high in simulation (not in synthesis), because Verilator misses the first fall of a reset net that starts low. A gate-level run starts from X instead.
