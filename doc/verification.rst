@@ -1288,6 +1288,14 @@ eight-core machine.
      - Wall time
      - Processor time
      - Result
+   * - eight jobs, 98621a7 (this release's final RTL and tests but for the mutant table's row 28, whose moved line was corrected after the run), alone on the machine
+     - 15.7 minutes
+     - 87.7 core-minutes (5,085 s user and 177 s system, ``/usr/bin/time``), tests 71.9
+     - 237 passed, 0 failed, every proof and cover point included (``cover_scale_zero`` missed as listed), mutants 35 killed and row 28 reported gone, then killed alone on the corrected line
+   * - eight jobs, a06deba (the previous landing), beside the first builds of this release's unit work, on the same machine
+     - 23.3 minutes
+     - 100.8 core-minutes (5,862 s user and 188 s system), tests 81.6
+     - 229 passed, 0 failed
    * - eight jobs, 0c0f68c (the final RTL and tests but for one check added to ``capture_tdm_reset``), alone on the machine but for a one-minute unit test run
      - 25.9 minutes
      - 156.9 core-minutes (9,171 s user and 245 s system, ``/usr/bin/time``), tests 130.9
