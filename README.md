@@ -63,7 +63,7 @@ Targets are the requirements' figures. Each result names the test or make target
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
-| Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2, multipath | 95% of trials | RTL streaming and refinement path: 40 of 40 at fc = 140 kHz (95th percentile 8.7e-6) and 40 of 40 at fc = 10 kHz (1.5e-5), a drawn in ±1%, largest error 1.7e-5, the RTL within 2.0e-6 of the floating-point refinement; the design review's two-path point 21 of 39 (0.538, the model's figure too), listed below | `make doppler-refine` in the previous release's `make regress` (0fd656b) (seed 11, 40 trials a point) |
+| Doppler scale within 2e-5 at 0.5 s, 5 dB per hydrophone, B = 4 kHz, OSR 2, multipath | 95% of trials | RTL streaming and refinement path with the alignment floor: 40 of 40 at fc = 140 kHz (95th percentile 8.7e-6, largest 1.2e-5) and 40 of 40 at fc = 10 kHz (1.5e-5, largest 1.7e-5), a drawn in ±1%, the RTL within 2.0e-6 of the floating-point refinement; the design review's two-path point 21 of 39 (0.538, the model's figure too, as before the floor), listed below, with one trial now split across the two paths (4.6e-3) and one trial that gives no refined job | `make doppler-refine` on ef805fa (seed 11, 40 trials a point, 182 s on 8 processes) |
 | same, the test plan's trials on the RTL, fc = 140 and 10 kHz, a = -1%, 0, +1% | 95% of trials a point | 6 of 6 (one trial a point), largest error 7.8e-6, within 7.7e-7 of the floating-point refinement, in the previous release's CI. CI now runs the three trials at fc = 140 kHz (seed 1), and `make regress` adds those at 10 kHz (seed 2) | `doppler_trials` |
 | same on the RTL at fc = 140 kHz (a = 0, +0.0002, ±1%) | every trial | 4 of 4, within 7.6e-7 of the floating-point refinement | `doppler_refine` (in `make regress`) |
 | same on the floating-point model, a = -1%, 0, +1% | 95% of trials | 600 of 600 at fc = 140 kHz and 600 of 600 at fc = 10 kHz | `make doppler` |
@@ -199,7 +199,7 @@ The reduced value takes macros off the resampler (two of four 2048x39) and the r
 Each failing check below stays in the suite and is listed with its reason in `dv/known_issues.txt`, keyed by test, seed and check. `dv/run_tests.py` marks a seed KNOWN only when its simulation passed and every check that failed there is listed for that seed. Any other failure of a listed test (another seed or check, a simulation error, an assertion, a time-out or a build failure) still fails CI, and so does a listed check that passes, until its line is removed. Only tests outside CI may be listed by name alone. The coverage report counts lines, branches and cover points from passed runs only. Tests that run only in `make regress` are listed with their reasons in `dv/regress_only.txt`.
 
 Doppler and the refinement pass:
-- `doppler_coarse` (in `make regress`): this harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refined scale, measured by `doppler_trials`, `doppler_refine`, `dop_scale` and `make top-doppler`, meets it. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 21 of 39 RTL trials (0.538) in `make doppler-refine`, the same fraction as the model's, and one trial of 40 gave no refined job. The bench therefore returns non-zero, and it counts as the one expected failure of `make regress`.
+- `doppler_coarse` (in `make regress`): this harness holds only the detector and the sequencer, so it measures the coarse scale, which misses the Doppler target at fc/B = 35 (9 of 12). The refined scale, measured by `doppler_trials`, `doppler_refine`, `dop_scale` and `make top-doppler`, meets it. In the design review's two-path case (two equal, fully fading paths 2 ms apart) the refined scale is within 2e-5 in 21 of 39 RTL trials (0.538) in `make doppler-refine` on this release's tree, the same fraction as the model's, and one trial of 40 gave no refined job. The bench therefore returns non-zero, and it counts as the one expected failure of `make regress`.
 - `make top-doppler` (0.5 s packets at 5 dB, N 256, three blocks, seeds at -1%, 0 and +1%) meets the Doppler target on every seed but misses the OMP target: 21, 22 and 22 of 24 block-channel pairs are within 1 dB of the double-precision OMP (worst +3.39, +1.35 and +1.28 dB). These pairs were not traced in this release.
 - `doppler_trials` runs one trial a point in CI, and only at fc = 140 kHz (the 10 kHz trials run in `make regress`), so its 95% rule there only means that every trial passes. The longer runs are `make doppler-refine` (RTL) and `make doppler` (model).
 - The refinement unit holds 152 kbit at the largest window, most of it the two profiles of 2,049 lags, against about 70 kbit in the memory budget, which assumed W_r up to 512. The design review's faded-direct-path case needs W_r of at least 544.
