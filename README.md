@@ -68,9 +68,10 @@ Targets are the requirements' figures. Each result names the test or make target
 | same on the RTL at fc = 140 kHz (a = 0, +0.0002, ±1%) | every trial | 4 of 4, within 7.6e-7 of the floating-point refinement | `doppler_refine` (in `make regress`) |
 | same on the floating-point model, a = -1%, 0, +1% | 95% of trials | 600 of 600 at fc = 140 kHz and 600 of 600 at fc = 10 kHz | `make doppler` |
 | coarse estimate alone at fc = 140 kHz | | RTL 9 of 12 within 2e-5; floating-point refinement of the same trials 12 of 12 | `doppler_coarse` (in `make regress`) |
-| refinement lags, alignment and fine offsets against the floating-point refinement on the same span samples | lags equal, fine timing to 1/256 sample | equal in every case, profiles within 2.45e-5 of their peak | `dr_basic`, `dr_abort`, `dr_cycles`, `dr_resampled` |
+| refinement lags, alignment and fine offsets against the floating-point refinement on the same span samples | lags equal, fine timing to 1/256 sample | equal in every case, profiles within 2.45e-5 of their peak | `dr_basic`, `dr_abort`, `dr_cycles`, `dr_resampled`, `dr_plateau` |
 | refinement powers by transforms against the exact integer correlation | 2^-10 of the channel's peak plus 1e-3 | worst 5.05e-4 of the channel's peak | `dr_xcorr` |
 | refinement pass at W_r 1,024 and references of 4,096 (64 taps, eight hydrophones) | 4.06 M cycles (cost formula plus 10%) | 3.66 M cycles (11.0 ms), was 19.94 M on MAC lanes | `dr_cycles` |
+| refinement pass with block data beside the references, N 512 CP, Lg 118, W_r 268 and 277 (the commit rule's least window and above), first block window 3 samples after the preamble | refined scale near the plant's or RefineNoPeak with the coarse values | every trial refines within 1.1e-5 of the plant at the Doppler harness (`doppler_plateau`, 8 seeds), the top-level job +0.0040004 against the plant's +0.004 and the model's +0.0040005 (`refine_plateau`); without the floor 10 of 16 harness trials and the top-level job completed OK with 1 + a from 0.807 to 0.830 | `doppler_plateau`, `refine_plateau`, `dr_plateau` |
 | refined scale at the top level, fc = 140 kHz, B = 4 kHz (fc/B = 35), HFM references of 96, W_r 96, short packets, a = -1%, 0, +1% | model's refined interval within 0.025 samples | -1%: 0.0002 samples from the model (scale -0.0099657, plant -0.01); 0: the refined interval equals the coarse one on the 1/256-sample grid, and the floating-point pass on the same samples also stays on the coarse lags with zero fine offsets, so the device reports the coarse ratio -2.40e-5, the model's; +1%: 0.0008 samples (scale +0.0100618, 6.2e-5 from the plant, where the coarse +0.0101819 would miss both checks) | `dop_scale`, seeds 2 and 3 (0 and +1%) in CI, seed 1 in `make regress` |
 | same, 0.5 s packets at 5 dB per hydrophone | within 2e-5 of the plant | -1%: 1.65e-5, 0: 4.5e-6, +1%: 3.7e-6, each within 1.0e-6 of the model's refined scale | `make top-doppler` in the previous release's `make regress` (0fd656b) |
 | last LLR after the postamble with the pass enabled, N 256, S 32, HFM references of 512, W_r 1,024, frames after the packet at the real bit clock | packet air time, 4.00 M cycles | 3.27 M cycles (was 4.05 M, missed, before the job started ahead of the postamble span) | `refine_latency` seed 1 |
