@@ -1288,6 +1288,10 @@ eight-core machine.
      - Wall time
      - Processor time
      - Result
+   * - eight jobs, 416c653 (this release's final tree but for document changes), alone on the machine
+     - 18.5 minutes
+     - 103.2 core-minutes (5,986 s user and 208 s system, ``/usr/bin/time``), tests 85.7
+     - 238 passed, 0 failed, every proof, mutant and cover point included (``cover_scale_zero`` missed as listed)
    * - eight jobs, 98621a7 (this release's final RTL and tests but for the mutant table's row 28, whose moved line was corrected after the run), alone on the machine
      - 15.7 minutes
      - 87.7 core-minutes (5,085 s user and 177 s system, ``/usr/bin/time``), tests 71.9
