@@ -1,14 +1,12 @@
-import json
 import pathlib
 import sys
 
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "model"))
-import doppler_trials  # noqa: E402
 import refine  # noqa: E402
 
 sys.path.insert(0, str(HERE.parent / "doppler_common"))
-from refine_check import harness_reader, model_outcome  # noqa: E402
+from refine_case import model_outcome, read_case  # noqa: E402
 
 import gen  # noqa: E402
 
@@ -22,13 +20,8 @@ START_REACH = 100          # coarse preamble time against the packet start, samp
 
 def main(out):
     out = pathlib.Path(out)
-    truth = json.loads((out / "truth.json").read_text())
-    window = int((out / "refine_cfg.txt").read_text().split()[0])
+    truth, window, bb, jobs, completions = read_case(out)
     mode = gen.make_mode()
-    re, im = doppler_trials.read_frames(out / "frames.hex")
-    bb = re + 1j * im
-    jobs = harness_reader()(out / "refine.txt")
-    completions = doppler_trials.read_results(out / "results.txt")
     bound = refine.interval_bound(mode)
     failures = []
     print(f"W_r {window}, interval bound {bound} lags, L_nom {mode.l_nom}")

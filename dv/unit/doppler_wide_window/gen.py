@@ -1,13 +1,11 @@
 import pathlib
 import sys
 
-import numpy as np
-
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
-import doppler_trials  # noqa: E402
 import mode as modes  # noqa: E402
-import plant  # noqa: E402
-import regmap  # noqa: E402
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "doppler_common"))
+import refine_case  # noqa: E402
 
 RING_LOG2 = 14
 SCALES = (0.0, -0.004, 0.004)
@@ -27,34 +25,15 @@ def make_mode():
     return mode
 
 
-def one_path_plant(rng, scale):
-    path = plant.Path(delay=0.0, gain=np.exp(2j * np.pi * rng.uniform()), scale=scale,
-                      fading_hz=0.5, fading_depth=0.0)
-    return plant.Plant(paths=[path], snr_db=np.full(8, SNR_DB))
-
-
 def build(out, seed):
     out = pathlib.Path(out)
     mode = make_mode()
     mode.refine_enable, mode.refine_win = True, WINDOWS[seed]
     assert not mode.rule_violations(), mode.rule_violations()
 
-    # The trial builder sizes each stream for the packet length of the Doppler trials, so it is
-    # set to this packet for the call.
-    doppler_trials.PLANTS["one_path"] = one_path_plant
-    packet_fb = doppler_trials.PACKET_FB
-    doppler_trials.PACKET_FB = mode.packet_fb
-    try:
-        doppler_trials.build_case(out, mode, "one_path", SCALES, seed, with_model=False)
-    finally:
-        doppler_trials.PACKET_FB = packet_fb
-
-    # resampler prototype after the references, in the bank of rs_bank = 0
-    lines = (out / "tbl.txt").read_text().split("\n")[1:]
-    lines = [line for line in lines if line]
-    lines += [f"4 0 {index} {word}" for index, word in enumerate(regmap.proto_words(mode))]
-    (out / "tbl.txt").write_text(f"{len(lines)}\n" + "\n".join(lines) + "\n")
-    (out / "refine_cfg.txt").write_text(f"{mode.refine_win} {RING_LOG2}\n")
+    refine_case.build_trials(out, mode, "one_path", refine_case.one_path_plant(SNR_DB), SCALES,
+                             seed)
+    refine_case.add_pass_tables(out, mode, mode.refine_win, RING_LOG2)
     return mode
 
 
