@@ -523,14 +523,14 @@ module tb;
     $fclose(fd);
   endtask
 
-  // CAPTURE STOP
-  // STATUS is polled from stop_watch_frame on until BOUNDARY shows the first packet closed, then
-  // CTRL is written with the detector on and capture off. The close and the stop go to
   // The block leaves reset on the third rising edge after rst_n rises.
   function automatic longint block_cycle();
     return longint'(env.cycle - env.release_cycle) - 3;
   endfunction
 
+  // CAPTURE STOP
+  // STATUS is polled from stop_watch_frame on until BOUNDARY shows the first packet closed, then
+  // CTRL is written with the detector on and capture off. The close and the stop go to
   // capture_stop.txt: name, cycle, ADC frame, COMMIT_PTR_LO and STATUS. Cycles count from the
   // block's release of the core reset, as the completion's time stamps do, and the stop is logged
   // at the cycle its CTRL write starts.
