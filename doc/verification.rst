@@ -1288,7 +1288,7 @@ eight-core machine.
      - Wall time
      - Processor time
      - Result
-   * - eight jobs, 416c653 (this release's final tree but for document changes), alone on the machine
+   * - eight jobs, 416c653 (this release's final tree but for document changes, a bench comment and the shared helpers of three Doppler harness scripts), alone on the machine
      - 18.5 minutes
      - 103.2 core-minutes (5,986 s user and 208 s system, ``/usr/bin/time``), tests 85.7
      - 238 passed, 0 failed, every proof, mutant and cover point included (``cover_scale_zero`` missed as listed)

@@ -106,7 +106,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | cover points of the test plan in the top-level tests, counted from passed runs | every point | 29 of 30. `cover_scale_zero` is missed, because the only CI runs at a scale of 0 (`dop_scale` seed 2, `refine_wide_window` seed 2) fail their OMP checks as listed (see Known issues). OSR 4 and -1% are hit by `scale_edges` seed 2, and +1% by `dop_scale` seed 3 | the eight-job `.ci/run` on 416c653 |
 | formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots, an AW first shown in a claim's first cycle counted as shown before it), blk_sched the longest at 51 s | `make formal`, in the eight-job `.ci/run` on 416c653 |
 | mutants | 30 killed, at most 2 waived | 40 rows: 36 killed, 3 proved equivalent by eqy, 1 waived. Row 28 followed its line, which a comment added to `eu_omp_load` had moved by two. Rows 8, 12, 20 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer, the job control's next-state decodes and the detector's profile RAMs; rows that moved with their code were moved by their text, and every active row's line still holds its text | `make mutants`, in the eight-job `.ci/run` on 416c653 |
-| CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs on 416c653 (the final tree but for document changes), alone on the machine: 18.5 minutes and 103.2 core-minutes (5,986 s user and 208 s system), tests 85.7 core-minutes, 238 passed, 0 failed. An earlier run on 98621a7 (the same RTL and tests, before mutant row 28's line was corrected) took 15.7 minutes and 87.7 core-minutes, and the previous landing's tree (a06deba), beside the first builds of this release's unit work, 23.3 minutes and 100.8 core-minutes, where the machine of that landing's own run had measured 156.9 core-minutes for it alone. The figures therefore move by 15% or more between runs on one machine and by more between machines, more than this release's new tests cost (about 5.5 core-minutes) | `.ci/run` under `/usr/bin/time` |
+| CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs on 416c653 (the final tree but for document changes, a bench comment and the shared helpers of the three Doppler harness scripts, whose stimulus is unchanged and which passed again alone), alone on the machine: 18.5 minutes and 103.2 core-minutes (5,986 s user and 208 s system), tests 85.7 core-minutes, 238 passed, 0 failed. An earlier run on 98621a7 (the same RTL and tests, before mutant row 28's line was corrected) took 15.7 minutes and 87.7 core-minutes, and the previous landing's tree (a06deba), beside the first builds of this release's unit work, 23.3 minutes and 100.8 core-minutes, where the machine of that landing's own run had measured 156.9 core-minutes for it alone. The figures therefore move by 15% or more between runs on one machine and by more between machines, more than this release's new tests cost (about 5.5 core-minutes) | `.ci/run` under `/usr/bin/time` |
 | `make regress` | every test and bench passes or is listed | not run as a whole on this release's tree. Of its parts, `make doppler-refine` ran on ef805fa (see the Doppler row: its two-path point fails as listed), `faded_direct` passed with the alignment floor (+0.0020131 against the model's +0.0020117), and the regress seeds of `doppler_plateau` (5 to 8) and of `rs_store_stop` and `rs_store_stop_full` (40 each, on the store RTL before its raised-burst counter was widened, which changes nothing below a count of 4) passed. The other regress-only tests, the long benches and the sweep were not run. On the previous release's final RTL (0fd656b), `TEST_JOBS=4 BENCH_JOBS=4 SWEEP_JOBS=3`: 144 passed, 3 failed, in 1 h 29 min and 225 core-minutes. The tests gave 140 passed, 0 failed, with the 9 listed known issues failing as listed. `top-refine-worst`, `top-long`, `doppler` and `fft-sweep` passed there. `doppler-refine` failed on its two-path point (21 of 39, the model's fraction too) and `top-doppler` on the OMP response of its three seeds (0.875, 0.917 and 0.917 of blocks within 1 dB), both listed below. Its `sweep` step was stopped in its model half, and the RTL half ran alone on the same tree (see the sweep rows) | `make regress`; `dv/run_tests.py --regress faded_direct` |
 | layout on ASAP7 at 333 MHz, `make pnr`: eu_ring_wr, eu_axi_mgr and eu_regs at full size, the block at reduced size from unit abstracts | every net routed, no DRC, no negative setup or hold slack at WC and BC | eu_ring_wr, eu_axi_mgr and eu_regs pass at full size on d4f6682, whose RTL of those units and whose constraint file equal the final tree's (synchronizer outputs from their last flop, the reset false path limited to the synchronizers' reset pins). No ECO was made. The block is not laid out, because ten units stay above 40,000 cells at the reduced size | `make pnr`, `make synth CFG_SIZE=reduced` |
 | gate-level runs | the reduced block's netlist passes one top-level test, and every netlist leaves reset from X with every control output known | reset check passes on the routed full-size eu_ring_wr, eu_axi_mgr and eu_regs of this release (d4f6682), on eu_ring_wr (synthesized and routed, previous RTL), on eu_regs (synthesized, before its tables were packed) and on eu_axi_mgr (synthesized, after its reset fix); `e2e_reduced` with those three unit netlists in the RTL block gives memory dumps, interrupt log and ring bursts equal to the RTL run's; the reduced block's netlist was not simulated (see Known issues) | `make gates` (`dv/gate/run.py`, `dv/gate/top.py`) |
