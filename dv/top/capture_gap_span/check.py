@@ -1,0 +1,242 @@
+#!/usr/bin/env python3
+import json
+import re
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "status_errors"))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import testscript  # noqa: E402
+import benchtest  # noqa: E402
+import descriptor  # noqa: E402
+import receiver  # noqa: E402
+import scene  # noqa: E402
+import setting  # noqa: E402
+import toptest  # noqa: E402
+from status_mode import check_interrupts, read_log  # noqa: E402
+from topcheck import SCALE_TO_MODEL, Checker  # noqa: E402
+from topscene import STATUS_CLAIMS_HELD, STATUS_JOB_ACTIVE, TIME_MASK, completion  # noqa: E402
+
+STATUS_CAPTURE_GAP = 3
+FRAME_BYTES = 32
+CORE_PS = 3000
+FRAME_BITS = 64
+
+
+def model_peaks(mode, setup):
+    found = [d for d in receiver.detect(mode, setup.bb) if d.status == "ok"]
+    return found[0].t_pre, found[0].t_post
+
+
+def read_frames(out, seed):
+    """First and last ring frame of the job's reads, from the memory model's tag check."""
+    found = re.findall(r"read frames (\d+) to (\d+)", (out / f"sim_{seed}.log").read_text())
+    return tuple(int(v) for v in found[-1]) if found else None
+
+
+def ring_bursts(out):
+    """Ring AWs as (cycle, ADC frames on the lines, first frame of the burst), in order."""
+    bursts = []
+    for line in (out / "ring_bursts.txt").read_text().splitlines():
+        kind, *fields = line.split()
+        if kind == "aw":
+            offset = int(fields[2], 16) - toptest.RING_BASE
+            bursts.append((int(fields[0]), int(fields[1]), offset // FRAME_BYTES))
+    return bursts
+
+
+def find_gap(checker, mode, bursts, frame_cycles):
+    """The first ring burst whose AW came later than the frames on the lines allow, that is the
+    burst that holds G. Returns its first frame, the ADC frames lost and the offset from the
+    frame times to the AW times before the gap (the start of the stream plus the AW latency)."""
+    per_burst = 2 * mode.cic_ratio * setting.BURST_FRAMES
+    for i in range(1, len(bursts)):
+        if bursts[i][2] != bursts[i - 1][2] + setting.BURST_FRAMES:
+            checker.fail(f"ring burst of frame {bursts[i][2]} follows that of frame "
+                         f"{bursts[i - 1][2]}", "ring_bursts")
+            return None
+        lost = bursts[i][1] - bursts[i - 1][1] - per_burst
+        if lost >= 2:
+            before = [cycle - 2 * mode.cic_ratio * (first + setting.BURST_FRAMES - 1)
+                      * frame_cycles for cycle, _, first in bursts[:i]]
+            return bursts[i][2], lost, sum(before) / len(before)
+    checker.fail("no ring burst was held back by the TDM reset", "ring_bursts")
+    return None
+
+
+def check_gap(checker, mode, out, seed, plan):
+    """The gap from the ring bursts: its burst, the frames lost, the window in which the core
+    saw it in the block's cycles, and the bench's cycle of the block's cycle 0."""
+    frame_cycles = FRAME_BITS * setting.BIT_PERIOD_PS / CORE_PS
+    found = find_gap(checker, mode, ring_bursts(out), frame_cycles)
+    if found is None:
+        return None
+    first, lost, offset = found
+    allowed = (setting.RESET_HELD + 1, setting.RESET_HELD + 2)
+    checker.rows.append(("gap", "held burst", f"frames {first} to "
+                         f"{first + setting.BURST_FRAMES - 1}", f"planned G {plan['gap']}"))
+    checker.rows.append(("gap", "ADC frames lost", str(lost), f"allowed {allowed}"))
+    if first != plan["gap"] - plan["gap"] % setting.BURST_FRAMES:
+        checker.fail(f"the ring burst of frame {first} was held, the gap was planned at frame "
+                     f"{plan['gap']}", "gap_frame")
+    if lost not in allowed:
+        checker.fail(f"{lost} ADC frames lost to the TDM reset, allowed {allowed}", "lost_frames")
+
+    # The reset falls on bit 32 of stimulus frame 2 R G - 1 and the core sees it two or three
+    # edges later. The bench releases the core reset 21 to 25 cycles after start-up begins
+    # (20 + seed mod 7 cycles), and the block counts from three cycles after that.
+    seen = offset + (2 * mode.cic_ratio * plan["gap"] - 0.5) * frame_cycles + 3
+    block = 20 + seed % 7 + 3
+    return first, int(seen - setting.AW_LATENCY) - block - 6, int(seen) - block, block + 3
+
+
+def check_reads(checker, out, seed, limit, what):
+    """The job read no frame at or above limit."""
+    frames = read_frames(out, seed)
+    if frames is None:
+        checker.fail("no job reads found in the simulation log", "reads")
+        return
+    checker.rows.append(("packet 0", "ring reads", f"frames {frames[0]} to {frames[1]}",
+                         f"below {what} {limit}"))
+    if frames[1] >= limit:
+        checker.fail(f"packet 0: the job read frame {frames[1]}, at or above {what} {limit}",
+                     "reads")
+
+
+def check_times(checker, names_times):
+    """Completion times against the model's on the device's frame grid."""
+    cpl = completion(checker, 0)
+    for name, expected in names_times.items():
+        offset = (cpl[name] & TIME_MASK) / 256 - expected - setting.DEVICE_OFFSET
+        checker.rows.append(("packet 0", name, f"{offset:+.4f} samples from the model",
+                             f"limit {setting.TIME_LIMIT}"))
+        if abs(offset) > setting.TIME_LIMIT:
+            checker.fail(f"packet 0: {name} {offset:+.4f} samples from the model's on the device "
+                         f"grid", f"packet0.{name}")
+
+
+def check_crossing(checker, out, mode, places, gap, coarse_scale):
+    """The packet closed before the gap and its claim reaches past it, so the job completes
+    CAPTURE_GAP soon after the gap with no block, no output and the coarse values."""
+    cpl = completion(checker, 0)
+    held, seen_low, seen_high, block_zero = gap
+    ratio = cpl["ratio"] / 2 ** 32
+    t_pre = (cpl["t_pre"] & TIME_MASK) / 256
+    t_post = (cpl["t_post"] & TIME_MASK) / 256
+    device_end = setting.claim_end(mode, t_pre, t_post, ratio)
+    checker.rows.append(("packet 0", "claim_end", f"{device_end} from the completion's values",
+                         f"model {places['claim_end']}, held burst from {held}"))
+    if device_end - 1 < held + setting.BURST_FRAMES:
+        checker.fail(f"scenario: the job's last frame {device_end - 1} is not past the held "
+                     f"burst from frame {held}")
+    ahead = seen_low - cpl["post_cycle"]
+    checker.rows.append(("packet 0", "postamble event", f"at least {ahead} cycles before the gap",
+                         f"gap seen in cycles {seen_low} to {seen_high}"))
+    if ahead <= setting.CLOSE_CYCLES:
+        checker.fail(f"scenario: the postamble event at cycle {cpl['post_cycle']} is not "
+                     f"{setting.CLOSE_CYCLES} cycles before the gap, seen from cycle {seen_low}")
+    first_read = int(read_log(out / "irq.txt")["ring_read_first"][0]) - block_zero
+    if first_read > 0:
+        checker.rows.append(("packet 0", "first ring read", f"cycle {first_read}",
+                             "in the pass at the gap" if first_read < seen_low
+                             else "not before the gap"))
+
+    latency = cpl["done_cycle"] - seen_high
+    scale = ratio - 1
+    checker.rows.append(("packet 0", "coarse scale", f"{scale:+.7f}", f"model {coarse_scale:+.7f}"))
+    if abs(scale - coarse_scale) > SCALE_TO_MODEL:
+        checker.fail(f"packet 0: scale {scale:+.7f} is {scale - coarse_scale:+.2e} from the "
+                     f"model's coarse scale", "packet0.scale_model")
+    checker.rows.append(("packet 0", "completion", f"status {cpl['status']} with {cpl['blocks']} "
+                         f"blocks, {latency} to {cpl['done_cycle'] - seen_low} cycles after the "
+                         f"gap", f"{cpl['llr_count']} LLRs, {cpl['llr_bytes']} LLR bytes"))
+    if cpl["status"] != STATUS_CAPTURE_GAP:
+        checker.fail(f"packet 0: completion status {cpl['status']}, expected CAPTURE_GAP",
+                     "packet0.status")
+    for name in ("blocks", "llr_count", "llr_bytes", "cir_bytes"):
+        if cpl[name] != 0:
+            checker.fail(f"packet 0: completion field {name} is {cpl[name]} for a CAPTURE_GAP job",
+                         "packet0.output_fields")
+    for name in ("llr", "cir"):
+        if any(descriptor.read_dump(out / f"{name}_0.hex")):
+            checker.fail(f"packet 0: the {name.upper()} buffer was written", "packet0.buffers")
+    if not 0 < latency <= setting.STOP_BOUND_CYCLES:
+        checker.fail(f"packet 0: completed {latency} cycles after the gap, bound "
+                     f"{setting.STOP_BOUND_CYCLES}", "packet0.gap_latency")
+
+
+def main():
+    out, seed = testscript.arguments()
+    plan = json.loads((out / "plan.json").read_text())
+    mode = setting.test_mode(plan["refine_win"])
+    mode.llr_gain = plan["llr_gain"] / 256
+
+    # the scenario on the bench's own samples
+    setup = toptest.Setup(mode, [])
+    problems = benchtest.reference(out, setup) + benchtest.decoded(setup)
+    if not problems and setup.results[0].refine != "ok":
+        problems.append(f"the model's pass ended {setup.results[0].refine or 'skipped'}")
+    if not problems:
+        t_pre_raw, t_post_raw = model_peaks(mode, setup)
+        places = setting.plan(mode, t_pre_raw, t_post_raw, plan["case"])
+        print(f"model: close by frame {places['closed']}, claim end {places['claim_end']}, "
+              f"gap planned at frame {plan['gap']}, allowed from {places['low']} to "
+              f"{places['high']}")
+        places["gap"] = plan["gap"]
+        problems += setting.placement_problems(places)
+        if int(scene.read(out / "scene.txt")["tdm_reset"]) != setting.reset_frame(mode,
+                                                                                   plan["gap"]):
+            problems.append("scene.txt does not place the reset on the planned frame")
+    if benchtest.report(problems):
+        return 1
+
+    toptest.save_expected(setup, out, {"expected_jobs": setting.PACKETS})
+    checker = Checker(out)
+    checker.rows.append(("plan", plan["case"], f"claim end {places['claim_end']}, gap at frame "
+                         f"{plan['gap']}", f"W_r {plan['refine_win']}"))
+    cpl = completion(checker, 0)
+    if cpl["done_cycle"] == 0:
+        checker.fail("packet 0: no completion written back")
+        return checker.verdict()
+    gap = check_gap(checker, mode, out, seed, plan)
+
+    log = read_log(out / "irq.txt")
+    no_peak = int(log["refine_no_peak"][0])
+    held = gap[0] if gap else plan["gap"] - plan["gap"] % setting.BURST_FRAMES
+    unwanted = ("NoPost", "RingError", "Overrun", "QueueFull")
+    if plan["case"] == "crossing":
+        coarse = receiver.doppler_scale(mode, t_pre_raw, t_post_raw)
+        if gap is not None:
+            check_crossing(checker, out, mode, places, gap, coarse)
+        check_times(checker, {"t_pre": receiver.corrected_time(mode, t_pre_raw, coarse),
+                              "t_post": receiver.corrected_time(mode, t_post_raw, coarse)})
+        check_reads(checker, out, seed, held, "the held burst from")
+        wanted = ("JobDone", "JobError", "CaptureGap")
+    else:
+        checker.rows.append(("packet 0", "completion", f"status {cpl['status']} with "
+                             f"{cpl['blocks']} blocks", f"{cpl['llr_bytes']} LLR bytes"))
+        checker.check_packet(0, 0)
+        result = setup.results[0]
+        check_times(checker, {"t_pre": result.job_t_pre, "t_post": result.job_t_post})
+        if held < places["claim_end"] + setting.BURST_FRAMES:
+            checker.fail(f"scenario: the held burst from frame {held} is less than a burst past "
+                         f"claim_end {places['claim_end']}")
+        check_reads(checker, out, seed, held, "the held burst from")
+        checker.rows.append(("packet 0", "claim_end", f"{places['claim_end']} from the model's "
+                             f"coarse peaks", f"held burst from {held}"))
+        wanted = ("JobDone", "CaptureGap")
+        unwanted += ("JobError",)
+    checker.rows.append(("packet 0", "REFINE_NO_PEAK", str(no_peak), "expected 0"))
+    if no_peak != 0:
+        checker.fail(f"REFINE_NO_PEAK {no_peak}, the model's pass found its peaks", "no_peak")
+    check_interrupts(checker, toptest.load_regs(), log, wanted, unwanted)
+    status = int(log["status"][0], 16)
+    if (status >> STATUS_CLAIMS_HELD) & 1 or (status >> STATUS_JOB_ACTIVE) & 1:
+        checker.fail(f"a job or a claim is still held after the completion, STATUS {status:08x}")
+    return checker.verdict()
+
+
+if __name__ == "__main__":
+    sys.exit(main())

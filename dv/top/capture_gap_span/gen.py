@@ -1,0 +1,74 @@
+#!/usr/bin/env python3
+import json
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import testscript  # noqa: E402
+import numpy as np  # noqa: E402
+import plant  # noqa: E402
+import receiver  # noqa: E402
+import scene  # noqa: E402
+import setting  # noqa: E402
+import stimulus  # noqa: E402
+import toprefine  # noqa: E402
+import toptest  # noqa: E402
+import topscene  # noqa: E402
+
+
+def peaks_on(mode, channel, seed):
+    """The model detector's first packet on a Python capture of the channel at the placement
+    SNR. The bench's plant dilates from the start of the stream and the Python plant from the
+    start of the packet, so the lead's share of each path's dilation is added to its delay."""
+    lead_s = setting.LEAD_FB / mode.fb
+    paths = [plant.Path(delay=p.delay + lead_s * p.scale, gain=p.gain, scale=p.scale,
+                        fading_hz=p.fading_hz, fading_depth=p.fading_depth) for p in channel.paths]
+    quiet = plant.Plant(paths=paths, snr_db=np.full(8, setting.PLACE_SNR_DB))
+    capture = stimulus.build_scenario([mode], [quiet], seed, lead_fb=setting.LEAD_FB,
+                                      gap_fb=setting.GAP_FB, tail_fb=setting.TAIL_FB)
+    found = [d for d in receiver.detect(mode, receiver.ddc(mode, capture.adc)) if d.status == "ok"]
+    if not found:
+        raise RuntimeError("the model finds no packet on the placement capture")
+    return found[0].t_pre, found[0].t_post
+
+
+def main():
+    out, seed = testscript.arguments()
+    case = setting.case_of(seed)
+    rng = np.random.default_rng(seed + 3100)
+    window = int(rng.integers(setting.WINDOW[0], setting.WINDOW[1] + 1))
+    mode = setting.test_mode(window)
+    channel = toptest.steady_plant(mode, rng, setting.SCALE, snr_db=setting.SNR_DB, paths=1)
+    seeds = topscene.stream_seeds(rng)
+
+    t_pre, t_post = peaks_on(mode, channel, seed)
+    places = setting.plan(mode, t_pre, t_post, case)
+    problems = setting.placement_problems(places)
+    if problems:
+        raise RuntimeError("; ".join(problems))
+
+    mode.llr_gain = toprefine.model_llr_gain(mode, [channel], seed, setting.LEAD_FB,
+                                             setting.GAP_FB, setting.TAIL_FB)
+    frame = setting.reset_frame(mode, places["gap"])
+    extra = [("pinned", 1), ("bit_period_ps", setting.BIT_PERIOD_PS),
+             ("tdm_reset", f"{frame} {setting.RESET_HELD}"),
+             ("wait_cycles", setting.WAIT_CYCLES)]
+    scene.write(out / "scene.txt", *seeds, channel, setting.PACKETS, setting.LEAD_FB,
+                setting.GAP_FB, setting.TAIL_FB, setting.SNR_DB, extra)
+    setup = toptest.Setup(mode, [channel])
+    toptest.host_config(setup, toptest.load_regs(), descriptors=1, capture=False).save(
+        out / "config.txt")
+    (out / "grid.txt").write_text(f"{2 * mode.cic_ratio}\n")
+    (out / "dumps.txt").write_text(toptest.dump_list(setup, setting.PACKETS))
+    plan = {"case": case, "refine_win": window, "llr_gain": round(mode.llr_gain * 256),
+            "reset_frame": frame, **places}
+    (out / "plan.json").write_text(json.dumps(plan, indent=1) + "\n")
+    print(f"case {case}, W_r {window}, model t_pre {t_pre:.3f} t_post {t_post:.3f}, close by "
+          f"frame {places['closed']}, claim end {places['claim_end']}, gap at frame "
+          f"{places['gap']} (stimulus frame {frame - 1} cut), LLR gain {plan['llr_gain']}/256")
+
+
+if __name__ == "__main__":
+    main()
