@@ -26,14 +26,17 @@ FRAME_BITS = 64
 
 
 def model_peaks(mode, setup):
-    found = [d for d in receiver.detect(mode, setup.bb) if d.status == "ok"]
-    return found[0].t_pre, found[0].t_post
+    """Detector peak times of every packet the model finds."""
+    return [(d.t_pre, d.t_post) for d in receiver.detect(mode, setup.bb) if d.status == "ok"]
 
 
-def read_frames(out, seed):
-    """First and last ring frame of the job's reads, from the memory model's tag check."""
-    found = re.findall(r"read frames (\d+) to (\d+)", (out / f"sim_{seed}.log").read_text())
-    return tuple(int(v) for v in found[-1]) if found else None
+def job_reads(out, seed):
+    """First and last ring frame of each job's reads by descriptor slot, from the memory model's
+    tag check."""
+    found = re.findall(r"job at ([0-9a-f]+) read frames (\d+) to (\d+)",
+                       (out / f"sim_{seed}.log").read_text())
+    return {(int(addr, 16) - toptest.DESC_BASE) // descriptor.DESC_BYTES: (int(low), int(high))
+            for addr, low, high in found}
 
 
 def ring_bursts(out):
@@ -92,145 +95,183 @@ def check_gap(checker, mode, out, seed, plan):
     return first, int(seen - setting.AW_LATENCY) - block - 6, int(seen) - block, block + 3
 
 
-def check_reads(checker, out, seed, limit, what):
+def check_reads(checker, reads, slot, limit, what):
     """The job read no frame at or above limit."""
-    frames = read_frames(out, seed)
-    if frames is None:
-        checker.fail("no job reads found in the simulation log", "reads")
+    tag = f"packet {slot}"
+    if slot not in reads:
+        checker.fail(f"{tag}: no ring reads of the job in the simulation log", "reads")
         return
-    checker.rows.append(("packet 0", "ring reads", f"frames {frames[0]} to {frames[1]}",
-                         f"below {what} {limit}"))
-    if frames[1] >= limit:
-        checker.fail(f"packet 0: the job read frame {frames[1]}, at or above {what} {limit}",
-                     "reads")
+    low, high = reads[slot]
+    checker.rows.append((tag, "ring reads", f"frames {low} to {high}", f"below {what} {limit}"))
+    if high >= limit:
+        checker.fail(f"{tag}: the job read frame {high}, at or above {what} {limit}", "reads")
 
 
-def check_times(checker, names_times):
+def check_times(checker, slot, names_times):
     """Completion times against the model's on the device's frame grid."""
-    cpl = completion(checker, 0)
+    cpl = completion(checker, slot)
     for name, expected in names_times.items():
         offset = (cpl[name] & TIME_MASK) / 256 - expected - setting.DEVICE_OFFSET
-        checker.rows.append(("packet 0", name, f"{offset:+.4f} samples from the model",
+        checker.rows.append((f"packet {slot}", name, f"{offset:+.4f} samples from the model",
                              f"limit {setting.TIME_LIMIT}"))
         if abs(offset) > setting.TIME_LIMIT:
-            checker.fail(f"packet 0: {name} {offset:+.4f} samples from the model's on the device "
-                         f"grid", f"packet0.{name}")
+            checker.fail(f"packet {slot}: {name} {offset:+.4f} samples from the model's on the "
+                         f"device grid", f"packet{slot}.{name}")
 
 
-def check_crossing(checker, out, mode, places, gap, coarse_scale):
-    """The packet closed before the gap and its claim reaches past it, so the job completes
-    CAPTURE_GAP soon after the gap with no block, no output and the coarse values."""
-    cpl = completion(checker, 0)
-    held, seen_low, seen_high, block_zero = gap
+def check_placement(checker, mode, slot, places, gap):
+    """The packet closed before the gap and the job's claim reaches past the held burst."""
+    cpl = completion(checker, slot)
+    tag = f"packet {slot}"
+    held, seen_low, seen_high, _ = gap
     ratio = cpl["ratio"] / 2 ** 32
     t_pre = (cpl["t_pre"] & TIME_MASK) / 256
     t_post = (cpl["t_post"] & TIME_MASK) / 256
     device_end = setting.claim_end(mode, t_pre, t_post, ratio)
-    checker.rows.append(("packet 0", "claim_end", f"{device_end} from the completion's values",
+    checker.rows.append((tag, "claim_end", f"{device_end} from the completion's values",
                          f"model {places['claim_end']}, held burst from {held}"))
     if device_end - 1 < held + setting.BURST_FRAMES:
         checker.fail(f"scenario: the job's last frame {device_end - 1} is not past the held "
                      f"burst from frame {held}")
     ahead = seen_low - cpl["post_cycle"]
-    checker.rows.append(("packet 0", "postamble event", f"at least {ahead} cycles before the gap",
+    checker.rows.append((tag, "postamble event", f"at least {ahead} cycles before the gap",
                          f"gap seen in cycles {seen_low} to {seen_high}"))
     if ahead <= setting.CLOSE_CYCLES:
         checker.fail(f"scenario: the postamble event at cycle {cpl['post_cycle']} is not "
                      f"{setting.CLOSE_CYCLES} cycles before the gap, seen from cycle {seen_low}")
-    first_read = int(read_log(out / "irq.txt")["ring_read_first"][0]) - block_zero
-    if first_read > 0:
-        checker.rows.append(("packet 0", "first ring read", f"cycle {first_read}",
-                             "in the pass at the gap" if first_read < seen_low
-                             else "not before the gap"))
 
-    latency = cpl["done_cycle"] - seen_high
-    scale = ratio - 1
-    checker.rows.append(("packet 0", "coarse scale", f"{scale:+.7f}", f"model {coarse_scale:+.7f}"))
+
+def check_capture_gap(checker, out, slot, coarse_scale, since, what):
+    """CAPTURE_GAP within the bound from since, with no block, no output and the coarse scale."""
+    cpl = completion(checker, slot)
+    tag = f"packet {slot}"
+    latency = cpl["done_cycle"] - since
+    scale = cpl["ratio"] / 2 ** 32 - 1
+    checker.rows.append((tag, "coarse scale", f"{scale:+.7f}", f"model {coarse_scale:+.7f}"))
     if abs(scale - coarse_scale) > SCALE_TO_MODEL:
-        checker.fail(f"packet 0: scale {scale:+.7f} is {scale - coarse_scale:+.2e} from the "
-                     f"model's coarse scale", "packet0.scale_model")
-    checker.rows.append(("packet 0", "completion", f"status {cpl['status']} with {cpl['blocks']} "
-                         f"blocks, {latency} to {cpl['done_cycle'] - seen_low} cycles after the "
-                         f"gap", f"{cpl['llr_count']} LLRs, {cpl['llr_bytes']} LLR bytes"))
+        checker.fail(f"{tag}: scale {scale:+.7f} is {scale - coarse_scale:+.2e} from the "
+                     f"model's coarse scale", f"packet{slot}.scale_model")
+    checker.rows.append((tag, "completion", f"status {cpl['status']} with {cpl['blocks']} "
+                         f"blocks, {latency} cycles after {what}",
+                         f"{cpl['llr_count']} LLRs, {cpl['llr_bytes']} LLR bytes"))
     if cpl["status"] != STATUS_CAPTURE_GAP:
-        checker.fail(f"packet 0: completion status {cpl['status']}, expected CAPTURE_GAP",
-                     "packet0.status")
+        checker.fail(f"{tag}: completion status {cpl['status']}, expected CAPTURE_GAP",
+                     f"packet{slot}.status")
     for name in ("blocks", "llr_count", "llr_bytes", "cir_bytes"):
         if cpl[name] != 0:
-            checker.fail(f"packet 0: completion field {name} is {cpl[name]} for a CAPTURE_GAP job",
-                         "packet0.output_fields")
+            checker.fail(f"{tag}: completion field {name} is {cpl[name]} for a CAPTURE_GAP job",
+                         f"packet{slot}.output_fields")
     for name in ("llr", "cir"):
-        if any(descriptor.read_dump(out / f"{name}_0.hex")):
-            checker.fail(f"packet 0: the {name.upper()} buffer was written", "packet0.buffers")
+        if any(descriptor.read_dump(out / f"{name}_{slot}.hex")):
+            checker.fail(f"{tag}: the {name.upper()} buffer was written", f"packet{slot}.buffers")
     if not 0 < latency <= setting.STOP_BOUND_CYCLES:
-        checker.fail(f"packet 0: completed {latency} cycles after the gap, bound "
-                     f"{setting.STOP_BOUND_CYCLES}", "packet0.gap_latency")
+        checker.fail(f"{tag}: completed {latency} cycles after {what}, bound "
+                     f"{setting.STOP_BOUND_CYCLES}", f"packet{slot}.gap_latency")
+
+
+def check_decoded(checker, setup, slot):
+    checker.check_packet(slot, slot)
+    result = setup.results[slot]
+    check_times(checker, slot, {"t_pre": result.job_t_pre, "t_post": result.job_t_post})
 
 
 def main():
     out, seed = testscript.arguments()
     plan = json.loads((out / "plan.json").read_text())
+    case, packets = plan["case"], plan["packets"]
+    last = packets - 1
     mode = setting.test_mode(plan["refine_win"])
     mode.llr_gain = plan["llr_gain"] / 256
 
     # the scenario on the bench's own samples
     setup = toptest.Setup(mode, [])
     problems = benchtest.reference(out, setup) + benchtest.decoded(setup)
-    if not problems and setup.results[0].refine != "ok":
-        problems.append(f"the model's pass ended {setup.results[0].refine or 'skipped'}")
+    decoded = [] if case == "crossing" else [0]
+    peaks = []
     if not problems:
-        t_pre_raw, t_post_raw = model_peaks(mode, setup)
-        places = setting.plan(mode, t_pre_raw, t_post_raw, plan["case"])
-        print(f"model: close by frame {places['closed']}, claim end {places['claim_end']}, "
-              f"gap planned at frame {plan['gap']}, allowed from {places['low']} to "
-              f"{places['high']}")
+        problems += [f"packet {i}: the model's pass ended {setup.results[i].refine or 'skipped'}"
+                     for i in decoded if setup.results[i].refine != "ok"]
+        peaks = model_peaks(mode, setup)
+        if len(peaks) != packets:
+            problems.append(f"the model's detector finds {len(peaks)} packets of {packets}")
+    if not problems:
+        t_pre_raw, t_post_raw = peaks[last]
+        places = setting.plan(mode, t_pre_raw, t_post_raw, case)
+        print(f"model: packet {last} closed by frame {places['closed']}, claim end "
+              f"{places['claim_end']}, gap planned at frame {plan['gap']}, allowed from "
+              f"{places['low']} to {places['high']}")
         places["gap"] = plan["gap"]
         problems += setting.placement_problems(places)
-        if int(scene.read(out / "scene.txt")["tdm_reset"]) != setting.reset_frame(mode,
-                                                                                   plan["gap"]):
+        planned = setting.reset_frame(mode, plan["gap"])
+        if int(scene.read(out / "scene.txt")["tdm_reset"]) != planned:
             problems.append("scene.txt does not place the reset on the planned frame")
     if benchtest.report(problems):
         return 1
 
-    toptest.save_expected(setup, out, {"expected_jobs": setting.PACKETS})
+    toptest.save_expected(setup, out, {"expected_jobs": packets})
     checker = Checker(out)
-    checker.rows.append(("plan", plan["case"], f"claim end {places['claim_end']}, gap at frame "
-                         f"{plan['gap']}", f"W_r {plan['refine_win']}"))
-    cpl = completion(checker, 0)
-    if cpl["done_cycle"] == 0:
-        checker.fail("packet 0: no completion written back")
-        return checker.verdict()
+    checker.rows.append(("plan", case, f"packet {last} claim end {places['claim_end']}, gap at "
+                         f"frame {plan['gap']}", f"W_r {plan['refine_win']}"))
+    for slot in range(packets):
+        if completion(checker, slot)["done_cycle"] == 0:
+            checker.fail(f"packet {slot}: no completion written back")
+            return checker.verdict()
     gap = check_gap(checker, mode, out, seed, plan)
-
-    log = read_log(out / "irq.txt")
-    no_peak = int(log["refine_no_peak"][0])
     held = gap[0] if gap else plan["gap"] - plan["gap"] % setting.BURST_FRAMES
+    reads = job_reads(out, seed)
+    coarse = receiver.doppler_scale(mode, t_pre_raw, t_post_raw)
+    coarse_times = {"t_pre": receiver.corrected_time(mode, t_pre_raw, coarse),
+                    "t_post": receiver.corrected_time(mode, t_post_raw, coarse)}
+    log = read_log(out / "irq.txt")
     unwanted = ("NoPost", "RingError", "Overrun", "QueueFull")
-    if plan["case"] == "crossing":
-        coarse = receiver.doppler_scale(mode, t_pre_raw, t_post_raw)
-        if gap is not None:
-            check_crossing(checker, out, mode, places, gap, coarse)
-        check_times(checker, {"t_pre": receiver.corrected_time(mode, t_pre_raw, coarse),
-                              "t_post": receiver.corrected_time(mode, t_post_raw, coarse)})
-        check_reads(checker, out, seed, held, "the held burst from")
-        wanted = ("JobDone", "JobError", "CaptureGap")
-    else:
-        checker.rows.append(("packet 0", "completion", f"status {cpl['status']} with "
-                             f"{cpl['blocks']} blocks", f"{cpl['llr_bytes']} LLR bytes"))
-        checker.check_packet(0, 0)
-        result = setup.results[0]
-        check_times(checker, {"t_pre": result.job_t_pre, "t_post": result.job_t_post})
+
+    if case == "after":
         if held < places["claim_end"] + setting.BURST_FRAMES:
             checker.fail(f"scenario: the held burst from frame {held} is less than a burst past "
                          f"claim_end {places['claim_end']}")
-        check_reads(checker, out, seed, held, "the held burst from")
+        check_decoded(checker, setup, 0)
+        check_reads(checker, reads, 0, held, "the held burst from")
         checker.rows.append(("packet 0", "claim_end", f"{places['claim_end']} from the model's "
                              f"coarse peaks", f"held burst from {held}"))
         wanted = ("JobDone", "CaptureGap")
         unwanted += ("JobError",)
-    checker.rows.append(("packet 0", "REFINE_NO_PEAK", str(no_peak), "expected 0"))
+    else:
+        since = None
+        if gap is not None:
+            check_placement(checker, mode, last, places, gap)
+        if case == "crossing":
+            check_reads(checker, reads, 0, held, "the held burst from")
+            if gap is not None:
+                since = gap[2]
+                first_read = int(log["ring_read_first"][0]) - gap[3]
+                checker.rows.append(("packet 0", "first ring read", f"cycle {first_read}",
+                                     "in the pass at the gap" if first_read < gap[1]
+                                     else "not before the gap"))
+            what = "the gap"
+        else:
+            # the first job runs across the gap, so the second is queued at it
+            check_decoded(checker, setup, 0)
+            check_reads(checker, reads, 0, held, "the held burst from")
+            since = completion(checker, 0)["done_cycle"]
+            what = "packet 0's completion"
+            if gap is not None:
+                checker.rows.append(("packet 0", "completion", f"{since - gap[2]} cycles after "
+                                     f"the gap", f"packet {last} queued until then"))
+                if since <= gap[2]:
+                    checker.fail(f"scenario: packet 0 completed at cycle {since}, before the gap, "
+                                 f"so packet {last} was not queued at the gap")
+            if last in reads:
+                checker.fail(f"packet {last}: the queued job read frames {reads[last][0]} to "
+                             f"{reads[last][1]}", "reads")
+        if since is not None:
+            check_capture_gap(checker, out, last, coarse, since, what)
+        check_times(checker, last, coarse_times)
+        wanted = ("JobDone", "JobError", "CaptureGap")
+
+    no_peak = int(log["refine_no_peak"][0])
+    checker.rows.append(("jobs", "REFINE_NO_PEAK", str(no_peak), "expected 0"))
     if no_peak != 0:
-        checker.fail(f"REFINE_NO_PEAK {no_peak}, the model's pass found its peaks", "no_peak")
+        checker.fail(f"REFINE_NO_PEAK {no_peak}, no pass that runs misses its peaks", "no_peak")
     check_interrupts(checker, toptest.load_regs(), log, wanted, unwanted)
     status = int(log["status"][0], 16)
     if (status >> STATUS_CLAIMS_HELD) & 1 or (status >> STATUS_JOB_ACTIVE) & 1:

@@ -18,20 +18,26 @@ import toptest  # noqa: E402
 import topscene  # noqa: E402
 
 
-def peaks_on(mode, channel, seed):
-    """The model detector's first packet on a Python capture of the channel at the placement
-    SNR. The bench's plant dilates from the start of the stream and the Python plant from the
-    start of the packet, so the lead's share of each path's dilation is added to its delay."""
+def peaks_on(mode, channel, seed, packets):
+    """Peak times of the model detector's last packet on a Python capture of the channel at the
+    placement SNR. The bench's plant dilates from the start of the stream and the Python plant
+    from the start of the packet, so the lead's share of each path's dilation is added to its
+    delay."""
     lead_s = setting.LEAD_FB / mode.fb
     paths = [plant.Path(delay=p.delay + lead_s * p.scale, gain=p.gain, scale=p.scale,
                         fading_hz=p.fading_hz, fading_depth=p.fading_depth) for p in channel.paths]
     quiet = plant.Plant(paths=paths, snr_db=np.full(8, setting.PLACE_SNR_DB))
-    capture = stimulus.build_scenario([mode], [quiet], seed, lead_fb=setting.LEAD_FB,
-                                      gap_fb=setting.GAP_FB, tail_fb=setting.TAIL_FB)
+
+    # The Python stream leaves 1 ms more between packets than the bench does.
+    gap_fb = setting.GAP_FB - int(round(1e-3 * mode.fb))
+    capture = stimulus.build_scenario([mode] * packets, [quiet] * packets, seed,
+                                      lead_fb=setting.LEAD_FB, gap_fb=gap_fb,
+                                      tail_fb=setting.TAIL_FB)
     found = [d for d in receiver.detect(mode, receiver.ddc(mode, capture.adc)) if d.status == "ok"]
-    if not found:
-        raise RuntimeError("the model finds no packet on the placement capture")
-    return found[0].t_pre, found[0].t_post
+    if len(found) != packets:
+        raise RuntimeError(f"the model finds {len(found)} packets of {packets} on the placement "
+                           f"capture")
+    return found[-1].t_pre, found[-1].t_post
 
 
 def main():
@@ -43,31 +49,33 @@ def main():
     channel = toptest.steady_plant(mode, rng, setting.SCALE, snr_db=setting.SNR_DB, paths=1)
     seeds = topscene.stream_seeds(rng)
 
-    t_pre, t_post = peaks_on(mode, channel, seed)
+    packets = setting.packets_of(case)
+    t_pre, t_post = peaks_on(mode, channel, seed, packets)
     places = setting.plan(mode, t_pre, t_post, case)
     problems = setting.placement_problems(places)
     if problems:
         raise RuntimeError("; ".join(problems))
 
-    mode.llr_gain = toprefine.model_llr_gain(mode, [channel], seed, setting.LEAD_FB,
+    mode.llr_gain = toprefine.model_llr_gain(mode, [channel] * packets, seed, setting.LEAD_FB,
                                              setting.GAP_FB, setting.TAIL_FB)
     frame = setting.reset_frame(mode, places["gap"])
     extra = [("pinned", 1), ("bit_period_ps", setting.BIT_PERIOD_PS),
              ("tdm_reset", f"{frame} {setting.RESET_HELD}"),
              ("wait_cycles", setting.WAIT_CYCLES)]
-    scene.write(out / "scene.txt", *seeds, channel, setting.PACKETS, setting.LEAD_FB,
-                setting.GAP_FB, setting.TAIL_FB, setting.SNR_DB, extra)
-    setup = toptest.Setup(mode, [channel])
-    toptest.host_config(setup, toptest.load_regs(), descriptors=1, capture=False).save(
+    scene.write(out / "scene.txt", *seeds, channel, packets, setting.LEAD_FB, setting.GAP_FB,
+                setting.TAIL_FB, setting.SNR_DB, extra)
+    setup = toptest.Setup(mode, [channel] * packets)
+    toptest.host_config(setup, toptest.load_regs(), descriptors=packets, capture=False).save(
         out / "config.txt")
     (out / "grid.txt").write_text(f"{2 * mode.cic_ratio}\n")
-    (out / "dumps.txt").write_text(toptest.dump_list(setup, setting.PACKETS))
-    plan = {"case": case, "refine_win": window, "llr_gain": round(mode.llr_gain * 256),
-            "reset_frame": frame, **places}
+    (out / "dumps.txt").write_text(toptest.dump_list(setup, packets))
+    plan = {"case": case, "packets": packets, "refine_win": window,
+            "llr_gain": round(mode.llr_gain * 256), "reset_frame": frame, **places}
     (out / "plan.json").write_text(json.dumps(plan, indent=1) + "\n")
-    print(f"case {case}, W_r {window}, model t_pre {t_pre:.3f} t_post {t_post:.3f}, close by "
-          f"frame {places['closed']}, claim end {places['claim_end']}, gap at frame "
-          f"{places['gap']} (stimulus frame {frame - 1} cut), LLR gain {plan['llr_gain']}/256")
+    print(f"case {case}, {packets} packets, W_r {window}, last packet at model t_pre "
+          f"{t_pre:.3f} t_post {t_post:.3f}, close by frame {places['closed']}, claim end "
+          f"{places['claim_end']}, gap at frame {places['gap']} (stimulus frame {frame - 1} "
+          f"cut), LLR gain {plan['llr_gain']}/256")
 
 
 if __name__ == "__main__":

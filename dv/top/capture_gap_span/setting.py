@@ -3,7 +3,6 @@ import numpy as np
 import mode as modes
 import receiver
 
-PACKETS = 1
 SCALE = 0.0
 SNR_DB = 15.0
 LEAD_FB = 440
@@ -17,7 +16,9 @@ PLACE_SNR_DB = 60.0
 # With capture pinned, the idle frame ahead of the stimulus gives baseband frame 0, so the
 # model's frame k is the device's frame k + 1.
 DEVICE_OFFSET = 1
-CASE_OF_SEED = {1: "crossing", 2: "after"}
+# The gap crosses the running job's postamble span (crossing), comes after the whole claim
+# (after), or crosses the span of a second job queued behind the first (queued).
+CASE_OF_SEED = {1: "crossing", 2: "after", 3: "queued"}
 BURST_FRAMES = 8
 # The gap is placed on this frame of a burst, so that the first frame lost and the frames next
 # to it fall in one ring burst.
@@ -39,7 +40,13 @@ TIME_LIMIT = 0.25               # half an ADC frame at R 1, in samples
 
 
 def case_of(seed):
-    return CASE_OF_SEED.get(seed, "crossing" if seed % 2 else "after")
+    cases = list(CASE_OF_SEED.values())
+    return CASE_OF_SEED.get(seed, cases[(seed - 1) % len(cases)])
+
+
+def packets_of(case):
+    """Packets sent. The gap is placed against the last."""
+    return 2 if case == "queued" else 1
 
 
 def test_mode(refine_win):
@@ -83,7 +90,7 @@ def plan(mode, t_pre_raw, t_post_raw, case):
     frame_cycles = 2 * mode.cic_ratio * 64 * BIT_PERIOD_PS / 3000
     waited = int(np.ceil((ALIGN_CYCLES + CLOSE_CYCLES) / frame_cycles)) + 1
     closed = int(np.floor(t_post_raw)) + mode.det_hold + mode.post_len + waited + DEVICE_OFFSET
-    if case == "crossing":
+    if case != "after":
         low, high = closed + CROSSING_MARGIN, end - 1 - CROSSING_MARGIN
         middle = (low + high) // 2
         gap = middle - middle % BURST_FRAMES + GAP_IN_BURST
