@@ -10,7 +10,7 @@ module eu_doppler_est
     input  time_t              t_pre_i,
     input  time_t              t_post_i,
     input  eu_mode_t           mode_i,
-    input  logic        [ 7:0] margin_i,       // resampler filter margin, frames
+    input  logic        [ 7:0] margin_i,       // frames the filter reads past an output
     input  logic        [35:0] ratio_base_i,   // scale the peak times were measured at, 4.32
     input  logic        [15:0] span_i,         // outputs read from t_post on, 0 for none
     input  logic        [15:0] lead_i,         // outputs read ahead of t_pre, 0 for none

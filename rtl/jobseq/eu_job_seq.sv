@@ -16,10 +16,9 @@ module eu_job_seq
     input  frame_idx_t            ring_drop_index_i,
     input  logic                  ring_error_i,
     input  frame_idx_t            commit_ptr_i,
-    input  logic                  capture_off_i,       // CTRL.CAPTURE_EN clear
-    input  logic                  frame_valid_i,
-    input  frame_idx_t            frame_index_i,
-    input  logic                  frame_pending_i,     // a taken frame is still in the capture
+    input  logic                  capture_off_i,         // CTRL.CAPTURE_EN clear
+    input  logic                  capture_skip_i,        // first ADC frame discarded while off
+    input  frame_idx_t            capture_next_index_i,  // first frame no taken frame owes
     output logic                  protect_valid_o,
     output frame_idx_t            protect_ptr_o,
     output logic                  claims_held_o,
@@ -56,14 +55,14 @@ module eu_job_seq
     input  logic                  refine_rsp_valid_i,
     input  eu_refine_rsp_t        refine_rsp_i,
     input  logic                  refine_busy_i,
-    output logic                  refine_no_peak_o,    // pass kept the coarse times
+    output logic                  refine_no_peak_o,      // pass kept the coarse times
     output logic                  cpl_valid_o,
     input  logic                  cpl_ready_i,
     output eu_cpl_t               cpl_o,
     input  logic                  cpl_done_i,
     input  logic                  desc_error_i,
     output irq_vec_t              irq_events_o,
-    output logic           [ 1:0] drop_o               // packets lost in the cycle, 0 to 2
+    output logic           [ 1:0] drop_o                 // packets lost in the cycle, 0 to 2
 );
 
   // RESET RELEASE
@@ -84,50 +83,61 @@ module eu_job_seq
 
   // Outputs the preamble span reads ahead of t_pre, with the pass's own limit on the window.
   function automatic logic [15:0] pre_span(input eu_mode_t mode);
-    logic [11:0] window;
-    window = (mode.refine_win > 12'(Cfg.RefineWinMax)) ? 12'(Cfg.RefineWinMax) : mode.refine_win;
-    return mode.refine_enable ? 16'(window) : '0;
+    return mode.refine_enable ? 16'(refine_window(mode, 12'(Cfg.RefineWinMax))) : '0;
   endfunction
 
   // CAPTURE STOP
-  // The ring writer holds the part-filled burst after a stop, and no frame from its start on is
-  // committed until capture resumes. Frames taken before the stop still leave the capture after
-  // it, so the stop is judged once none is pending, when the next frame's burst is the held one.
-  // A resume that comes first is judged on the frames out so far, which may mark a job whose last
-  // frames were still pending but never misses one that reads across the stop.
-  logic                           capture_off;
-  logic                           capture_resume;
-  logic                           capture_drained;  // off, and no taken frame on its way
-  logic                           stop_judged;
-  logic                           capture_judge;
-  logic       [FrameIdxWidth-4:0] filling_burst;  // burst of the next frame
-  frame_idx_t                     capture_end;
+  // A stop is the skip of a CAPTURE_EN stop or a capture gap, and G is the next index of its
+  // cycle. Frames from G on follow the earlier ones after a break, so the queue marks a job
+  // that reads G in the stop cycle. After a skip the ring writer holds the burst of G until
+  // capture resumes, so the queue also marks every job that reads from that burst on in each
+  // cycle while capture stays off. Every judgement comes one cycle after its inputs.
+  localparam int unsigned BurstLog2 = 3;
+
+  logic       capture_off;
+  logic       capture_resume;
+  logic       capture_held;  // stopped by a skip and still off
+  logic       held_next;
+  frame_idx_t held_end;  // first frame of the held burst
+  frame_idx_t skip_end;
+  logic       capture_stop;
+  logic       capture_stop_skip;
+  frame_idx_t capture_stop_index;  // G, valid with capture_stop
+  logic       capture_judge;
+  frame_idx_t capture_end;
+
+  assign held_next = capture_off_i && (capture_held || capture_skip_i);
+  assign skip_end  = {capture_next_index_i[FrameIdxWidth-1:BurstLog2], BurstLog2'(0)};
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      capture_off     <= 1'b0;
-      capture_resume  <= 1'b0;
-      capture_drained <= 1'b0;
-      stop_judged     <= 1'b0;
-      filling_burst   <= '0;
+      capture_off        <= 1'b0;
+      capture_resume     <= 1'b0;
+      capture_held       <= 1'b0;
+      held_end           <= '0;
+      capture_stop       <= 1'b0;
+      capture_stop_skip  <= 1'b0;
+      capture_stop_index <= '0;
+      capture_judge      <= 1'b0;
+      capture_end        <= '0;
     end else begin
-      capture_off     <= capture_off_i;
-      capture_resume  <= capture_off && !capture_off_i;
-      capture_drained <= capture_off_i && !frame_pending_i;
-      if (capture_drained) begin
-        stop_judged <= 1'b1;
-      end else if (capture_resume) begin
-        stop_judged <= 1'b0;
+      capture_off        <= capture_off_i;
+      capture_resume     <= capture_off && !capture_off_i;
+      capture_held       <= held_next;
+      capture_stop       <= capture_skip_i || health_i.gap;
+      capture_stop_skip  <= capture_skip_i;
+      capture_stop_index <= capture_next_index_i;
+      capture_judge      <= held_next || capture_skip_i || health_i.gap;
+      if (capture_skip_i) begin
+        held_end <= skip_end;
       end
-      if (frame_valid_i) begin
-        filling_burst <= frame_index_i[FrameIdxWidth-1:3] + (FrameIdxWidth - 3)'(
-            frame_index_i[2:0] == 3'd7);
+      if (held_next) begin
+        capture_end <= capture_skip_i ? skip_end : held_end;
+      end else begin
+        capture_end <= capture_next_index_i;
       end
     end
   end
-
-  assign capture_judge = capture_drained || (capture_resume && !stop_judged);
-  assign capture_end   = {filling_burst, 3'd0};
 
   // QUEUE HEAD AND CONTROL
   logic                       pop;
@@ -213,6 +223,9 @@ module eu_job_seq
       .ring_drop_index_i(ring_drop_index_i),
       .ring_error_i     (ring_error_i),
       .capture_resume_i (capture_resume),
+      .stop_i           (capture_stop),
+      .stop_skip_i      (capture_stop_skip),
+      .stop_index_i     (capture_stop_index),
       .protect_valid_i  (protect_valid_o),
       .protect_ptr_i    (protect_ptr_o),
       .claim_added_o    (claim_added),
@@ -265,7 +278,7 @@ module eu_job_seq
     est_t_post_in  = close_t_post;
     est_mode_in    = close_mode;
     est_ratio_base = RatioOne;
-    est_span       = post_span(close_mode);
+    est_span       = post_span(close_mode, 12'(Cfg.RefineWinMax));
     est_lead       = pre_span(close_mode);
     if (rescale_est_start) begin
       est_t_pre_in   = refined_t_pre;
@@ -286,7 +299,7 @@ module eu_job_seq
       .t_pre_i      (est_t_pre_in),
       .t_post_i     (est_t_post_in),
       .mode_i       (est_mode_in),
-      .margin_i     (8'(filter_margin(est_mode_in, FilterGuard))),
+      .margin_i     (8'(read_ahead(est_mode_in))),
       .ratio_base_i (est_ratio_base),
       .span_i       (est_span),
       .lead_i       (est_lead),
@@ -575,9 +588,17 @@ module eu_job_seq
   drops_raise_queue_full :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     (drop_o != '0) == irq_events_o[IrqQueueFull]);
-  no_frame_after_drain :
+  skip_only_while_off :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    capture_drained && capture_off_i |-> !frame_valid_i);
+    capture_skip_i |-> capture_off_i || capture_off);
+  next_index_grows :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    capture_next_index_i >= capture_stop_index);
+  held_while_off :
+  assert property (@(posedge clk_i) disable iff (!rst_n) capture_held |-> capture_off);
+  held_end_below_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    capture_held |-> held_end <= capture_stop_index && capture_end == held_end);
   no_block_below_frame_zero :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     rs_cmd_valid_o && rs_cmd_o.first |-> !read_below_zero(

@@ -21,14 +21,27 @@ package eu_job_seq_pkg;
   // Lags that fine timing reads on either side of a peak at the window edge.
   localparam int unsigned FineLags = 4;
 
-  // Outputs the postamble span reads from t_post on, with the fine-timing lags.
-  function automatic logic [15:0] post_span(input eu_mode_t mode);
-    return mode.refine_enable ? 16'(mode.post_len) + 16'(mode.refine_win) + 16'(FineLags) : '0;
+  // Refinement window W_r within the pass's own limit.
+  function automatic logic [11:0] refine_window(input eu_mode_t mode, input logic [11:0] win_max);
+    return (mode.refine_win > win_max) ? win_max : mode.refine_win;
+  endfunction
+
+  // Outputs of the postamble span after the one at t_post, L_post + W - 1. The pass's
+  // snapshots lie inside the span, because its peaks are held W - 4 lags from the centre.
+  function automatic logic [15:0] post_span(input eu_mode_t mode, input logic [11:0] win_max);
+    logic [15:0] outputs;
+    outputs = 16'(mode.post_len) + 16'(refine_window(mode, win_max));
+    return (mode.refine_enable && outputs != '0) ? outputs - 1'b1 : '0;
   endfunction
 
   // Frames the resampler reads below the position of its first output.
   function automatic frame_idx_t read_back(input eu_mode_t mode);
     return FrameIdxWidth'(6'((mode.rs_taps - 7'd1) >> 1));
+  endfunction
+
+  // Frames the resampler reads above the position of its last output.
+  function automatic frame_idx_t read_ahead(input eu_mode_t mode);
+    return FrameIdxWidth'(mode.rs_taps >> 1);
   endfunction
 
   // A read from frame p - back lies below frame 0. A frame with the top bit set is a position

@@ -17,6 +17,9 @@ module eu_pkt_track
     input  frame_idx_t                 ring_drop_index_i,
     input  logic                       ring_error_i,
     input  logic                       capture_resume_i,
+    input  logic                       stop_i,             // capture stop or capture gap
+    input  logic                       stop_skip_i,        // the stop is a CAPTURE_EN stop
+    input  frame_idx_t                 stop_index_i,       // G of the stop
     input  logic                       protect_valid_i,
     input  frame_idx_t                 protect_ptr_i,
     output logic                       claim_added_o,
@@ -69,6 +72,9 @@ module eu_pkt_track
   frame_idx_t [NumSlots-1:0]       slot_claim;
   frame_idx_t                      drop_last;  // last frame of the dropped burst
   eu_mode_t   [NumSlots-1:0]       slot_mode;
+  logic       [NumSlots-1:0]       slot_stop;  // read may cross a stop
+  frame_idx_t [NumSlots-1:0]       slot_stop_index;  // G of the first such stop
+  logic       [NumSlots-1:0]       slot_skip;  // open across a skip whose resume is to come
 
   logic                            slot_release;
   logic                            close_sel;
@@ -149,8 +155,7 @@ module eu_pkt_track
   assign reach_sel = !claim_pending[0];
   assign reach_mode = slot_mode[reach_sel];
   assign spread_product = SpreadWidth'(reach_mode.l_nom) * SpreadFactor;
-  assign window = LagWidth'((reach_mode.refine_win > 12'(Cfg.RefineWinMax)) ? 12'(Cfg.RefineWinMax)
-                                                                           : reach_mode.refine_win);
+  assign window = LagWidth'(refine_window(reach_mode, 12'(Cfg.RefineWinMax)));
 
   eu_umul #(
       .AWidth(LagWidth),
@@ -301,6 +306,37 @@ module eu_pkt_track
   logic unused_division;
   assign unused_division = ^{div_busy, div_rem, div_zero};
 
+  // LATEST STOP
+  // A packet that opens after a stop still reads across it when its preamble lies below G.
+  logic       stop_seen;
+  frame_idx_t latest_index;
+  logic       skip_pending;  // the latest skip still waits for its resume
+  logic       open_stop;  // the opening packet lies across the latest stop
+  frame_idx_t open_index;
+  logic       open_skip;
+
+  assign open_index = stop_i ? stop_index_i : latest_index;
+  assign open_stop  = (stop_i || stop_seen) && det_evt_i.t[TimeWidth-1:TimeFracWidth] < open_index;
+  assign open_skip  = open_stop && !capture_resume_i && ((stop_i && stop_skip_i) || skip_pending);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_seen    <= 1'b0;
+      latest_index <= '0;
+      skip_pending <= 1'b0;
+    end else begin
+      if (stop_i) begin
+        stop_seen    <= 1'b1;
+        latest_index <= stop_index_i;
+      end
+      if (capture_resume_i) begin
+        skip_pending <= 1'b0;
+      end else if (stop_i && stop_skip_i) begin
+        skip_pending <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_open        <= '0;
@@ -317,17 +353,29 @@ module eu_pkt_track
       slot_post_cycle  <= '0;
       slot_claim       <= '0;
       slot_mode        <= '0;
+      slot_stop        <= '0;
+      slot_stop_index  <= '0;
+      slot_skip        <= '0;
       claim_pending    <= '0;
     end else begin
       // Health flags are gathered between preamble and postamble. A packet still open when
-      // capture resumes has samples on both sides of the stop. Ring losses count until the push,
-      // because the claim is held while the packet closes.
+      // capture resumes after a skip has samples on both sides of the stop. Ring losses count
+      // until the push, because the claim is held while the packet closes.
       for (int s = 0; s < NumSlots; s++) begin
         if (slot_open[s] && !slot_closing[s]) begin
           slot_flagged[s] <= slot_flagged[s] | health_i.dead | health_i.clip;
-          if (health_i.gap || capture_resume_i) begin
+          if (health_i.gap || (capture_resume_i && (slot_skip[s] || stop_skip_i))) begin
             slot_gap[s] <= 1'b1;
           end
+        end
+        if (slot_open[s] && stop_i && !slot_stop[s]) begin
+          slot_stop[s]       <= 1'b1;
+          slot_stop_index[s] <= stop_index_i;
+        end
+        if (capture_resume_i) begin
+          slot_skip[s] <= 1'b0;
+        end else if (slot_open[s] && stop_i && stop_skip_i) begin
+          slot_skip[s] <= 1'b1;
         end
         if (slot_open[s]) begin
           if (ring_error_i || (ring_drop_i && slot_claim_ready[s] && drop_last >= slot_claim[s]))
@@ -376,6 +424,9 @@ module eu_pkt_track
               slot_gap[det_evt_i.pkt]         <= 1'b0;
               slot_overrun[det_evt_i.pkt]     <= 1'b0;
               slot_early_drop[det_evt_i.pkt]  <= 1'b0;
+              slot_stop[det_evt_i.pkt]        <= open_stop;
+              slot_stop_index[det_evt_i.pkt]  <= open_index;
+              slot_skip[det_evt_i.pkt]        <= open_skip;
             end
           end
           DetPostamble, DetTimeout: begin
@@ -430,10 +481,16 @@ module eu_pkt_track
     end
   end
 
-  // A loss in the push cycle itself reaches neither the slot nor the queue entry.
-  logic close_ring_hit;
+  // A loss or a stop in the push cycle itself reaches neither the slot nor the queue entry.
+  logic       close_ring_hit;
+  logic       close_stop;
+  frame_idx_t close_stop_index;
+  logic       close_crossing;  // the job reads below and from G of a stop
 
   assign close_ring_hit = ring_error_i || (ring_drop_i && drop_last >= slot_claim[close_sel]);
+  assign close_stop = slot_stop[close_sel] || stop_i;
+  assign close_stop_index = slot_stop[close_sel] ? slot_stop_index[close_sel] : stop_index_i;
+  assign close_crossing = close_stop && est_claim_end_i > close_stop_index;
 
   // CLOSING
   typedef enum logic [1:0] {
@@ -486,17 +543,21 @@ module eu_pkt_track
   assign est_t_post_o  = slot_t_post[close_sel];
   assign est_mode_o    = slot_mode[close_sel];
 
+  logic [15:0] close_span;
+
+  assign close_span = post_span(slot_mode[close_sel], 12'(Cfg.RefineWinMax));
+
   always_comb begin
     frame_idx_t post_frame;
     post_frame        = slot_t_post[close_sel][TimeWidth-1:TimeFracWidth];
-    post_frame        = post_frame + FrameIdxWidth'(post_span(slot_mode[close_sel]));
+    post_frame        = post_frame + FrameIdxWidth'(close_span);
 
     job_o             = '0;
     job_o.tag         = next_tag;
     job_o.t_pre       = slot_t_pre[close_sel];
     job_o.chan_mask   = slot_mode[close_sel].hydro_mask & ~slot_flagged[close_sel];
     job_o.claim_start = slot_claim[close_sel];
-    job_o.claim_end   = post_frame + filter_margin(slot_mode[close_sel], FilterGuard) + 1'b1;
+    job_o.claim_end   = post_frame + read_ahead(slot_mode[close_sel]) + 1'b1;
     job_o.post_cycle  = slot_post_cycle[close_sel];
     job_o.mode        = slot_mode[close_sel];
 
@@ -509,7 +570,7 @@ module eu_pkt_track
       job_o.status = StatusNoPostamble;
     end else if (slot_overrun[close_sel] || close_ring_hit || close_never_held) begin
       job_o.status = StatusOverrun;
-    end else if (slot_gap[close_sel]) begin
+    end else if (slot_gap[close_sel] || close_crossing) begin
       job_o.status = StatusCaptureGap;
     end else begin
       job_o.status = StatusOk;
@@ -547,6 +608,19 @@ module eu_pkt_track
     slot_release |-> slot_claim_ready[close_sel] || reach_cancel);
   release_of_closing_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_release |-> slot_closing[close_sel]);
+  stop_index_grows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stop_i && stop_seen |-> stop_index_i >= latest_index);
+  skip_after_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_pending |-> stop_seen);
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_checks
+    slot_stop_not_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_stop[s] |-> stop_seen && slot_stop_index[s] <= latest_index);
+    slot_skip_remembered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_skip[s] |-> slot_stop[s] && skip_pending);
+  end
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Capture stop judged against the burst that the ring writer holds once the capture has drained.
+// Capture stops judged on the exact claim end, against G of the stop and the burst held after it.
 bit running = selected("seq_capture_drain");
 
 longint unsigned frame = 64'd8_000_000;
@@ -13,18 +13,25 @@ task automatic next_frame(input int unsigned residue);
   frame = (frame & ~64'd7) + 64'(residue);
 endtask
 
-// One past the last frame of the postamble span at scale 1, with the filter margin.
-function automatic longint unsigned span_end(input longint unsigned start_frame);
-  return start_frame + longint'(mode.l_nom) + longint'(mode.post_len) + longint'(mode.refine_win)
-         + 64'd4 + (longint'(mode.rs_taps) + 1) / 2 + 64'd4 + 64'd1;
+// CLAIM ENDS
+// At scale 1 every output lies on a whole frame. The filter reads floor(T/2) frames above the
+// last output, so the claim end is one past that frame.
+function automatic longint unsigned read_ahead();
+  return longint'(mode.rs_taps) / 2;
 endfunction
 
-// One past the last frame that the blocks read without the pass, at scale 1.
+// The last span output lies L_post + W_r - 1 outputs after t_post.
+function automatic longint unsigned span_end(input longint unsigned start_frame);
+  return start_frame + longint'(mode.l_nom) + longint'(mode.post_len) + longint'(mode.refine_win)
+         - 64'd1 + read_ahead() + 64'd1;
+endfunction
+
+// The last block output lies nblk (N + Lg) - 1 outputs after the first, at OSR frames each.
 function automatic longint unsigned block_end(input longint unsigned start_frame);
   longint unsigned outputs;
   outputs = longint'(mode.nblk) * ((64'd1 << mode.n_log2) + longint'(mode.lg)) - 1;
   return start_frame + (longint'(mode.d0) - (longint'(mode.lpc) << mode.osr_log2))
-         + (outputs << mode.osr_log2) + (longint'(mode.rs_taps) + 1) / 2 + 64'd4 + 64'd1;
+         + (outputs << mode.osr_log2) + read_ahead() + 64'd1;
 endfunction
 
 // Start frame whose claim end falls on the given residue modulo 8.
@@ -34,30 +41,7 @@ function automatic int unsigned residue_for(input bit with_pass, input int unsig
   return int'((64'(end_residue) + 64'd64 - (probe & 64'd7)) & 64'd7);
 endfunction
 
-task automatic send_frame(input longint unsigned index);
-  @(posedge clk);
-  frame_valid <= 1'b1;
-  frame_index <= FrameIdxWidth'(index);
-  @(posedge clk);
-  frame_valid <= 1'b0;
-endtask
-
-// A frame that left the capture after the stop. The pending level falls with it, as the
-// capture's does in the cycle after its output.
-task automatic send_late_frame(input longint unsigned index);
-  @(posedge clk);
-  frame_valid <= 1'b1;
-  frame_index <= FrameIdxWidth'(index);
-  @(posedge clk);
-  frame_valid   <= 1'b0;
-  frame_pending <= 1'b0;
-endtask
-
-task automatic set_capture(input logic enable);
-  @(posedge clk);
-  capture_off <= !enable;
-endtask
-
+// CHECKS
 task automatic wait_pass_taken(input string what);
   int n;
   n = 0;
@@ -103,10 +87,10 @@ task automatic expect_kept(input string what, input int cycles);
     end
   end
   if (cpl_log.size() != completions) fail($sformatf("%s: completed early", what));
+  if (job_active) fail($sformatf("%s: started before its frames were committed", what));
 endtask
 
-// The mark comes two cycles after the capture is off with nothing pending, and the release
-// reaches the protection pointer three cycles after that.
+// The release reaches the protection pointer a few cycles after the mark.
 task automatic expect_release(input string what);
   int n;
   n = 0;
@@ -117,11 +101,30 @@ task automatic expect_release(input string what);
   if (claims_held) fail($sformatf("%s: claim not released at the mark", what));
 endtask
 
-// Queued job without the pass, stopped with frames up to last_index out of the capture. With
-// late_index above last_index that frame leaves the capture after the stop.
-task automatic queued_stop(input string what, input int unsigned end_residue,
-                           input longint offset_last, input longint offset_late,
-                           input bit expect_mark);
+// A queued job that is left alone starts with the commit at its claim end and not one short.
+task automatic expect_start_at(input string what, input longint unsigned claim_end);
+  commit_ptr = FrameIdxWidth'(claim_end - 1);
+  expect_kept({what, ", commit one frame short"}, 200);
+  commit_ptr = FrameIdxWidth'(claim_end);
+  wait_cycles(5);
+  if (!job_active) fail($sformatf("%s: no start with the commit at the claim end", what));
+endtask
+
+// Cycle of the last record push and of the last resume.
+longint push_cycle = 0;
+longint resume_cycle = 0;
+logic   capture_off_seen = 1'b0;
+
+always @(posedge clk) begin
+  capture_off_seen <= capture_off;
+  if (u_dut.push) push_cycle <= longint'(cycle);
+  if (capture_off_seen && !capture_off) resume_cycle <= longint'(cycle);
+end
+
+// CASES
+// Queued job without the pass, stopped by a skip with G at offset_next from its claim end.
+task automatic queued_skip(input string what, input int unsigned end_residue,
+                           input longint offset_next, input bit expect_mark);
   longint unsigned claim_end;
 
   mode.refine_enable = 1'b0;
@@ -131,37 +134,26 @@ task automatic queued_stop(input string what, input int unsigned end_residue,
   send_packet(1'b0, frame);
   expect_claim_end(what, claim_end);
   if (job_active) fail($sformatf("%s: started before its frames were committed", what));
-  send_frame(longint'(claim_end) + offset_last);
-  if (offset_late > offset_last) begin
-    frame_pending <= 1'b1;
-    set_capture(1'b0);
-    expect_kept({what, ", frame still in the capture"}, int'($urandom_range(20, 150)));
-    send_late_frame(longint'(claim_end) + offset_late);
-  end else begin
-    set_capture(1'b0);
-  end
+  stop_capture(longint'(claim_end) + offset_next, int'($urandom_range(1, 30)));
 
+  // the job starts while capture is still off
   if (expect_mark) begin
     expect_release(what);
     expect_status(what, StatusCaptureGap, 0, MarkBound);
   end else begin
     expect_kept(what, 200);
-    commit_ptr = FrameIdxWidth'(claim_end - 1);
-    expect_kept({what, ", commit one frame short"}, 200);
-    commit_ptr = FrameIdxWidth'(claim_end);
-    wait_cycles(5);
-    if (!job_active) fail($sformatf("%s: no start with the commit at the claim end", what));
+    expect_start_at(what, claim_end);
     expect_status(what, StatusOk, int'(mode.nblk), 20_000);
   end
   expect_idle(what);
   set_capture(1'b1);
   commit_ptr = 48'h7fff_ffff_ffff;
+  wait_cycles(20);
 endtask
 
-// Job whose pass is running, stopped with its span out of the capture up to last_index.
-task automatic pass_stop(input string what, input int unsigned end_residue,
-                         input longint offset_last, input longint offset_late,
-                         input bit expect_mark);
+// Job whose pass is running, stopped by a skip with G at offset_next from its claim end.
+task automatic pass_skip(input string what, input int unsigned end_residue,
+                         input longint offset_next, input bit expect_mark);
   longint unsigned claim_end;
   int unsigned     aborts_before;
 
@@ -173,19 +165,9 @@ task automatic pass_stop(input string what, input int unsigned end_residue,
   aborts_before      = u_refine.aborts_seen;
   commit_ptr         = FrameIdxWidth'(frame + longint'(mode.l_nom) + 64);
   send_packet(1'b0, frame);
-  send_frame(longint'(claim_end) + offset_last);
   wait_pass_taken(what);
   expect_claim_end(what, claim_end);
-  if (offset_late > offset_last) begin
-    frame_pending <= 1'b1;
-    set_capture(1'b0);
-    wait_cycles(int'($urandom_range(20, 150)));
-    if (job_abort || cpl_log.size() != completions)
-      fail($sformatf("%s: stopped while a frame was still in the capture", what));
-    send_late_frame(longint'(claim_end) + offset_late);
-  end else begin
-    set_capture(1'b0);
-  end
+  stop_capture(longint'(claim_end) + offset_next, int'($urandom_range(1, 30)));
   commit_ptr = FrameIdxWidth'(claim_end);
 
   if (expect_mark) begin
@@ -198,61 +180,234 @@ task automatic pass_stop(input string what, input int unsigned end_residue,
   expect_idle(what);
   set_capture(1'b1);
   commit_ptr = 48'h7fff_ffff_ffff;
+  wait_cycles(20);
+endtask
+
+// Capture off and on again within one ADC frame, so nothing is discarded and no skip comes.
+task automatic quick_resume();
+  set_capture(1'b0);
+  wait_cycles(int'($urandom_range(3, 17)));
+  set_capture(1'b1);
+endtask
+
+// Packet whose postamble event comes after the skip and whose record is pushed after the
+// resume, with G four frames above the postamble frame.
+task automatic closed_across_resume(input string what, input bit with_pass, input bit expect_mark);
+  longint unsigned post_frame;
+  int unsigned     accepted_before;
+
+  mode.refine_enable = with_pass;
+  next_frame(0);
+  post_frame      = frame + longint'(mode.l_nom);
+  accepted_before = u_refine.accepted;
+  send_event(DetPreamble, 1'b0, TimeWidth'({frame, 8'h00}));
+  wait_cycles(300);
+  stop_capture(post_frame + 4, int'($urandom_range(1, 30)));
+  wait_cycles(int'($urandom_range(1, 100)));
+  send_event(DetPostamble, 1'b0, TimeWidth'({post_frame, 8'h00}));
+  wait_cycles(int'($urandom_range(1, 20)));
+  set_capture(1'b1);
+  if (with_pass && span_end(frame) <= post_frame + 4)
+    fail($sformatf("%s: the claim end is not above G", what));
+  if (!with_pass && block_end(frame) > post_frame + 4)
+    fail($sformatf("%s: the claim end is above G", what));
+  if (expect_mark) begin
+    expect_status(what, StatusCaptureGap, 0, MarkBound);
+    if (u_refine.accepted != accepted_before) fail($sformatf("%s: a pass was requested", what));
+  end else begin
+    expect_status(what, StatusOk, int'(mode.nblk), 20_000);
+  end
+  if (push_cycle <= resume_cycle)
+    fail($sformatf(
+         "%s: record pushed in cycle %0d, before the resume in cycle %0d",
+         what,
+         push_cycle,
+         resume_cycle
+         ));
+  expect_idle(what);
 endtask
 
 initial
   if (running) begin
     longint unsigned claim_end;
+    longint unsigned post_frame;
+    int unsigned     aborts_before;
+    int unsigned     accepted_before;
 
     start_test();
     u_watchdog.set_limit(400_000);
     set_stub_delays(2, 12);
     mode.refine_win        = 12'd288;
     mode.post_len          = 13'd512;
+    mode.rs_taps           = 7'(2 * $urandom_range(20, 4) + 1);
     u_refine.ready_percent = 100;
 
-    // CLAIM END AT THE CAPTURE END
-    queued_stop("queued, claim end at the capture end", 0, 2, 0, 1'b0);
-    pass_stop("pass, claim end at the capture end", 0, 2, 0, 1'b0);
+    // HELD BURST
+    // With G anywhere in the burst that starts at the claim end, the job reads no held frame.
+    queued_skip("queued, held burst at the claim end", 0, longint'($urandom_range(7, 0)), 1'b0);
+    pass_skip("pass, held burst at the claim end", 0, longint'($urandom_range(7, 0)), 1'b0);
+    queued_skip("queued, held burst one below the claim end", 1, longint'($urandom_range(6, 0)),
+                1'b1);
+    pass_skip("pass, held burst one below the claim end", 1, 0, 1'b1);
+    queued_skip("queued, G one below the claim end", 4, -1, 1'b1);
 
-    // LAST BURST COMPLETED BY A FRAME AFTER THE STOP
-    queued_stop("queued, last burst completed after the stop", 0, -2, -1, 1'b0);
-    pass_stop("pass, last burst completed after the stop", 0, -2, -1, 1'b0);
+    // A job whose last read lies a few frames below G and the held burst is decoded.
+    queued_skip("queued, last read below the held burst", 7, 4, 1'b0);
 
-    // CLAIM END ONE ABOVE THE CAPTURE END
-    queued_stop("queued, claim end one above the capture end", 1, 1, 0, 1'b1);
-    pass_stop("pass, claim end one above the capture end", 1, 1, 0, 1'b1);
-
-    // LATE FRAME SHORT OF THE LAST BURST
-    queued_stop("queued, late frame short of the last burst", 0, -3, -2, 1'b1);
-    pass_stop("pass, late frame short of the last burst", 0, -3, -2, 1'b1);
-
-    // RESUME BEFORE THE CAPTURE HAS DRAINED
-    // The job needs frames taken after the resume, so it reads across the stop.
+    // A record pushed while the burst is held is judged as well. The short packet's claim ends
+    // inside the held burst, but below G.
     mode.refine_enable = 1'b0;
-    next_frame(residue_for(1'b0, 0));
+    mode.l_nom         = 24'd3000;
+    next_frame(residue_for(1'b0, 3));
+    claim_end  = block_end(frame);
+    post_frame = frame + longint'(mode.l_nom);
+    commit_ptr = FrameIdxWidth'(claim_end - 32);
+    send_event(DetPreamble, 1'b0, TimeWidth'({frame, 8'h00}));
+    wait_cycles(300);
+    stop_capture(claim_end + 2, int'($urandom_range(1, 30)));
+    if (post_frame >= claim_end + 2) fail("pushed while held: the postamble is not below G");
+    wait_cycles(int'($urandom_range(1, 100)));
+    send_event(DetPostamble, 1'b0, TimeWidth'({post_frame, 8'h00}));
+    expect_status("pushed while held", StatusCaptureGap, 0, MarkBound);
+    if (!capture_off) fail("pushed while held: capture resumed before the completion");
+    expect_idle("pushed while held");
+    set_capture(1'b1);
+    commit_ptr = 48'h7fff_ffff_ffff;
+    mode.l_nom = 24'd20000;
+    wait_cycles(20);
+
+    // QUICK RESUME WITHOUT A SKIP
+    // The frames the job still needs come after the resume with no break.
+    mode.refine_enable = 1'b0;
+    next_frame(0);
+    claim_end          = block_end(frame);
+    commit_ptr         = FrameIdxWidth'(claim_end - 40);
+    capture_next_index = FrameIdxWidth'(claim_end - 30);
+    send_packet(1'b0, frame);
+    quick_resume();
+    expect_kept("queued, quick resume", 200);
+    expect_start_at("queued, quick resume", claim_end);
+    expect_status("queued, quick resume", StatusOk, int'(mode.nblk), 20_000);
+    expect_idle("queued, quick resume");
+
+    mode.refine_enable = 1'b1;
+    next_frame(0);
+    claim_end          = span_end(frame);
+    u_refine.min_delay = 1_500;
+    u_refine.max_delay = 1_500;
+    aborts_before      = u_refine.aborts_seen;
+    commit_ptr         = FrameIdxWidth'(frame + longint'(mode.l_nom) + 64);
+    capture_next_index = FrameIdxWidth'(frame + longint'(mode.l_nom) + 70);
+    send_packet(1'b0, frame);
+    wait_pass_taken("pass, quick resume");
+    quick_resume();
+    commit_ptr = FrameIdxWidth'(claim_end);
+    expect_status("pass, quick resume", StatusOk, int'(mode.nblk), 20_000);
+    if (u_refine.aborts_seen != aborts_before) fail("pass, quick resume: pass stopped");
+    expect_idle("pass, quick resume");
+    commit_ptr = 48'h7fff_ffff_ffff;
+
+    // PACKET CLOSED ACROSS A RESUME
+    // The postamble span of the pass reaches past G, the blocks alone do not.
+    u_refine.min_delay = 20;
+    u_refine.max_delay = 80;
+    closed_across_resume("closed across a resume, with the pass", 1'b1, 1'b1);
+    closed_across_resume("closed across a resume, without the pass", 1'b0, 1'b0);
+
+    // CAPTURE GAP
+    // A queued job with the pass that reads G is marked at the gap and gives its claim back.
+    mode.refine_enable = 1'b1;
+    next_frame(0);
+    post_frame      = frame + longint'(mode.l_nom);
+    accepted_before = u_refine.accepted;
+    commit_ptr      = FrameIdxWidth'(post_frame);
+    send_packet(1'b0, frame);
+    expect_kept("queued pass job, gap", 50);
+    capture_gap(post_frame + 10);
+    expect_release("queued pass job, gap");
+    expect_status("queued pass job, gap", StatusCaptureGap, 0, MarkBound);
+    if (u_refine.accepted != accepted_before) fail("queued pass job, gap: a pass was requested");
+    expect_idle("queued pass job, gap");
+    commit_ptr = 48'h7fff_ffff_ffff;
+
+    // A packet that is closing at the gap completes CAPTURE_GAP.
+    next_frame(0);
+    post_frame      = frame + longint'(mode.l_nom);
+    accepted_before = u_refine.accepted;
+    send_event(DetPreamble, 1'b0, TimeWidth'({frame, 8'h00}));
+    wait_cycles(300);
+    send_event(DetPostamble, 1'b0, TimeWidth'({post_frame, 8'h00}));
+    wait_cycles(int'($urandom_range(1, 40)));
+    if (!u_dut.any_closing) fail("closing packet, gap: the record was pushed before the gap");
+    capture_gap(post_frame + 10);
+    expect_status("closing packet, gap", StatusCaptureGap, 0, MarkBound);
+    if (u_refine.accepted != accepted_before) fail("closing packet, gap: a pass was requested");
+    expect_idle("closing packet, gap");
+
+    // A queued job without the pass whose last read is G is marked, one whose reads all lie
+    // below G is left alone, and so is a closing one.
+    mode.refine_enable = 1'b0;
+    next_frame(0);
     claim_end  = block_end(frame);
     commit_ptr = FrameIdxWidth'(claim_end - 32);
     send_packet(1'b0, frame);
-    send_frame(claim_end - 10);
-    frame_pending <= 1'b1;
-    set_capture(1'b0);
-    wait_cycles(int'($urandom_range(5, 60)));
-    set_capture(1'b1);
-    wait_cycles(int'($urandom_range(1, 40)));
-    send_late_frame(claim_end - 9);
-    for (longint unsigned index = claim_end - 8; index < claim_end + 8; index++) begin
-      send_frame(index);
-    end
-    commit_ptr = FrameIdxWidth'(claim_end + 8);
-    expect_status("resume before the drain", StatusCaptureGap, 0, MarkBound + 100);
-    expect_idle("resume before the drain");
+    capture_gap(claim_end - 1);
+    expect_release("queued job reading G, gap");
+    expect_status("queued job reading G, gap", StatusCaptureGap, 0, MarkBound);
+    expect_idle("queued job reading G, gap");
     commit_ptr = 48'h7fff_ffff_ffff;
+
+    mode.refine_enable = 1'b0;
+    next_frame(0);
+    claim_end  = block_end(frame);
+    commit_ptr = FrameIdxWidth'(claim_end - 32);
+    send_packet(1'b0, frame);
+    capture_gap(claim_end);
+    expect_kept("queued job below G, gap", 200);
+    expect_start_at("queued job below G, gap", claim_end);
+    expect_status("queued job below G, gap", StatusOk, int'(mode.nblk), 20_000);
+    expect_idle("queued job below G, gap");
+    commit_ptr = 48'h7fff_ffff_ffff;
+
+    next_frame(0);
+    post_frame = frame + longint'(mode.l_nom);
+    send_event(DetPreamble, 1'b0, TimeWidth'({frame, 8'h00}));
+    wait_cycles(300);
+    send_event(DetPostamble, 1'b0, TimeWidth'({post_frame, 8'h00}));
+    wait_cycles(int'($urandom_range(1, 10)));
+    if (!u_dut.any_closing)
+      fail("closing packet below G, gap: the record was pushed before the gap");
+    capture_gap(post_frame + 10);
+    expect_status("closing packet below G, gap", StatusOk, int'(mode.nblk), 20_000);
+    expect_idle("closing packet below G, gap");
+
+    // OPEN PACKET AT A RESUME
+    // Open across a skip and its resume, the packet completes CAPTURE_GAP although its claim
+    // ends below G. Open across a quick resume, it is decoded.
+    next_frame(0);
+    post_frame = frame + longint'(mode.l_nom);
+    send_event(DetPreamble, 1'b0, TimeWidth'({frame, 8'h00}));
+    wait_cycles(300);
+    stop_capture(post_frame + 200, int'($urandom_range(1, 30)));
+    wait_cycles(int'($urandom_range(10, 200)));
+    set_capture(1'b1);
+    wait_cycles(50);
+    send_event(DetPostamble, 1'b0, TimeWidth'({post_frame, 8'h00}));
+    expect_status("open at a resume after a skip", StatusCaptureGap, 0, 2000);
+    expect_idle("open at a resume after a skip");
+
+    next_frame(0);
+    post_frame = frame + longint'(mode.l_nom);
+    send_event(DetPreamble, 1'b1, TimeWidth'({frame, 8'h00}));
+    wait_cycles(300);
+    quick_resume();
+    wait_cycles(50);
+    send_event(DetPostamble, 1'b1, TimeWidth'({post_frame, 8'h00}));
+    expect_status("open at a quick resume", StatusOk, int'(mode.nblk), 20_000);
+    expect_idle("open at a quick resume");
 
     // the next job with the pass is clean
     mode.refine_enable = 1'b1;
-    u_refine.min_delay = 20;
-    u_refine.max_delay = 80;
     next_frame(0);
     send_packet(1'b0, frame);
     expect_status("clean job", StatusOk, int'(mode.nblk), 20_000);

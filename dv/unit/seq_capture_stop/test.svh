@@ -11,10 +11,11 @@ task automatic next_frame();
   frame += 64'd40_000;
 endtask
 
-// One past the last frame of the postamble span at scale 1, with the filter margin.
+// One past the last frame that the filter reads for the last of L_post + 2 W_r span outputs,
+// which lies L_post + W_r - 1 outputs after t_post at scale 1.
 function automatic longint unsigned span_end(input longint unsigned start_frame);
   return start_frame + longint'(mode.l_nom) + longint'(mode.post_len) + longint'(mode.refine_win)
-         + 64'd4 + (longint'(mode.rs_taps) + 1) / 2 + 64'd4 + 64'd1;
+         - 64'd1 + longint'(mode.rs_taps) / 2 + 64'd1;
 endfunction
 
 // One past the last frame that the blocks read without the pass, at scale 1.
@@ -22,7 +23,7 @@ function automatic longint unsigned block_end(input longint unsigned start_frame
   longint unsigned outputs;
   outputs = longint'(mode.nblk) * ((64'd1 << mode.n_log2) + longint'(mode.lg)) - 1;
   return start_frame + (longint'(mode.d0) - (longint'(mode.lpc) << mode.osr_log2))
-         + (outputs << mode.osr_log2) + (longint'(mode.rs_taps) + 1) / 2 + 64'd4 + 64'd1;
+         + (outputs << mode.osr_log2) + longint'(mode.rs_taps) / 2 + 64'd1;
 endfunction
 
 task automatic wait_pass_taken(input string what);
@@ -35,18 +36,9 @@ task automatic wait_pass_taken(input string what);
   if (!refine_busy) fail($sformatf("%s: the pass was never started", what));
 endtask
 
-// The last baseband frame before the stop.
-task automatic last_frame(input longint unsigned index);
-  @(posedge clk);
-  frame_valid <= 1'b1;
-  frame_index <= FrameIdxWidth'(index);
-  @(posedge clk);
-  frame_valid <= 1'b0;
-endtask
-
-task automatic set_capture(input logic enable);
-  @(posedge clk);
-  capture_off <= !enable;
+// Capture stopped with the given frame the last one taken.
+task automatic stop_after(input longint unsigned last_index);
+  stop_capture(last_index + 1, int'($urandom_range(1, 20)));
 endtask
 
 task automatic expect_status(input string what, input status_e status, input int unsigned blocks,
@@ -96,10 +88,9 @@ initial
     aborts_before          = u_refine.aborts_seen;
     errors_before          = irq_count[IrqJobError];
     send_packet(1'b0, frame);
-    last_frame(post_frame + 69);
     wait_pass_taken("waiting pass");
     wait_cycles($urandom_range(5, 200));
-    set_capture(1'b0);
+    stop_after(post_frame + 69);
     expect_status("stop while the pass waits", StatusCaptureGap, 0, StopBound);
     expect_idle("stop while the pass waits");
     if (commands_total != commands_before) fail("waiting pass: block commands issued");
@@ -109,16 +100,17 @@ initial
     next_frame();
 
     // STOP WITH A PART-FILLED BURST IN THE SPAN
-    // Frames up to the claim end arrived, but the last of them wait in a burst that is not full.
+    // Every frame up to the claim end was taken, but the last of them wait in a burst that is
+    // not full.
     u_refine.min_delay = 1_000_000;
     u_refine.max_delay = 1_000_000;
+    if ((span_end(frame) & 64'd7) == 0) frame += 64'd3;
     post_frame = frame + longint'(mode.l_nom);
     commit_ptr = FrameIdxWidth'(post_frame + 64);
     send_packet(1'b1, frame);
-    last_frame((span_end(frame) & ~64'd7) + 6);
     wait_pass_taken("part-filled burst");
     if ((span_end(frame) & 64'd7) == 0) fail("part-filled burst: the claim end is burst aligned");
-    set_capture(1'b0);
+    stop_after(span_end(frame) - 1);
     expect_status("stop with the span end in a held burst", StatusCaptureGap, 0, StopBound);
     expect_idle("part-filled burst");
     set_capture(1'b1);
@@ -132,9 +124,8 @@ initial
     post_frame = frame + longint'(mode.l_nom);
     commit_ptr = FrameIdxWidth'(post_frame + 64);
     send_packet(1'b0, frame);
-    last_frame(((span_end(frame) + 7) & ~64'd7) + 3);
     wait_pass_taken("captured span");
-    set_capture(1'b0);
+    stop_after(((span_end(frame) + 7) & ~64'd7) + 3);
     wait_cycles(100);
     commit_ptr = FrameIdxWidth'((span_end(frame) + 7) & ~64'd7);
     expect_status("stop after the span was captured", StatusOk, int'(mode.nblk), 20_000);
@@ -159,8 +150,7 @@ initial
     next_frame();
     if (job_active) fail("queued jobs: a job started before its frames were committed");
     if (!claims_held) fail("queued jobs: no claim held");
-    last_frame(block_end(post_frame) - 5);
-    set_capture(1'b0);
+    stop_after(block_end(post_frame) - 5);
     expect_status("queued job without the pass", StatusCaptureGap, 0, StopBound);
     expect_status("queued job with the pass", StatusCaptureGap, 0, StopBound);
     expect_idle("queued jobs");
@@ -174,8 +164,7 @@ initial
     mode.refine_enable = 1'b0;
     commit_ptr = FrameIdxWidth'(block_end(frame) - 32);
     send_packet(1'b0, frame);
-    last_frame(((block_end(frame) + 7) & ~64'd7) + 9);
-    set_capture(1'b0);
+    stop_after(((block_end(frame) + 7) & ~64'd7) + 9);
     wait_cycles(200);
     if (cpl_log.size() != completions) fail("captured job: completed before its frames");
     commit_ptr = FrameIdxWidth'(((block_end(frame) + 7) & ~64'd7) + 8);
@@ -186,11 +175,10 @@ initial
     next_frame();
 
     // OPEN PACKETS
-    // A packet still open when capture resumes spans the stop. One that closes while capture is
-    // off, with its frames in the ring, is decoded.
+    // A packet still open when capture resumes after a skip spans the stop. One that closes while
+    // capture is off, with its frames in the ring, is decoded.
     send_event(DetPreamble, 1'b0, TimeWidth'({frame, 8'h00}));
-    last_frame(frame + longint'(mode.l_nom) + 200);
-    set_capture(1'b0);
+    stop_after(frame + longint'(mode.l_nom) + 200);
     wait_cycles(300);
     set_capture(1'b1);
     wait_cycles(50);
@@ -200,8 +188,7 @@ initial
     next_frame();
 
     send_event(DetPreamble, 1'b1, TimeWidth'({frame, 8'h00}));
-    last_frame(frame + longint'(mode.l_nom) + 200);
-    set_capture(1'b0);
+    stop_after(frame + longint'(mode.l_nom) + 200);
     wait_cycles(100);
     send_event(DetPostamble, 1'b1, TimeWidth'({frame + longint'(mode.l_nom), 8'h00}));
     expect_status("packet closed while capture is off", StatusOk, int'(mode.nblk), 20_000);

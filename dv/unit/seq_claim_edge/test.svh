@@ -150,18 +150,19 @@ task automatic run_packet(input longint unsigned frame, input longint excess,
   if (longint'(job.claim_start) != claim)
     fail($sformatf("%s: record claim start %0d, expected %0d", what, job.claim_start, claim));
 
-  // The far end covers post_len + W_r + 4 outputs at the job's own scale, unless the blocks
-  // read further.
+  // The far end is one past the last frame read for the last postamble span output,
+  // post_len + W_r - 1 outputs after t_post at the job's own scale, unless the blocks read
+  // further. The filter reads floor(T/2) frames above an output.
   osr = longint'(1) << mode.osr_log2;
   offset = longint'(mode.d0) - osr * longint'(mode.lpc);
   block_len = (longint'(1) << mode.n_log2) + longint'(mode.lg);
-  far_end = floor_div(t_post_c * 4096 + (PostLen + window + 4) * (interval / 256) * 256, 1 << 20) +
-      margin + 1;
+  far_end = floor_div(t_post_c * 4096 + (PostLen + window - 1) * (interval / 256) * 256, 1 << 20) +
+      taps / 2 + 1;
   block_end = floor_div(
       t_pre_c * 4096
       + (offset + (longint'(mode.nblk) * block_len - 1) * osr) * (interval / 256) * 256,
       1 << 20
-  ) + margin + 1;
+  ) + taps / 2 + 1;
   claim_end = (far_end > block_end) ? far_end : block_end;
   if (longint'(job.claim_end) != claim_end)
     fail($sformatf("%s: claim end %0d, expected %0d", what, job.claim_end, claim_end));

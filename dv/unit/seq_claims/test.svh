@@ -7,6 +7,7 @@ localparam int ClaimLatency = 50;
 longint unsigned frame_a = 64'd3_000_000;
 longint unsigned frame_b = 64'd3_010_000;
 longint margin;
+longint ahead;  // frames the filter reads above its last output
 longint block_len;
 longint osr;
 
@@ -23,7 +24,7 @@ function automatic longint claim_end_model(input longint unsigned frame, input r
   real position;
   position = real'(frame) + (real'(mode.d0) - real'(osr * mode.lpc)) * ratio
              + real'(longint'(mode.nblk) * block_len - 1) * real'(osr) * ratio;
-  return longint'($floor(position)) + margin + 1;
+  return longint'($floor(position)) + ahead + 1;
 endfunction
 
 task automatic expect_protect(input longint value, input string what);
@@ -72,8 +73,9 @@ initial
     start_test();
     u_watchdog.set_limit(15_000);
     mode.nblk    = 16'd6;
-    mode.rs_taps = 7'(2 * $urandom_range(30, 4));
+    mode.rs_taps = 7'(2 * $urandom_range(30, 4) + $urandom_range(1, 0));
     margin       = (longint'(mode.rs_taps) + 1) / 2 + 4;
+    ahead        = longint'(mode.rs_taps) / 2;
     block_len    = (longint'(1) << mode.n_log2) + longint'(mode.lg);
     osr          = longint'(1) << mode.osr_log2;
     ratio_b      = 1.005;

@@ -41,9 +41,8 @@ frame_idx_t           ring_drop_index = '0;
 logic                 ring_error = 1'b0;
 frame_idx_t           commit_ptr = 48'h7fff_ffff_ffff;
 logic                 capture_off = 1'b0;
-logic                 frame_valid = 1'b0;
-frame_idx_t           frame_index = '0;
-logic                 frame_pending = 1'b0;
+logic                 capture_skip = 1'b0;
+frame_idx_t           capture_next_index = '0;
 logic                 protect_valid;
 frame_idx_t           protect_ptr;
 logic                 claims_held;
@@ -78,64 +77,63 @@ logic                 refine_no_peak;
 logic                 refine_busy;
 
 eu_job_seq u_dut (
-    .clk_i             (clk),
-    .rst_ni            (rst_n),
-    .mode_i            (mode),
-    .cycle_i           (cycle),
-    .det_evt_i         (det_evt),
-    .health_i          (health),
-    .ring_drop_i       (ring_drop),
-    .ring_drop_index_i (ring_drop_index),
-    .ring_error_i      (ring_error),
-    .commit_ptr_i      (commit_ptr),
-    .capture_off_i     (capture_off),
-    .frame_valid_i     (frame_valid),
-    .frame_index_i     (frame_index),
-    .frame_pending_i   (frame_pending),
-    .protect_valid_o   (protect_valid),
-    .protect_ptr_o     (protect_ptr),
-    .claims_held_o     (claims_held),
-    .bank_use_o        (bank_use),
-    .desc_valid_i      (desc_valid),
-    .desc_i            (desc),
-    .desc_take_o       (desc_take),
-    .host_abort_i      (host_abort),
-    .job_o             (job),
-    .job_active_o      (job_active),
-    .job_abort_o       (job_abort),
-    .rs_cmd_valid_o    (cmd_valid[0]),
-    .rs_cmd_ready_i    (cmd_ready[0]),
-    .rs_cmd_o          (cmd[0]),
-    .rs_done_valid_i   (done_valid[0]),
-    .rs_done_i         (done[0]),
-    .cfo_cmd_valid_o   (cmd_valid[1]),
-    .cfo_cmd_ready_i   (cmd_ready[1]),
-    .cfo_cmd_o         (cmd[1]),
-    .cfo_done_valid_i  (done_valid[1]),
-    .cfo_done_i        (done[1]),
-    .omp_cmd_valid_o   (cmd_valid[2]),
-    .omp_cmd_ready_i   (cmd_ready[2]),
-    .omp_cmd_o         (cmd[2]),
-    .omp_done_valid_i  (done_valid[2]),
-    .omp_done_i        (done[2]),
-    .comb_cmd_valid_o  (cmd_valid[3]),
-    .comb_cmd_ready_i  (cmd_ready[3]),
-    .comb_cmd_o        (cmd[3]),
-    .comb_done_valid_i (done_valid[3]),
-    .comb_done_i       (done[3]),
-    .refine_req_valid_o(refine_req_valid),
-    .refine_req_ready_i(refine_req_ready),
-    .refine_rsp_valid_i(refine_rsp_valid),
-    .refine_rsp_i      (refine_rsp),
-    .refine_busy_i     (refine_busy),
-    .refine_no_peak_o  (refine_no_peak),
-    .cpl_valid_o       (cpl_valid),
-    .cpl_ready_i       (cpl_ready),
-    .cpl_o             (cpl),
-    .cpl_done_i        (cpl_done),
-    .desc_error_i      (desc_error),
-    .irq_events_o      (irq),
-    .drop_o            (drops)
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .mode_i              (mode),
+    .cycle_i             (cycle),
+    .det_evt_i           (det_evt),
+    .health_i            (health),
+    .ring_drop_i         (ring_drop),
+    .ring_drop_index_i   (ring_drop_index),
+    .ring_error_i        (ring_error),
+    .commit_ptr_i        (commit_ptr),
+    .capture_off_i       (capture_off),
+    .capture_skip_i      (capture_skip),
+    .capture_next_index_i(capture_next_index),
+    .protect_valid_o     (protect_valid),
+    .protect_ptr_o       (protect_ptr),
+    .claims_held_o       (claims_held),
+    .bank_use_o          (bank_use),
+    .desc_valid_i        (desc_valid),
+    .desc_i              (desc),
+    .desc_take_o         (desc_take),
+    .host_abort_i        (host_abort),
+    .job_o               (job),
+    .job_active_o        (job_active),
+    .job_abort_o         (job_abort),
+    .rs_cmd_valid_o      (cmd_valid[0]),
+    .rs_cmd_ready_i      (cmd_ready[0]),
+    .rs_cmd_o            (cmd[0]),
+    .rs_done_valid_i     (done_valid[0]),
+    .rs_done_i           (done[0]),
+    .cfo_cmd_valid_o     (cmd_valid[1]),
+    .cfo_cmd_ready_i     (cmd_ready[1]),
+    .cfo_cmd_o           (cmd[1]),
+    .cfo_done_valid_i    (done_valid[1]),
+    .cfo_done_i          (done[1]),
+    .omp_cmd_valid_o     (cmd_valid[2]),
+    .omp_cmd_ready_i     (cmd_ready[2]),
+    .omp_cmd_o           (cmd[2]),
+    .omp_done_valid_i    (done_valid[2]),
+    .omp_done_i          (done[2]),
+    .comb_cmd_valid_o    (cmd_valid[3]),
+    .comb_cmd_ready_i    (cmd_ready[3]),
+    .comb_cmd_o          (cmd[3]),
+    .comb_done_valid_i   (done_valid[3]),
+    .comb_done_i         (done[3]),
+    .refine_req_valid_o  (refine_req_valid),
+    .refine_req_ready_i  (refine_req_ready),
+    .refine_rsp_valid_i  (refine_rsp_valid),
+    .refine_rsp_i        (refine_rsp),
+    .refine_busy_i       (refine_busy),
+    .refine_no_peak_o    (refine_no_peak),
+    .cpl_valid_o         (cpl_valid),
+    .cpl_ready_i         (cpl_ready),
+    .cpl_o               (cpl),
+    .cpl_done_i          (cpl_done),
+    .desc_error_i        (desc_error),
+    .irq_events_o        (irq),
+    .drop_o              (drops)
 );
 
 // STAGE STUBS
@@ -457,6 +455,33 @@ task automatic send_packet(input logic pkt, input longint unsigned start_frame);
   send_event(DetPostamble, pkt, TimeWidth'({start_frame + longint'(mode.l_nom), 8'h00}));
   // detector events are at least one baseband sample, over a thousand cycles, apart
   wait_cycles(300);
+endtask
+
+// CAPTURE EVENTS
+// The capture's next index only grows. A CAPTURE_EN stop fixes it from the clear on, because
+// no frame is taken after that, and the skip of the first discarded frame follows.
+task automatic set_capture(input logic enable);
+  @(posedge clk);
+  capture_off <= !enable;
+endtask
+
+task automatic stop_capture(input longint unsigned next_index, input int skip_delay);
+  @(posedge clk);
+  capture_off        <= 1'b1;
+  capture_next_index <= FrameIdxWidth'(next_index);
+  wait_cycles(skip_delay);
+  capture_skip <= 1'b1;
+  @(posedge clk);
+  capture_skip <= 1'b0;
+endtask
+
+// A capture gap seen with the next index at next_index.
+task automatic capture_gap(input longint unsigned next_index);
+  @(posedge clk);
+  health.gap         <= 1'b1;
+  capture_next_index <= FrameIdxWidth'(next_index);
+  @(posedge clk);
+  health.gap <= 1'b0;
 endtask
 
 task automatic set_stub_delays(input int unsigned min_delay, input int unsigned max_delay);

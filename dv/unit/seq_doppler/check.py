@@ -3,8 +3,8 @@ from fractions import Fraction as F
 import math
 import sys
 
-FILTER_GUARD = 4
 HALF_LSB = F(1, 2**33)
+FRAME_MASK = (1 << 48) - 1
 
 
 def signed(value, bits):
@@ -40,7 +40,8 @@ def main():
         start_exact = pre_exact + offset * ratio_exact
         block_len = (1 << n_log2) + lg
         last_exact = start_exact + (nblk * block_len - 1) * osr * ratio_exact
-        margin = (taps + 1) // 2 + FILTER_GUARD
+        # the filter reads floor(T/2) frames above its last output
+        ahead = taps // 2
         t_bound = abs(sweep) * HALF_LSB + F(1, 512)
         checks = [
             ("status", status == 0, 0),
@@ -61,9 +62,12 @@ def main():
             checks.append(("zero scale exact", ratio == 1 << 32 and cd_in == 0 and cd_out == 0
                            and r_pre == t_pre and r_post == t_post, 0))
         bound_last = t_bound + (abs(offset) + osr * (nblk * block_len - 1)) * HALF_LSB
-        lo = math.floor(last_exact - bound_last) + margin + 1
-        hi = math.floor(last_exact + bound_last) + margin + 1
+        lo = math.floor(last_exact - bound_last) + ahead + 1
+        hi = math.floor(last_exact + bound_last) + ahead + 1
         checks.append(("claim_end", lo <= claim_end <= hi, 0))
+        # From the record's own start and step, the resampler's last block output is exact.
+        last_read = ((rs_start + (nblk * block_len - 1) * rs_step) >> 32) + ahead
+        checks.append(("claim_end exact", claim_end == (last_read + 1) & FRAME_MASK, 0))
         for name, ok, err in checks:
             worst[name] = max(worst.get(name, 0), float(err))
             if not ok:

@@ -3,10 +3,9 @@ from fractions import Fraction as F
 import math
 import sys
 
-FILTER_GUARD = 4
-FINE_LAGS = 4
 HALF_LSB = F(1, 2**33)
 WIN_MAX = 1024
+FRAME_MASK = (1 << 48) - 1
 STATUS_OVERRUN = 2
 
 
@@ -24,7 +23,7 @@ def expected(t_pre, t_post, ratio_base, mode, span):
     The times carry a sweep bias of sweep_delay (ratio - ratio_base), ratio_base being the scale
     they were measured at. Returns exact values and the bound that quantized inputs allow.
     """
-    l_nom, osr, fc_fb, sweep, offset, block_len, nblk, margin = mode
+    l_nom, osr, fc_fb, sweep, offset, block_len, nblk, ahead = mode
     ratio = F(t_post - t_pre, 256 * l_nom)
     a = ratio - 1
     shift = sweep * (ratio - ratio_base)
@@ -44,10 +43,23 @@ def below(value, bound, limit):
     return low if low == high else None
 
 
-def check_record(name, got, want, mode, t_bound, zero_scale, want_status=0):
+def exact_end(got, mode, span):
+    """Claim end from the record's own start, step, t_post and ratio, which the resampler steps
+    through exactly: one past the frame the filter reads above the last block output, or above
+    the last postamble span output if that lies later."""
+    l_nom, osr, fc_fb, sweep, offset, block_len, nblk, ahead = mode
+    status, ratio, rs_step, cd_in, cd_out, r_pre, r_post, rs_start, claim_end = got
+    end = (((rs_start + (nblk * block_len - 1) * rs_step) >> 32) + ahead + 1) & FRAME_MASK
+    if span:
+        span_last = ((r_post << 24) + span * ratio) >> 32
+        end = max(end, (span_last + ahead + 1) & FRAME_MASK)
+    return end
+
+
+def check_record(name, got, want, mode, t_bound, zero_scale, want_status=0, span=0):
     """Times and the start are read as signed, because a sweep correction can take the corrected
     t_pre below frame 0 while the first block still starts above it."""
-    l_nom, osr, fc_fb, sweep, offset, block_len, nblk, margin = mode
+    l_nom, osr, fc_fb, sweep, offset, block_len, nblk, ahead = mode
     status, ratio, rs_step, cd_in, cd_out, r_pre, r_post, rs_start, claim_end = got
     checks = [
         ("status", status == want_status),
@@ -65,13 +77,14 @@ def check_record(name, got, want, mode, t_bound, zero_scale, want_status=0):
     if zero_scale:
         checks.append(("zero scale exact", ratio == 1 << 32 and cd_in == 0 and cd_out == 0))
     bound_last = t_bound + (abs(offset) + osr * (nblk * block_len - 1)) * HALF_LSB
-    lo = math.floor(want["last"] - bound_last) + margin + 1
-    hi = math.floor(want["last"] + bound_last) + margin + 1
+    lo = math.floor(want["last"] - bound_last) + ahead + 1
+    hi = math.floor(want["last"] + bound_last) + ahead + 1
     if want["span_end"] is not None:
         bound_span = t_bound + 8192 * HALF_LSB
-        lo = max(lo, math.floor(want["span_end"] - bound_span) + margin + 1)
-        hi = max(hi, math.floor(want["span_end"] + bound_span) + margin + 1)
+        lo = max(lo, math.floor(want["span_end"] - bound_span) + ahead + 1)
+        hi = max(hi, math.floor(want["span_end"] + bound_span) + ahead + 1)
     checks.append(("claim_end", lo <= claim_end <= hi))
+    checks.append(("claim_end exact", claim_end == exact_end(got, mode, span)))
     return [f"{name} {what} out of bound" for what, ok in checks if not ok]
 
 
@@ -96,10 +109,11 @@ def main():
         offset = d0 - (lpc << osr_log2)
         osr = 1 << osr_log2
         sweep = F(signed(sweep, 32), 256)
+        # The filter reads floor(T/2) frames above an output, and the last postamble span
+        # output lies post_len + W - 1 outputs after t_post.
         mode = (l_nom, osr, F(nco * 2 * cic, 2**32), sweep, d0 - osr * lpc, (1 << n_log2) + lg,
-                nblk, (taps + 1) // 2 + FILTER_GUARD)
-        # the postamble span and the four fine-timing lags beyond its window
-        span = post_len + win + FINE_LAGS if enable else 0
+                nblk, taps // 2)
+        span = post_len + min(win, WIN_MAX) - 1 if enable else 0
 
         # coarse pass: detector peaks, sweep bias of the whole scale
         want = expected(t_pre, t_post, F(1), mode, span)
@@ -127,7 +141,8 @@ def main():
         held = coarse_low and kept
         at_close = held and (not enable or skip)
         errors = check_record("coarse", coarse, want, mode, t_bound,
-                              t_post - t_pre == 256 * l_nom, STATUS_OVERRUN if at_close else 0)
+                              t_post - t_pre == 256 * l_nom, STATUS_OVERRUN if at_close else 0,
+                              span)
 
         if enable and not skip:
             counts["at the span limit"] += (math.floor(want["pre"] - window * want["ratio"])

@@ -121,11 +121,11 @@ initial
     wait_cycles(400);
     expect_protect(start_a, "both queued");
 
-    // The claim end covers the postamble span and four lags, post_len + W_r + 4 outputs at
-    // step 1 + a.
+    // The claim end is one past the frame that the filter reads floor(T/2) frames above the
+    // last postamble span output, post_len + W_r - 1 outputs after t_post at step 1 + a.
     margin = (longint'(mode_a.rs_taps) + 1) / 2 + 4;
     end_a = longint'(frame_a) + longint'(mode_a.l_nom) + longint'(mode_a.post_len)
-          + longint'(mode_a.refine_win) + 4 + margin + 1;
+          + longint'(mode_a.refine_win) - 1 + longint'(mode_a.rs_taps) / 2 + 1;
     data_a = longint'(frame_a) + longint'(mode_a.l_nom) + margin + 1;
     expect_start_at(data_a, "first job");
     if (longint'(job.claim_start) != start_a)
@@ -136,9 +136,10 @@ initial
     wait_completions(1, 50_000);
     expect_protect(start_b, "first job complete, second queued");
 
-    // 1,016 outputs at 1.005 reach 1,021.08 frames past the postamble.
+    // 1,011 outputs at 1.005 reach 1,016.055 frames past the postamble.
     margin = (longint'(mode_b.rs_taps) + 1) / 2 + 4;
-    end_b  = longint'(frame_b) + longint'(mode_b.l_nom) * 1005 / 1000 + 1021 + margin + 1;
+    end_b  = longint'(frame_b) + longint'(mode_b.l_nom) * 1005 / 1000 + 1016
+           + longint'(mode_b.rs_taps) / 2 + 1;
     data_b = longint'(frame_b) + longint'(mode_b.l_nom) * 257_280 / 1000 / 256 + margin + 1;
     expect_start_at(data_b, "second job");
     if (longint'(job.claim_end) != end_b)

@@ -8,10 +8,11 @@ task automatic next_frame();
   frame += 64'd40_000;
 endtask
 
-// One past the last frame of the postamble span at scale 1, with the filter margin.
+// One past the last frame that the filter reads for the last postamble span output, which lies
+// L_post + W_r - 1 outputs after t_post at scale 1.
 function automatic longint unsigned span_end(input longint unsigned start_frame);
   return start_frame + longint'(mode.l_nom) + longint'(mode.post_len) + longint'(mode.refine_win)
-         + 64'd4 + (longint'(mode.rs_taps) + 1) / 2 + 64'd4 + 64'd1;
+         - 64'd1 + longint'(mode.rs_taps) / 2 + 64'd1;
 endfunction
 
 function automatic longint unsigned burst_of(input longint unsigned index);
