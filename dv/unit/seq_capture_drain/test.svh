@@ -406,6 +406,36 @@ initial
     expect_status("open at a quick resume", StatusOk, int'(mode.nblk), 20_000);
     expect_idle("open at a quick resume");
 
+    // SKIP IN THE RESUME CYCLE
+    // The skip of the last discarded frame can come in the cycle that capture_off falls, and
+    // it is a stop all the same. The queued job whose span reads G and the packet open across
+    // the stop complete CAPTURE_GAP. The open packet's blocks end below G, so only its being
+    // open at the resume marks it.
+    mode.refine_enable = 1'b1;
+    next_frame(0);
+    post_frame = frame + longint'(mode.l_nom);
+    commit_ptr = FrameIdxWidth'(post_frame);
+    send_packet(1'b0, frame);
+    mode.refine_enable = 1'b0;
+    send_event(DetPreamble, 1'b1, TimeWidth'({frame + 64'd5_000, 8'h00}));
+    if (block_end(frame + 64'd5_000) > post_frame + 50)
+      fail("skip in the resume cycle: the open packet's blocks reach G");
+    wait_cycles(100);
+    set_capture(1'b0);
+    wait_cycles(int'($urandom_range(5, 50)));
+    @(posedge clk);
+    capture_off        <= 1'b0;
+    capture_skip       <= 1'b1;
+    capture_next_index <= FrameIdxWidth'(post_frame + 50);
+    @(posedge clk);
+    capture_skip <= 1'b0;
+    expect_status("queued job, skip in the resume cycle", StatusCaptureGap, 0, MarkBound);
+    wait_cycles(50);
+    send_event(DetPostamble, 1'b1, TimeWidth'({frame + 64'd5_000 + longint'(mode.l_nom), 8'h00}));
+    expect_status("open packet, skip in the resume cycle", StatusCaptureGap, 0, 2000);
+    expect_idle("skip in the resume cycle");
+    commit_ptr = 48'h7fff_ffff_ffff;
+
     // the next job with the pass is clean
     mode.refine_enable = 1'b1;
     next_frame(0);
