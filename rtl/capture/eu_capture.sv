@@ -16,7 +16,8 @@ module eu_capture
     input  eu_tbl_wr_t                         tbl_wr_i,
     output logic                               bb_valid_o,
     output eu_bb_frame_t                       bb_frame_o,
-    output logic                               bb_pending_o,  // a taken frame is still on its way
+    output logic                               bb_skip_o,        // capture stop
+    output frame_idx_t                         bb_next_index_o,  // first index no taken frame owes
     output eu_health_t                         health_o,
     output logic         [               31:0] gap_count_o
 );
@@ -163,6 +164,8 @@ module eu_capture
   assign gap_event       = frame_err_event || overflow_event || tdm_reset_event;
 
   // GAP REPORTING
+  // gap_q comes one cycle after the event, like the DDC's registered next index, so in the cycle
+  // of health_o.gap bb_next_index_o holds the value of the cycle the event was seen in.
   logic     gap_q;
   logic     frame_err_q;
   ch_mask_t dead;
@@ -207,7 +210,8 @@ module eu_capture
       .frame_take_o (frame_take),
       .bb_valid_o   (bb_valid_o),
       .bb_frame_o   (bb_frame_o),
-      .bb_pending_o (bb_pending_o)
+      .skip_o       (bb_skip_o),
+      .next_index_o (bb_next_index_o)
   );
 
   // CHANNEL HEALTH

@@ -17,7 +17,9 @@ module eu_ddc
     // baseband
     output logic          bb_valid_o,
     output eu_bb_frame_t  bb_frame_o,
-    output logic          bb_pending_o    // a taken frame's baseband frame has not left yet
+    // capture stop
+    output logic          skip_o,         // first frame discarded since enable_i was high
+    output frame_idx_t    next_index_o    // first baseband frame that no taken frame owes
 );
 
   // WIDTHS AND CONSTANTS
@@ -605,7 +607,7 @@ module eu_ddc
 
   // OUTPUTS DUE
   // A taken frame that completes an FIR pair owes one baseband frame, which is counted until the
-  // cycle after it leaves. A low bb_pending_o with enable_i low therefore means no frame follows.
+  // cycle after it leaves, so index_q + due_q is the first index that no taken frame owes.
   localparam int unsigned DueWidth = 2;  // three at most, in the CIC, the FIR and the output
 
   logic [DueWidth-1:0] due_q;
@@ -616,20 +618,58 @@ module eu_ddc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       due_q        <= '0;
-      bb_pending_o <= 1'b0;
+      next_index_o <= '0;
     end else begin
       due_q        <= due_next;
-      bb_pending_o <= (due_next != '0);
+      next_index_o <= index_q + frame_idx_t'(due_q);
+    end
+  end
+
+  // CAPTURE STOP
+  // Only the first discard after enable_i was high is a stop. The reset arms it as well, so a
+  // frame discarded before capture was ever enabled is reported.
+  logic discard;
+  logic skip_armed_q;
+
+  assign discard = pop && !accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_armed_q <= 1'b1;
+      skip_o       <= 1'b0;
+    end else begin
+      skip_o <= discard && skip_armed_q;
+      if (enable_i) begin
+        skip_armed_q <= 1'b1;
+      end else if (discard) begin
+        skip_armed_q <= 1'b0;
+      end
     end
   end
 
   // ASSERTIONS
   // Yosys reads no implications, so synthesis skips them.
 `ifndef SYNTHESIS
-  logic [StreamBits-1:0] previous_stream_q;  // stream of the last FIR input, all ones if none
+  logic       [StreamBits-1:0] previous_stream_q;  // stream of the last FIR input, all ones if none
+  logic                        skipped_q;  // a stop was reported since enable_i was last high
+  frame_idx_t                  next_index_before_q;
 
   always_ff @(posedge clk_i) begin
     previous_stream_q <= fir_input_valid_q ? fir_input_stream : '1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skipped_q           <= 1'b0;
+      next_index_before_q <= '0;
+    end else begin
+      next_index_before_q <= next_index_o;
+      if (enable_i) begin
+        skipped_q <= 1'b0;
+      end else if (skip_o) begin
+        skipped_q <= 1'b1;
+      end
+    end
   end
 
   no_fir_overlap :
@@ -653,6 +693,19 @@ module eu_ddc
   output_was_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bb_valid_o |-> due_q != '0)
   else $error("eu_ddc output with no taken frame due");
+  next_index_monotonic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_index_o >= $past(next_index_o))
+  else $error("eu_ddc next index decreased");
+  output_below_next_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bb_valid_o |-> bb_frame_o.index < next_index_before_q)
+  else $error("eu_ddc output at or past the next index of the cycle before");
+  skip_after_discard :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_o |-> $past(discard))
+  else $error("eu_ddc stop without a discarded frame");
+  single_skip_per_off :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_o |-> !skipped_q)
+  else $error("eu_ddc second stop while enable_i stayed low");
   history_not_overwritten :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fir_busy_q && fir_input_valid_q |-> write_slot_q != read_slot)

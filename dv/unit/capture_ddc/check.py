@@ -19,8 +19,11 @@ def main():
         ratio, shift, word, frames, _, change_at, new_word, new_ratio, _ = fields[:9]
         ratio, shift, word = int(ratio), int(shift), int(word, 16)
         change_at, new_word, new_ratio = int(change_at), int(new_word, 16), int(new_ratio)
-        discard, gap_start, gap_end = (int(v) for v in fields[9:12])
-        skipped = ((0, discard), (gap_start, gap_end))
+        discard, gap_number = int(fields[9]), int(fields[10])
+        gaps = [[int(v) for v in fields[11 + 6 * g:17 + 6 * g]] for g in range(gap_number)]
+        if len(fields) != 11 + 6 * gap_number:
+            sys.exit(f"case {number}: {len(fields)} fields for {gap_number} off periods")
+        skipped = ((0, discard), *((start, end) for start, end, *_ in gaps))
         taps = [signed(int(v, 16), 18) for v in (out / f"taps_{number}.hex").read_text().split()]
         words = [int(v, 16) for v in (out / f"adc_{number}.hex").read_text().split()]
         frames = [[signed(w >> 8, 24) for w in words[i:i + 8]] for i in range(0, len(words), 8)]
@@ -44,10 +47,32 @@ def main():
                 bad += 1
                 if bad < 6:
                     print(f"case {number}: frame {position} differs\n  rtl   {frame}\n  model {model}")
+
+        # one stop per off period that discards a frame, at the outputs of the frames before it
+        stops_expected = [(0, 0)] if discard else []
+        for start, end, _, _, _, owed in gaps:
+            if end > start:
+                before = ddc(frames[:start], word, ratio, shift, taps, change_at, new_word,
+                             new_ratio, skipped)
+                stops_expected.append((len(before), owed))
+        stops = [[int(v) for v in row.split()]
+                 for row in (out / f"stops_{number}.txt").read_text().split("\n") if row.strip()]
+        if len(stops) != len(stops_expected):
+            print(f"case {number}: {len(stops)} stops, expected {len(stops_expected)}")
+            bad += 1
+        for position, ((index, outputs), (model, owed)) in enumerate(zip(stops, stops_expected)):
+            if index != model:
+                print(f"case {number}: stop {position} reports next index {index}, expected {model}")
+                bad += 1
+            if index - outputs < owed:
+                print(f"case {number}: stop {position} finds {index - outputs} outputs owed, "
+                      f"expected at least {owed}")
+                bad += 1
         peak = max((max(abs(v) for pair in f for v in pair) for f in expected), default=0)
         print(f"case {number}: R={ratio} shift={shift} change at {change_at} "
-              f"discarded {discard} and {gap_start} to {gap_end} "
-              f"{len(expected)} frames checked, "
+              f"discarded {discard} and {' '.join(f'{g[0]}-{g[1]}' for g in gaps) or 'none'}, "
+              f"{len(expected)} frames checked, {len(stops)} stops at "
+              f"{' '.join(str(index) for index, _ in stops) or 'none'}, "
               f"peak |value| {peak}, {'ok' if not bad else 'MISMATCH'}")
         failures += bad
     print("CHECK PASSED" if not failures else "CHECK FAILED")

@@ -6,6 +6,7 @@ module tb;
 
   localparam int unsigned CorePeriod = 3000;
   localparam int unsigned MaxFrames = 4096;
+  localparam int unsigned MaxGaps = 8;
 
   logic                   clk;
   logic                   rst_n;
@@ -18,7 +19,8 @@ module tb;
   eu_tbl_wr_t             tbl_wr;
   logic                   bb_valid;
   eu_bb_frame_t           bb_frame;
-  logic                   bb_pending;
+  logic                   bb_skip;
+  frame_idx_t             bb_next_index;
   eu_health_t             health;
   logic            [31:0] gap_count;
 
@@ -29,8 +31,8 @@ module tb;
   int unsigned            out_count;
   logic                   driving;
 
-  logic            [31:0] slot_word  [MaxFrames*8];
-  logic            [17:0] taps       [         32];
+  logic            [31:0] slot_word     [MaxFrames*8];
+  logic            [17:0] taps          [         32];
 
   // CLOCKS
   initial begin
@@ -51,20 +53,35 @@ module tb;
 
   // DUT
   eu_capture u_dut (
-      .tdm_bclk_i  (bclk),
-      .tdm_rst_ni  (tdm_rst_n),
-      .tdm_fsync_i (fsync),
-      .tdm_data_i  (tdm_data),
+      .tdm_bclk_i     (bclk),
+      .tdm_rst_ni     (tdm_rst_n),
+      .tdm_fsync_i    (fsync),
+      .tdm_data_i     (tdm_data),
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .enable_i       (enable),
+      .mode_i         (mode),
+      .tbl_wr_i       (tbl_wr),
+      .bb_valid_o     (bb_valid),
+      .bb_frame_o     (bb_frame),
+      .bb_skip_o      (bb_skip),
+      .bb_next_index_o(bb_next_index),
+      .health_o       (health),
+      .gap_count_o    (gap_count)
+  );
+
+  capture_stop_chk u_stop_chk (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .enable_i    (enable),
-      .mode_i      (mode),
-      .tbl_wr_i    (tbl_wr),
-      .bb_valid_o  (bb_valid),
-      .bb_frame_o  (bb_frame),
-      .bb_pending_o(bb_pending),
-      .health_o    (health),
-      .gap_count_o (gap_count)
+      .ratio_i     (mode.cic_ratio),
+      .pop_i       (u_dut.frame_pop),
+      .take_i      (u_dut.frame_take),
+      .bb_valid_i  (bb_valid),
+      .bb_index_i  (bb_frame.index),
+      .skip_i      (bb_skip),
+      .next_index_i(bb_next_index),
+      .gap_i       (health.gap)
   );
 
   // OUTPUT DUMP
@@ -110,21 +127,29 @@ module tb;
   // Frames popped since the core reset, discarded ones included, time the enable edges.
   int unsigned popped;
   int          discard;
-  int          gap_start;
-  int          gap_end;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       popped <= 0;
-    end else if (u_dut.u_ddc.frame_pop_o) begin
+    end else if (u_dut.frame_pop) begin
       popped <= popped + 1;
     end
   end
 
-  // With fall below 0, enable falls well after the last frame before the gap and well before the
-  // first frame of the gap arrives. Otherwise it falls fall cycles after the FIR of that last
-  // frame starts, and a gap of no frames is a dip that ends 80 cycles after that start.
-  int          fall;
+  // Each off period discards frames start to end - 1. Its enable falls delay cycles after the pop
+  // of frame start - 1, or with from_fir after the FIR of that frame starts, which must then
+  // complete an FIR pair. With end equal to start the enable is low for dip cycles between two
+  // frames, and none may arrive.
+  typedef struct {
+    int start;
+    int end_frame;
+    bit from_fir;
+    int delay;
+    int dip;
+  } gap_t;
+
+  gap_t        gaps             [MaxGaps];
+  int          gap_number;
   int unsigned outputs_at_start;
 
   task automatic steer_enable();
@@ -133,30 +158,30 @@ module tb;
       @(negedge clk);
       enable = 1'b1;
     end
-    if (gap_end > gap_start || fall >= 0) begin
-      wait (popped == gap_start);
-      if (fall < 0) begin
-        repeat (200) @(negedge clk);
-      end else begin
+    for (int g = 0; g < gap_number; g++) begin
+      wait (popped == gaps[g].start);
+      if (gaps[g].from_fir) begin
         do @(negedge clk); while (!u_dut.u_ddc.fir_start);
         outputs_at_start = out_count;
-        repeat (fall) @(negedge clk);
+        repeat (gaps[g].delay) @(negedge clk);
         if (out_count != outputs_at_start) begin
-          $display("ERROR: output of frame %0d left before the enable fell", gap_start - 1);
+          $display("ERROR: output of frame %0d left before the enable fell", gaps[g].start - 1);
           errors++;
         end
+      end else begin
+        repeat (gaps[g].delay) @(negedge clk);
       end
-      if (popped != gap_start) begin
-        $display("ERROR: frame %0d arrived before the enable fell", gap_start);
+      if (popped != gaps[g].start) begin
+        $display("ERROR: frame %0d arrived before the enable fell", gaps[g].start);
         errors++;
       end
       enable = 1'b0;
-      if (gap_end > gap_start) begin
-        wait (popped == gap_end);
+      if (gaps[g].end_frame > gaps[g].start) begin
+        wait (popped == gaps[g].end_frame);
         @(negedge clk);
       end else begin
-        repeat (80 - fall) @(negedge clk);
-        if (popped != gap_start) begin
+        repeat (gaps[g].dip) @(negedge clk);
+        if (popped != gaps[g].start) begin
           $display("ERROR: a frame arrived during the enable dip");
           errors++;
         end
@@ -165,41 +190,17 @@ module tb;
     end
   endtask
 
-  // OUTPUTS DUE
-  // Frame n from the core reset, discarded frames included, owes one output when it is taken and
-  // n mod 2R is 2R - 1. The pending level must be high from the cycle after such a take through
-  // the cycle of its output, and low otherwise.
-  longint unsigned take_cycle                                                          [$];
-  int unsigned     due_max;  // take to output, core cycles
+  // DRAIN AFTER A FALL
+  // Outputs while the enable is low come from frames taken before it fell.
   int unsigned     drain_max;  // enable fall to the last output before it, core cycles
   longint unsigned fall_cycle;
   logic            enable_q;
 
   always @(posedge clk) begin
-    int unsigned two_r;
-    two_r = 2 * ((mode.cic_ratio == 0) ? 1 : int'(mode.cic_ratio));
     enable_q <= enable;
-    if (!rst_n) begin
-      take_cycle.delete();
-    end else begin
-      if (bb_pending !== (take_cycle.size() != 0)) begin
-        $display("ERROR: pending %b with %0d outputs due at cycle %0d", bb_pending,
-                 take_cycle.size(), cycle);
-        errors++;
-      end
-      if (enable_q && !enable) fall_cycle = cycle;
-      if (bb_valid) begin
-        if (take_cycle.size() == 0) begin
-          $display("ERROR: output with no taken frame due at cycle %0d", cycle);
-          errors++;
-        end else begin
-          if (cycle - take_cycle[0] > due_max) due_max = int'(cycle - take_cycle[0]);
-          if (!enable && take_cycle[0] < fall_cycle && cycle - fall_cycle > drain_max)
-            drain_max = int'(cycle - fall_cycle);
-          void'(take_cycle.pop_front());
-        end
-      end
-      if (u_dut.u_ddc.accept && popped % two_r == two_r - 1) take_cycle.push_back(cycle);
+    if (enable_q && !enable) fall_cycle = cycle;
+    if (rst_n && bb_valid && !enable && cycle - fall_cycle > drain_max) begin
+      drain_max = int'(cycle - fall_cycle);
     end
   end
 
@@ -273,6 +274,7 @@ module tb;
     int unsigned gaps_while;
     logic [31:0] new_word;
     int unsigned seed;
+    int stop_fd;
 
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -283,7 +285,6 @@ module tb;
     busy_max   = 0;
     busy_sum   = 0;
     busy_count = 0;
-    due_max    = 0;
     drain_max  = 0;
     fall_cycle = 0;
     rst_n      = 1'b0;
@@ -300,7 +301,7 @@ module tb;
     for (int number = 0; number < case_count; number++) begin
       void'($fscanf(
           fd,
-          "%d %d %h %d %d %d %h %d %d %d %d %d %d",
+          "%d %d %h %d %d %d %h %d %d %d %d",
           ratio,
           shift,
           word,
@@ -311,16 +312,31 @@ module tb;
           new_ratio,
           expected,
           discard,
-          gap_start,
-          gap_end,
-          fall
+          gap_number
       ));
+      if (gap_number > MaxGaps) $fatal(1, "case %0d: %0d off periods", number, gap_number);
+      for (int g = 0; g < gap_number; g++) begin
+        int from_fir;
+        int owed;  // for the check
+        void'($fscanf(
+            fd,
+            "%d %d %d %d %d %d",
+            gaps[g].start,
+            gaps[g].end_frame,
+            from_fir,
+            gaps[g].delay,
+            gaps[g].dip,
+            owed
+        ));
+        gaps[g].from_fir = (from_fir != 0);
+      end
       change_word  = new_word;
       change_ratio = 7'(new_ratio);
       $readmemh($sformatf("taps_%0d.hex", number), taps);
       $readmemh($sformatf("adc_%0d.hex", number), slot_word, 0, frames * 8 - 1);
-      out_fd           = $fopen($sformatf("out_%0d.txt", number), "w");
-      out_count        = 0;
+      out_fd    = $fopen($sformatf("out_%0d.txt", number), "w");
+      out_count = 0;
+      u_stop_chk.clear_counts();
 
       // reset both domains, then configure
       rst_n            = 1'b0;
@@ -371,9 +387,17 @@ module tb;
                number, ratio, real'(2 * half) / CorePeriod, frames, out_count, gaps_while);
       $display(
           "case %0d: take to output at most %0d core cycles, enable fall to the last output %0d",
-          number, due_max, drain_max);
-      due_max   = 0;
+          number, u_stop_chk.latency_max, drain_max);
       drain_max = 0;
+
+      // stops, each with the index it reported and the outputs before it, for the check
+      stop_fd   = $fopen($sformatf("stops_%0d.txt", number), "w");
+      foreach (u_stop_chk.stops[k]) begin
+        $fwrite(stop_fd, "%0d %0d\n", u_stop_chk.stops[k].index, u_stop_chk.stops[k].outputs);
+        $display("case %0d: stop at cycle %0d, next index %0d, %0d outputs before it", number,
+                 u_stop_chk.stops[k].cycle, u_stop_chk.stops[k].index, u_stop_chk.stops[k].outputs);
+      end
+      $fclose(stop_fd);
       if (busy_count > 0) begin
         $display(
             "case %0d: DDC under backlog took at most %0d core cycles per frame, mean %0.1f over %0d frames",
@@ -386,6 +410,7 @@ module tb;
     end
     $fclose(fd);
 
+    errors += u_stop_chk.errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

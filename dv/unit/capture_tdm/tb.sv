@@ -48,20 +48,21 @@ module tb;
 
   // DUT
   eu_capture u_dut (
-      .tdm_bclk_i  (bclk),
-      .tdm_rst_ni  (tdm_rst_n),
-      .tdm_fsync_i (fsync),
-      .tdm_data_i  (tdm_data),
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .enable_i    (enable),
-      .mode_i      (mode),
-      .tbl_wr_i    (tbl_wr),
-      .bb_valid_o  (bb_valid),
-      .bb_frame_o  (bb_frame),
-      .bb_pending_o(),
-      .health_o    (health),
-      .gap_count_o (gap_count)
+      .tdm_bclk_i     (bclk),
+      .tdm_rst_ni     (tdm_rst_n),
+      .tdm_fsync_i    (fsync),
+      .tdm_data_i     (tdm_data),
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .enable_i       (enable),
+      .mode_i         (mode),
+      .tbl_wr_i       (tbl_wr),
+      .bb_valid_o     (bb_valid),
+      .bb_frame_o     (bb_frame),
+      .bb_skip_o      (),
+      .bb_next_index_o(),
+      .health_o       (health),
+      .gap_count_o    (gap_count)
   );
 
   // EXPECTED FRAMES

@@ -21,7 +21,8 @@ module tb;
   eu_tbl_wr_t             tbl_wr;
   logic                   bb_valid;
   eu_bb_frame_t           bb_frame;
-  logic                   bb_pending;
+  logic                   bb_skip;
+  frame_idx_t             bb_next_index;
   eu_health_t             health;
   logic            [31:0] gap_count;
 
@@ -53,20 +54,21 @@ module tb;
 
   // DUT
   eu_capture u_dut (
-      .tdm_bclk_i  (bclk),
-      .tdm_rst_ni  (tdm_rst_n),
-      .tdm_fsync_i (fsync),
-      .tdm_data_i  (tdm_data),
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .enable_i    (enable),
-      .mode_i      (mode),
-      .tbl_wr_i    (tbl_wr),
-      .bb_valid_o  (bb_valid),
-      .bb_frame_o  (bb_frame),
-      .bb_pending_o(bb_pending),
-      .health_o    (health),
-      .gap_count_o (gap_count)
+      .tdm_bclk_i     (bclk),
+      .tdm_rst_ni     (tdm_rst_n),
+      .tdm_fsync_i    (fsync),
+      .tdm_data_i     (tdm_data),
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .enable_i       (enable),
+      .mode_i         (mode),
+      .tbl_wr_i       (tbl_wr),
+      .bb_valid_o     (bb_valid),
+      .bb_frame_o     (bb_frame),
+      .bb_skip_o      (bb_skip),
+      .bb_next_index_o(bb_next_index),
+      .health_o       (health),
+      .gap_count_o    (gap_count)
   );
 
   // SENT AND TAKEN FRAMES
@@ -110,33 +112,22 @@ module tb;
     if (rst_n && health.gap) gap_pulses++;
   end
 
-  // OUTPUTS DUE
-  // The enable stays high, so every frame is taken, and the n-th owes an output when n mod 2R is
-  // 2R - 1. The pending level must be high from the cycle after such a take through the cycle of
-  // its output, across every TDM reset.
-  int unsigned taken;
-  int unsigned due;
-
-  always @(posedge clk) begin
-    int unsigned two_r;
-    two_r = 2 * ((mode.cic_ratio == 0) ? 1 : int'(mode.cic_ratio));
-    if (!rst_n) begin
-      taken <= 0;
-      due   <= 0;
-    end else begin
-      if (bb_pending !== (due != 0)) begin
-        $display("ERROR: pending %b with %0d outputs due at cycle %0d", bb_pending, due, cycle);
-        errors++;
-      end
-      if (bb_valid && due == 0) begin
-        $display("ERROR: output with no taken frame due at cycle %0d", cycle);
-        errors++;
-      end
-      if (u_dut.u_ddc.accept) taken <= taken + 1;
-      due <= due + ((u_dut.u_ddc.accept && taken % two_r == two_r - 1) ? 1 : 0)
-             - ((bb_valid && due != 0) ? 1 : 0);
-    end
-  end
+  // OUTPUTS OWED
+  // The enable stays high, so there is no stop, and at every gap the next index counts the outputs
+  // of the frames taken before the cycle the core saw it.
+  capture_stop_chk u_stop_chk (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .enable_i    (enable),
+      .ratio_i     (mode.cic_ratio),
+      .pop_i       (u_dut.frame_pop),
+      .take_i      (u_dut.frame_take),
+      .bb_valid_i  (bb_valid),
+      .bb_index_i  (bb_frame.index),
+      .skip_i      (bb_skip),
+      .next_index_i(bb_next_index),
+      .gap_i       (health.gap)
+  );
 
   // CORE CLOCK EDGES
   // While the core runs, the FIFO's empty flag that the DDC reads may change only on a core clock
@@ -369,6 +360,14 @@ module tb;
     $fclose(taken_fd);
     $display("R=%0d: %0d TDM resets, at least %0d frames waiting at each, %0d gaps, %0d outputs",
              ratio, Trials, min_waiting, gaps_before, outputs);
+    $display("next index checked at %0d gaps, take to output at most %0d core cycles",
+             u_stop_chk.gap_checks, u_stop_chk.latency_max);
+    if (u_stop_chk.gap_checks != gap_pulses || gap_pulses < Trials || u_stop_chk.skips != 0) begin
+      $display("ERROR: %0d gaps checked of %0d gap pulses, %0d stops", u_stop_chk.gap_checks,
+               gap_pulses, u_stop_chk.skips);
+      errors++;
+    end
+    errors += u_stop_chk.errors;
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
