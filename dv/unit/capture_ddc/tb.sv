@@ -1,4 +1,4 @@
-// DDC bit-exactness and throughput test of the capture chain.
+// DDC bit-exactness, throughput and capture stops of the capture chain.
 `timescale 1ps / 1ps
 
 module tb;
@@ -317,7 +317,7 @@ module tb;
       if (gap_number > MaxGaps) $fatal(1, "case %0d: %0d off periods", number, gap_number);
       for (int g = 0; g < gap_number; g++) begin
         int from_fir;
-        int owed;  // for the check
+        int owed;  // checked after the simulation
         void'($fscanf(
             fd,
             "%d %d %d %d %d %d",
