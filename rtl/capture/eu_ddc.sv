@@ -652,6 +652,7 @@ module eu_ddc
 `ifndef SYNTHESIS
   logic       [StreamBits-1:0] previous_stream_q;  // stream of the last FIR input, all ones if none
   logic                        skipped_q;  // a stop was reported since enable_i was last high
+  logic                        discard_q;
   frame_idx_t                  next_index_before_q;
 
   always_ff @(posedge clk_i) begin
@@ -661,8 +662,10 @@ module eu_ddc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skipped_q           <= 1'b0;
+      discard_q           <= 1'b0;
       next_index_before_q <= '0;
     end else begin
+      discard_q           <= discard;
       next_index_before_q <= next_index_o;
       if (enable_i) begin
         skipped_q <= 1'b0;
@@ -694,14 +697,14 @@ module eu_ddc
   assert property (@(posedge clk_i) disable iff (!rst_ni) bb_valid_o |-> due_q != '0)
   else $error("eu_ddc output with no taken frame due");
   next_index_monotonic :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) next_index_o >= $past(next_index_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_index_o >= next_index_before_q)
   else $error("eu_ddc next index decreased");
   output_below_next_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bb_valid_o |-> bb_frame_o.index < next_index_before_q)
   else $error("eu_ddc output at or past the next index of the cycle before");
   skip_after_discard :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_o |-> $past(discard))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_o |-> discard_q)
   else $error("eu_ddc stop without a discarded frame");
   single_skip_per_off :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skip_o |-> !skipped_q)

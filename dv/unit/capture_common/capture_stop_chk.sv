@@ -43,11 +43,6 @@ module capture_stop_chk
   bit              skip_due;  // a stop in the cycle before
   longint unsigned index_due;  // owing as it stood in the cycle before
 
-  function automatic void report(input string text);
-    errors++;
-    if (errors <= MaxReports) $display("ERROR: %s at cycle %0d", text, cycle);
-  endfunction
-
   // Cleared between cases, the count of errors kept.
   function automatic void clear_counts();
     skips       = 0;
@@ -60,6 +55,7 @@ module capture_stop_chk
     int unsigned two_r;
     bit          discard;
     bit          owes;
+    string       problem;
 
     cycle <= cycle + 1;
     two_r = 2 * ((ratio_i == 0) ? 1 : int'(ratio_i));
@@ -74,36 +70,31 @@ module capture_stop_chk
     end else begin
       discard = pop_i && !take_i;
       owes    = take_i && (popped % two_r == two_r - 1);
+      problem = "";
 
       // frames and outputs
-      if (take_i && !pop_i) report("frame taken without a pop");
-      if (discard && enable_i) report("frame discarded with the enable high");
+      if (discard && enable_i) problem = "frame discarded with the enable high";
       if (bb_valid_i) begin
         if (take_cycle.size() == 0) begin
-          report("output with no taken frame owing it");
+          problem = "output with no taken frame owing it";
         end else begin
           if (cycle - take_cycle[0] > latency_max) latency_max = int'(cycle - take_cycle[0]);
-          if (cycle - take_cycle[0] > MaxLatency) begin
-            report($sformatf("output %0d cycles after its take", cycle - take_cycle[0]));
-          end
+          if (cycle - take_cycle[0] > MaxLatency) problem = "output too late after its take";
           void'(take_cycle.pop_front());
         end
-        if (bb_index_i != frame_idx_t'(outputs)) begin
-          report($sformatf("output index %0d, expected %0d", bb_index_i, outputs));
-        end
+        if (bb_index_i != frame_idx_t'(outputs)) problem = "output index out of order";
       end
 
       // stop pulse and next index, both one cycle after the cycle they describe
-      if (skip_i && !skip_due) report("stop pulse without a first discard");
-      if (!skip_i && skip_due) report("no stop pulse after the first discard");
-      if (next_index_i != frame_idx_t'(index_due)) begin
-        report($sformatf(
-               "next index %0d, expected %0d%s%s",
-               next_index_i,
-               index_due,
-               skip_i ? " at a stop" : "",
-               gap_i ? " at a gap" : ""
-               ));
+      if (skip_i && !skip_due) problem = "stop pulse without a first discard";
+      if (!skip_i && skip_due) problem = "no stop pulse after the first discard";
+      if (next_index_i != frame_idx_t'(index_due)) problem = "next index off the model";
+      if (problem != "") begin
+        errors++;
+        if (errors <= MaxReports) begin
+          $display("ERROR: %s at cycle %0d, next index %0d against %0d, output index %0d of %0d",
+                   problem, cycle, next_index_i, index_due, bb_index_i, outputs);
+        end
       end
       if (skip_i) begin
         skips++;

@@ -60,19 +60,22 @@ def main():
         if len(stops) != len(stops_expected):
             print(f"case {number}: {len(stops)} stops, expected {len(stops_expected)}")
             bad += 1
-        for position, ((index, outputs), (model, owed)) in enumerate(zip(stops, stops_expected)):
+        for position, ((index, outputs, cycle), (model, owed)) in enumerate(
+                zip(stops, stops_expected)):
             if index != model:
-                print(f"case {number}: stop {position} reports next index {index}, expected {model}")
+                print(f"case {number}: stop {position} at cycle {cycle} reports next index "
+                      f"{index}, expected {model}")
                 bad += 1
             if index - outputs < owed:
-                print(f"case {number}: stop {position} finds {index - outputs} outputs owed, "
-                      f"expected at least {owed}")
+                print(f"case {number}: stop {position} at cycle {cycle} finds {index - outputs} "
+                      f"outputs owed, expected at least {owed}")
                 bad += 1
+        reported = " ".join(f"{index} ({index - outputs} owed)" for index, outputs, _ in stops)
         peak = max((max(abs(v) for pair in f for v in pair) for f in expected), default=0)
         print(f"case {number}: R={ratio} shift={shift} change at {change_at} "
               f"discarded {discard} and {' '.join(f'{g[0]}-{g[1]}' for g in gaps) or 'none'}, "
               f"{len(expected)} frames checked, {len(stops)} stops at "
-              f"{' '.join(str(index) for index, _ in stops) or 'none'}, "
+              f"{reported or 'none'}, "
               f"peak |value| {peak}, {'ok' if not bad else 'MISMATCH'}")
         failures += bad
     print("CHECK PASSED" if not failures else "CHECK FAILED")

@@ -160,16 +160,12 @@ module tb;
     end
     for (int g = 0; g < gap_number; g++) begin
       wait (popped == gaps[g].start);
-      if (gaps[g].from_fir) begin
-        do @(negedge clk); while (!u_dut.u_ddc.fir_start);
-        outputs_at_start = out_count;
-        repeat (gaps[g].delay) @(negedge clk);
-        if (out_count != outputs_at_start) begin
-          $display("ERROR: output of frame %0d left before the enable fell", gaps[g].start - 1);
-          errors++;
-        end
-      end else begin
-        repeat (gaps[g].delay) @(negedge clk);
+      if (gaps[g].from_fir) do @(negedge clk); while (!u_dut.u_ddc.fir_start);
+      outputs_at_start = out_count;
+      repeat (gaps[g].delay) @(negedge clk);
+      if (gaps[g].from_fir && out_count != outputs_at_start) begin
+        $display("ERROR: output of frame %0d left before the enable fell", gaps[g].start - 1);
+        errors++;
       end
       if (popped != gaps[g].start) begin
         $display("ERROR: frame %0d arrived before the enable fell", gaps[g].start);
@@ -181,10 +177,10 @@ module tb;
         @(negedge clk);
       end else begin
         repeat (gaps[g].dip) @(negedge clk);
-        if (popped != gaps[g].start) begin
-          $display("ERROR: a frame arrived during the enable dip");
-          errors++;
-        end
+      end
+      if (popped != gaps[g].end_frame) begin
+        $display("ERROR: a frame arrived during the enable dip");
+        errors++;
       end
       enable = 1'b1;
     end
@@ -390,12 +386,11 @@ module tb;
           number, u_stop_chk.latency_max, drain_max);
       drain_max = 0;
 
-      // stops, each with the index it reported and the outputs before it, for the check
+      // stops with the index each reported, the outputs before it and its cycle
       stop_fd   = $fopen($sformatf("stops_%0d.txt", number), "w");
       foreach (u_stop_chk.stops[k]) begin
-        $fwrite(stop_fd, "%0d %0d\n", u_stop_chk.stops[k].index, u_stop_chk.stops[k].outputs);
-        $display("case %0d: stop at cycle %0d, next index %0d, %0d outputs before it", number,
-                 u_stop_chk.stops[k].cycle, u_stop_chk.stops[k].index, u_stop_chk.stops[k].outputs);
+        $fwrite(stop_fd, "%0d %0d %0d\n", u_stop_chk.stops[k].index, u_stop_chk.stops[k].outputs,
+                u_stop_chk.stops[k].cycle);
       end
       $fclose(stop_fd);
       if (busy_count > 0) begin
