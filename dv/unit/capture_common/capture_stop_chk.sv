@@ -20,7 +20,7 @@ module capture_stop_chk
   localparam int unsigned MaxReports = 10;
 
   typedef struct {
-    longint unsigned index;    // G reported with the pulse
+    longint unsigned index;    // next index reported with the pulse
     longint unsigned outputs;  // baseband frames out before it
     longint unsigned cycle;
   } stop_t;
