@@ -626,8 +626,8 @@ module eu_ddc
   end
 
   // CAPTURE STOP
-  // Only the first discard after enable_i was high is a stop. The reset arms it as well, so a
-  // frame discarded before capture was ever enabled is reported.
+  // Only the first discard after enable_i was high is a stop. Frames discarded before capture was
+  // first enabled follow no captured frame, so the reset leaves the stop disarmed.
   logic discard;
   logic skip_armed_q;
 
@@ -635,7 +635,7 @@ module eu_ddc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skip_armed_q <= 1'b1;
+      skip_armed_q <= 1'b0;
       skip_o       <= 1'b0;
     end else begin
       skip_o <= discard && skip_armed_q;

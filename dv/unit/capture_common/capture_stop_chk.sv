@@ -63,7 +63,7 @@ module capture_stop_chk
       popped    = 0;
       owing     = 0;
       outputs   = 0;
-      armed     = 1'b1;
+      armed     = 1'b0;
       skip_due  = 1'b0;
       index_due = 0;
       take_cycle.delete();

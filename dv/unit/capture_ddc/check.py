@@ -48,8 +48,9 @@ def main():
                 if bad < 6:
                     print(f"case {number}: frame {position} differs\n  rtl   {frame}\n  model {model}")
 
-        # one stop per off period that discards a frame, at the outputs of the frames before it
-        stops_expected = [(0, 0)] if discard else []
+        # one stop per off period that discards a frame after capture was enabled, at the outputs
+        # of the frames before it
+        stops_expected = []
         for start, end, _, _, _, owed in gaps:
             if end > start:
                 before = ddc(frames[:start], word, ratio, shift, taps, change_at, new_word,
