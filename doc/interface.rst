@@ -66,7 +66,7 @@ Resets
 - While ``rst_ni`` is low, PREADY stays low and no AXI valid is raised, so no port accepts or starts a transfer. The release of ``rst_ni`` passes a two-flop synchronizer and one more flop in every unit, so the block leaves reset on the third rising edge of ``clk_i`` after it, with every unit on the same edge. An APB setup phase may start in the first cycle after ``rst_ni`` rises, and a transfer started before the block is out of reset completes with wait states (three extra cycles at most).
 - The memory and interconnect behind the AXI port must reset with ``rst_ni``. A burst cut off by the reset is not resumed, and its remaining W beats are never sent.
 - A core reset returns every register to its reset value, empties the job queue and the descriptor state, and resets the frame index to 0.
-- ``tdm_rst_ni`` alone resets the deserializer and the FIFO on both sides. The core keeps running, counts one capture gap, and every open packet completes with CAPTURE_GAP.
+- ``tdm_rst_ni`` alone resets the deserializer and the FIFO on both sides. The core keeps running, counts one capture gap, and every open packet and every job that reads frames from both sides of the gap completes with CAPTURE_GAP.
 
 AXI transactions
 ----------------
@@ -473,17 +473,19 @@ reset, as it does for a read started during reset, returns 0x00000000.
      - INDEX
      - word index of the next TBL_DATA write
 
-Clearing CAPTURE_EN stops the capture from taking ADC frames at once, and a frame already taken
-still gives its baseband frame when its FIR pass ends, at most 133 core cycles later. The ring
-writer keeps the burst it is filling when the last of these frames has arrived until capture
-resumes, so the frames from the start of that burst on are not in memory. The sequencer judges this
-once no taken frame is left in the capture. A job that needs one of the held frames completes with
-status CAPTURE_GAP and no block. A queued job does so when it reaches the head, and a job whose
-refinement pass is running does so once its outstanding reads have drained. Jobs whose frames are
-all written are decoded as usual. If CAPTURE_EN is set again before the taken frames have left, the
-stop is judged then on the frames out so far, so a job whose last frames were still in the capture
-may complete with CAPTURE_GAP. A packet that is still open when CAPTURE_EN is set again completes
-with CAPTURE_GAP, because its samples lie on both sides of the stop. While capture is off the
+Clearing CAPTURE_EN makes the capture discard every ADC frame that arrives from then on, and a
+frame already taken still gives its baseband frame when its FIR pass ends, at most 133 core cycles
+later. Capture stops at the first frame discarded. Setting CAPTURE_EN again before that loses no
+sample and affects no packet or job. After a stop, the frames taken once capture resumes follow the
+earlier ones with the next frame indices and a gap in time between them. While capture stays off,
+the ring writer keeps the burst that it is filling until capture resumes, so the frames from the
+start of that burst on are not in memory. A job that needs one of them completes with status
+CAPTURE_GAP and no block, and so does a job that reads frames from both sides of the stop, also when
+its packet closes while capture is off and its job is queued after capture resumes. A queued job
+does so when it reaches the head, and a job whose refinement pass is running does so once its
+outstanding reads have drained. Jobs whose frames are all written and lie on one side of the stop
+are decoded as usual. A packet that is still open when CAPTURE_EN is set again after a stop
+completes with CAPTURE_GAP, because its samples lie on both sides of the stop. While capture is off the
 detector sees no samples, so an open packet keeps its claim (CLAIMS_HELD) until DET_EN is cleared, which closes it with NO_POSTAMBLE.
 
 Shadow set

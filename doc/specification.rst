@@ -62,7 +62,7 @@ Clocks and resets
 There are two clock domains. The core clock (333 MHz) runs everything except the TDM shift registers, and the APB port is synchronous to it. The TDM bit clock (24.576 MHz) comes in with the data. Each domain has its own active-low asynchronous reset, deasserted synchronously inside the block.
 
 - The asynchronous FIFO between the domains is flushed on both sides when either reset is asserted, so its pointers can never disagree.
-- A TDM reset alone leaves the core running. The capture counts a gap, and every open packet completes with status CAPTURE_GAP.
+- A TDM reset alone leaves the core running. The capture counts a gap, and every open packet and every job that reads frames from both sides of the gap completes with status CAPTURE_GAP.
 - A core reset alone makes the deserializer wait for the next frame sync before it writes again.
 - The core reset is also the ARESETn of the AXI port and the PRESETn of the APB port. AXI defines its reset for both ends of the interface, so the interconnect and the memory must drop their outstanding transactions with it. A memory that did not see the reset would take the next burst's W beats as the rest of a burst cut off by it.
 - AXI and APB accept nothing while the core is in reset. The first APB access and the first AXI handshake may come in the first cycle after the reset ends.
@@ -378,7 +378,7 @@ At the postamble peak the sequencer computes M = t_post - t_pre in 1/256 samples
 
 A job record holds these values, t_pre, t_post, the active channel mask, the status and a copy of every active configuration field and table bank select. Processing units read only the job record. The queue is four deep. A timeout, an overrun or a capture gap still creates a job, with its status and no processing, so the host sees it in the descriptor ring. A packet that closes while the queue is full is dropped, counted in DROP_PACKETS and reported, and its claim is released.
 
-Jobs run one at a time in arrival order. A job starts when the head of the queue has a prefetched descriptor and the committed pointer covers every frame that its blocks will read. A job with the refinement pass also reads the postamble span, which ends about W_r samples after the postamble. It starts without waiting for that span, and the resampler waits on the committed pointer for those frames while the preamble span is processed. A drop in the span or a capture stop before it is written ends that wait, and the job completes with OVERRUN or CAPTURE_GAP (see Errors and abort). Each open packet and queued job holds a ring claim. It starts at the preamble minus the filter margin and the largest sweep-bias correction, and with the refinement pass also minus W_r and the four fine-timing lags at the largest 1 + a and half the prototype, rounded down to a burst. The scale is not known while the packet is open, so every term is taken at its worst case over the scales that the postamble window with its margin can produce, and a commit rule bounds that margin (see Packets under the job sequencer). The postamble span's far end is widened by the same four lags. The protection pointer is the oldest claim, and it advances block by block as the resampler finishes with the samples. A claim is released at abort, timeout, drop and completion.
+Jobs run one at a time in arrival order. A job starts when the head of the queue has a prefetched descriptor and the committed pointer covers every frame that its blocks will read. A job with the refinement pass also reads the postamble span, which ends about W_r samples after the postamble. It starts without waiting for that span, and the resampler waits on the committed pointer for those frames while the preamble span is processed. A drop in the span or a capture stop before it is written ends that wait, and the job completes with OVERRUN or CAPTURE_GAP (see Errors and abort). Each open packet and queued job holds a ring claim. It starts at the preamble minus the filter margin and the largest sweep-bias correction, and with the refinement pass also minus W_r and the four fine-timing lags at the largest 1 + a and half the prototype, rounded down to a burst. The scale is not known while the packet is open, so every term is taken at its worst case over the scales that the postamble window with its margin can produce, and a commit rule bounds that margin (see Packets under the job sequencer). The protection pointer is the oldest claim, and it advances block by block as the resampler finishes with the samples. A claim is released at abort, timeout, drop and completion.
 
 Refinement pass
 ~~~~~~~~~~~~~~~
@@ -580,9 +580,9 @@ Errors and abort
    * - ring overrun
      - frames dropped and counted in DROP_FRAMES, packets they touch complete with OVERRUN, interrupt, a running refinement pass that still reads them stops and drains
    * - framing error, FIFO overflow or TDM reset
-     - gap counted, open packets complete with CAPTURE_GAP, interrupt
+     - gap counted, open packets and jobs that read frames from both sides of the gap complete with CAPTURE_GAP, interrupt
    * - CTRL.CAPTURE_EN cleared
-     - queued jobs and a running refinement pass that need frames not yet written complete with CAPTURE_GAP and no block, claims released, packets still open when capture resumes complete with CAPTURE_GAP
+     - at the first ADC frame discarded: queued jobs and a running refinement pass that need frames not yet written, and jobs that read frames from both sides of the stop, complete with CAPTURE_GAP and no block, claims released, packets still open when capture resumes complete with CAPTURE_GAP
    * - AXI error on a job's traffic
      - the job stops issuing, drains what is outstanding, completes with AXI_ERROR
    * - AXI error on a ring write
@@ -1542,7 +1542,8 @@ While a packet is open it collects the following:
 - the OR of ``health_i.dead | health_i.clip``, so a channel flagged at any time between preamble and postamble is removed from the job's channel mask on top of ``hydro_mask``;
 - ``health_i.gap``, which gives status CAPTURE_GAP;
 - a ring drop at or after its claim start, or any ``ring_error_i``, which gives status OVERRUN. These are also collected while the packet closes, up to and including the cycle of its push, because the claim is held until then;
-- a resume of capture (``capture_off_i`` falling), which gives status CAPTURE_GAP, because the samples of the packet then lie on both sides of the stop.
+- a resume of capture (``capture_off_i`` falling) after a stop that the packet keeps, which gives status CAPTURE_GAP, because the samples of the packet then lie on both sides of the stop;
+- the index G of the first stop while it is open or closing, or of the last stop when it opens with floor(t_pre) below G, which gives status CAPTURE_GAP at the close when claim_end is beyond G (see Stop of capture).
 
 DetPostamble closes the record with t_post and the value of ``cycle_i`` in the event's cycle (post_cycle). DetTimeout closes it with status NO_POSTAMBLE. DetDrop raises IrqQueueFull. A DetPreamble for a slot that is still open, or still closing, is refused and also raises IrqQueueFull. Closing takes 154 cycles without the pass and 176 with it, and the detector's events are at least one baseband sample (over a thousand cycles) apart, so this does not happen in normal operation.
 
@@ -1585,15 +1586,15 @@ At the close we run the estimator on the record's t_pre, t_post and snapshot. It
      - t_pre + (d0 - OSR·Lpc) · ratio
      - unsigned 48.32
    * - claim_end
-     - floor(rs_start + (nblk·(N + Lg) - 1) · rs_step) + margin + 1, or with the pass enabled floor(t_post + (post_len + W_r + 4) · ratio) + margin + 1 if that is later
+     - floor(rs_start + (nblk·(N + Lg) - 1) · rs_step) + floor(rs_taps / 2) + 1, or with the pass enabled floor(t_post + (post_len + W - 1) · ratio) + floor(rs_taps / 2) + 1 if that is later, with W = min(refine_win, RefineWinMax)
      - frame index
    * - preamble span start
      - floor(t_pre - W_r · ratio), with the pass enabled
      - frame index
 
-Both carrier steps describe the turn of the received carrier after mixing, which arrives at fc / (1 + a). The input step comes from the second division, so no 1/(1 + a) term is approximated. The steps wrap modulo one cycle. A step of 0.6 cycles is therefore held as -0.4 cycles, which is the same rotation. The margin in claim_end is ``ceil(rs_taps / 2) + 4`` frames, so claim_end is one past the last frame that the job reads. Every rule takes it as an exclusive end: the job needs frame f exactly when f < claim_end, so its frames are all in memory once the committed pointer reaches claim_end. The job record carries the corrected t_pre and t_post, and the completion reports them.
+Both carrier steps describe the turn of the received carrier after mixing, which arrives at fc / (1 + a). The input step comes from the second division, so no 1/(1 + a) term is approximated. The steps wrap modulo one cycle. A step of 0.6 cycles is therefore held as -0.4 cycles, which is the same rotation. The resampler reads floor(rs_taps / 2) frames past the position of its last output (see Ring reads under eu_resampler), so claim_end is one past the last frame that the job reads. The estimator computes it from the record's own rs_start, rs_step, t_post and ratio, which are the values that the resampler steps through, so it is exact and holds no guard frame. Every rule takes it as an exclusive end: the job reads frame claim_end - 1 and no frame after it, so its frames are all in memory once the committed pointer reaches claim_end. The job record carries the corrected t_pre and t_post, and the completion reports them.
 
-With the pass enabled, the claim end of a new job also covers the postamble span and four lags beyond its window, computed from the sweep-corrected coarse t_post and ratio, so the writer cannot overwrite a frame of the span before the pass reads it. The scale is known once the packet closes, so the far end needs no worst case. Its rounding is down on the position and up by the margin, whose four guard frames cover the estimator's rounding. The job does not wait for the committed pointer to pass that end (see "Job start" below). After the recomputation claim_end describes the block reads again.
+With the pass enabled, the claim end of a new job also covers the postamble span, computed from the sweep-corrected coarse t_post and ratio. The span's last output, sample L + 2W - 1, lies at t_post + (L + W - 1)(1 + a), and the snapshots lie inside the span, because every peak is held within W - 4 lags of the span's centre. The scale is known once the packet closes, so the far end needs no worst case. The job does not wait for the committed pointer to pass that end (see "Job start" below). After the recomputation claim_end describes the block reads again.
 
 The interval is usable when M < 2^31 and 128·L_nom <= M < 512·L_nom, that is, when the ratio lies between 1/2 and 2. Otherwise the job gets status NO_POSTAMBLE and no estimate. The detector's postamble window keeps M within about 1% of 256·L_nom, so this only catches a corrupted event.
 
@@ -1619,7 +1620,7 @@ Against exact rational arithmetic the results are within these bounds (2^-33 is 
    * - rs_start
      - the t_pre bound + \|d0 - OSR·Lpc\| · 2^-33 samples
    * - claim_end
-     - floor of the last input position within the rs_start bound + OSR · (nblk·(N + Lg) - 1) · 2^-33
+     - exact for the record's rs_start, rs_step, t_post and ratio; against exact rationals, the last input position within the rs_start bound + OSR · (nblk·(N + Lg) - 1) · 2^-33
    * - preamble span start
      - exact for the t_pre and ratio of the record
 
@@ -1731,13 +1732,24 @@ The closing packets and the recomputation share the estimator. A closing packet 
 
 The estimator computes t_pre - W·ratio with its multiplier when it closes a packet with the pass enabled, so the first rule is exact for every ratio from 1/2 to 2. For example, with W = 160, T = 64 and a ratio of 1, the pass runs when the corrected preamble lies at frame 191 or later. With d0 >= OSR·Lpc the first block starts after the preamble span, so a first block below frame 0 implies a skipped pass, and the OVERRUN after a pass needs a smaller d0.
 
-**Stop of capture.** When CTRL.CAPTURE_EN is cleared, the DDC takes no more ADC frames, but a frame it has already taken still gives its baseband frame when its FIR pass ends. The ring writer holds the burst it is filling when the last of these frames has arrived, so no frame from the start of that burst on is committed until capture resumes. We call that frame the capture end. ``frame_pending_i`` (``bb_pending_o`` of the capture) is high while a taken frame still owes its baseband frame, through the cycle in which that frame is on ``frame_valid_i``. The sequencer registers ``capture_off_i`` together with a low ``frame_pending_i``, and from then on it computes the capture end as the index after the last ``frame_index_i`` rounded down to a multiple of 8. No frame can follow, so this is the start of the held burst. While capture is off and no frame is pending, every job with status OK whose claim_end is beyond the capture end is marked CAPTURE_GAP. The rule is the same as for a ring drop:
+**Stop of capture.** When CTRL.CAPTURE_EN is cleared, the DDC discards the ADC frames that arrive from then on, but a frame that it has already taken still gives its baseband frame when its FIR pass ends. The first frame discarded is the stop. The capture reports it on ``capture_skip_i``, and in the same cycle ``capture_next_index_i`` gives G, the index of the first baseband frame that no taken frame owes. Frame indices count baseband frames, so the frames below G were taken before the stop, and the frames from G on are taken after capture resumes, with a gap in time between them. If CAPTURE_EN is set again before a frame is discarded, no sample is lost and nothing below applies.
 
-- A queued job is marked, gives its claim back at once and completes with no block when it reaches the head.
+A capture gap (``health_i.gap``) is a stop as well, with G read from ``capture_next_index_i`` in the cycle of the pulse. Frames that were still in the clock-crossing FIFO when the core saw the gap count as after it, so the rules below may also mark a job whose last reads lie in those frames (at most FifoDepth / (2 R) baseband frames, four with the FIFO of eight frames at R = 1).
+
+While capture stays off after a stop, the ring writer holds the burst that frame G would complete, so no frame from the capture end E = 8·floor(G / 8) on is committed until capture resumes. The sequencer registers G at the stop and marks jobs with CAPTURE_GAP by two rules:
+
+- Held frames. From a CAPTURE_EN stop until ``capture_off_i`` falls, every job with status OK whose claim_end is beyond E is marked, in every cycle, so a job queued in that time is judged as well.
+- Both sides of the stop. A job with status OK that reads a frame below G and a frame at or above G is marked. A job queued at the stop reads frames below G, so it is marked in the cycle of the stop when its claim_end is beyond G. A packet that is open or closing at the stop, or that opens later with floor(t_pre) below G, keeps G of the first such stop, and its record gets CAPTURE_GAP at the close when its claim_end is beyond G. The postamble event of such a packet can come while capture is off and its record can reach the queue after capture resumes, so the record carries the judgement itself.
+
+A marked job is handled as one marked by a ring drop:
+
+- A queued job gives its claim back at once and completes with no block when it reaches the head.
 - A running job with the pass is marked from its start cycle until the pass answers. It stops as on an abort, and the drain waits for the pass and for its resampler reads, which give up their wait on the committed pointer when ``job_abort_o`` is seen. It then completes with CAPTURE_GAP, no block and its coarse values.
 - A job without the pass, or whose pass has answered, reads only committed frames and is not marked.
 
-A job whose claim_end is at or below the capture end is not marked, because every frame it reads lies below the held burst and is committed from the bursts already on their way. If capture resumes while frames are still pending, the stop is judged once, in the cycle after the resume, against the frames out so far. This may mark a job whose last frames were still pending, but it never leaves unmarked a job that reads frames from both sides of the stop. The mark is set two cycles after the first cycle with ``capture_off_i`` high and ``frame_pending_i`` low. The DDC gives a taken frame's output at most 133 cycles after the take, so the mark comes at most 135 cycles after ``capture_off_i`` rises, and a waiting pass ends within 135 cycles plus the drain time of an abort.
+A packet that is still open when capture resumes after a stop that it keeps completes with CAPTURE_GAP, because its samples then lie on both sides of the stop. A capture gap marks every open packet at once.
+
+A job whose claim_end is at or below E is never marked by a stop, because every frame it reads lies below the held burst and is committed from the bursts already on their way. The rules do not wait for the frames below G to leave the DDC, because those frames arrive whatever capture does next. While capture is off and no ADC frame arrives, for example with the bit clock stopped, there is no stop, so a job that needs frames of the burst being filled waits until capture resumes or a frame is discarded.
 
 A frame index with the top bit set counts as below frame 0 in every rule, because real indices stay below 2^47 and such a value comes from a sweep correction that went below zero. The flags of the first and the third rule are registered from the estimator's outputs when the packet closes and are queued with the record. The second is registered from the recomputed rs_start, which is settled several cycles before the estimator finishes, so no rule adds a cycle. The resampler asserts in simulation that no read starts below frame 0.
 

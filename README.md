@@ -45,7 +45,7 @@ Everything below is built, wired into `eu_uam_rx` and exercised by the tests nam
 - Capture: TDM deserializer with framing-error detection, asynchronous FIFO flushed from either reset, whose core side sees a TDM reset only on its own clock edges, one shared 32-bit NCO, fifth-order CIC with any ratio from 1 to 64, 32-tap host-loaded compensating FIR decimating by 2, channel health (clip count and window energy).
 - Ring writer: aligned 16-beat bursts, committed pointer on B responses, protection against overwriting claimed frames, with every queued burst checked again against a claim that appears before its AW.
 - Detector: channel sum, cumulative-energy history, eight-lane correlator over two reference banks, normalized threshold, hold-window peak, 1/16-sample fine timing, postamble window with both references interleaved, equal-reference rule, same-path alignment of the postamble peak, two open packets.
-- Job sequencer: Doppler ratio and carrier steps from two divisions, sweep-bias correction, four-deep job queue with configuration snapshots, ring claims with every term at the worst scale of the postamble window (the refinement window and fine-timing lags, the sweep-bias correction, the far end of the postamble span), descriptor binding, the refinement pass ahead of the first block with a recomputed scale, block scheduler with slot credits, abort, watchdog and error status, and a capture stop judged once no taken frame is left in the capture.
+- Job sequencer: Doppler ratio and carrier steps from two divisions, sweep-bias correction, four-deep job queue with configuration snapshots, ring claims with every term at the worst scale of the postamble window (the refinement window and fine-timing lags, the sweep-bias correction), descriptor binding, the refinement pass ahead of the first block with a recomputed scale, block scheduler with slot credits, abort, watchdog and error status, and capture stops and gaps judged against the first frame taken after them and the exact end of every job's reads.
 - Doppler refinement: preamble and postamble spans read back at step 1 + a with the carrier Doppler removed and written to the job's scratch area, correlation of every hydrophone against the stored references by forward and inverse transforms on the shared FFT engine over a host-set window of up to ±1,024 lags, hydrophone-summed profiles aligned on amplitudes above a floor of a quarter of the peak amplitude, so both ends take one path and the block data beside the references stays out of the alignment, exact nine-lag snapshots on eight MAC lanes and fine timing to 1/256 sample.
 - Resampler: carrier Doppler removal ahead of the filter, 65-phase prototype with linear coefficient interpolation, phase accumulator with 32 fractional bits running across a job, four MAC lanes, and a span mode at rate fb for the refinement pass, streamed or written to scratch.
 - FFT: 32 to 8,192 points, radix-4 with a radix-2 pass, three buffers of four one-port banks, block floating point, two client ports, port A lent to the refinement pass while it runs.
@@ -216,7 +216,7 @@ Ring writer and drops:
 - An AW that the writer has raised must stay raised until taken, so a claim that appears under a raised ring AW cannot stop that burst. The writer reports the burst as dropped, which marks its packets OVERRUN, but the frames are written, and the top-level assertion that no ring burst lands on a claimed frame can fire. A claim can only start that far below the writer when it starts more than a ring length back, which the ring-fit commit rule is meant to prevent. The proof covers every burst except such a raised AW. Since the AW valid leaves a flop loaded a cycle ahead, an AW shown in the first cycle of a claim counts as raised under it, so that window is one cycle longer than before (in the ring writer's randomized claim test 15 to 18 AWs a seed were up when a claim appeared, against 3 to 6, all reported). Writing such bursts with zero strobes would keep the claimed frames and is not built.
 - `det_drop` (in `make regress`): its mode is refused at commit by the WINDOW rule, which holds the postamble window margin to about L_nom/4. With that rule a third preamble cannot meet two open packets (that needs a window half-width above L_nom/3), so no legal mode makes the detector drop a preamble at the top level. The detector's unit tests reach the drop. An earlier run of `det_drop` on a tree without the rule read DROP_PACKETS 1 against the bench's count of 1.
 - `ring_error` covers one failed ring burst on a packet that is only open, and `ring_error_span` one in the postamble span of a job whose pass has started. A failed burst that touches a queued job is covered only by the sequencer's unit tests.
-- A capture stop is judged against the ring writer's held burst and the claim's end, which holds four guard frames for the estimator's rounding. A job whose own reads stop within those four frames of the held burst is therefore also completed CAPTURE_GAP. If capture resumes before the frames taken before the stop have left the DDC, the stop is judged on the frames out so far, which can mark a job whose last frames were still in the DDC. A packet that closes while capture is off but whose job is queued only after a resume is not judged against the stop. With capture off, an open packet keeps its claim until DET_EN is cleared or capture is turned on again.
+- A job whose reads end in the burst that the ring writer holds after a capture stop is completed CAPTURE_GAP at the stop, also when capture resumes later and that burst is then written. A capture gap from a framing error or a full FIFO is judged on the frames that the DDC has given or owes when the core sees the gap, so a job whose last reads lie in frames still in the clock-crossing FIFO (at most four baseband frames at R = 1) is completed CAPTURE_GAP as well. With capture off and no ADC frame arriving there is no stop, so a job that needs frames of the burst being filled waits until capture resumes or a frame arrives. With capture off, an open packet keeps its claim until DET_EN is cleared or capture is turned on again.
 
 OMP and accuracy:
 - OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (229 of 235 pairs within 1 dB over the CI top-level set of this release's eight-job run). `dop_scale` seed 1 (in `make regress`) passes with 8 of 8 pairs (worst +0.64 dB). `cp_modes` seed 1, listed in the previous release, passes on this release's RTL (16 of 16 pairs). `ring_wrap` and `post_missing`, listed since an earlier release, now pass. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
