@@ -142,17 +142,20 @@ def check_placement(checker, mode, slot, places, gap):
 
 
 def check_capture_gap(checker, out, slot, coarse_scale, since, what):
-    """CAPTURE_GAP within the bound from since, with no block, no output and the coarse scale."""
+    """CAPTURE_GAP after the cycle since and within the bound from it, with no block, no output
+    and the coarse scale. since is the earliest and the latest cycle it can be."""
     cpl = completion(checker, slot)
     tag = f"packet {slot}"
-    latency = cpl["done_cycle"] - since
+    earliest = cpl["done_cycle"] - since[0]
+    latency = cpl["done_cycle"] - since[1]
     scale = cpl["ratio"] / 2 ** 32 - 1
     checker.rows.append((tag, "coarse scale", f"{scale:+.7f}", f"model {coarse_scale:+.7f}"))
     if abs(scale - coarse_scale) > SCALE_TO_MODEL:
         checker.fail(f"{tag}: scale {scale:+.7f} is {scale - coarse_scale:+.2e} from the "
                      f"model's coarse scale", f"packet{slot}.scale_model")
+    after = f"{latency} to {earliest}" if earliest != latency else str(latency)
     checker.rows.append((tag, "completion", f"status {cpl['status']} with {cpl['blocks']} "
-                         f"blocks, {latency} cycles after {what}",
+                         f"blocks, {after} cycles after {what}",
                          f"{cpl['llr_count']} LLRs, {cpl['llr_bytes']} LLR bytes"))
     if cpl["status"] != STATUS_CAPTURE_GAP:
         checker.fail(f"{tag}: completion status {cpl['status']}, expected CAPTURE_GAP",
@@ -164,8 +167,8 @@ def check_capture_gap(checker, out, slot, coarse_scale, since, what):
     for name in ("llr", "cir"):
         if any(descriptor.read_dump(out / f"{name}_{slot}.hex")):
             checker.fail(f"{tag}: the {name.upper()} buffer was written", f"packet{slot}.buffers")
-    if not 0 < latency <= setting.STOP_BOUND_CYCLES:
-        checker.fail(f"{tag}: completed {latency} cycles after {what}, bound "
+    if earliest <= 0 or latency > setting.STOP_BOUND_CYCLES:
+        checker.fail(f"{tag}: completed {after} cycles after {what}, bound "
                      f"{setting.STOP_BOUND_CYCLES}", f"packet{slot}.gap_latency")
 
 
@@ -242,7 +245,7 @@ def main():
         if case == "crossing":
             check_reads(checker, reads, 0, held, "the held burst from")
             if gap is not None:
-                since = gap[2]
+                since = gap[1:3]
                 first_read = int(log["ring_read_first"][0]) - gap[3]
                 checker.rows.append(("packet 0", "first ring read", f"cycle {first_read}",
                                      "in the pass at the gap" if first_read < gap[1]
@@ -252,13 +255,14 @@ def main():
             # the first job runs across the gap, so the second is queued at it
             check_decoded(checker, setup, 0)
             check_reads(checker, reads, 0, held, "the held burst from")
-            since = completion(checker, 0)["done_cycle"]
+            done = completion(checker, 0)["done_cycle"]
+            since = (done, done)
             what = "packet 0's completion"
             if gap is not None:
-                checker.rows.append(("packet 0", "completion", f"{since - gap[2]} cycles after "
+                checker.rows.append(("packet 0", "completion", f"{done - gap[2]} cycles after "
                                      f"the gap", f"packet {last} queued until then"))
-                if since <= gap[2]:
-                    checker.fail(f"scenario: packet 0 completed at cycle {since}, before the gap, "
+                if done <= gap[2]:
+                    checker.fail(f"scenario: packet 0 completed at cycle {done}, before the gap, "
                                  f"so packet {last} was not queued at the gap")
             if last in reads:
                 checker.fail(f"packet {last}: the queued job read frames {reads[last][0]} to "
