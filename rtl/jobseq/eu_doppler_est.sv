@@ -1,6 +1,7 @@
 // Doppler scale, resampler and carrier steps of one packet from its peak times.
 module eu_doppler_est
   import eu_pkg::*;
+  import eu_job_seq_pkg::read_below_zero;
 #(
     parameter eu_cfg_t Cfg = EuCfgDefault
 ) (
@@ -11,6 +12,7 @@ module eu_doppler_est
     input  time_t              t_post_i,
     input  eu_mode_t           mode_i,
     input  logic        [ 7:0] margin_i,       // frames the filter reads past an output
+    input  logic        [ 7:0] back_i,         // frames the filter reads below an output
     input  logic        [35:0] ratio_base_i,   // scale the peak times were measured at, 4.32
     input  logic        [15:0] span_i,         // outputs read from t_post on, 0 for none
     input  logic        [15:0] lead_i,         // outputs read ahead of t_pre, 0 for none
@@ -62,7 +64,8 @@ module eu_doppler_est
     StSpanMax,
     StLead,
     StLeadLow,
-    StLeadHigh
+    StLeadHigh,
+    StLeadCheck
   } state_e;
 
   state_e                      state;
@@ -79,6 +82,7 @@ module eu_doppler_est
   logic        [         15:0] nblk;
   logic signed [         26:0] first_offset;  // d0 - OSR Lpc, fb samples
   logic        [          7:0] margin;
+  logic        [          7:0] back;
   logic        [         35:0] ratio_base;
   logic        [         15:0] span;
   logic        [         15:0] lead;
@@ -95,6 +99,7 @@ module eu_doppler_est
   logic                        sweep_negative;
   logic        [WideWidth-1:0] add_a;
   logic        [WideWidth-1:0] add_b;
+  frame_idx_t                  block_end;  // claim end of the blocks alone
   logic                        add_carry_in;
   logic                        add_carry;
   logic        [HalfWidth-1:0] add_low;
@@ -189,6 +194,7 @@ module eu_doppler_est
       nblk               <= '0;
       first_offset       <= '0;
       margin             <= '0;
+      back               <= '0;
       ratio_base         <= '0;
       span               <= '0;
       lead               <= '0;
@@ -204,6 +210,7 @@ module eu_doppler_est
       sweep_negative     <= 1'b0;
       add_a              <= '0;
       add_b              <= '0;
+      block_end          <= '0;
       add_carry_in       <= 1'b0;
       add_carry          <= 1'b0;
       add_low            <= '0;
@@ -242,6 +249,7 @@ module eu_doppler_est
             nblk         <= mode_i.nblk;
             first_offset <= 27'(mode_i.d0) - (27'(mode_i.lpc) << mode_i.osr_log2);
             margin       <= margin_i;
+            back         <= back_i;
             ratio_base   <= ratio_base_i;
             span         <= span_i;
             lead         <= lead_i;
@@ -437,6 +445,7 @@ module eu_doppler_est
 
         StClaimEnd: begin
           claim_end_o <= add_a[WideWidth-1:32] + FrameIdxWidth'(margin) + 1'b1;
+          block_end   <= add_a[WideWidth-1:32] + FrameIdxWidth'(margin) + 1'b1;
           mul_b       <= MulWidth'(ratio_o);
           if (span != '0) begin
             mul_a     <= MulWidth'(span);
@@ -502,9 +511,18 @@ module eu_doppler_est
             add_a[WideWidth-1:HalfWidth] + add_b[WideWidth-1:HalfWidth] + HalfWidth'(add_carry),
             add_low[HalfWidth-1:32]
           };
+          state <= StLeadCheck;
+        end
+
+        // A span that would read below frame 0 is skipped, and the claim then ends with the
+        // blocks.
+        StLeadCheck: begin
+          if (read_below_zero(lead_start_o, FrameIdxWidth'(back))) begin
+            claim_end_o <= block_end;
+          end
           valid_o <= 1'b1;
-          done_o <= 1'b1;
-          state <= StIdle;
+          done_o  <= 1'b1;
+          state   <= StIdle;
         end
 
         default: state <= StIdle;

@@ -140,22 +140,33 @@ module eu_job_ctrl
                             && (watchdog_count >= head_job_i.mode.job_watchdog);
 
   // REFINEMENT PASS
-  assign rescale_done = (job_state == JobRescale) && rescale_started && est_done_i && est_for_job_i;
-  assign refine_update_o = rescale_done && est_valid_i && !rescale_start_low && !stop_request;
-
-  // A recomputed rs_start whose first block read falls below frame 0 leaves the coarse values
-  // in place. rs_start is final several cycles before the estimator's done.
+  // The recomputed values are judged one cycle after the estimator's done, from registered
+  // compares. A refined first block read below frame 0, or a refined claim end beyond the coarse
+  // one, leaves the coarse values in place, so a job whose pass has answered reads only
+  // committed frames. A closing packet can start the estimator in the cycle after its done at
+  // the earliest, and its outputs change a cycle after that.
+  logic       rescale_est_done;
+  logic       rescale_end_high;  // recomputed claim end beyond the coarse one
+  logic       rescale_kept;
   frame_idx_t rescale_start_frame;
 
   assign rescale_start_frame = est_rs_start_i[79:32];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rescale_est_done  <= 1'b0;
       rescale_start_low <= 1'b0;
+      rescale_end_high  <= 1'b0;
     end else begin
+      rescale_est_done  <= rescale_started && est_done_i && est_for_job_i;
       rescale_start_low <= read_below_zero(rescale_start_frame, read_back(head_job_i.mode));
+      rescale_end_high  <= est_claim_end_i > head_job_i.claim_end;
     end
   end
+
+  assign rescale_done = (job_state == JobRescale) && rescale_est_done;
+  assign rescale_kept = rescale_start_low || rescale_end_high;
+  assign refine_update_o = rescale_done && est_valid_i && !rescale_kept && !stop_request;
 
   // Refined times replace the coarse ones. They still carry the sweep bias of the
   // scale left over after the coarse pass, which the estimator removes.
@@ -289,7 +300,7 @@ module eu_job_ctrl
         end else if (head_marked) begin
           run_status_d = head_status_i;
           job_state_d  = JobCpl;
-        end else if (rescale_done && est_valid_i && !rescale_start_low) begin
+        end else if (rescale_done && est_valid_i && !rescale_kept) begin
           job_state_d = JobRun;
         end else if (rescale_done) begin
           // The coarse values stay, and with them a first block that may read below frame 0.
@@ -454,6 +465,9 @@ module eu_job_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_o && head_status_i == StatusOk && head_job_i.mode.refine_enable && head_span_low_i
     |=> job_state == JobRun && refine_no_peak_o);
+  no_update_past_claim_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    refine_update_o |-> est_claim_end_i <= head_job_i.claim_end);
   no_update_below_frame_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) refine_update_o |-> !read_below_zero(
       rescale_start_frame, read_back(head_job_i.mode)

@@ -19,8 +19,10 @@ module eu_job_queue
     input  frame_idx_t                         ring_drop_index_i,
     input  logic                               ring_error_i,
     input  frame_idx_t                         commit_ptr_i,
-    input  logic                               capture_stop_i,      // judge the capture end
-    input  frame_idx_t                         capture_end_i,       // first frame held back
+    input  logic                               stop_i,              // capture stop or gap
+    input  frame_idx_t                         stop_index_i,        // G of the stop
+    input  logic                               held_i,              // burst held, capture off
+    input  frame_idx_t                         held_end_i,          // first frame held back
     input  logic                               advance_i,
     input  frame_idx_t                         advance_claim_i,
     input  logic                               update_i,            // refined head record
@@ -59,6 +61,8 @@ module eu_job_queue
   logic       [   Depth-1:0]       entry_start_low;
   frame_idx_t                      drop_last;  // last frame of the dropped burst
   ptr_t                            head;
+  ptr_t                            head_next;
+  eu_job_t                         head_job_q;
   ptr_t                            tail;
   logic       [CntWidth-1:0]       count;
 
@@ -71,6 +75,11 @@ module eu_job_queue
   logic [Depth-1:0] head_running;
   logic [Depth-1:0] ring_hit;  // frames of the claim dropped or failed
   logic [Depth-1:0] capture_hit;  // frames of the claim not captured
+  logic             head_held_hit;
+
+  // While capture is off only the head is judged on the held burst. A job behind it is judged
+  // once it is the head, so a resume before then leaves it alone.
+  assign head_held_hit = held_i && head_job_q.claim_end > held_end_i;
 
   always_comb begin
     for (int q = 0; q < Depth; q++) begin
@@ -78,7 +87,8 @@ module eu_job_queue
       ring_hit[q] = (ring_drop_i && drop_last >= entry_claim[q]
                      && ring_drop_index_i < entry[q].claim_end)
                     || (ring_error_i && entry[q].claim_end > commit_ptr_i);
-      capture_hit[q] = capture_stop_i && entry[q].claim_end > capture_end_i;
+      capture_hit[q] = (stop_i && entry[q].claim_end > stop_index_i)
+                       || (ptr_t'(q) == head && head_held_hit);
     end
   end
 
@@ -161,9 +171,6 @@ module eu_job_queue
   // The head record is held in its own register, loaded with the next value of the entry that is
   // at the head after this cycle's pop. It therefore equals entry[head] in every cycle and leaves
   // the unit from a flop.
-  ptr_t    head_next;
-  eu_job_t head_job_q;
-
   assign head_next = pop_i ? head + 1'b1 : head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -88,53 +88,40 @@ module eu_job_seq
 
   // CAPTURE STOP
   // A stop is the skip of a CAPTURE_EN stop or a capture gap, and G is the next index of its
-  // cycle. Frames from G on follow the earlier ones after a break, so the queue marks a job
-  // that reads G in the stop cycle. After a skip the ring writer holds the burst of G until
-  // capture resumes, so the queue also marks every job that reads from that burst on in each
-  // cycle while capture stays off. Every judgement comes one cycle after its inputs.
+  // cycle. Frames from G on follow the earlier ones after a break. Packets take the stop in its
+  // own cycle, and the queue one cycle later, when it marks every job that reads G and with it
+  // a record pushed in the stop's cycle. A stop while capture is off holds the burst of G in the
+  // ring writer until capture resumes, so the queue also marks the head job that reads from
+  // that burst on in every cycle while capture stays off.
   localparam int unsigned BurstLog2 = 3;
 
   logic       capture_off;
-  logic       capture_resume;
-  logic       capture_held;  // stopped by a skip and still off
-  logic       held_next;
-  frame_idx_t held_end;  // first frame of the held burst
-  frame_idx_t skip_end;
+  logic       capture_resume;  // capture_off_i falls in this cycle
   logic       capture_stop;
-  logic       capture_stop_skip;
-  frame_idx_t capture_stop_index;  // G, valid with capture_stop
-  logic       capture_judge;
-  frame_idx_t capture_end;
+  logic       held_next;
+  logic       capture_held;  // stopped and still off
+  frame_idx_t held_end;  // first frame of the held burst
+  logic       queue_stop;
+  frame_idx_t queue_stop_index;  // G, valid with queue_stop
 
-  assign held_next = capture_off_i && (capture_held || capture_skip_i);
-  assign skip_end  = {capture_next_index_i[FrameIdxWidth-1:BurstLog2], BurstLog2'(0)};
+  assign capture_resume = capture_off && !capture_off_i;
+  assign capture_stop   = capture_skip_i || health_i.gap;
+  assign held_next      = capture_off_i && (capture_held || capture_stop);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      capture_off        <= 1'b0;
-      capture_resume     <= 1'b0;
-      capture_held       <= 1'b0;
-      held_end           <= '0;
-      capture_stop       <= 1'b0;
-      capture_stop_skip  <= 1'b0;
-      capture_stop_index <= '0;
-      capture_judge      <= 1'b0;
-      capture_end        <= '0;
+      capture_off      <= 1'b0;
+      capture_held     <= 1'b0;
+      held_end         <= '0;
+      queue_stop       <= 1'b0;
+      queue_stop_index <= '0;
     end else begin
-      capture_off        <= capture_off_i;
-      capture_resume     <= capture_off && !capture_off_i;
-      capture_held       <= held_next;
-      capture_stop       <= capture_skip_i || health_i.gap;
-      capture_stop_skip  <= capture_skip_i;
-      capture_stop_index <= capture_next_index_i;
-      capture_judge      <= held_next || capture_skip_i || health_i.gap;
-      if (capture_skip_i) begin
-        held_end <= skip_end;
-      end
-      if (held_next) begin
-        capture_end <= capture_skip_i ? skip_end : held_end;
-      end else begin
-        capture_end <= capture_next_index_i;
+      capture_off      <= capture_off_i;
+      capture_held     <= held_next;
+      queue_stop       <= capture_stop;
+      queue_stop_index <= capture_next_index_i;
+      if (held_next && !capture_held) begin
+        held_end <= {capture_next_index_i[FrameIdxWidth-1:BurstLog2], BurstLog2'(0)};
       end
     end
   end
@@ -224,8 +211,8 @@ module eu_job_seq
       .ring_error_i     (ring_error_i),
       .capture_resume_i (capture_resume),
       .stop_i           (capture_stop),
-      .stop_skip_i      (capture_stop_skip),
-      .stop_index_i     (capture_stop_index),
+      .stop_skip_i      (capture_skip_i),
+      .stop_index_i     (capture_next_index_i),
       .protect_valid_i  (protect_valid_o),
       .protect_ptr_i    (protect_ptr_o),
       .claim_added_o    (claim_added),
@@ -300,6 +287,7 @@ module eu_job_seq
       .t_post_i     (est_t_post_in),
       .mode_i       (est_mode_in),
       .margin_i     (8'(read_ahead(est_mode_in))),
+      .back_i       (8'(read_back(est_mode_in))),
       .ratio_base_i (est_ratio_base),
       .span_i       (est_span),
       .lead_i       (est_lead),
@@ -337,8 +325,10 @@ module eu_job_seq
       .ring_drop_index_i (ring_drop_index_i),
       .ring_error_i      (ring_error_i),
       .commit_ptr_i      (commit_ptr_i),
-      .capture_stop_i    (capture_judge),
-      .capture_end_i     (capture_end),
+      .stop_i            (queue_stop),
+      .stop_index_i      (queue_stop_index),
+      .held_i            (capture_held),
+      .held_end_i        (held_end),
       .advance_i         (advance_apply),
       .advance_claim_i   (advance_claim),
       .update_i          (refine_update),
@@ -592,13 +582,12 @@ module eu_job_seq
   assert property (@(posedge clk_i) disable iff (!rst_n)
     capture_skip_i |-> capture_off_i || capture_off);
   next_index_grows :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    capture_next_index_i >= capture_stop_index);
+  assert property (@(posedge clk_i) disable iff (!rst_n) capture_next_index_i >= queue_stop_index);
   held_while_off :
   assert property (@(posedge clk_i) disable iff (!rst_n) capture_held |-> capture_off);
   held_end_below_stop :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    capture_held |-> held_end <= capture_stop_index && capture_end == held_end);
+    capture_held |-> held_end <= queue_stop_index);
   no_block_below_frame_zero :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     rs_cmd_valid_o && rs_cmd_o.first |-> !read_below_zero(

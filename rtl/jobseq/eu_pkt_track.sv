@@ -16,8 +16,8 @@ module eu_pkt_track
     input  logic                       ring_drop_i,
     input  frame_idx_t                 ring_drop_index_i,
     input  logic                       ring_error_i,
-    input  logic                       capture_resume_i,
-    input  logic                       stop_i,             // capture stop or capture gap
+    input  logic                       capture_resume_i,   // capture_off_i falls
+    input  logic                       stop_i,             // capture skip or capture gap
     input  logic                       stop_skip_i,        // the stop is a CAPTURE_EN stop
     input  frame_idx_t                 stop_index_i,       // G of the stop
     input  logic                       protect_valid_i,
@@ -55,6 +55,9 @@ module eu_pkt_track
 );
 
   localparam int unsigned BurstFrames = 8;
+  // Frames from G on that can still hold samples from before a stop: the DDC filter history and,
+  // after a capture gap, the clock-crossing FIFO.
+  localparam int unsigned StopReach = 22;
 
   // OPEN PACKETS
   logic       [NumSlots-1:0]       slot_open;
@@ -72,8 +75,10 @@ module eu_pkt_track
   frame_idx_t [NumSlots-1:0]       slot_claim;
   frame_idx_t                      drop_last;  // last frame of the dropped burst
   eu_mode_t   [NumSlots-1:0]       slot_mode;
-  logic       [NumSlots-1:0]       slot_stop;  // read may cross a stop
-  frame_idx_t [NumSlots-1:0]       slot_stop_index;  // G of the first such stop
+  logic       [NumSlots-1:0]       slot_life;  // a stop came while open or closing
+  frame_idx_t [NumSlots-1:0]       slot_life_index;  // G of the first such stop
+  logic       [NumSlots-1:0]       slot_prior;  // a stop came before the open
+  frame_idx_t [NumSlots-1:0]       slot_prior_index;  // G of the latest such stop
   logic       [NumSlots-1:0]       slot_skip;  // open across a skip whose resume is to come
 
   logic                            slot_release;
@@ -307,17 +312,18 @@ module eu_pkt_track
   assign unused_division = ^{div_busy, div_rem, div_zero};
 
   // LATEST STOP
-  // A packet that opens after a stop still reads across it when its preamble lies below G.
+  // A packet that opens after a stop can still read below G or the frames just above it. A stop
+  // in the cycle of the open counts as before it.
   logic       stop_seen;
   frame_idx_t latest_index;
   logic       skip_pending;  // the latest skip still waits for its resume
-  logic       open_stop;  // the opening packet lies across the latest stop
+  logic       open_prior;
   frame_idx_t open_index;
   logic       open_skip;
 
+  assign open_prior = stop_i || stop_seen;
   assign open_index = stop_i ? stop_index_i : latest_index;
-  assign open_stop  = (stop_i || stop_seen) && det_evt_i.t[TimeWidth-1:TimeFracWidth] < open_index;
-  assign open_skip  = open_stop && !capture_resume_i && ((stop_i && stop_skip_i) || skip_pending);
+  assign open_skip  = !capture_resume_i && ((stop_i && stop_skip_i) || skip_pending);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -353,14 +359,16 @@ module eu_pkt_track
       slot_post_cycle  <= '0;
       slot_claim       <= '0;
       slot_mode        <= '0;
-      slot_stop        <= '0;
-      slot_stop_index  <= '0;
+      slot_life        <= '0;
+      slot_life_index  <= '0;
+      slot_prior       <= '0;
+      slot_prior_index <= '0;
       slot_skip        <= '0;
       claim_pending    <= '0;
     end else begin
-      // Health flags are gathered between preamble and postamble. A packet still open when
-      // capture resumes after a skip has samples on both sides of the stop. Ring losses count
-      // until the push, because the claim is held while the packet closes.
+      // Health flags are gathered between preamble and postamble. A packet still open, and not
+      // closing, when capture resumes after a skip has samples on both sides of the stop. Ring
+      // losses count until the push, because the claim is held while the packet closes.
       for (int s = 0; s < NumSlots; s++) begin
         if (slot_open[s] && !slot_closing[s]) begin
           slot_flagged[s] <= slot_flagged[s] | health_i.dead | health_i.clip;
@@ -368,9 +376,9 @@ module eu_pkt_track
             slot_gap[s] <= 1'b1;
           end
         end
-        if (slot_open[s] && stop_i && !slot_stop[s]) begin
-          slot_stop[s]       <= 1'b1;
-          slot_stop_index[s] <= stop_index_i;
+        if (slot_open[s] && stop_i && !slot_life[s]) begin
+          slot_life[s]       <= 1'b1;
+          slot_life_index[s] <= stop_index_i;
         end
         if (capture_resume_i) begin
           slot_skip[s] <= 1'b0;
@@ -424,8 +432,9 @@ module eu_pkt_track
               slot_gap[det_evt_i.pkt]         <= 1'b0;
               slot_overrun[det_evt_i.pkt]     <= 1'b0;
               slot_early_drop[det_evt_i.pkt]  <= 1'b0;
-              slot_stop[det_evt_i.pkt]        <= open_stop;
-              slot_stop_index[det_evt_i.pkt]  <= open_index;
+              slot_life[det_evt_i.pkt]        <= 1'b0;
+              slot_prior[det_evt_i.pkt]       <= open_prior;
+              slot_prior_index[det_evt_i.pkt] <= open_index;
               slot_skip[det_evt_i.pkt]        <= open_skip;
             end
           end
@@ -481,16 +490,49 @@ module eu_pkt_track
     end
   end
 
-  // A loss or a stop in the push cycle itself reaches neither the slot nor the queue entry.
-  logic       close_ring_hit;
-  logic       close_stop;
-  frame_idx_t close_stop_index;
+  // STOPS AT THE CLOSE
+  // Every compare is registered on the estimator's outputs, which are final in its done cycle,
+  // the cycle before the push. A stop in that cycle is taken into the compare directly, and a
+  // stop in the push cycle reaches the queue entry in the next cycle. A packet that opened after
+  // a stop reads across it if its first read lies below G + StopReach.
+  logic       life_valid;
+  frame_idx_t life_index;
+  logic       life_hit_q;  // claim end above G of a stop while open
+  logic       prior_reach_q;  // claim end above G of the stop before the open
+  frame_idx_t prior_limit_q;  // G + StopReach + frames read below an output
+  logic       start_near_q;  // first block read below the limit
+  logic       lead_near_q;  // preamble span read below the limit
+  logic       first_near;
   logic       close_crossing;  // the job reads below and from G of a stop
 
+  assign life_valid = slot_life[close_sel] || stop_i;
+  assign life_index = slot_life[close_sel] ? slot_life_index[close_sel] : stop_index_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      life_hit_q    <= 1'b0;
+      prior_reach_q <= 1'b0;
+      prior_limit_q <= '0;
+      start_near_q  <= 1'b0;
+      lead_near_q   <= 1'b0;
+    end else begin
+      life_hit_q    <= life_valid && est_claim_end_i > life_index;
+      prior_reach_q <= est_claim_end_i > slot_prior_index[close_sel];
+      prior_limit_q <= slot_prior_index[close_sel] + FrameIdxWidth'(StopReach) + close_back;
+      start_near_q  <= est_rs_start_i[79:32] < prior_limit_q;
+      lead_near_q   <= est_lead_start_i < prior_limit_q;
+    end
+  end
+
+  // A skipped pass reads no span.
+  assign first_near = start_near_q || start_low_o
+                      || (slot_mode[close_sel].refine_enable && !span_low_o && lead_near_q);
+  assign close_crossing = life_hit_q || (slot_prior[close_sel] && prior_reach_q && first_near);
+
+  // A loss in the push cycle itself reaches neither the slot nor the queue entry.
+  logic close_ring_hit;
+
   assign close_ring_hit = ring_error_i || (ring_drop_i && drop_last >= slot_claim[close_sel]);
-  assign close_stop = slot_stop[close_sel] || stop_i;
-  assign close_stop_index = slot_stop[close_sel] ? slot_stop_index[close_sel] : stop_index_i;
-  assign close_crossing = close_stop && est_claim_end_i > close_stop_index;
 
   // CLOSING
   typedef enum logic [1:0] {
@@ -608,18 +650,26 @@ module eu_pkt_track
     slot_release |-> slot_claim_ready[close_sel] || reach_cancel);
   release_of_closing_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_release |-> slot_closing[close_sel]);
+  push_after_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_release && !slot_timeout[close_sel] |-> $past(
+      est_done_i && !est_for_job_i
+  ));
   stop_index_grows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stop_i && stop_seen |-> stop_index_i >= latest_index);
   skip_after_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skip_pending |-> stop_seen);
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot_checks
-    slot_stop_not_ahead :
+    slot_life_not_ahead :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_stop[s] |-> stop_seen && slot_stop_index[s] <= latest_index);
+      slot_life[s] |-> stop_seen && slot_life_index[s] <= latest_index);
+    slot_prior_not_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_prior[s] |-> stop_seen && slot_prior_index[s] <= latest_index);
     slot_skip_remembered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_skip[s] |-> slot_stop[s] && skip_pending);
+      slot_skip[s] |-> (slot_life[s] || slot_prior[s]) && skip_pending);
   end
 `endif
 

@@ -79,7 +79,7 @@ def check_record(name, got, want, mode, t_bound, zero_scale, want_status=0, span
     bound_last = t_bound + (abs(offset) + osr * (nblk * block_len - 1)) * HALF_LSB
     lo = math.floor(want["last"] - bound_last) + ahead + 1
     hi = math.floor(want["last"] + bound_last) + ahead + 1
-    if want["span_end"] is not None:
+    if span and want["span_end"] is not None:
         bound_span = t_bound + 8192 * HALF_LSB
         lo = max(lo, math.floor(want["span_end"] - bound_span) + ahead + 1)
         hi = max(hi, math.floor(want["span_end"] + bound_span) + ahead + 1)
@@ -140,9 +140,10 @@ def main():
         kept = not enable or skip or status == 1 or low
         held = coarse_low and kept
         at_close = held and (not enable or skip)
+        # A skipped pass reads no span, so the claim ends with the blocks.
         errors = check_record("coarse", coarse, want, mode, t_bound,
                               t_post - t_pre == 256 * l_nom, STATUS_OVERRUN if at_close else 0,
-                              span)
+                              0 if skip else span)
 
         if enable and not skip:
             counts["at the span limit"] += (math.floor(want["pre"] - window * want["ratio"])

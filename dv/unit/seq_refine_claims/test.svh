@@ -58,6 +58,61 @@ task automatic expect_start_at(input longint data_end, input string what);
   if (!job_active) fail($sformatf("%s: job did not start with the commit at its data end", what));
 endtask
 
+int unsigned no_peak_pulses = 0;
+eu_job_t     cpl_job;
+
+always @(posedge clk) begin
+  if (running && rst_n && refine_no_peak) no_peak_pulses <= no_peak_pulses + 1;
+  if (running && cpl_valid && cpl_ready) cpl_job <= job;
+end
+
+// A refined pair moved by shift frames, whose recomputed blocks end excess frames past the
+// coarse claim end. Past it the coarse values stay, as after a pass with no peak.
+task automatic refined_past_end(input longint unsigned frame, input longint excess);
+  longint      coarse_end;
+  longint      refined_end;
+  longint      shift;
+  longint      block_reach;
+  int unsigned no_peak_before;
+  string       what;
+
+  what = $sformatf("refined claim end %0d past the coarse one", excess);
+  mode.sweep_delay = 32'sd0;
+  mode.refine_enable = 1'b1;
+  mode.refine_win = 12'd500;
+  mode.post_len = 13'd512;
+  block_reach = longint'(mode.d0) - (longint'(mode.lpc) << mode.osr_log2)
+              + (longint'(mode.nblk) * ((longint'(1) << mode.n_log2) + longint'(mode.lg)) - 1)
+              * (longint'(1) << mode.osr_log2) + longint'(mode.rs_taps) / 2 + 1;
+  coarse_end = longint'(frame) + longint'(mode.l_nom) + longint'(mode.post_len)
+             + longint'(mode.refine_win) - 1 + longint'(mode.rs_taps) / 2 + 1;
+  shift = coarse_end + excess - block_reach - longint'(frame);
+  refined_end = longint'(frame) + shift + block_reach;
+  u_refine.plan_status.push_back(RefineOk);
+  u_refine.plan_t_pre.push_back(TimeWidth'({frame + 64'(shift), 8'h00}));
+  u_refine.plan_t_post.push_back(TimeWidth'({frame + 64'(shift) + 64'(mode.l_nom), 8'h00}));
+  no_peak_before = no_peak_pulses;
+  send_event(DetPreamble, 1'b0, TimeWidth'({frame, 8'h00}));
+  wait_cycles(3);
+  send_event(DetPostamble, 1'b0, TimeWidth'({frame + 64'(mode.l_nom), 8'h00}));
+  wait_completions(cpl_done_count + 1, 50_000);
+  if (cpl_log[$].status != StatusOk || cpl_log[$].blocks != mode.nblk)
+    fail($sformatf("%s: status %s, %0d blocks", what, cpl_log[$].status.name(), cpl_log[$].blocks));
+  if (excess > 0) begin
+    if (longint'(cpl_log[$].t_pre) != longint'(frame) * 256)
+      fail($sformatf("%s: t_pre %0h, expected the coarse one", what, cpl_log[$].t_pre));
+    if (longint'(cpl_job.claim_end) != coarse_end)
+      fail($sformatf("%s: claim end %0d, expected %0d", what, cpl_job.claim_end, coarse_end));
+    if (no_peak_pulses != no_peak_before + 1) fail($sformatf("%s: no no-peak report", what));
+  end else begin
+    if (longint'(cpl_log[$].t_pre) != (longint'(frame) + shift) * 256)
+      fail($sformatf("%s: t_pre %0h, expected the refined one", what, cpl_log[$].t_pre));
+    if (longint'(cpl_job.claim_end) != refined_end)
+      fail($sformatf("%s: claim end %0d, expected %0d", what, cpl_job.claim_end, refined_end));
+    if (no_peak_pulses != no_peak_before) fail($sformatf("%s: no-peak reported", what));
+  end
+endtask
+
 initial
   if (running) begin
     longint unsigned frame_a;
@@ -76,7 +131,7 @@ initial
     longint margin;
 
     start_test();
-    u_watchdog.set_limit(15_000);
+    u_watchdog.set_limit(40_000);
     set_stub_delays(20, 60);
     commit_ptr = '0;
     frame_a = 64'd5_000_000 + 64'($urandom_range(0, 7));
@@ -163,5 +218,11 @@ initial
       if (cpl_log[i].status != StatusOk) fail($sformatf("completion %0d status", i));
     end
     if (u_refine.accepted != 2) fail($sformatf("%0d pass requests, expected 2", u_refine.accepted));
+
+    // REFINED CLAIM END PAST THE COARSE ONE
+    mode = mode_b;
+    refined_past_end(frame_c + 64'd40_000, 1);
+    refined_past_end(frame_c + 64'd80_000, 0);
+    if (u_refine.accepted != 4) fail($sformatf("%0d pass requests, expected 4", u_refine.accepted));
     finish_test();
   end
