@@ -375,16 +375,37 @@ task automatic opened_after_stop(input string what, input bit with_pass, input b
   expect_opened(what, start_frame, stop_index, offset, expect_mark);
 endtask
 
-// Packet with the pass whose first read is G + StopReach, opened in the cycle of a capture gap
-// (cycles_before 0) or that many cycles before it.
-task automatic opened_at_gap(input string what, input int cycles_before, input bit expect_mark);
+// Packet without the pass opened after a capture gap, its claim end end_offset frames from G.
+task automatic opened_below_stop(input string what, input longint end_offset,
+                                 input bit expect_mark);
+  longint unsigned stop_index;
+  longint unsigned start_frame;
+
+  mode.refine_enable = 1'b0;
+  next_frame(0);
+  stop_index  = frame;
+  start_frame = longint'(stop_index) + end_offset - longint'(block_end(0));
+  capture_gap(stop_index);
+  wait_cycles(int'($urandom_range(1, 50)));
+  send_packet(1'b0, start_frame);
+  if (block_end(start_frame) != longint'(stop_index) + end_offset)
+    fail($sformatf("%s: claim end %0d, G %0d", what, block_end(start_frame), stop_index));
+  if (expect_mark) expect_status(what, StatusCaptureGap, 0, MarkBound);
+  else expect_status(what, StatusOk, int'(mode.nblk), 20_000);
+  expect_idle(what);
+endtask
+
+// Packet with the pass whose first read lies offset frames from G + StopReach, opened in the
+// cycle of a capture gap (cycles_before 0) or that many cycles before it.
+task automatic opened_at_gap(input string what, input int cycles_before, input longint offset,
+                             input bit expect_mark);
   longint unsigned stop_index;
   longint unsigned start_frame;
 
   mode.refine_enable = 1'b1;
   next_frame(0);
   stop_index  = frame;
-  start_frame = start_for_read(stop_index, 0);
+  start_frame = start_for_read(stop_index, offset);
   @(posedge clk);
   det_evt       <= '0;
   det_evt.valid <= 1'b1;
@@ -403,7 +424,7 @@ task automatic opened_at_gap(input string what, input int cycles_before, input b
   wait_cycles(2);
   send_event(DetPostamble, 1'b0, TimeWidth'({start_frame + longint'(mode.l_nom), 8'h00}));
   wait_cycles(300);
-  expect_opened(what, start_frame, stop_index, 0, expect_mark);
+  expect_opened(what, start_frame, stop_index, offset, expect_mark);
 endtask
 
 // Queued job without the pass whose record meets a capture gap with G at offset_next from its
@@ -576,6 +597,19 @@ initial
     mode.post_len          = 13'd512;
     mode.rs_taps           = 7'(2 * $urandom_range(20, 4) + 1);
     u_refine.ready_percent = 100;
+
+    // SKIPPED PASS AFTER A STOP
+    // A pass whose span would read below frame 0 is skipped, so after a stop only the first
+    // block read counts. The span would start at frame 0.
+    mode.refine_enable     = 1'b1;
+    capture_gap(64'd100);
+    wait_cycles(20);
+    accepted_before = u_refine.accepted;
+    send_packet(1'b0, longint'(mode.refine_win));
+    expect_status("span below frame 0 after a gap", StatusOk, int'(mode.nblk), 20_000);
+    if (u_refine.accepted != accepted_before)
+      fail("span below frame 0 after a gap: pass requested");
+    expect_idle("span below frame 0 after a gap");
 
     // HELD BURST
     // With G anywhere in the burst that starts at the claim end, the job reads no held frame.
@@ -783,9 +817,14 @@ initial
     opened_after_stop("opened after a skip, span read below the reach", 1'b1, 1'b0, -1, 1'b1);
     opened_after_stop("opened after a skip, span read at the reach", 1'b1, 1'b0, 0, 1'b0);
 
+    // A packet opened after a stop whose reads all lie below G is decoded.
+    opened_below_stop("opened after a gap, claim end at G", 0, 1'b0);
+    opened_below_stop("opened after a gap, claim end one above G", 1, 1'b1);
+
     // A gap in the cycle of the open counts as before it, one a cycle later finds it open.
-    opened_at_gap("opened in the cycle of a gap", 0, 1'b0);
-    opened_at_gap("opened one cycle before a gap", 1, 1'b1);
+    opened_at_gap("opened in the cycle of a gap, span read at the reach", 0, 0, 1'b0);
+    opened_at_gap("opened in the cycle of a gap, span read below the reach", 0, -1, 1'b1);
+    opened_at_gap("opened one cycle before a gap, span read at the reach", 1, 0, 1'b1);
 
     // STOP AT THE PUSH
     gap_at_push("gap in the push cycle, G one below the claim end", 1'b0, -1, 1'b1);
