@@ -88,7 +88,7 @@ The first audit was taken with Yosys on the previous release's RTL. Each unit wa
      - Registered at the output
    * - eu_capture
      - ``tdm_data_i``, ``tbl_wr_i``
-     - ``bb_valid_o``, ``bb_frame_o``, ``bb_pending_o``, ``health_o``, ``gap_count_o``
+     - ``bb_valid_o``, ``bb_frame_o``, ``bb_skip_o``, ``bb_next_index_o``, ``health_o``, ``gap_count_o``
    * - eu_ring_wr
      - none
      - ``commit_ptr_o``, ``drop_o``, ``drop_index_o``, ``error_o``, ``mem_req_o``
@@ -870,10 +870,30 @@ Changes of ``nco_word``, ``cic_ratio``, ``cic_shift`` and the taps take effect a
 under configuration. While ``enable_i`` is low, ADC frames are read from the FIFO and discarded.
 A frame read while ``enable_i`` is low produces no baseband frame, but a taken frame still produces
 its output when its FIR pass ends after the fall. The index then holds until capture resumes.
-``bb_pending_o`` is high, from a flop, while a taken frame that completes an FIR pair has not yet
-given its baseband frame, from the cycle after the take through the cycle in which its frame is on
-``bb_valid_o``. The output comes at most 133 core cycles after the take, for a frame that waits for
-the whole FIR pass of the previous pair.
+A taken frame that completes an FIR pair gives its output at most 133 core cycles after the take,
+for a frame that waits for the whole FIR pass of the previous pair. The DDC reports a stop of
+capture on two flop outputs, which eu_capture passes out as ``bb_skip_o`` and ``bb_next_index_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Timing
+     - Meaning
+   * - ``skip_o``
+     - one-cycle pulse in the cycle after the discard
+     - the first ADC frame discarded since ``enable_i`` was last high. There is no pulse before
+       capture was first enabled after a core reset, and none if ``enable_i`` rises again before a
+       frame is discarded.
+   * - ``next_index_o``
+     - every cycle, for the cycle before
+     - ``bb_frame_o.index`` plus the outputs that taken frames still owe, with the frame on
+       ``bb_valid_o`` counted as owed. With ``skip_o`` it is the index G of the stop. It never
+       decreases.
+
+``health_o.gap`` is registered one cycle after its event as well, so in the cycle of the pulse
+``bb_next_index_o`` holds the value for the cycle in which the event was seen. A frame taken in
+that cycle and the frames still in the FIFO count as after the gap.
 
 Throughput
 """"""""""
@@ -1059,9 +1079,12 @@ Measured results
        every output identical to the model, and the FIFO's empty flag changing only on ``clk_i``
        edges while the core runs
      - ``capture_tdm_reset``
-   * - ``bb_pending_o`` against the frames fed, ``R = 1, 2, 3, 24`` and across TDM resets
-     - high from the cycle after each take that owes an output through that output, low
-       otherwise, take to output at most 133 core cycles
+   * - ``bb_skip_o`` and ``bb_next_index_o`` against the frames fed, ``R = 1, 2, 3, 24``, across
+       TDM resets and across off periods of no frame, one frame, several frames and back to back
+     - one pulse at the first discard of each off period and none otherwise, the next index equal
+       to the outputs owed by the frames taken before it in every cycle and at every gap, at each
+       stop equal to the model's outputs for the frames before the off period, and take to output
+       at most 133 core cycles
      - ``capture_ddc``, ``capture_tdm_reset``
    * - framing errors, TDM reset, core reset, overflow, capture disabled
      - counted and resynchronized as specified, first sync after each reset taken, index held
@@ -1543,7 +1566,7 @@ While a packet is open it collects the following:
 - ``health_i.gap``, which gives status CAPTURE_GAP;
 - a ring drop at or after its claim start, or any ``ring_error_i``, which gives status OVERRUN. These are also collected while the packet closes, up to and including the cycle of its push, because the claim is held until then;
 - a resume of capture (``capture_off_i`` falling) after a stop that the packet keeps, which gives status CAPTURE_GAP, because the samples of the packet then lie on both sides of the stop;
-- the index G of the first stop while it is open or closing, or of the last stop when it opens with floor(t_pre) below G, which gives status CAPTURE_GAP at the close when claim_end is beyond G (see Stop of capture).
+- the index G of the first stop while it is open or closing, and of the last stop before it opens, which give status CAPTURE_GAP at the close as given under Stop of capture.
 
 DetPostamble closes the record with t_post and the value of ``cycle_i`` in the event's cycle (post_cycle). DetTimeout closes it with status NO_POSTAMBLE. DetDrop raises IrqQueueFull. A DetPreamble for a slot that is still open, or still closing, is refused and also raises IrqQueueFull. Closing takes 154 cycles without the pass and 176 with it, and the detector's events are at least one baseband sample (over a thousand cycles) apart, so this does not happen in normal operation.
 
@@ -1586,7 +1609,7 @@ At the close we run the estimator on the record's t_pre, t_post and snapshot. It
      - t_pre + (d0 - OSR·Lpc) · ratio
      - unsigned 48.32
    * - claim_end
-     - floor(rs_start + (nblk·(N + Lg) - 1) · rs_step) + floor(rs_taps / 2) + 1, or with the pass enabled floor(t_post + (post_len + W - 1) · ratio) + floor(rs_taps / 2) + 1 if that is later, with W = min(refine_win, RefineWinMax)
+     - floor(rs_start + (nblk·(N + Lg) - 1) · rs_step) + floor(rs_taps / 2) + 1, or with the pass enabled and not skipped (see Start of capture) floor(t_post + (post_len + W - 1) · ratio) + floor(rs_taps / 2) + 1 if that is later, with W = min(refine_win, RefineWinMax)
      - frame index
    * - preamble span start
      - floor(t_pre - W_r · ratio), with the pass enabled
@@ -1715,7 +1738,7 @@ When the snapshot of the head job has ``refine_enable`` set, the job does not go
 - We offer ``refine_req_valid_o`` from the cycle after the start and hold it until ``refine_req_ready_i``. The valid is a flop loaded from the next state. The pass reads the job record on ``job_o``, which still carries the coarse values and does not change until the pass answers.
 - The pass answers exactly once on ``refine_rsp_valid_i`` for every request it took, also after an abort.
 - On RefineOk we run the estimator again on the refined t_pre and t_post and write its results into the head record: t_pre, t_post, ratio, rs_step, rs_start, both carrier steps, claim_end and the block step. The claim advance restarts from the new rs_start, and the job goes to its first block.
-- On RefineNoPeak the coarse values stay and the job goes to its first block. ``refine_no_peak_o`` pulses once, and eu_regs counts the pulses in REFINE_NO_PEAK. A recomputed interval outside 1/2 to 2 of L_nom, or a recomputed rs_start whose first block would read below frame 0 (see below), is treated in the same way.
+- On RefineNoPeak the coarse values stay and the job goes to its first block. ``refine_no_peak_o`` pulses once, and eu_regs counts the pulses in REFINE_NO_PEAK. A recomputed interval outside 1/2 to 2 of L_nom, a recomputed rs_start whose first block would read below frame 0 (see below), or a recomputed claim_end beyond the coarse one, is treated in the same way. The last rule keeps every block read of a job whose pass has answered below the postamble span, which the pass has read.
 - On RefineAxiError the job completes with AXI_ERROR and no block. On RefineAborted it completes with ABORTED.
 
 No block command is offered while the pass or the recomputation runs.
@@ -1738,8 +1761,8 @@ A capture gap (``health_i.gap``) is a stop as well, with G read from ``capture_n
 
 While capture stays off after a stop, the ring writer holds the burst that frame G would complete, so no frame from the capture end E = 8·floor(G / 8) on is committed until capture resumes. The sequencer registers G at the stop and marks jobs with CAPTURE_GAP by two rules:
 
-- Held frames. From a CAPTURE_EN stop until ``capture_off_i`` falls, every job with status OK whose claim_end is beyond E is marked, in every cycle, so a job queued in that time is judged as well.
-- Both sides of the stop. A job with status OK that reads a frame below G and a frame at or above G is marked. A job queued at the stop reads frames below G, so it is marked in the cycle of the stop when its claim_end is beyond G. A packet that is open or closing at the stop, or that opens later with floor(t_pre) below G, keeps G of the first such stop, and its record gets CAPTURE_GAP at the close when its claim_end is beyond G. The postamble event of such a packet can come while capture is off and its record can reach the queue after capture resumes, so the record carries the judgement itself.
+- Held frames. From a CAPTURE_EN stop, or a capture gap while capture is off, until ``capture_off_i`` falls, the head job with status OK is marked in every cycle when its claim_end is beyond E, while it is queued and while it runs its pass. A job behind it is judged when it reaches the head, so a job whose frames all lie below G and that reaches the head after capture resumes is decoded once the held burst is written.
+- Both sides of the stop. A job with status OK that reads a frame below G and a frame at or above G is marked. A job queued at the stop, or running its pass, reads frames below G, so it is marked in the cycle of the stop when its claim_end is beyond G. A packet that is open or closing at the stop keeps G of the first such stop, and its record gets CAPTURE_GAP at the close when its claim_end is beyond G. The postamble event of such a packet can come while capture is off and its record can reach the queue after capture resumes, so the record carries the judgement itself. A packet that opens after a stop keeps G of the last stop before it, and its record gets CAPTURE_GAP at the close when its claim_end is beyond G and its first read lies below G + 22. The frames G to G + 21 can still carry samples from before the stop: 16 through the FIR's 32 taps, 2 through the CIC and, after a capture gap, 4 that were still in the clock-crossing FIFO. The first read is floor(p) - floor((T - 1) / 2) for the first position p of the preamble span, or of the first block when the pass does not run. A stop in the cycle of a preamble event counts as before it, and a stop in the cycle of a push judges the pushed record.
 
 A marked job is handled as one marked by a ring drop:
 
@@ -1747,7 +1770,7 @@ A marked job is handled as one marked by a ring drop:
 - A running job with the pass is marked from its start cycle until the pass answers. It stops as on an abort, and the drain waits for the pass and for its resampler reads, which give up their wait on the committed pointer when ``job_abort_o`` is seen. It then completes with CAPTURE_GAP, no block and its coarse values.
 - A job without the pass, or whose pass has answered, reads only committed frames and is not marked.
 
-A packet that is still open when capture resumes after a stop that it keeps completes with CAPTURE_GAP, because its samples then lie on both sides of the stop. A capture gap marks every open packet at once.
+A packet whose postamble has not been found when capture resumes after a stop that it keeps completes with CAPTURE_GAP, because its samples then lie on both sides of the stop. A skip in the cycle in which capture resumes counts as a stop before the resume. A capture gap marks every open packet at once.
 
 A job whose claim_end is at or below E is never marked by a stop, because every frame it reads lies below the held burst and is committed from the bursts already on their way. The rules do not wait for the frames below G to leave the DDC, because those frames arrive whatever capture does next. While capture is off and no ADC frame arrives, for example with the bit clock stopped, there is no stop, so a job that needs frames of the burst being filled waits until capture resumes or a frame is discarded.
 
@@ -1792,18 +1815,14 @@ A frame index with the top bit set counts as below frame 0 in every rule, becaus
      - in
      - logic
      - CTRL.CAPTURE_EN is clear
-   * - ``frame_valid_i``
+   * - ``capture_skip_i``
      - in
      - logic
-     - a baseband frame enters the ring writer
-   * - ``frame_index_i``
+     - one-cycle pulse, a stop of capture (``bb_skip_o`` of the capture)
+   * - ``capture_next_index_i``
      - in
      - frame_idx_t
-     - its frame index
-   * - ``frame_pending_i``
-     - in
-     - logic
-     - a frame taken by the DDC has not yet reached ``frame_valid_i``
+     - index of the first baseband frame that no taken frame owes (``bb_next_index_o``), G of a stop or of a capture gap in the cycle of its pulse
 
 Inside the sequencer, eu_doppler_est takes ``ratio_base_i`` (unsigned 4.32) and ``span_i`` (outputs read from t_post on, 0 for none), and eu_job_queue takes ``update_i``, ``update_job_i`` and ``update_blk_step_i``, which rewrite the record of the running head job. eu_regs takes ``refine_no_peak_i``, and ``packet_drop_i`` (2 bits) from ``drop_o``.
 

@@ -1489,7 +1489,7 @@ the no-descriptor flag, became an assignment of the next value.
      - ``dma_ring``
      - killed
    * - 13
-     - ``eu_ddc.sv`` 564
+     - ``eu_ddc.sv`` 567
      - control
      - ``capture_ddc``
      - proved equivalent by eqy
