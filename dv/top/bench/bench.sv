@@ -56,6 +56,10 @@ module tb;
   real adc_level_dbfs;  // signal level at the ADC, lower for ambient noise far below the band
   longint abort_in_pass;  // abort the first job this many cycles after it starts, -1 for none
   longint real_bclk_frame;  // bit clock at its real rate from this many frames on, -1 for never
+  longint resume_frame;  // capture off on a bit of this stimulus frame, then on again, -1 for never
+  int resume_bit;
+  longint resume_cycles;  // from the close seen in STATUS, or from the stop, to the resume
+  bit resume_poll;  // wait for STATUS.BOUNDARY before the resume cycles
   bit latency_read[$];  // memory latency of one direction and AXI ID, in place of the default
   int latency_id[$];
   int latency_min[$];
@@ -87,6 +91,7 @@ module tb;
     adc_level_dbfs     = -30.0;
     abort_in_pass      = -1;
     real_bclk_frame    = -1;
+    resume_frame       = -1;
     stop_watch_frame   = -1;
     tag_ring_errors    = 1'b0;
     stop_frame_planned = -1;
@@ -145,6 +150,13 @@ module tb;
         "core_reset": begin
           if ($fscanf(fd, "%d %d", core_reset_frame, core_reset_cycles) != 2) begin
             $fatal(1, "tb: bad core_reset line");
+          end
+        end
+        "capture_resume_close": begin
+          if ($fscanf(
+                  fd, "%d %d %d %d", resume_frame, resume_bit, resume_cycles, resume_poll
+              ) != 4 || resume_bit < 4 || resume_bit > 63) begin
+            $fatal(1, "tb: bad capture_resume_close line");
           end
         end
         "missing_post": begin
@@ -691,6 +703,78 @@ module tb;
     $fclose(fd);
   endtask
 
+  // CAPTURE RESUME AROUND A CLOSE
+  // CTRL is written 2 so that the write completes on bit resume_bit of stimulus frame
+  // resume_frame, as in capture_stop_on_bit. With resume_poll set, STATUS is then read back to
+  // back until BOUNDARY is set. CTRL is written 3 resume_cycles later. Rows of capture_resume.txt:
+  // name, block cycle, core cycle and ADC frames sent when the access returned, then the bit
+  // position of the stop, the STATUS reads with the first and last value (boundary), or
+  // COMMIT_PTR_LO and STATUS read right after the resume (after). The task returns once
+  // ResumeWatchFrames more ADC frames have been sent, so that the ring bursts after the resume
+  // show the frames lost even when the last job completes at once.
+  localparam int unsigned ResumeWatchFrames = 96;
+
+  task automatic capture_resume_close();
+    logic    [31:0] ctrl;
+    logic    [31:0] commit_lo;
+    logic    [31:0] status;
+    logic    [31:0] first_status;
+    realtime        sync_time;
+    realtime        done_time;
+    longint         resume_sent;
+    int             polls;
+    int             fd;
+    fd = $fopen("capture_resume.txt", "w");
+    if (fd == 0) $fatal(1, "tb: cannot open capture_resume.txt");
+    while (longint'(env.adc.frames_sent) < resume_frame + 1) @(posedge env.clk);
+    do @(posedge env.tdm_bclk); while (!env.tdm_fsync);
+    if (longint'(env.adc.frames_sent) != resume_frame + 1) begin
+      $fatal(1, "tb: frame %0d is on the lines, the stop was planned in frame %0d",
+             longint'(env.adc.frames_sent) - 1, resume_frame);
+    end
+    sync_time = $realtime;
+    do
+      @(posedge env.clk);
+    while ($realtime + WriteEdges * CorePeriod < sync_time + resume_bit * 2 * env.adc.half_period);
+    done_time = $realtime + WriteEdges * CorePeriod;
+
+    // stop
+    ctrl = '0;
+    ctrl[EuCtrlDetEnLsb] = 1'b1;
+    env.host.write_ok(EuRegCtrl, ctrl);
+    if ($realtime < done_time || $realtime >= done_time + CorePeriod / 2) begin
+      $fatal(1, "tb: the CTRL write returned at %t, its completion was planned at %t", $realtime,
+             done_time);
+    end
+    $fdisplay(fd, "stop %0d %0d %0d %.3f", block_cycle(), env.cycle, env.adc.frames_sent,
+              (done_time - sync_time) / (2 * env.adc.half_period));
+
+    // close
+    if (resume_poll) begin
+      polls = 0;
+      do begin
+        env.host.read_ok(EuRegStatus, status);
+        if (polls == 0) first_status = status;
+        polls++;
+      end while (!status[EuStatusBoundaryLsb]);
+      $fdisplay(fd, "boundary %0d %0d %0d %0d %08h %08h", block_cycle(), env.cycle,
+                env.adc.frames_sent, polls, first_status, status);
+    end
+
+    // resume
+    repeat (resume_cycles) @(posedge env.clk);
+    ctrl[EuCtrlCaptureEnLsb] = 1'b1;
+    env.host.write_ok(EuRegCtrl, ctrl);
+    resume_sent = longint'(env.adc.frames_sent);
+    $fdisplay(fd, "resume %0d %0d %0d", block_cycle(), env.cycle, resume_sent);
+    env.host.read_ok(EuRegCommitPtrLo, commit_lo);
+    env.host.read_ok(EuRegStatus, status);
+    $fdisplay(fd, "after %0d %0d %0d %08h %08h", block_cycle(), env.cycle, env.adc.frames_sent,
+              commit_lo, status);
+    $fclose(fd);
+    while (longint'(env.adc.frames_sent) < resume_sent + ResumeWatchFrames) @(posedge env.clk);
+  endtask
+
   // TEST
   task automatic run_test();
     eu_tb_mode       mode = new();
@@ -778,6 +862,7 @@ module tb;
     end
     if (tdm_reset_frame >= 0) tdm_reset_event(event_ok);
     if (core_reset_frame >= 0) core_reset_event(event_ok);
+    if (resume_frame >= 0) capture_resume_close();
     if (stop_watch_frame >= 0) capture_stop_event();
     if (stop_frame_planned >= 0) capture_stop_on_bit();
     if (watch_job || abort_in_pass >= 0) begin
