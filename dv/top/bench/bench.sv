@@ -66,6 +66,7 @@ module tb;
   longint stop_frame_planned;  // stimulus frame on whose bit the capture stops, -1 for never
   int stop_bit_planned;
   longint stop_settle_cycles;  // from the stop to the second COMMIT_PTR read
+  longint stop_resume_cycles;  // from the stop to the completion of CTRL 0x3, -1 for never
   longint bit_period_ps;  // bit clock period, 0 for the plusarg's or the default
 
   task automatic read_scene(input string file_name);
@@ -90,6 +91,7 @@ module tb;
     stop_watch_frame   = -1;
     tag_ring_errors    = 1'b0;
     stop_frame_planned = -1;
+    stop_resume_cycles = -1;
     bit_period_ps      = 0;
     foreach (level[h]) level[h] = 1.0;
     fd = $fopen(file_name, "r");
@@ -134,6 +136,11 @@ module tb;
                   fd, "%d %d %d", stop_frame_planned, stop_bit_planned, stop_settle_cycles
               ) != 3 || stop_bit_planned < 4 || stop_bit_planned > 63) begin
             $fatal(1, "tb: bad capture_stop_at line");
+          end
+        end
+        "capture_resume_after": begin
+          if ($fscanf(fd, "%d", stop_resume_cycles) != 1 || stop_resume_cycles < 0) begin
+            $fatal(1, "tb: bad capture_resume_after line");
           end
         end
         "bit_period_ps":   void'($fscanf(fd, "%d", bit_period_ps));
@@ -570,9 +577,11 @@ module tb;
   // CTRL is written with the detector on and capture off, timed so that the write completes on a
   // core edge inside the bit clock period that starts with the rising edge sampling bit
   // stop_bit_planned of stimulus frame stop_frame_planned. COMMIT_PTR_LO and STATUS are read right
-  // after the write and again stop_settle_cycles later. Rows of capture_stop.txt: name, block
-  // cycle, core cycle, then the stimulus frame and the bit position of the write's completion
-  // (stop), or COMMIT_PTR_LO and STATUS (after, settled).
+  // after the write and again stop_settle_cycles later. With stop_resume_cycles CTRL is written
+  // back to capture and detector on, timed to complete that many cycles after the first write,
+  // ahead of the reads. Rows of capture_stop.txt: name, block cycle, core cycle, then the stimulus
+  // frame and the bit position of the write's completion from that frame's start (stop, resume),
+  // or COMMIT_PTR_LO and STATUS (after, settled).
   localparam int unsigned WriteEdges = 3;  // from the edge a write starts on to its completion
 
   task automatic capture_stop_on_bit();
@@ -582,6 +591,7 @@ module tb;
     realtime        sync_time;
     realtime        target;
     realtime        done_time;
+    realtime        resume_time;
     int             fd;
     fd = $fopen("capture_stop.txt", "w");
     if (fd == 0) $fatal(1, "tb: cannot open capture_stop.txt");
@@ -605,6 +615,24 @@ module tb;
     end
     $fdisplay(fd, "stop %0d %0d %0d %.3f", block_cycle(), env.cycle, stop_frame_planned,
               (done_time - sync_time) / (2 * env.adc.half_period));
+
+    // resume
+    if (stop_resume_cycles >= 0) begin
+      if (stop_resume_cycles < WriteEdges) begin
+        $fatal(1, "tb: a resume %0d cycles after the stop cannot follow its write",
+               stop_resume_cycles);
+      end
+      resume_time = done_time + stop_resume_cycles * CorePeriod;
+      while ($realtime + WriteEdges * CorePeriod < resume_time) @(posedge env.clk);
+      ctrl[EuCtrlCaptureEnLsb] = 1'b1;
+      env.host.write_ok(EuRegCtrl, ctrl);
+      if ($realtime < resume_time || $realtime >= resume_time + CorePeriod / 2) begin
+        $fatal(1, "tb: the CTRL resume returned at %t, its completion was planned at %t",
+               $realtime, resume_time);
+      end
+      $fdisplay(fd, "resume %0d %0d %0d %.3f", block_cycle(), env.cycle, stop_frame_planned,
+                (resume_time - sync_time) / (2 * env.adc.half_period));
+    end
     env.host.read_ok(EuRegCommitPtrLo, commit_lo);
     env.host.read_ok(EuRegStatus, status);
     $fdisplay(fd, "after %0d %0d %08h %08h", block_cycle(), env.cycle, commit_lo, status);

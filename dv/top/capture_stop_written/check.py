@@ -13,44 +13,48 @@ import numpy as np  # noqa: E402
 import benchtest  # noqa: E402
 import descriptor  # noqa: E402
 import receiver  # noqa: E402
-import refine  # noqa: E402
 import setting  # noqa: E402
+import stagetrace  # noqa: E402
 import toptest  # noqa: E402
 from status_mode import check_interrupts, read_log  # noqa: E402
 from topcheck import SCALE_TO_MODEL, Checker  # noqa: E402
 from topscene import STATUS_CLAIMS_HELD, STATUS_JOB_ACTIVE, TIME_MASK, completion  # noqa: E402
 
 STATUS_CAPTURE_GAP = 3
-FRAME_BYTES = 32
 BURST_FRAMES = 8
 # half an ADC frame at R 1, in samples
 TIME_LIMIT = 0.25
 
 
 def model_claim_end(mode, setup, plan):
-    """claim_end from the model's coarse peaks on the bench's samples, in device frames, and the
-    scenario problems: a position within EDGE_MARGIN of a frame edge, or one that differs from
-    the plan that placed the stop."""
+    """Claim ends of both formulas from the model's coarse peaks on the bench's samples, in device
+    frames, and the scenario problems: a position within EDGE_MARGIN of a frame edge, a claim end
+    that differs from the plan's, or an exact claim end that is not the end of the job's reads."""
     found = [d for d in receiver.detect(mode, setup.bb) if d.status == "ok"]
-    span, blocks = setting.claim_end_position(mode, found[0].t_pre, found[0].t_post)
-    coarse = receiver.doppler_scale(mode, found[0].t_pre, found[0].t_post)
-    t_post = receiver.corrected_time(mode, found[0].t_post, coarse)
-    position = max(span, blocks) + setting.DEVICE_OFFSET
-    claim_end = int(np.floor(position))
-    print(f"model: claim end {claim_end} ({position:.3f} before the floor, block reads end at "
-          f"{blocks + setting.DEVICE_OFFSET:.3f}), planned {plan['claim_end']}")
+    positions, end = setting.claim_ends(mode, found[0].t_pre, found[0].t_post)
+    claim_ends = {formula: int(np.floor(v)) for formula, v in positions.items()}
+    print(f"model: claim end {claim_ends['exact']} exact ({positions['exact']:.3f} before the "
+          f"floor), {claim_ends['padded']} on the padded formula "
+          f"({positions['padded']:.3f}), reads end at {end}, planned {plan['claim_end']}")
     problems = []
-    if refine.postamble_span_end(mode, t_post, coarse) + setting.DEVICE_OFFSET != claim_end:
-        problems.append("refine.postamble_span_end disagrees with the claim end formula")
-    edge = min(position - claim_end, claim_end + 1 - position)
-    if edge < setting.EDGE_MARGIN:
-        problems.append(f"claim end position {position:.3f} within {setting.EDGE_MARGIN} of a "
-                        f"frame edge")
-    if claim_end != plan["claim_end"] or claim_end % BURST_FRAMES:
-        problems.append(f"claim end {claim_end} on the bench's samples, the stop was planned for "
-                        f"{plan['claim_end']}")
-    times = {"t_pre": receiver.corrected_time(mode, found[0].t_pre, coarse), "t_post": t_post}
-    return claim_end, times, coarse, problems
+    if claim_ends["exact"] != end:
+        problems.append(f"exact claim end {claim_ends['exact']}, the job's reads end at {end}")
+    placed = plan["placed_on"]
+    for formula in sorted({"exact", placed}):
+        edge = min(positions[formula] - claim_ends[formula],
+                   claim_ends[formula] + 1 - positions[formula])
+        if edge < setting.EDGE_MARGIN:
+            problems.append(f"{formula} claim end position {positions[formula]:.3f} within "
+                            f"{setting.EDGE_MARGIN} of a frame edge")
+        if claim_ends[formula] != plan["claim_end"][formula]:
+            problems.append(f"{formula} claim end {claim_ends[formula]} on the bench's samples, "
+                            f"the stop was planned for {plan['claim_end'][formula]}")
+    if claim_ends[placed] % 8 != setting.RESIDUE[plan["case"]]:
+        problems.append(f"{placed} claim end {claim_ends[placed]} is not placed as planned")
+    coarse = receiver.doppler_scale(mode, found[0].t_pre, found[0].t_post)
+    times = {"t_pre": receiver.corrected_time(mode, found[0].t_pre, coarse),
+             "t_post": receiver.corrected_time(mode, found[0].t_post, coarse)}
+    return claim_ends, times, coarse, problems
 
 
 def read_frames(out, seed):
@@ -59,17 +63,20 @@ def read_frames(out, seed):
     return tuple(int(v) for v in found[-1]) if found else None
 
 
-def check_reads(checker, out, seed, limit, what):
-    """The job read no frame at or above limit."""
+def check_reads(checker, out, seed, limit, what, last=None):
+    """The job read no frame at or above limit, and its last read is last when given."""
     frames = read_frames(out, seed)
     if frames is None:
         checker.fail("no job reads found in the simulation log", "reads")
         return
-    checker.rows.append(("packet 0", "ring reads", f"frames {frames[0]} to {frames[1]}",
-                         f"below {what} {limit}"))
+    expected = f"below {what} {limit}" + ("" if last is None else f", last {last}")
+    checker.rows.append(("packet 0", "ring reads", f"frames {frames[0]} to {frames[1]}", expected))
     if frames[1] >= limit:
         checker.fail(f"packet 0: the job read frame {frames[1]}, at or above {what} {limit}",
                      "reads")
+    elif last is not None and frames[1] != last:
+        checker.fail(f"packet 0: the job's last read is frame {frames[1]}, expected {last}, one "
+                     f"below the exact claim end", "last_read")
 
 
 def read_stop(out):
@@ -87,15 +94,18 @@ def ring_bursts(out):
         kind, *fields = line.split()
         if kind == "aw":
             offset = int(fields[2], 16) - toptest.RING_BASE
-            bursts.append((int(fields[0]), offset // FRAME_BYTES))
+            bursts.append((int(fields[0]), offset // setting.FRAME_BYTES))
     return bursts
 
 
-def check_stop(checker, out, plan, capture_end):
-    """The write completed on the planned bit, COMMIT_PTR settles on the capture end, and no
-    burst from the capture end on was written. Returns the stop's block cycle."""
+def check_stop(checker, out, plan, claim_ends):
+    """The writes completed on the planned bit and cycle. After a stop COMMIT_PTR settles on the
+    capture end and no burst from the capture end on is written, and after a resume COMMIT_PTR
+    passes the padded claim end. Returns the stop's block cycle."""
     rows = read_stop(out)
-    if not {"stop", "after", "settled"} <= set(rows):
+    resume = plan["resume_cycles"]
+    wanted = {"stop", "after", "settled"} | ({"resume"} if resume is not None else set())
+    if not wanted <= set(rows):
         checker.fail(f"capture_stop.txt holds {sorted(rows)}, the stop was not played")
         return None
     block_cycle, cycle, frame = (int(v) for v in rows["stop"][:3])
@@ -104,29 +114,32 @@ def check_stop(checker, out, plan, capture_end):
     settled = int(rows["settled"][2], 16)
     checker.rows.append(("capture stop", "CTRL write", f"stimulus frame {frame} at bit "
                          f"{position:.2f}", f"block cycle {block_cycle}"))
-    checker.rows.append(("capture stop", "COMMIT_PTR_LO", f"{after} after the write, {settled} "
-                         f"{setting.SETTLE_CYCLES} cycles later", f"expected {capture_end}"))
     if frame != plan["stop_frame"] or not plan["stop_bit"] <= position < plan["stop_bit"] + 1:
         checker.fail(f"the CTRL write completed at bit {position:.2f} of frame {frame}, planned "
                      f"bit {plan['stop_bit']} of frame {plan['stop_frame']}")
-    if settled != capture_end:
+    if resume is not None:
+        return check_resume(checker, out, rows, plan, claim_ends, settled)
+
+    end = plan["capture_end"]
+    checker.rows.append(("capture stop", "COMMIT_PTR_LO", f"{after} after the write, {settled} "
+                         f"{setting.SETTLE_CYCLES} cycles later", f"expected {end}"))
+    if settled != end:
         checker.fail(f"COMMIT_PTR_LO settled at {settled} after the stop, expected the capture "
-                     f"end {capture_end}", "commit_ptr")
+                     f"end {end}", "commit_ptr")
 
     # the last burst below the capture end, and nothing from it on
     bursts = ring_bursts(out)
-    last = [c for c, first in bursts if first == capture_end - BURST_FRAMES]
-    beyond = sorted({first for _, first in bursts if first >= capture_end})
+    last = [c for c, first in bursts if first == end - BURST_FRAMES]
+    beyond = sorted({first for _, first in bursts if first >= end})
     if beyond:
         checker.fail(f"ring bursts from frame {beyond[0]} written, at or past the capture end "
-                     f"{capture_end}", "held_burst")
+                     f"{end}", "held_burst")
     if not last:
-        checker.fail(f"no ring burst of frames {capture_end - BURST_FRAMES} to {capture_end - 1}",
-                     "held_burst")
+        checker.fail(f"no ring burst of frames {end - BURST_FRAMES} to {end - 1}", "held_burst")
         return block_cycle
     lead = last[0] - cycle
     checker.rows.append(("capture stop", "last ring AW", f"{lead:+d} cycles from the stop",
-                         f"frames {capture_end - BURST_FRAMES} to {capture_end - 1}"))
+                         f"frames {end - BURST_FRAMES} to {end - 1}"))
 
     # In the late frame case that burst leaves after the stop, so COMMIT_PTR is below claim_end
     # at the stop. In the other cases the burst left before it.
@@ -134,6 +147,59 @@ def check_stop(checker, out, plan, capture_end):
         checker.fail(f"scenario: the burst below the capture end left {lead:+d} cycles from the "
                      f"stop, which does not make the case {plan['case']}")
     return block_cycle
+
+
+def check_resume(checker, out, rows, plan, claim_ends, settled):
+    """The resume completed the planned cycles after the stop within the same ADC frame, while
+    the frame that completes the burst below the padded claim end was still in the capture,
+    and COMMIT_PTR then passed that claim end."""
+    block_cycle = int(rows["stop"][0])
+    resume_block, resume_cycle = (int(v) for v in rows["resume"][:2])
+    position = float(rows["resume"][3])
+    checker.rows.append(("capture resume", "CTRL write", f"{resume_block - block_cycle} cycles "
+                         f"after the stop, bit {position:.2f}", f"planned {plan['resume_cycles']} "
+                         f"cycles, below bit {setting.FRAME_BITS}"))
+    if resume_block - block_cycle != plan["resume_cycles"] or position >= setting.FRAME_BITS:
+        checker.fail(f"the resume completed {resume_block - block_cycle} cycles after the stop at "
+                     f"bit {position:.2f}, planned {plan['resume_cycles']} cycles in the same frame")
+    padded = claim_ends["padded"]
+    checker.rows.append(("capture resume", "COMMIT_PTR_LO", f"{settled} {setting.SETTLE_CYCLES} "
+                         f"cycles after the stop", f"at least {padded}"))
+    if settled < padded:
+        checker.fail(f"COMMIT_PTR_LO {settled} after the resume, below the padded claim end "
+                     f"{padded}", "commit_ptr")
+    last = [c for c, first in ring_bursts(out) if first == padded - BURST_FRAMES]
+    if not last:
+        checker.fail(f"no ring burst of frames {padded - BURST_FRAMES} to {padded - 1}",
+                     "resume_burst")
+        return block_cycle
+    lead = last[0] - resume_cycle
+    checker.rows.append(("capture resume", "ring AW", f"{lead:+d} cycles from the resume",
+                         f"frames {padded - BURST_FRAMES} to {padded - 1}"))
+    if lead <= 0:
+        checker.fail(f"scenario: the burst below the padded claim end left {lead:+d} cycles "
+                     f"from the resume, so no frame of it was in the capture at the resume")
+    return block_cycle
+
+
+def check_ring_window(checker, out, setup, claim_end):
+    """Ring frames on both sides of the resume against the model's baseband, on a gain fitted
+    below the write, so that a frame lost at the resume shows as the error of a shifted sample."""
+    raw = descriptor.read_dump(out / "ring_window.hex")
+    ring = stagetrace.samples(raw).reshape(-1, 8)
+    first = claim_end - setting.RING_WINDOW
+    model = setup.bb[first - setting.DEVICE_OFFSET:first - setting.DEVICE_OFFSET + len(ring)]
+    below = slice(0, setting.RING_WINDOW // 2)
+    gain = np.vdot(ring[below], model[below]) / np.vdot(ring[below], ring[below])
+    power = np.mean(np.abs(model) ** 2)
+    errors = np.mean(np.abs(gain * ring - model) ** 2, axis=1) / power
+    worst = int(np.argmax(errors))
+    checker.rows.append(("capture resume", "ring frames", f"{first} to {first + len(ring) - 1}, "
+                         f"worst {errors[worst]:.1e} at {first + worst}",
+                         f"limit {setting.RING_ERROR:.0e}"))
+    if errors[worst] > setting.RING_ERROR:
+        checker.fail(f"ring frame {first + worst} differs from the model's baseband by "
+                     f"{errors[worst]:.1e} of the signal power", "ring_window")
 
 
 def check_times(checker, names_times):
@@ -185,31 +251,41 @@ def main():
     problems = benchtest.reference(out, setup) + benchtest.decoded(setup)
     if not problems and setup.results[0].refine != "ok":
         problems.append(f"the model's pass ended {setup.results[0].refine or 'skipped'}")
-    claim_end = None
+    claim_ends = None
     if not problems:
-        claim_end, coarse_times, coarse_scale, more = model_claim_end(mode, setup, plan)
+        claim_ends, coarse_times, coarse_scale, more = model_claim_end(mode, setup, plan)
         problems += more
     if benchtest.report(problems):
         return 1
 
+    # expected outcome from the exact claim end and the planned stop
+    end = None
+    if plan["resume_cycles"] is None:
+        end = setting.capture_end(setting.stop_index(mode, plan["stop_frame"]))
+    outcome = setting.outcome(claim_ends["exact"], end)
     toptest.save_expected(setup, out, {"expected_jobs": setting.PACKETS})
     checker = Checker(out)
-    capture_end = claim_end + setting.CAPTURE_END[plan["case"]]
-    checker.rows.append(("plan", plan["case"], f"claim end {claim_end}, capture end {capture_end}",
-                         f"W_r {plan['refine_win']}"))
+    checker.rows.append(("plan", plan["case"], f"claim end {claim_ends['exact']} exact, "
+                         f"{claim_ends['padded']} on the padded formula, capture end {end}",
+                         f"W_r {plan['refine_win']}, expected {outcome}"))
+    if outcome != plan["outcome"] or end != plan["capture_end"]:
+        checker.fail(f"scenario: capture end {end} and outcome {outcome}, planned "
+                     f"{plan['capture_end']} and {plan['outcome']}")
     cpl = completion(checker, 0)
     if cpl["done_cycle"] == 0:
         checker.fail("packet 0: no completion written back")
         return checker.verdict()
-    stop_cycle = check_stop(checker, out, plan, capture_end)
+    stop_cycle = check_stop(checker, out, plan, claim_ends)
+    if plan["resume_cycles"] is not None:
+        check_ring_window(checker, out, setup, claim_ends["padded"])
 
     log = read_log(out / "irq.txt")
     no_peak = int(log["refine_no_peak"][0])
-    if plan["case"] == "needed":
+    if outcome == "capture_gap":
         if stop_cycle is not None:
             check_capture_gap(checker, out, stop_cycle, coarse_scale)
         check_times(checker, coarse_times)
-        check_reads(checker, out, seed, capture_end, "the capture end")
+        check_reads(checker, out, seed, end, "the capture end")
         wanted = ("JobDone", "JobError")
     else:
         latency = cpl["done_cycle"] - stop_cycle if stop_cycle is not None else None
@@ -219,13 +295,14 @@ def main():
         checker.check_packet(0, 0)
         result = setup.results[0]
         check_times(checker, {"t_pre": result.job_t_pre, "t_post": result.job_t_post})
-        check_reads(checker, out, seed, claim_end, "claim_end")
+        check_reads(checker, out, seed, claim_ends["exact"], "the exact claim end",
+                    claim_ends["exact"] - 1)
         wanted = ("JobDone",)
     checker.rows.append(("packet 0", "REFINE_NO_PEAK", str(no_peak), "expected 0"))
     if no_peak != 0:
         checker.fail(f"REFINE_NO_PEAK {no_peak}, the model's pass found its peaks", "no_peak")
     unwanted = ("NoPost", "RingError", "Overrun", "QueueFull")
-    if plan["case"] != "needed":
+    if outcome != "capture_gap":
         unwanted += ("JobError",)
     check_interrupts(checker, toptest.load_regs(), log, wanted, unwanted)
     status = int(log["status"][0], 16)

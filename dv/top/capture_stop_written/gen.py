@@ -19,10 +19,10 @@ import topscene  # noqa: E402
 
 
 def claim_end_on(mode, channel, seed):
-    """Claim end position in device frames, from the model on a Python capture of the channel at
-    the placement SNR. The bench's plant dilates from the start of the stream and the Python
-    plant from the start of the packet, so the lead's share of each path's dilation is added to
-    its delay."""
+    """Claim end positions and read end in device frames (setting.claim_ends), from the model on
+    a Python capture of the channel at the placement SNR. The bench's plant dilates from the
+    start of the stream and the Python plant from the start of the packet, so the lead's share
+    of each path's dilation is added to its delay."""
     lead_s = setting.LEAD_FB / mode.fb
     paths = [plant.Path(delay=p.delay + lead_s * p.scale, gain=p.gain, scale=p.scale,
                         fading_hz=p.fading_hz, fading_depth=p.fading_depth) for p in channel.paths]
@@ -30,14 +30,39 @@ def claim_end_on(mode, channel, seed):
     capture = stimulus.build_scenario([mode], [quiet], seed, lead_fb=setting.LEAD_FB,
                                       gap_fb=setting.GAP_FB, tail_fb=setting.TAIL_FB)
     found = [d for d in receiver.detect(mode, receiver.ddc(mode, capture.adc)) if d.status == "ok"]
-    span, blocks = setting.claim_end_position(mode, found[0].t_pre, found[0].t_post)
-    return max(span, blocks) + setting.DEVICE_OFFSET
+    return setting.claim_ends(mode, found[0].t_pre, found[0].t_post)
 
 
 def shifted(channel, seconds):
     paths = [plant.Path(delay=p.delay + seconds, gain=p.gain, scale=p.scale,
                         fading_hz=p.fading_hz, fading_depth=p.fading_depth) for p in channel.paths]
     return plant.Plant(paths=paths, snr_db=channel.snr_db)
+
+
+def place(mode, channel, seed, case):
+    """Moves every path by one delay so that the claim end of setting.PLACED_ON lies half a frame
+    past a frame index of setting.RESIDUE modulo 8. A second pass takes up what the shift did to
+    the peaks. Returns the channel and the positions of both formulas.
+
+    The stop cases place the exact claim end, on a multiple of 8, and one past it for the job
+    that needs a held frame. The quick resume and the held burst past the reads place the padded
+    claim end (margin ceil(rs_taps / 2) + 4, span L_post + W_r + 4) on a multiple of 8, which puts
+    the exact claim end nine frames below it. The quick resume then falls while the frame that
+    completes the burst below the padded end is still in the DDC, and the held burst lies
+    between the two ends."""
+    formula = setting.PLACED_ON[case]
+    for _ in range(2):
+        positions, _ = claim_end_on(mode, channel, seed)
+        move = (setting.RESIDUE[case] + 0.5 - positions[formula]) % 8
+        channel = shifted(channel, move / mode.fb)
+    positions, end = claim_end_on(mode, channel, seed)
+    claim_end = int(np.floor(positions[formula]))
+    if claim_end % 8 != setting.RESIDUE[case] or abs(positions[formula] - claim_end - 0.5) > 0.1:
+        raise RuntimeError(f"claim end placed at {positions[formula]:.3f}, not half a frame past "
+                           f"a frame of {setting.RESIDUE[case]} modulo 8")
+    if int(np.floor(positions["exact"])) != end:
+        raise RuntimeError(f"exact claim end {positions['exact']:.3f} against the read end {end}")
+    return channel, positions
 
 
 def main():
@@ -48,38 +73,60 @@ def main():
     mode = setting.test_mode(window)
     scale = setting.SCALE + rng.uniform(-2e-4, 2e-4)
     channel, seeds = topscene.draw_channel(mode, rng, setting, scale)
+    channel, positions = place(mode, channel, seed, case)
+    claim_ends = {formula: int(np.floor(v)) for formula, v in positions.items()}
 
-    # Every path moves by the same delay, so that the claim end lies half a frame past a
-    # multiple of 8. A second pass takes up what the shift did to the peaks.
-    for _ in range(2):
-        position = claim_end_on(mode, channel, seed)
-        move = (8.5 - position) % 8
-        channel = shifted(channel, move / mode.fb)
-    position = claim_end_on(mode, channel, seed)
-    claim_end = int(np.floor(position))
-    if claim_end % 8 or abs(position - claim_end - 0.5) > 0.1:
-        raise RuntimeError(f"claim end placed at {position:.3f}, not half a frame past a burst")
+    # stop and resume
+    frame = setting.stop_frame(mode, claim_ends[setting.PLACED_ON[case]], case)
+    resume = setting.RESUME_CYCLES.get(case)
+    index = end = None
+    if resume is None:
+        index = setting.stop_index(mode, frame)
+        end = setting.capture_end(index)
+    elif setting.STOP_BIT + resume * setting.BIT_PERIOD_PS / 3000 >= setting.FRAME_BITS - 2:
+        raise RuntimeError(f"a resume {resume} cycles after bit {setting.STOP_BIT} leaves the frame")
+    outcome = setting.outcome(claim_ends["exact"], end)
+    if outcome != setting.OUTCOME[case]:
+        raise RuntimeError(f"case {case} planned with claim end {claim_ends['exact']} and capture "
+                           f"end {end} gives {outcome}")
+    if case == "held_past_reads" and not claim_ends["exact"] <= end < claim_ends["padded"]:
+        raise RuntimeError(f"capture end {end} not between the claim ends {claim_ends}")
+    if case == "needed" and claim_ends["exact"] != end + 1:
+        raise RuntimeError(f"capture end {end} is not the job's last read")
 
     mode.llr_gain = toprefine.model_llr_gain(mode, [channel], seed, setting.LEAD_FB,
                                              setting.GAP_FB, setting.TAIL_FB)
-    frame = setting.stop_frame(mode, claim_end, case)
     extra = [("pinned", 1), ("bit_period_ps", setting.BIT_PERIOD_PS),
              ("capture_stop_at", f"{frame} {setting.STOP_BIT} {setting.SETTLE_CYCLES}"),
              ("wait_cycles", setting.WAIT_CYCLES)]
+    if resume is not None:
+        extra.append(("capture_resume_after", resume))
     scene.write(out / "scene.txt", *seeds, channel, setting.PACKETS, setting.LEAD_FB,
                 setting.GAP_FB, setting.TAIL_FB, setting.SNR_DB, extra)
     setup = toptest.Setup(mode, [channel])
     toptest.host_config(setup, toptest.load_regs(), descriptors=1, capture=False).save(
         out / "config.txt")
     (out / "grid.txt").write_text(f"{2 * mode.cic_ratio}\n")
-    (out / "dumps.txt").write_text(toptest.dump_list(setup, setting.PACKETS))
+    dumps = toptest.dump_list(setup, setting.PACKETS)
+    if resume is not None:
+        first = claim_ends["padded"] - setting.RING_WINDOW
+        slot = first % 2 ** mode.ring_log2
+        dumps += (f"{toptest.RING_BASE + setting.FRAME_BYTES * slot:010x} "
+                  f"{setting.FRAME_BYTES * 2 * setting.RING_WINDOW} ring_window.hex\n")
+    (out / "dumps.txt").write_text(dumps)
     plan = {"case": case, "refine_win": window, "llr_gain": round(mode.llr_gain * 256),
-            "claim_end": claim_end, "position": position, "stop_frame": frame,
-            "stop_bit": setting.STOP_BIT}
+            "placed_on": setting.PLACED_ON[case], "claim_end": claim_ends,
+            "position": positions, "stop_frame": frame, "stop_bit": setting.STOP_BIT,
+            "resume_cycles": resume, "stop_index": index, "capture_end": end,
+            "outcome": outcome}
     (out / "plan.json").write_text(json.dumps(plan, indent=1) + "\n")
-    print(f"case {case}, W_r {window}, claim end {claim_end} ({position:.3f} before the floor), "
-          f"capture stopped on bit {setting.STOP_BIT} of stimulus frame {frame}, "
-          f"LLR gain {plan['llr_gain']}/256")
+    print(f"case {case}, W_r {window}, claim end {claim_ends['exact']} exact and "
+          f"{claim_ends['padded']} on the padded formula ({positions['exact']:.3f} and "
+          f"{positions['padded']:.3f} before the floor), CTRL 0x2 on bit {setting.STOP_BIT} of "
+          f"stimulus frame {frame}"
+          + (f", 0x3 {resume} cycles later" if resume is not None else
+             f", stop index {index}, capture end {end}")
+          + f", expected {outcome}, LLR gain {plan['llr_gain']}/256")
 
 
 if __name__ == "__main__":
