@@ -161,7 +161,8 @@ def check_resume(checker, out, rows, plan, claim_ends, settled):
                          f"cycles, below bit {setting.FRAME_BITS}"))
     if resume_block - block_cycle != plan["resume_cycles"] or position >= setting.FRAME_BITS:
         checker.fail(f"the resume completed {resume_block - block_cycle} cycles after the stop at "
-                     f"bit {position:.2f}, planned {plan['resume_cycles']} cycles in the same frame")
+                     f"bit {position:.2f}, planned {plan['resume_cycles']} cycles in the same "
+                     f"frame")
     padded = claim_ends["padded"]
     checker.rows.append(("capture resume", "COMMIT_PTR_LO", f"{settled} {setting.SETTLE_CYCLES} "
                          f"cycles after the stop", f"at least {padded}"))

@@ -83,8 +83,11 @@ def main():
     if resume is None:
         index = setting.stop_index(mode, frame)
         end = setting.capture_end(index)
-    elif setting.STOP_BIT + resume * setting.BIT_PERIOD_PS / 3000 >= setting.FRAME_BITS - 2:
-        raise RuntimeError(f"a resume {resume} cycles after bit {setting.STOP_BIT} leaves the frame")
+    else:
+        bits = resume * setting.CORE_PERIOD_PS / setting.BIT_PERIOD_PS
+        if setting.STOP_BIT + bits >= setting.FRAME_BITS - 2:
+            raise RuntimeError(f"a resume {resume} cycles after bit {setting.STOP_BIT} leaves "
+                               f"the frame")
     outcome = setting.outcome(claim_ends["exact"], end)
     if outcome != setting.OUTCOME[case]:
         raise RuntimeError(f"case {case} planned with claim end {claim_ends['exact']} and capture "
