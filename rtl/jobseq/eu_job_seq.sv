@@ -16,10 +16,9 @@ module eu_job_seq
     input  frame_idx_t            ring_drop_index_i,
     input  logic                  ring_error_i,
     input  frame_idx_t            commit_ptr_i,
-    input  logic                  capture_off_i,       // CTRL.CAPTURE_EN clear
-    input  logic                  frame_valid_i,
-    input  frame_idx_t            frame_index_i,
-    input  logic                  frame_pending_i,     // a taken frame is still in the capture
+    input  logic                  capture_off_i,         // CTRL.CAPTURE_EN clear
+    input  logic                  capture_skip_i,        // first ADC frame discarded while off
+    input  frame_idx_t            capture_next_index_i,  // first frame no taken frame owes
     output logic                  protect_valid_o,
     output frame_idx_t            protect_ptr_o,
     output logic                  claims_held_o,
@@ -56,14 +55,14 @@ module eu_job_seq
     input  logic                  refine_rsp_valid_i,
     input  eu_refine_rsp_t        refine_rsp_i,
     input  logic                  refine_busy_i,
-    output logic                  refine_no_peak_o,    // pass kept the coarse times
+    output logic                  refine_no_peak_o,      // pass kept the coarse times
     output logic                  cpl_valid_o,
     input  logic                  cpl_ready_i,
     output eu_cpl_t               cpl_o,
     input  logic                  cpl_done_i,
     input  logic                  desc_error_i,
     output irq_vec_t              irq_events_o,
-    output logic           [ 1:0] drop_o               // packets lost in the cycle, 0 to 2
+    output logic           [ 1:0] drop_o                 // packets lost in the cycle, 0 to 2
 );
 
   // RESET RELEASE
@@ -84,50 +83,48 @@ module eu_job_seq
 
   // Outputs the preamble span reads ahead of t_pre, with the pass's own limit on the window.
   function automatic logic [15:0] pre_span(input eu_mode_t mode);
-    logic [11:0] window;
-    window = (mode.refine_win > 12'(Cfg.RefineWinMax)) ? 12'(Cfg.RefineWinMax) : mode.refine_win;
-    return mode.refine_enable ? 16'(window) : '0;
+    return mode.refine_enable ? 16'(refine_window(mode, 12'(Cfg.RefineWinMax))) : '0;
   endfunction
 
   // CAPTURE STOP
-  // The ring writer holds the part-filled burst after a stop, and no frame from its start on is
-  // committed until capture resumes. Frames taken before the stop still leave the capture after
-  // it, so the stop is judged once none is pending, when the next frame's burst is the held one.
-  // A resume that comes first is judged on the frames out so far, which may mark a job whose last
-  // frames were still pending but never misses one that reads across the stop.
-  logic                           capture_off;
-  logic                           capture_resume;
-  logic                           capture_drained;  // off, and no taken frame on its way
-  logic                           stop_judged;
-  logic                           capture_judge;
-  logic       [FrameIdxWidth-4:0] filling_burst;  // burst of the next frame
-  frame_idx_t                     capture_end;
+  // A stop is the skip of a CAPTURE_EN stop or a capture gap, and G is the next index of its
+  // cycle. Frames from G on follow the earlier ones after a break. Packets take the stop in its
+  // own cycle, and the queue one cycle later, when it marks every job that reads G and with it
+  // a record pushed in the stop's cycle. A stop while capture is off holds the burst of G in the
+  // ring writer until capture resumes, so the queue also marks the head job that reads from
+  // that burst on in every cycle while capture stays off.
+  localparam int unsigned BurstLog2 = 3;
+
+  logic       capture_off;
+  logic       capture_resume;  // capture_off_i falls in this cycle
+  logic       capture_stop;
+  logic       held_next;
+  logic       capture_held;  // stopped and still off
+  frame_idx_t held_end;  // first frame of the held burst
+  logic       queue_stop;
+  frame_idx_t queue_stop_index;  // G, valid with queue_stop
+
+  assign capture_resume = capture_off && !capture_off_i;
+  assign capture_stop   = capture_skip_i || health_i.gap;
+  assign held_next      = capture_off_i && (capture_held || capture_stop);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      capture_off     <= 1'b0;
-      capture_resume  <= 1'b0;
-      capture_drained <= 1'b0;
-      stop_judged     <= 1'b0;
-      filling_burst   <= '0;
+      capture_off      <= 1'b0;
+      capture_held     <= 1'b0;
+      held_end         <= '0;
+      queue_stop       <= 1'b0;
+      queue_stop_index <= '0;
     end else begin
-      capture_off     <= capture_off_i;
-      capture_resume  <= capture_off && !capture_off_i;
-      capture_drained <= capture_off_i && !frame_pending_i;
-      if (capture_drained) begin
-        stop_judged <= 1'b1;
-      end else if (capture_resume) begin
-        stop_judged <= 1'b0;
-      end
-      if (frame_valid_i) begin
-        filling_burst <= frame_index_i[FrameIdxWidth-1:3] + (FrameIdxWidth - 3)'(
-            frame_index_i[2:0] == 3'd7);
+      capture_off      <= capture_off_i;
+      capture_held     <= held_next;
+      queue_stop       <= capture_stop;
+      queue_stop_index <= capture_next_index_i;
+      if (held_next && !capture_held) begin
+        held_end <= {capture_next_index_i[FrameIdxWidth-1:BurstLog2], BurstLog2'(0)};
       end
     end
   end
-
-  assign capture_judge = capture_drained || (capture_resume && !stop_judged);
-  assign capture_end   = {filling_burst, 3'd0};
 
   // QUEUE HEAD AND CONTROL
   logic                       pop;
@@ -213,6 +210,9 @@ module eu_job_seq
       .ring_drop_index_i(ring_drop_index_i),
       .ring_error_i     (ring_error_i),
       .capture_resume_i (capture_resume),
+      .stop_i           (capture_stop),
+      .stop_skip_i      (capture_skip_i),
+      .stop_index_i     (capture_next_index_i),
       .protect_valid_i  (protect_valid_o),
       .protect_ptr_i    (protect_ptr_o),
       .claim_added_o    (claim_added),
@@ -265,7 +265,7 @@ module eu_job_seq
     est_t_post_in  = close_t_post;
     est_mode_in    = close_mode;
     est_ratio_base = RatioOne;
-    est_span       = post_span(close_mode);
+    est_span       = post_span(close_mode, 12'(Cfg.RefineWinMax));
     est_lead       = pre_span(close_mode);
     if (rescale_est_start) begin
       est_t_pre_in   = refined_t_pre;
@@ -286,7 +286,8 @@ module eu_job_seq
       .t_pre_i      (est_t_pre_in),
       .t_post_i     (est_t_post_in),
       .mode_i       (est_mode_in),
-      .margin_i     (8'(filter_margin(est_mode_in, FilterGuard))),
+      .margin_i     (8'(read_ahead(est_mode_in))),
+      .back_i       (8'(read_back(est_mode_in))),
       .ratio_base_i (est_ratio_base),
       .span_i       (est_span),
       .lead_i       (est_lead),
@@ -324,8 +325,10 @@ module eu_job_seq
       .ring_drop_index_i (ring_drop_index_i),
       .ring_error_i      (ring_error_i),
       .commit_ptr_i      (commit_ptr_i),
-      .capture_stop_i    (capture_judge),
-      .capture_end_i     (capture_end),
+      .stop_i            (queue_stop),
+      .stop_index_i      (queue_stop_index),
+      .held_i            (capture_held),
+      .held_end_i        (held_end),
       .advance_i         (advance_apply),
       .advance_claim_i   (advance_claim),
       .update_i          (refine_update),
@@ -575,9 +578,16 @@ module eu_job_seq
   drops_raise_queue_full :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     (drop_o != '0) == irq_events_o[IrqQueueFull]);
-  no_frame_after_drain :
+  skip_only_while_off :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    capture_drained && capture_off_i |-> !frame_valid_i);
+    capture_skip_i |-> capture_off_i || capture_off);
+  next_index_grows :
+  assert property (@(posedge clk_i) disable iff (!rst_n) capture_next_index_i >= queue_stop_index);
+  held_while_off :
+  assert property (@(posedge clk_i) disable iff (!rst_n) capture_held |-> capture_off);
+  held_end_below_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    capture_held |-> held_end <= queue_stop_index);
   no_block_below_frame_zero :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     rs_cmd_valid_o && rs_cmd_o.first |-> !read_below_zero(
