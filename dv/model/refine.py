@@ -262,10 +262,11 @@ def claim_start(mode, t_pre_raw):
 
 
 def postamble_span_end(mode, t_post_job, scale):
-    """One past the last frame the postamble span and its fine-timing lags can read, from the
-    job record's t_post and the coarse scale."""
-    outputs = mode.post_len + mode.refine_win + SNAPSHOT
-    return int(np.floor(t_post_job + outputs * (1 + scale))) + (mode.rs_taps + 1) // 2 + 5
+    """One past the last frame that the postamble span reads, from the job record's t_post and
+    the coarse scale. The span's last output lies L_post + W - 1 outputs after t_post, and the
+    filter reads floor(T / 2) frames past it."""
+    outputs = mode.post_len + pass_window(mode) - 1
+    return int(np.floor(t_post_job + outputs * (1 + scale))) + mode.rs_taps // 2 + 1
 
 
 def sequencer_pass(mode, bb, t_pre_raw, t_post_raw, chan_mask, start_rule=True):
