@@ -1942,17 +1942,17 @@ The unit tests drive eu_job_seq at its ports with four stub stages that answer a
    * - seq_reset
      - core reset in mid-job, nothing offered across reset, a preamble in the first cycle after it
    * - seq_refine
-     - 60 random jobs per seed, two thirds with the pass. The coarse record and the record at the first block are checked against exact rationals, including the residual sweep correction, the postamble span in claim_end and a refined interval of exactly 256·L_nom giving a zero scale. No block before the answer, one request per job with the pass and none without, RefineNoPeak keeps the coarse record and pulses once, and the completion reports the refined values. 26 more jobs per seed sit at the start of capture, one frame below and exactly at the limit of each rule. They are taken without and with a sweep correction of up to about 2,600 frames, at ratios near 1 and from 1/2 to 2, with the first block after t_pre and ahead of it, and once with a refined rs_start below frame 0. The test decides every rule from its own exact values and refuses a case whose rounding bound crosses a frame edge. Below the span limit the job makes no request, keeps the coarse record and pulses once. Below the refined start limit it keeps the coarse record after RefineOk and pulses once. Below the block start limit it completes OVERRUN with no block and no claim left, with the status in the queued record when it cannot refine and after the pass otherwise.
+     - 60 random jobs per seed, two thirds with the pass. The coarse record and the record at the first block are checked against exact rationals, including the residual sweep correction, the postamble span's last read in claim_end when the pass runs and the block reads' end when it is skipped and a refined interval of exactly 256·L_nom giving a zero scale. No block before the answer, one request per job with the pass and none without, RefineNoPeak keeps the coarse record and pulses once, and the completion reports the refined values. 26 more jobs per seed sit at the start of capture, one frame below and exactly at the limit of each rule. They are taken without and with a sweep correction of up to about 2,600 frames, at ratios near 1 and from 1/2 to 2, with the first block after t_pre and ahead of it, and once with a refined rs_start below frame 0. The test decides every rule from its own exact values and refuses a case whose rounding bound crosses a frame edge. Below the span limit the job makes no request, keeps the coarse record and pulses once. Below the refined start limit it keeps the coarse record after RefineOk and pulses once. Below the block start limit it completes OVERRUN with no block and no claim left, with the status in the queued record when it cannot refine and after the pass otherwise.
    * - seq_refine_stop
      - host abort while the pass runs and before it takes the request, watchdog during the pass, AXI error from the pass, abort while an AXI error answer is on its way, watchdog and abort during the recomputation. Each ends with the expected status, no block, no claim and an idle pass, and the next job completes with every block.
    * - seq_refine_overrun
      - a ring drop in the postamble span, in its last burst and a ring error, each while the pass waits, end the job with OVERRUN, no block and a pass that saw the abort within 400 cycles. A drop in the first burst past the claim end, or after the pass has answered, leaves the job OK with every block. A drop while a packet closes, with its claim set and before it, gives OVERRUN
    * - seq_capture_stop
-     - capture stopped while the pass waits, and with the span's last frames in a held burst, ends the job with CAPTURE_GAP, no block and no claim within 400 cycles. Queued jobs with and without the pass whose frames are not written complete with CAPTURE_GAP and make no request. A stop after the whole claim was captured leaves the job OK once its bursts commit. A packet open across a resume gives CAPTURE_GAP, and one that closes while capture is off with its frames written is decoded
+     - capture stopped by a skip while the pass waits, and with the span's last frames in a held burst, ends the job with CAPTURE_GAP, no block and no claim, ``job_abort_o`` three cycles after the skip. Queued jobs with and without the pass whose frames are not written complete with CAPTURE_GAP and make no request. A stop after the whole claim was captured leaves the job OK once its bursts commit. A packet open across a resume after a skip gives CAPTURE_GAP, and one that closes while capture is off with its frames written is decoded
    * - seq_capture_drain
-     - a stop with claim_end at the capture end, and one with the last burst completed by a frame that leaves the capture after the stop, queued and during the pass, decode with every block, the queued job held one frame short of the commit and started at claim_end. One frame further in each case the job completes CAPTURE_GAP with no block, a queued job keeping its claim while a frame is pending and releasing it within 8 cycles of the drain. A resume before the drain marks a job that needs frames taken after it
+     - stops with G in the burst that starts at the exact claim end, and one frame below, for queued jobs and running passes, with a capture gap while a pass reads ahead and while capture is off, a quick resume with no skip, and a skip in the last off cycle and in the resume cycle. A second queued job that needs held frames reaches the head after the resume (decoded) or while capture is still off (CAPTURE_GAP). Packets close across a skip and its resume with the postamble span reaching G (CAPTURE_GAP) and with their reads below G (decoded), and open after a stop with the first read one frame below and at G + 22, with claim ends at G and one above, and with a skipped pass. Gaps come in the cycle of a DetPreamble and one after it, and in the cycle of a push and one before it. Each status and block count, the claim release, the mark two cycles and ``job_abort_o`` three cycles after the stop input are checked, and a job left alone starts when the committed pointer reaches its claim end
    * - seq_refine_claims
-     - burst-aligned widened claim of open and queued packets against the claim formula, claim end covering the postamble span and four lags at scale 1 and 1.005, job start held until the committed pointer reaches the block reads' end and not longer, the claim moving to the next widened claim at completion, and no widening without the pass
+     - burst-aligned widened claim of open and queued packets against the claim formula, claim end at the postamble span's last read at scale 1 and 1.005, a refined block end one frame past the coarse claim end kept as RefineNoPeak and one exactly at it taken, job start held until the committed pointer reaches the block reads' end and not longer, the claim moving to the next widened claim at completion, and no widening without the pass
    * - seq_claim_edge
      - L_nom 4,096, post_margin 80, det_hold 128, W_r at its commit minimum OSR·Lg + 32 and sweep_delay of ±26,400 samples, with the postamble at the largest and at the smallest interval the window admits (256·(L_nom + E_hi) and 256·(L_nom - E_lo)). The claim of the open and the queued packet, the record's claim start, claim end, t_pre and ratio and the job start on the committed pointer are checked against values that the test computes from the formulas above. The claim must lie at or below the first frame read for lag -W_r - 4, and at the worst end of each sweep sign that frame must lie below a claim sized for scales up to 1/64 (W_r / 64 and 1/64 of sweep_delay), so the case needs the worst-case terms. The claim is written 33 cycles after the preamble.
    * - seq_nopost

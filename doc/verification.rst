@@ -3794,8 +3794,8 @@ and times that the test plans, and shortens its work to a drain when it sees ``j
    * - seq_refine
      - 60 random jobs a seed, two thirds refined: the coarse record and the record at the first
        block against exact rationals in check.py, including the residual sweep correction, the
-       postamble span in claim_end and a refined interval of exactly 256·L_nom giving a zero
-       scale; no block before the answer; one request per job with the pass and none without;
+       postamble span's last read in claim_end when the pass runs and the block reads' end when
+       it is skipped, and a refined interval of exactly 256·L_nom giving a zero scale; no block before the answer; one request per job with the pass and none without;
        RefineNoPeak keeps the coarse record and pulses once; the completion reports the refined
        values
    * - seq_refine_stop
@@ -3809,18 +3809,21 @@ and times that the test plans, and shortens its work to a drain when it sees ``j
        and drops while a packet closes: the running job stops through the abort path and
        completes OVERRUN with no block, and a closing packet carries the drop into its job
    * - seq_capture_stop
-     - CTRL.CAPTURE_EN cleared while a queued job or a running pass still needs frames past the
-       burst the ring writer is filling: each completes CAPTURE_GAP with no block within the
-       bound, its claim released, and a job whose frames were all captured runs on
+     - CTRL.CAPTURE_EN cleared, with the capture's skip and next index driven, while a queued
+       job or a running pass still needs frames past the burst the ring writer is filling: each
+       completes CAPTURE_GAP with no block, its claim released, and a job whose frames were all
+       captured runs on
    * - seq_capture_drain
-     - a stop with claim_end exactly at the capture end, and a stop while the frame that completes
-       the job's last burst is still in the DDC, queued and during the pass: both decode with
-       every block, and a queued job starts when the committed pointer reaches claim_end. One
-       frame further the job completes CAPTURE_GAP with no block, and a resume before the drain
-       marks a job that needs frames taken after it
+     - stops with G at the exact claim end and around it, queued and during the pass, capture
+       gaps with and without capture off, a quick resume with no skip, a skip in the last off
+       cycle and in the resume cycle, a second queued job reaching the head after and before the
+       resume, packets that close across a stop and open after one with the first read around
+       G + 22, and stops in the cycle of a DetPreamble and of a push: each status, the claim
+       release and the mark two cycles after the stop input
    * - seq_refine_claims
      - burst-aligned widened claim of open and queued packets against the claim formula, job
-       start held until the committed pointer reaches the postamble span at scale 1 and 1.005,
+       start held until the committed pointer reaches the postamble span's last read at scale 1
+       and 1.005, a refined block end past the coarse claim end kept as RefineNoPeak,
        the claim moving to the next widened claim at completion, and no widening without the
        pass
    * - regs_refine
