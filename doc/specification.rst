@@ -1568,12 +1568,12 @@ While a packet is open it collects the following:
 - a resume of capture (``capture_off_i`` falling) after a stop that the packet keeps, which gives status CAPTURE_GAP, because the samples of the packet then lie on both sides of the stop;
 - the index G of the first stop while it is open or closing, and of the last stop before it opens, which give status CAPTURE_GAP at the close as given under Stop of capture.
 
-DetPostamble closes the record with t_post and the value of ``cycle_i`` in the event's cycle (post_cycle). DetTimeout closes it with status NO_POSTAMBLE. DetDrop raises IrqQueueFull. A DetPreamble for a slot that is still open, or still closing, is refused and also raises IrqQueueFull. Closing takes 154 cycles without the pass and 176 with it, and the detector's events are at least one baseband sample (over a thousand cycles) apart, so this does not happen in normal operation.
+DetPostamble closes the record with t_post and the value of ``cycle_i`` in the event's cycle (post_cycle). DetTimeout closes it with status NO_POSTAMBLE. DetDrop raises IrqQueueFull. A DetPreamble for a slot that is still open, or still closing, is refused and also raises IrqQueueFull. Closing takes 154 cycles without the pass and 177 with it, and the detector's events are at least one baseband sample (over a thousand cycles) apart, so this does not happen in normal operation.
 
 Doppler estimate
 ^^^^^^^^^^^^^^^^
 
-At the close we run the estimator on the record's t_pre, t_post and snapshot. It uses the eu_div sequential divider twice (36 quotient bits each) and a digit-serial 40 by 40 bit multiplier (8-bit digits, registered partial products, 48-bit accumulator) eight times, and twice more when the pass is enabled, for the end of the postamble span and the start of the preamble span. From the postamble event to the job being ready takes 154 cycles in simulation without the pass and 22 more with it.
+At the close we run the estimator on the record's t_pre, t_post and snapshot. It uses the eu_div sequential divider twice (36 quotient bits each) and a digit-serial 40 by 40 bit multiplier (8-bit digits, registered partial products, 48-bit accumulator) eight times, and twice more when the pass is enabled, for the end of the postamble span and the start of the preamble span. From the postamble event to the job being ready takes 154 cycles in simulation without the pass and 23 more with it.
 
 .. list-table::
    :header-rows: 1
@@ -1745,7 +1745,7 @@ No block command is offered while the pass or the recomputation runs.
 
 The refined times come from spans that the resampler reads with the coarse scale and the carrier Doppler removed, so they keep the part of the sweep bias that the coarse scale missed. That bias is the same at both ends and cancels in M, but not in rs_start. The recomputation therefore corrects both times by ``sweep_delay · (ratio - ratio_coarse)``, where ratio is the refined scale and ratio_coarse the scale in the record. The coarse estimate is the same computation with ratio_coarse = 1. With HFM references at large fc/B, sweep_delay is tens of thousands of samples, and a residual scale of 1e-4 then moves both times by whole samples.
 
-The closing packets and the recomputation share the estimator. A closing packet has priority, and the recomputation starts when no slot is closing and the estimator is free. Without a closing packet, the recomputation takes 151 cycles from the answer of the pass until the block schedule starts.
+The closing packets and the recomputation share the estimator. A closing packet has priority, and the recomputation starts when no slot is closing and the estimator is free. Without a closing packet, the recomputation takes 152 cycles from the answer of the pass until the block schedule starts.
 
 **Start of capture.** Span and block positions are unsigned, so a read that would start below frame 0 wraps to a frame near 2^48, and the resampler would then wait for ever on the committed pointer. The resampler's first read for a position p is floor(p) - floor((T - 1) / 2) with a prototype of T taps. Three rules keep every job out of that wait. They use the job record, which holds the values that the pass and the blocks read, with W the snapshot's ``refine_win`` limited to RefineWinMax and T its ``rs_taps``:
 
@@ -1772,7 +1772,7 @@ A marked job is handled as one marked by a ring drop:
 
 A packet whose postamble has not been found when capture resumes after a stop that it keeps completes with CAPTURE_GAP, because its samples then lie on both sides of the stop. A skip in the cycle in which capture resumes counts as a stop before the resume. A capture gap marks every open packet at once.
 
-A job whose claim_end is at or below E is never marked by a stop, because every frame it reads lies below the held burst and is committed from the bursts already on their way. The rules do not wait for the frames below G to leave the DDC, because those frames arrive whatever capture does next. While capture is off and no ADC frame arrives, for example with the bit clock stopped, there is no stop, so a job that needs frames of the burst being filled waits until capture resumes or a frame is discarded.
+A job whose claim_end is at or below E is never marked by a stop, because every frame it reads lies below the held burst and is committed from the bursts already on their way. The rules do not wait for the frames below G to leave the DDC, because those frames arrive whatever capture does next. A queued job's status changes two cycles after ``capture_skip_i`` or ``health_i.gap``, and ``job_abort_o`` of a running pass rises a cycle later. The skip comes one cycle after the DDC discards the first ADC frame that reaches the FIFO's read side after the CTRL write, so a waiting pass ends within one ADC frame period and a few cycles of the write, plus the drain time of an abort. While capture is off and no ADC frame arrives, for example with the bit clock stopped, there is no stop, so a job that needs frames of the burst being filled waits until capture resumes or a frame is discarded.
 
 A frame index with the top bit set counts as below frame 0 in every rule, because real indices stay below 2^47 and such a value comes from a sweep correction that went below zero. The flags of the first and the third rule are registered from the estimator's outputs when the packet closes and are queued with the record. The second is registered from the recomputed rs_start, which is settled several cycles before the estimator finishes, so no rule adds a cycle. The resampler asserts in simulation that no read starts below frame 0.
 
