@@ -476,7 +476,8 @@ reset, as it does for a read started during reset, returns 0x00000000.
 Clearing CAPTURE_EN makes the capture discard every ADC frame that arrives from then on, and a
 frame already taken still gives its baseband frame when its FIR pass ends, at most 133 core cycles
 later. Capture stops at the first frame discarded. Setting CAPTURE_EN again before that loses no
-sample and affects no packet or job. After a stop, the frames taken once capture resumes follow the
+sample and affects no packet or job. A job waiting for frames of the burst being filled waits until then, so
+the bit clock must keep running for at least one ADC frame after CAPTURE_EN is cleared. After a stop, the frames taken once capture resumes follow the
 earlier ones with the next frame indices and a gap in time between them. While capture stays off,
 the ring writer keeps the burst that it is filling until capture resumes, so the frames from the
 start of that burst on are not in memory. A job that needs one of them completes with status
