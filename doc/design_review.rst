@@ -168,7 +168,7 @@ Fourth review
      - A budget of 1.2 M cells from 1.98 M is not reachable with today's lanes. Removing the CORDIC copies and the flop-held arrays leaves about 1.5 to 1.6 M cells, and halving OMP's lanes to go further takes the N 256, Dp 2, S 32 mode from 58% to 73% of its air time.
      - medium
      - The budget is 1.6 M cells and 80 macros, with each unit's lanes still sized by the budget table.
-     - The synthesis table of the README, from ``make synth`` on this release's final RTL: 1,564,132 cells and 78 macros in the linked netlist, so both budgets are met, with no negative setup slack at 333 MHz once the reset trees are cut (+823.0 ps). The detector, OMP, refinement, resampler, CFO, register, DMA and combiner memories are packed, and no macro is under 4 kbit.
+     - The synthesis table of the README, from ``make synth`` on this release's final RTL: 1,568,429 cells and 78 macros in the linked netlist, so both budgets are met, with no negative setup slack at 333 MHz once the reset trees are cut (+823.0 ps). The detector, OMP, refinement, resampler, CFO, register, DMA and combiner memories are packed, and no macro is under 4 kbit.
    * - 18
      - Moving coverage and mutants out of CI lets a landing drop coverage below 90% or leave a mutant alive and still pass. A suite of 30 minutes on eight cores is 240 core-minutes, which is over two hours on two cores.
      - medium

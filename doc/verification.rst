@@ -299,8 +299,14 @@ Tests
      - N 128, one block, one packet and a descriptor posted. The host polls STATUS until BOUNDARY shows the packet closed and writes CTRL 2 (capture off, detector on) 37 samples after the postamble event while the TDM lines run on (scene key ``capture_stop``). Seed 1 runs the pass at W_r 123 (2 Lg + 91), seed 2 makes the same stop without the pass
      - the job completes within 150,000 cycles of the stop, in the block's own cycles from the start of the CTRL write, with JobDone and no claim held, either as CAPTURE_GAP with no block, an LLR count of 0 and an untouched LLR buffer (seed 1 only), or as OK against the model with the coarse scale and REFINE_NO_PEAK as the pass gives. Seed 1 completes CAPTURE_GAP 21 cycles after the stop, and seed 2 OK after 45,587 cycles. Both seeds take about 2.1 core-minutes
    * - ``dv/top/capture_stop_written``
-     - N 128 at B 96 kHz (R 1, OSR 2), Lg 16, Dp 2, one block, chirps of 128 samples, the pass at W_r drawn from 96 to 127, 8 hydrophones at 15 dB, four paths near 0.5%, one packet with a descriptor posted ahead, capture started on the pinned grid and a bit clock of 3.15 ns against the 3 ns core clock (scene key ``bit_period_ps``). Every path is moved by one delay so that claim_end, from the job record's formula with the pass on the model's coarse peaks, lies half a frame past a multiple of 8 on the device's grid (the model's frame k is the device's frame k + 1). CTRL is written 2 so that the write completes on bit 30 of the ADC frame that gives baseband frame claim_end + 3 (seed 1), claim_end (seed 2, where frame claim_end - 1 is taken before the write and leaves the filter after it) or claim_end - 13 (seed 3, capture end claim_end - 16, below frames the pass still reads). The scene key ``capture_stop_at f b c`` places the write on bit b of stimulus frame f and reads COMMIT_PTR_LO and STATUS right after it and c cycles later
-     - the model's claim_end on the bench's samples equals the planned one and lies at least 0.2 samples from a frame edge, and the write completed on the planned bit. COMMIT_PTR_LO 3,000 cycles after the stop equals the capture end, no ring burst at or above it is written, and the burst below it leaves before the stop (seeds 1 and 3) or after it (seed 2). Seeds 1 and 2 complete OK and are held to ``Checker.check_packet`` against the model with the pass, with t_pre and t_post within 0.25 samples of the model's, ring reads below claim_end and REFINE_NO_PEAK 0. Seed 3 completes CAPTURE_GAP within 2,000 cycles of the stop with no block, no LLR, untouched LLR and CIR buffers, the model's coarse scale and times, and ring reads below the capture end. JobDone is raised (JobError on seed 3 only), and no claim or job is left. All three seeds pass: seeds 1 and 2 decode with sign agreement 1.000 (0.05 and 0.00 LSB mean difference) and seed 3 ends CAPTURE_GAP 30 cycles after the stop. Before the capture stop waited for the DDC and took claim_end as an exclusive end, seeds 1 and 2 completed CAPTURE_GAP with no block 17 cycles after the stop. The seeds take about 27, 20 and 10 s of processor time
+     - N 128 at B 96 kHz (R 1, OSR 2), Lg 16, Dp 2, one block, chirps of 128 samples, the pass at W_r drawn from 96 to 127, 8 hydrophones at 15 dB, four paths near 0.5%, one packet with a descriptor posted ahead, capture started on the pinned grid and a bit clock of 3.15 ns against the 3 ns core clock (scene key ``bit_period_ps``). We compute claim_end from the model's coarse peaks on the job record's values, exactly (margin floor(T/2), span L_post + W - 1) and with the padding of the earlier formula (margin ceil(T/2) + 4, span L_post + W_r + 4), and check the exact one against the last frame that the resampler reads for every output of both spans and the block. Every path is moved by one delay so that one of them lies half a frame past a chosen frame on the device's grid (the model's frame k is the device's frame k + 1), and CTRL is written 2 so that the write completes on bit 30 of an ADC frame. Seeds 1 and 2 place the exact claim_end c on a multiple of 8 and stop in the last ADC frame of baseband frame c + 3 (seed 1) or c (seed 2, where frame c - 1 is taken before the write and leaves the filter after it). Seed 3 places c one past a multiple of 8 and stops in the last ADC frame of c + 2, so the job needs the first held frame. Seeds 5 and 6 place the padded claim_end p on a multiple of 8, nine frames above the exact one. Seed 5 writes CTRL 2 in the first ADC frame of baseband frame p and CTRL 3 10 cycles later in the same ADC frame (scene key ``capture_resume_after``), while frame p - 1 is still in the DDC. Seed 6 stops in the last ADC frame of p - 5, so the capture end p - 8 lies between the exact and the padded end. The scene key ``capture_stop_at f b c`` places the write on bit b of stimulus frame f and reads COMMIT_PTR_LO and STATUS right after it, or after the resume, and c cycles later. Seed 4 is not used because the combiner's time-0 assertion trips from its random initial state
+     - the claim ends on the bench's samples equal the planned ones and lie at least 0.2 samples from a frame edge, and the writes complete on the planned bit and cycle. After a stop COMMIT_PTR_LO 3,000 cycles later equals the capture end, no ring burst at or above it is written, and the burst below it leaves before the stop (seeds 1, 3 and 6) or after it (seed 2). After the resume the burst below p leaves after the resume, COMMIT_PTR_LO passes p, and ring frames p - 16 to p + 15 match the model's baseband within 1e-4 of the signal power per frame. Seeds 1, 2, 5 and 6 complete OK and are held to ``Checker.check_packet`` against the model with the pass, with t_pre and t_post within 0.25 samples of the model's, the job's last ring read exactly one below the exact claim_end and REFINE_NO_PEAK 0. Seed 3 completes CAPTURE_GAP within 2,000 cycles of the stop with no block, no LLR, untouched LLR and CIR buffers, the model's coarse scale and times, and ring reads below the capture end. JobDone is raised (JobError on seed 3 only), and no claim or job is left. All five seeds pass. Seeds 1, 2, 5 and 6 decode with sign agreement 1.000 (0.00, 0.02, 0.01 and 0.04 LSB mean difference), seed 5's ring frames are within 1.4e-6 of the model, and seed 3 ends CAPTURE_GAP 56 cycles after the stop. The seeds take about 16, 17, 9, 17 and 16 s of processor time
+   * - ``dv/top/capture_resume_close``
+     - the ``capture_stop_written`` mode with one path at scale 0 and two packets 1,300 samples apart, both descriptors posted, capture pinned and a bit clock of 3.15 ns. Packet 0's job completes before packet 1 ends. The scene key ``capture_resume_close f b c p`` writes CTRL 2 so that the write completes on bit b of stimulus frame f, with p set reads STATUS until BOUNDARY is set, and writes CTRL 3 c cycles later. Seed 1 stops on bit 30 of the ADC frame four baseband frames after the frame that makes packet 1's postamble peak final (end of the hold window and four positions past the peak, from the model), so the postamble event comes while capture is off, and resumes 40 cycles after BOUNDARY, while the record is computed. Seed 2 stops three frames above the first multiple of 8 at least one frame past packet 1's claim_end and stays off as long as seed 1. Seed 3 writes CTRL 2 on the bit of seed 1 and CTRL 3 13 cycles later, inside the same ADC frame
+     - the model's decision frame and claim_end on the bench's samples match the plan, packet 0 completes before the stop and is held to ``Checker.check_packet`` with t_pre and t_post within 0.25 samples of the model's and its last ring read one below claim_end, and the ADC frames lost across the stop, counted from the ring bursts, equal those that ended while capture was off within one (none in seed 3). Seed 1: packet 1's postamble event comes after the stop and the resume 22 to 120 cycles after it, and the job completes CAPTURE_GAP within 2,000 cycles of the resume with no block, no LLR, untouched LLR and CIR buffers, no ring read and the model's coarse scale and times. Seeds 2 and 3: packet 1 is held to ``Checker.check_packet`` with its last read one below claim_end, below the capture end in seed 2. REFINE_NO_PEAK 0, JobDone (JobError on seed 1 only) and no other cause, and no claim or job left. All three seeds pass: seed 1 resumes 48 cycles after the postamble event with 62 ADC frames lost and completes CAPTURE_GAP 130 cycles after the resume, and seeds 2 and 3 decode with sign agreement 1.000. The seeds take about 18, 26 and 26 s of processor time
+   * - ``dv/top/capture_gap_span``
+     - N 128 at B 96 kHz (R 1, OSR 2), Lg 16, Lpc 4, Dp 2, one block, chirps of 128 samples, the pass at W_r drawn from 96 to 127, 8 hydrophones at 15 dB, one path at scale 0, descriptors posted ahead, capture started on the pinned grid and a bit clock of 3.15 ns (scene key ``bit_period_ps``). A TDM reset held over four ADC frames (scene key ``tdm_reset``) cuts the ADC frame that would give baseband frame G, planned from the model's peaks. On seed 1 G lies between the postamble event (hold window, profile alignment and close) and the postamble span's last frame, claim_end - 1, while the job runs its pass. On seed 2 it lies at least 16 frames past claim_end. On seed 3 it is placed as on seed 1 against the second of two packets 708 samples apart, whose job waits in the queue behind the first
+     - the ring burst that holds G is the planned one and 5 or 6 ADC frames are lost, CAPTURE_GAPS reads 1 after the release and CaptureGap is raised. The postamble event comes before the gap, and claim_end from the completion's own t_post and ratio lies past the held burst. On seeds 1 and 3 the job across the gap completes CAPTURE_GAP with no block, no LLR, untouched LLR and CIR buffers and the model's coarse scale and times, within 3,000 cycles of the gap (seed 1) or of the first job's completion (seed 3). Its ring reads stay below the held burst (seed 1) or are absent (seed 3). Seed 2 and the first job of seed 3 are held to ``Checker.check_packet`` with t_pre and t_post within 0.25 samples of the model's and ring reads below the held burst. REFINE_NO_PEAK is 0, JobDone (and JobError on seeds 1 and 3) is raised, and no claim or job is left. All three seeds pass. Seed 1 ends CAPTURE_GAP within 321 cycles of the gap after reading frames 311 to 463, and seed 3's queued job ends 35 cycles after the first job with no read. The decoded jobs agree with the model (sign agreement 1.000, 0.00 LSB) and read up to claim_end - 1. The seeds take about 8, 16 and 16 s of processor time
    * - ``dv/top/refine_latency``
      - the ``lat_n256`` mode (N 256, Dp 2, P 128, O 2, S_max 32 with eta 1/256, Lg 48, B 96 kHz at R 1, fc 60 kHz, two blocks, 8 hydrophones at 20 dB, 8 paths at 0.5%) with hyperbolic references of 512 samples and W_r 1,024, in a ring of 2^17 frames (seed 1) and 2^14 frames (seed 2). Seed 1 plays the frames from a tenth of L_nom before the postamble on at the real bit clock (scene key ``real_bclk_frame``), so the wait for the postamble span, the pass and the blocks run at their real lengths. Seed 2 stays at the fast clock, at which the writer wraps its ring onto the job's claim during the pass
      - as ``dop_scale``, and on seed 1 the cycles from the postamble event to the completion against the packet's air time (3.996 M cycles), as measured, with the wait to the job's start, the pass and the blocks printed apart. Seed 1 passes: 3.27 M cycles (0.82 of the air time). The job starts 424 cycles after the postamble event and works on the preamble span while the writer commits the postamble span. Before the job started ahead of the postamble span the same seed took 4.05 M cycles (1.01), 1.77 M of them before the start, and with the pass on the MAC lanes 4.40 M at the fast clock. Its refined scale is +0.0049983 against the model's +0.0049962 (0.0038 samples). Seed 2 passes, with the refined scale +0.0050027 against +0.0050022 and its latency (2.28 M cycles at the fast clock) printed but not compared. Seed 1 simulates 6.1 M cycles in about 14 minutes
@@ -1717,7 +1723,7 @@ Status
 ------
 
 - ``model_selftest`` passes its 26 checks.
-- Twenty-one top-level tests run in CI: ``smoke_regs`` on its own bench, and ``claim_edge_up``, ``cp_modes`` (three seeds), the status tests ``status_errors``, ``status_queue``, ``ring_error`` and ``ring_error_span``, ``dop_scale`` (seeds 2 and 3), ``faults``, ``lat_n256``, ``mode_change``, ``n8192_osr2``, ``refine_abort``, ``reset_tdm``, ``scale_edges`` (two seeds), ``desc_error_clear``, ``cfo_slow_scratch`` (two seeds), ``refine_wide_window`` (seed 2), ``refine_plateau``, ``capture_stop_refine`` (two seeds) and ``capture_stop_written`` (three seeds) on the shared bench. The others run in ``make regress`` and are named, each with its reason, in ``dv/regress_only.txt``. Before this release every top-level test except ``refine_worst`` ran in CI. In the last full run of that suite ``smoke_regs``, ``e2e_qpsk``, ``e2e_sv``, ``reset_tdm``, ``reset_core``, ``faults``, ``lat_n256``, ``guard_edge``, ``stats_snap``, ``cp_modes`` (all three seeds), ``omp_dense_dict``, ``post_equal``, ``faded_direct``, ``held_wrap``, ``refine_abort``, ``refine_early``, ``status_errors`` and ``status_queue`` passed. ``mode_change``, ``ring_wrap``, ``post_missing`` and ``dop_scale`` (seeds 1 and 2) miss OMP pairs, ``lat_long_short`` misses its latency and scale and ``bclk_real`` its scale, all listed in ``dv/known_issues.txt`` with their figures.
+- Twenty-three top-level tests run in CI: ``smoke_regs`` on its own bench, and ``claim_edge_up``, ``cp_modes`` (three seeds), the status tests ``status_errors``, ``status_queue``, ``ring_error`` and ``ring_error_span``, ``dop_scale`` (seeds 2 and 3), ``faults``, ``lat_n256``, ``mode_change``, ``n8192_osr2``, ``refine_abort``, ``reset_tdm``, ``scale_edges`` (two seeds), ``desc_error_clear``, ``cfo_slow_scratch`` (two seeds), ``refine_wide_window`` (seed 2), ``refine_plateau``, ``capture_stop_refine`` (two seeds), ``capture_stop_written`` (five seeds), ``capture_resume_close`` (three seeds) and ``capture_gap_span`` (three seeds) on the shared bench. The others run in ``make regress`` and are named, each with its reason, in ``dv/regress_only.txt``. Before this release every top-level test except ``refine_worst`` ran in CI. In the last full run of that suite ``smoke_regs``, ``e2e_qpsk``, ``e2e_sv``, ``reset_tdm``, ``reset_core``, ``faults``, ``lat_n256``, ``guard_edge``, ``stats_snap``, ``cp_modes`` (all three seeds), ``omp_dense_dict``, ``post_equal``, ``faded_direct``, ``held_wrap``, ``refine_abort``, ``refine_early``, ``status_errors`` and ``status_queue`` passed. ``mode_change``, ``ring_wrap``, ``post_missing`` and ``dop_scale`` (seeds 1 and 2) miss OMP pairs, ``lat_long_short`` misses its latency and scale and ``bclk_real`` its scale, all listed in ``dv/known_issues.txt`` with their figures.
 - On this release's final model (job times rounded to 1/256) the CI top-level set passed except ``cp_modes`` seed 1, ``dop_scale`` seed 2, ``ring_error`` packet 2 and ``scale_edges`` seed 1, which each miss OMP pairs and are listed. ``mode_change`` passes on that model. On the final model the 20 regress-only tests were run with ``dv/run_tests.py --regress`` and their names. Sixteen passed (``ring_wrap``, ``post_missing`` and ``claim_edge_down`` among them, which had missed an OMP pair before), and ``bclk_real``, ``det_drop``, ``lat_long_short`` and ``doppler_coarse`` failed as listed. A full ``make regress`` on the tree before the rounding was stopped in its test phase, so the long benches and the extra seeds did not run on this release (``dop_scale`` seeds 1 and 2 failed there as listed).
 - In ``e2e_qpsk`` the LLR signs agree with the model on every strong bit, the scale estimates are +0.005011 and +0.004995 against a plant of +0.005005, and the last LLR lands 234 k and 232 k cycles after the postamble event against 7.10 M cycles of air time.
 - The top-level tests pin the capture start, so the model decimates on the device's grid, and ``check_times`` compares t_pre and t_post with the model's job times (which carry the sweep-bias correction, as the completion does) to within a quarter of an ADC frame. With the DDC's phase taken from the frame count since the core reset, every pinned test lies on the grid.

@@ -115,7 +115,7 @@ Targets are the requirements' figures. Each result names the test or make target
 
 The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make synth`). Each unit is synthesized on its own, two at a time, the top is synthesized with the units as empty boxes, and the fourteen netlists are linked and timed as one design at 333 MHz at the slow corner (WC), data pins only, with ideal clocks and no wires. Synthesis uses the flow's ABC area script and Booth multipliers. Booth was kept by measured area: eu_rs_core (four signed 18x16 MAC lanes) takes 32,770 cells with it and 44,257 without, while a lone 16x16 or 18x18 eu_umul is about 4% larger with it. A unit's ports carry 1,200 ps of external delay on each side when it is timed alone.
 
-`make synth` ran on 2277f0e, whose RTL equals the final tree's, with `SYNTH_JOBS=2 NUM_CORES=1` in 32 minutes beside the unit and top-level test runs of this release's repairs. The setup column gives each unit's worst path with the reset trees cut, as they will be once placement buffers them, and with the 1,200 ps port delays. The block row is the linked netlist, timed as one design with the reset trees cut, where the worst path of the whole block lies inside eu_omp's phasor generator.
+`make synth` ran on dccc6ab, whose RTL equals the final tree's, with `SYNTH_JOBS=2 NUM_CORES=1` in 27 minutes beside the unit and top-level test runs of this release's repairs. The setup column gives each unit's worst path with the reset trees cut, as they will be once placement buffers them, and with the 1,200 ps port delays. The block row is the linked netlist, timed as one design with the reset trees cut, where the worst path of the whole block lies inside eu_omp's phasor generator.
 
 | unit | cells | area (um², without macros) | macros | setup WS, reset trees cut (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
@@ -124,17 +124,17 @@ The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make s
 | eu_dop_refine | 185,592 | 21,809 | 9: 2 fakeram7_2048x39, 3 fakeram7_64x256, 4 fakeregfile_64x64 | +362.7 | +1,442.7 |
 | eu_combiner | 146,723 | 17,463 | 6: 4 fakeregfile_128x64, 2 fakeregfile_64x64 | +523.1 | +1,304.3 |
 | eu_resampler | 135,225 | 16,736 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +358.7 | +1,596.7 |
-| eu_capture | 115,930 | 14,976 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +665.5 | +1,725.2 |
-| eu_job_seq | 101,078 | 12,546 | none | +332.7 | +1,503.1 |
+| eu_capture | 117,918 | 15,182 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +663.6 | +1,706.6 |
+| eu_job_seq | 103,387 | 12,872 | none | +419.8 | +1,566.5 |
 | eu_cfo | 84,889 | 10,980 | 6 fakeregfile_64x64 | +1,090.1 | +1,867.0 |
 | eu_fft | 78,665 | 8,908 | 12 fakeram7_2048x39 | +1,537.7 | +1,854.8 |
 | eu_regs | 38,126 | 4,531 | 4 fakeram_256x128 | +1,155.9 | +1,513.2 |
 | eu_dma | 25,679 | 3,542 | 2 fakeregfile_64x64 | +711.5 | +1,778.6 |
 | eu_ring_wr | 13,731 | 1,772 | 2 fakeregfile_128x64 | +1,120.6 | +2,193.7 |
 | eu_axi_mgr | 10,428 | 1,262 | none | +178.2 | +2,281.7 |
-| block, linked netlist | 1,564,132 | 190,172 | 78 | +823.0 | +823.0 |
+| block, linked netlist | 1,568,429 | 190,704 | 78 | +823.0 | +823.0 |
 
-The block is within its budget of 1.6 M cells and 80 macros (1,564,132 cells and 78 macros, against 1,564,333 before this release's repairs of the capture stop, the alignment floor and the resampler's stop), and no macro is under 4 kbit, because the RAM wrappers never take a shape under 4,096 bits. No path of the linked netlist has negative slack with the reset trees cut. Its worst paths, at +823.0 ps, run inside eu_omp's phasor generator, and every path between two units has more slack than that, because every connection between units is now registered on one side. Hold at the fast corner before clock-tree synthesis and repair is -0.8 to -2.3 ps in seven units (eu_omp, eu_detector, eu_dop_refine, eu_combiner, eu_resampler, eu_capture, eu_cfo) and positive in the other six. The layout runs repair it (see Layout).
+The block is within its budget of 1.6 M cells and 80 macros (1,568,429 cells and 78 macros, against 1,564,132 before this release's repair of the capture stop), and no macro is under 4 kbit, because the RAM wrappers never take a shape under 4,096 bits. No path of the linked netlist has negative slack with the reset trees cut. Its worst paths, at +823.0 ps, run inside eu_omp's phasor generator, and every path between two units has more slack than that, because every connection between units is now registered on one side. Hold at the fast corner before clock-tree synthesis and repair is -0.8 to -2.3 ps in seven units (eu_omp, eu_detector, eu_dop_refine, eu_combiner, eu_resampler, eu_capture, eu_cfo) and positive in the other six. The layout runs repair it (see Layout).
 
 The largest cell owners of the previous release's linked run (0fd656b, whose unit totals lie within 3% of this run's), from the flow's cell count by module (submodules under 1,000 NAND2 merged upward, the block's 40 largest owners):
 
@@ -245,7 +245,7 @@ Verification:
 - The combiner's 20 missed branch arms are 19 on return statements, which Verilator 5.052 never counts, and one rounding overflow in `eu_comb_pkg` that needs an equalized symbol within 2^-15 of 512.
 
 Synthesis and style:
-- The block has 78 macros against a budget of 80 and 1,564,132 cells against 1.6 M (`make synth`), so both budgets hold with little room. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. A one-port burst buffer would save three macros but, with eight channels, needs four accesses an output, which at OSR 2 with one or two taps a phase fills the port. The combiner's slot RAMs hold 16 pairs, and three register files would hold 12, which makes every 32-bin group wait for eight bursts.
+- The block has 78 macros against a budget of 80 and 1,568,429 cells against 1.6 M (`make synth`), so both budgets hold with little room. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. A one-port burst buffer would save three macros but, with eight channels, needs four accesses an output, which at OSR 2 with one or two taps a phase fills the port. The combiner's slot RAMs hold 16 pairs, and three register files would hold 12, which makes every 32-bin group wait for eight bursts.
 - Hold at the fast corner is -0.8 to -2.3 ps in seven units of this release's `make synth` before clock-tree synthesis and repair (eu_omp, eu_detector, eu_dop_refine, eu_combiner, eu_resampler, eu_capture, eu_cfo). The flow's repair after clock-tree synthesis left positive hold slack in the three unit layouts.
 - The CIC registers are pruned only as far as R = 2 allows (5 bits at the first integrator and 6 at each later stage). The larger cuts that hold at large R need widths that change with R.
 - Every connection between units now has a register on at least one side (specification, Port registering). Each changed unit was read again alone with Yosys, but the walk through the top's own logic was not taken again after the change.
