@@ -90,7 +90,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | ring claim at the worst scale of the postamble window | claim at or below the lowest read, fine-timing lags included | 18 frames below the lowest fine-timing read at W_r 64, L_nom 4,096, sweep delay ±26,400, peak at both window edges (the 1/64 claim sat about 1,240 frames above it) | `seq_claim_edge` |
 | writer pressed against a claim, postamble near the window edge | status, scale, LLRs | `claim_edge_up` passes: 184 frames dropped before the descriptor came, refined scale +0.0098572 against the model's +0.0098566, sign agreement 1.000; `claim_edge_down` passes (in the stopped `make regress` of the previous release's first tree) | `claim_edge_up`, `claim_edge_down` |
 | ring write error, AXI error on LLR writes | statuses and counts of the interface specification | packet 0 OVERRUN with DROP_FRAMES 8, RingError and Overrun raised, packet 1 AXI_ERROR with the LLR count ending at its first refused burst | `ring_error`, `status_errors`, `dma_llr_error` |
-| capture stop with every frame that a refined job reads written, claim_end on a burst edge, bit clock at 3.15 ns | decoded as usual; CAPTURE_GAP only for a job that needs a held frame | stop after the job's last burst was taken, and stop while the frame that completes that burst is still in the DDC: both decoded against the model (sign agreement 1.000); stop two bursts lower: CAPTURE_GAP 30 cycles after the stop, no block | `capture_stop_written`, `seq_capture_drain` |
+| capture stop with every frame that a refined job reads written, a quick resume, a packet closing at a resume and a TDM reset across a refined job's reads, bit clock at 3.15 ns | decoded as usual when the job's reads lie on one side of the stop and below the held burst; CAPTURE_GAP for a job that needs a held frame or reads across the stop or gap | stop after the job's last read, with its last frame still in the DDC, with the held burst between the exact read end and the earlier padded end, and a resume 10 cycles after the stop: all decoded against the model (sign agreement 1.000); a job that needs one held frame: CAPTURE_GAP 56 cycles after the stop; a record pushed 48 cycles after a resume with its postamble span across the stop: CAPTURE_GAP, no block; a TDM reset inside a running pass's span and under a queued job: CAPTURE_GAP, no block | `capture_stop_written`, `capture_resume_close`, `capture_gap_span`, `seq_capture_drain` |
 | aborts timed into the resampler store's burst writer, B latency 3 to 600 cycles, two and four bursts in flight | no assertion, no burst after the stop, every issued burst whole | no AW after the abort, every burst's W beats equal to its AW length, completed bursts within 4 LSB of the model, done 10 to 642 cycles after the abort | `rs_store_stop`, `rs_store_stop_full` |
 | FFT cycles per back-to-back transform | 1.75 N + 100 | 171 (N 128), 1,333 (N 1,024), 14,409 (N 8,192) | `fft_cycles` |
 | FFT SNR against numpy.fft, full-scale random input | | 81 dB or better at every size | `fft_snr`, `make fft-sweep` |
