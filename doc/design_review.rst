@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan, done the same way, added six cases. A third review, of the revised plan, worked cases through the Doppler refinement pass and the two-channel OMP schedule and added five more, numbered on from the first review. A fourth review read the plan's rules for area, layout and CI and the widened claim rule, and added four. Each row below gives the failing case, its severity, the fix in the design or the reason for none, and the test or run that covers it. "Not yet covered" means that no test exists yet, and the row is also in the known-issues list of the README.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan, done the same way, added six cases. A third review, of the revised plan, worked cases through the Doppler refinement pass and the two-channel OMP schedule and added five more, numbered on from the first review. A fourth review read the plan's rules for area, layout and CI and the widened claim rule, and added four. A fifth review read the rules of the capture stop, which now takes effect at the first discarded ADC frame, and the exact claim end, and added twelve. Each row below gives the failing case, its severity, the fix in the design or the reason for none, and the test or run that covers it. "Not yet covered" means that no test exists yet, and the row is also in the known-issues list of the README.
 
 First review
 ------------
@@ -179,3 +179,76 @@ Fourth review
      - medium
      - The claim covers the window and the four fine-timing lags at the largest scale that the postamble window and its margin allow, and the sweep-bias term by its magnitude at the end of the range that reaches further back. The WINDOW commit rule bounds the margin, and the postamble span's far end is widened the same way.
      - seq_claim_edge (the claim against the specification's formula with the peak at both window edges, up-sweep and down-sweep), regs_rules (WINDOW rule at and one past its bound), claim_edge_up and claim_edge_down (top level, ring pressed against the claim), and the memory model's frame tags, which check every ring read of every top-level test
+
+Fifth review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 20
+     - A packet opens after a stop, for example at floor(t_pre) = G + 40 after a resume. Its preamble span reads back to about G - 87, and frames G to G + 15 still hold pre-stop samples in the FIR history. With the HFM references of the specification the sweep correction can also move t_pre well below the detector's time. The job completes OK across the gap.
+     - high
+     - A packet that opens after a stop keeps G of the last stop, and its record gets CAPTURE_GAP when its claim_end is beyond G and its first read lies below G + 22 (16 frames of FIR history, 2 of CIC and 4 of clock-crossing FIFO). The first read comes from the estimator's span start and rs_start.
+     - seq_capture_drain (first read one below and at G + 22, claim ends at G and one above, opened in the cycle of a gap)
+   * - 21
+     - A capture gap comes while a job runs its pass and waits on the postamble span. The held-frame rule applies only to CAPTURE_EN stops, so the running job would read across the gap.
+     - high
+     - At every stop the queue marks the head that runs its pass, as well as every queued job, when claim_end is beyond G.
+     - seq_capture_drain (capture gap while a pass reads ahead), capture_gap_span seed 1
+   * - 22
+     - REFINE off, a packet closing at a stop whose record is computed across a quick resume. A resume rule that covered closing slots would drop a packet whose frames are all written.
+     - medium
+     - The resume rule marks only packets whose postamble has not been found. A closing packet is judged at its close against G.
+     - seq_capture_drain, capture_resume_close seeds 1 and 2
+   * - 23
+     - A job whose reads end in the held burst [E, G) is marked while capture is off, although the burst is written once capture resumes, so the outcome depends on the host's timing.
+     - medium
+     - The held-frame rule marks only the head job, so a job behind it that reaches the head after a resume is decoded. A head job that needs held frames while capture is off is marked, because it would otherwise block the queue. The rest of the case is listed in the README.
+     - seq_capture_drain (second job reaching the head after and before the resume)
+   * - 24
+     - CTRL.CAPTURE_EN is cleared and the bit clock stops or the TDM reset is held within the same ADC frame. No frame is discarded, so no stop happens, and a head job that needs frames of the burst being filled waits for ever.
+     - medium
+     - A capture gap while capture is off starts the held-frame rule with its G. The interface specification asks for one ADC frame of bit clock after the clear, and the README lists the case.
+     - seq_capture_drain (gap while capture is off)
+   * - 25
+     - The resume comes in the cycle of the skip, so the held-frame rule would start after capture is already on and hold through the next on period.
+     - medium
+     - The held-frame rule is a level, a stop since capture_off_i rose and capture_off_i high. A skip in the resume cycle counts as a stop before the resume.
+     - seq_capture_drain (skip in the last off cycle and in the resume cycle)
+   * - 26
+     - The mark latency of 135 cycles after the CTRL write no longer holds, because the stop waits for the next ADC frame.
+     - low
+     - The specification gives the mark two cycles after the skip, ``job_abort_o`` a cycle later, and the skip one cycle after the first discarded frame.
+     - seq_capture_drain (mark and abort cycles)
+   * - 27
+     - A stop in the cycle of a DetPreamble or of a push is missed by a judgement that reads registers of the cycle before.
+     - low
+     - A stop in the cycle of a preamble event counts as before it, and a stop in the cycle of a push judges the pushed record.
+     - seq_capture_drain (gaps in the cycle of a DetPreamble and of a push, and one before)
+   * - 28
+     - With a large sweep delay, a refinement that moves the blocks by a residual scale can give a refined block end past the postamble span that the pass has read, so a job whose pass has answered would wait on uncommitted frames and could read across a stop.
+     - low
+     - A recomputed claim_end beyond the coarse one is treated as RefineNoPeak, so a job whose pass has answered reads only committed frames.
+     - seq_refine_claims (refined end one past and exactly at the coarse claim end)
+   * - 29
+     - REFINE on with the preamble span below frame 0: the pass is skipped, but claim_end would still hold the postamble span, so a drop or a stop past the block reads marks a job that reads none of it.
+     - low
+     - A job whose pass is skipped has claim_end at the block reads' end.
+     - seq_refine (skipped jobs), seq_capture_drain (skipped span after a stop)
+   * - 30
+     - A preamble far longer than the interval (L_pre 4,096, L_nom 296) makes the preamble span end past claim_end, which covers only the blocks and the postamble span.
+     - low
+     - None in this release. The commit rules accept such a packet, whose postamble starts inside its preamble. The README lists it.
+     - not yet covered
+   * - 31
+     - The interface text said that a packet still open when CAPTURE_EN is set again completes with CAPTURE_GAP, also after a quick resume with no frame discarded.
+     - low
+     - The interface specification defines the stop as the first discarded frame and applies the rule to a resume after a stop.
+     - capture_resume_close seed 3, capture_stop_written seed 5
