@@ -216,7 +216,7 @@ Ring writer and drops:
 - An AW that the writer has raised must stay raised until taken, so a claim that appears under a raised ring AW cannot stop that burst. The writer reports the burst as dropped, which marks its packets OVERRUN, but the frames are written, and the top-level assertion that no ring burst lands on a claimed frame can fire. A claim can only start that far below the writer when it starts more than a ring length back, which the ring-fit commit rule is meant to prevent. The proof covers every burst except such a raised AW. Since the AW valid leaves a flop loaded a cycle ahead, an AW shown in the first cycle of a claim counts as raised under it, so that window is one cycle longer than before (in the ring writer's randomized claim test 15 to 18 AWs a seed were up when a claim appeared, against 3 to 6, all reported). Writing such bursts with zero strobes would keep the claimed frames and is not built.
 - `det_drop` (in `make regress`): its mode is refused at commit by the WINDOW rule, which holds the postamble window margin to about L_nom/4. With that rule a third preamble cannot meet two open packets (that needs a window half-width above L_nom/3), so no legal mode makes the detector drop a preamble at the top level. The detector's unit tests reach the drop. An earlier run of `det_drop` on a tree without the rule read DROP_PACKETS 1 against the bench's count of 1.
 - `ring_error` covers one failed ring burst on a packet that is only open, and `ring_error_span` one in the postamble span of a job whose pass has started. A failed burst that touches a queued job is covered only by the sequencer's unit tests.
-- A job whose reads end in the burst that the ring writer holds after a capture stop is completed CAPTURE_GAP at the stop, also when capture resumes later and that burst is then written. A capture gap from a framing error or a full FIFO is judged on the frames that the DDC has given or owes when the core sees the gap, so a job whose last reads lie in frames still in the clock-crossing FIFO (at most four baseband frames at R = 1) is completed CAPTURE_GAP as well. With capture off and no ADC frame arriving there is no stop, so a job that needs frames of the burst being filled waits until capture resumes or a frame arrives. With capture off, an open packet keeps its claim until DET_EN is cleared or capture is turned on again.
+- A head job whose reads end in the burst that the ring writer holds after a capture stop is completed CAPTURE_GAP while capture is off, also when capture resumes later and that burst is then written. A job behind it is judged only when it reaches the head. A capture gap from a framing error or a full FIFO is judged on the frames that the DDC has given or owes when the core sees the gap, so a job whose last reads lie in frames still in the clock-crossing FIFO (at most four baseband frames at R = 1) is completed CAPTURE_GAP as well. With capture off and no ADC frame arriving there is no stop, so a head job that needs frames of the burst being filled waits until capture resumes or a frame arrives, and the interface specification asks for one ADC frame of bit clock after CAPTURE_EN is cleared. A packet whose preamble is longer than its interval plus its postamble (the commit rules accept one) has a preamble span that ends past claim_end, so a stop or a drop in those frames does not mark it. With capture off, an open packet keeps its claim until DET_EN is cleared or capture is turned on again.
 
 OMP and accuracy:
 - OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (229 of 235 pairs within 1 dB over the CI top-level set of this release's eight-job run). `dop_scale` seed 1 (in `make regress`) passes with 8 of 8 pairs (worst +0.64 dB). `cp_modes` seed 1, listed in the previous release, passes on this release's RTL (16 of 16 pairs). `ring_wrap` and `post_missing`, listed since an earlier release, now pass. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
@@ -258,4 +258,4 @@ Other notes:
 - The first APB access after a core reset completes with up to three wait states while the reset synchronizers release the block.
 - The DDC's FIR taps are held in a RAM that reset does not clear, so the host must load them before it enables capture.
 - `eu_rst_sync` starts its chain high in simulation (not in synthesis), because Verilator misses the first fall of a reset net that starts low. A gate-level run starts from X instead.
-- Repeated code remains in a few test scripts (the two `dv/top/long` check scripts, check fragments of the refinement tests, the common_fp testbenches and check pair, the capture testbenches, `capture_tdm_reset` among them, with the DDC's pending-level checks of `capture_ddc` and `capture_tdm_reset`, the shared bench's two capture-stop tasks, which read and log COMMIT_PTR_LO and STATUS alike, and the scene and check scripts of `desc_error_clear` and `cfo_slow_scratch` beside those of `status_errors`, `ring_error` and `stats_snap`), in the two ring loaders of `status_errors` and `status_queue`, and in the RTL in the fine-timing search of `eu_det_fine` and `eu_dr_fine`, which differ in their channel loop.
+- Repeated code remains in a few test scripts (the two `dv/top/long` check scripts, check fragments of the refinement tests, the common_fp testbenches and check pair, the capture testbenches, `capture_tdm_reset` among them, the shared bench's three capture-stop tasks, which read and log COMMIT_PTR_LO and STATUS alike, the planning of `capture_stop_written`, `capture_resume_close` and `capture_gap_span`, and the scene and check scripts of `desc_error_clear` and `cfo_slow_scratch` beside those of `status_errors`, `ring_error` and `stats_snap`), in the two ring loaders of `status_errors` and `status_queue`, and in the RTL in the fine-timing search of `eu_det_fine` and `eu_dr_fine`, which differ in their channel loop.
