@@ -90,7 +90,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | ring claim at the worst scale of the postamble window | claim at or below the lowest read, fine-timing lags included | 18 frames below the lowest fine-timing read at W_r 64, L_nom 4,096, sweep delay ±26,400, peak at both window edges (the 1/64 claim sat about 1,240 frames above it) | `seq_claim_edge` |
 | writer pressed against a claim, postamble near the window edge | status, scale, LLRs | `claim_edge_up` passes: 184 frames dropped before the descriptor came, refined scale +0.0098572 against the model's +0.0098566, sign agreement 1.000; `claim_edge_down` passes (in the stopped `make regress` of the previous release's first tree) | `claim_edge_up`, `claim_edge_down` |
 | ring write error, AXI error on LLR writes | statuses and counts of the interface specification | packet 0 OVERRUN with DROP_FRAMES 8, RingError and Overrun raised, packet 1 AXI_ERROR with the LLR count ending at its first refused burst | `ring_error`, `status_errors`, `dma_llr_error` |
-| capture stop with every frame that a refined job reads written, claim_end on a burst edge, bit clock at 3.15 ns | decoded as usual; CAPTURE_GAP only for a job that needs a held frame | stop after the job's last burst was taken, and stop while the frame that completes that burst is still in the DDC: both decoded against the model (sign agreement 1.000); stop two bursts lower: CAPTURE_GAP 30 cycles after the stop, no block | `capture_stop_written`, `seq_capture_drain` |
+| capture stop with every frame that a refined job reads written, a quick resume, a packet closing at a resume and a TDM reset across a refined job's reads, bit clock at 3.15 ns | decoded as usual when the job's reads lie on one side of the stop and below the held burst; CAPTURE_GAP for a job that needs a held frame or reads across the stop or gap | stop after the job's last read, with its last frame still in the DDC, with the held burst between the exact read end and the earlier padded end, and a resume 10 cycles after the stop: all decoded against the model (sign agreement 1.000); a job that needs one held frame: CAPTURE_GAP 56 cycles after the stop; a record pushed 48 cycles after a resume with its postamble span across the stop: CAPTURE_GAP, no block; a TDM reset inside a running pass's span and under a queued job: CAPTURE_GAP, no block | `capture_stop_written`, `capture_resume_close`, `capture_gap_span`, `seq_capture_drain` |
 | aborts timed into the resampler store's burst writer, B latency 3 to 600 cycles, two and four bursts in flight | no assertion, no burst after the stop, every issued burst whole | no AW after the abort, every burst's W beats equal to its AW length, completed bursts within 4 LSB of the model, done 10 to 642 cycles after the abort | `rs_store_stop`, `rs_store_stop_full` |
 | FFT cycles per back-to-back transform | 1.75 N + 100 | 171 (N 128), 1,333 (N 1,024), 14,409 (N 8,192) | `fft_cycles` |
 | FFT SNR against numpy.fft, full-scale random input | | 81 dB or better at every size | `fft_snr`, `make fft-sweep` |
@@ -115,7 +115,7 @@ Targets are the requirements' figures. Each result names the test or make target
 
 The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make synth`). Each unit is synthesized on its own, two at a time, the top is synthesized with the units as empty boxes, and the fourteen netlists are linked and timed as one design at 333 MHz at the slow corner (WC), data pins only, with ideal clocks and no wires. Synthesis uses the flow's ABC area script and Booth multipliers. Booth was kept by measured area: eu_rs_core (four signed 18x16 MAC lanes) takes 32,770 cells with it and 44,257 without, while a lone 16x16 or 18x18 eu_umul is about 4% larger with it. A unit's ports carry 1,200 ps of external delay on each side when it is timed alone.
 
-`make synth` ran on 2277f0e, whose RTL equals the final tree's, with `SYNTH_JOBS=2 NUM_CORES=1` in 32 minutes beside the unit and top-level test runs of this release's repairs. The setup column gives each unit's worst path with the reset trees cut, as they will be once placement buffers them, and with the 1,200 ps port delays. The block row is the linked netlist, timed as one design with the reset trees cut, where the worst path of the whole block lies inside eu_omp's phasor generator.
+`make synth` ran on dccc6ab, whose RTL equals the final tree's, with `SYNTH_JOBS=2 NUM_CORES=1` in 27 minutes beside the unit and top-level test runs of this release's repairs. The setup column gives each unit's worst path with the reset trees cut, as they will be once placement buffers them, and with the 1,200 ps port delays. The block row is the linked netlist, timed as one design with the reset trees cut, where the worst path of the whole block lies inside eu_omp's phasor generator.
 
 | unit | cells | area (um², without macros) | macros | setup WS, reset trees cut (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
@@ -124,17 +124,17 @@ The block is synthesized by parts with the stock OpenROAD flow on ASAP7 (`make s
 | eu_dop_refine | 185,592 | 21,809 | 9: 2 fakeram7_2048x39, 3 fakeram7_64x256, 4 fakeregfile_64x64 | +362.7 | +1,442.7 |
 | eu_combiner | 146,723 | 17,463 | 6: 4 fakeregfile_128x64, 2 fakeregfile_64x64 | +523.1 | +1,304.3 |
 | eu_resampler | 135,225 | 16,736 | 11: 2 fakeram7_2048x39, 9 fakeregfile_128x64 | +358.7 | +1,596.7 |
-| eu_capture | 115,930 | 14,976 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +665.5 | +1,725.2 |
-| eu_job_seq | 101,078 | 12,546 | none | +332.7 | +1,503.1 |
+| eu_capture | 117,918 | 15,182 | 4: 3 fakeregfile_128x64, 1 fakeregfile_64x64 | +663.6 | +1,706.6 |
+| eu_job_seq | 103,387 | 12,872 | none | +419.8 | +1,566.5 |
 | eu_cfo | 84,889 | 10,980 | 6 fakeregfile_64x64 | +1,090.1 | +1,867.0 |
 | eu_fft | 78,665 | 8,908 | 12 fakeram7_2048x39 | +1,537.7 | +1,854.8 |
 | eu_regs | 38,126 | 4,531 | 4 fakeram_256x128 | +1,155.9 | +1,513.2 |
 | eu_dma | 25,679 | 3,542 | 2 fakeregfile_64x64 | +711.5 | +1,778.6 |
 | eu_ring_wr | 13,731 | 1,772 | 2 fakeregfile_128x64 | +1,120.6 | +2,193.7 |
 | eu_axi_mgr | 10,428 | 1,262 | none | +178.2 | +2,281.7 |
-| block, linked netlist | 1,564,132 | 190,172 | 78 | +823.0 | +823.0 |
+| block, linked netlist | 1,568,429 | 190,704 | 78 | +823.0 | +823.0 |
 
-The block is within its budget of 1.6 M cells and 80 macros (1,564,132 cells and 78 macros, against 1,564,333 before this release's repairs of the capture stop, the alignment floor and the resampler's stop), and no macro is under 4 kbit, because the RAM wrappers never take a shape under 4,096 bits. No path of the linked netlist has negative slack with the reset trees cut. Its worst paths, at +823.0 ps, run inside eu_omp's phasor generator, and every path between two units has more slack than that, because every connection between units is now registered on one side. Hold at the fast corner before clock-tree synthesis and repair is -0.8 to -2.3 ps in seven units (eu_omp, eu_detector, eu_dop_refine, eu_combiner, eu_resampler, eu_capture, eu_cfo) and positive in the other six. The layout runs repair it (see Layout).
+The block is within its budget of 1.6 M cells and 80 macros (1,568,429 cells and 78 macros, against 1,564,132 before this release's repair of the capture stop), and no macro is under 4 kbit, because the RAM wrappers never take a shape under 4,096 bits. No path of the linked netlist has negative slack with the reset trees cut. Its worst paths, at +823.0 ps, run inside eu_omp's phasor generator, and every path between two units has more slack than that, because every connection between units is now registered on one side. Hold at the fast corner before clock-tree synthesis and repair is -0.8 to -2.3 ps in seven units (eu_omp, eu_detector, eu_dop_refine, eu_combiner, eu_resampler, eu_capture, eu_cfo) and positive in the other six. The layout runs repair it (see Layout).
 
 The largest cell owners of the previous release's linked run (0fd656b, whose unit totals lie within 3% of this run's), from the flow's cell count by module (submodules under 1,000 NAND2 merged upward, the block's 40 largest owners):
 
@@ -216,7 +216,7 @@ Ring writer and drops:
 - An AW that the writer has raised must stay raised until taken, so a claim that appears under a raised ring AW cannot stop that burst. The writer reports the burst as dropped, which marks its packets OVERRUN, but the frames are written, and the top-level assertion that no ring burst lands on a claimed frame can fire. A claim can only start that far below the writer when it starts more than a ring length back, which the ring-fit commit rule is meant to prevent. The proof covers every burst except such a raised AW. Since the AW valid leaves a flop loaded a cycle ahead, an AW shown in the first cycle of a claim counts as raised under it, so that window is one cycle longer than before (in the ring writer's randomized claim test 15 to 18 AWs a seed were up when a claim appeared, against 3 to 6, all reported). Writing such bursts with zero strobes would keep the claimed frames and is not built.
 - `det_drop` (in `make regress`): its mode is refused at commit by the WINDOW rule, which holds the postamble window margin to about L_nom/4. With that rule a third preamble cannot meet two open packets (that needs a window half-width above L_nom/3), so no legal mode makes the detector drop a preamble at the top level. The detector's unit tests reach the drop. An earlier run of `det_drop` on a tree without the rule read DROP_PACKETS 1 against the bench's count of 1.
 - `ring_error` covers one failed ring burst on a packet that is only open, and `ring_error_span` one in the postamble span of a job whose pass has started. A failed burst that touches a queued job is covered only by the sequencer's unit tests.
-- A job whose reads end in the burst that the ring writer holds after a capture stop is completed CAPTURE_GAP at the stop, also when capture resumes later and that burst is then written. A capture gap from a framing error or a full FIFO is judged on the frames that the DDC has given or owes when the core sees the gap, so a job whose last reads lie in frames still in the clock-crossing FIFO (at most four baseband frames at R = 1) is completed CAPTURE_GAP as well. With capture off and no ADC frame arriving there is no stop, so a job that needs frames of the burst being filled waits until capture resumes or a frame arrives. With capture off, an open packet keeps its claim until DET_EN is cleared or capture is turned on again.
+- A head job whose reads end in the burst that the ring writer holds after a capture stop is completed CAPTURE_GAP while capture is off, also when capture resumes later and that burst is then written. A job behind it is judged only when it reaches the head. A capture gap from a framing error or a full FIFO is judged on the frames that the DDC has given or owes when the core sees the gap, so a job whose last reads lie in frames still in the clock-crossing FIFO (at most four baseband frames at R = 1) is completed CAPTURE_GAP as well. With capture off and no ADC frame arriving there is no stop, so a head job that needs frames of the burst being filled waits until capture resumes or a frame arrives, and the interface specification asks for one ADC frame of bit clock after CAPTURE_EN is cleared. A packet whose preamble is longer than its interval plus its postamble (the commit rules accept one) has a preamble span that ends past claim_end, so a stop or a drop in those frames does not mark it. With capture off, an open packet keeps its claim until DET_EN is cleared or capture is turned on again.
 
 OMP and accuracy:
 - OMP response at the stop threshold: a few top-level packets miss the 1 dB rule on one block-channel pair where the device stops an atom before or after the double-precision OMP, or ranks two near-equal atoms the other way round, and a packet of 8 or 16 pairs allows no miss under the 95% rule. In CI these are `dop_scale` seed 2, `ring_error` packet 2 and `scale_edges` seed 1 (229 of 235 pairs within 1 dB over the CI top-level set of this release's eight-job run). `dop_scale` seed 1 (in `make regress`) passes with 8 of 8 pairs (worst +0.64 dB). `cp_modes` seed 1, listed in the previous release, passes on this release's RTL (16 of 16 pairs). `ring_wrap` and `post_missing`, listed since an earlier release, now pass. We traced the stop inputs of 88 pairs (`mode_change` and `cp_modes`): a double-precision OMP on the device's own pilots and noise word stops and picks as the device does in every pair, and the noise estimate carries no bias against the model's (mean -0.00% to +0.46%). The pairs therefore differ in the OMP input. A stage-by-stage trace of `cp_modes` seed 1 (`dv/model/stagetrace.py`) put the ring and the resampled blocks within about 4e-7 of the model's and found the largest part in the job start, which the device rounds to 1/256 sample as the specification says and the model did not. The model now rounds it. The failing pair then agreed, and another pair of the same seed, with its stop E/T 1.0001 against the device's 0.9995, missed instead. What remains is front-end rounding at the 16-bit level, which decides near ties within about 1e-3 of E/T. `omp_stop` replays recorded inputs on eu_omp.
@@ -245,7 +245,7 @@ Verification:
 - The combiner's 20 missed branch arms are 19 on return statements, which Verilator 5.052 never counts, and one rounding overflow in `eu_comb_pkg` that needs an equalized symbol within 2^-15 of 512.
 
 Synthesis and style:
-- The block has 78 macros against a budget of 80 and 1,564,132 cells against 1.6 M (`make synth`), so both budgets hold with little room. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. A one-port burst buffer would save three macros but, with eight channels, needs four accesses an output, which at OSR 2 with one or two taps a phase fills the port. The combiner's slot RAMs hold 16 pairs, and three register files would hold 12, which makes every 32-bin group wait for eight bursts.
+- The block has 78 macros against a budget of 80 and 1,568,429 cells against 1.6 M (`make synth`), so both budgets hold with little room. The resampler (11 macros) and the CFO unit (6) keep register files for arrays that are read and written in the same cycle: the resampler's input window and burst buffer (256 x 128 each, four 128x64 register files each), because its R beats arrive in every cycle of a burst, and the CFO unit's read-beat, point and tail queues. A one-port burst buffer would save three macros but, with eight channels, needs four accesses an output, which at OSR 2 with one or two taps a phase fills the port. The combiner's slot RAMs hold 16 pairs, and three register files would hold 12, which makes every 32-bin group wait for eight bursts.
 - Hold at the fast corner is -0.8 to -2.3 ps in seven units of this release's `make synth` before clock-tree synthesis and repair (eu_omp, eu_detector, eu_dop_refine, eu_combiner, eu_resampler, eu_capture, eu_cfo). The flow's repair after clock-tree synthesis left positive hold slack in the three unit layouts.
 - The CIC registers are pruned only as far as R = 2 allows (5 bits at the first integrator and 6 at each later stage). The larger cuts that hold at large R need widths that change with R.
 - Every connection between units now has a register on at least one side (specification, Port registering). Each changed unit was read again alone with Yosys, but the walk through the top's own logic was not taken again after the change.
@@ -258,4 +258,4 @@ Other notes:
 - The first APB access after a core reset completes with up to three wait states while the reset synchronizers release the block.
 - The DDC's FIR taps are held in a RAM that reset does not clear, so the host must load them before it enables capture.
 - `eu_rst_sync` starts its chain high in simulation (not in synthesis), because Verilator misses the first fall of a reset net that starts low. A gate-level run starts from X instead.
-- Repeated code remains in a few test scripts (the two `dv/top/long` check scripts, check fragments of the refinement tests, the common_fp testbenches and check pair, the capture testbenches, `capture_tdm_reset` among them, with the DDC's pending-level checks of `capture_ddc` and `capture_tdm_reset`, the shared bench's two capture-stop tasks, which read and log COMMIT_PTR_LO and STATUS alike, and the scene and check scripts of `desc_error_clear` and `cfo_slow_scratch` beside those of `status_errors`, `ring_error` and `stats_snap`), in the two ring loaders of `status_errors` and `status_queue`, and in the RTL in the fine-timing search of `eu_det_fine` and `eu_dr_fine`, which differ in their channel loop.
+- Repeated code remains in a few test scripts (the two `dv/top/long` check scripts, check fragments of the refinement tests, the common_fp testbenches and check pair, the capture testbenches, `capture_tdm_reset` among them, the shared bench's three capture-stop tasks, which read and log COMMIT_PTR_LO and STATUS alike, the planning of `capture_stop_written`, `capture_resume_close` and `capture_gap_span`, and the scene and check scripts of `desc_error_clear` and `cfo_slow_scratch` beside those of `status_errors`, `ring_error` and `stats_snap`), in the two ring loaders of `status_errors` and `status_queue`, and in the RTL in the fine-timing search of `eu_det_fine` and `eu_dr_fine`, which differ in their channel loop.
