@@ -585,6 +585,32 @@ module tb;
     $fclose(fd);
   endtask
 
+  // CTRL WRITE ON A BIT
+  // Waits for the frame sync that starts stimulus frame frame, then writes CTRL so that the write
+  // completes on the first core edge at or after bit bit_index of that frame. sync_time is the
+  // frame's start and done_time the planned completion.
+  localparam int unsigned WriteEdges = 3;  // from the edge a write starts on to its completion
+  task automatic ctrl_write_on_bit(input logic [31:0] ctrl, input longint frame,
+                                   input int bit_index, output realtime sync_time,
+                                   output realtime done_time);
+    realtime target;
+    while (longint'(env.adc.frames_sent) < frame + 1) @(posedge env.clk);
+    do @(posedge env.tdm_bclk); while (!env.tdm_fsync);
+    if (longint'(env.adc.frames_sent) != frame + 1) begin
+      $fatal(1, "tb: frame %0d is on the lines, the stop was planned in frame %0d",
+             longint'(env.adc.frames_sent) - 1, frame);
+    end
+    sync_time = $realtime;
+    target = sync_time + bit_index * 2 * env.adc.half_period;
+    do @(posedge env.clk); while ($realtime + WriteEdges * CorePeriod < target);
+    done_time = $realtime + WriteEdges * CorePeriod;
+    env.host.write_ok(EuRegCtrl, ctrl);
+    if ($realtime < done_time || $realtime >= done_time + CorePeriod / 2) begin
+      $fatal(1, "tb: the CTRL write returned at %t, its completion was planned at %t", $realtime,
+             done_time);
+    end
+  endtask
+
   // CAPTURE STOP ON A BIT
   // CTRL is written with the detector on and capture off, timed so that the write completes on a
   // core edge inside the bit clock period that starts with the rising edge sampling bit
@@ -594,37 +620,19 @@ module tb;
   // ahead of the reads. Rows of capture_stop.txt: name, block cycle, core cycle, then the stimulus
   // frame and the bit position of the write's completion from that frame's start (stop, resume),
   // or COMMIT_PTR_LO and STATUS (after, settled).
-  localparam int unsigned WriteEdges = 3;  // from the edge a write starts on to its completion
-
   task automatic capture_stop_on_bit();
     logic    [31:0] ctrl;
     logic    [31:0] commit_lo;
     logic    [31:0] status;
     realtime        sync_time;
-    realtime        target;
     realtime        done_time;
     realtime        resume_time;
     int             fd;
     fd = $fopen("capture_stop.txt", "w");
     if (fd == 0) $fatal(1, "tb: cannot open capture_stop.txt");
-    while (longint'(env.adc.frames_sent) < stop_frame_planned + 1) @(posedge env.clk);
-    do @(posedge env.tdm_bclk); while (!env.tdm_fsync);
-    if (longint'(env.adc.frames_sent) != stop_frame_planned + 1) begin
-      $fatal(1, "tb: frame %0d is on the lines, the stop was planned in frame %0d",
-             longint'(env.adc.frames_sent) - 1, stop_frame_planned);
-    end
-    sync_time = $realtime;
-    target = sync_time + stop_bit_planned * 2 * env.adc.half_period;
-    do @(posedge env.clk); while ($realtime + WriteEdges * CorePeriod < target);
-    done_time = $realtime + WriteEdges * CorePeriod;
-
     ctrl = '0;
     ctrl[EuCtrlDetEnLsb] = 1'b1;
-    env.host.write_ok(EuRegCtrl, ctrl);
-    if ($realtime < done_time || $realtime >= done_time + CorePeriod / 2) begin
-      $fatal(1, "tb: the CTRL write returned at %t, its completion was planned at %t", $realtime,
-             done_time);
-    end
+    ctrl_write_on_bit(ctrl, stop_frame_planned, stop_bit_planned, sync_time, done_time);
     $fdisplay(fd, "stop %0d %0d %0d %.3f", block_cycle(), env.cycle, stop_frame_planned,
               (done_time - sync_time) / (2 * env.adc.half_period));
 
@@ -754,26 +762,11 @@ module tb;
     int             fd;
     fd = $fopen("capture_resume.txt", "w");
     if (fd == 0) $fatal(1, "tb: cannot open capture_resume.txt");
-    while (longint'(env.adc.frames_sent) < resume_frame + 1) @(posedge env.clk);
-    do @(posedge env.tdm_bclk); while (!env.tdm_fsync);
-    if (longint'(env.adc.frames_sent) != resume_frame + 1) begin
-      $fatal(1, "tb: frame %0d is on the lines, the stop was planned in frame %0d",
-             longint'(env.adc.frames_sent) - 1, resume_frame);
-    end
-    sync_time = $realtime;
-    do
-      @(posedge env.clk);
-    while ($realtime + WriteEdges * CorePeriod < sync_time + resume_bit * 2 * env.adc.half_period);
-    done_time = $realtime + WriteEdges * CorePeriod;
 
     // stop
     ctrl = '0;
     ctrl[EuCtrlDetEnLsb] = 1'b1;
-    env.host.write_ok(EuRegCtrl, ctrl);
-    if ($realtime < done_time || $realtime >= done_time + CorePeriod / 2) begin
-      $fatal(1, "tb: the CTRL write returned at %t, its completion was planned at %t", $realtime,
-             done_time);
-    end
+    ctrl_write_on_bit(ctrl, resume_frame, resume_bit, sync_time, done_time);
     $fdisplay(fd, "stop %0d %0d %0d %.3f", block_cycle(), env.cycle, env.adc.frames_sent,
               (done_time - sync_time) / (2 * env.adc.half_period));
 
