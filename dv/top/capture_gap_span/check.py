@@ -14,15 +14,12 @@ import descriptor  # noqa: E402
 import receiver  # noqa: E402
 import scene  # noqa: E402
 import setting  # noqa: E402
+import topcapture  # noqa: E402
 import toptest  # noqa: E402
 from status_mode import check_interrupts, read_log  # noqa: E402
-from topcheck import SCALE_TO_MODEL, Checker  # noqa: E402
+from topcapture import CORE_PERIOD_PS, FRAME_BITS, FRAME_BYTES, check_times  # noqa: E402
+from topcheck import Checker  # noqa: E402
 from topscene import STATUS_CLAIMS_HELD, STATUS_JOB_ACTIVE, TIME_MASK, completion  # noqa: E402
-
-STATUS_CAPTURE_GAP = 3
-FRAME_BYTES = 32
-CORE_PS = 3000
-FRAME_BITS = 64
 
 
 def model_peaks(mode, setup):
@@ -54,15 +51,15 @@ def find_gap(checker, mode, bursts, frame_cycles):
     """The first ring burst whose AW came later than the frames on the lines allow, that is the
     burst that holds G. Returns its first frame, the ADC frames lost and the offset from the
     frame times to the AW times before the gap (the start of the stream plus the AW latency)."""
-    per_burst = 2 * mode.cic_ratio * setting.BURST_FRAMES
+    per_burst = 2 * mode.cic_ratio * topcapture.BURST_FRAMES
     for i in range(1, len(bursts)):
-        if bursts[i][2] != bursts[i - 1][2] + setting.BURST_FRAMES:
+        if bursts[i][2] != bursts[i - 1][2] + topcapture.BURST_FRAMES:
             checker.fail(f"ring burst of frame {bursts[i][2]} follows that of frame "
                          f"{bursts[i - 1][2]}", "ring_bursts")
             return None
         lost = bursts[i][1] - bursts[i - 1][1] - per_burst
         if lost >= 2:
-            before = [cycle - 2 * mode.cic_ratio * (first + setting.BURST_FRAMES - 1)
+            before = [cycle - 2 * mode.cic_ratio * (first + topcapture.BURST_FRAMES - 1)
                       * frame_cycles for cycle, _, first in bursts[:i]]
             return bursts[i][2], lost, sum(before) / len(before)
     checker.fail("no ring burst was held back by the TDM reset", "ring_bursts")
@@ -72,16 +69,16 @@ def find_gap(checker, mode, bursts, frame_cycles):
 def check_gap(checker, mode, out, seed, plan):
     """The gap from the ring bursts: its burst, the frames lost, the window in which the core
     saw it in the block's cycles, and the bench's cycle of the block's cycle 0."""
-    frame_cycles = FRAME_BITS * setting.BIT_PERIOD_PS / CORE_PS
+    frame_cycles = FRAME_BITS * topcapture.BIT_PERIOD_PS / CORE_PERIOD_PS
     found = find_gap(checker, mode, ring_bursts(out), frame_cycles)
     if found is None:
         return None
     first, lost, offset = found
     allowed = (setting.RESET_HELD + 1, setting.RESET_HELD + 2)
     checker.rows.append(("gap", "held burst", f"frames {first} to "
-                         f"{first + setting.BURST_FRAMES - 1}", f"planned G {plan['gap']}"))
+                         f"{first + topcapture.BURST_FRAMES - 1}", f"planned G {plan['gap']}"))
     checker.rows.append(("gap", "ADC frames lost", str(lost), f"allowed {allowed}"))
-    if first != plan["gap"] - plan["gap"] % setting.BURST_FRAMES:
+    if first != plan["gap"] - plan["gap"] % topcapture.BURST_FRAMES:
         checker.fail(f"the ring burst of frame {first} was held, the gap was planned at frame "
                      f"{plan['gap']}", "gap_frame")
     if lost not in allowed:
@@ -107,18 +104,6 @@ def check_reads(checker, reads, slot, limit, what):
         checker.fail(f"{tag}: the job read frame {high}, at or above {what} {limit}", "reads")
 
 
-def check_times(checker, slot, names_times):
-    """Completion times against the model's on the device's frame grid."""
-    cpl = completion(checker, slot)
-    for name, expected in names_times.items():
-        offset = (cpl[name] & TIME_MASK) / 256 - expected - setting.DEVICE_OFFSET
-        checker.rows.append((f"packet {slot}", name, f"{offset:+.4f} samples from the model",
-                             f"limit {setting.TIME_LIMIT}"))
-        if abs(offset) > setting.TIME_LIMIT:
-            checker.fail(f"packet {slot}: {name} {offset:+.4f} samples from the model's on the "
-                         f"device grid", f"packet{slot}.{name}")
-
-
 def check_placement(checker, mode, slot, places, gap):
     """The packet closed before the gap and the job's claim reaches past the held burst."""
     cpl = completion(checker, slot)
@@ -130,7 +115,7 @@ def check_placement(checker, mode, slot, places, gap):
     device_end = setting.claim_end(mode, t_pre, t_post, ratio)
     checker.rows.append((tag, "claim_end", f"{device_end} from the completion's values",
                          f"model {places['claim_end']}, held burst from {held}"))
-    if device_end - 1 < held + setting.BURST_FRAMES:
+    if device_end - 1 < held + topcapture.BURST_FRAMES:
         checker.fail(f"scenario: the job's last frame {device_end - 1} is not past the held "
                      f"burst from frame {held}")
     ahead = seen_low - cpl["post_cycle"]
@@ -144,29 +129,13 @@ def check_placement(checker, mode, slot, places, gap):
 def check_capture_gap(checker, out, slot, coarse_scale, since, what):
     """CAPTURE_GAP after the cycle since and within the bound from it, with no block, no output
     and the coarse scale. since is the earliest and the latest cycle it can be."""
-    cpl = completion(checker, slot)
+    done = completion(checker, slot)["done_cycle"]
     tag = f"packet {slot}"
-    earliest = cpl["done_cycle"] - since[0]
-    latency = cpl["done_cycle"] - since[1]
-    scale = cpl["ratio"] / 2 ** 32 - 1
-    checker.rows.append((tag, "coarse scale", f"{scale:+.7f}", f"model {coarse_scale:+.7f}"))
-    if abs(scale - coarse_scale) > SCALE_TO_MODEL:
-        checker.fail(f"{tag}: scale {scale:+.7f} is {scale - coarse_scale:+.2e} from the "
-                     f"model's coarse scale", f"packet{slot}.scale_model")
+    earliest = done - since[0]
+    latency = done - since[1]
     after = f"{latency} to {earliest}" if earliest != latency else str(latency)
-    checker.rows.append((tag, "completion", f"status {cpl['status']} with {cpl['blocks']} "
-                         f"blocks, {after} cycles after {what}",
-                         f"{cpl['llr_count']} LLRs, {cpl['llr_bytes']} LLR bytes"))
-    if cpl["status"] != STATUS_CAPTURE_GAP:
-        checker.fail(f"{tag}: completion status {cpl['status']}, expected CAPTURE_GAP",
-                     f"packet{slot}.status")
-    for name in ("blocks", "llr_count", "llr_bytes", "cir_bytes"):
-        if cpl[name] != 0:
-            checker.fail(f"{tag}: completion field {name} is {cpl[name]} for a CAPTURE_GAP job",
-                         f"packet{slot}.output_fields")
-    for name in ("llr", "cir"):
-        if any(descriptor.read_dump(out / f"{name}_{slot}.hex")):
-            checker.fail(f"{tag}: the {name.upper()} buffer was written", f"packet{slot}.buffers")
+    topcapture.check_gap_completion(checker, out, slot, coarse_scale,
+                                    f"{after} cycles after {what}")
     if earliest <= 0 or latency > setting.STOP_BOUND_CYCLES:
         checker.fail(f"{tag}: completed {after} cycles after {what}, bound "
                      f"{setting.STOP_BOUND_CYCLES}", f"packet{slot}.gap_latency")
@@ -183,7 +152,7 @@ def main():
     plan = json.loads((out / "plan.json").read_text())
     case, packets = plan["case"], plan["packets"]
     last = packets - 1
-    mode = setting.test_mode(plan["refine_win"])
+    mode = topcapture.test_mode(plan["refine_win"])
     mode.llr_gain = plan["llr_gain"] / 256
 
     # the scenario on the bench's own samples
@@ -220,7 +189,7 @@ def main():
             checker.fail(f"packet {slot}: no completion written back")
             return checker.verdict()
     gap = check_gap(checker, mode, out, seed, plan)
-    held = gap[0] if gap else plan["gap"] - plan["gap"] % setting.BURST_FRAMES
+    held = gap[0] if gap else plan["gap"] - plan["gap"] % topcapture.BURST_FRAMES
     reads = job_reads(out, seed)
     coarse = receiver.doppler_scale(mode, t_pre_raw, t_post_raw)
     coarse_times = {"t_pre": receiver.corrected_time(mode, t_pre_raw, coarse),
@@ -229,7 +198,7 @@ def main():
     unwanted = ("NoPost", "RingError", "Overrun", "QueueFull")
 
     if case == "after":
-        if held < places["claim_end"] + setting.BURST_FRAMES:
+        if held < places["claim_end"] + topcapture.BURST_FRAMES:
             checker.fail(f"scenario: the held burst from frame {held} is less than a burst past "
                          f"claim_end {places['claim_end']}")
         check_decoded(checker, setup, 0)

@@ -8,25 +8,19 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import testscript  # noqa: E402
 import numpy as np  # noqa: E402
-import plant  # noqa: E402
 import receiver  # noqa: E402
-import scene  # noqa: E402
 import setting  # noqa: E402
 import stimulus  # noqa: E402
 import toprefine  # noqa: E402
+import topcapture  # noqa: E402
 import toptest  # noqa: E402
 import topscene  # noqa: E402
 
 
 def peaks_on(mode, channel, seed, packets):
     """Peak times of the model detector's last packet on a Python capture of the channel at the
-    placement SNR. The bench's plant dilates from the start of the stream and the Python plant
-    from the start of the packet, so the lead's share of each path's dilation is added to its
-    delay."""
-    lead_s = setting.LEAD_FB / mode.fb
-    paths = [plant.Path(delay=p.delay + lead_s * p.scale, gain=p.gain, scale=p.scale,
-                        fading_hz=p.fading_hz, fading_depth=p.fading_depth) for p in channel.paths]
-    quiet = plant.Plant(paths=paths, snr_db=np.full(8, setting.PLACE_SNR_DB))
+    placement SNR."""
+    quiet = topcapture.placement_plant(mode, channel, setting.LEAD_FB)
 
     # The Python stream leaves 1 ms more between packets than the bench does.
     gap_fb = setting.GAP_FB - int(round(1e-3 * mode.fb))
@@ -42,11 +36,10 @@ def peaks_on(mode, channel, seed, packets):
 
 def main():
     out, seed = testscript.arguments()
-    case = setting.case_of(seed)
+    case = topcapture.case_of(setting.CASE_OF_SEED, seed)
     rng = np.random.default_rng(seed + 3100)
-    window = int(rng.integers(setting.WINDOW[0], setting.WINDOW[1] + 1))
-    mode = setting.test_mode(window)
-    channel = toptest.steady_plant(mode, rng, setting.SCALE, snr_db=setting.SNR_DB, paths=1)
+    window, mode = topcapture.draw_mode(rng)
+    channel = toptest.steady_plant(mode, rng, setting.SCALE, snr_db=topcapture.SNR_DB, paths=1)
     seeds = topscene.stream_seeds(rng)
 
     packets = setting.packets_of(case)
@@ -59,16 +52,8 @@ def main():
     mode.llr_gain = toprefine.model_llr_gain(mode, [channel] * packets, seed, setting.LEAD_FB,
                                              setting.GAP_FB, setting.TAIL_FB)
     frame = setting.reset_frame(mode, places["gap"])
-    extra = [("pinned", 1), ("bit_period_ps", setting.BIT_PERIOD_PS),
-             ("tdm_reset", f"{frame} {setting.RESET_HELD}"),
-             ("wait_cycles", setting.WAIT_CYCLES)]
-    scene.write(out / "scene.txt", *seeds, channel, packets, setting.LEAD_FB, setting.GAP_FB,
-                setting.TAIL_FB, setting.SNR_DB, extra)
-    setup = toptest.Setup(mode, [channel] * packets)
-    toptest.host_config(setup, toptest.load_regs(), descriptors=packets, capture=False).save(
-        out / "config.txt")
-    (out / "grid.txt").write_text(f"{2 * mode.cic_ratio}\n")
-    (out / "dumps.txt").write_text(toptest.dump_list(setup, packets))
+    topcapture.write_bench(out, setting, mode, channel, seeds, packets,
+                           [("tdm_reset", f"{frame} {setting.RESET_HELD}")])
     plan = {"case": case, "packets": packets, "refine_win": window,
             "llr_gain": round(mode.llr_gain * 256), "reset_frame": frame, **places}
     (out / "plan.json").write_text(json.dumps(plan, indent=1) + "\n")

@@ -2,24 +2,16 @@ import numpy as np
 
 import mode as modes
 import receiver
+from topcapture import BIT_PERIOD_PS, BURST_FRAMES, CORE_PERIOD_PS, DEVICE_OFFSET, FRAME_BITS
 
 SCALE = 0.0
-SNR_DB = 15.0
 LEAD_FB = 440
 GAP_FB = 100
 TAIL_FB = 400
-WINDOW = (96, 127)              # W_r, drawn from this range
-BIT_PERIOD_PS = 3150            # against the core clock's 3,000
 RESET_HELD = 4                  # whole ADC frames held in TDM reset after the one it cuts
-WAIT_CYCLES = 400_000
-PLACE_SNR_DB = 60.0
-# With capture pinned, the idle frame ahead of the stimulus gives baseband frame 0, so the
-# model's frame k is the device's frame k + 1.
-DEVICE_OFFSET = 1
 # The gap crosses the running job's postamble span (crossing), comes after the whole claim
 # (after), or crosses the span of a second job queued behind the first (queued).
 CASE_OF_SEED = {1: "crossing", 2: "after", 3: "queued"}
-BURST_FRAMES = 8
 # The gap is placed on this frame of a burst, so that the first frame lost and the frames next
 # to it fall in one ring burst.
 GAP_IN_BURST = 4
@@ -36,29 +28,11 @@ AFTER_MARGIN = 16
 # the window in which the gap is placed in cycles.
 AW_LATENCY = 400
 STOP_BOUND_CYCLES = 3_000       # from the gap to a CAPTURE_GAP completion
-TIME_LIMIT = 0.25               # half an ADC frame at R 1, in samples
-
-
-def case_of(seed):
-    cases = list(CASE_OF_SEED.values())
-    return CASE_OF_SEED.get(seed, cases[(seed - 1) % len(cases)])
 
 
 def packets_of(case):
     """Packets sent. The gap is placed against the last."""
     return 2 if case == "queued" else 1
-
-
-def test_mode(refine_win):
-    """N 128 at B 96 kHz (R 1, OSR 2), one block, chirps of 128 samples and the pass at W_r."""
-    mode = modes.Mode(fc_hz=60e3, cic_ratio=1, osr=2, n=128, lg=16, lpc=4, nblk=1, pilot_dp=2,
-                      omp_o=2, modulation="qpsk", pre_len=128, post_len=128, refine_enable=True,
-                      refine_win=refine_win)
-    mode.s_max = min(32, mode.pilot_count // 4)
-    modes.build_tables(mode)
-    mode.sweep_delay = receiver.sweep_delay(mode)
-    assert not mode.rule_violations(), mode.rule_violations()
-    return mode
 
 
 def claim_end(mode, t_pre_job, t_post_job, ratio):
@@ -87,7 +61,7 @@ def plan(mode, t_pre_raw, t_post_raw, case):
     one for the detector's own latency."""
     t_pre, t_post, ratio = record_times(mode, t_pre_raw, t_post_raw)
     end = claim_end(mode, t_pre, t_post, ratio) + DEVICE_OFFSET
-    frame_cycles = 2 * mode.cic_ratio * 64 * BIT_PERIOD_PS / 3000
+    frame_cycles = 2 * mode.cic_ratio * FRAME_BITS * BIT_PERIOD_PS / CORE_PERIOD_PS
     waited = int(np.ceil((ALIGN_CYCLES + CLOSE_CYCLES) / frame_cycles)) + 1
     closed = int(np.floor(t_post_raw)) + mode.det_hold + mode.post_len + waited + DEVICE_OFFSET
     if case != "after":

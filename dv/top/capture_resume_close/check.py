@@ -14,20 +14,14 @@ import benchtest  # noqa: E402
 import descriptor  # noqa: E402
 import receiver  # noqa: E402
 import setting  # noqa: E402
+import topcapture  # noqa: E402
 import toptest  # noqa: E402
 from status_mode import check_interrupts, read_log  # noqa: E402
-from topcheck import SCALE_TO_MODEL, Checker  # noqa: E402
-from topscene import STATUS_CLAIMS_HELD, STATUS_JOB_ACTIVE, TIME_MASK, completion  # noqa: E402
+from topcapture import EDGE_MARGIN, FRAME_BYTES, check_times  # noqa: E402
+from topcheck import Checker  # noqa: E402
+from topscene import STATUS_CLAIMS_HELD, STATUS_JOB_ACTIVE, completion  # noqa: E402
 
-STATUS_CAPTURE_GAP = 3
 STATUS_BOUNDARY = 5
-FRAME_BYTES = 32
-# half an ADC frame at R 1, in samples
-TIME_LIMIT = 0.25
-# The claim end's position before its floor must lie this far from a frame edge for the read
-# end to be compared with it, more than the device's and the model's detectors have been seen
-# apart (0.15).
-EDGE_MARGIN = 0.2
 RESUME_BOUND_CYCLES = 2_000     # from the resume to a CAPTURE_GAP completion
 # Ring bursts whose AW comes this soon after the resume may still hold frames taken before the
 # stop, so the lost frames are counted on later bursts.
@@ -50,13 +44,13 @@ def model_packets(mode, setup):
     coarse = receiver.doppler_scale(mode, second.t_pre, second.t_post)
     positions = setting.claim_end_positions(mode, second.t_pre, second.t_post)
     return {
-        "decision": setting.decision_frame(mode, setup.bb, second) + setting.DEVICE_OFFSET,
-        "position": max(positions) + setting.DEVICE_OFFSET,
+        "decision": setting.decision_frame(mode, setup.bb, second) + topcapture.DEVICE_OFFSET,
+        "position": max(positions) + topcapture.DEVICE_OFFSET,
         "coarse_scale": coarse,
         "coarse_times": {"t_pre": receiver.corrected_time(mode, second.t_pre, coarse),
                          "t_post": receiver.corrected_time(mode, second.t_post, coarse)},
         "first_position": max(setting.claim_end_positions(mode, found[0].t_pre, found[0].t_post))
-        + setting.DEVICE_OFFSET,
+        + topcapture.DEVICE_OFFSET,
     }
 
 
@@ -176,42 +170,12 @@ def check_capture(checker, plan, rows, mode, out):
     return stop_block, resume_block
 
 
-def check_times(checker, slot, names_times):
-    """Completion times against the model's on the device's frame grid."""
-    cpl = completion(checker, slot)
-    for name, expected in names_times.items():
-        offset = (cpl[name] & TIME_MASK) / 256 - expected - setting.DEVICE_OFFSET
-        checker.rows.append((f"packet {slot}", name, f"{offset:+.4f} samples from the model",
-                             f"limit {TIME_LIMIT}"))
-        if abs(offset) > TIME_LIMIT:
-            checker.fail(f"packet {slot}: {name} {offset:+.4f} samples from the model's on the "
-                         f"device grid", f"packet{slot}.{name}")
-
-
 def check_capture_gap(checker, out, reads, model, resume_block):
     """Packet 1 CAPTURE_GAP soon after the resume, with no block, no output, no ring read and
     the coarse values."""
-    cpl = completion(checker, 1)
-    latency = cpl["done_cycle"] - resume_block
-    scale = cpl["ratio"] / 2 ** 32 - 1
-    checker.rows.append(("packet 1", "coarse scale", f"{scale:+.7f}",
-                         f"model {model['coarse_scale']:+.7f}"))
-    if abs(scale - model["coarse_scale"]) > SCALE_TO_MODEL:
-        checker.fail(f"packet 1: scale {scale:+.7f} is {scale - model['coarse_scale']:+.2e} from "
-                     f"the model's coarse scale", "packet1.scale_model")
-    checker.rows.append(("packet 1", "completion", f"status {cpl['status']} with {cpl['blocks']} "
-                         f"blocks, {latency} cycles after the resume",
-                         f"{cpl['llr_count']} LLRs, {cpl['llr_bytes']} LLR bytes"))
-    if cpl["status"] != STATUS_CAPTURE_GAP:
-        checker.fail(f"packet 1: completion status {cpl['status']}, expected CAPTURE_GAP",
-                     "packet1.status")
-    for name in ("blocks", "llr_count", "llr_bytes", "cir_bytes"):
-        if cpl[name] != 0:
-            checker.fail(f"packet 1: completion field {name} is {cpl[name]} for a CAPTURE_GAP job",
-                         "packet1.output_fields")
-    for name in ("llr", "cir"):
-        if any(descriptor.read_dump(out / f"{name}_1.hex")):
-            checker.fail(f"packet 1: the {name.upper()} buffer was written", "packet1.buffers")
+    latency = completion(checker, 1)["done_cycle"] - resume_block
+    topcapture.check_gap_completion(checker, out, 1, model["coarse_scale"],
+                                    f"{latency} cycles after the resume")
     if 1 in reads:
         checker.fail(f"packet 1: the job read ring frames {reads[1][0]} to {reads[1][1]}",
                      "packet1.reads")
@@ -224,7 +188,7 @@ def check_capture_gap(checker, out, reads, model, resume_block):
 def main():
     out, seed = testscript.arguments()
     plan = json.loads((out / "plan.json").read_text())
-    mode = setting.test_mode(plan["refine_win"])
+    mode = topcapture.test_mode(plan["refine_win"])
     mode.llr_gain = plan["llr_gain"] / 256
 
     setup = toptest.Setup(mode, [])

@@ -9,9 +9,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import testscript  # noqa: E402
 import numpy as np  # noqa: E402
 import receiver  # noqa: E402
-import scene  # noqa: E402
 import setting  # noqa: E402
 import stimulus  # noqa: E402
+import topcapture  # noqa: E402
 import topscene  # noqa: E402
 import toptest  # noqa: E402
 
@@ -29,17 +29,16 @@ def plan_on(mode, channel, seed):
     if len(found) != setting.PACKETS:
         raise RuntimeError(f"the model found {len(found)} packets on the Python capture")
     results = [receiver.refined_packet(mode, bb, d, mode.hydro_mask) for d in found]
-    decision = setting.decision_frame(mode, bb, found[1]) + setting.DEVICE_OFFSET
+    decision = setting.decision_frame(mode, bb, found[1]) + topcapture.DEVICE_OFFSET
     position = max(setting.claim_end_positions(mode, found[1].t_pre, found[1].t_post))
-    return decision, position + setting.DEVICE_OFFSET, toptest.choose_llr_gain(results)
+    return decision, position + topcapture.DEVICE_OFFSET, toptest.choose_llr_gain(results)
 
 
 def main():
     out, seed = testscript.arguments()
-    case = setting.case_of(seed)
+    case = topcapture.case_of(setting.CASE_OF_SEED, seed)
     rng = np.random.default_rng(seed + 2700)
-    window = int(rng.integers(setting.WINDOW[0], setting.WINDOW[1] + 1))
-    mode = setting.test_mode(window)
+    window, mode = topcapture.draw_mode(rng)
     channel, seeds = topscene.draw_channel(mode, rng, setting, setting.SCALE)
     decision, position, mode.llr_gain = plan_on(mode, channel, seed)
     claim_end = int(np.floor(position))
@@ -54,15 +53,8 @@ def main():
     frame = setting.stimulus_frame(mode, stop_bb)
 
     key = (f"{frame} {setting.STOP_BIT} {setting.RESUME_CYCLES[case]} {setting.POLL[case]}")
-    extra = [("pinned", 1), ("bit_period_ps", setting.BIT_PERIOD_PS),
-             ("capture_resume_close", key), ("wait_cycles", setting.WAIT_CYCLES)]
-    scene.write(out / "scene.txt", *seeds, channel, setting.PACKETS, setting.LEAD_FB,
-                setting.GAP_FB, setting.TAIL_FB, setting.SNR_DB, extra)
-    setup = toptest.Setup(mode, [channel] * setting.PACKETS)
-    toptest.host_config(setup, toptest.load_regs(), descriptors=setting.PACKETS,
-                        capture=False).save(out / "config.txt")
-    (out / "grid.txt").write_text(f"{2 * mode.cic_ratio}\n")
-    (out / "dumps.txt").write_text(toptest.dump_list(setup, setting.PACKETS))
+    topcapture.write_bench(out, setting, mode, channel, seeds, setting.PACKETS,
+                           [("capture_resume_close", key)])
     plan = {"case": case, "refine_win": window, "llr_gain": round(mode.llr_gain * 256),
             "decision": decision, "claim_end": claim_end, "position": position,
             "capture_end": capture_end, "stop_bb": stop_bb, "stop_frame": frame,

@@ -3,21 +3,15 @@ import numpy as np
 import mode as modes
 import receiver
 import refine
+from topcapture import SNR_DB  # noqa: F401
 
 PACKETS = 2
 SCALE = 0.0
-SNR_DB = 15.0
 PATHS = 1
 LEAD_FB = 300
 GAP_FB = 1300
 TAIL_FB = 300
-WINDOW = (96, 127)              # W_r, drawn from this range
-BIT_PERIOD_PS = 3150            # against the core clock's 3,000
 STOP_BIT = 30
-WAIT_CYCLES = 400_000
-# With capture pinned, the idle frame ahead of the stimulus gives baseband frame 0, so the
-# model's frame k is the device's frame k + 1.
-DEVICE_OFFSET = 1
 CASE_OF_SEED = {1: "closing", 2: "after_reads", 3: "no_discard"}
 # Baseband frames from the frame that decides packet 1's postamble to the frame whose ADC frame
 # carries the stop, in the closing and no-discard cases.
@@ -33,22 +27,6 @@ POLL = {"closing": 1, "after_reads": 1, "no_discard": 0}
 # The resume must land while packet 1's record is computed, this many cycles after its
 # postamble event.
 RESUME_WINDOW = (22, 120)
-
-
-def case_of(seed):
-    return CASE_OF_SEED.get(seed, CASE_OF_SEED[1 + (seed - 1) % len(CASE_OF_SEED)])
-
-
-def test_mode(refine_win):
-    """N 128 at B 96 kHz (R 1, OSR 2), one block, chirps of 128 samples and the pass at W_r."""
-    mode = modes.Mode(fc_hz=60e3, cic_ratio=1, osr=2, n=128, lg=16, lpc=4, nblk=1, pilot_dp=2,
-                      omp_o=2, modulation="qpsk", pre_len=128, post_len=128, refine_enable=True,
-                      refine_win=refine_win)
-    mode.s_max = min(32, mode.pilot_count // 4)
-    modes.build_tables(mode)
-    mode.sweep_delay = receiver.sweep_delay(mode)
-    assert not mode.rule_violations(), mode.rule_violations()
-    return mode
 
 
 def stimulus_frame(mode, device_frame):

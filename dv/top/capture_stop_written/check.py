@@ -15,15 +15,12 @@ import descriptor  # noqa: E402
 import receiver  # noqa: E402
 import setting  # noqa: E402
 import stagetrace  # noqa: E402
+import topcapture  # noqa: E402
 import toptest  # noqa: E402
 from status_mode import check_interrupts, read_log  # noqa: E402
-from topcheck import SCALE_TO_MODEL, Checker  # noqa: E402
-from topscene import STATUS_CLAIMS_HELD, STATUS_JOB_ACTIVE, TIME_MASK, completion  # noqa: E402
-
-STATUS_CAPTURE_GAP = 3
-BURST_FRAMES = 8
-# half an ADC frame at R 1, in samples
-TIME_LIMIT = 0.25
+from topcapture import BURST_FRAMES  # noqa: E402
+from topcheck import Checker  # noqa: E402
+from topscene import STATUS_CLAIMS_HELD, STATUS_JOB_ACTIVE, completion  # noqa: E402
 
 
 def model_claim_end(mode, setup, plan):
@@ -43,9 +40,9 @@ def model_claim_end(mode, setup, plan):
     for formula in sorted({"exact", placed}):
         edge = min(positions[formula] - claim_ends[formula],
                    claim_ends[formula] + 1 - positions[formula])
-        if edge < setting.EDGE_MARGIN:
+        if edge < topcapture.EDGE_MARGIN:
             problems.append(f"{formula} claim end position {positions[formula]:.3f} within "
-                            f"{setting.EDGE_MARGIN} of a frame edge")
+                            f"{topcapture.EDGE_MARGIN} of a frame edge")
         if claim_ends[formula] != plan["claim_end"][formula]:
             problems.append(f"{formula} claim end {claim_ends[formula]} on the bench's samples, "
                             f"the stop was planned for {plan['claim_end'][formula]}")
@@ -94,7 +91,7 @@ def ring_bursts(out):
         kind, *fields = line.split()
         if kind == "aw":
             offset = int(fields[2], 16) - toptest.RING_BASE
-            bursts.append((int(fields[0]), offset // setting.FRAME_BYTES))
+            bursts.append((int(fields[0]), offset // topcapture.FRAME_BYTES))
     return bursts
 
 
@@ -158,8 +155,8 @@ def check_resume(checker, out, rows, plan, claim_ends, settled):
     position = float(rows["resume"][3])
     checker.rows.append(("capture resume", "CTRL write", f"{resume_block - block_cycle} cycles "
                          f"after the stop, bit {position:.2f}", f"planned {plan['resume_cycles']} "
-                         f"cycles, below bit {setting.FRAME_BITS}"))
-    if resume_block - block_cycle != plan["resume_cycles"] or position >= setting.FRAME_BITS:
+                         f"cycles, below bit {topcapture.FRAME_BITS}"))
+    if resume_block - block_cycle != plan["resume_cycles"] or position >= topcapture.FRAME_BITS:
         checker.fail(f"the resume completed {resume_block - block_cycle} cycles after the stop at "
                      f"bit {position:.2f}, planned {plan['resume_cycles']} cycles in the same "
                      f"frame")
@@ -189,7 +186,7 @@ def check_ring_window(checker, out, setup, claim_end):
     raw = descriptor.read_dump(out / "ring_window.hex")
     ring = stagetrace.samples(raw).reshape(-1, 8)
     first = claim_end - setting.RING_WINDOW
-    model = setup.bb[first - setting.DEVICE_OFFSET:first - setting.DEVICE_OFFSET + len(ring)]
+    model = setup.bb[first - topcapture.DEVICE_OFFSET:first - topcapture.DEVICE_OFFSET + len(ring)]
     below = slice(0, setting.RING_WINDOW // 2)
     gain = np.vdot(ring[below], model[below]) / np.vdot(ring[below], ring[below])
     power = np.mean(np.abs(model) ** 2)
@@ -203,40 +200,11 @@ def check_ring_window(checker, out, setup, claim_end):
                      f"{errors[worst]:.1e} of the signal power", "ring_window")
 
 
-def check_times(checker, names_times):
-    """Completion times against the model's on the device's frame grid."""
-    cpl = completion(checker, 0)
-    for name, expected in names_times.items():
-        offset = (cpl[name] & TIME_MASK) / 256 - expected - setting.DEVICE_OFFSET
-        checker.rows.append(("packet 0", name, f"{offset:+.4f} samples from the model",
-                             f"limit {TIME_LIMIT}"))
-        if abs(offset) > TIME_LIMIT:
-            checker.fail(f"packet 0: {name} {offset:+.4f} samples from the model's on the device "
-                         f"grid", f"packet0.{name}")
-
-
 def check_capture_gap(checker, out, stop_cycle, coarse_scale):
     """CAPTURE_GAP soon after the stop, with no block, no output and the coarse scale."""
-    cpl = completion(checker, 0)
-    latency = cpl["done_cycle"] - stop_cycle
-    scale = cpl["ratio"] / 2 ** 32 - 1
-    checker.rows.append(("packet 0", "coarse scale", f"{scale:+.7f}", f"model {coarse_scale:+.7f}"))
-    if abs(scale - coarse_scale) > SCALE_TO_MODEL:
-        checker.fail(f"packet 0: scale {scale:+.7f} is {scale - coarse_scale:+.2e} from the "
-                     f"model's coarse scale", "packet0.scale_model")
-    checker.rows.append(("packet 0", "completion", f"status {cpl['status']} with {cpl['blocks']} "
-                         f"blocks, {latency} cycles after the stop",
-                         f"{cpl['llr_count']} LLRs, {cpl['llr_bytes']} LLR bytes"))
-    if cpl["status"] != STATUS_CAPTURE_GAP:
-        checker.fail(f"packet 0: completion status {cpl['status']}, expected CAPTURE_GAP",
-                     "packet0.status")
-    for name in ("blocks", "llr_count", "llr_bytes", "cir_bytes"):
-        if cpl[name] != 0:
-            checker.fail(f"packet 0: completion field {name} is {cpl[name]} for a CAPTURE_GAP job",
-                         "packet0.output_fields")
-    for name in ("llr", "cir"):
-        if any(descriptor.read_dump(out / f"{name}_0.hex")):
-            checker.fail(f"packet 0: the {name.upper()} buffer was written", "packet0.buffers")
+    latency = completion(checker, 0)["done_cycle"] - stop_cycle
+    topcapture.check_gap_completion(checker, out, 0, coarse_scale,
+                                    f"{latency} cycles after the stop")
     if not 0 < latency <= setting.STOP_BOUND_CYCLES:
         checker.fail(f"packet 0: completed {latency} cycles after the stop, bound "
                      f"{setting.STOP_BOUND_CYCLES}", "packet0.stop_latency")
@@ -245,7 +213,7 @@ def check_capture_gap(checker, out, stop_cycle, coarse_scale):
 def main():
     out, seed = testscript.arguments()
     plan = json.loads((out / "plan.json").read_text())
-    mode = setting.test_mode(plan["refine_win"])
+    mode = topcapture.test_mode(plan["refine_win"])
     mode.llr_gain = plan["llr_gain"] / 256
 
     setup = toptest.Setup(mode, [])
@@ -285,7 +253,7 @@ def main():
     if outcome == "capture_gap":
         if stop_cycle is not None:
             check_capture_gap(checker, out, stop_cycle, coarse_scale)
-        check_times(checker, coarse_times)
+        topcapture.check_times(checker, 0, coarse_times)
         check_reads(checker, out, seed, end, "the capture end")
         wanted = ("JobDone", "JobError")
     else:
@@ -295,7 +263,8 @@ def main():
                              f"{cpl['llr_bytes']} LLR bytes"))
         checker.check_packet(0, 0)
         result = setup.results[0]
-        check_times(checker, {"t_pre": result.job_t_pre, "t_post": result.job_t_post})
+        topcapture.check_times(checker, 0, {"t_pre": result.job_t_pre,
+                                            "t_post": result.job_t_post})
         check_reads(checker, out, seed, claim_ends["exact"], "the exact claim end",
                     claim_ends["exact"] - 1)
         wanted = ("JobDone",)

@@ -10,23 +10,18 @@ import testscript  # noqa: E402
 import numpy as np  # noqa: E402
 import plant  # noqa: E402
 import receiver  # noqa: E402
-import scene  # noqa: E402
 import setting  # noqa: E402
 import stimulus  # noqa: E402
 import toprefine  # noqa: E402
+import topcapture  # noqa: E402
 import toptest  # noqa: E402
 import topscene  # noqa: E402
 
 
 def claim_end_on(mode, channel, seed):
     """Claim end positions and read end in device frames (setting.claim_ends), from the model on
-    a Python capture of the channel at the placement SNR. The bench's plant dilates from the
-    start of the stream and the Python plant from the start of the packet, so the lead's share
-    of each path's dilation is added to its delay."""
-    lead_s = setting.LEAD_FB / mode.fb
-    paths = [plant.Path(delay=p.delay + lead_s * p.scale, gain=p.gain, scale=p.scale,
-                        fading_hz=p.fading_hz, fading_depth=p.fading_depth) for p in channel.paths]
-    quiet = plant.Plant(paths=paths, snr_db=np.full(8, setting.PLACE_SNR_DB))
+    a Python capture of the channel at the placement SNR."""
+    quiet = topcapture.placement_plant(mode, channel, setting.LEAD_FB)
     capture = stimulus.build_scenario([mode], [quiet], seed, lead_fb=setting.LEAD_FB,
                                       gap_fb=setting.GAP_FB, tail_fb=setting.TAIL_FB)
     found = [d for d in receiver.detect(mode, receiver.ddc(mode, capture.adc)) if d.status == "ok"]
@@ -67,10 +62,9 @@ def place(mode, channel, seed, case):
 
 def main():
     out, seed = testscript.arguments()
-    case = setting.case_of(seed)
+    case = topcapture.case_of(setting.CASE_OF_SEED, seed)
     rng = np.random.default_rng(seed + 2600)
-    window = int(rng.integers(setting.WINDOW[0], setting.WINDOW[1] + 1))
-    mode = setting.test_mode(window)
+    window, mode = topcapture.draw_mode(rng)
     scale = setting.SCALE + rng.uniform(-2e-4, 2e-4)
     channel, seeds = topscene.draw_channel(mode, rng, setting, scale)
     channel, positions = place(mode, channel, seed, case)
@@ -84,8 +78,8 @@ def main():
         index = setting.stop_index(mode, frame)
         end = setting.capture_end(index)
     else:
-        bits = resume * setting.CORE_PERIOD_PS / setting.BIT_PERIOD_PS
-        if setting.STOP_BIT + bits >= setting.FRAME_BITS - 2:
+        bits = resume * topcapture.CORE_PERIOD_PS / topcapture.BIT_PERIOD_PS
+        if setting.STOP_BIT + bits >= topcapture.FRAME_BITS - 2:
             raise RuntimeError(f"a resume {resume} cycles after bit {setting.STOP_BIT} leaves "
                                f"the frame")
     outcome = setting.outcome(claim_ends["exact"], end)
@@ -99,24 +93,16 @@ def main():
 
     mode.llr_gain = toprefine.model_llr_gain(mode, [channel], seed, setting.LEAD_FB,
                                              setting.GAP_FB, setting.TAIL_FB)
-    extra = [("pinned", 1), ("bit_period_ps", setting.BIT_PERIOD_PS),
-             ("capture_stop_at", f"{frame} {setting.STOP_BIT} {setting.SETTLE_CYCLES}"),
-             ("wait_cycles", setting.WAIT_CYCLES)]
+    events = [("capture_stop_at", f"{frame} {setting.STOP_BIT} {setting.SETTLE_CYCLES}")]
+    tail, dumps = [], ""
     if resume is not None:
-        extra.append(("capture_resume_after", resume))
-    scene.write(out / "scene.txt", *seeds, channel, setting.PACKETS, setting.LEAD_FB,
-                setting.GAP_FB, setting.TAIL_FB, setting.SNR_DB, extra)
-    setup = toptest.Setup(mode, [channel])
-    toptest.host_config(setup, toptest.load_regs(), descriptors=1, capture=False).save(
-        out / "config.txt")
-    (out / "grid.txt").write_text(f"{2 * mode.cic_ratio}\n")
-    dumps = toptest.dump_list(setup, setting.PACKETS)
-    if resume is not None:
+        tail.append(("capture_resume_after", resume))
         first = claim_ends["padded"] - setting.RING_WINDOW
         slot = first % 2 ** mode.ring_log2
-        dumps += (f"{toptest.RING_BASE + setting.FRAME_BYTES * slot:010x} "
-                  f"{setting.FRAME_BYTES * 2 * setting.RING_WINDOW} ring_window.hex\n")
-    (out / "dumps.txt").write_text(dumps)
+        dumps = (f"{toptest.RING_BASE + topcapture.FRAME_BYTES * slot:010x} "
+                 f"{topcapture.FRAME_BYTES * 2 * setting.RING_WINDOW} ring_window.hex\n")
+    topcapture.write_bench(out, setting, mode, channel, seeds, setting.PACKETS, events, tail,
+                           dumps)
     plan = {"case": case, "refine_win": window, "llr_gain": round(mode.llr_gain * 256),
             "placed_on": setting.PLACED_ON[case], "claim_end": claim_ends,
             "position": positions, "stop_frame": frame, "stop_bit": setting.STOP_BIT,

@@ -2,29 +2,16 @@ import numpy as np
 
 import mode as modes
 import receiver
+from topcapture import DEVICE_OFFSET, SNR_DB  # noqa: F401
 
 PACKETS = 1
 SCALE = 0.005
-SNR_DB = 15.0
 PATHS = 4
 LEAD_FB = 440
 GAP_FB = 100
 TAIL_FB = 400
-WINDOW = (96, 127)              # W_r, drawn from this range
-BIT_PERIOD_PS = 3150
-CORE_PERIOD_PS = 3000
 STOP_BIT = 30
 SETTLE_CYCLES = 3_000           # from the stop to the second COMMIT_PTR read
-WAIT_CYCLES = 400_000
-# Placement runs on a capture at this SNR, so the noise of the bench moves the claim end's
-# position by a few hundredths of a sample at most.
-PLACE_SNR_DB = 60.0
-# The claim end's position before its floor must lie this far from a frame edge on the bench's
-# own samples, more than the device's and the model's detectors have been seen apart (0.15).
-EDGE_MARGIN = 0.2
-# With capture pinned, the idle frame ahead of the stimulus gives baseband frame 0, so the
-# model's frame k is the device's frame k + 1.
-DEVICE_OFFSET = 1
 # Seed 4 trips the combiner's time-0 layout assertion from its random initial state.
 CASE_OF_SEED = {1: "written", 2: "late_frame", 3: "needed", 5: "quick_resume",
                 6: "held_past_reads"}
@@ -40,28 +27,9 @@ STOP_IN_FIRST = {"quick_resume"}
 RESUME_CYCLES = {"quick_resume": 10}  # from the stop's completion to the resume's
 OUTCOME = {"written": "ok", "late_frame": "ok", "needed": "capture_gap", "quick_resume": "ok",
            "held_past_reads": "ok"}
-FRAME_BITS = 64
-FRAME_BYTES = 32
 RING_WINDOW = 16                # ring frames compared on each side of the resume's claim end
 RING_ERROR = 1e-4               # of the signal power, per ring frame against the model
 STOP_BOUND_CYCLES = 2_000       # from the stop to a CAPTURE_GAP completion
-
-
-def case_of(seed):
-    cases = list(CASE_OF_SEED.values())
-    return CASE_OF_SEED.get(seed, cases[(seed - 1) % len(cases)])
-
-
-def test_mode(refine_win):
-    """N 128 at B 96 kHz (R 1, OSR 2), one block, chirps of 128 samples and the pass at W_r."""
-    mode = modes.Mode(fc_hz=60e3, cic_ratio=1, osr=2, n=128, lg=16, lpc=4, nblk=1, pilot_dp=2,
-                      omp_o=2, modulation="qpsk", pre_len=128, post_len=128, refine_enable=True,
-                      refine_win=refine_win)
-    mode.s_max = min(32, mode.pilot_count // 4)
-    modes.build_tables(mode)
-    mode.sweep_delay = receiver.sweep_delay(mode)
-    assert not mode.rule_violations(), mode.rule_violations()
-    return mode
 
 
 def stop_frame(mode, claim_end, case):
