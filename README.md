@@ -258,4 +258,4 @@ Other notes:
 - The first APB access after a core reset completes with up to three wait states while the reset synchronizers release the block.
 - The DDC's FIR taps are held in a RAM that reset does not clear, so the host must load them before it enables capture.
 - `eu_rst_sync` starts its chain high in simulation (not in synthesis), because Verilator misses the first fall of a reset net that starts low. A gate-level run starts from X instead.
-- Repeated code remains in a few test scripts (the two `dv/top/long` check scripts, check fragments of the refinement tests, the common_fp testbenches and check pair, the capture testbenches, `capture_tdm_reset` among them, the shared bench's three capture-stop tasks, which read and log COMMIT_PTR_LO and STATUS alike, the planning of `capture_stop_written`, `capture_resume_close` and `capture_gap_span`, and the scene and check scripts of `desc_error_clear` and `cfo_slow_scratch` beside those of `status_errors`, `ring_error` and `stats_snap`), in the two ring loaders of `status_errors` and `status_queue`, and in the RTL in the fine-timing search of `eu_det_fine` and `eu_dr_fine`, which differ in their channel loop.
+- Repeated code remains in a few test scripts (the two `dv/top/long` check scripts, check fragments of the refinement tests, the common_fp testbenches and check pair, the capture testbenches, `capture_tdm_reset` among them, the shared bench's three capture-stop tasks, which read and log COMMIT_PTR_LO and STATUS alike, the closing checks of `capture_stop_written`, `capture_resume_close` and `capture_gap_span`, which differ only in their messages, and the scene and check scripts of `desc_error_clear` and `cfo_slow_scratch` beside those of `status_errors`, `ring_error` and `stats_snap`), in the two ring loaders of `status_errors` and `status_queue`, and in the RTL in the fine-timing search of `eu_det_fine` and `eu_dr_fine`, which differ in their channel loop.
