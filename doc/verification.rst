@@ -1269,8 +1269,8 @@ so CI runs a core set of them and ``make regress`` runs the rest.
 - The simulations of the CI top-level tests reach every completion status and every cover point,
   and the report counts the points of passed runs only. ``n8192_osr2`` reaches N 8,192, ``scale_edges`` seed 2 reaches
   OSR 4 and -1%, and ``dop_scale`` seed 3 reaches +1%. ``scale_edges`` seed 1 (+1% at OSR 4) and
-  ``dop_scale`` seed 2, the only CI run at a scale of 0, fail their OMP check as listed, so
-  ``cover_scale_zero`` is missed in CI and listed in ``dv/known_issues.txt``. ``n8192_osr4`` and
+  ``dop_scale`` seed 2 fail their OMP check as listed, and ``cover_scale_zero`` is hit in passed
+  runs by ``capture_resume_close`` and ``capture_gap_span``, whose packets are at a scale of 0. ``n8192_osr4`` and
   ``dop_scale`` seed 1 add N 8,192 at OSR 4 and -1% in ``make regress``. Each test left out
   of CI is named in ``dv/regress_only.txt`` with the CI test that runs the same case or the reason
   it is long. A test's ``regress_seeds`` file adds seeds that only ``make regress`` runs, and a
@@ -1294,7 +1294,15 @@ eight-core machine.
      - Wall time
      - Processor time
      - Result
-   * - eight jobs, 416c653 (this release's final tree but for document changes, a bench comment and the shared helpers of three Doppler harness scripts), alone on the machine
+   * - eight jobs, e9facc1 (the capture stop's final tree but for the removal of ``cover_scale_zero`` from the known issues, which the run hit in passed runs for the first time), alone on the machine
+     - 12.2 minutes
+     - 70.5 core-minutes (``/usr/bin/time``)
+     - 240 passed, 1 failed: the cover point report refused the listed ``cover_scale_zero`` because it was hit; with the entry removed the report on the same coverage data passed, 45 of 45. Every proof and mutant passed
+   * - eight jobs, 1633ecc (the previous landing), alone on the machine
+     - 12.6 minutes
+     - 71.6 core-minutes (4,157 s user and 142 s system, ``/usr/bin/time``)
+     - 238 passed, 0 failed
+   * - eight jobs, 416c653 (the previous landing's final tree but for document changes, a bench comment and the shared helpers of three Doppler harness scripts), alone on the machine
      - 18.5 minutes
      - 103.2 core-minutes (5,986 s user and 208 s system, ``/usr/bin/time``), tests 85.7
      - 238 passed, 0 failed, every proof, mutant and cover point included (``cover_scale_zero`` missed as listed)

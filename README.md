@@ -103,7 +103,7 @@ Targets are the requirements' figures. Each result names the test or make target
 | CFO cycles per block at N 8,192, 8 channels | 44 transforms at 1.75 N + 100 | 98.8% of that (5,022,416 of 5,081,472 cycles) | `dv/unit/cfo_common/budget.py` |
 | combiner cycles per channel-bin, N 8,192, 8 channels | | 1.10 (1.08 before the Y and H fetch took 32-bin groups) | `comb_rate` |
 | line and branch coverage per unit, counted from passed runs | 90% each | line 95.8% or more and branch 93.5% or more in every unit (OMP the lowest in lines at 95.8%, the refinement unit in branches at 93.5%); rtl/top 26 of 26 lines and 9 of 9 branches; the seven KNOWN seeds of `omp_dense`, `dop_scale`, `refine_wide_window`, `ring_error` and `scale_edges` not counted (354 of 361 simulations counted) | the eight-job `.ci/run` on 416c653 |
-| cover points of the test plan in the top-level tests, counted from passed runs | every point | 29 of 30. `cover_scale_zero` is missed, because the only CI runs at a scale of 0 (`dop_scale` seed 2, `refine_wide_window` seed 2) fail their OMP checks as listed (see Known issues). OSR 4 and -1% are hit by `scale_edges` seed 2, and +1% by `dop_scale` seed 3 | the eight-job `.ci/run` on 416c653 |
+| cover points of the test plan in the top-level tests, counted from passed runs | every point | 30 of 30. `cover_scale_zero` is hit in passed runs by `capture_resume_close` and `capture_gap_span`, whose packets are at a scale of 0. OSR 4 and -1% are hit by `scale_edges` seed 2, and +1% by `dop_scale` seed 3 | the eight-job `.ci/run` on e9facc1 |
 | formal proofs | | 9 of 9: the earlier eight (the AXI manager bounded at 15 cycles), the block scheduler with its slot credits between 0 and 2, and the ring writer (k-induction at depth 4 and four slots, an AW first shown in a claim's first cycle counted as shown before it), blk_sched the longest at 51 s | `make formal`, in the eight-job `.ci/run` on 416c653 |
 | mutants | 30 killed, at most 2 waived | 40 rows: 36 killed, 3 proved equivalent by eqy, 1 waived. Row 28 followed its line, which a comment added to `eu_omp_load` had moved by two. Rows 8, 12, 20 and 37 left the table when the lines they named went with the AXI manager's response register, the DMA's shared write buffer, the job control's next-state decodes and the detector's profile RAMs; rows that moved with their code were moved by their text, and every active row's line still holds its text | `make mutants`, in the eight-job `.ci/run` on 416c653 |
 | CI run time, `.ci/run` on a clean clone with CI=true and an empty HOME | 160 core-minutes | eight jobs on 416c653 (the final tree but for document changes, a bench comment and the shared helpers of the three Doppler harness scripts, whose stimulus is unchanged and which passed again alone), alone on the machine: 18.5 minutes and 103.2 core-minutes (5,986 s user and 208 s system), tests 85.7 core-minutes, 238 passed, 0 failed. An earlier run on 98621a7 (the same RTL and tests, before mutant row 28's line was corrected) took 15.7 minutes and 87.7 core-minutes, and the previous landing's tree (a06deba), beside the first builds of this release's unit work, 23.3 minutes and 100.8 core-minutes, where the machine of that landing's own run had measured 156.9 core-minutes for it alone. The figures therefore move by 15% or more between runs on one machine and by more between machines, more than this release's new tests cost (about 5.5 core-minutes) | `.ci/run` under `/usr/bin/time` |
@@ -172,7 +172,7 @@ Units are laid out alone with `make pnr` from the same configuration and constra
 | eu_axi_mgr | full, d4f6682, 7% target use | 19,059 | 1,829 | 10.2% | 0 | +50.5, 0 | +37.3 | 19,763 of 19,763 | 0 | 7.1 | pass |
 | eu_regs | full, d4f6682 | 46,105 | 10,610 | 41.9% | 4 | +712.7, 0 | +36.4 | 44,723 of 44,723 | 0 | 7.5 | pass |
 
-Cells, area, utilization, macros and power are the flow's figures after global routing. The three runs used `NUM_CORES=4` on a clone of d4f6682, and the units' RTL, the RAM models, `rtl/common`, the package and `syn/` are the same in the final tree, because this release's repairs of the capture stop, the refinement's alignment, the resampler's stop, the OMP pilot load and the DMA's input checks touch none of them. No unit was therefore laid out again, and no ECO or metal change was made, so no ECO script is kept. The verification plan's Synthesis and layout section gives the other corners, recovery and removal, and the router's iterations.
+Cells, area, utilization, macros and power are the flow's figures after global routing. The three runs used `NUM_CORES=4` on a clone of d4f6682, and the units' RTL, the RAM models, `rtl/common`, the package and `syn/` are the same in the final tree, because this release's repairs of the capture stop and the job's read end, and the earlier repairs of the refinement's alignment, the resampler's stop, the OMP pilot load and the DMA's input checks touch none of them. No unit was therefore laid out again, and no ECO or metal change was made, so no ECO script is kept. The verification plan's Synthesis and layout section gives the other corners, recovery and removal, and the router's iterations.
 
 ### Reduced configuration
 
@@ -228,7 +228,6 @@ OMP and accuracy:
 - RTL sweep (`make sweep`, RTL half, on the previous release's final RTL (0fd656b)): the seven points run as the specification recommends for their carrier (hyperbolic references and the refinement pass above fc/B = 5), at 5 dB per hydrophone, seeds 1 to 3, the points with the pass on a CFO grid sized for a refined scale error of 6e-4 (±3 subcarriers at fc 140 kHz and N 128, ±4 at fc 100 kHz and N 512). `N8192_B96k_osr2_fc60k_O4_64qam_zp_h1` seed 2 gives no figures, because with one hydrophone at 5 dB the preamble metric peaks at 0.045 against a threshold of 0.06 and neither the device nor the model finds the packet. At 10 dB that seed meets every target. Two pairs (fc = 10 kHz seed 1 at +3.00 dB, fc = 140 kHz BPSK seed 3 at +1.46 dB) are outside 1 dB of the double-precision OMP, within the sweep's 95% rule. The refined scale of the short fc = 140 kHz packets lies up to 5.1e-4 from the plant on both device and model, and the 2e-5 target for 0.5 s packets is not measured by this sweep.
 
 Verification:
-- `cover_scale_zero` (a scale within 1e-4 of 0) is reached in CI only by `dop_scale` seed 2 and `refine_wide_window` seed 2, which both fail their OMP check as listed. The coverage report counts passed runs only, so the point is missed in CI and is listed in `dv/known_issues.txt`. Every other CI top-level test draws its scale near +0.4%, +0.5% or ±1%.
 - The regress-only tests `bclk_real`, `det_drop`, `doppler_coarse` and `lat_long_short` are still listed by name alone, so in `make regress` any failure of them counts as known. CI does not run them.
 - N = 8,192 and OSR 4 are reached in CI by two tests, `n8192_osr2` (N = 8,192 at OSR 2) and `scale_edges` (OSR 4, N = 512). The two together run only in `n8192_osr4`, in `make regress`. `n8192_osr2` takes about 510 s of processor time for 5.86 M cycles, above the five core-minutes aimed at for a CI test, because its block alone lasts 4.2 M cycles.
 - The model took the specification's fine timing, the DDC's fine gain and the job record's rounding of t_pre and t_post to 1/256 in this release. After that `mode_change` passes where it missed one OMP pair before, and `ring_error` packet 2 and `scale_edges` seed 1 miss one. Every regress-only test ran in the previous release's `make regress` (0fd656b) (see Measured results).
