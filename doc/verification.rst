@@ -1296,7 +1296,7 @@ eight-core machine.
      - Result
    * - eight jobs, e9facc1 (the capture stop's final tree but for the removal of ``cover_scale_zero`` from the known issues, which the run hit in passed runs for the first time), alone on the machine
      - 12.2 minutes
-     - 70.5 core-minutes (``/usr/bin/time``)
+     - 70.1 core-minutes (4,068 s user and 136 s system, ``/usr/bin/time``)
      - 240 passed, 1 failed: the cover point report refused the listed ``cover_scale_zero`` because it was hit; with the entry removed the report on the same coverage data passed, 45 of 45. Every proof and mutant passed
    * - eight jobs, 1633ecc (the previous landing), alone on the machine
      - 12.6 minutes
